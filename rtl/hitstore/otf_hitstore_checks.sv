@@ -1,0 +1,42 @@
+// Hitstore checks
+
+module otf_hitstore_checks (
+    input logic clk,
+    input logic rst_n,
+    input logic [otf_pkg::NumHsBanks-1:0] wr_en_q,
+    input logic wr_buf_q,
+    input logic [otf_pkg::NumHsBanks-1:0] rd_en_q,
+    input logic rd_buf_q,
+    input logic [otf_pkg::NumLayers-1:0] geo_valid,
+    input logic [otf_pkg::NumLayers-1:0][otf_pkg::HitIdxW-1:0] geo_idx
+);
+  import otf_pkg::*;
+
+  localparam int unsigned BankSelW = $clog2(NumHsBanks);
+
+  // Lanes of one cycle write distinct banks
+  for (genvar a = 0; a < NumLayers; a++) begin : g_lane_a
+    for (genvar b = a + 1; b < NumLayers; b++) begin : g_lane_b
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(geo_valid[a] && geo_valid[b] && (geo_idx[a][BankSelW-1:0] == geo_idx[b][BankSelW-1:0])))
+      else $error("hitstore: two lanes write bank %0d in one cycle", geo_idx[a][BankSelW-1:0]);
+    end
+  end
+
+  // The scan never reads the buffer being filled
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !((|wr_en_q) && (|rd_en_q) && (wr_buf_q == rd_buf_q)))
+  else $error("hitstore: read and write of one buffer in one cycle");
+
+endmodule
+
+bind otf_hitstore otf_hitstore_checks u_checks (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .wr_en_q  (wr_en_q),
+    .wr_buf_q (wr_buf_q),
+    .rd_en_q  (rd_en_q),
+    .rd_buf_q (rd_buf_q),
+    .geo_valid(geo.valid),
+    .geo_idx  (geo.idx)
+);

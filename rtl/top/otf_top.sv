@@ -1,0 +1,265 @@
+// Otoro-TF track finder and fitter
+
+module otf_top #(
+    parameter bit          FIT_D0         = 1'b0,
+    parameter bit          HIT_DROP_REFIT = 1'b0,
+    parameter int unsigned NUM_LINKS      = 12,
+    parameter int unsigned NUM_COLS       = 32,
+    parameter int unsigned NUM_ROWS       = 64,
+    parameter int unsigned NUM_WORKERS    = 6,
+    parameter int unsigned NUM_ENTRIES    = 256,
+    parameter int unsigned NUM_EVENTS     = 4
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       presetn,
+    input  logic [NUM_LINKS-1:0][63:0] link_tdata,
+    input  logic [NUM_LINKS-1:0]       link_tvalid,
+    input  logic [NUM_LINKS-1:0]       link_tlast,
+    output logic [NUM_LINKS-1:0]       link_tready,
+    output logic [          127:0]     trk_tdata,
+    output logic                       trk_tvalid,
+    output logic                       trk_tlast,
+    input  logic                       trk_tready,
+    input  logic                       psel,
+    input  logic                       penable,
+    input  logic                       pwrite,
+    input  logic [           15:0]     paddr,
+    input  logic [           31:0]     pwdata,
+    input  logic [            3:0]     pstrb,
+    input  logic [            2:0]     pprot,
+    output logic                       pready,
+    output logic [           31:0]     prdata,
+    output logic                       pslverr
+);
+  import otf_pkg::*;
+
+  // Reset tree leaves
+  typedef enum int unsigned {
+    LeafIngress,
+    LeafGeom,
+    LeafHitstore,
+    LeafHough,
+    LeafScan,
+    LeafSched,
+    LeafSelect,
+    LeafEgress,
+    LeafCfg,
+    LeafWorker0
+  } dp_leaf_e;
+
+  localparam int unsigned NumDpLeaves = LeafWorker0 + NUM_WORKERS;
+
+  logic [NumDpLeaves-1:0] dp_rst_n;
+  logic dp_rst_done;
+  logic apb_rst_n;
+  logic apb_rst_done;
+
+  // Unit interfaces
+  otf_cfg_if cfg_if ();
+  otf_geotab_if geotab_if ();
+  otf_lane_if lane_if ();
+  otf_geom_if geom_if ();
+  otf_fill_ctl_if fill_if ();
+  otf_event_if event_if ();
+  otf_hs_rd_if hs_rd_if ();
+  otf_bin_if #(.NumCols(NUM_COLS)) bin_if ();
+  otf_slot_if slot_if ();
+  otf_cand_if cand_if ();
+  otf_kf_if kf_if[NUM_WORKERS] ();
+  otf_track_if track_if ();
+  otf_retire_if retire_if ();
+
+  stat_t ingress_stat;
+  stat_t hough_stat;
+  stat_t scan_stat;
+  stat_t sched_stat;
+  stat_t select_stat;
+  stat_t egress_stat;
+
+  logic ingress_idle;
+  logic hough_idle;
+  logic scan_idle;
+  logic sched_idle;
+  logic egress_idle;
+
+  logic [127:0] egress_tdata;
+  logic egress_tvalid;
+  logic egress_tlast;
+
+  // Reset trees
+  otf_rst_tree #(
+      .NumLeaves(NumDpLeaves)
+  ) u_dp_rst (
+      .clk       (clk),
+      .rst_n_in  (rst_n),
+      .rst_n_leaf(dp_rst_n),
+      .done      (dp_rst_done)
+  );
+
+  otf_rst_tree #(
+      .NumLeaves(1)
+  ) u_apb_rst (
+      .clk       (clk),
+      .rst_n_in  (presetn),
+      .rst_n_leaf(apb_rst_n),
+      .done      (apb_rst_done)
+  );
+
+  // Link handshake follows reset-done
+  assign link_tready = {NUM_LINKS{dp_rst_done}};
+
+  // Configuration
+  otf_cfg #(
+      .FIT_D0        (FIT_D0),
+      .HIT_DROP_REFIT(HIT_DROP_REFIT),
+      .NUM_COLS      (NUM_COLS),
+      .NUM_WORKERS   (NUM_WORKERS)
+  ) u_cfg (
+      .clk         (clk),
+      .presetn     (apb_rst_n),
+      .rst_n       (dp_rst_n[LeafCfg]),
+      .apb_rst_done(apb_rst_done),
+      .dp_rst_done (dp_rst_done),
+      .psel        (psel),
+      .penable     (penable),
+      .pwrite      (pwrite),
+      .paddr       (paddr),
+      .pwdata      (pwdata),
+      .pstrb       (pstrb),
+      .pprot       (pprot),
+      .pready      (pready),
+      .prdata      (prdata),
+      .pslverr     (pslverr),
+      .cfg         (cfg_if),
+      .geotab      (geotab_if)
+  );
+
+  assign cfg_if.stat = ingress_stat | hough_stat | scan_stat | sched_stat | select_stat | egress_stat;
+  assign cfg_if.dp_idle = ingress_idle && hough_idle && scan_idle && sched_idle && egress_idle;
+
+  // Front end
+  otf_ingress #(
+      .NUM_LINKS(NUM_LINKS)
+  ) u_ingress (
+      .clk        (clk),
+      .rst_n      (dp_rst_n[LeafIngress]),
+      .link_tdata (link_tdata),
+      .link_valid (link_tvalid & link_tready),
+      .link_tlast (link_tlast),
+      .cfg        (cfg_if),
+      .lane       (lane_if),
+      .ev         (event_if),
+      .fill       (fill_if),
+      .stat       (ingress_stat),
+      .idle       (ingress_idle)
+  );
+
+  otf_geom u_geom (
+      .clk   (clk),
+      .rst_n (dp_rst_n[LeafGeom]),
+      .cfg   (cfg_if),
+      .geotab(geotab_if),
+      .lane  (lane_if),
+      .geo   (geom_if)
+  );
+
+  otf_hitstore u_hitstore (
+      .clk  (clk),
+      .rst_n(dp_rst_n[LeafHitstore]),
+      .geo  (geom_if),
+      .hs   (hs_rd_if)
+  );
+
+  // Hough array and scan
+  otf_hough #(
+      .NUM_COLS(NUM_COLS)
+  ) u_hough (
+      .clk  (clk),
+      .rst_n(dp_rst_n[LeafHough]),
+      .geo  (geom_if),
+      .fill (fill_if),
+      .bin  (bin_if),
+      .stat (hough_stat),
+      .idle (hough_idle)
+  );
+
+  otf_scan #(
+      .NUM_COLS(NUM_COLS)
+  ) u_scan (
+      .clk  (clk),
+      .rst_n(dp_rst_n[LeafScan]),
+      .cfg  (cfg_if),
+      .ev   (event_if),
+      .bin  (bin_if),
+      .hs   (hs_rd_if),
+      .fill (fill_if),
+      .slot (slot_if),
+      .cand (cand_if),
+      .stat (scan_stat),
+      .idle (scan_idle)
+  );
+
+  // Kalman path
+  otf_kfsched #(
+      .NUM_WORKERS(NUM_WORKERS),
+      .NUM_ENTRIES(NUM_ENTRIES),
+      .NUM_EVENTS (NUM_EVENTS)
+  ) u_kfsched (
+      .clk  (clk),
+      .rst_n(dp_rst_n[LeafSched]),
+      .cfg  (cfg_if),
+      .cand (cand_if),
+      .kf   (kf_if),
+      .track(track_if),
+      .stat (sched_stat),
+      .idle (sched_idle)
+  );
+
+  for (genvar worker = 0; worker < NUM_WORKERS; worker++) begin : g_worker
+    otf_kfupd #(
+        .FIT_D0(FIT_D0)
+    ) u_kfupd (
+        .clk  (clk),
+        .rst_n(dp_rst_n[LeafWorker0+worker]),
+        .cfg  (cfg_if),
+        .kf   (kf_if[worker])
+    );
+  end
+
+  // Refit stage
+  if (HIT_DROP_REFIT) begin : g_refit
+    $fatal(1, "otf_top: HIT_DROP_REFIT = 1 is not built in this release");
+  end
+
+  // Select and egress
+  otf_select u_select (
+      .clk  (clk),
+      .rst_n(dp_rst_n[LeafSelect]),
+      .cfg  (cfg_if),
+      .track(track_if),
+      .ret  (retire_if),
+      .stat (select_stat)
+  );
+
+  otf_egress #(
+      .NUM_SLOTS(NumSlots)
+  ) u_egress (
+      .clk       (clk),
+      .rst_n     (dp_rst_n[LeafEgress]),
+      .slot      (slot_if),
+      .ret       (retire_if),
+      .out_tdata (egress_tdata),
+      .out_tvalid(egress_tvalid),
+      .out_tlast (egress_tlast),
+      .out_tready(trk_tready && dp_rst_done),
+      .stat      (egress_stat),
+      .idle      (egress_idle)
+  );
+
+  // Output handshake follows reset-done
+  assign trk_tdata  = egress_tdata;
+  assign trk_tlast  = egress_tlast;
+  assign trk_tvalid = egress_tvalid && dp_rst_done;
+
+endmodule
