@@ -5,24 +5,76 @@ NPROC := $(shell nproc)
 BUILD := build
 PYTHON ?= python3
 VERILATOR ?= verilator
+YOSYS ?= yosys
+export TMPDIR ?= /tmp
+
+# Shipped builds as FIT_D0/HIT_DROP_REFIT pairs
+BUILDS := 0/0
 
 VFLAGS := --binary --assert --timing -j $(NPROC) -Wno-fatal \
-	--x-assign unique --x-initial unique -O2
+	--x-assign unique --x-initial unique -O2 lint/verilator.vlt
 
 UNITS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: help test unit-tests $(addprefix unit-,$(UNITS))
+.PHONY: help lint elab test unit-tests top-tests mutants mutants-draw score random model
 
 help:
-	@echo "targets: lint test elab mutants unit-<name> ($(UNITS))"
+	@echo "targets: lint elab test unit-tests top-tests mutants mutants-draw score random model unit-<name>"
+	@echo "units: $(UNITS)"
+
+# Verilator -Wall and slang on every shipped build
+lint:
+	@for b in $(BUILDS); do \
+		d0=$${b%/*}; rf=$${b#*/}; \
+		echo "lint: verilator FIT_D0=$$d0 HIT_DROP_REFIT=$$rf"; \
+		$(VERILATOR) --lint-only -Wall lint/verilator.vlt -f rtl/otf.f -f rtl/checks.f --top-module otf_top \
+			-GFIT_D0=$$d0 -GHIT_DROP_REFIT=$$rf || exit 1; \
+		echo "lint: slang FIT_D0=$$d0 HIT_DROP_REFIT=$$rf"; \
+		slang -q -f rtl/otf.f --top otf_top -G FIT_D0=$$d0 -G HIT_DROP_REFIT=$$rf || exit 1; \
+	done
+	@echo "lint: clean"
+
+# Yosys reads the whole design and checks its structure
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	@echo "elab: clean"
 
 # Unit testbench: dv/unit/NAME/tb_NAME.sv with tb.f, RTL from rtl/NAME/NAME.f
 unit-%:
 	@mkdir -p $(BUILD)/unit-$*
 	@if [ -f dv/unit/$*/gen_vectors.py ]; then \
 		$(PYTHON) dv/unit/$*/gen_vectors.py $(CURDIR)/$(BUILD)/unit-$* || exit 1; fi
-	$(VERILATOR) $(VFLAGS) -f rtl/common/common.f $(foreach f,$(wildcard rtl/$*/$*.f),-f $(f)) \
+	@echo "unit-$*: compiling"
+	@$(VERILATOR) $(VFLAGS) -f rtl/common/common.f $(foreach f,$(wildcard rtl/$*/$*.f),-f $(f)) \
 		-f dv/unit/$*/tb.f --top-module tb_$* -Mdir $(BUILD)/unit-$*/obj > $(BUILD)/unit-$*/build.log 2>&1 \
 		|| { tail -40 $(BUILD)/unit-$*/build.log; exit 1; }
-	cd $(BUILD)/unit-$* && ./obj/Vtb_$* +verilator+rand+reset+2 +verilator+seed+1 | tee run.log
+	@cd $(BUILD)/unit-$* && ./obj/Vtb_$* +verilator+rand+reset+2 +verilator+seed+1 | tee run.log
 	@grep -q "^TEST PASSED" $(BUILD)/unit-$*/run.log
+
+unit-tests:
+	@bash scripts/run_tests.sh units
+
+top-tests:
+	@bash scripts/run_tests.sh top
+
+# Everything CI runs as its test step
+test:
+	@bash scripts/run_tests.sh all
+
+# Mutation runs on the committed table
+mutants:
+	$(PYTHON) scripts/mutants.py run
+
+mutants-draw:
+	$(PYTHON) scripts/mutants.py draw
+
+# Targets of the requirements on generator events
+score:
+	@bash scripts/run_tests.sh score
+
+random:
+	@bash scripts/run_tests.sh random
+
+model:
+	$(PYTHON) dv/model/test_model.py

@@ -1,0 +1,207 @@
+#!/usr/bin/env python3
+"""Mutation runs: draw one-line RTL faults into a table, then run each against its test."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+ENABLED = ROOT / "dv" / "mutants" / "enabled.txt"
+KNOWN = ROOT / "dv" / "tests" / "known_failures.txt"
+WORK = ROOT / "build" / "mutants"
+COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
+TOTAL = 30
+SEED = "otoro-tf mutants"
+
+# Fault operators in a fixed order: pattern, replacement
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"(?<![<>=!-])>(?![>=])", ">="),
+    (r"(?<=[\w)\]])\s\+\s(?=[\w(])", " - "),
+    (r"(?<=[\w)\]])\s-\s(?=[\w(])", " + "),
+    (r"!(?=[a-z_(])(?!=)", ""),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r">>>", ">>"),
+    (r"'0", "'1"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|valid|ready|state|busy|full|empty|done|count|ptr|pending|grant|free|idle|hold|last)\w*"
+)
+
+
+def units():
+    """Unit folders under rtl/ whose lines can be drawn."""
+    skip = {"common", "top"}
+    return sorted(p.name for p in (ROOT / "rtl").iterdir() if p.is_dir() and p.name not in skip)
+
+
+def candidate_lines():
+    """Every mutable RTL line, classed as control or data."""
+    lines = []
+    for unit in units():
+        for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+            if path.name.endswith("_checks.sv"):
+                continue
+            text = path.read_text().splitlines()
+            if text and "generated" in text[0].lower():
+                continue
+            in_logic = False
+            for number, line in enumerate(text, start=1):
+                stripped = line.strip()
+                if stripped.startswith(("always", "assign")):
+                    in_logic = True
+                if not in_logic or stripped.startswith("//") or "assert" in stripped or "$" in stripped:
+                    continue
+                if not any(re.search(pattern, line) for pattern, _ in OPERATORS):
+                    continue
+                kind = "control" if CONTROL_WORDS.search(line) else "data"
+                lines.append((unit, kind, str(path.relative_to(ROOT)), number, line))
+    return lines
+
+
+def shuf(items, count):
+    """Draw with shuf on a fixed random source so the draw can be repeated."""
+    source = ROOT / "build" / "mutants-seed"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes((SEED * 4096).encode())
+    text = "\n".join(str(i) for i in range(len(items))) + "\n"
+    out = subprocess.run(
+        ["shuf", "-n", str(count), f"--random-source={source}"],
+        input=text, capture_output=True, text=True, check=True,
+    ).stdout.split()
+    return [items[int(i)] for i in out]
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    rows = []
+    for line in TABLE.read_text().splitlines()[1:]:
+        fields = line.split("\t")
+        rows.append(dict(zip(COLUMNS, fields + [""] * (len(COLUMNS) - len(fields)))))
+    return rows
+
+
+def write_table(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    out = ["\t".join(COLUMNS)]
+    for row in rows:
+        out.append("\t".join(str(row[c]) for c in COLUMNS))
+    TABLE.write_text("\n".join(out) + "\n")
+
+
+def draw(_args):
+    """Add rows until the table holds TOTAL faults, half of them in control logic."""
+    rows = read_table()
+    taken = {(r["file"], r["line"]) for r in rows}
+    pool = [c for c in candidate_lines() if (c[2], str(c[3])) not in taken]
+    want = {"control": TOTAL // 2, "data": TOTAL - TOTAL // 2}
+    for row in rows:
+        want[row["kind"]] -= 1
+    next_id = len(rows) + 1
+    for kind in ("control", "data"):
+        picks = shuf([c for c in pool if c[1] == kind], max(want[kind], 0))
+        for unit, kind_, path, number, line in picks:
+            applicable = [(p, r) for p, r in OPERATORS if re.search(p, line)]
+            pattern, replacement = applicable[0]
+            new = re.sub(pattern, replacement, line, count=1)
+            rows.append({
+                "id": f"M{next_id:02d}", "unit": unit, "kind": kind_, "file": path, "line": number,
+                "old": line.strip(), "new": new.strip(), "test": f"unit-{unit}", "waiver": "",
+            })
+            next_id += 1
+            print(f"draw: {rows[-1]['id']} {path}:{number} {kind_}")
+    write_table(rows)
+    print(f"draw: {len(rows)} rows in {TABLE.relative_to(ROOT)}")
+
+
+def run_one(row):
+    """Apply one fault to a copy of the tree and run its test there."""
+    work = WORK / row["id"]
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    for item in ("rtl", "dv", "lint", "scripts", "syn", "Makefile"):
+        src = ROOT / item
+        if src.is_dir():
+            shutil.copytree(src, work / item)
+        elif src.exists():
+            shutil.copy2(src, work / item)
+    path = work / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return row, "stale", "line no longer matches the table"
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    test = row["test"]
+    env = dict(os.environ, MAKEFLAGS="")
+    if test.startswith("unit-"):
+        proc = subprocess.run(["make", "--no-print-directory", test], cwd=work, env=env,
+                              capture_output=True, text=True, timeout=1800)
+        built = (work / "build" / test / "obj" / f"Vtb_{test[5:]}").exists()
+    else:
+        proc = subprocess.run(["bash", "scripts/run_tests.sh", "top"], cwd=work, env=env,
+                              capture_output=True, text=True, timeout=3600)
+        built = (work / "build" / "top" / "obj" / "Vtb_top").exists()
+    (work / "result.log").write_text(proc.stdout + proc.stderr)
+    if not built:
+        return row, "nobuild", "the mutated copy does not build"
+    return row, ("killed" if proc.returncode != 0 else "survived"), ""
+
+
+def run(args):
+    rows = read_table()
+    if not rows:
+        print("mutants: no table")
+        return 1
+    enabled = set()
+    if ENABLED.exists():
+        enabled = {l.split()[0] for l in ENABLED.read_text().splitlines() if l.strip() and not l.startswith("#")}
+    chosen = [r for r in rows if r["unit"] in enabled]
+    skipped = len(rows) - len(chosen)
+    print(f"mutants: {len(chosen)} of {len(rows)} rows enabled, {skipped} wait for their unit's tests")
+    known = KNOWN.read_text() if KNOWN.exists() else ""
+    jobs = max(1, (os.cpu_count() or 2) // 2)
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for row, status, note in pool.map(run_one, chosen):
+            results.append((row, status, note))
+            print(f"mutants: {row['id']} {row['file']}:{row['line']} {status} {note}".rstrip())
+    bad = 0
+    killed = 0
+    for row, status, note in results:
+        if status == "killed":
+            killed += 1
+        elif status == "survived" and (row["waiver"] or f"mutant-{row['id']} " in known):
+            print(f"mutants: {row['id']} survives, listed: {row['waiver'] or 'known issue'}")
+        else:
+            bad += 1
+    print(f"mutants: {killed} killed, {len(results) - killed} not killed, {bad} of them unlisted")
+    return 1 if bad else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="cmd", required=True)
+    sub.add_parser("draw")
+    sub.add_parser("run")
+    args = parser.parse_args()
+    return {"draw": draw, "run": run}[args.cmd](args) or 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
