@@ -1,0 +1,169 @@
+Otoro-TF back end
+=================
+
+Select
+------
+
+otf_select receives every fitted track from the scheduler and turns it into exactly one retirement for egress.
+It converts the final Kalman state with otf_kf_export, which gives the track word fields, the fitted Hough
+column and row, and phiT. It then applies the cuts with the settings of the bank stamped on the track's
+event. A track is kept when all of these hold:
+
+* ``chi2_rphi`` <= CHI2_CUT_RPHI, both in the 14-bit track word format (LSB 2^-6, saturated at 0x3FFF);
+* ``chi2_rz`` <= CHI2_CUT_RZ, in the same format;
+* \|``qopt``\| <= QOPT_CUT, where ``qopt`` is the signed 16-bit track word field and its magnitude is taken
+  without overflow (\|-32768\| = 32768);
+* the fitted column and row are both equal to the column and row of the bin that produced the candidate. A
+  fitted point outside the array matches no bin, so such a track is rejected.
+
+The last rule removes duplicates. A track crosses two or three neighbouring bins, each of which becomes a
+candidate, and only the candidate whose bin contains the fitted (q/pT, phiT) survives.
+
+A kept track retires with ``accept`` = 1 and its track word. A rejected track retires with ``accept`` = 0.
+Retirements leave in the order in which the tracks arrived, and egress accepts one per cycle.
+
+Track word flags
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Flag
+     - Value
+   * - sat
+     - Saturation flag of the final state
+   * - refit
+     - The track was refitted (from the scheduler)
+   * - overlap
+     - phiT lies within OVERLAP_BAND of a sector edge, defined below
+
+phiT is a 20-bit binary angle relative to the sector centre (2^20 = 2 pi), the same format as SECTOR_PHI and
+OVERLAP_BAND. The sector edges lie at plus and minus 10 degrees, which is EdgePhi = 29127 = round(2^20 / 36).
+With A = \|phiT\| taken as a 20-bit unsigned value, the flag is set when EdgePhi - OVERLAP_BAND <= A <=
+EdgePhi + OVERLAP_BAND, with the lower bound clamped at zero. The flag is computed for every track but appears
+only on kept ones.
+
+SAT_TRACKS counts every track that reaches select with the saturation flag set, whether kept or not.
+
+Egress
+------
+
+otf_egress is the reorder buffer between the Kalman path and the track output. It holds up to eight events,
+one per event slot, and sends them in the order in which the scan started them.
+
+Event slots
+~~~~~~~~~~~
+
+When the scan starts an event it offers the event record on the slot port. In the handshake cycle egress
+either grants the lowest-numbered free slot (``start_drop`` = 0, ``start_slot``) or drops the event
+(``start_drop`` = 1) when all eight slots are in use. A slot is in use from its grant until the cycle in which
+the trailer of its event enters the output pipeline, and it can be granted again in the next cycle.
+
+For each slot egress keeps the event record, the candidate count and flags reported by the done handshake, a
+count of retired candidates, a count of accepted candidates and a 128-bit bitmap of accepted candidate ids.
+The bitmap and both counts are cleared at the grant. An accepted track word is written to region[slot][cand],
+one of eight 128 x 128 regions. Rejected candidates only advance the retired count. Retirements of different
+events and of one event can arrive in any order.
+
+Emission
+~~~~~~~~
+
+The head event is sent once its done handshake has been received and its retired count equals its candidate
+count. Its accepted tracks are sent in increasing candidate id, found one per cycle in the bitmap by a staged
+priority encoder, followed by its trailer. Egress starts the next event two cycles after the previous trailer
+is issued, so an event with *n* tracks occupies the output for *n* + 3 cycles when the output is not held off.
+
+The output is an AXI4-Stream master driven from registers. Once ``out_tvalid`` is high, ``out_tdata`` and
+``out_tlast`` hold their values until a cycle in which ``out_tready`` is high. ``out_tlast`` is set on every
+trailer and only there. A four-word FIFO sits in front of the output register, and a word is issued only when
+the FIFO has room for it, so the RAM read pipeline never has to stop.
+
+Trailer of a sent event
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Value
+   * - tag, hit_count, bank, late_links
+     - From the event record given at the start handshake
+   * - track_count
+     - Number of accepted candidates, which is the number of track words sent before the trailer
+   * - cand_count
+     - Candidate count from the done handshake
+   * - flags
+     - OR of the event record flags, the done flags, and TRAILER_LOST when a trailer has been lost since the
+       previous trailer was issued. DROPPED is 0
+   * - reserved
+     - 0
+
+Dropped events
+~~~~~~~~~~~~~~
+
+A dropped event gets no slot, and the scan sends none of its candidates. Egress records it in an ordered
+queue of drop records that is shared in order with the slot events, so its trailer leaves between the events
+that arrived before and after it. A record holds a first tag, a count of events, a bank, the OR of the events'
+flags and the OR of their late links. A dropped event extends the record at the tail of the queue when all of
+these hold:
+
+* the tail of the queue is a drop record, so no slot event arrived since the previous dropped event;
+* its tag is the record's last tag plus one, modulo 256;
+* its bank equals the record's bank;
+* the record holds fewer than 256 events.
+
+Otherwise it starts a new record. The queue holds NumDropRecords = 9 drop records. Without tag jumps or bank
+changes the records are separated by slot events, so eight slots bound the queue to nine records and no
+trailer is lost however long the output is held off. When a new record is needed and nine are queued, the
+dropped event's trailer is lost. EVENTS_DROPPED and TRAILER_LOST both count it, and the next trailer issued
+carries the TRAILER_LOST flag.
+
+At the head of the queue a record is expanded into one trailer per event, one per cycle, with these fields:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Value
+   * - tag
+     - First tag plus the event's position in the record, modulo 256
+   * - track_count, cand_count, hit_count
+     - 0
+   * - bank
+     - The record's bank
+   * - flags
+     - OR of the record's flags, with DROPPED set, and TRAILER_LOST as for sent events
+   * - late_links
+     - OR of the record's late links
+
+Counters and status
+~~~~~~~~~~~~~~~~~~~
+
+Egress reports ``event_out`` with the event's bank in ``event_out_bank`` when the trailer of a sent event
+is transferred, and ``event_drop`` when it drops an event, with that event's bank in ``event_out_bank``. The
+two never pulse in the same cycle: a drop is reported in the first cycle after its handshake in which no
+trailer is reported, and ``start_ready`` stays low until it has been reported. ``trailer_lost`` pulses with
+``event_drop`` when the trailer is lost. ``idle`` is high when no slot is in use, the queue is empty and no
+word is in the output pipeline.
+
+Timing-dependent outcomes
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The following depend on when the output is held off, not on the event contents:
+
+* which events are dropped, and therefore which drop records are formed, which flags a dropped event's
+  trailer carries, and which trailers are lost;
+* which trailer carries TRAILER_LOST.
+
+The order of the output words, the contents of every event that is not dropped, and the presence of exactly
+one trailer for every event whose trailer is not lost are independent of timing.
+
+Reset
+~~~~~
+
+``rst_n`` empties every slot, the drop record queue and the output pipeline. Events in flight are lost
+without trailers. ``start_ready``, ``done_ready`` and the retirement ``ready`` are low while the reset is in
+effect, and the top holds the output ``tvalid`` low until the reset tree has released every unit.

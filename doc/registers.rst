@@ -1,0 +1,397 @@
+Otoro-TF registers
+==================
+
+Registers
+---------
+
+You configure the block through an APB4 slave with 32-bit data and a 16-bit byte address. Every register is
+32 bits wide and word aligned. Fields not listed read as zero, and writes to them are ignored. ``pprot`` is
+accepted and ignored.
+
+The algorithm settings are held three times: in a shadow register that you write, and in two banks that the
+data path reads. You write the shadows and then set CTRL.COMMIT. The shadows are copied into the inactive
+bank, which then becomes the active bank, once no event stamped with that bank is still in flight. Every event
+is stamped at ingress with the bank that is active when it opens and keeps that bank to the end, so a shadow
+write never disturbs a running event. Reading a shadow register returns the shadow, not the active bank.
+
+Transfers
+~~~~~~~~~
+
+Every access has exactly one wait state. ``pready`` is low in the first cycle of the access phase and high in
+the second, in which ``prdata`` and ``pslverr`` are valid. A write takes effect at the clock edge that ends the
+first access-phase cycle, so an access that starts after the write completes sees it. Read data is sampled at
+the edge that ends the setup cycle.
+
+A GEO_CMD read command (value 2) holds ``pready`` low until the geometry unit returns the entry, which is then
+in GEO_DATA0 to GEO_DATA3 when the access completes.
+
+Byte strobes
+~~~~~~~~~~~~
+
+A write changes only the bytes whose ``pstrb`` bit is set. A byte whose strobe is clear keeps its value, and
+command bits in it (CTRL.COMMIT, CTRL.CLEAR_COUNTERS, GEO_CMD) do nothing. A write with ``pstrb`` = 0 to a
+writable register completes without error and changes nothing. Read transfers ignore ``pstrb``.
+
+Errors
+~~~~~~
+
+An access ends with ``pslverr`` in these cases, and then changes nothing:
+
+* the address is not listed in the register map, or ``paddr[1:0]`` is not zero;
+* a write to a read-only register (ID, STATUS, BUILD, the counters);
+* a read of GEO_CMD, which is write-only;
+* a GEO_CMD write whose byte 0 is not 1 or 2 (with ``pstrb[0]`` set);
+* a GEO_CMD write or a BLOCK_LAYER write while CTRL.ENABLE is 1, while the data path is not idle
+  (STATUS.DP_IDLE = 0), or while the data path is in reset (STATUS.DP_IN_RESET = 1);
+* a GEO_CMD read command during which the data path enters reset before the entry returns.
+
+Resets
+~~~~~~
+
+``pready`` stays low while ``presetn`` is in effect, so no transfer is accepted. If ``presetn`` is first
+sampled high at edge *k*, the first access can complete at edge *k* + 3. A transfer in progress when
+``presetn`` is asserted is abandoned, and the master must start it again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Reset
+     - Effect on the registers
+   * - ``presetn`` alone
+     - Every register marked APB in the reset column, every shadow and every counter returns to its reset
+       value, and a pending commit is cancelled. The active banks, the active bank pointer, BLOCK_LAYER and the
+       geometry table keep their contents, and the data path keeps running on them. CTRL.ENABLE returns to 0,
+       which takes effect at the next event boundary.
+   * - ``rst_n`` alone
+     - No register, shadow, counter, bank or table changes. The APB port keeps working. A pending commit
+       completes during the reset because no event is in flight. GEO_CMD and BLOCK_LAYER writes end with
+       PSLVERR until the data path is out of reset.
+   * - Both together
+     - Power-on reset. Both banks and BLOCK_LAYER are loaded with their reset values and bank 0 becomes
+       active. The geometry table contents are undefined until you load them.
+
+BLOCK_LAYER is kept across ``presetn`` because it describes the contents of the geometry table, which
+survives that reset, and because geom reads it for every hit of a running event.
+
+Register map
+~~~~~~~~~~~~
+
+Access types are RO (read-only), RW, WO (write-only, reads end with PSLVERR), SH (read-write shadow, banked)
+and W1 (write 1 to act, reads 0). The reset column gives the value after ``presetn``, and for shadows also the
+value loaded into both banks at power-on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 10 14 38
+
+   * - Address
+     - Register
+     - Bits
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ID
+     - 31:0
+     - RO
+     - 0x4F544601
+     - Block identifier
+   * - 0x004
+     - CTRL.ENABLE
+     - 0
+     - RW
+     - 0
+     - Ingress opens new events only while set, checked when each event opens
+   * -
+     - CTRL.COMMIT
+     - 1
+     - W1
+     - 0
+     - Requests the copy of the shadows into the inactive bank
+   * -
+     - CTRL.CLEAR_COUNTERS
+     - 2
+     - W1
+     - 0
+     - Clears every counter at the edge that ends the first access-phase cycle
+   * - 0x008
+     - STATUS.ENABLED
+     - 0
+     - RO
+     - 0
+     - CTRL.ENABLE is set and the data path is out of reset
+   * -
+     - STATUS.COMMIT_PENDING
+     - 1
+     - RO
+     - 0
+     - A commit is waiting for the inactive bank to drain
+   * -
+     - STATUS.ACTIVE_BANK
+     - 2
+     - RO
+     - 0 at power-on
+     - Bank stamped on events that open now
+   * -
+     - STATUS.DP_IDLE
+     - 3
+     - RO
+     -
+     - No event is in flight in the data path
+   * -
+     - STATUS.DP_IN_RESET
+     - 4
+     - RO
+     -
+     - The data path reset is in effect
+   * -
+     - STATUS.LATE_LINKS
+     - 27:16
+     - RO
+     - 0
+     - Links that missed the marker timeout of the latest event that timed out
+   * - 0x00C
+     - BUILD.FIT_D0
+     - 0
+     - RO
+     - build
+     - FIT_D0 build parameter
+   * -
+     - BUILD.HIT_DROP_REFIT
+     - 1
+     - RO
+     - build
+     - HIT_DROP_REFIT build parameter
+   * -
+     - BUILD.NUM_COLS
+     - 15:8
+     - RO
+     - build
+     - Hough columns
+   * -
+     - BUILD.NUM_WORKERS
+     - 23:16
+     - RO
+     - build
+     - Kalman workers
+   * - 0x100 to 0x1AC
+     - counters
+     - 31:0
+     - RO
+     - 0
+     - Event and error counters, listed below
+   * - 0x200
+     - LINK_ENABLE
+     - 11:0
+     - SH
+     - 0xFFF
+     - Links taking part in event alignment, bit *i* for link *i*
+   * - 0x204
+     - MARKER_TIMEOUT
+     - 15:0
+     - SH
+     - (ingress)
+     - Cycles from the first marker of an event until the event closes without the missing links
+   * - 0x208
+     - SECTOR_PHI
+     - 19:0
+     - SH
+     - (geom)
+     - Sector centre, binary angle (2^20 = 2 pi)
+   * - 0x20C
+     - REF_RADIUS
+     - 15:0
+     - SH
+     - (geom)
+     - Reference radius rT of the Hough transform
+   * - 0x210
+     - PHI_ROW_SCALE
+     - 15:0
+     - SH
+     - (geom)
+     - Scale from phiT to Hough rows
+   * - 0x214
+     - COL_STEP_SCALE
+     - 15:0
+     - SH
+     - (geom)
+     - Scale from r - rT to the phiT step per column
+   * - 0x218
+     - BEND_TOL
+     - 2:0
+     - SH
+     - (geom)
+     - Half width of the bend window in columns
+   * - 0x21C
+     - MAJORITY
+     - 2:0
+     - SH
+     - 5
+     - Layers a bin needs to become a candidate
+   * - 0x220
+     - CHI2_CUT_RPHI
+     - 13:0
+     - SH
+     - 0x0800
+     - Largest r-phi chi-square kept, LSB 2^-6 (32.0)
+   * - 0x224
+     - CHI2_CUT_RZ
+     - 13:0
+     - SH
+     - 0x0800
+     - Largest r-z chi-square kept, LSB 2^-6 (32.0)
+   * - 0x228
+     - QOPT_CUT
+     - 15:0
+     - SH
+     - 0x5555
+     - Largest \|q/pT\| kept, LSB 2^-16 c/GeV (0.3333 c/GeV)
+   * - 0x22C
+     - OVERLAP_BAND
+     - 19:0
+     - SH
+     - 0x00B61
+     - Width of the overlap band at each sector edge, binary angle (1 degree)
+   * - 0x240 + 4p
+     - SEED_COV[p]
+     - 26:0
+     - SH
+     - (Kalman)
+     - Seed covariance diagonal of parameter *p* = 0 to 4
+   * - 0x260 + 4l
+     - HIT_VAR_RPHI[l]
+     - 15:0
+     - SH
+     - (Kalman)
+     - r-phi hit variance of layer *l* = 0 to 5
+   * - 0x280 + 4l
+     - HIT_VAR_Z[l]
+     - 15:0
+     - SH
+     - (Kalman)
+     - z hit variance of layer *l*
+   * - 0x300 + 4k
+     - BLOCK_LAYER[k]
+     - 2:0
+     - RW
+     - (geom), power-on only
+     - Layer owning geometry block *k* = 0 to 15, 7 for none. Written only while disabled and idle
+   * - 0x380
+     - GEO_ADDR
+     - 11:0
+     - RW
+     - 0
+     - Module id of the geometry entry
+   * - 0x384 + 4j
+     - GEO_DATA[j]
+     - 31:0
+     - RW
+     - 0
+     - Entry bits 32j + 31 to 32j, *j* = 0 to 3
+   * - 0x394
+     - GEO_CMD
+     - 1:0
+     - WO
+     -
+     - 1 writes GEO_DATA to entry GEO_ADDR, 2 reads the entry into GEO_DATA. Only while disabled and idle
+   * - 0x400 + 4(16l + b)
+     - MS_RPHI[l][b]
+     - 15:0
+     - SH
+     - (Kalman)
+     - r-phi multiple-scattering variance of layer *l*, \|q/pT\| bucket *b* = 0 to 15
+   * - 0x600 + 4(16l + b)
+     - MS_Z[l][b]
+     - 15:0
+     - SH
+     - (Kalman)
+     - z multiple-scattering variance of layer *l*, bucket *b*
+
+The meaning and scaling of the geometry and Kalman settings are given in the geometry and Kalman sections.
+The cuts and the overlap band are used by select as described in the back-end section.
+
+Counters
+~~~~~~~~
+
+Every counter is 32 bits, read-only, and saturates at 0xFFFFFFFF. The counters are cleared by ``presetn``
+and by CTRL.CLEAR_COUNTERS, not by ``rst_n``. An increment in the cycle of a clear is lost. A counter fed by
+a per-link pulse vector advances by the number of links that pulse in one cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 64
+
+   * - Address
+     - Counter
+     - Counts
+   * - 0x100
+     - EVENTS_IN
+     - Events opened by ingress
+   * - 0x104
+     - EVENTS_OUT
+     - Events whose trailer left the output, dropped events excluded
+   * - 0x108
+     - EVENTS_DROPPED
+     - Events dropped whole for lack of an event slot, including those whose trailer was lost
+   * - 0x10C
+     - WRONG_LAYER
+     - Hits discarded because their module is in a block of another layer
+   * - 0x110
+     - HIT_CAP
+     - Events that reached the 2,048-hit cap
+   * - 0x114
+     - MARKER_TIMEOUT
+     - Events closed by the marker timeout
+   * - 0x118
+     - TAG_MISMATCH
+     - Events whose markers did not all carry the event's tag
+   * - 0x11C
+     - TAG_JUMP
+     - Events whose tag is not the previous tag plus one
+   * - 0x120
+     - BIN_FULL
+     - Hits not stored because their bin layer already held four
+   * - 0x124
+     - CAND_CAP
+     - Events that had more than 128 candidates
+   * - 0x128
+     - TRAILER_LOST
+     - Dropped events whose trailer was lost because the drop record queue was full
+   * - 0x12C
+     - SAT_TRACKS
+     - Fitted tracks reaching select with the saturation flag set, kept or not
+   * - 0x130
+     - BAD_HIT
+     - Bad hit beats, summed over the links
+   * - 0x134
+     - STALE_MARKER
+     - Markers with an older tag discarded during resynchronisation, summed over the links
+   * - 0x140 + 4i
+     - LINK_FULL[i]
+     - Hits of link *i* = 0 to 11 discarded because its FIFO was full
+   * - 0x180 + 4i
+     - BAD_MARKER[i]
+     - Malformed markers on link *i*
+
+Commit
+~~~~~~
+
+Writing 1 to CTRL.COMMIT sets STATUS.COMMIT_PENDING at the edge that ends the first access-phase cycle. While
+it is set, otf_cfg counts the events in flight per bank. An event is counted from the cycle in which ingress
+opens it until its trailer leaves the output, or until egress drops it. When the count of the inactive bank is
+zero, the shadows are copied into that bank, the bank becomes active and COMMIT_PENDING clears, all at one
+edge. The copy takes the shadows as they are at that edge, so a second COMMIT before the copy has no further
+effect. The earliest copy is at the edge after COMMIT_PENDING is set.
+
+The bank counts rely on ingress reporting each opened event within two cycles of sampling the active bank. A
+COMMIT cannot complete sooner than three cycles after the previous copy, because an APB write takes that long,
+so an event opened just before a copy is always counted before the next copy is considered.
+
+Geometry table access
+~~~~~~~~~~~~~~~~~~~~~
+
+To load an entry, write its module id to GEO_ADDR, its 128 bits to GEO_DATA0 to GEO_DATA3, and 1 to GEO_CMD.
+To read it back, write GEO_ADDR and 2 to GEO_CMD, then read GEO_DATA0 to GEO_DATA3. Both commands, and writes
+to BLOCK_LAYER, are accepted only while CTRL.ENABLE is 0, STATUS.DP_IDLE is 1 and the data path is out of
+reset. Clear ENABLE and wait for DP_IDLE before you load the table.
