@@ -1,0 +1,192 @@
+Kalman scheduler
+================
+
+The Kalman scheduler (``otf_kfsched``) takes candidates from the scan, fits each one layer by layer on the
+Kalman workers, and hands one fitted track per candidate to select. It owns a table of ``NUM_ENTRIES``
+candidate entries split over ``NUM_WORKERS`` lanes, one lane per worker. A candidate is admitted into one
+lane and stays there until its track leaves. While a candidate waits for the results of one layer, other
+candidates of the same lane issue their updates, so the worker stays busy.
+
+The track of a candidate depends only on the contents of its beats and on the configuration bank named in
+its header. The lane it lands in, the other candidates in flight and any backpressure change when the track
+leaves, never what it contains.
+
+Parameters and ports
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``NUM_WORKERS``
+     - 6
+     - Lanes and workers
+   * - ``NUM_ENTRIES``
+     - 256
+     - Candidate entries over all lanes
+   * - ``NUM_EVENTS``
+     - 4
+     - Events whose candidates the scheduler holds at once
+   * - ``WORKER_LATENCY``
+     - ``KfLatency``
+     - Cycles from a request to its result on ``kf``, used only by the checks
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Port
+     - Type
+     - Use
+   * - ``clk``, ``rst_n``
+     - input
+     - Clock and synchronous active-low reset
+   * - ``cfg``
+     - ``otf_cfg_if.unit``
+     - Configuration banks, read for the seed covariance
+   * - ``cand``
+     - ``otf_cand_if.dst``
+     - Candidate beats from the scan
+   * - ``kf[NUM_WORKERS]``
+     - ``otf_kf_if.sched``
+     - One worker per lane
+   * - ``track``
+     - ``otf_track_if.src``
+     - Fitted tracks toward select
+   * - ``stat``
+     - ``otf_pkg::stat_t``
+     - ``sat_track`` pulses once per track that leaves with ``state.sat`` set, the other fields are zero
+   * - ``idle``
+     - output
+     - High when no candidate is held, staged or in a pipeline
+
+Entries are split over the lanes as evenly as possible, the first lanes taking the remainder. The full build
+has 43, 43, 43, 43, 42 and 42 entries.
+
+Filtering
+---------
+
+This section is the model of the scheduler. Every track field follows from it.
+
+Candidate hits
+~~~~~~~~~~~~~~
+
+A candidate arrives as a header beat and one to three hit beats. Each layer *l* has a hit list, empty at the
+header. The hit beats are taken in order, and within a beat the positions *i* = 0 to 7 with ``hit_valid[i]``
+set are taken in increasing *i*. Each such hit (``cand_hit_t``: layer, idx, pos) is appended to the list of
+its layer. The list of layer *l* has *n*\ :sub:`l` hits, and hit *k* of the list is numbered *k* = 0 to
+*n*\ :sub:`l` - 1. The ``counts`` field of the header is not used.
+
+The scan never sends more than four hits of one layer or a layer number above 5. Such a hit is not stored,
+and a checker flags it.
+
+Layer order
+~~~~~~~~~~~
+
+The layers with at least one hit are processed in increasing order of *n*\ :sub:`l`. Layers with the same
+count are processed in increasing layer number. Layers without hits are skipped. For example, counts of
+(2, 1, 1, 0, 2, 1) for layers 0 to 5 give the order 1, 2, 5, 0, 4.
+
+Kept states
+~~~~~~~~~~~
+
+A state record holds a ``kf_state_t``, and for each layer a chosen flag, the number *k* of the chosen hit and
+the chi-square increment of that update. The total chi-square of a record is ``chi2_rphi + chi2_rz`` of its
+state as a 17-bit unsigned sum.
+
+The kept list holds one to four records, ordered best first. Before the first layer it holds only the seed.
+The seed state is the output of ``otf_kf_seed`` for the header's ``col`` and ``row`` and the configuration
+bank ``cfg.bank[hdr.bank]``, and no layer is chosen.
+
+For each layer *L* of the order, one update is requested for every pair of a kept record and a hit of *L*.
+The children are numbered in issue order: for each kept record *p* in best-first order, for each hit *k* of
+the list in list order, child *c* = *p* x *n*\ :sub:`L` + *k*. A burst therefore has at most 16 children.
+
+Each request carries ``layer`` = *L*, ``bank`` = ``hdr.bank``, ``state`` = the state of record *p* and ``hit``
+= ``pos`` of hit *k*. The child record takes the ``state`` of the result and the parent's layer choices, and
+adds for layer *L* the chosen flag, the hit number *k* and the increment ``dchi2_rphi + dchi2_rz`` limited to
+65,535.
+
+The new kept list is made of the four children with the lowest total chi-square, sorted by total. Children
+with equal totals are kept in issue order (lower *c* first), so the list is the first four entries of a
+stable sort of the children by total. It replaces the previous list. A child whose ``state.sat`` is set
+competes like any other child and keeps its flag.
+
+Track
+~~~~~
+
+After the last layer the first record of the kept list is the track. A candidate without any hit gives the
+seed as its track.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - ``track_t`` field
+     - Value
+   * - ``slot``, ``cand``, ``col``, ``row``, ``bank``
+     - From the header
+   * - ``state``
+     - State of the best record
+   * - ``layer_mask``
+     - Bit *l* set for every layer with at least one hit
+   * - ``hit_idx[l]``
+     - ``idx`` of the chosen hit of layer *l*, zero for a layer without hits
+   * - ``dchi2[l]``
+     - Increment of the chosen update of layer *l*, zero for a layer without hits
+   * - ``refit``
+     - Zero
+
+Order and timing
+~~~~~~~~~~~~~~~~
+
+Tracks leave in any order, which is free, because egress places each track by slot and candidate id. The
+requests of one candidate appear on the worker of its lane in the order above, each burst in consecutive
+cycles. How the bursts of different candidates interleave, and the ``tag`` of each request, depend on
+timing and are not part of the model.
+
+Flow control
+------------
+
+Admission
+~~~~~~~~~
+
+Hit beats are always accepted. A header beat is accepted when both of these hold:
+
+* an entry is free in some lane after the candidates already accepted are counted, and
+* the scheduler holds candidates of fewer than ``NUM_EVENTS`` events, or the header's ``slot`` is one of them.
+
+Otherwise ``cand.ready`` stays low until an entry is freed or an event leaves. An event leaves the scheduler
+when its last held candidate leaves on ``track``. ``cand.ready`` is low during reset.
+
+Two cycles after the last beat of a candidate, the candidate is committed to the lane with the most free
+entries (the lowest lane number on a tie) and to the lowest free entry of that lane.
+
+Issue
+~~~~~
+
+Each lane issues one burst at a time, one request per cycle on its worker, and a new burst can follow in
+the next cycle. The candidates whose next burst is waiting are served in the order in which they were
+admitted, which is oldest event first and then lowest candidate id because the scan sends events in order
+and candidates in id order. Each result returns with the tag of its request (lane-local entry and child
+number), and the children overwrite the candidate's records in place. This is safe because the worker
+latency exceeds the longest burst, so every parent has been read before the first child is written. A
+candidate can issue its next burst once the last child of the current one has been inserted.
+
+Retirement
+~~~~~~~~~~
+
+After its last layer a candidate's best record is read and sent to a holding register of its lane. Reading
+a track takes one cycle of the lane's state memory and is done between bursts, ahead of any waiting burst.
+The lanes share the ``track`` output through a round-robin arbiter and a two-entry FIFO. The entry is freed
+when the track leaves its holding register. Every admitted candidate produces exactly one track.
+
+Reset
+-----
+
+A reset empties the table, the staging of a partly received candidate and every pipeline. The workers must be reset
+together with the scheduler, because a result of a request issued before the reset would be taken for a new
+one. The state and hit memories are not cleared, because an entry is written before it is read.
