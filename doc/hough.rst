@@ -1,0 +1,345 @@
+Hough array and scan
+====================
+
+The Hough array (``otf_hough``) fills one of two bin buffers from the hits of an
+event while the scan (``otf_scan``) reads the other buffer, finds the bins that
+reach the layer majority and sends them to the scheduler as candidates with
+their hit coordinates. The array has one lane per layer. Each lane has an input
+FIFO followed by ``NUM_COLS`` column cells (32 in the full build, 8 for layout
+and formal). A hit moves through the cells one column per cycle. Each cell adds
+the hit's phiT step once and marks one or two rows of its own bin memory when
+the column lies in the hit's bend window.
+
+Every cell owns one 64 x 47 bin memory per buffer, so the full build contains
+32 x 6 x 2 = 384 memories (each mapped to one ``fakeregfile_64x64`` macro). A
+row address of a memory is one phiT bin, and the memory of column *c*, layer *l*
+holds the bins of that column for that layer only.
+
+Fill
+----
+
+Each cycle geom delivers up to one hit per lane as an ``ht_hit_t``, and after
+the last hit of an event one cycle with ``eoe`` set and no valid lane. Every lane
+writes its hit, or an end-of-event token when ``eoe`` is set, together with
+``hbuf`` into its input FIFO. Geom cannot be stalled, so the FIFO must always
+accept. The array raises ``fill.hold`` while any lane FIFO has fewer than
+``FillHoldMargin`` (48) free entries.
+
+.. list-table:: Fill parameters
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Lane FIFO depth
+     - 128 entries of 60 bits (``otf_ram_1r1w``)
+   * - ``fill.hold``
+     - registered, high while any FIFO holds more than 80 entries
+   * - Cell write queue
+     - 4 entries, lane paused while any queue holds 2 or more
+   * - Cell pipeline
+     - 1 cycle per column, then 1 cycle to the write queue
+   * - Read-modify-write
+     - read, register, modify and write, 3 cycles, 1 per cycle per cell
+
+Rows marked in a column
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``phit`` and ``step`` are two's complement numbers with 12 fractional bits, in
+units of one row. Compute everything below on the raw integers.
+
+1. The left edge of column *c* is ``L = phit + c * step`` and the right edge is
+   ``R = L + step``. Column *c* of the array therefore receives the right edge of
+   column *c* - 1, which is the one add per cell.
+2. The row of an edge is ``floor(x / 4096)``, which is an arithmetic shift right
+   by 12. It rounds toward minus infinity, so a raw value of -1 gives row -1 and
+   -4096 gives row -1, while -4097 gives row -2.
+3. Let ``a = row(min(L, R))`` and ``b = row(max(L, R))``. The rows marked are the
+   members of ``{a, b}`` that lie in 0..63. When ``a = b`` at most one row is
+   marked. A row below 0 or above 63 is ignored, so a hit near the sector edge
+   can mark one row, or none, in a column.
+4. Column *c* is marked only when ``win_valid`` is 1 and
+   ``col_lo <= c <= col_hi`` (unsigned). A hit with ``win_valid`` = 0, a window
+   with ``col_lo > col_hi`` or a column outside the window passes through the
+   cell without a memory access. Columns are 0..``NUM_COLS`` - 1 and window
+   bounds beyond the last column have no effect.
+
+Geom must deliver ``|step| <= 4095``, so ``b - a`` is at most 1. A checker asserts
+this. The array keeps ``L`` in 21 bits and lets it wrap. Because
+``|L| < 288`` rows, a wrapped edge always lands outside 0..63 where the exact
+edge was also outside, so the rows marked equal the ones from exact arithmetic.
+
+Bin word
+~~~~~~~~
+
+A bin word is a ``bin_word_t`` of 47 bits.
+
+.. list-table:: Bin word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 46:44
+     - ``count``
+     - number of hits stored, 0 to 4
+   * - 43:33
+     - ``idx[3]``
+     - fourth hit
+   * - 32:22
+     - ``idx[2]``
+     - third hit
+   * - 21:11
+     - ``idx[1]``
+     - second hit
+   * - 10:0
+     - ``idx[0]``
+     - first hit
+
+A mark appends the hit index in slot ``idx[count]`` and increments ``count``.
+Slots at and above ``count`` read zero, because a clear writes zero and a mark
+writes only its own slot. The readout word is therefore fully defined by the
+event contents.
+
+Because each memory belongs to one layer, the hit list of a bin only ever holds
+hits of one lane. Hits of a lane pass every cell in lane order, which is the
+order ingress issued them and therefore increasing hit index, and each cell
+applies its marks in that order. A bin thus holds the first four hits of its
+layer, in increasing index order, that mark it. There is no order to define
+between lanes.
+
+A mark that finds ``count`` = 4 (the fifth or a later hit in a bin) is not
+stored and leaves the word unchanged. It sets FlagBinFull for the event, which
+is reported as ``fill_bin_full`` with ``fill_done``. ``stat.bin_full`` pulses
+once per event with the flag set, together with ``fill_done``.
+
+Write forwarding
+~~~~~~~~~~~~~~~~
+
+A mark reads its bin, appends and writes it back three cycles later, so two
+marks of one row in close succession would lose an update. The cell forwards
+the words written in the two previous cycles to the modify stage, and a pending
+word is forwarded only when both its buffer and its row match. The last marks of
+one event and the first of the next meet in a cell at the event boundary and
+use different buffers, so a row match alone must not forward.
+
+A hit that marks two rows queues two read-modify-writes. Each cell has a
+write queue of four entries, and a lane pauses all of its cells and its FIFO
+read two cycles after any of its queues reaches two entries. The pause does not
+change the order of hits in a lane, so bin contents do not depend on it.
+
+End of event
+~~~~~~~~~~~~
+
+The end-of-event token of each lane follows the lane's last hit through the
+cells. When all six tokens of a buffer have left the last column and no write
+of that buffer is queued or in flight, the array pulses ``bin.fill_done`` for one
+cycle with ``fill_buf`` and ``fill_bin_full``. Completions are reported in event
+order. The array never writes a buffer after its ``fill_done``.
+
+Reset and clearing
+~~~~~~~~~~~~~~~~~~
+
+After ``rst_n`` the array writes zero to all 64 rows of both buffers through the
+write ports of every memory, one row per cycle. ``fill.ready`` stays low until
+the last of those writes is made and then stays high. A reset in mid-event
+drops everything in flight and the clear then removes every mark of the lost
+event, so nothing depends on memory contents at power-up or after a reset.
+
+Readout port
+~~~~~~~~~~~~
+
+The scan reads and clears only the buffer it is sweeping, which the fill does
+not touch. A read (``rd_en``, ``rd_buf``, ``rd_row``) returns ``rd_data`` exactly
+``BinRdLatency`` (2) cycles later, ``rd_data[c][l]`` being the word of column
+*c*, layer *l*. ``rd_data`` comes straight from the memory outputs through the
+buffer select, so you must register it in the first stage that uses it. A clear
+(``clr_en``, ``clr_buf``, ``clr_row``) writes zero to that row of every memory of
+the buffer one cycle later. A read and a clear of the same row issued in the
+same cycle return the old word.
+
+Scan
+----
+
+The scan takes one event at a time. It holds the completions of the Hough array
+per buffer, and starts the oldest event record from ``ev`` once the fill of the
+record's ``hbuf`` is complete.
+
+Event slot
+~~~~~~~~~~
+
+The scan presents ``slot.start_valid`` with ``start_rec`` equal to the event
+record, with FlagBinFull added when the fill reported a full bin. The event
+record is popped in the handshake cycle. If egress answers ``start_drop``, the
+event is swept and cleared like any other but no candidate is sent and no
+``done`` is given, because the event holds no slot. Otherwise the slot number
+from ``start_slot`` is placed in every candidate header. After the last beat of
+the event has been accepted, the scan presents ``done_valid`` with the slot, the
+number of candidates sent (0 to 128) and the flags FlagBinFull and FlagCandCap.
+No other flag bit is set in ``done_flags``.
+
+Sweep and majority
+~~~~~~~~~~~~~~~~~~
+
+The sweep reads rows 0 to 63 of the readout buffer, one row of all
+``NUM_COLS`` x 6 memories per cycle, into a row latch. For each column it counts
+the layers whose ``count`` is nonzero. The bin is a candidate when that number
+is at least M, where M is ``MAJORITY`` of the event's configuration bank
+(``cfg.bank[rec.bank].majority``). M = 0 is treated as 1, so a candidate always
+has at least one hit, and M = 7 gives no candidate.
+
+Candidates are taken in sweep order: row 0 to 63 and, within a row, column 0 to
+``NUM_COLS`` - 1. Candidate ids count from 0 in that order. Only the first 128
+candidates of an event (ids 0 to 127) are sent. If a further bin passes the
+test, FlagCandCap is set for the event and ``stat.cand_cap`` pulses once. The
+sweep still reads and clears every row.
+
+A row is cleared after its last candidate has been read from it, or right
+after the majority test when it has none. Once all 64 rows are cleared and the
+last beat of the event has been accepted by the scheduler, the scan pulses
+``fill.release_valid`` for one cycle with ``release_buf`` equal to the event's
+``hbuf``. The release frees both the Hough buffer and the hitstore buffer.
+
+Candidate beats
+~~~~~~~~~~~~~~~
+
+A candidate is sent as one header beat followed by ``ceil(n / 8)`` hit beats,
+where n is the sum of the six bin counts. Every beat carries the same ``hdr``.
+
+.. list-table:: Candidate header (``cand_hdr_t``)
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``slot``
+     - event slot from egress
+   * - ``cand``
+     - candidate id
+   * - ``col``, ``row``
+     - the bin
+   * - ``counts[l]``
+     - ``count`` of the bin word of layer l (0 to 4)
+   * - ``bank``
+     - ``rec.bank`` of the event
+
+The header beat has ``header`` = 1, ``last`` = 0, ``hit_valid`` = 0 and zero
+hits. The hit list is layer 0 to 5 and, within a layer, the bin order. Hit k of
+the list goes to hit beat ``k / 8``, position ``k mod 8``. ``hit_valid`` marks
+the positions used, which always start at position 0, and unused positions are
+zero. The last hit beat has ``last`` = 1. Each hit is a ``cand_hit_t`` with the
+layer, the index and ``pos``, bits 53:0 of the hitstore word.
+
+The scan reads hit coordinates through ``otf_hs_rd_if`` from the event's
+``hbuf``. Index i is read from bank ``i mod 16`` at address ``i / 16`` and the
+word arrives ``HsRdLatency`` (2) cycles later. The hits of one beat are read in
+one cycle when their banks differ. When k hits of a beat share a bank, that beat
+takes k cycles.
+
+Throughput
+~~~~~~~~~~
+
+.. list-table:: Scan timing
+   :header-rows: 1
+
+   * - Item
+     - Cycles
+   * - Sweep, event without candidates
+     - 64 row reads, about 80 from start to release
+   * - Candidate read
+     - 1 read port cycle per candidate, shared with the sweep
+   * - Candidate output
+     - 1 + ``ceil(n / 8)`` beats, one per cycle, plus bank conflicts
+   * - Event overhead
+     - start handshake, pipeline fill and drain, done handshake
+
+The builder runs overlapped with the sweep, so an event takes about its beat
+count plus the event overhead. Output backpressure stops the builder and, when
+its queues fill, the sweep. The figures measured by the unit testbenches are
+listed in the Results section.
+
+Ports
+-----
+
+.. list-table:: ``otf_hough``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``NUM_COLS``
+     - parameter
+     - columns per lane, 32 or 8
+   * - ``clk``, ``rst_n``
+     - in
+     - clock, synchronous active-low reset
+   * - ``geo``
+     - ``otf_geom_if.hough``
+     - hits, end-of-event marker and ``hbuf`` from geom
+   * - ``fill``
+     - ``otf_fill_ctl_if.hough``
+     - ``hold`` and ``ready`` toward ingress
+   * - ``bin``
+     - ``otf_bin_if.hough``
+     - fill completion, readout and clear port toward the scan
+   * - ``stat``
+     - out
+     - ``bin_full`` pulse, other fields zero
+   * - ``idle``
+     - out
+     - nothing in flight and the reset clear finished
+
+.. list-table:: ``otf_scan``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``NUM_COLS``
+     - parameter
+     - columns, 32 or 8
+   * - ``clk``, ``rst_n``
+     - in
+     - clock, synchronous active-low reset
+   * - ``cfg``
+     - ``otf_cfg_if.unit``
+     - ``bank[].majority``
+   * - ``ev``
+     - ``otf_event_if.dst``
+     - event records from ingress
+   * - ``bin``
+     - ``otf_bin_if.scan``
+     - fill completion, readout and clears
+   * - ``hs``
+     - ``otf_hs_rd_if.scan``
+     - hitstore reads
+   * - ``fill``
+     - ``otf_fill_ctl_if.scan``
+     - buffer release
+   * - ``slot``
+     - ``otf_slot_if.scan``
+     - event start and done toward egress
+   * - ``cand``
+     - ``otf_cand_if.src``
+     - candidate beats
+   * - ``stat``
+     - out
+     - ``cand_cap`` pulse, other fields zero
+   * - ``idle``
+     - out
+     - no event held or in progress
+
+Checks
+------
+
+Bound checker modules assert the following in every simulation: no FIFO or
+write queue overflows or underflows, the step bound, that the word each mark
+modifies equals the last word written to that buffer and row (a shadow copy of
+every memory), that fill accesses never meet a scan access or clear in one
+buffer, that every hit index enters a lane once per event with indices
+0..n-1, valid and ready handshakes that hold their payload, and the candidate
+beat structure.
+
+Results
+-------
+
+The results are filled in from the unit testbenches (``make unit-hough`` and
+``make unit-scan``).
