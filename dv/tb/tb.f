@@ -1,0 +1,3 @@
+dv/tb/tb_top_pkg.sv
+dv/checkers/otf_hit_index_checker.sv
+dv/tb/tb_top.sv
