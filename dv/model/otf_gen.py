@@ -216,15 +216,34 @@ def build_geometry(seed, sector_phi=math.radians(50.0), blocks_per_layer=BLOCKS_
     return geometry
 
 
+def _signed_field(value, width):
+    low = -(1 << (width - 1))
+    high = (1 << (width - 1)) - 1
+    return max(low, min(high, value)) & ((1 << width) - 1)
+
+
+def bend_factor(module):
+    """Columns per bend unit at the module radius."""
+    return -48.0 / (BEND_GAIN[module.layer] * 0.5 * CURV_PER_QOPT * module.radius)
+
+
 def encode_entry(geometry, module):
-    """Provisional packing: centre x, y, z and direction, replaced by the table format of the geometry section."""
-    scale = 1 << 4
-    x = int(round(module.radius * math.cos(module.phi) * scale)) & 0xFFFFF
-    y = int(round(module.radius * math.sin(module.phi) * scale)) & 0xFFFFF
-    z = int(round(module.z * scale)) & 0xFFFFF
-    c = int(round(math.cos(module.phi) * (1 << 16))) & 0x3FFFF
-    s = int(round(math.sin(module.phi) * (1 << 16))) & 0x3FFFF
-    return x | (y << 20) | (z << 40) | (c << 60) | (s << 78)
+    """Table entry in the quadrant frame of the module centre."""
+    x = module.radius * math.cos(module.phi)
+    y = module.radius * math.sin(module.phi)
+    quad = int(round(math.atan2(y, x) / (0.5 * math.pi))) % 4
+    turn = -quad * 0.5 * math.pi
+    xq = x * math.cos(turn) - y * math.sin(turn)
+    yq = x * math.sin(turn) + y * math.cos(turn)
+    alpha = module.phi + 0.5 * math.pi + turn
+    entry = _signed_field(int(round(xq * 2048)), 24)
+    entry |= _signed_field(int(round(yq * 2048)), 24) << 24
+    entry |= _signed_field(int(round(math.cos(alpha) * 16384)), 16) << 48
+    entry |= _signed_field(int(round(math.sin(alpha) * 16384)), 16) << 64
+    entry |= _signed_field(int(round(module.z * 64)), 18) << 80
+    entry |= _signed_field(int(round(bend_factor(module) * 2048)), 16) << 98
+    entry |= quad << 114
+    return entry
 
 
 def encode_table(geometry):
