@@ -83,6 +83,7 @@ module tb_top;
   longint words_total;
   longint words_seen;
   longint trailers_seen;
+  longint skipped;
   longint last_activity;
   longint done_since;
 
@@ -192,9 +193,12 @@ module tb_top;
         tok
     )) begin
       expect_t e;
-      e.word = parse_hex(tok[1]);
       e.mask = '1;
-      if (tok[0] == "K") e.kind = ExpTrack;
+      if (tok.size() > 1) e.word = parse_hex(tok[1]);
+      if (tok[0] == "S") begin
+        e.kind = ExpSkip;
+        e.word = '0;
+      end else if (tok[0] == "K") e.kind = ExpTrack;
       else if (tok[0] == "T") e.kind = ExpTrailer;
       else if (tok[0] == "M") begin
         e.kind = ExpMasked;
@@ -248,6 +252,19 @@ module tb_top;
       status.error($sformatf(
                    "unexpected output word %0d at cycle %0d: %032h", words_seen - 1, cycle, data));
       return;
+    end
+    // Let any track words pass where the case skips an event's tracks
+    if (expect_q[0].kind == ExpSkip) begin
+      if (!last) begin
+        skipped++;
+        return;
+      end
+      void'(expect_q.pop_front());
+      if (expect_q.size() == 0) begin
+        status.error($sformatf(
+                     "unexpected trailer %0d at cycle %0d: %032h", words_seen - 1, cycle, data));
+        return;
+      end
     end
     e = expect_q.pop_front();
     mask = e.mask;
@@ -481,8 +498,9 @@ module tb_top;
 
   task automatic finish_run();
     $fclose(out_fd);
-    $display("[%0d] beats %0d, APB accesses %0d, words %0d, trailers %0d, resets %0d/%0d", cycle,
-             beats_sent, apb_done, words_seen, trailers_seen, dp_resets, apb_resets);
+    $display(
+        "[%0d] beats %0d, APB accesses %0d, words %0d (%0d not compared), trailers %0d, resets %0d/%0d",
+        cycle, beats_sent, apb_done, words_seen, skipped, trailers_seen, dp_resets, apb_resets);
     if (status.errors == 0) begin
       $display("TEST PASSED");
       $finish;
@@ -502,6 +520,7 @@ module tb_top;
     apb_done = 0;
     words_seen = 0;
     trailers_seen = 0;
+    skipped = 0;
     last_activity = 0;
     done_since = -1;
     dp_low_edge = 0;

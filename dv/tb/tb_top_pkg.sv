@@ -40,7 +40,8 @@ package tb_top_pkg;
   typedef enum int unsigned {
     ExpTrack,
     ExpTrailer,
-    ExpMasked
+    ExpMasked,
+    ExpSkip
   } exp_kind_e;
 
   typedef struct packed {
