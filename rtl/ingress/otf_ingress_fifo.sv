@@ -1,0 +1,110 @@
+// Ingress link FIFO
+
+module otf_ingress_fifo
+  import otf_ingress_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             clear,
+    input  logic                             wr_valid,
+    input  logic                             wr_last,
+    input  logic        [otf_pkg::LinkW-1:0] wr_data,
+    output logic                             full_drop,
+    output logic                             head_valid,
+    output fifo_entry_t                      head,
+    input  logic                             pop
+);
+
+  localparam int unsigned AddrW = $clog2(FifoDepth);
+  localparam int unsigned EntryW = $bits(fifo_entry_t);
+  localparam int unsigned CountW = $clog2(HeadDepth + 1);
+
+  logic [FifoPtrW-1:0] wr_ptr;
+  logic [FifoPtrW-1:0] rd_ptr;
+  logic [FifoPtrW-1:0] occupancy;
+  logic lost;
+  logic write;
+  logic room;
+
+  logic read;
+  logic read_pending;
+  logic [EntryW-1:0] ram_rdata;
+  fifo_entry_t [HeadDepth-1:0] head_q;
+  logic [CountW-1:0] head_count;
+
+  // Admit a hit below the reserve, a marker while any entry is free
+  assign room = wr_last ? (occupancy < FifoPtrW'(FifoDepth))
+                        : (occupancy < FifoPtrW'(FifoDepth - FifoReserve));
+  assign write = wr_valid && !clear && room;
+  assign full_drop = wr_valid && !clear && !room;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      wr_ptr <= '0;
+      lost   <= 1'b0;
+    end else if (write) begin
+      wr_ptr <= wr_ptr + 1'b1;
+      lost   <= 1'b0;
+    end else if (full_drop) begin
+      lost <= 1'b1;
+    end
+  end
+
+  // Count entries until the head logic takes them
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      occupancy <= '0;
+    end else begin
+      occupancy <= occupancy + FifoPtrW'(write) - FifoPtrW'(pop);
+    end
+  end
+
+  otf_ram_1r1w #(
+      .Depth(FifoDepth),
+      .Width(EntryW)
+  ) u_ram (
+      .clk  (clk),
+      .we   (write),
+      .waddr(wr_ptr[AddrW-1:0]),
+      .wdata({lost, wr_last, wr_data}),
+      .re   (read),
+      .raddr(rd_ptr[AddrW-1:0]),
+      .rdata(ram_rdata)
+  );
+
+  // Prefetch into the head registers from registered state only
+  assign read = (rd_ptr != wr_ptr) && ((head_count + CountW'(read_pending)) < CountW'(HeadDepth));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      rd_ptr       <= '0;
+      read_pending <= 1'b0;
+    end else begin
+      rd_ptr       <= rd_ptr + FifoPtrW'(read);
+      read_pending <= read;
+    end
+  end
+
+  // Shift the head registers on pop, fill behind the last valid one
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      head_count <= '0;
+    end else begin
+      head_count <= head_count + CountW'(read_pending) - CountW'(pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned e = 0; e < HeadDepth; e++) begin
+      if (read_pending && (CountW'(e) == head_count - CountW'(pop))) begin
+        head_q[e] <= fifo_entry_t'(ram_rdata);
+      end else if (pop && (e + 1 < HeadDepth)) begin
+        head_q[e] <= head_q[(e+1)%HeadDepth];
+      end
+    end
+  end
+
+  assign head_valid = (head_count != '0);
+  assign head = head_q[0];
+
+endmodule

@@ -1,0 +1,88 @@
+// Ingress link head
+
+module otf_ingress_head
+  import otf_pkg::*;
+  import otf_ingress_pkg::*;
+#(
+    parameter int unsigned LAYER = 0
+) (
+    input  link_mode_e                               mode,
+    input  logic                                     head_valid,
+    input  fifo_entry_t                              head,
+    input  logic        [GeomBlocks-1:0][LayerW-1:0] blk_layer,
+    input  logic                                     ev_open,
+    input  logic        [      TagW-1:0]             expect_tag,
+    input  logic                                     expect_hold,
+    input  logic                                     take,
+    input  logic                                     consume,
+    output logic                                     pop,
+    output stage_hit_t                               hit_fields,
+    output logic                                     avail,
+    output logic                                     done,
+    output logic                                     parked,
+    output logic                                     marker_ok,
+    output logic        [      TagW-1:0]             marker_tag,
+    output logic                                     first_marker,
+    output logic                                     flush_stop,
+    output logic                                     catchup_end,
+    output logic                                     bad_hit,
+    output logic                                     wrong_layer,
+    output logic                                     bad_marker,
+    output logic                                     stale_marker,
+    output logic                                     flag_bad_marker,
+    output logic                                     flag_loss
+);
+
+  // Reserved bits of a hit beat are ignored
+  // verilator lint_off UNUSEDSIGNAL
+  hit_beat_t hit;
+  // verilator lint_on UNUSEDSIGNAL
+  marker_beat_t marker;
+  logic is_marker;
+  logic is_hit;
+  logic good_hit;
+  logic removed;
+  logic older;
+  logic previous;
+  logic flushing;
+  logic flush_pop;
+  logic own_pop;
+
+  // Classify the head beat
+  assign hit = hit_beat_t'(head.data);
+  assign marker = marker_beat_t'(head.data);
+  assign is_marker = head_valid && head.last;
+  assign is_hit = head_valid && !head.last;
+  assign marker_ok = (marker.btype == BeatMarker) && (marker.tag_n == ~marker.tag) && (marker.rsvd == '0);
+  assign marker_tag = marker.tag;
+  assign good_hit = (hit.btype == BeatHit) && (blk_layer[hit.module_id[ModuleW-1-:GeomBlockW]] == LayerW'(LAYER));
+
+  assign hit_fields = '{module_id: hit.module_id, u: hit.u, v: hit.v, bend: hit.bend};
+
+  // Normal operation: hits to the zipper, a marker parks the link
+  assign avail = (mode == ModeRun) && is_hit && good_hit;
+  assign parked = (mode == ModeRun) && is_marker;
+  assign removed = (mode == ModeRun) && is_hit && !good_hit && ev_open;
+  assign bad_hit = removed && (hit.btype != BeatHit);
+  assign wrong_layer = removed && (hit.btype == BeatHit);
+  assign done = parked || (mode == ModeResync) || (mode == ModeOff);
+
+  // Flushes compare well-formed markers with the expected tag
+  assign flushing = (mode == ModeResync) || (mode == ModeCatchup);
+  assign older = tag_older(marker.tag, expect_tag);
+  assign previous = (marker.tag == expect_tag - 1'b1);
+  assign flush_stop = flushing && is_marker && marker_ok && !expect_hold && !older;
+  assign flush_pop = flushing && (is_hit || (is_marker && (!marker_ok || (!expect_hold && older))));
+  assign catchup_end = (mode == ModeCatchup) && is_marker && marker_ok && !expect_hold && previous;
+  assign stale_marker = (mode == ModeResync) && is_marker && marker_ok && !expect_hold && older;
+  assign flag_bad_marker = (mode == ModeResync) && is_marker && !marker_ok;
+
+  // Start-up discards through the first marker
+  assign first_marker = (mode == ModeStart) && is_marker;
+  assign bad_marker = flag_bad_marker || (first_marker && !marker_ok);
+
+  assign own_pop = ((mode == ModeStart) && head_valid) || flush_pop || removed || (avail && take);
+  assign pop = own_pop || (consume && parked);
+  assign flag_loss = own_pop && head.loss && (mode != ModeStart);
+
+endmodule
