@@ -428,9 +428,12 @@ def _random_tracks(rng, sector_phi, count, first_id):
     return tracks
 
 
-def _noise_hits(geometry, rng, count, layers=None):
+def _noise_hits(geometry, rng, count, layers=None, link=None):
     hits = []
     by_layer = [geometry.layer_modules(layer) for layer in range(NUM_LAYERS)]
+    if link is not None:
+        layers = [link // 2]
+        by_layer[link // 2] = [m for m in by_layer[link // 2] if m.index_phi % 2 == link % 2]
     for _ in range(count):
         layer = int(rng.integers(NUM_LAYERS)) if layers is None else layers[len(hits) % len(layers)]
         module = by_layer[layer][int(rng.integers(len(by_layer[layer])))]
@@ -462,6 +465,7 @@ DEFAULTS = dict(
     noise=NUM_NOISE,
     forced=(),
     fill_hits=None,
+    link_noise={},
     empty=False,
     smear=True,
     scatter=True,
@@ -494,6 +498,8 @@ def generate_event(geometry, rng, tag, **options):
         for track in tracks:
             hits += propagate(geometry, track, rng, smear=opts["smear"], scatter=opts["scatter"])
         hits += _noise_hits(geometry, rng, opts["noise"])
+        for link, count in opts["link_noise"].items():
+            hits += _noise_hits(geometry, rng, count, link=int(link))
 
         # Top up with noise to reach a fixed hit count
         if opts["fill_hits"] is not None:

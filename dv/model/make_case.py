@@ -1,0 +1,400 @@
+#!/usr/bin/env python3
+# Top-level test case builder
+
+import json
+import math
+import os
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+
+import otf_gen as gen  # noqa: E402
+from otf_model import regs  # noqa: E402
+from otf_model import vectors as vec  # noqa: E402
+
+CASE_DIR = os.path.join(HERE, "..", "tests", "cases")
+COUNTER_LOW = 0x100
+COUNTER_HIGH = 0x1C0
+TRAILER_TAG_MASK = (1 << 127) | (0xFF << 119)
+
+
+def load_case(name):
+    path = os.path.join(CASE_DIR, name + ".json")
+    if not os.path.exists(path):
+        raise SystemExit("make_case: no case named {} in the case folder".format(name))
+    with open(path) as handle:
+        return json.load(handle)
+
+
+def register_address(name):
+    """Register address from a name such as MARKER_TIMEOUT or HIT_VAR_Z[3]."""
+    if "[" in name:
+        base, index = name[:-1].split("[")
+        return getattr(regs, base + "_BASE") + 4 * int(index)
+    return getattr(regs, name)
+
+
+def register_writes(spec):
+    return {register_address(name): int(value) for name, value in (spec or {}).items()}
+
+
+# Geometry and events
+
+
+def make_geometry(case):
+    spec = case.get("geometry", {})
+    options = {}
+    if "sector_phi_deg" in spec:
+        options["sector_phi"] = math.radians(spec["sector_phi_deg"])
+    if "blocks_per_layer" in spec:
+        options["blocks_per_layer"] = tuple(spec["blocks_per_layer"])
+    return gen.build_geometry(case.get("geometry_seed", case["seed"]), **options)
+
+
+def resolve_forced(geometry, spec):
+    """Turn a forced-track description into generator parameters."""
+    spec = dict(spec)
+    centre = geometry.sector_phi
+    if "overlap_layer" in spec:
+        layer = spec.pop("overlap_layer")
+        target = geometry.overlap_phi(layer)
+        radius = gen.LAYER_RADII[layer] + 0.5 * gen.STAGGER
+        qopt = spec.get("charge", 1) / spec["pt"]
+        kappa = gen.qopt_to_curvature(qopt)
+        spec["phi0"] = target + math.asin(0.5 * kappa * radius)
+    elif "phi0_deg" in spec:
+        spec["phi0"] = centre + math.radians(spec.pop("phi0_deg"))
+    elif "phi0_abs_deg" in spec:
+        spec["phi0"] = math.radians(spec.pop("phi0_abs_deg"))
+    return spec
+
+
+def make_events(geometry, phase, seed, first_tag):
+    options = dict(phase.get("options", {}))
+    if "forced" in options:
+        options["forced"] = [resolve_forced(geometry, f) for f in options["forced"]]
+    per_event = {}
+    for key, value in phase.get("per_event", {}).items():
+        value = dict(value)
+        if "forced" in value:
+            value["forced"] = [resolve_forced(geometry, f) for f in value["forced"]]
+        per_event[int(key)] = value
+    count = phase["events"]
+    tags = phase.get("tags")
+    if tags is None:
+        tags = [(first_tag + k) & 0xFF for k in range(count)]
+    return gen.generate_events(geometry, count, seed, per_event=per_event, tags=tags, **options)
+
+
+def check_expectations(name, events, phase):
+    """Check that directed events carry the situation they were built for."""
+    for rule in phase.get("require", []):
+        for event in events:
+            hits_by_track = {}
+            for hit in event.hits:
+                hits_by_track.setdefault(hit.track_id, []).append(hit)
+            forced = [t.track_id for t in event.tracks if t.forced]
+            if rule == "overlap_pair":
+                found = any(
+                    len([h for h in hits_by_track.get(t, []) if h.layer == layer]) >= 2
+                    for t in forced for layer in range(gen.NUM_LAYERS))
+            elif rule == "forced_reconstructable":
+                found = all(len({h.layer for h in hits_by_track.get(t, [])}) >= 5 for t in forced)
+            elif rule == "wraps":
+                phis = [h.phi for t in forced for h in hits_by_track.get(t, [])]
+                found = any(p > 0 for p in phis) and any(p < 0 for p in phis)
+            else:
+                raise SystemExit("make_case: unknown requirement {}".format(rule))
+            if not found:
+                raise SystemExit("make_case: {} event tag {} lacks {}".format(name, event.tag, rule))
+
+
+def used_modules(all_events):
+    return {hit.module_id for event in all_events for hit in event.hits}
+
+
+# Scenario
+
+
+def build_scenario(name, case):
+    geometry = make_geometry(case)
+    seed = case["seed"]
+    registers = {regs.SECTOR_PHI: geometry.sector_phi_code}
+    registers.update(register_writes(case.get("registers")))
+
+    phases = [vec.Config(writes=registers, geometry=True)]
+    all_events = []
+    injected = []
+    tag = case.get("first_tag", 0)
+    for number, phase in enumerate(case["phases"]):
+        kind = phase["kind"]
+        phase_seed = seed * 1000 + number
+        if kind == "events":
+            events = make_events(geometry, phase, phase_seed, tag)
+            check_expectations(name, events, phase)
+            all_events += events
+            if events:
+                tag = (events[-1].tag + 1) & 0xFF
+            timing = vec.Timing(**phase.get("timing", {}))
+            stalls = [tuple(s) for s in phase.get("stalls", [])]
+            mid_writes = {int(k): register_writes(v) for k, v in phase.get("mid_writes", {}).items()}
+            phases.append(vec.Events(events, timing=timing, stalls=stalls,
+                                     backpressure=phase.get("backpressure"),
+                                     dropped=phase.get("dropped"), drain=phase.get("drain", True),
+                                     mid_writes=mid_writes))
+        elif kind == "reset":
+            reset = vec.Reset(datapath=phase.get("datapath", True), apb=phase.get("apb", False))
+            phases.append(reset)
+            # Events cut by the reset never reach the model
+            for spec in phase.get("inject", []):
+                spec = dict(spec)
+                events = make_events(geometry, spec, phase_seed, spec.get("first_tag", tag))
+                all_events += events
+                resets = len([p for p in phases if isinstance(p, vec.Reset) and p.datapath])
+                injected.append((resets, spec, events))
+            if "next_tag" in phase:
+                tag = phase["next_tag"]
+        elif kind == "config":
+            phases.append(vec.Config(writes=register_writes(phase.get("writes")),
+                                     commit=phase.get("commit", True),
+                                     enable=phase.get("enable", True)))
+        else:
+            raise SystemExit("make_case: unknown phase kind {}".format(kind))
+
+    # Load only the modules that carry hits, to keep the table load short
+    keep = used_modules(all_events)
+    geometry.table = {mid: entry for mid, entry in geometry.table.items() if mid in keep}
+    scenario = vec.Scenario(name, geometry, {}, phases, seed=seed)
+    return scenario, injected
+
+
+# Post-processing of the written vectors
+
+
+def read_lines(path):
+    with open(path) as handle:
+        return handle.read().splitlines()
+
+
+def write_lines(path, lines):
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
+def split_items(lines):
+    header = [line for line in lines if line.startswith("#")]
+    items = [line.split() for line in lines if line.strip() and not line.startswith("#")]
+    return header, items
+
+
+def link_beats(folder):
+    header, items = split_items(read_lines(os.path.join(folder, "links.vec")))
+    per_link = [[] for _ in range(gen.NUM_LINKS)]
+    for item in items:
+        per_link[int(item[1])].append([int(item[0]), int(item[2]), item[3]])
+    return header, per_link
+
+
+def write_link_beats(folder, header, per_link):
+    rows = []
+    for link, beats in enumerate(per_link):
+        for cycle, tlast, data in beats:
+            rows.append((cycle, link, tlast, data))
+    rows.sort(key=lambda row: (row[0], row[1]))
+    write_lines(os.path.join(folder, "links.vec"),
+                header + ["{} {} {} {}".format(*row) for row in rows])
+
+
+def marker_tag(data):
+    return int(data, 16) & 0xFF
+
+
+def delay_link(folder, link, tag, cycles):
+    """Delay one link's beats of one event; later beats follow back to back until they catch up."""
+    header, per_link = link_beats(folder)
+    beats = per_link[link]
+    start = None
+    for k, beat in enumerate(beats):
+        if beat[1] and marker_tag(beat[2]) == (tag - 1) & 0xFF:
+            start = k + 1
+    if start is None:
+        raise SystemExit("make_case: link {} has no marker before tag {}".format(link, tag))
+    k = start
+    while True:
+        beats[k][0] += cycles
+        if beats[k][1]:
+            break
+        k += 1
+    for j in range(k + 1, len(beats)):
+        beats[j][0] = max(beats[j][0], beats[j - 1][0] + 1)
+    write_link_beats(folder, header, per_link)
+    return beats[-1][0]
+
+
+def ctrl_cycles(folder, keyword, value):
+    _, items = split_items(read_lines(os.path.join(folder, "ctrl.vec")))
+    return [int(item[0]) for item in items if item[1] == keyword and item[2:] == [str(value)]]
+
+
+def inject_events(folder, reset_number, spec, events):
+    """Place events on the links so that the given data path reset cuts them."""
+    header, per_link = link_beats(folder)
+    reset_cycle = ctrl_cycles(folder, "RST_N", 0)[reset_number]
+    offsets = spec.get("offsets", [-30])
+    for event, offset in zip(events, offsets):
+        start = reset_cycle + offset
+        for link in range(gen.NUM_LINKS):
+            cycle = start
+            new = []
+            for tlast, tdata in event.links[link]:
+                new.append([cycle, tlast, format(tdata, "016x")])
+                cycle += 1
+            beats = per_link[link]
+            position = len([b for b in beats if b[0] < start])
+            beats[position:position] = new
+            for j in range(position + len(new), len(beats)):
+                beats[j][0] = max(beats[j][0], beats[j - 1][0] + 1)
+    write_link_beats(folder, header, per_link)
+
+
+def extend_end(folder, cycle):
+    path = os.path.join(folder, "ctrl.vec")
+    lines = read_lines(path)
+    out = []
+    for line in lines:
+        parts = line.split()
+        if len(parts) == 2 and parts[1] == "END" and int(parts[0]) < cycle:
+            line = "{} END".format(cycle)
+        out.append(line)
+    write_lines(path, out)
+
+
+def expect_groups(folder):
+    header, items = split_items(read_lines(os.path.join(folder, "expect.vec")))
+    groups = []
+    current = []
+    for item in items:
+        current.append(item)
+        if item[0] in ("T", "M"):
+            groups.append(current)
+            current = []
+    return header, groups, current
+
+
+TRAILER_FIELDS = {
+    "track_count": 0xFF << 111,
+    "cand_count": 0xFF << 103,
+    "hit_count": 0xFFF << 91,
+    "bank": 1 << 90,
+    "late_links": 0xFFF << 62,
+    "flag_link_full": 1 << 74,
+    "flag_hit_cap": 1 << 75,
+    "flag_marker_timeout": 1 << 76,
+    "flag_dropped": 1 << 84,
+}
+
+
+def mask_events(folder, tags, keep=()):
+    """Compare only the tag and the kept fields of the listed events' trailers and let their tracks pass."""
+    header, groups, rest = expect_groups(folder)
+    wanted = {t & 0xFF for t in tags}
+    mask = TRAILER_TAG_MASK
+    for name in keep:
+        mask |= TRAILER_FIELDS[name]
+    out = list(header)
+    for group in groups:
+        trailer = int(group[-1][1], 16)
+        if (trailer >> 119) & 0xFF in wanted:
+            out.append("S")
+            out.append("M {:032x} {:032x}".format(trailer & mask, mask))
+        else:
+            out += [" ".join(item) for item in group]
+    out += [" ".join(item) for item in rest]
+    write_lines(os.path.join(folder, "expect.vec"), out)
+
+
+def mask_counters(folder):
+    """Leave counter values unchecked where they depend on timing."""
+    path = os.path.join(folder, "apb.vec")
+    out = []
+    for line in read_lines(path):
+        parts = line.split()
+        if len(parts) == 5 and parts[1] == "R" and COUNTER_LOW <= int(parts[2], 16) < COUNTER_HIGH:
+            parts[4] = "00000000"
+            line = " ".join(parts)
+        out.append(line)
+    write_lines(path, out)
+
+
+def shift_apb(folder, addresses, cycles):
+    """Move the last writes of the given registers by a number of cycles."""
+    path = os.path.join(folder, "apb.vec")
+    lines = read_lines(path)
+    targets = {format(a, "04x") for a in addresses}
+    seen = set()
+    for k in range(len(lines) - 1, -1, -1):
+        parts = lines[k].split()
+        if len(parts) >= 4 and parts[1] == "W" and parts[2] in targets and parts[2] not in seen:
+            seen.add(parts[2])
+            parts[0] = str(int(parts[0]) + cycles)
+            lines[k] = " ".join(parts)
+    # Keep the file in issue order
+    header, items = split_items(lines)
+    items.sort(key=lambda item: int(item[0]))
+    write_lines(path, header + [" ".join(item) for item in items])
+
+
+def apply_tweaks(folder, case, injected):
+    last = 0
+    for number, spec, events in injected:
+        inject_events(folder, number, spec, events)
+    for tweak in case.get("tweaks", []):
+        kind = tweak["kind"]
+        if kind == "delay_link":
+            last = max(last, delay_link(folder, tweak["link"], tweak["tag"], tweak["cycles"]))
+        elif kind == "mask_events":
+            mask_events(folder, tweak["tags"], tweak.get("keep", ()))
+        elif kind == "mask_counters":
+            mask_counters(folder)
+        elif kind == "shift_apb":
+            shift_apb(folder, [register_address(n) for n in tweak["registers"]], tweak["cycles"])
+        else:
+            raise SystemExit("make_case: unknown tweak {}".format(kind))
+    if last:
+        extend_end(folder, last + 20000)
+
+
+def write_truth(folder, geometry, events):
+    """Generated tracks and hits for the scoring script."""
+    out = {"sector_phi": geometry.sector_phi, "events": []}
+    for event in events:
+        out["events"].append({
+            "tag": event.tag,
+            "tracks": [[t.track_id, t.qopt, t.phi0, t.cot_theta, t.z0, t.d0, t.phit]
+                       for t in event.tracks],
+            "hits": [[h.track_id, h.layer, h.link, h.position, h.r, h.phi, h.z, h.module_id]
+                     for h in event.hits],
+        })
+    with open(os.path.join(folder, "truth.json"), "w") as handle:
+        json.dump(out, handle)
+
+
+def main():
+    if len(sys.argv) != 3:
+        raise SystemExit("usage: make_case.py <case name> <out dir>")
+    name, folder = sys.argv[1], sys.argv[2]
+    case = load_case(name)
+    print("make_case: building {}".format(name))
+    scenario, injected = build_scenario(name, case)
+    events = [e for p in scenario.phases if isinstance(p, vec.Events) for e in p.events]
+    print("make_case: {} events, {} hits, {} table entries".format(
+        len(events), sum(len(e.hits) for e in events), len(scenario.geometry.table)))
+    expected = vec.write_case(scenario, folder)
+    apply_tweaks(folder, case, injected)
+    write_truth(folder, scenario.geometry, events)
+    print("make_case: {} expected words written to {}".format(len(expected), folder))
+
+
+if __name__ == "__main__":
+    main()
