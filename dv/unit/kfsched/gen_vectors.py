@@ -1,0 +1,231 @@
+#!/usr/bin/env python3
+"""Candidates and expected tracks for the Kalman scheduler testbench.
+
+The expected tracks come from a model of the layer-by-layer expansion written from the scheduler
+specification, with the same stub worker and seed as the testbench.
+"""
+
+import random
+import sys
+from pathlib import Path
+
+NUM_LAYERS = 6
+BIN_HITS = 4
+BEAT_HITS = 8
+NUM_SLOTS = 8
+MASK32 = 0xFFFFFFFF
+MASK27 = (1 << 27) - 1
+CHI2_MAX = 0xFFFF
+SEED_COV0 = (0x1234, 0x5678)
+
+# Phases of the test
+PHASE_DIRECTED = 0
+PHASE_RANDOM = 1
+PHASE_LOAD = 2
+
+
+def pack(fields):
+    """Pack (value, width) pairs, first pair most significant."""
+    word = 0
+    for value, width in fields:
+        word = (word << width) | (value & ((1 << width) - 1))
+    return word
+
+
+def mix(x, value):
+    x = ((x ^ (value & MASK32)) * 0x9E3779B1) & MASK32
+    return x ^ (x >> 15)
+
+
+class State:
+    def __init__(self):
+        self.par = [0] * 5
+        self.cov = [0] * 15
+        self.chi2_rphi = 0
+        self.chi2_rz = 0
+        self.sat = 0
+
+    def copy(self):
+        other = State()
+        other.par = list(self.par)
+        other.cov = list(self.cov)
+        other.chi2_rphi = self.chi2_rphi
+        other.chi2_rz = self.chi2_rz
+        other.sat = self.sat
+        return other
+
+    def fields(self):
+        out = [(self.par[i], 27) for i in reversed(range(5))]
+        out += [(self.cov[i], 27) for i in reversed(range(15))]
+        out += [(self.chi2_rphi, 16), (self.chi2_rz, 16), (self.sat, 1)]
+        return out
+
+
+def seed(col, row, bank):
+    state = State()
+    state.par[0] = col
+    state.par[1] = row
+    state.cov[0] = SEED_COV0[bank]
+    return state
+
+
+def worker(parent, layer, hit):
+    """Stub worker: child state and the two increments from the parent and the hit."""
+    r, phi, z = hit
+    x = 0x12345678
+    for value in (layer, r, phi, z, parent.par[2], parent.par[0], parent.par[1], parent.chi2_rphi,
+                  parent.chi2_rz):
+        x = mix(x, value)
+    d_rphi = x & 0xF
+    d_rz = (x >> 4) & 0x7
+    if ((x >> 8) & 0x3F) == 0:
+        d_rphi, d_rz = 0xFFF0, 0x0400
+    child = parent.copy()
+    child.par[2] = (x >> 5) & MASK27
+    child.par[3] = (parent.par[3] + phi) & MASK27
+    child.chi2_rphi = min(parent.chi2_rphi + d_rphi, CHI2_MAX)
+    child.chi2_rz = min(parent.chi2_rz + d_rz, CHI2_MAX)
+    child.sat = parent.sat | int(((x >> 14) & 0xFF) == 0)
+    return child, d_rphi, d_rz
+
+
+def expand(cand):
+    """Track of one candidate, following the filtering rules of the specification."""
+    lists = [[] for _ in range(NUM_LAYERS)]
+    for beat in cand["beats"]:
+        for hit in beat:
+            if hit is not None:
+                lists[hit["layer"]].append(hit)
+    order = sorted((l for l in range(NUM_LAYERS) if lists[l]), key=lambda l: (len(lists[l]), l))
+    kept = [(seed(cand["col"], cand["row"], cand["bank"]), {})]
+    updates = 0
+    for layer in order:
+        children = []
+        for parent, choices in kept:
+            for rank, hit in enumerate(lists[layer]):
+                state, d_rphi, d_rz = worker(parent, layer, hit["pos"])
+                updates += 1
+                record = dict(choices)
+                record[layer] = (hit["idx"], min(d_rphi + d_rz, CHI2_MAX))
+                children.append((state, record))
+        children.sort(key=lambda child: child[0].chi2_rphi + child[0].chi2_rz)
+        kept = children[:4]
+    state, choices = kept[0]
+    mask = sum(1 << l for l in choices)
+    fields = [(cand["slot"], 3), (cand["cand"], 7), (cand["col"], 5), (cand["row"], 6), (cand["bank"], 1)]
+    fields += state.fields()
+    fields.append((mask, NUM_LAYERS))
+    fields += [(choices.get(l, (0, 0))[0], 11) for l in reversed(range(NUM_LAYERS))]
+    fields += [(choices.get(l, (0, 0))[1], 16) for l in reversed(range(NUM_LAYERS))]
+    fields.append((0, 1))
+    return pack(fields), updates
+
+
+def beat_word(cand, index):
+    """Header beat for index -1, otherwise hit beat number index."""
+    counts = cand["header_counts"]
+    hdr = pack([(cand["slot"], 3), (cand["cand"], 7), (cand["col"], 5), (cand["row"], 6)]
+               + [(counts[l], 3) for l in reversed(range(NUM_LAYERS))] + [(cand["bank"], 1)])
+    if index < 0:
+        return pack([(1, 1), (0, 1), (hdr, 40), (0, 8), (0, 68 * BEAT_HITS)])
+    beat = cand["beats"][index]
+    valid = sum(1 << i for i, hit in enumerate(beat) if hit is not None)
+    hits = []
+    for i in reversed(range(BEAT_HITS)):
+        hit = beat[i]
+        if hit is None:
+            hits.append((0, 68))
+        else:
+            r, phi, z = hit["pos"]
+            hits.append((pack([(hit["layer"], 3), (hit["idx"], 11), (r, 16), (phi, 20), (z, 18)]), 68))
+    last = int(index == len(cand["beats"]) - 1)
+    return pack([(0, 1), (last, 1), (0, 40), (valid, 8)] + hits)
+
+
+def make_candidate(rng, slot, cand_id, counts, holes):
+    hits = []
+    for layer in range(NUM_LAYERS):
+        for _ in range(counts[layer]):
+            pos = (rng.randrange(1 << 16), rng.randrange(1 << 20), rng.randrange(1 << 18))
+            hits.append({"layer": layer, "idx": rng.randrange(1 << 11), "pos": pos})
+    beats = []
+    current = []
+    spare = 3 * BEAT_HITS - len(hits)
+    for hit in hits:
+        while holes and spare > 0 and rng.random() < 0.25 and len(current) < BEAT_HITS - 1:
+            current.append(None)
+            spare -= 1
+        current.append(hit)
+        if len(current) == BEAT_HITS:
+            beats.append(current)
+            current = []
+    if current or not beats:
+        beats.append(current + [None] * (BEAT_HITS - len(current)))
+    return {"slot": slot, "cand": cand_id, "col": rng.randrange(32), "row": rng.randrange(64),
+            "bank": rng.randrange(2), "beats": beats, "header_counts": list(counts)}
+
+
+def generator_counts(rng):
+    """Hit counts of a bin at the default majority of five layers."""
+    while True:
+        counts = [rng.choices((0, 1, 2, 3, 4), weights=(8, 62, 24, 5, 1))[0] for _ in range(NUM_LAYERS)]
+        if sum(1 for c in counts if c) >= 5:
+            return counts
+
+
+def main():
+    out = Path(sys.argv[1])
+    out.mkdir(parents=True, exist_ok=True)
+    rng = random.Random(20261220)
+    events = []
+
+    # Directed cases
+    directed = [
+        [2, 1, 1, 0, 2, 1],
+        [4, 4, 4, 4, 0, 0],
+        [0, 0, 0, 1, 0, 0],
+        [4, 4, 4, 4, 4, 4],
+        [1, 1, 1, 1, 2, 2],
+        [3, 0, 3, 2, 1, 4],
+    ]
+    cands = [make_candidate(rng, 0, i, counts, holes=(i % 2 == 1)) for i, counts in enumerate(directed)]
+    cands[4]["header_counts"] = [4, 0, 4, 0, 4, 0]
+    events.append((PHASE_DIRECTED, cands))
+
+    # Random candidates with holes, several events
+    for _ in range(10):
+        number = rng.randrange(10, 60)
+        cands = []
+        for cand_id in range(number):
+            counts = [rng.choice((0, 1, 1, 2, 3, 4)) for _ in range(NUM_LAYERS)]
+            if not any(counts):
+                counts[rng.randrange(NUM_LAYERS)] = 1
+            cands.append(make_candidate(rng, 0, cand_id, counts, holes=True))
+        events.append((PHASE_RANDOM, cands))
+
+    # Full load at the generator's candidate mix
+    for _ in range(12):
+        cands = [make_candidate(rng, 0, cand_id, generator_counts(rng), holes=False) for cand_id in range(100)]
+        events.append((PHASE_LOAD, cands))
+
+    total_updates = {PHASE_DIRECTED: 0, PHASE_RANDOM: 0, PHASE_LOAD: 0}
+    total_cands = {PHASE_DIRECTED: 0, PHASE_RANDOM: 0, PHASE_LOAD: 0}
+    with open(out / "cands.vec", "w") as beats_file, open(out / "expect.vec", "w") as expect_file:
+        beats_file.write("# phase event hex beat\n")
+        expect_file.write("# event cand hex track\n")
+        for event, (phase, cands) in enumerate(events):
+            for cand in cands:
+                cand["slot"] = event % NUM_SLOTS
+                for index in range(-1, len(cand["beats"])):
+                    beats_file.write(f"{phase} {event} {beat_word(cand, index):x}\n")
+                track, updates = expand(cand)
+                expect_file.write(f"{event} {cand['cand']} {track:x}\n")
+                total_updates[phase] += updates
+                total_cands[phase] += 1
+    for phase, name in ((PHASE_DIRECTED, "directed"), (PHASE_RANDOM, "random"), (PHASE_LOAD, "load")):
+        print(f"gen_vectors: {name}: {total_cands[phase]} candidates, {total_updates[phase]} updates")
+    print(f"gen_vectors: {len(events)} events written to {out}")
+
+
+if __name__ == "__main__":
+    main()

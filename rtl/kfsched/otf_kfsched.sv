@@ -1,0 +1,117 @@
+// Kalman scheduler
+
+module otf_kfsched
+  import otf_pkg::*;
+  import otf_kfsched_pkg::*;
+#(
+    parameter int unsigned NUM_WORKERS = 6,
+    parameter int unsigned NUM_ENTRIES = 256,
+    parameter int unsigned NUM_EVENTS = 4,
+    parameter int unsigned WORKER_LATENCY = 40
+) (
+    input logic clk,
+    input logic rst_n,
+
+    otf_cfg_if.unit  cfg,
+    otf_cand_if.dst  cand,
+    otf_kf_if.sched  kf   [NUM_WORKERS],
+    otf_track_if.src track,
+
+    output otf_pkg::stat_t stat,
+    output logic           idle
+);
+
+  localparam int unsigned LaneW = (NUM_WORKERS > 1) ? $clog2(NUM_WORKERS) : 1;
+  localparam int unsigned MaxLaneEntries = (NUM_ENTRIES + NUM_WORKERS - 1) / NUM_WORKERS;
+  localparam int unsigned EntryW = (MaxLaneEntries > 1) ? $clog2(MaxLaneEntries) : 1;
+
+  // Admission to lanes
+  logic commit_valid;
+  logic [LaneW-1:0] commit_lane;
+  kfs_commit_t commit;
+  kfs_layer_hits_t [NumLayers-1:0] commit_hits;
+  // Observed by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(NUM_EVENTS+1)-1:0] events_held;
+  logic hit_dropped;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic admit_idle;
+
+  // Lane outputs
+  logic [NUM_WORKERS-1:0] lane_valid;
+  logic [NUM_WORKERS-1:0] lane_ready;
+  track_t [NUM_WORKERS-1:0] lane_track;
+  logic [NUM_WORKERS-1:0] lane_idle;
+  logic release_valid;
+  logic [LaneW-1:0] release_lane;
+  logic out_idle;
+
+  bank_cfg_t cfg_bank[2];
+
+  assign cfg_bank[0] = cfg.bank[0];
+  assign cfg_bank[1] = cfg.bank[1];
+
+  otf_kfsched_admit #(
+      .NUM_WORKERS(NUM_WORKERS),
+      .NUM_ENTRIES(NUM_ENTRIES),
+      .NUM_EVENTS (NUM_EVENTS)
+  ) u_admit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cand         (cand),
+      .release_valid(release_valid),
+      .release_lane (release_lane),
+      .leave_valid  (track.valid && track.ready),
+      .leave_slot   (track.trk.slot),
+      .commit_valid (commit_valid),
+      .commit_lane  (commit_lane),
+      .commit       (commit),
+      .commit_hits  (commit_hits),
+      .events_held  (events_held),
+      .hit_dropped  (hit_dropped),
+      .idle         (admit_idle)
+  );
+
+  for (genvar w = 0; w < NUM_WORKERS; w++) begin : g_lane
+    otf_kfsched_lane #(
+        .ENTRIES       (lane_entries(NUM_ENTRIES, NUM_WORKERS, w)),
+        .ENTRY_W       (EntryW),
+        .WORKER_LATENCY(WORKER_LATENCY)
+    ) u_lane (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .cfg_bank    (cfg_bank),
+        .commit_valid(commit_valid && (commit_lane == LaneW'(w))),
+        .commit      (commit),
+        .commit_hits (commit_hits),
+        .kf          (kf[w]),
+        .out_valid   (lane_valid[w]),
+        .out_ready   (lane_ready[w]),
+        .out_track   (lane_track[w]),
+        .idle        (lane_idle[w])
+    );
+  end
+
+  otf_kfsched_out #(
+      .NUM_WORKERS(NUM_WORKERS)
+  ) u_out (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lane_valid   (lane_valid),
+      .lane_track   (lane_track),
+      .lane_ready   (lane_ready),
+      .track        (track),
+      .release_valid(release_valid),
+      .release_lane (release_lane),
+      .idle         (out_idle)
+  );
+
+  // Saturated tracks
+  always_comb begin
+    stat = '0;
+    stat.sat_track = track.valid && track.ready && track.trk.state.sat;
+  end
+
+  assign idle = admit_idle && (&lane_idle) && out_idle;
+
+endmodule

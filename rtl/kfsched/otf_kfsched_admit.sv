@@ -1,0 +1,274 @@
+// Kalman scheduler admission
+
+module otf_kfsched_admit
+  import otf_pkg::*;
+  import otf_kfsched_pkg::*;
+#(
+    parameter int unsigned NUM_WORKERS = 6,
+    parameter int unsigned NUM_ENTRIES = 256,
+    parameter int unsigned NUM_EVENTS = 4,
+    localparam int unsigned LaneW = (NUM_WORKERS > 1) ? $clog2(NUM_WORKERS) : 1,
+    localparam int unsigned TotalW = $clog2(NUM_ENTRIES + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    otf_cand_if.dst cand,
+
+    // Entry freed by a lane
+    input logic             release_valid,
+    input logic [LaneW-1:0] release_lane,
+
+    // Track leaving the scheduler
+    input logic             leave_valid,
+    input logic [SlotW-1:0] leave_slot,
+
+    // Candidate committed to a lane
+    output logic                                          commit_valid,
+    output logic            [                LaneW-1:0]   commit_lane,
+    output kfs_commit_t                                   commit,
+    output kfs_layer_hits_t [            NumLayers-1:0]   commit_hits,
+    output logic            [$clog2(NUM_EVENTS+1)-1:0]    events_held,
+    output logic                                          hit_dropped,
+    output logic                                          idle
+);
+
+  localparam int unsigned HeldW = $clog2(NUM_EVENTS + 1);
+  localparam int unsigned PriorW = $clog2(CandBeatHits);
+  localparam int unsigned RankSumW = PriorW + 1;
+
+  logic run_q;
+  logic accept;
+  logic header_accept;
+  logic header_ok;
+
+  // Free entries not yet promised to a candidate
+  logic [TotalW-1:0] avail_q;
+
+  // Free entries per lane
+  logic [NUM_WORKERS-1:0][TotalW-1:0] lane_free_q;
+  logic [LaneW-1:0] best_lane;
+
+  // Events held
+  logic [NUM_EVENTS-1:0] event_valid_q;
+  logic [NUM_EVENTS-1:0][SlotW-1:0] event_slot_q;
+  logic [NUM_EVENTS-1:0][TotalW-1:0] event_count_q;
+  logic [NUM_EVENTS-1:0] event_match;
+  logic [NUM_EVENTS-1:0] event_leave;
+  logic [NUM_EVENTS-1:0] event_open;
+  logic [HeldW-1:0] held_count;
+
+  // Candidate being received
+  logic in_cand_q;
+  logic done_q;
+  // The header's layer counts are not used because the hit lists are built from the beats.
+  /* verilator lint_off UNUSEDSIGNAL */
+  cand_hdr_t hdr_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NumLayers-1:0][BinCountW-1:0] counts_q;
+  kfs_layer_hits_t [NumLayers-1:0] stage_q;
+
+  // Hit placement within a beat
+  cand_hit_t [CandBeatHits-1:0] beat_hit;
+  logic [CandBeatHits-1:0] beat_valid;
+  logic [CandBeatHits-1:0][RankSumW-1:0] beat_rank;
+  logic [CandBeatHits-1:0] beat_place;
+  logic [NumLayers-1:0][BinCountW-1:0] counts_next;
+
+  // Commit stage
+  logic [StepW-1:0] order_steps;
+  logic [NumLayers-1:0][LayerW-1:0] order_layers;
+  logic [NumLayers-1:0][BinCountW-1:0] order_hits;
+
+  assign accept = cand.valid && cand.ready;
+  assign header_accept = accept && cand.beat.header;
+
+  // Find the event of the header among those held
+  always_comb begin
+    held_count = '0;
+    for (int unsigned e = 0; e < NUM_EVENTS; e++) begin
+      event_match[e] = event_valid_q[e] && (event_slot_q[e] == cand.beat.hdr.slot);
+      event_leave[e] = leave_valid && event_valid_q[e] && (event_slot_q[e] == leave_slot);
+      held_count = held_count + HeldW'(event_valid_q[e]);
+    end
+  end
+
+  // Pick the lowest free event record for a new event
+  always_comb begin
+    event_open = '0;
+    for (int unsigned e = 0; e < NUM_EVENTS; e++) begin
+      if (!event_valid_q[e] && (event_open == '0)) event_open[e] = 1'b1;
+    end
+  end
+
+  assign header_ok = (avail_q != '0) && ((|event_match) || (held_count < HeldW'(NUM_EVENTS)));
+  assign cand.ready = run_q && (!cand.beat.header || header_ok);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  // Count entries promised and freed
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      avail_q <= TotalW'(NUM_ENTRIES);
+    end else begin
+      avail_q <= avail_q - TotalW'(header_accept) + TotalW'(release_valid);
+    end
+  end
+
+  // Track events held
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      event_valid_q <= '0;
+      event_count_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < NUM_EVENTS; e++) begin
+        logic enter;
+        logic [TotalW-1:0] count_next;
+        enter = header_accept && (event_match[e] || (!(|event_match) && event_open[e]));
+        count_next = event_count_q[e] + TotalW'(enter) - TotalW'(event_leave[e]);
+        if (enter && !event_valid_q[e]) begin
+          event_valid_q[e] <= 1'b1;
+          event_count_q[e] <= TotalW'(1);
+        end else begin
+          event_count_q[e] <= count_next;
+          if (count_next == '0) event_valid_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned e = 0; e < NUM_EVENTS; e++) begin
+      if (header_accept && !(|event_match) && event_open[e]) event_slot_q[e] <= cand.beat.hdr.slot;
+    end
+  end
+
+  assign events_held = held_count;
+
+  // Rank each hit of the beat within its layer
+  always_comb begin
+    hit_dropped = 1'b0;
+    counts_next = counts_q;
+    for (int unsigned i = 0; i < CandBeatHits; i++) begin
+      logic [RankSumW-1:0] prior;
+      beat_hit[i] = cand_hit_t'(cand.beat.hits[i]);
+      beat_valid[i] = accept && !cand.beat.header && cand.beat.hit_valid[i];
+      prior = '0;
+      for (int unsigned j = 0; j < i; j++) begin
+        if (beat_valid[j] && (beat_hit[j].layer == beat_hit[i].layer)) prior = prior + RankSumW'(1);
+      end
+      beat_rank[i] = '0;
+      beat_place[i] = 1'b0;
+      if (beat_valid[i]) begin
+        if (beat_hit[i].layer < LayerW'(NumLayers)) begin
+          beat_rank[i] = prior + RankSumW'(counts_q[beat_hit[i].layer]);
+          beat_place[i] = (beat_rank[i] < RankSumW'(BinHits));
+        end
+        hit_dropped = hit_dropped || !beat_place[i];
+      end
+      if (beat_place[i]) begin
+        counts_next[beat_hit[i].layer] = counts_next[beat_hit[i].layer] + BinCountW'(1);
+      end
+    end
+  end
+
+  // Receive the candidate
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_cand_q <= 1'b0;
+      done_q <= 1'b0;
+    end else begin
+      done_q <= accept && cand.beat.last;
+      if (accept) in_cand_q <= !cand.beat.last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (header_accept) begin
+      hdr_q <= cand.beat.hdr;
+      counts_q <= '0;
+    end else if (accept) begin
+      counts_q <= counts_next;
+    end
+  end
+
+  // Store each placed hit at its layer and rank
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < CandBeatHits; i++) begin
+      if (beat_place[i]) begin
+        stage_q[beat_hit[i].layer][beat_rank[i][HitRankW-1:0]] <= '{idx: beat_hit[i].idx, pos: beat_hit[i].pos};
+      end
+    end
+  end
+
+  // Order the layers of the finished candidate
+  otf_kfsched_order u_order (
+      .counts(counts_q),
+      .steps (order_steps),
+      .layers(order_layers),
+      .hits  (order_hits)
+  );
+
+  // Choose the lane with the most free entries, lowest lane on a tie
+  always_comb begin
+    logic [TotalW-1:0] most;
+    best_lane = '0;
+    most = lane_free_q[0];
+    for (int unsigned w = 1; w < NUM_WORKERS; w++) begin
+      if (lane_free_q[w] > most) begin
+        most = lane_free_q[w];
+        best_lane = LaneW'(w);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_valid <= 1'b0;
+    end else begin
+      commit_valid <= done_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_q) begin
+      commit_lane <= best_lane;
+      commit.slot <= hdr_q.slot;
+      commit.cand <= hdr_q.cand;
+      commit.col <= hdr_q.col;
+      commit.row <= hdr_q.row;
+      commit.bank <= hdr_q.bank;
+      commit.steps <= order_steps;
+      commit.layers <= order_layers;
+      commit.hits <= order_hits;
+    end
+  end
+
+  // The staged hits stay valid in the commit cycle because the next candidate's first hit beat is stored at
+  // the end of that cycle at the earliest.
+  assign commit_hits = stage_q;
+
+  // Count free entries per lane
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned w = 0; w < NUM_WORKERS; w++) begin
+        lane_free_q[w] <= TotalW'(lane_entries(NUM_ENTRIES, NUM_WORKERS, w));
+      end
+    end else begin
+      for (int unsigned w = 0; w < NUM_WORKERS; w++) begin
+        lane_free_q[w] <= lane_free_q[w]
+            - TotalW'(commit_valid && (commit_lane == LaneW'(w)))
+            + TotalW'(release_valid && (release_lane == LaneW'(w)));
+      end
+    end
+  end
+
+  assign idle = !in_cand_q && !done_q && !commit_valid;
+
+endmodule

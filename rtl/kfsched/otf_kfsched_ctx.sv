@@ -1,0 +1,230 @@
+// Kalman scheduler entry table of one lane
+
+module otf_kfsched_ctx
+  import otf_pkg::*;
+  import otf_kfsched_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 43,
+    parameter int unsigned ENTRY_W = 6
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // New candidate, stored at first_free
+    input  logic                   commit_valid,
+    input  kfs_commit_t            commit,
+    output logic       [ENTRY_W-1:0] first_free,
+
+    // Next operation of the lane
+    input  logic                                    pick_enable,
+    input  logic                                    retire_credit,
+    output logic                                    grant_valid,
+    output logic                                    grant_retire,
+    output logic        [ENTRY_W-1:0]               grant_entry,
+    output logic                                    grant_seed,
+    output logic        [ LayerW-1:0]               grant_layer,
+    output logic        [BinCountW-1:0]             grant_hits,
+    output logic        [  KeptW-1:0]               grant_kept,
+    output logic        [KeptMax-1:0][LocW-1:0]     grant_locs,
+    output logic        [  SlotW-1:0]               grant_slot,
+    output logic        [CandIdW-1:0]               grant_cand,
+    output logic        [   ColW-1:0]               grant_col,
+    output logic        [   RowW-1:0]               grant_row,
+    output logic                                    grant_bank,
+
+    // Layer finished, with the new kept list
+    input logic                            advance_valid,
+    input logic [ENTRY_W-1:0]              advance_entry,
+    input logic [  KeptW-1:0]              advance_kept,
+    input logic [KeptMax-1:0][LocW-1:0]    advance_locs,
+
+    // Track taken from the lane
+    input logic               release_valid,
+    input logic [ENTRY_W-1:0] release_entry,
+
+    output kfs_status_e [ENTRIES-1:0] status,
+    output logic                      busy
+);
+
+  typedef struct packed {
+    logic [SlotW-1:0] slot;
+    logic [CandIdW-1:0] cand;
+    logic [ColW-1:0] col;
+    logic [RowW-1:0] row;
+    logic bank;
+    logic seed;
+    logic [StepW-1:0] steps;
+    logic [NumLayers-1:0][LayerW-1:0] layers;
+    logic [NumLayers-1:0][BinCountW-1:0] hits;
+    logic [KeptW-1:0] kept;
+    logic [KeptMax-1:0][LocW-1:0] locs;
+  } entry_t;
+
+  kfs_status_e [ENTRIES-1:0] status_q;
+  entry_t [ENTRIES-1:0] entry_q;
+
+  // Age order: older_q[i][j] (i < j) is set when entry i was admitted before entry j
+  logic [ENTRIES-1:0][ENTRIES-1:0] older_q;
+  logic [ENTRIES-1:0][ENTRIES-1:0] older;
+
+  logic [ENTRIES-1:0] ready_mask;
+  logic [ENTRIES-1:0] done_mask;
+  logic [ENTRIES-1:0] ready_oldest;
+  logic [ENTRIES-1:0] done_oldest;
+  logic [ENTRIES-1:0] grant;
+  logic [ENTRY_W-1:0] first_free_q;
+  entry_t granted;
+
+  // Read the age order of any pair from the stored half
+  always_comb begin
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      for (int unsigned j = 0; j < ENTRIES; j++) begin
+        if (i < j) older[i][j] = older_q[i][j];
+        else if (i > j) older[i][j] = !older_q[j][i];
+        else older[i][j] = 1'b0;
+      end
+    end
+  end
+
+  // Oldest waiting entry of each kind
+  always_comb begin
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      ready_mask[i] = (status_q[i] == EntryReady);
+      done_mask[i] = (status_q[i] == EntryDone);
+    end
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      logic ready_ahead;
+      logic done_ahead;
+      ready_ahead = 1'b0;
+      done_ahead = 1'b0;
+      for (int unsigned j = 0; j < ENTRIES; j++) begin
+        ready_ahead = ready_ahead || (ready_mask[j] && older[j][i]);
+        done_ahead = done_ahead || (done_mask[j] && older[j][i]);
+      end
+      ready_oldest[i] = ready_mask[i] && !ready_ahead;
+      done_oldest[i] = done_mask[i] && !done_ahead;
+    end
+  end
+
+  // Retire ahead of issue so that entries come free quickly
+  always_comb begin
+    grant_valid = 1'b0;
+    grant_retire = 1'b0;
+    grant = '0;
+    if (pick_enable) begin
+      if (retire_credit && (|done_mask)) begin
+        grant_valid = 1'b1;
+        grant_retire = 1'b1;
+        grant = done_oldest;
+      end else if (|ready_mask) begin
+        grant_valid = 1'b1;
+        grant = ready_oldest;
+      end
+    end
+  end
+
+  // Select the granted entry
+  always_comb begin
+    granted = '0;
+    grant_entry = '0;
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      if (grant[i]) begin
+        granted = granted | entry_q[i];
+        grant_entry = grant_entry | ENTRY_W'(i);
+      end
+    end
+  end
+
+  assign grant_seed = granted.seed;
+  assign grant_layer = granted.layers[0];
+  assign grant_hits = granted.hits[0];
+  assign grant_kept = granted.kept;
+  assign grant_locs = granted.locs;
+  assign grant_slot = granted.slot;
+  assign grant_cand = granted.cand;
+  assign grant_col = granted.col;
+  assign grant_row = granted.row;
+  assign grant_bank = granted.bank;
+
+  // Status of each entry
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      status_q <= {ENTRIES{EntryFree}};
+    end else begin
+      for (int unsigned i = 0; i < ENTRIES; i++) begin
+        if (commit_valid && (first_free_q == ENTRY_W'(i))) begin
+          status_q[i] <= (commit.steps == '0) ? EntryDone : EntryReady;
+        end else if (grant[i]) begin
+          status_q[i] <= grant_retire ? EntryRetire : EntryBusy;
+        end else if (advance_valid && (advance_entry == ENTRY_W'(i))) begin
+          status_q[i] <= (entry_q[i].steps == StepW'(1)) ? EntryDone : EntryReady;
+        end else if (release_valid && (release_entry == ENTRY_W'(i))) begin
+          status_q[i] <= EntryFree;
+        end
+      end
+    end
+  end
+
+  // Candidate data and layer progress
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      if (commit_valid && (first_free_q == ENTRY_W'(i))) begin
+        entry_q[i].slot <= commit.slot;
+        entry_q[i].cand <= commit.cand;
+        entry_q[i].col <= commit.col;
+        entry_q[i].row <= commit.row;
+        entry_q[i].bank <= commit.bank;
+        entry_q[i].seed <= 1'b1;
+        entry_q[i].steps <= commit.steps;
+        entry_q[i].layers <= commit.layers;
+        entry_q[i].hits <= commit.hits;
+        entry_q[i].kept <= KeptW'(1);
+        entry_q[i].locs <= '0;
+      end else if (advance_valid && (advance_entry == ENTRY_W'(i))) begin
+        entry_q[i].seed <= 1'b0;
+        entry_q[i].steps <= entry_q[i].steps - StepW'(1);
+        entry_q[i].layers <= entry_q[i].layers >> LayerW;
+        entry_q[i].hits <= entry_q[i].hits >> BinCountW;
+        entry_q[i].kept <= advance_kept;
+        entry_q[i].locs <= advance_locs;
+      end
+    end
+  end
+
+  // Admission order, a new entry is younger than every held entry
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      older_q <= '0;
+    end else if (commit_valid) begin
+      for (int unsigned i = 0; i < ENTRIES; i++) begin
+        for (int unsigned j = i + 1; j < ENTRIES; j++) begin
+          if (first_free_q == ENTRY_W'(j)) older_q[i][j] <= 1'b1;
+          else if (first_free_q == ENTRY_W'(i)) older_q[i][j] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Lowest free entry, registered for the next commit
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_free_q <= '0;
+    end else begin
+      first_free_q <= '0;
+      for (int i = int'(ENTRIES) - 1; i >= 0; i--) begin
+        if (status_q[i] == EntryFree) first_free_q <= ENTRY_W'(i);
+      end
+    end
+  end
+
+  assign first_free = first_free_q;
+  assign status = status_q;
+
+  always_comb begin
+    busy = 1'b0;
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      if (status_q[i] != EntryFree) busy = 1'b1;
+    end
+  end
+
+endmodule

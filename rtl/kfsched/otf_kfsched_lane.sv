@@ -1,0 +1,454 @@
+// Kalman scheduler lane
+
+module otf_kfsched_lane
+  import otf_pkg::*;
+  import otf_kfsched_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 43,
+    parameter int unsigned ENTRY_W = 6,
+    parameter int unsigned WORKER_LATENCY = 40
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input bank_cfg_t cfg_bank[2],
+
+    // Candidate from admission
+    input logic                                   commit_valid,
+    input kfs_commit_t                            commit,
+    input kfs_layer_hits_t [NumLayers-1:0]        commit_hits,
+
+    otf_kf_if.sched kf,
+
+    // Track toward the output arbiter
+    output logic   out_valid,
+    input  logic   out_ready,
+    output track_t out_track,
+
+    output logic idle
+);
+
+  localparam int unsigned RecW = $bits(kfs_rec_t);
+  localparam int unsigned FlightW = $bits(kfs_flight_t);
+  localparam int unsigned FlightDepth = 2 ** $clog2(WORKER_LATENCY + 8);
+  localparam int unsigned FlightAddrW = $clog2(FlightDepth);
+  localparam int unsigned StateDepth = ENTRIES * KeptMax;
+  localparam int unsigned StateAddrW = (StateDepth > 1) ? $clog2(StateDepth) : 1;
+  localparam int unsigned HitAddrW = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
+  localparam int unsigned LayerHitsW = $bits(kfs_layer_hits_t);
+
+  // Children overwrite their parents in place, so every parent of a burst must be read before its first child
+  // returns.
+  if (WORKER_LATENCY <= MaxBurst) begin : g_latency_check
+    $error("otf_kfsched_lane: worker latency %0d does not exceed the longest burst %0d", WORKER_LATENCY, MaxBurst);
+  end
+
+  // Entry table
+  logic [ENTRY_W-1:0] first_free;
+  logic pick_enable;
+  logic retire_credit;
+  logic grant_valid;
+  logic grant_retire;
+  logic [ENTRY_W-1:0] grant_entry;
+  logic grant_seed;
+  logic [LayerW-1:0] grant_layer;
+  logic [BinCountW-1:0] grant_hits;
+  logic [KeptW-1:0] grant_kept;
+  logic [KeptMax-1:0][LocW-1:0] grant_locs;
+  logic [SlotW-1:0] grant_slot;
+  logic [CandIdW-1:0] grant_cand;
+  logic [ColW-1:0] grant_col;
+  logic [RowW-1:0] grant_row;
+  logic grant_bank;
+  // Observed by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  kfs_status_e [ENTRIES-1:0] status;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic table_busy;
+
+  // Operation register: one burst or one track read
+  logic op_valid_q;
+  logic op_retire_q;
+  logic [ENTRY_W-1:0] op_entry_q;
+  logic op_seed_q;
+  logic [LayerW-1:0] op_layer_q;
+  logic [BinCountW-1:0] op_hits_q;
+  logic [KeptW-1:0] op_kept_q;
+  logic [KeptMax-1:0][LocW-1:0] op_locs_q;
+  logic [KeptW-1:0] op_parent_q;
+  logic [HitRankW-1:0] op_rank_q;
+  logic [ChildW-1:0] op_child_q;
+  logic [SlotW-1:0] op_slot_q;
+  logic [CandIdW-1:0] op_cand_q;
+  logic [ColW-1:0] op_col_q;
+  logic [RowW-1:0] op_row_q;
+  logic op_bank_q;
+  logic op_last_rank;
+  logic op_last;
+  logic retire_pending_q;
+
+  // Memory read stage
+  logic rd_valid_q;
+  logic rd_retire_q;
+  logic rd_seed_q;
+  logic rd_last_q;
+  logic [ENTRY_W-1:0] rd_entry_q;
+  logic [ChildW-1:0] rd_child_q;
+  logic [LayerW-1:0] rd_layer_q;
+  logic [HitRankW-1:0] rd_rank_q;
+  logic [SlotW-1:0] rd_slot_q;
+  logic [CandIdW-1:0] rd_cand_q;
+  logic [ColW-1:0] rd_col_q;
+  logic [RowW-1:0] rd_row_q;
+  logic rd_bank_q;
+  kf_state_t seed_state;
+  kf_state_t seed_q;
+  logic [RecW-1:0] state_rdata;
+  logic [NumLayers-1:0][LayerHitsW-1:0] hit_rdata;
+  kfs_rec_t parent;
+  kfs_layer_hits_t [NumLayers-1:0] rd_hits;
+
+  // Requests in flight
+  logic [FlightAddrW:0] flight_wr_q;
+  logic [FlightAddrW:0] flight_rd_q;
+  logic [FlightW-1:0] flight_rdata;
+  kfs_flight_t flight_in;
+  kfs_flight_t flight_out;
+
+  // Result stages
+  logic res_valid_q;
+  kf_res_t res_q;
+  logic ins_valid_q;
+  logic ins_first_q;
+  logic ins_last_q;
+  logic [ENTRY_W-1:0] ins_entry_q;
+  logic [Chi2TotalW-1:0] ins_total_q;
+  kfs_rec_t ins_rec_q;
+  logic keep;
+  logic [LocW-1:0] keep_loc;
+  logic [KeptW-1:0] kept_next;
+  logic [KeptMax-1:0][LocW-1:0] locs_next;
+  logic wr_valid_q;
+  logic [StateAddrW-1:0] wr_addr_q;
+  kfs_rec_t wr_rec_q;
+  logic advance_q;
+  logic [ENTRY_W-1:0] advance_entry_q;
+  logic [KeptW-1:0] advance_kept_q;
+  logic [KeptMax-1:0][LocW-1:0] advance_locs_q;
+
+  // Track holding register
+  logic hold_valid_q;
+  logic [ENTRY_W-1:0] hold_entry_q;
+  track_t hold_q;
+  logic release_valid;
+
+  otf_kfsched_ctx #(
+      .ENTRIES(ENTRIES),
+      .ENTRY_W(ENTRY_W)
+  ) u_ctx (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .commit_valid (commit_valid),
+      .commit       (commit),
+      .first_free   (first_free),
+      .pick_enable  (pick_enable),
+      .retire_credit(retire_credit),
+      .grant_valid  (grant_valid),
+      .grant_retire (grant_retire),
+      .grant_entry  (grant_entry),
+      .grant_seed   (grant_seed),
+      .grant_layer  (grant_layer),
+      .grant_hits   (grant_hits),
+      .grant_kept   (grant_kept),
+      .grant_locs   (grant_locs),
+      .grant_slot   (grant_slot),
+      .grant_cand   (grant_cand),
+      .grant_col    (grant_col),
+      .grant_row    (grant_row),
+      .grant_bank   (grant_bank),
+      .advance_valid(advance_q),
+      .advance_entry(advance_entry_q),
+      .advance_kept (advance_kept_q),
+      .advance_locs (advance_locs_q),
+      .release_valid(release_valid),
+      .release_entry(hold_entry_q),
+      .status       (status),
+      .busy         (table_busy)
+  );
+
+  // Walk the burst: every kept state in best-first order, every hit of the layer in list order
+  assign op_last_rank = (op_rank_q == HitRankW'(op_hits_q - BinCountW'(1)));
+  assign op_last = op_retire_q || (op_last_rank && (op_parent_q == op_kept_q - KeptW'(1)));
+  assign pick_enable = !op_valid_q || op_last;
+  assign retire_credit = !hold_valid_q && !retire_pending_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      op_valid_q <= 1'b0;
+      retire_pending_q <= 1'b0;
+    end else begin
+      if (grant_valid) op_valid_q <= 1'b1;
+      else if (op_last) op_valid_q <= 1'b0;
+      if (grant_valid && grant_retire) retire_pending_q <= 1'b1;
+      else if (rd_valid_q && rd_retire_q) retire_pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant_valid) begin
+      op_retire_q <= grant_retire;
+      op_entry_q <= grant_entry;
+      op_seed_q <= grant_seed;
+      op_layer_q <= grant_layer;
+      op_hits_q <= grant_hits;
+      op_kept_q <= grant_kept;
+      op_locs_q <= grant_locs;
+      op_parent_q <= '0;
+      op_rank_q <= '0;
+      op_child_q <= '0;
+      op_slot_q <= grant_slot;
+      op_cand_q <= grant_cand;
+      op_col_q <= grant_col;
+      op_row_q <= grant_row;
+      op_bank_q <= grant_bank;
+    end else if (op_valid_q) begin
+      op_child_q <= op_child_q + ChildW'(1);
+      if (op_last_rank) begin
+        op_rank_q <= '0;
+        op_parent_q <= op_parent_q + KeptW'(1);
+      end else begin
+        op_rank_q <= op_rank_q + HitRankW'(1);
+      end
+    end
+  end
+
+  // State records, four per entry
+  otf_ram_1r1w #(
+      .Depth(StateDepth),
+      .Width(RecW)
+  ) u_state_ram (
+      .clk  (clk),
+      .we   (wr_valid_q),
+      .waddr(wr_addr_q),
+      .wdata(wr_rec_q),
+      .re   (op_valid_q && !op_seed_q),
+      .raddr(StateAddrW'({op_entry_q, op_locs_q[op_parent_q[LocW-1:0]]})),
+      .rdata(state_rdata)
+  );
+
+  // Candidate hits, one memory per layer
+  for (genvar l = 0; l < NumLayers; l++) begin : g_hit_ram
+    otf_ram_1r1w #(
+        .Depth(ENTRIES),
+        .Width(LayerHitsW)
+    ) u_hit_ram (
+        .clk  (clk),
+        .we   (commit_valid),
+        .waddr(HitAddrW'(first_free)),
+        .wdata(commit_hits[l]),
+        .re   (op_valid_q && (op_retire_q || (op_layer_q == LayerW'(l)))),
+        .raddr(HitAddrW'(op_entry_q)),
+        .rdata(hit_rdata[l])
+    );
+  end
+
+  // Seed of the candidate's bin
+  otf_kf_seed u_seed (
+      .col  (op_col_q),
+      .row  (op_row_q),
+      .cfg  (cfg_bank[op_bank_q]),
+      .state(seed_state)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_valid_q <= 1'b0;
+    end else begin
+      rd_valid_q <= op_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rd_retire_q <= op_retire_q;
+    rd_seed_q <= op_seed_q;
+    rd_last_q <= op_last;
+    rd_entry_q <= op_entry_q;
+    rd_child_q <= op_child_q;
+    rd_layer_q <= op_layer_q;
+    rd_rank_q <= op_rank_q;
+    rd_slot_q <= op_slot_q;
+    rd_cand_q <= op_cand_q;
+    rd_col_q <= op_col_q;
+    rd_row_q <= op_row_q;
+    rd_bank_q <= op_bank_q;
+    seed_q <= seed_state;
+  end
+
+  // Parent record, the seed before the first layer
+  always_comb begin
+    parent = kfs_rec_t'(state_rdata);
+    if (rd_seed_q) begin
+      parent.state = seed_q;
+      parent.hist = '0;
+    end
+    for (int unsigned l = 0; l < NumLayers; l++) begin
+      rd_hits[l] = kfs_layer_hits_t'(hit_rdata[l]);
+    end
+  end
+
+  // Request to the worker
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kf.req_valid <= 1'b0;
+    end else begin
+      kf.req_valid <= rd_valid_q && !rd_retire_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    kf.req.tag <= KfTagW'({rd_entry_q, rd_child_q});
+    kf.req.layer <= rd_layer_q;
+    kf.req.bank <= rd_bank_q;
+    kf.req.state <= parent.state;
+    kf.req.hit <= rd_hits[rd_layer_q][rd_rank_q].pos;
+  end
+
+  // Keep the parent's layer choices until the child returns
+  assign flight_in = '{last: rd_last_q, layer: rd_layer_q, rank: rd_rank_q, hist: parent.hist};
+
+  otf_ram_1r1w #(
+      .Depth(FlightDepth),
+      .Width(FlightW)
+  ) u_flight_ram (
+      .clk  (clk),
+      .we   (rd_valid_q && !rd_retire_q),
+      .waddr(flight_wr_q[FlightAddrW-1:0]),
+      .wdata(flight_in),
+      .re   (kf.res_valid),
+      .raddr(flight_rd_q[FlightAddrW-1:0]),
+      .rdata(flight_rdata)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flight_wr_q <= '0;
+      flight_rd_q <= '0;
+    end else begin
+      if (rd_valid_q && !rd_retire_q) flight_wr_q <= flight_wr_q + 1'b1;
+      if (kf.res_valid) flight_rd_q <= flight_rd_q + 1'b1;
+    end
+  end
+
+  // Register the result, aligned with its flight record
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      res_valid_q <= 1'b0;
+    end else begin
+      res_valid_q <= kf.res_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (kf.res_valid) res_q <= kf.res;
+  end
+
+  assign flight_out = kfs_flight_t'(flight_rdata);
+
+  // Add the child's choice for this layer and form its total
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ins_valid_q <= 1'b0;
+    end else begin
+      ins_valid_q <= res_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (res_valid_q) begin
+      logic [Chi2W:0] increment;
+      increment = {1'b0, res_q.dchi2_rphi} + {1'b0, res_q.dchi2_rz};
+      ins_first_q <= (res_q.tag[ChildW-1:0] == '0);
+      ins_last_q <= flight_out.last;
+      ins_entry_q <= res_q.tag[ChildW+:ENTRY_W];
+      ins_total_q <= {1'b0, res_q.state.chi2_rphi} + {1'b0, res_q.state.chi2_rz};
+      ins_rec_q.state <= res_q.state;
+      ins_rec_q.hist <= flight_out.hist;
+      ins_rec_q.hist.chosen[flight_out.layer] <= 1'b1;
+      ins_rec_q.hist.rank[flight_out.layer] <= flight_out.rank;
+      ins_rec_q.hist.dchi2[flight_out.layer] <= increment[Chi2W] ? {Chi2W{1'b1}} : increment[Chi2W-1:0];
+    end
+  end
+
+  // Insert into the best-four list
+  otf_kfsched_best4 u_best4 (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .child_valid(ins_valid_q),
+      .child_first(ins_first_q),
+      .child_total(ins_total_q),
+      .keep       (keep),
+      .keep_loc   (keep_loc),
+      .kept_next  (kept_next),
+      .locs_next  (locs_next)
+  );
+
+  // Write the kept child and finish the layer
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_valid_q <= 1'b0;
+      advance_q <= 1'b0;
+    end else begin
+      wr_valid_q <= keep;
+      advance_q <= ins_valid_q && ins_last_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (keep) begin
+      wr_addr_q <= StateAddrW'({ins_entry_q, keep_loc});
+      wr_rec_q <= ins_rec_q;
+    end
+    if (ins_valid_q) begin
+      advance_entry_q <= ins_entry_q;
+      advance_kept_q <= kept_next;
+      advance_locs_q <= locs_next;
+    end
+  end
+
+  // Form the track from the best record
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_valid_q <= 1'b0;
+    end else if (rd_valid_q && rd_retire_q) begin
+      hold_valid_q <= 1'b1;
+    end else if (out_ready) begin
+      hold_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_valid_q && rd_retire_q) begin
+      hold_entry_q <= rd_entry_q;
+      hold_q.slot <= rd_slot_q;
+      hold_q.cand <= rd_cand_q;
+      hold_q.col <= rd_col_q;
+      hold_q.row <= rd_row_q;
+      hold_q.bank <= rd_bank_q;
+      hold_q.state <= parent.state;
+      hold_q.layer_mask <= parent.hist.chosen;
+      hold_q.refit <= 1'b0;
+      for (int unsigned l = 0; l < NumLayers; l++) begin
+        hold_q.hit_idx[l] <= parent.hist.chosen[l] ? rd_hits[l][parent.hist.rank[l]].idx : '0;
+        hold_q.dchi2[l] <= parent.hist.dchi2[l];
+      end
+    end
+  end
+
+  assign out_valid = hold_valid_q;
+  assign out_track = hold_q;
+  assign release_valid = hold_valid_q && out_ready;
+
+  assign idle = !table_busy && !op_valid_q && !rd_valid_q && !kf.req_valid && (flight_wr_q == flight_rd_q)
+      && !res_valid_q && !ins_valid_q && !wr_valid_q && !advance_q && !hold_valid_q;
+
+endmodule

@@ -1,0 +1,70 @@
+// Kalman scheduler definitions
+
+package otf_kfsched_pkg;
+  import otf_pkg::*;
+
+  // Expansion limits
+  localparam int unsigned KeptMax = 4;
+  localparam int unsigned KeptW = 3;
+  localparam int unsigned LocW = 2;
+  localparam int unsigned HitRankW = 2;
+  localparam int unsigned MaxBurst = KeptMax * BinHits;
+  localparam int unsigned ChildW = 4;
+  localparam int unsigned StepW = 3;
+  localparam int unsigned Chi2TotalW = Chi2W + 1;
+
+  // Stored hit of a candidate
+  typedef struct packed {
+    logic [HitIdxW-1:0] idx;
+    gpos_t pos;
+  } kfs_hit_t;
+
+  typedef kfs_hit_t [BinHits-1:0] kfs_layer_hits_t;
+
+  // Layer choices of one state record
+  typedef struct packed {
+    logic [NumLayers-1:0] chosen;
+    logic [NumLayers-1:0][HitRankW-1:0] rank;
+    logic [NumLayers-1:0][Chi2W-1:0] dchi2;
+  } kfs_hist_t;
+
+  typedef struct packed {
+    kf_state_t state;
+    kfs_hist_t hist;
+  } kfs_rec_t;
+
+  // Issue-side data kept until the result returns
+  typedef struct packed {
+    logic last;
+    logic [LayerW-1:0] layer;
+    logic [HitRankW-1:0] rank;
+    kfs_hist_t hist;
+  } kfs_flight_t;
+
+  // Candidate handed from admission to a lane
+  typedef struct packed {
+    logic [SlotW-1:0] slot;
+    logic [CandIdW-1:0] cand;
+    logic [ColW-1:0] col;
+    logic [RowW-1:0] row;
+    logic bank;
+    logic [StepW-1:0] steps;
+    logic [NumLayers-1:0][LayerW-1:0] layers;
+    logic [NumLayers-1:0][BinCountW-1:0] hits;
+  } kfs_commit_t;
+
+  // Entry status
+  typedef enum logic [2:0] {
+    EntryFree   = 3'd0,
+    EntryReady  = 3'd1,
+    EntryBusy   = 3'd2,
+    EntryDone   = 3'd3,
+    EntryRetire = 3'd4
+  } kfs_status_e;
+
+  // Entries of lane w when entries are split as evenly as possible
+  function automatic int unsigned lane_entries(int unsigned entries, int unsigned lanes, int unsigned w);
+    return entries / lanes + ((w < entries % lanes) ? 1 : 0);
+  endfunction
+
+endpackage
