@@ -212,11 +212,11 @@ given, whatever the table and register contents.
 Global position
 ~~~~~~~~~~~~~~~
 
-The hit position in the quadrant frame, with LSB 2^-11 mm, is
+The hit position in the quadrant frame, with LSB 2^-13 mm, is
 
-   x0 = xc + ((u * cu + 2^10) >> 11)
+   x0 = 4 * xc + ((u * cu + 2^8) >> 9)
 
-   y0 = yc + ((u * su + 2^10) >> 11)
+   y0 = 4 * yc + ((u * su + 2^8) >> 9)
 
 and z, with s = -1 when ``v_flip`` is set and +1 otherwise, is
 
@@ -225,7 +225,7 @@ and z, with s = -1 when ``v_flip`` is set and +1 otherwise, is
 CORDIC
 ~~~~~~
 
-The vectoring CORDIC runs 20 iterations on signed 26-bit x and y and a 24-bit angle a, where 2^24 is a full
+The vectoring CORDIC runs 20 iterations on signed 28-bit x and y and a 24-bit angle a, where 2^24 is a full
 turn. The angle starts at
 
    a0 = wrap(quad * 2^22 - SECTOR_PHI * 2^4 + 8, 24)
@@ -294,12 +294,12 @@ with the constant G = round(2^16 / K) = 39797:
 
    phi = wrap(a_20 >> 4, 20)
 
-   xs = 0 if x_20 < 0, otherwise x_20 >> 2
+   xs = 0 if x_20 < 0, otherwise x_20 >> 4
 
    r = usat((xs * G + 2^19) >> 20, 16)
 
-For hits inside the convergence range the error of phi against the exact azimuth is below 1 LSB and that
-of r below 1.5 LSB (both measured by the unit testbench's model over the default geometry).
+Over the physical modules of the unit testbench, the largest error against the exact position given by the
+entry is 0.92 LSB in phi and 0.55 LSB in r.
 
 Hough inputs
 ~~~~~~~~~~~~

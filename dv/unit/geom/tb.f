@@ -1,0 +1,2 @@
+rtl/geom/otf_geom_checks.sv
+dv/unit/geom/tb_geom.sv

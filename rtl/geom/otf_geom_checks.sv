@@ -1,0 +1,104 @@
+// Geometry checks
+
+module otf_geom_checks (
+    input logic clk,
+    input logic rst_n,
+    input logic [otf_pkg::GeomBlocks-1:0][otf_pkg::LayerW-1:0] blk_layer,
+    input logic [otf_pkg::NumLayers-1:0] lane_valid,
+    input otf_pkg::lane_hit_t [otf_pkg::NumLayers-1:0] lane_hit,
+    input logic lane_hbuf,
+    input logic lane_eoe,
+    input logic tab_req,
+    input logic tab_we,
+    input logic tab_rvalid,
+    input logic [otf_pkg::NumLayers-1:0] geo_valid,
+    input logic [otf_pkg::NumLayers-1:0][otf_pkg::HitIdxW-1:0] geo_idx,
+    input otf_pkg::ht_hit_t [otf_pkg::NumLayers-1:0] geo_ht,
+    input logic geo_hbuf,
+    input logic geo_eoe,
+    input logic idle
+);
+  import otf_pkg::*;
+  import otf_geom_pkg::GeomLatency;
+
+  localparam int unsigned CountW = $clog2(GeomLatency + 1);
+
+  // Count cycles since reset, so that history checks look only at cycles after it
+  logic [CountW-1:0] settled;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) settled <= '0;
+    else if (settled != CountW'(GeomLatency)) settled <= settled + 1'b1;
+  end
+
+  // Every lane hit addresses a block of its own layer
+  for (genvar l = 0; l < NumLayers; l++) begin : g_lane
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_valid[l] |-> blk_layer[lane_hit[l].module_id[ModuleW-1-:GeomBlockW]] == LayerW'(l))
+    else $error("geom: lane %0d hit on module %03x of another layer", l, lane_hit[l].module_id);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        geo_valid[l] && geo_ht[l].win_valid |-> geo_ht[l].col_lo <= geo_ht[l].col_hi)
+    else $error("geom: lane %0d window %0d..%0d reversed", l, geo_ht[l].col_lo, geo_ht[l].col_hi);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        settled == CountW'(GeomLatency) && geo_valid[l] |-> geo_idx[l] == $past(
+        lane_hit[l].idx, GeomLatency
+    ))
+    else $error("geom: lane %0d index out of step", l);
+  end
+
+  // The end-of-event token never carries a hit
+  assert property (@(posedge clk) disable iff (!rst_n) lane_eoe |-> lane_valid == '0)
+  else $error("geom: end-of-event token with a hit");
+
+  // Hits and tokens leave a fixed number of cycles after they enter
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled == CountW'(GeomLatency) |-> geo_valid == $past(
+      lane_valid, GeomLatency
+  ) && geo_eoe == $past(
+      lane_eoe, GeomLatency
+  ))
+  else $error("geom: output not %0d cycles after the input", GeomLatency);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled == CountW'(GeomLatency) && geo_eoe |-> geo_hbuf == $past(
+      lane_hbuf, GeomLatency
+  ))
+  else $error("geom: token buffer out of step");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled != CountW'(GeomLatency) |-> geo_valid == '0 && !geo_eoe)
+  else $error("geom: output within %0d cycles of reset", GeomLatency);
+
+  // Table accesses only while nothing is in flight
+  assert property (@(posedge clk) disable iff (!rst_n) tab_req |-> idle && lane_valid == '0 && !lane_eoe)
+  else $error("geom: table access with hits in flight");
+
+  // Read data returns two cycles after the read request
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled >= CountW'(2) |-> tab_rvalid == $past(
+      tab_req && !tab_we, 2
+  ))
+  else $error("geom: table read response out of step");
+
+endmodule
+
+bind otf_geom otf_geom_checks u_checks (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .blk_layer (cfg.blk_layer),
+    .lane_valid(lane.valid),
+    .lane_hit  (lane.hit),
+    .lane_hbuf (lane.hbuf),
+    .lane_eoe  (lane.eoe),
+    .tab_req   (geotab.req),
+    .tab_we    (geotab.we),
+    .tab_rvalid(geotab.rvalid),
+    .geo_valid (geo.valid),
+    .geo_idx   (geo.idx),
+    .geo_ht    (geo.ht),
+    .geo_hbuf  (geo.hbuf),
+    .geo_eoe   (geo.eoe),
+    .idle      (idle)
+);
