@@ -1,0 +1,335 @@
+#!/usr/bin/env python3
+# Scoring of a top-level run against the requirements' targets
+
+import json
+import math
+import os
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+
+import floatfit  # noqa: E402
+import otf_gen as gen  # noqa: E402
+
+QOPT_LSB = 2.0 ** -16
+PHI_LSB = 2.0 ** -17
+COT_LSB = 2.0 ** -14
+Z0_LSB = 2.0 ** -6
+CHI2_LSB = 2.0 ** -6
+FLAG_LINK_FULL = 0
+FLAG_HIT_CAP = 1
+FLAG_DROPPED = 10
+
+# Targets of the requirements
+ACCURACY_FRACTION = 0.99
+ACCURACY_OF_RMS = 0.10
+CHI2_RELATIVE = 0.05
+CHI2_FLOOR_LSB = 2
+EFFICIENCY_MIN = 0.97
+FAKE_MAX = 0.05
+EVENT_PERIOD = 240
+LATENCY_MAX = 1440
+
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def decode_track(word):
+    return {
+        "cand": (word >> 120) & 0x7F,
+        "overlap": (word >> 117) & 1,
+        "sat": (word >> 116) & 1,
+        "layer_mask": (word >> 110) & 0x3F,
+        "chi2_rz": ((word >> 96) & 0x3FFF) * CHI2_LSB,
+        "chi2_rphi": ((word >> 82) & 0x3FFF) * CHI2_LSB,
+        "z0": signed(word >> 50, 16) * Z0_LSB,
+        "cot_theta": signed(word >> 34, 16) * COT_LSB,
+        "phi0": signed(word >> 16, 18) * PHI_LSB,
+        "qopt": signed(word, 16) * QOPT_LSB,
+    }
+
+
+def decode_trailer(word):
+    return {
+        "tag": (word >> 119) & 0xFF,
+        "track_count": (word >> 111) & 0xFF,
+        "cand_count": (word >> 103) & 0xFF,
+        "hit_count": (word >> 91) & 0xFFF,
+        "flags": (word >> 74) & 0xFFFF,
+    }
+
+
+# Run files
+
+
+def read_run(folder):
+    words = []
+    markers = [[] for _ in range(gen.NUM_LINKS)]
+    with open(os.path.join(folder, "out.txt")) as handle:
+        for line in handle:
+            parts = line.split()
+            if len(parts) < 3:
+                continue
+            edge = int(parts[0])
+            if parts[1] in ("K", "T"):
+                words.append((edge, parts[1], int(parts[2], 16)))
+            elif parts[1] == "E":
+                markers[int(parts[2])].append((edge, int(parts[3], 16), int(parts[4])))
+    with open(os.path.join(folder, "truth.json")) as handle:
+        truth = json.load(handle)
+    return words, markers, truth
+
+
+def split_events(words):
+    events = []
+    tracks = []
+    for edge, kind, word in words:
+        if kind == "K":
+            tracks.append((edge, decode_track(word)))
+        else:
+            events.append({"edge": edge, "trailer": decode_trailer(word), "tracks": tracks})
+            tracks = []
+    return events
+
+
+def align_events(out_events, truth_events):
+    """Pair output events with generated events in order, by tag."""
+    pairs = []
+    missing = 0
+    k = 0
+    for event in out_events:
+        while k < len(truth_events) and truth_events[k]["tag"] != event["trailer"]["tag"]:
+            k += 1
+            missing += 1
+        if k == len(truth_events):
+            break
+        pairs.append((event, truth_events[k]))
+        k += 1
+    missing += len(truth_events) - k
+    return pairs, missing
+
+
+def last_hit_edges(out_events, markers):
+    """Edge of each output event's last hit, from the marker lines of every link."""
+    pointers = [0] * len(markers)
+    edges = []
+    for event in out_events:
+        tag = event["trailer"]["tag"]
+        last = None
+        marker_last = None
+        for link, items in enumerate(markers):
+            while pointers[link] < len(items) and items[pointers[link]][1] != tag:
+                pointers[link] += 1
+            if pointers[link] == len(items):
+                continue
+            edge, _, hit_edge = items[pointers[link]]
+            pointers[link] += 1
+            marker_last = edge if marker_last is None else max(marker_last, edge)
+            if hit_edge >= 0:
+                last = hit_edge if last is None else max(last, hit_edge)
+        edges.append(last if last is not None else marker_last)
+    return edges
+
+
+# Hit choice and matching
+
+
+class EventHits:
+    def __init__(self, truth_event, sector_phi):
+        hits = np.array([h[:7] for h in truth_event["hits"]], dtype=float).reshape(-1, 7)
+        self.track = hits[:, 0].astype(int)
+        self.layer = hits[:, 1].astype(int)
+        self.r = hits[:, 4]
+        self.phi = np.array([gen.wrap(p - sector_phi) for p in hits[:, 5]])
+        self.z = hits[:, 6]
+
+    def choose(self, params, layer_mask):
+        """Per layer of the mask, the hit nearest to the fitted helix."""
+        chosen = []
+        kappa = gen.CURV_PER_QOPT * params["qopt"]
+        for layer in range(gen.NUM_LAYERS):
+            if not (layer_mask >> layer) & 1:
+                continue
+            index = np.nonzero(self.layer == layer)[0]
+            if index.size == 0:
+                continue
+            r = self.r[index]
+            arg = np.clip(0.5 * kappa * r, -0.99, 0.99)
+            phi_pred = params["phi0"] - np.arcsin(arg)
+            path = r if abs(kappa) < 1e-12 else 2.0 * np.arcsin(arg) / kappa
+            z_pred = params["z0"] + params["cot_theta"] * path
+            dphi = np.angle(np.exp(1j * (self.phi[index] - phi_pred)))
+            dist = (dphi * r / gen.SIGMA_U[layer]) ** 2 + ((self.z[index] - z_pred) / gen.SIGMA_V[layer]) ** 2
+            best = int(index[int(np.argmin(dist))])
+            chosen.append(best)
+        return chosen
+
+
+def match_track(hits, chosen):
+    ids = [int(hits.track[k]) for k in chosen if hits.track[k] >= 0]
+    if not ids:
+        return -1
+    best = max(set(ids), key=ids.count)
+    return best if ids.count(best) >= max(len(chosen) - 1, 4) else -1
+
+
+def reconstructable(truth_event, sector_phi):
+    layers = {}
+    for hit in truth_event["hits"]:
+        if hit[0] >= 0:
+            layers.setdefault(hit[0], set()).add(hit[1])
+    out = set()
+    for track in truth_event["tracks"]:
+        track_id, qopt, phit = track[0], track[1], track[6]
+        in_sector = abs(gen.wrap(phit - sector_phi)) < 0.5 * gen.SECTOR_WIDTH
+        if 1.0 / abs(qopt) >= gen.PT_THRESHOLD and len(layers.get(track_id, ())) >= 5 and in_sector:
+            out.add(track_id)
+    return out
+
+
+# Report
+
+
+def verdict(ok):
+    return "PASS" if ok else "FAIL"
+
+
+def print_table(rows):
+    width = max(len(r[0]) for r in rows)
+    print("{:<{w}}  {:<34}  {:<30}  {}".format("target", "requirement", "measured", "result", w=width))
+    for name, requirement, measured, ok in rows:
+        print("{:<{w}}  {:<34}  {:<30}  {}".format(name, requirement, measured, verdict(ok), w=width))
+
+
+def main():
+    if len(sys.argv) != 2:
+        raise SystemExit("usage: score.py <run dir>")
+    folder = sys.argv[1]
+    print("score: reading {}".format(folder))
+    words, markers, truth = read_run(folder)
+    sector_phi = truth["sector_phi"]
+    out_events = split_events(words)
+    pairs, missing = align_events(out_events, truth["events"])
+    print("score: {} output events, {} generated, {} without a trailer".format(
+        len(out_events), len(truth["events"]), missing))
+
+    # Finding
+    generated = found = 0
+    tracks_out = fakes = duplicates = 0
+    matched = []
+    for number, (event, truth_event) in enumerate(pairs):
+        hits = EventHits(truth_event, sector_phi)
+        targets = reconstructable(truth_event, sector_phi)
+        true_by_id = {t[0]: t for t in truth_event["tracks"]}
+        seen = set()
+        for _, params in event["tracks"]:
+            tracks_out += 1
+            chosen = hits.choose(params, params["layer_mask"])
+            track_id = match_track(hits, chosen)
+            if track_id < 0:
+                fakes += 1
+                continue
+            if track_id in seen:
+                duplicates += 1
+            seen.add(track_id)
+            matched.append((params, true_by_id[track_id], hits, chosen))
+        generated += len(targets)
+        found += len(targets & seen)
+        if number % 200 == 0:
+            print("score: event {} of {}".format(number, len(pairs)))
+    efficiency = found / generated if generated else 0.0
+    fake_rate = fakes / tracks_out if tracks_out else 0.0
+
+    # Accuracy against the float fit on the same hits
+    print("score: fitting {} matched tracks in float64".format(len(matched)))
+    names = ("qopt", "phi0", "cot_theta", "z0")
+    truth_index = {"qopt": 1, "phi0": 2, "cot_theta": 3, "z0": 4}
+    rtl = {n: [] for n in names}
+    flt = {n: [] for n in names}
+    tru = {n: [] for n in names}
+    chi2_ok = []
+    for params, true_track, hits, chosen in matched:
+        points = [(int(hits.layer[k]), hits.r[k], hits.phi[k], hits.z[k]) for k in chosen]
+        result = floatfit.fit_track(points, params["qopt"], params["phi0"])
+        for n in names:
+            rtl[n].append(params[n])
+            flt[n].append(result.params[n])
+            value = true_track[truth_index[n]]
+            if n == "phi0":
+                value = gen.wrap(value - sector_phi)
+            tru[n].append(value)
+        ok = True
+        for part in ("chi2_rphi", "chi2_rz"):
+            reference = getattr(result, part)
+            limit = max(CHI2_RELATIVE * reference, CHI2_FLOOR_LSB * CHI2_LSB)
+            ok = ok and abs(params[part] - reference) <= limit
+        chi2_ok.append(ok)
+
+    rows = []
+    close_all = np.ones(len(matched), dtype=bool)
+    for n in names:
+        r = np.array(rtl[n])
+        f = np.array(flt[n])
+        t = np.array(tru[n])
+        diff_ft = np.angle(np.exp(1j * (f - t))) if n == "phi0" else f - t
+        resolution = float(np.sqrt(np.mean(diff_ft ** 2))) if len(f) else 0.0
+        close = np.abs(r - f) < ACCURACY_OF_RMS * resolution
+        close_all &= close
+        fraction = float(np.mean(close)) if len(close) else 0.0
+        rows.append(("accuracy " + n, ">= 99% within 10% of RMS",
+                     "{:.2%} (RMS {:.3g})".format(fraction, resolution),
+                     fraction >= ACCURACY_FRACTION and len(close) > 0))
+    fraction = float(np.mean(chi2_ok)) if chi2_ok else 0.0
+    rows.append(("accuracy chi2", ">= 99% within 5%", "{:.2%}".format(fraction),
+                 fraction >= ACCURACY_FRACTION and len(chi2_ok) > 0))
+    fraction = float(np.mean(close_all & np.array(chi2_ok, dtype=bool))) if chi2_ok else 0.0
+    rows.append(("accuracy all", ">= 99% of matched tracks", "{:.2%}".format(fraction),
+                 fraction >= ACCURACY_FRACTION and len(chi2_ok) > 0))
+    rows.append(("efficiency", ">= 97% at pT >= 3 GeV, 5 layers",
+                 "{:.2%} ({} of {})".format(efficiency, found, generated),
+                 efficiency >= EFFICIENCY_MIN and generated > 0))
+    rows.append(("fakes", "<= 5% of output tracks", "{:.2%} ({} of {})".format(fake_rate, fakes, tracks_out),
+                 fake_rate <= FAKE_MAX and tracks_out > 0))
+
+    # Throughput and latency
+    dropped = sum(1 for e in out_events if (e["trailer"]["flags"] >> FLAG_DROPPED) & 1)
+    overflow = sum(1 for e in out_events if e["trailer"]["flags"] & ((1 << FLAG_LINK_FULL) | (1 << FLAG_HIT_CAP)))
+    last_hits = last_hit_edges(out_events, markers)
+    latencies = []
+    track_latencies = []
+    for event, last_hit in zip(out_events, last_hits):
+        if last_hit is None:
+            continue
+        latencies.append(event["edge"] - last_hit)
+        if event["tracks"]:
+            track_latencies.append(event["tracks"][-1][0] - last_hit)
+    period = float(np.median(np.diff([e for e in last_hits if e is not None]))) if len(last_hits) > 1 else 0.0
+    rows.append(("throughput", "1 event / 240 cycles, no drops",
+                 "period {:.0f}, {} dropped, {} lost, {} cut".format(period, dropped, missing, overflow),
+                 dropped == 0 and missing == 0 and overflow == 0 and 0 < period <= EVENT_PERIOD))
+    worst = max(latencies) if latencies else -1
+    worst_track = max(track_latencies) if track_latencies else -1
+    rows.append(("latency", "last track <= 1440 cycles",
+                 "max {} (trailer), {} (track)".format(worst, worst_track),
+                 0 <= worst <= LATENCY_MAX))
+    if latencies:
+        print("score: latency mean {:.0f}, 99th percentile {:.0f} cycles".format(
+            float(np.mean(latencies)), float(np.percentile(latencies, 99))))
+    if duplicates:
+        print("score: {} output tracks duplicate an earlier match".format(duplicates))
+
+    print_table(rows)
+    failed = [r[0] for r in rows if not r[3]]
+    if failed:
+        print("SCORE FAILED: {}".format(", ".join(failed)))
+        sys.exit(1)
+    print("SCORE PASSED")
+
+
+if __name__ == "__main__":
+    main()
