@@ -1,5 +1,8 @@
 // Otoro-TF top-level testbench
 
+// Vector records are read field by field and the resets are driven from two processes by design
+// verilator lint_off UNUSEDSIGNAL
+// verilator lint_off MULTIDRIVEN
 module tb_top;
   import otf_pkg::*;
   import tb_top_pkg::*;
@@ -84,7 +87,6 @@ module tb_top;
   longint words_seen;
   longint trailers_seen;
   longint skipped;
-  longint last_activity;
   longint done_since;
 
   // Per-link marker bookkeeping for latency
@@ -122,28 +124,28 @@ module tb_top;
     string  tok  [$];
 
     vf = new();
-    if (!vf.open({case_dir, "/links.vec"})) status.fail("cannot open links.vec");
+    if (!vf.open({case_dir, "/links.vec"})) status.error("cannot open links.vec");
     while (vf.next(
         tok
     )) begin
       beat_t b;
       int link;
-      b.cycle = tok[0].atoi();
+      b.cycle = longint'(tok[0].atoi());
       link = tok[1].atoi();
       b.last = tok[2].atoi() != 0;
       b.data = 64'(parse_hex(tok[3]));
-      if (link < 0 || link >= Links) status.fail($sformatf("links.vec: bad link %0d", link));
+      if (link < 0 || link >= Links) status.error($sformatf("links.vec: bad link %0d", link));
       else link_q[link].push_back(b);
       beats_total++;
     end
 
     vf = new();
-    if (!vf.open({case_dir, "/apb.vec"})) status.fail("cannot open apb.vec");
+    if (!vf.open({case_dir, "/apb.vec"})) status.error("cannot open apb.vec");
     while (vf.next(
         tok
     )) begin
       apb_op_t op;
-      op.cycle = tok[0].atoi();
+      op.cycle = longint'(tok[0].atoi());
       op.addr  = 16'(parse_hex(tok[2]));
       op.data  = '0;
       op.mask  = '1;
@@ -160,20 +162,20 @@ module tb_top;
       end else if (tok[1] == "RE") begin
         op.kind = OpReadErr;
       end else begin
-        status.fail({"apb.vec: unknown access ", tok[1]});
+        status.error({"apb.vec: unknown access ", tok[1]});
       end
       apb_q.push_back(op);
     end
-    apb_total = apb_q.size();
+    apb_total = longint'(apb_q.size());
 
     vf = new();
-    if (!vf.open({case_dir, "/ctrl.vec"})) status.fail("cannot open ctrl.vec");
+    if (!vf.open({case_dir, "/ctrl.vec"})) status.error("cannot open ctrl.vec");
     end_cycle = -1;
     while (vf.next(
         tok
     )) begin
       ctrl_op_t op;
-      op.cycle = tok[0].atoi();
+      op.cycle = longint'(tok[0].atoi());
       op.value = (tok.size() > 2) ? tok[2].atoi() : 0;
       if (tok[1] == "RST_N") op.kind = CtrlRstN;
       else if (tok[1] == "PRESETN") op.kind = CtrlPresetN;
@@ -182,13 +184,13 @@ module tb_top;
       else if (tok[1] == "END") begin
         op.kind   = CtrlEnd;
         end_cycle = op.cycle;
-      end else status.fail({"ctrl.vec: unknown operation ", tok[1]});
+      end else status.error({"ctrl.vec: unknown operation ", tok[1]});
       if (op.kind != CtrlEnd) ctrl_q.push_back(op);
     end
-    if (end_cycle < 0) status.fail("ctrl.vec has no END line");
+    if (end_cycle < 0) status.error("ctrl.vec has no END line");
 
     vf = new();
-    if (!vf.open({case_dir, "/expect.vec"})) status.fail("cannot open expect.vec");
+    if (!vf.open({case_dir, "/expect.vec"})) status.error("cannot open expect.vec");
     while (vf.next(
         tok
     )) begin
@@ -203,10 +205,10 @@ module tb_top;
       else if (tok[0] == "M") begin
         e.kind = ExpMasked;
         e.mask = parse_hex(tok[2]);
-      end else status.fail({"expect.vec: unknown word type ", tok[0]});
+      end else status.error({"expect.vec: unknown word type ", tok[0]});
       expect_q.push_back(e);
     end
-    words_total = expect_q.size();
+    words_total = longint'(expect_q.size());
 
     // Keep control operations in cycle order
     ctrl_q.sort() with (item.cycle);
@@ -342,13 +344,12 @@ module tb_top;
           apb_state = ApbIdle;
           psel <= 1'b0;
           penable <= 1'b0;
-          last_activity = cycle;
         end else if (apb_probe && cycle - apb_low_edge >= 4) begin
           status.error($sformatf(
                        "[%0d] APB access not accepted in the first cycle after presetn", cycle));
           apb_probe = 1'b0;
         end else if (cycle - apb_start > ApbTimeout) begin
-          status.fail(
+          status.error(
               $sformatf(
               "[%0d] APB %s %04h hung without PREADY", cycle, op_name(apb_cur.kind), apb_cur.addr));
         end
@@ -414,7 +415,6 @@ module tb_top;
         beat_t b;
         b = link_q[i].pop_front();
         beats_sent++;
-        last_activity = cycle;
         if (b.last) begin
           $fdisplay(out_fd, "%0d E %0d %02h %0d", cycle, i, b.data[7:0], last_hit_edge[i]);
           last_hit_edge[i] = -1;
@@ -447,7 +447,6 @@ module tb_top;
       if (trk_tready) begin
         check_word(trk_tdata, trk_tlast);
         out_hold = 1'b0;
-        last_activity = cycle;
       end else begin
         out_hold = 1'b1;
         out_hold_data = trk_tdata;
@@ -521,7 +520,6 @@ module tb_top;
     words_seen = 0;
     trailers_seen = 0;
     skipped = 0;
-    last_activity = 0;
     done_since = -1;
     dp_low_edge = 0;
     apb_low_edge = 0;
@@ -574,6 +572,7 @@ module tb_top;
   end
 
   // One step per rising edge, sampling first and driving with nonblocking assignments
+  // verilator lint_off BLKSEQ
   always @(posedge clk) begin
     cycle = cycle + 1;
     check_resets();

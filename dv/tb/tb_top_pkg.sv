@@ -64,12 +64,12 @@ package tb_top_pkg;
     logic [127:0] value;
     value = '0;
     for (int i = 0; i < text.len(); i++) begin
-      byte c;
-      c = text[i];
-      if (c >= "0" && c <= "9") value = (value << 4) | 128'(c - "0");
-      else if (c >= "a" && c <= "f") value = (value << 4) | 128'(c - "a" + 10);
-      else if (c >= "A" && c <= "F") value = (value << 4) | 128'(c - "A" + 10);
-      else if (c == "x" || c == "X") value = '0;
+      int c;
+      c = int'(text[i]);
+      if (c >= 48 && c <= 57) value = (value << 4) | 128'(c - 48);
+      else if (c >= 97 && c <= 102) value = (value << 4) | 128'(c - 87);
+      else if (c >= 65 && c <= 70) value = (value << 4) | 128'(c - 55);
+      else if (c == 120 || c == 88) value = '0;
     end
     return value;
   endfunction
@@ -110,6 +110,7 @@ package tb_top_pkg;
   endfunction
 
   // Line reader for vector files, comments after #
+  // verilator lint_off DECLFILENAME
   class VecFile;
     int fd;
 
@@ -168,10 +169,12 @@ package tb_top_pkg;
     endfunction
   endclass
 
-  // Error bookkeeping
+  // Error bookkeeping, the first message is read by the testbench at the end
   class Status;
     int errors;
+    // verilator lint_off UNUSEDSIGNAL
     string first;
+    // verilator lint_on UNUSEDSIGNAL
 
     function new();
       errors = 0;
@@ -184,9 +187,8 @@ package tb_top_pkg;
       errors++;
     endfunction
 
-    function void fail(string message);
-      error(message);
-    endfunction
   endclass
+
+  // verilator lint_on DECLFILENAME
 
 endpackage
