@@ -1,0 +1,624 @@
+Kalman worker
+=============
+
+The Kalman worker (``otf_kfupd``) performs one extended Kalman filter update per cycle with a fixed latency.
+Six instances serve the six lanes of the scheduler. A request carries a parent state, one hit and the layer
+and configuration bank of that hit. The result is the child state, with its chi-square increments split into
+an r-phi and an r-z part. Two small companions use the same formats: ``otf_kf_seed`` builds the seed state of
+a candidate from its Hough bin, and ``otf_kf_export`` converts a final state to the fields of the track word.
+
+The state describes the helix at the reference radius rT (REF_RADIUS, 650 mm by default). Its parameters are
+q/pT, phiT (the azimuth at rT), cot(theta) and zT (z at rT). A fifth parameter, d0, is reserved for the
+five-parameter fit. With ``FIT_D0`` = 0 every d0 element of the state is zero on every output, and the update
+loops run over four parameters. The measurement of a hit is its (phi, z) at the hit's radius r.
+
+Every step below is integer arithmetic on two's complement numbers. You can write a bit-exact model from this
+page alone. The only table is the reciprocal ROM, whose contents are given as a formula.
+
+Arithmetic conventions
+----------------------
+
+The following operations are used throughout. All other operations (``+``, ``-``, ``*``) are exact on
+unbounded integers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Operation
+     - Definition
+   * - ``x >> n``
+     - Arithmetic shift right by *n* >= 0, rounding toward minus infinity (floor of x / 2^n)
+   * - ``x << n``
+     - Multiplication by 2^n
+   * - ``rshr(x, n)``
+     - Round half up, for *n* >= 1: ``(x + 2^(n-1)) >> n``
+   * - ``shf(x, n)``
+     - ``x >> n`` when *n* >= 0, otherwise ``x << -n``
+   * - ``place(x, n)``
+     - ``rshr(x, n)`` when *n* >= 1, ``x`` when *n* = 0, ``x << -n`` when *n* < 0
+   * - ``sat(x, w)``
+     - Clamp to [-2^(w-1), 2^(w-1) - 1]. Where the text says *flag*, a clamp sets the saturation flag
+   * - ``bitlen(x)``
+     - Number of bits of x without its sign: the bit length of x for x >= 0 and of -x - 1 for x < 0
+       (``bitlen(0)`` = 0, ``bitlen(-1)`` = 0, ``bitlen(5)`` = 3)
+
+The physics constants are k = 0.5 x 0.299792458e-3 x 3.8 = 5.696056702e-4 per mm per c/GeV (so that the
+half curvature is k x q/pT) and one binary-angle unit (BA) = 2 pi / 2^20 rad. The integer constants derived
+from them are fixed in the design:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Name
+     - Value
+     - Meaning
+   * - ``KR``
+     - 76451
+     - round(k x 2^27), k times r with r in its own LSB
+   * - ``KBA``
+     - 97341
+     - round(k x 2^20 / (2 pi) x 2^10), phi bending per mm per c/GeV in BA, LSB 2^-10
+   * - ``G1``, ``G2``
+     - 21845, 9830
+     - round(2^17 / 6), round(2^17 x 3 / 40)
+   * - ``D1``, ``D2``
+     - 65536, 49152
+     - 2^17 / 2, 2^17 x 3 / 8
+   * - ``PIC``
+     - 205887
+     - round(pi x 2^16), BA to radians in the export
+
+Formats
+-------
+
+Each element has a fixed binary point, chosen from the range of a float64 fit of generator tracks plus two
+bits of headroom. For a covariance element (i, j) the LSB is 2^(c_i + c_j).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 14 18 18 26
+
+   * - Index
+     - Parameter
+     - Width
+     - Parameter LSB
+     - c_i
+     - Range of the parameter
+   * - 0
+     - q/pT
+     - s27
+     - 2^-25 c/GeV
+     - -18
+     - +-2 c/GeV
+   * - 1
+     - phiT
+     - s27
+     - 2^-9 BA
+     - -3
+     - +-2^17 BA (+-pi/4)
+   * - 2
+     - cot(theta)
+     - s27
+     - 2^-23
+     - -13
+     - +-8
+   * - 3
+     - zT
+     - s27
+     - 2^-14 mm
+     - -5
+     - +-4096 mm
+   * - 4
+     - d0 (reserved)
+     - s27
+     - 2^-18 mm
+     - -14
+     - +-256 mm
+
+The covariance elements are s27, so the diagonal ranges are 2^-10 (c/GeV)^2, 2^20 BA^2, 1 and 2^16 mm^2.
+A Kalman update never increases a variance, so these ranges hold when the seed diagonal is at most a quarter
+of them, which is the case for the defaults of SEED_COV. The chi-squares ``chi2_rphi`` and ``chi2_rz`` are
+u16 with LSB 2^-6, so they saturate at 1023.98.
+
+The intermediate quantities have these formats. The measurement units carry the exponents c_m0 = c_1 = -3
+(phi) and c_m1 = c_3 = -5 (z).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Quantity
+     - Width
+     - LSB
+   * - hit ``r``
+     - u16
+     - 2^-5 mm
+   * - hit ``phi``
+     - s20
+     - 1 BA, relative to the sector centre
+   * - hit ``z``
+     - s18
+     - 2^-6 mm
+   * - rT (REF_RADIUS)
+     - u16
+     - 2^-5 mm
+   * - residual ``rp`` (phi)
+     - s27
+     - 2^-9 BA
+   * - residual ``rz`` (z)
+     - s27
+     - 2^-14 mm
+   * - ``H0`` = d phi / d q/pT
+     - s18
+     - 2 BA per c/GeV
+   * - ``L`` = d z / d cot(theta)
+     - s18
+     - 2^-6 mm
+   * - ``U[i][0]``, ``U[i][1]`` (P H')
+     - s27
+     - 2^(c_i - 1), 2^(c_i - 3)
+   * - ``S00``, ``S01``, ``S11``
+     - s34
+     - 2^-6 BA^2, 2^-8 BA mm, 2^-10 mm^2
+   * - ``V0``, ``V1``
+     - u17
+     - 2^-1 BA^2, 2^-10 mm^2
+
+Registers
+---------
+
+The Kalman registers belong to the banked configuration, and each update uses the bank named in its request.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Register
+     - Bits
+     - Meaning
+   * - SEED_COV[p]
+     - u27
+     - Seed variance of parameter *p*, in the covariance format of element (p, p)
+   * - HIT_VAR_RPHI[l]
+     - u16
+     - Variance of the hit phi on layer *l*, LSB 2^-1 BA^2
+   * - HIT_VAR_Z[l]
+     - u16
+     - Variance of the hit z on layer *l*, LSB 2^-10 mm^2
+   * - MS_RPHI[l][b]
+     - u16
+     - Multiple-scattering variance of the hit phi on layer *l* in \|q/pT\| bucket *b*, LSB 2^-1 BA^2
+   * - MS_Z[l][b]
+     - u16
+     - Multiple-scattering variance of the hit z, LSB 2^-10 mm^2
+
+Defaults
+~~~~~~~~
+
+Every SEED_COV[p] defaults to 2^24 (0x1000000). That is a seed sigma of 2^-6 c/GeV for q/pT (about
+three quarters of a Hough column), 512 BA for phiT (0.56 row), 0.5 for cot(theta), 128 mm for zT and 0.25 mm
+for d0. The prior pulls the fitted cot(theta) and zT by less than 2% of their resolution.
+
+The hit variances follow from the generator's resolution (25 um in r-phi on layers 0 to 2 and 30 um on layers
+3 to 5, 0.4 mm and 1.2 mm in z) at the nominal radii 250, 350, 500, 680, 880 and 1,080 mm.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 13 13 13 13 13 13
+
+   * - Register
+     - l = 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+   * - HIT_VAR_RPHI[l]
+     - 557
+     - 284
+     - 139
+     - 108
+     - 65
+     - 43
+   * - HIT_VAR_Z[l]
+     - 164
+     - 164
+     - 164
+     - 1475
+     - 1475
+     - 1475
+
+The multiple-scattering tables hold the variance that the material of the inner layers adds to a hit on
+layer *l*, for a track at eta = 0 with \|q/pT\| at the centre of bucket *b*, q = (b + 0.5) / 32 c/GeV:
+
+   theta_i = 0.0136 x q x sqrt(x_i) x (1 + 0.038 ln x_i), with x_i = 0.015 for layers 0 to 2 and 0.020 for
+   layers 3 to 5
+
+   var_rphi(l) = sum over i < l of (theta_i (R_l - R_i))^2 / R_l^2 (rad^2), stored as
+   min(65535, round(2 var_rphi / BA^2))
+
+   var_z(l) = sum over i < l of (theta_i (R_l - R_i))^2 (mm^2), stored as min(65535, round(1024 var_z))
+
+Layer 0 has no material inside it, so its tables are zero.
+
+.. list-table:: MS_RPHI[l][b], b = 0 to 15
+   :header-rows: 1
+   :widths: 6 94
+
+   * - l
+     - Values
+   * - 0
+     - 0 0 0 0 0 0 0 0 0 0 0 0 0 0 0 0
+   * - 1
+     - 2 20 54 107 176 263 368 489 629 785 959 1151 1360 1586 1829 2091
+   * - 2
+     - 9 82 227 444 734 1096 1531 2039 2618 3271 3996 4793 5663 6605 7620 8707
+   * - 3
+     - 19 169 470 921 1523 2275 3177 4230 5433 6786 8290 9945 11749 13704 15810 18066
+   * - 4
+     - 30 272 754 1479 2444 3651 5100 6790 8721 10894 13308 15963 18860 21998 25378 28999
+   * - 5
+     - 42 377 1046 2051 3390 5064 7073 9416 12095 15108 18456 22139 26157 30509 35197 40219
+
+.. list-table:: MS_Z[l][b], b = 0 to 15
+   :header-rows: 1
+   :widths: 6 94
+
+   * - l
+     - Values
+   * - 0
+     - 0 0 0 0 0 0 0 0 0 0 0 0 0 0 0 0
+   * - 1
+     - 0 0 0 0 0 1 1 1 1 2 2 3 3 4 4 5
+   * - 2
+     - 0 0 1 2 3 5 7 9 12 15 18 22 26 30 35 40
+   * - 3
+     - 0 1 4 8 13 19 27 36 46 58 70 85 100 116 134 154
+   * - 4
+     - 0 4 11 21 35 52 73 97 124 155 189 227 268 313 361 413
+   * - 5
+     - 1 8 22 44 73 109 152 202 259 324 396 475 561 654 755 862
+
+One update
+----------
+
+In this section ``p[i]`` is the parent parameter *i*, ``P(i, j)`` the parent covariance element (i, j) read
+from the packed upper triangle for i <= j and by symmetry otherwise, and ``r``, ``phi``, ``z`` the hit.
+``rt`` is REF_RADIUS, ``l`` the request's layer (values 6 and 7 select layer 5) and ``NP`` the number of
+fitted parameters (4). Every flagged clamp sets the child's ``sat``, which is also set when the parent's is.
+
+Measurement variance
+~~~~~~~~~~~~~~~~~~~~
+
+The bucket is taken from the parent's \|q/pT\|, with buckets of 1/32 c/GeV:
+
+   b = min(15, \|p[0]\| >> 20)
+
+   V0 = HIT_VAR_RPHI[l] + MS_RPHI[l][b]
+
+   V1 = HIT_VAR_Z[l] + MS_Z[l][b]
+
+Prediction and Jacobian
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The predicted phi and z use the helix to fifth order in x = k r q/pT, through the series
+asin(x) = x (1 + x^2/6 + 3 x^4/40) and its derivative 1 + x^2/2 + 3 x^4/8. The model error of the series is
+below 1 um at 1,080 mm for 3 GeV. With L the arc length difference between r and rT and D its derivative with
+respect to k q/pT, the prediction is phi = phiT - k L q/pT and z = zT + L cot(theta), and the Jacobian has
+d phi / d q/pT = -k D, d phi / d phiT = 1, d z / d cot(theta) = L and d z / d zT = 1. The small dependence of z
+on q/pT through L is left out of the Jacobian.
+
+1. ``qh = p[0] >> 9``, ``dr = r - rt``
+
+2. ``kr = rshr(r * KR, 16)``, ``krt = rshr(rt * KR, 16)``
+
+3. ``x = sat(rshr(kr * qh, 15), 18)``, ``xt = sat(rshr(krt * qh, 15), 18)`` (flag)
+
+4. ``x2 = rshr(x * x, 17)``, ``x4 = rshr(x2 * x2, 17)``, and ``xt2``, ``xt4`` from ``xt`` in the same way
+
+5. ``g = rshr(x2 * G1 + x4 * G2, 17)``, ``gp = rshr(x2 * D1 + x4 * D2, 17)``, and ``gt``, ``gpt`` from
+   ``xt2``, ``xt4``
+
+6. ``eg = r * g - rt * gt``, ``ed = r * gp - rt * gpt``
+
+7. ``corr = sat(rshr(eg, 12), 18)`` (flag), LSB 2^-10 mm
+
+   ``L = sat(rshr(dr * 2^17 + eg, 16), 18)`` (flag)
+
+   ``D = sat(rshr(dr * 2^17 + ed, 16), 18)`` (flag), LSB 2^-6 mm
+
+8. ``H0 = sat(rshr(-(D * KBA), 17), 18)`` (flag)
+
+9. ``M = sat(rshr((p[0] * dr) * 2^5 + p[0] * corr, 21), 27)`` (flag), q/pT times L with LSB 2^-14 mm c/GeV
+
+10. ``rp = sat(phi * 2^9 - p[1] + rshr(M * KBA, 15), 27)`` (flag)
+
+11. ``rz = sat(z * 2^8 - p[3] - rshr(p[2] * L, 15), 27)`` (flag)
+
+Innovation covariance
+~~~~~~~~~~~~~~~~~~~~~
+
+For every parameter i < NP:
+
+   ``U[i][0] = sat(rshr(H0 * P(i, 0) + P(i, 1) * 2^14, 16), 27)`` (flag)
+
+   ``U[i][1] = sat(rshr(L * P(i, 2) + P(i, 3) * 2^14, 16), 27)`` (flag)
+
+Then
+
+   ``S00 = rshr(H0 * U[0][0] + U[1][0] * 2^14 + V0 * 2^17, 12)``
+
+   ``S01 = rshr(H0 * U[0][1] + U[1][1] * 2^14, 12)``
+
+   ``S11 = rshr(L * U[2][1] + U[3][1] * 2^14 + V1 * 2^12, 12)``
+
+If ``S00`` < 1 it becomes 1 (flag), and the same holds for ``S11``.
+
+Inverse
+~~~~~~~
+
+S is scaled to a matrix with diagonal elements of 25 or 26 bits, inverted through its determinant and a
+reciprocal of that determinant, and the scale is carried in the exponents h0, h1 and n.
+
+1. ``h0 = (bitlen(S00) - 25) >> 1``, ``h1 = (bitlen(S11) - 25) >> 1`` (both between -12 and 4)
+
+2. ``a = shf(S00, 2 h0)``, ``b = shf(S11, 2 h1)``, ``c = sat(shf(S01, h0 + h1), 27)`` (flag)
+
+3. ``det = a * b - c * c``. If ``det`` < 1 it becomes 1 (flag)
+
+4. ``n = bitlen(det)``, ``md = shf(det, n - 26)``, so that 2^25 <= ``md`` < 2^26
+
+5. ``idx = (md >> 18) & 127``, and ``y0``, ``q0`` are entry ``idx`` of the reciprocal ROM
+
+6. ``y1 = 2 * y0 - rshr((md >> 8) * q0, 16)``
+
+7. ``t = rshr(2^44 - md * y1, 17)``, ``y2 = min(rshr(y1 * t, 18), 2^26 - 1)``
+
+8. ``s00 = rshr(b * y2, 26)``, ``s11 = rshr(a * y2, 26)``, ``s01 = rshr(-(c * y2), 26)``, and s10 = s01
+
+Step 6 is the Newton step that the table seeds. Step 7 is a second Newton step at full width, because the
+first z update of a candidate starts from a prior about 2^18 times wider than the hit, and the covariance
+update must then hold about 22 significant bits to keep the r-z block positive definite.
+
+The reciprocal ROM has 128 entries. With Q = 2^17 + 2^10 idx + 2^9 (the centre of the mantissa interval):
+
+   y0 = floor((2^36 + Q) / (2 Q))
+
+   q0 = (y0 * y0 + 2^18) >> 19
+
+so y0 is round(2^35 / Q), between 2^17 and 2^18, and q0 is y0^2 / 2^19 rounded. Entry 0 is
+y0 = 261124, q0 = 130054, and entry 127 is y0 = 131329, q0 = 32897. The script ``scripts/gen_kf_recip.py``
+writes the ROM from these formulas.
+
+Gain
+~~~~
+
+For every i < NP and k in {0, 1}:
+
+   ``T[i][k] = (U[i][0] * s0k) * 2^(4 - h0) + (U[i][1] * s1k) * 2^(4 - h1)``
+
+   ``f[i][k] = max(0, bitlen(T[i][k]) - 26)``, ``kap[i][k] = T[i][k] >> f[i][k]``
+
+``kap`` is a 27-bit mantissa of the gain and ``f`` its exponent. No rounding occurs before this truncation.
+
+State update
+~~~~~~~~~~~~
+
+With the residual vector (``rp``, ``rz``) as res[0], res[1] and the constants
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - i
+     - A[i][0]
+     - A[i][1]
+   * - 0 (q/pT)
+     - 0
+     - 3
+   * - 1 (phiT)
+     - 1
+     - 4
+   * - 2 (cot(theta))
+     - -3
+     - 0
+   * - 3 (zT)
+     - -2
+     - 1
+   * - 4 (d0, reserved)
+     - 3
+     - 6
+
+each parameter i < NP becomes
+
+   ``t_k = sat(place(kap[i][k] * res[k], A[i][k] + n + h_k - f[i][k]), 40)`` (flag)
+
+   ``p'[i] = sat(p[i] + t_0 + t_1, 27)`` (flag)
+
+Covariance update
+~~~~~~~~~~~~~~~~~
+
+The covariance uses the standard form P' = P - K H P = P - K U', computed on the upper triangle only. For
+every i <= j < NP:
+
+   ``u_k = sat(place(kap[i][k] * U[j][k], n + h_k - f[i][k] - 1), 40)`` (flag)
+
+   ``P'(i, j) = sat(P(i, j) - u_0 - u_1, 27)`` (flag)
+
+On the diagonal a result below 1 becomes 1 (flag), so every variance stays positive. The Joseph form is not
+used. Its protection against gain errors is not needed, because the gain mantissa is exact to 2^-25.
+
+Chi-square
+~~~~~~~~~~
+
+The increment is r' S^-1 r, split as (r S^-1)_0 r_0 for r-phi and (r S^-1)_1 r_1 for r-z. The two parts add
+up to the full chi-square, and a part can be negative only when phi and z are correlated in S. The residuals
+are first scaled to about 2^9 to 2^10 per standard deviation:
+
+   ``w0 = sat(place(rp, 9 + h0), 18)``, ``w1 = sat(place(rz, 12 + h1), 18)`` (no flag)
+
+Then for j in {0, 1}:
+
+   ``v_j = rshr(s_j0 * w0 + s_j1 * w1, 17)``
+
+   ``e_j = place(w_j * v_j, n - 30)``, clamped to [0, 65535] (no flag)
+
+``dchi2_rphi`` = e_0 and ``dchi2_rz`` = e_1 go out on the result, and the state's chi-squares become
+``min(65535, chi2_rphi + e_0)`` and ``min(65535, chi2_rz + e_1)``. A chi-square clamp does not set the
+saturation flag, because a clamped chi-square already fails every cut.
+
+Saturation flag
+~~~~~~~~~~~~~~~
+
+The child's ``sat`` is the parent's ``sat`` ORed with every clamp marked *flag* above: x and xt, corr, L, D,
+H0, M, rp, rz, any U, S00 or S11 below 1, c, det below 1, any state or covariance term t_k or u_k, any
+parameter, any covariance element, and a variance below 1.
+
+Seed
+----
+
+``otf_kf_seed`` builds the state of a candidate from its bin (col, row) and the bank's SEED_COV. The Hough
+columns cover q/pT from -1/3 to 1/3 c/GeV and the rows cover the 20 degree sector (2^20 / 18 BA), so for
+``NUM_COLS`` columns and ``NUM_ROWS`` rows:
+
+   ``p[0] = (2 col + 1 - NUM_COLS) * QH``, QH = round(2^25 / (3 NUM_COLS)) (349525 for 32 columns)
+
+   ``p[1] = (2 row + 1 - NUM_ROWS) * PH``, PH = round(2^29 / (36 NUM_ROWS)) (233017 for 64 rows)
+
+   ``p[2] = p[3] = p[4] = 0``
+
+The covariance diagonal is SEED_COV[p] for p < NP and every other element is zero. The chi-squares and
+``sat`` are zero. These values put the state at the centre of the bin.
+
+Export
+------
+
+``otf_kf_export`` evaluates the helix at r = 0 with the prediction steps 1 to 11 above, using a hit with
+r = 0, phi = 0 and z = 0 and the state's own REF_RADIUS. Then ``phi0f = -rp`` (LSB 2^-9 BA) and
+``z0f = -rz`` (LSB 2^-14 mm), both as 28-bit values, and the track word fields are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Field
+     - Value
+     - Format
+   * - ``qopt``
+     - ``sat(rshr(p[0], 9), 16)`` (flag)
+     - s16, 2^-16 c/GeV
+   * - ``phi0``
+     - ``sat(rshr(phi0f * PIC, 27), 18)`` (flag)
+     - s18, 2^-17 rad
+   * - ``cot_theta``
+     - ``sat(rshr(p[2], 9), 16)`` (flag)
+     - s16, 2^-14
+   * - ``z0``
+     - ``sat(rshr(z0f, 8), 16)`` (flag)
+     - s16, 2^-6 mm
+   * - ``d0``
+     - 0 (the d0 fit is not built)
+     - s16, 2^-10 mm
+   * - ``chi2_rphi``, ``chi2_rz``
+     - ``min(chi2, 16383)`` (no flag)
+     - u14, 2^-6
+
+The export also gives:
+
+* ``sat``: the state's flag ORed with the flags of the prediction steps and of the field clamps above;
+* the fitted column ``(p[0] * 3 NUM_COLS / 2 + 2^24 NUM_COLS) >> 25`` and row
+  ``(p[1] * 18 NUM_ROWS + 2^28 NUM_ROWS) >> 29`` (48 and 1152 are the multipliers of the full build), with
+  ``on_grid`` set when the column is in 0 to NUM_COLS - 1 and the row in 0 to NUM_ROWS - 1; the ``col`` and
+  ``row`` outputs are the low bits of these values and mean nothing when ``on_grid`` is 0;
+* ``phit = rshr(p[1], 9)``, phiT as a 20-bit binary angle relative to the sector centre.
+
+Ports and latency
+-----------------
+
+.. list-table:: otf_kfupd, parameter FIT_D0 (0)
+   :header-rows: 1
+   :widths: 20 25 55
+
+   * - Port
+     - Type
+     - Use
+   * - ``clk``, ``rst_n``
+     - input
+     - Clock and synchronous active-low reset
+   * - ``cfg``
+     - ``otf_cfg_if.unit``
+     - Banks, read for REF_RADIUS, HIT_VAR_* and MS_*
+   * - ``kf``
+     - ``otf_kf_if.worker``
+     - Requests in, results out
+   * - ``idle``
+     - output
+     - No update in flight
+
+A request with ``req_valid`` in cycle t gives its result with ``res_valid`` in cycle t + ``KfLatency``
+(48, in ``otf_kf_pkg``), one result per request and in request order. The tag travels unchanged. There is no
+backpressure. A reset drops every update in flight, and no ``res_valid`` follows a request made before the
+reset ended. The bank registers are read in the first stage only, so a bank may change while updates that
+use the other bank are in flight.
+
+.. list-table:: otf_kf_seed, parameters NUM_COLS, NUM_ROWS, FIT_D0
+   :header-rows: 1
+   :widths: 20 25 55
+
+   * - Port
+     - Type
+     - Use
+   * - ``clk``, ``rst_n``
+     - input
+     - Clock and reset
+   * - ``in_valid``, ``col``, ``row``
+     - input
+     - Bin of the candidate
+   * - ``seed_cov``
+     - input
+     - SEED_COV[0..4] of the candidate's bank
+   * - ``out_valid``, ``state``
+     - output
+     - Seed state, ``KfSeedLatency`` (2) cycles after ``in_valid``
+
+.. list-table:: otf_kf_export, parameters NUM_COLS, NUM_ROWS, FIT_D0
+   :header-rows: 1
+   :widths: 20 25 55
+
+   * - Port
+     - Type
+     - Use
+   * - ``clk``, ``rst_n``
+     - input
+     - Clock and reset
+   * - ``in_valid``, ``state``, ``ref_radius``
+     - input
+     - Final state and REF_RADIUS of its bank
+   * - ``out_valid``
+     - output
+     - ``KfExportLatency`` (24) cycles after ``in_valid``
+   * - ``qopt``, ``phi0``, ``cot_theta``, ``z0``, ``d0``, ``chi2_rphi``, ``chi2_rz``, ``sat``
+     - output
+     - Track word fields
+   * - ``col``, ``row``, ``on_grid``, ``phit``
+     - output
+     - Fitted bin and phiT
+
+Float reference
+---------------
+
+Accuracy is measured against the same filter in float64: the prediction and Jacobian of the series above
+with exact real arithmetic, V0 / 2 BA^2 and V1 / 1024 mm^2 from the same registers, S = H P H' + V, the
+inverse of S, K = P H' S^-1, x' = x + K r, P' = P - K H P and the chi-square split as above. Seed and hits
+are the same as for the integer filter.
+
+Checks
+------
+
+The bound checker ``otf_kfupd_checks`` asserts, for every result whose parent had positive variances and
+nonnegative 2 x 2 principal minors, that the child's variances are positive and that every 2 x 2 principal
+minor P(i, i) P(j, j) - P(i, j)^2 is nonnegative, computed exactly on the integers (the formats of the two
+diagonal elements make the product's LSB equal to that of the squared off-diagonal element). It also checks
+that ``res_valid`` follows ``req_valid`` by exactly ``KfLatency`` cycles with the same tag.
