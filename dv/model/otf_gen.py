@@ -445,7 +445,7 @@ def _noise_hits(geometry, rng, count, layers=None, link=None):
     return hits
 
 
-def _assign_links(hits, rng, shuffle):
+def _assign_links(hits, rng, shuffle, forced_ids=(), forced_edge=None):
     per_link = [[] for _ in range(NUM_LINKS)]
     for hit in hits:
         per_link[hit.link].append(hit)
@@ -455,6 +455,12 @@ def _assign_links(hits, rng, shuffle):
             items[:] = [items[k] for k in order]
         else:
             items.sort(key=lambda h: (h.module_id, h.u_code, h.v_code))
+
+        # Move the hits of forced tracks to one end of the link
+        if forced_edge is not None:
+            forced = [h for h in items if h.track_id in forced_ids]
+            other = [h for h in items if h.track_id not in forced_ids]
+            items[:] = forced + other if forced_edge == "first" else other + forced
         for position, hit in enumerate(items):
             hit.position = position
     return per_link
@@ -470,6 +476,7 @@ DEFAULTS = dict(
     smear=True,
     scatter=True,
     shuffle_links=False,
+    forced_edge=None,
     first_tag=0,
     tags=None,
 )
@@ -511,7 +518,8 @@ def generate_event(geometry, rng, tag, **options):
 
     for order, hit in enumerate(hits):
         hit.order = order
-    per_link = _assign_links(hits, rng, opts["shuffle_links"])
+    forced_ids = {t.track_id for t in tracks if t.forced}
+    per_link = _assign_links(hits, rng, opts["shuffle_links"], forced_ids, opts["forced_edge"])
 
     # Beats per link, the marker last
     links = []
