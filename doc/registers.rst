@@ -72,7 +72,8 @@ sampled high at edge *k*, the first access can complete at edge *k* + 3. A trans
        active. The geometry table contents are undefined until you load them.
 
 BLOCK_LAYER is kept across ``presetn`` because it describes the contents of the geometry table, which
-survives that reset, and because geom reads it for every hit of a running event.
+survives that reset, and because geom reads it for every hit of a running event. Its power-on value assigns no
+block to any layer, because the table itself holds nothing useful until you load it.
 
 Register map
 ~~~~~~~~~~~~
@@ -191,37 +192,37 @@ value loaded into both banks at power-on.
      - MARKER_TIMEOUT
      - 15:0
      - SH
-     - (ingress)
+     - 0x0200
      - Cycles from the first marker of an event until the event closes without the missing links
    * - 0x208
      - SECTOR_PHI
      - 19:0
      - SH
-     - (geom)
+     - 0x00000
      - Sector centre, binary angle (2^20 = 2 pi)
    * - 0x20C
      - REF_RADIUS
      - 15:0
      - SH
-     - (geom)
-     - Reference radius rT of the Hough transform
+     - 0x5140
+     - Reference radius rT of the Hough transform (650 mm)
    * - 0x210
      - PHI_ROW_SCALE
      - 15:0
      - SH
-     - (geom)
+     - 0x4800
      - Scale from phiT to Hough rows
    * - 0x214
      - COL_STEP_SCALE
      - 15:0
      - SH
-     - (geom)
+     - 0x474B
      - Scale from r - rT to the phiT step per column
    * - 0x218
      - BEND_TOL
      - 2:0
      - SH
-     - (geom)
+     - 2
      - Half width of the bend window in columns
    * - 0x21C
      - MAJORITY
@@ -275,7 +276,7 @@ value loaded into both banks at power-on.
      - BLOCK_LAYER[k]
      - 2:0
      - RW
-     - (geom), power-on only
+     - 7, power-on only
      - Layer owning geometry block *k* = 0 to 15, 7 for none. Written only while disabled and idle
    * - 0x380
      - GEO_ADDR

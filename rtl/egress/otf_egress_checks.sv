@@ -1,0 +1,142 @@
+// Egress checks
+
+module otf_egress_checks #(
+    parameter  int unsigned NUM_SLOTS = 8,
+    localparam int unsigned SlotIdW   = $clog2(NUM_SLOTS)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic start_valid,
+    input logic start_ready,
+    input otf_pkg::event_rec_t start_rec,
+    input logic start_drop,
+    input logic [SlotIdW-1:0] start_slot,
+    input logic done_valid,
+    input logic done_ready,
+    input logic [otf_pkg::SlotW-1:0] done_slot,
+    input logic [otf_pkg::CandCountW-1:0] done_count,
+    input logic ret_valid,
+    input logic ret_ready,
+    input otf_pkg::retire_t ret,
+    input logic [127:0] out_tdata,
+    input logic out_tvalid,
+    input logic out_tlast,
+    input logic out_tready,
+    input logic [NUM_SLOTS-1:0] in_use_q,
+    input logic [NUM_SLOTS-1:0] done_q,
+    input logic [otf_pkg::CandCountW-1:0] cand_count_q[NUM_SLOTS],
+    input logic [otf_pkg::CandCountW-1:0] retired_q[NUM_SLOTS],
+    input logic [NUM_SLOTS-1:0][otf_pkg::MaxCands-1:0] bitmap_q,
+    input logic pop,
+    input logic head_is_drop,
+    input logic [SlotIdW-1:0] head_slot,
+    input logic slot_complete,
+    input logic issue_q,
+    input logic can_issue
+);
+  import otf_pkg::*;
+
+  // Output holds while it waits
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_tvalid && !out_tready |=> out_tvalid && $stable(
+      out_tdata
+  ) && $stable(
+      out_tlast
+  ))
+  else $error("egress: output word changed while waiting for tready");
+
+  assert property (@(posedge clk) disable iff (!rst_n) out_tvalid |-> (out_tlast == out_tdata[127]))
+  else $error("egress: tlast does not match the word type");
+
+  // Slot requests hold until taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_valid && !start_ready |=> start_valid && $stable(
+      start_rec
+  ))
+  else $error("egress: start request withdrawn");
+
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid && !done_ready |=> done_valid)
+  else $error("egress: done request withdrawn");
+
+  assert property (@(posedge clk) disable iff (!rst_n) ret_valid && !ret_ready |=> ret_valid)
+  else $error("egress: retirement withdrawn");
+
+  // Grant only free slots, drop only when none is free
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_valid && start_ready && !start_drop |-> !in_use_q[start_slot])
+  else $error("egress: granted slot %0d is in use", start_slot);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_valid && start_ready && start_drop |-> (&in_use_q))
+  else $error("egress: event dropped with a slot free");
+
+  // Done once per event on a slot in use
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid && done_ready |-> in_use_q[done_slot] && !done_q[done_slot])
+  else $error("egress: done for slot %0d that is free or already done", done_slot);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid && done_ready |-> (done_count <= CandCountW'(MaxCands)))
+  else $error("egress: candidate count %0d above the cap", done_count);
+
+  // Retire each candidate once, on a slot in use, within its count
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ret_valid && ret_ready |-> in_use_q[ret.slot])
+  else $error("egress: retirement for free slot %0d", ret.slot);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ret_valid && ret_ready && ret.accept |-> !bitmap_q[ret.slot][ret.cand])
+  else $error("egress: candidate %0d of slot %0d accepted twice", ret.cand, ret.slot);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ret_valid && ret_ready && done_q[ret.slot] |-> (retired_q[ret.slot] < cand_count_q[ret.slot]))
+  else $error("egress: slot %0d retired more candidates than it has", ret.slot);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ret_valid && ret_ready && ret.accept |-> (ret.word[127] == 1'b0) && (ret.word[126:120] == ret.cand))
+  else $error("egress: accepted word is not a track word of its candidate");
+
+  // A slot event leaves only when complete
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop && !head_is_drop |-> slot_complete && in_use_q[head_slot])
+  else $error("egress: slot %0d left before it was complete", head_slot);
+
+  // Issue only with credit
+  assert property (@(posedge clk) disable iff (!rst_n) issue_q |-> $past(can_issue))
+  else $error("egress: word issued without output credit");
+
+endmodule
+
+bind otf_egress otf_egress_checks #(
+    .NUM_SLOTS(NUM_SLOTS)
+) u_checks (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .start_valid  (slot.start_valid),
+    .start_ready  (slot.start_ready),
+    .start_rec    (slot.start_rec),
+    .start_drop   (slot.start_drop),
+    .start_slot   (slot.start_slot),
+    .done_valid   (slot.done_valid),
+    .done_ready   (slot.done_ready),
+    .done_slot    (slot.done_slot),
+    .done_count   (slot.done_count),
+    .ret_valid    (ret.valid),
+    .ret_ready    (ret.ready),
+    .ret          (ret.ret),
+    .out_tdata    (out_tdata),
+    .out_tvalid   (out_tvalid),
+    .out_tlast    (out_tlast),
+    .out_tready   (out_tready),
+    .in_use_q     (in_use_q),
+    .done_q       (done_q),
+    .cand_count_q (cand_count_q),
+    .retired_q    (retired_q),
+    .bitmap_q     (bitmap_q),
+    .pop          (pop),
+    .head_is_drop (head_is_drop),
+    .head_slot    (head_slot),
+    .slot_complete(slot_complete),
+    .issue_q      (issue_q),
+    .can_issue    (can_issue)
+);

@@ -1,0 +1,130 @@
+// Egress event order queue
+
+module otf_egress_queue #(
+    parameter int unsigned NUM_SLOTS = 8,
+    parameter int unsigned NUM_DROP_RECORDS = 9,
+    localparam int unsigned SlotIdW = $clog2(NUM_SLOTS)
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         push_slot,
+    input  logic [          SlotIdW-1:0] push_slot_id,
+    input  logic                         push_drop,
+    input  logic [    otf_pkg::TagW-1:0] push_tag,
+    input  logic                         push_bank,
+    input  logic [ otf_pkg::EvFlagW-1:0] push_flags,
+    input  logic [otf_pkg::NumLinks-1:0] push_late_links,
+    output logic                         push_lost,
+    input  logic                         pop,
+    output logic                         head_valid,
+    output logic                         head_is_drop,
+    output logic [          SlotIdW-1:0] head_slot,
+    output logic [    otf_pkg::TagW-1:0] head_tag,
+    output logic [    otf_pkg::TagW-1:0] head_last_index,
+    output logic                         head_bank,
+    output logic [ otf_pkg::EvFlagW-1:0] head_flags,
+    output logic [otf_pkg::NumLinks-1:0] head_late_links,
+    output logic                         empty
+);
+  import otf_pkg::*;
+
+  localparam int unsigned Depth = NUM_SLOTS + NUM_DROP_RECORDS;
+  localparam int unsigned PtrW = $clog2(Depth);
+  localparam int unsigned CountW = $clog2(Depth + 1);
+  localparam int unsigned DropCountW = $clog2(NUM_DROP_RECORDS + 1);
+
+  typedef struct packed {
+    logic is_drop;
+    logic [SlotIdW-1:0] slot;
+    logic [TagW-1:0] tag;
+    logic [TagW-1:0] last_index;
+    logic bank;
+    logic [EvFlagW-1:0] flags;
+    logic [NumLinks-1:0] late_links;
+  } entry_t;
+
+  entry_t entry_q[Depth];
+  logic [PtrW-1:0] rd_ptr_q;
+  logic [PtrW-1:0] wr_ptr_q;
+  logic [PtrW-1:0] tail_ptr;
+  logic [CountW-1:0] count_q;
+  logic [DropCountW-1:0] drop_count_q;
+
+  logic tail_is_drop;
+  logic [TagW-1:0] tail_tag;
+  logic [TagW-1:0] tail_last_index;
+  logic tail_bank;
+  logic tail_popped;
+  logic extend;
+  logic new_record;
+  logic push;
+  logic pop_drop;
+
+  // Advance a pointer around the ring
+  function automatic logic [PtrW-1:0] next_ptr(input logic [PtrW-1:0] ptr);
+    return (ptr == PtrW'(Depth - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  assign tail_ptr = (wr_ptr_q == '0) ? PtrW'(Depth - 1) : wr_ptr_q - 1'b1;
+  assign tail_is_drop = entry_q[tail_ptr].is_drop;
+  assign tail_tag = entry_q[tail_ptr].tag;
+  assign tail_last_index = entry_q[tail_ptr].last_index;
+  assign tail_bank = entry_q[tail_ptr].bank;
+
+  // Extend the tail record or start a new one
+  // A tail that is also the head and leaves this cycle cannot be extended, because its last trailer is
+  // being issued now.
+  assign tail_popped = pop && (count_q == CountW'(1));
+  assign extend = push_drop && (count_q != '0) && !tail_popped && tail_is_drop &&
+      (push_tag == tail_tag + tail_last_index + 1'b1) && (push_bank == tail_bank) &&
+      (tail_last_index != '1);
+  assign new_record = push_drop && !extend && (drop_count_q != DropCountW'(NUM_DROP_RECORDS));
+  assign push_lost = push_drop && !extend && !new_record;
+  assign push = push_slot || new_record;
+  assign pop_drop = pop && entry_q[rd_ptr_q].is_drop;
+
+  // Store entries
+  always_ff @(posedge clk) begin
+    if (push) begin
+      entry_q[wr_ptr_q].is_drop <= push_drop;
+      entry_q[wr_ptr_q].slot <= push_slot_id;
+      entry_q[wr_ptr_q].tag <= push_tag;
+      entry_q[wr_ptr_q].last_index <= '0;
+      entry_q[wr_ptr_q].bank <= push_bank;
+      entry_q[wr_ptr_q].flags <= push_flags;
+      entry_q[wr_ptr_q].late_links <= push_late_links;
+    end
+    if (extend) begin
+      entry_q[tail_ptr].last_index <= tail_last_index + 1'b1;
+      entry_q[tail_ptr].flags <= entry_q[tail_ptr].flags | push_flags;
+      entry_q[tail_ptr].late_links <= entry_q[tail_ptr].late_links | push_late_links;
+    end
+  end
+
+  // Pointers and counts
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_ptr_q <= '0;
+      wr_ptr_q <= '0;
+      count_q <= '0;
+      drop_count_q <= '0;
+    end else begin
+      if (push) wr_ptr_q <= next_ptr(wr_ptr_q);
+      if (pop) rd_ptr_q <= next_ptr(rd_ptr_q);
+      count_q <= count_q + CountW'(push) - CountW'(pop);
+      drop_count_q <= drop_count_q + DropCountW'(new_record) - DropCountW'(pop_drop);
+    end
+  end
+
+  // Head of the queue
+  assign head_valid = (count_q != '0);
+  assign head_is_drop = entry_q[rd_ptr_q].is_drop;
+  assign head_slot = entry_q[rd_ptr_q].slot;
+  assign head_tag = entry_q[rd_ptr_q].tag;
+  assign head_last_index = entry_q[rd_ptr_q].last_index;
+  assign head_bank = entry_q[rd_ptr_q].bank;
+  assign head_flags = entry_q[rd_ptr_q].flags;
+  assign head_late_links = entry_q[rd_ptr_q].late_links;
+  assign empty = (count_q == '0);
+
+endmodule
