@@ -1,0 +1,1 @@
+# Otoro-TF reference model

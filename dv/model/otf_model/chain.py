@@ -1,0 +1,220 @@
+# Whole chain from link beats to output words
+
+from . import egress as egress_unit
+from . import formats as fmt
+from . import geom
+from . import hough
+from . import ingress as ingress_unit
+from . import kfsched
+from . import regs
+from . import scan
+from . import select as select_unit
+from .formats import Flag
+
+
+class EventResult:
+    """Everything the chain computed for one event, kept for unit vectors and debug."""
+
+    def __init__(self, record):
+        self.record = record
+        self.converted = None
+        self.array = None
+        self.candidates = []
+        self.cand_cap = False
+        self.tracks = []
+        self.retirements = []
+        self.dropped = False
+
+
+class Chain:
+    def __init__(self, table=None, blk_layer=None, num_cols=fmt.NUM_COLS, keep_results=False):
+        self.table = dict(table or {})
+        self.num_cols = num_cols
+        self.keep_results = keep_results
+        self.results = []
+        self.power_on()
+        if blk_layer is not None:
+            self.blk_layer = list(blk_layer)
+
+    # Resets
+    def power_on(self):
+        self.shadows = regs.default_shadows()
+        self.banks = [regs.Bank(), regs.Bank()]
+        self.active = 0
+        self.enabled = False
+        self.blk_layer = [fmt.NO_LAYER] * fmt.GEOM_BLOCKS
+        self.geo_addr = 0
+        self.geo_data = [0] * 4
+        self.counters = ingress_unit.Counters()
+        self.clear_counters()
+        self.reset_datapath()
+
+    def clear_counters(self):
+        self.counters.clear()
+        self.events_out = 0
+        self.events_dropped = 0
+        self.bin_full = 0
+        self.cand_cap = 0
+        self.sat_tracks = 0
+        self.trailer_lost = 0
+
+    def reset_datapath(self):
+        self.ingress = ingress_unit.Ingress(self.counters)
+
+    def reset_apb(self):
+        self.shadows = regs.default_shadows()
+        self.geo_addr = 0
+        self.geo_data = [0] * 4
+        self.clear_counters()
+        self.set_enable(False)
+
+    @property
+    def needs_startup(self):
+        return not self.ingress.started
+
+    # Register writes
+    def set_enable(self, enable):
+        if self.enabled and not enable:
+            self.ingress.disable()
+        self.enabled = enable
+
+    def commit(self):
+        inactive = 1 - self.active
+        self.banks[inactive] = regs.Bank(self.shadows)
+        self.active = inactive
+
+    def apb_write(self, addr, data):
+        data &= 0xFFFFFFFF
+        if regs.is_shadow(addr):
+            self.shadows[addr] = data & regs.read_mask(addr)
+        elif addr == regs.CTRL:
+            if data & regs.CTRL_CLEAR_COUNTERS:
+                self.clear_counters()
+            if data & regs.CTRL_COMMIT:
+                self.commit()
+            self.set_enable(bool(data & regs.CTRL_ENABLE))
+        elif regs.BLOCK_LAYER_BASE <= addr < regs.BLOCK_LAYER_BASE + 4 * fmt.GEOM_BLOCKS:
+            self.blk_layer[(addr - regs.BLOCK_LAYER_BASE) // 4] = data & 7
+        elif addr == regs.GEO_ADDR:
+            self.geo_addr = data & 0xFFF
+        elif regs.GEO_DATA_BASE <= addr < regs.GEO_DATA_BASE + 16:
+            self.geo_data[(addr - regs.GEO_DATA_BASE) // 4] = data
+        elif addr == regs.GEO_CMD:
+            if data & 0xFF == regs.GEO_CMD_WRITE:
+                entry = 0
+                for word in reversed(self.geo_data):
+                    entry = (entry << 32) | word
+                self.table[self.geo_addr] = entry
+            elif data & 0xFF == regs.GEO_CMD_READ:
+                entry = self.table.get(self.geo_addr, 0)
+                self.geo_data = [(entry >> (32 * k)) & 0xFFFFFFFF for k in range(4)]
+
+    def counter_values(self):
+        c = self.counters
+        return {
+            "EVENTS_IN": c.events_in,
+            "EVENTS_OUT": self.events_out,
+            "EVENTS_DROPPED": self.events_dropped,
+            "WRONG_LAYER": c.wrong_layer,
+            "HIT_CAP": c.hit_cap,
+            "MARKER_TIMEOUT": c.marker_timeout,
+            "TAG_MISMATCH": c.tag_mismatch,
+            "TAG_JUMP": c.tag_jump,
+            "BIN_FULL": self.bin_full,
+            "CAND_CAP": self.cand_cap,
+            "TRAILER_LOST": self.trailer_lost,
+            "SAT_TRACKS": self.sat_tracks,
+            "BAD_HIT": c.bad_hit,
+            "STALE_MARKER": c.stale_marker,
+        }
+
+    def link_counter_values(self):
+        out = {}
+        for link in range(fmt.NUM_LINKS):
+            out[regs.LINK_FULL_BASE + 4 * link] = self.counters.link_full[link]
+            out[regs.BAD_MARKER_BASE + 4 * link] = self.counters.bad_marker[link]
+        return out
+
+    # Event processing
+    def front_end(self, record):
+        bank = self.banks[record.bank]
+        converted = []
+        positions = {}
+        for layer, lane in enumerate(record.lanes):
+            results = []
+            for hit in lane:
+                # spec: a module never loaded reads as a zero entry
+                result = geom.convert(hit, self.table.get(hit.module_id, 0), bank)
+                results.append(result)
+                positions[hit.idx] = result.gpos()
+            converted.append(results)
+        array = hough.fill(record.lanes, converted, self.num_cols)
+        return converted, array, positions
+
+    def process(self, record, drop=False):
+        """Run one event record through the chain and queue its output."""
+        result = EventResult(record)
+        bank = self.banks[record.bank]
+        converted, array, positions = self.front_end(record)
+        flags = record.flags
+        if array.bin_full:
+            flags |= 1 << Flag.BIN_FULL
+            self.bin_full += 1
+        if drop:
+            result.dropped = True
+            self.egress.dropped(record, flags)
+        else:
+            candidates, capped = scan.sweep(array, bank.majority, record.bank, 0, positions)
+            if capped:
+                flags |= 1 << Flag.CAND_CAP
+                self.cand_cap += 1
+            retirements = []
+            for candidate in candidates:
+                track = kfsched.fit(candidate, bank)
+                if track.state.sat:
+                    self.sat_tracks += 1
+                retirement = select_unit.select(track, bank)
+                retirements.append(retirement)
+                if self.keep_results:
+                    result.tracks.append(track)
+            self.egress.sent(record, flags, len(candidates), retirements)
+            result.candidates = candidates
+            result.cand_cap = capped
+            result.retirements = retirements
+        if self.keep_results:
+            result.converted = converted
+            result.array = array
+            self.results.append(result)
+        return result
+
+    def run_events(self, streams, dropped=(), actions=None):
+        """Feed link beat streams; return the expected output words of the complete events."""
+        self.egress = egress_unit.Egress()
+        self.ingress.push(streams)
+        dropped = set(dropped)
+        actions = actions or {}
+        number = 0
+        while True:
+            for addr, data in actions.get(number, {}).items():
+                self.apb_write(addr, data)
+            links = self.banks[self.active].link_enable if self.enabled else 0
+            record = self.ingress.next_event(links, self.blk_layer, self.active)
+            if record is None:
+                break
+            self.process(record, drop=number in dropped)
+            number += 1
+        words = self.egress.words()
+        self.events_out += self.egress.events_out
+        self.events_dropped += self.egress.events_dropped
+        return words
+
+
+def run(table, blk_layer, registers, streams, dropped=(), keep_results=False):
+    """Power on, load the registers, commit, enable and run the link streams."""
+    chain = Chain(table, blk_layer, keep_results=keep_results)
+    for addr, data in registers.items():
+        chain.apb_write(addr, data)
+    chain.apb_write(regs.CTRL, regs.CTRL_COMMIT)
+    chain.apb_write(regs.CTRL, regs.CTRL_ENABLE)
+    words = chain.run_events(streams, dropped)
+    return words, chain

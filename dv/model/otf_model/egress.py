@@ -1,0 +1,84 @@
+# Egress: event order, trailers and drop records
+
+from . import formats as fmt
+from .formats import Flag
+
+NUM_DROP_RECORDS = 9
+DROP_RECORD_EVENTS = 256
+
+# Flags that ingress and the scan can place in an event record
+RECORD_FLAGS = fmt.mask(13) & ~(1 << Flag.DROPPED) & ~(1 << Flag.TRAILER_LOST)
+
+
+class SentEvent:
+    def __init__(self, record, flags, cand_count, retirements):
+        self.record = record
+        self.flags = flags
+        self.cand_count = cand_count
+        self.retirements = retirements
+
+
+class DropRecord:
+    def __init__(self, record, flags):
+        self.first_tag = record.tag
+        self.last_tag = record.tag
+        self.count = 1
+        self.bank = record.bank
+        self.flags = flags
+        self.late_links = record.late_links
+
+    def extend(self, record, flags):
+        if self.count >= DROP_RECORD_EVENTS:
+            return False
+        if record.tag != (self.last_tag + 1) & fmt.TAG_MASK or record.bank != self.bank:
+            return False
+        self.last_tag = record.tag
+        self.count += 1
+        self.flags |= flags
+        self.late_links |= record.late_links
+        return True
+
+
+def trailer(tag, track_count, cand_count, hit_count, bank, flags, late_links):
+    return fmt.TRAILER_WORD.pack(is_trailer=1, tag=tag, track_count=track_count,
+                                 cand_count=cand_count, hit_count=hit_count, bank=bank,
+                                 flags=flags, late_links=late_links)
+
+
+class Egress:
+    """Output words of a sequence of sent and dropped events, in arrival order."""
+
+    def __init__(self):
+        self.queue = []
+        self.events_out = 0
+        self.events_dropped = 0
+
+    def sent(self, record, flags, cand_count, retirements):
+        self.queue.append(SentEvent(record, flags, cand_count, retirements))
+
+    def dropped(self, record, flags):
+        self.events_dropped += 1
+        tail = self.queue[-1] if self.queue else None
+        if isinstance(tail, DropRecord) and tail.extend(record, flags):
+            return
+        self.queue.append(DropRecord(record, flags))
+
+    def words(self):
+        """Drain the queue into ('K', word) and ('T', word) items."""
+        out = []
+        for item in self.queue:
+            if isinstance(item, DropRecord):
+                for number in range(item.count):
+                    out.append(("T", trailer((item.first_tag + number) & fmt.TAG_MASK, 0, 0, 0,
+                                             item.bank, item.flags | (1 << Flag.DROPPED),
+                                             item.late_links)))
+                continue
+            accepted = sorted((r for r in item.retirements if r.accept), key=lambda r: r.cand)
+            for retirement in accepted:
+                out.append(("K", retirement.word))
+            record = item.record
+            out.append(("T", trailer(record.tag, len(accepted), item.cand_count, record.hit_count,
+                                     record.bank, item.flags, record.late_links)))
+            self.events_out += 1
+        self.queue = []
+        return out

@@ -1,0 +1,272 @@
+# Test case writer
+
+import os
+import random
+
+from . import formats as fmt
+from . import regs
+from .chain import Chain
+
+RESET_CYCLES = 16
+RESET_SETTLE = 96
+APB_CYCLES = 4
+DRAIN_CYCLES = 2400
+DRAIN_PER_WORD = 2
+END_MARGIN = 4000
+
+
+class Timing:
+    """Link beat timing of one run of events."""
+
+    def __init__(self, period=240, gap=0, gap_prob=0.0, skew=None, seed=1):
+        self.period = period
+        self.gap = gap
+        self.gap_prob = gap_prob
+        self.skew = list(skew) if skew is not None else [0] * fmt.NUM_LINKS
+        self.seed = seed
+
+
+class Config:
+    """Register writes, optionally followed by COMMIT and ENABLE."""
+
+    def __init__(self, writes=None, commit=True, enable=True, geometry=False,
+                 disable_first=False):
+        self.writes = dict(writes or {})
+        self.commit = commit
+        self.enable = enable
+        self.geometry = geometry
+        self.disable_first = disable_first
+
+
+class Events:
+    """A run of events on the links, with output stalls during it."""
+
+    def __init__(self, events, timing=None, stalls=None, backpressure=None,
+                 dropped=None, drain=True, mid_writes=None):
+        self.events = list(events)
+        self.timing = timing or Timing()
+        self.stalls = list(stalls or [])
+        self.backpressure = backpressure
+        self.dropped = set(dropped or [])
+        self.drain = drain
+        self.mid_writes = dict(mid_writes or {})
+
+
+class Reset:
+    """A data path reset, an APB reset, or both."""
+
+    def __init__(self, datapath=True, apb=False, length=RESET_CYCLES):
+        self.datapath = datapath
+        self.apb = apb
+        self.length = length
+
+
+class Scenario:
+    def __init__(self, name, geometry, registers, phases, seed=1, reads=True):
+        self.name = name
+        self.geometry = geometry
+        self.registers = dict(registers)
+        self.phases = list(phases)
+        self.seed = seed
+        self.reads = reads
+
+
+def primer_beats(first_tag):
+    return [(1, fmt.marker_beat((first_tag - 1) & fmt.TAG_MASK))]
+
+
+def _hex(value, digits):
+    return format(value & fmt.mask(4 * digits), "0{}x".format(digits))
+
+
+class _Writer:
+    def __init__(self, scenario):
+        self.scenario = scenario
+        self.links = []
+        self.apb = []
+        self.ctrl = []
+        self.expect = []
+        self.cycle = 0
+        self.apb_cycle = 0
+        self.link_free = [0] * fmt.NUM_LINKS
+        self.need_primer = True
+        self.rng = random.Random(scenario.seed)
+        self.model = Chain(scenario.geometry.table, scenario.geometry.blk_layer)
+
+    # APB helpers
+    def apb_at(self, cycle):
+        self.apb_cycle = max(self.apb_cycle, cycle)
+
+    def write(self, addr, data, model=True):
+        self.apb.append("{} W {} {}".format(self.apb_cycle, _hex(addr, 4), _hex(data, 8)))
+        self.apb_cycle += APB_CYCLES
+        if model:
+            self.model.apb_write(addr, data)
+
+    def read(self, addr, expected, check_mask=0xFFFFFFFF):
+        self.apb.append("{} R {} {} {}".format(
+            self.apb_cycle, _hex(addr, 4), _hex(expected, 8), _hex(check_mask, 8)))
+        self.apb_cycle += APB_CYCLES
+
+    def reset(self, phase):
+        start = max(self.cycle, self.apb_cycle)
+        if phase.datapath:
+            self.ctrl.append("{} RST_N 0".format(start))
+            self.ctrl.append("{} RST_N 1".format(start + phase.length))
+            self.model.reset_datapath()
+            self.need_primer = True
+        if phase.apb:
+            self.ctrl.append("{} PRESETN 0".format(start))
+            self.ctrl.append("{} PRESETN 1".format(start + phase.length))
+            self.model.reset_apb()
+        self.cycle = start + phase.length + RESET_SETTLE
+        self.apb_cycle = self.cycle
+        self.link_free = [max(t, self.cycle) for t in self.link_free]
+
+    def config(self, phase):
+        self.apb_at(self.cycle)
+        geometry = self.scenario.geometry
+        if phase.disable_first:
+            self.write(regs.CTRL, 0)
+        if phase.geometry:
+            for block, layer in enumerate(geometry.blk_layer):
+                self.write(regs.BLOCK_LAYER_BASE + 4 * block, layer)
+            for module_id in sorted(geometry.table):
+                entry = geometry.table[module_id]
+                self.write(regs.GEO_ADDR, module_id)
+                for word in range(4):
+                    self.write(regs.GEO_DATA_BASE + 4 * word, (entry >> (32 * word)) & 0xFFFFFFFF)
+                self.write(regs.GEO_CMD, regs.GEO_CMD_WRITE)
+        for addr in sorted(phase.writes):
+            self.write(addr, phase.writes[addr])
+        ctrl = 0
+        if phase.commit:
+            ctrl |= regs.CTRL_COMMIT
+        if phase.enable:
+            ctrl |= regs.CTRL_ENABLE
+        if ctrl:
+            if phase.commit:
+                self.write(regs.CTRL, (regs.CTRL_ENABLE if self.model.enabled else 0) | regs.CTRL_COMMIT)
+            self.write(regs.CTRL, regs.CTRL_ENABLE if phase.enable else 0)
+        self.cycle = self.apb_cycle + 32
+        self.link_free = [max(t, self.cycle) for t in self.link_free]
+
+    def beats(self, phase):
+        timing = phase.timing
+        rng = random.Random(timing.seed)
+        events = phase.events
+        if not events:
+            return self.cycle
+        streams = [[] for _ in range(fmt.NUM_LINKS)]
+        if self.need_primer or self.model.needs_startup:
+            for link in range(fmt.NUM_LINKS):
+                streams[link].extend(primer_beats(events[0].tag))
+            self.need_primer = False
+        base = self.cycle
+        last = base
+        for number, event in enumerate(events):
+            if number in phase.mid_writes:
+                self.apb_at(base + number * timing.period)
+                for addr, data in phase.mid_writes[number].items():
+                    self.write(addr, data, model=False)
+            for link in range(fmt.NUM_LINKS):
+                start = base + number * timing.period + timing.skew[link]
+                if number == 0:
+                    for tlast, tdata in streams[link]:
+                        cycle = max(self.link_free[link], base)
+                        self.links.append((cycle, link, tlast, tdata))
+                        self.link_free[link] = cycle + 1
+                    streams[link] = []
+                cycle = max(self.link_free[link], start)
+                for tlast, tdata in event.links[link]:
+                    if timing.gap_prob and rng.random() < timing.gap_prob:
+                        cycle += rng.randint(1, 4)
+                    self.links.append((cycle, link, tlast, tdata))
+                    self.link_free[link] = cycle + 1 + timing.gap
+                    last = max(last, cycle)
+                    cycle = self.link_free[link]
+        for start, length in phase.stalls:
+            self.ctrl.append("{} READY 0".format(base + start))
+            self.ctrl.append("{} READY 1".format(base + start + length))
+            last = max(last, base + start + length)
+        if phase.backpressure is not None:
+            self.ctrl.append("{} BP {}".format(base, phase.backpressure))
+        return last
+
+    def events(self, phase):
+        last = self.beats(phase)
+        streams = [[] for _ in range(fmt.NUM_LINKS)]
+        for event in phase.events:
+            for link in range(fmt.NUM_LINKS):
+                streams[link].extend(event.links[link])
+        words = self.model.run_events(streams, dropped=phase.dropped, actions=phase.mid_writes)
+        self.expect.extend(words)
+        self.cycle = last + 1
+        if phase.drain:
+            self.cycle += DRAIN_CYCLES + DRAIN_PER_WORD * len(words)
+            if phase.backpressure:
+                self.cycle += DRAIN_PER_WORD * len(words) * 4
+        self.apb_cycle = max(self.apb_cycle, self.cycle)
+
+    def final_reads(self):
+        self.apb_at(self.cycle)
+        self.read(regs.ID, regs.ID_VALUE)
+        for name, value in self.model.counter_values().items():
+            self.read(regs.COUNTERS[name], value)
+
+    def run(self):
+        self.ctrl.append("0 RST_N 0")
+        self.ctrl.append("0 PRESETN 0")
+        self.ctrl.append("{} RST_N 1".format(RESET_CYCLES))
+        self.ctrl.append("{} PRESETN 1".format(RESET_CYCLES))
+        self.cycle = RESET_CYCLES + RESET_SETTLE
+        self.apb_cycle = self.cycle
+        self.link_free = [self.cycle] * fmt.NUM_LINKS
+        self.read(regs.ID, regs.ID_VALUE)
+        for phase in self.scenario.phases:
+            if isinstance(phase, Config):
+                self.config(phase)
+            elif isinstance(phase, Events):
+                self.events(phase)
+            elif isinstance(phase, Reset):
+                self.reset(phase)
+            else:
+                raise TypeError("unknown phase {!r}".format(phase))
+        if self.scenario.reads:
+            self.final_reads()
+        end = max(self.cycle, self.apb_cycle) + END_MARGIN
+        self.ctrl.append("{} END".format(end))
+        return end
+
+
+def write_case(scenario, folder):
+    """Write links.vec, apb.vec, ctrl.vec and expect.vec; return the expected words."""
+    os.makedirs(folder, exist_ok=True)
+    writer = _Writer(scenario)
+    writer.run()
+
+    links = sorted(writer.links, key=lambda item: (item[0], item[1]))
+    with open(os.path.join(folder, "links.vec"), "w") as out:
+        out.write("# {} cycle link tlast tdata\n".format(scenario.name))
+        for cycle, link, tlast, tdata in links:
+            out.write("{} {} {} {}\n".format(cycle, link, tlast, _hex(tdata, 16)))
+
+    with open(os.path.join(folder, "apb.vec"), "w") as out:
+        out.write("# {} register accesses\n".format(scenario.name))
+        for line in writer.apb:
+            out.write(line + "\n")
+
+    ctrl = sorted(writer.ctrl, key=lambda line: int(line.split()[0]))
+    with open(os.path.join(folder, "ctrl.vec"), "w") as out:
+        out.write("# {} resets, output stalls and end\n".format(scenario.name))
+        for line in ctrl:
+            out.write(line + "\n")
+
+    with open(os.path.join(folder, "expect.vec"), "w") as out:
+        out.write("# {} expected output words\n".format(scenario.name))
+        for item in writer.expect:
+            if item[0] == "M":
+                out.write("M {} {}\n".format(_hex(item[1], 32), _hex(item[2], 32)))
+            else:
+                out.write("{} {}\n".format(item[0], _hex(item[1], 32)))
+    return writer.expect
