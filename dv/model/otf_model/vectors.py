@@ -90,6 +90,7 @@ class _Writer:
         self.apb_cycle = 0
         self.link_free = [0] * fmt.NUM_LINKS
         self.need_primer = True
+        self.primed = [[] for _ in range(fmt.NUM_LINKS)]
         self.rng = random.Random(scenario.seed)
         self.model = Chain(scenario.geometry.table, scenario.geometry.blk_layer)
 
@@ -162,6 +163,7 @@ class _Writer:
             for link in range(fmt.NUM_LINKS):
                 streams[link].extend(primer_beats(events[0].tag))
             self.need_primer = False
+        self.primed = [list(beats) for beats in streams]
         base = self.cycle
         last = base
         for number, event in enumerate(events):
@@ -195,7 +197,7 @@ class _Writer:
 
     def events(self, phase):
         last = self.beats(phase)
-        streams = [[] for _ in range(fmt.NUM_LINKS)]
+        streams = self.primed
         for event in phase.events:
             for link in range(fmt.NUM_LINKS):
                 streams[link].extend(event.links[link])
@@ -213,6 +215,8 @@ class _Writer:
         self.read(regs.ID, regs.ID_VALUE)
         for name, value in self.model.counter_values().items():
             self.read(regs.COUNTERS[name], value)
+        for addr, value in sorted(self.model.link_counter_values().items()):
+            self.read(addr, value)
 
     def run(self):
         self.ctrl.append("0 RST_N 0")
