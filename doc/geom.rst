@@ -298,8 +298,8 @@ with the constant G = round(2^16 / K) = 39797:
 
    r = usat((xs * G + 2^19) >> 20, 16)
 
-Over the physical modules of the unit testbench, the largest error against the exact position given by the
-entry is 0.92 LSB in phi and 0.55 LSB in r.
+Over the hits on physical modules in the unit testbench, the error against the exact position given by the
+entry stays below 1 LSB in phi and below 0.6 LSB in r.
 
 Hough inputs
 ~~~~~~~~~~~~
@@ -371,6 +371,10 @@ COL_STEP_SCALE is round(2^28 * (2^-5 / 1000) * 0.299792458 * B / 2 / 48 / (secto
 sector width in radians, which is 18251 for 3.8 T and 20 degrees. The step of a hit at 1,100 mm is then
 0.98 row, inside the one-row limit that lets each column mark at most two rows.
 
+The BEND_TOL default comes from the project's generator. ``scripts/geom_defaults.py --bend-check`` runs
+3,000 tracks from 3 to 100 GeV through it and finds no hit outside a window of 2 columns either side, against
+1 to 2% of the hits of each layer for 1 column.
+
 Default module constants
 ------------------------
 
@@ -424,3 +428,41 @@ likewise reported by the checker, and its effect on hits in flight is undefined.
 
 A configuration bank must not change while a hit stamped with it is in the pipeline. otf_cfg commits into a
 bank only when no event stamped with that bank is in flight, which covers the 31 cycles of geom.
+
+Verification
+------------
+
+``make unit-geom`` runs the unit testbench. Its vectors come from ``dv/unit/geom/gen_vectors.py``, an
+independent model of this section that also checks the CORDIC constants against their formulas. The table
+is loaded through ``geotab`` with sixteen blocks split unevenly over the six layers (one to four blocks per
+layer, one block unowned), and about a third of the entries are read back. Two banks are used, with sector
+centres at 178 and -176.5 degrees, so about half of the hits lie across the pi wrap from their sector
+centre. Bank 1 has random scales and BEND_TOL = 7. Entries with random contents and a few extreme entries
+drive every saturation and clamp. The testbench compares every output field of every lane in the exact
+output cycle, the end-of-event tokens, ``idle`` and the read-back data, with the bound checks enabled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Case
+     - Covered by
+   * - Hits on physical modules in all four quadrant frames, both ``v_flip`` values
+     - Random traffic, about 1,400 hits checked
+   * - r, z, step and phit saturated at both ends, r = 0
+     - Random and extreme entries
+   * - Bend window below, above, clamped at either end and inside the array
+     - Random entries and both banks
+   * - Reset in mid-event, then traffic in the first cycle after it
+     - Directed
+   * - Reset while idle, then a table read in the first cycle after it
+     - Directed
+   * - Table write followed at once by a read of the same entry
+     - Directed
+   * - Accesses to the unowned block
+     - Directed
+
+The generator script fails when any of these cases is missing from its vectors. The lane was also
+synthesized on its own with Yosys and ABC against the ASAP7 RVT slow-corner libraries and timed with
+OpenSTA before placement. Its longest path is 1.52 ns of the 2.083 ns period, and it holds 3,560 flip-flops
+in about 20,000 cells. The table blocks were not part of that run.

@@ -121,8 +121,17 @@ def convert(word, u, v, bend, cfg):
     win_valid = int(hi >= 0 and lo <= 31)
     col_lo = min(max(lo, 0), 31)
     col_hi = min(max(hi, 0), 31)
+    cases = {
+        "r saturated": r == 0xFFFF, "r zero": r == 0,
+        "z high": z == (1 << 17) - 1, "z low": z == -(1 << 17),
+        "step high": step == (1 << 14) - 1, "step low": step == -(1 << 14),
+        "phit high": phit == (1 << 20) - 1, "phit low": phit == -(1 << 20),
+        "window below": hi < 0, "window above": lo > 31,
+        "window clamped low": lo < 0 <= hi, "window clamped high": lo <= 31 < hi,
+        "window inside": 0 <= lo and hi <= 31,
+    }
     return {"r": r, "phi": phi, "z": z, "phit": phit, "step": step,
-            "col_lo": col_lo, "col_hi": col_hi, "win_valid": win_valid}
+            "col_lo": col_lo, "col_hi": col_hi, "win_valid": win_valid, "cases": cases}
 
 
 def binary_angle(phi, width=20):
@@ -152,8 +161,15 @@ class Geometry:
                 r_module = radius + (STAGGER if i % 2 else 0.0)
                 for j in range(3):
                     self.add_physical(layer, phi, r_module, (j - 1) * MODULE_LENGTH, width)
+            for _ in range(8):
+                self.add_physical(layer, rng.uniform(-math.pi, math.pi), radius,
+                                  rng.uniform(-1000.0, 1000.0), width)
             for _ in range(12):
                 self.add_random(layer)
+            self.add_fixed(layer, 0)
+            self.add_fixed(layer, pack_entry(-(1 << 23), 5, -16384, 0, 0, 2048, 0, 0))
+            self.add_fixed(layer, pack_entry(1 << 22, 0, 0, 16384, (1 << 17) - 1, 2048, 1, 0))
+            self.add_fixed(layer, pack_entry(1 << 22, 0, 0, 16384, -(1 << 17), 2048, 3, 1))
 
     def take_id(self, layer):
         options = [b for b in self.blocks[layer] if self.free[b]]
@@ -179,6 +195,10 @@ class Geometry:
 
     def add_random(self, layer):
         word = int.from_bytes(self.rng.bytes(16), "little")
+        module_id = self.take_id(layer)
+        self.modules[module_id] = {"layer": layer, "word": word, "width": 250.0, "physical": False}
+
+    def add_fixed(self, layer, word):
         module_id = self.take_id(layer)
         self.modules[module_id] = {"layer": layer, "word": word, "width": 250.0, "physical": False}
 
@@ -274,6 +294,11 @@ def traffic(writer, rng, geometry, banks, events, stats):
                     word = geometry.modules[module_id]["word"]
                     result = convert(word, u, v, bend, banks[bank])
                     accuracy(geometry, module_id, u, v, banks[bank], result, stats)
+                    for name, hit in result["cases"].items():
+                        stats["cases"][name] = stats["cases"].get(name, 0) + int(hit)
+                    quad = unpack_entry(geometry.modules[module_id]["word"])["quad"]
+                    if geometry.modules[module_id]["physical"]:
+                        stats["cases"][f"quadrant {quad}"] = stats["cases"].get(f"quadrant {quad}", 0) + 1
                     if wrap(result["phi"] + banks[bank]["sector_phi"], 20) * wrap(banks[bank]["sector_phi"], 20) < 0:
                         writer.checked["wrap"] += 1
                     if abs(abs(result["phi"]) - (1 << 20) // 36) < 512:
@@ -307,7 +332,7 @@ def main():
                     col_step_scale=int(rng.integers(0, 65536)), bend_tol=7)
     geometry = Geometry(rng, 179.0)
     writer = Writer()
-    stats = {"r": 0.0, "phi": 0.0}
+    stats = {"r": 0.0, "phi": 0.0, "cases": {}}
     print(f"gen_vectors: {len(geometry.modules)} table entries")
 
     # Load, read back, then traffic on both banks
@@ -327,8 +352,18 @@ def main():
     writer.reset(3)
     traffic(writer, rng, geometry, banks, 2, stats)
 
-    # Rewrite some entries while idle, read each back at once, then more traffic
+    # Reset while idle and read the table in the first cycle after it
     writer.idle(LATENCY + 4)
+    writer.reset(2)
+    writer.read(ids[0], geometry.modules[ids[0]]["word"])
+
+    # Entries of the block that no layer owns are still accessible
+    for row in (0, 17, 255):
+        word = int.from_bytes(rng.bytes(16), "little")
+        writer.write((14 << 8) | row, word)
+        writer.read((14 << 8) | row, word)
+
+    # Rewrite some entries while idle, read each back at once, then more traffic
     for module_id in ids[::7]:
         module = geometry.modules[module_id]
         word = int.from_bytes(rng.bytes(16), "little") if not module["physical"] else module["word"] ^ (1 << 120)
@@ -343,6 +378,15 @@ def main():
           f"{writer.checked['edge']} within 0.2 degrees of a sector edge")
     print(f"gen_vectors: largest error against the exact position: r {stats['r']:.3f} LSB, "
           f"phi {stats['phi']:.3f} LSB")
+
+    # Every saturation, clamp and quadrant case must occur at least once
+    wanted = list(convert(0, 0, 0, 0, banks[0])["cases"]) + [f"quadrant {q}" for q in range(4)]
+    for name in wanted:
+        print(f"gen_vectors: {stats['cases'].get(name, 0):5d} hits with {name}")
+    missing = [name for name in wanted if not stats["cases"].get(name)]
+    if missing or writer.checked["wrap"] == 0 or writer.checked["edge"] == 0:
+        print(f"gen_vectors: cases not covered: {missing}")
+        sys.exit(1)
 
 
 if __name__ == "__main__":

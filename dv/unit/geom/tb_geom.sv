@@ -271,7 +271,7 @@ module tb_geom;
           clear_slots();
           repeat (cycles) next_cycle();
           rst_n = 1'b1;
-          $display("tb_geom: reset in mid-event at cycle %0d", cycle);
+          $display("tb_geom: reset released at cycle %0d", cycle);
         end
         "L": begin
           int l;
