@@ -366,15 +366,21 @@ def apply_tweaks(folder, case, injected):
 
 
 def write_truth(folder, geometry, events):
-    """Generated tracks and hits for the scoring script."""
-    out = {"sector_phi": geometry.sector_phi, "events": []}
+    """Generated tracks and hits, and the table entries they use, for the scoring script."""
+    keep = used_modules(events)
+    out = {
+        "sector_phi": geometry.sector_phi,
+        "sector_phi_code": geometry.sector_phi_code,
+        "table": {str(mid): format(entry, "x") for mid, entry in geometry.table.items() if mid in keep},
+        "events": [],
+    }
     for event in events:
         out["events"].append({
             "tag": event.tag,
             "tracks": [[t.track_id, t.qopt, t.phi0, t.cot_theta, t.z0, t.d0, t.phit]
                        for t in event.tracks],
-            "hits": [[h.track_id, h.layer, h.link, h.position, h.r, h.phi, h.z, h.module_id]
-                     for h in event.hits],
+            "hits": [[h.track_id, h.layer, h.link, h.position, h.r, h.phi, h.z, h.module_id,
+                      h.u_code, h.v_code, h.bend] for h in event.hits],
         })
     with open(os.path.join(folder, "truth.json"), "w") as handle:
         json.dump(out, handle)

@@ -140,34 +140,86 @@ def last_hit_edges(out_events, markers):
 
 
 class EventHits:
-    def __init__(self, truth_event, sector_phi):
-        hits = np.array([h[:7] for h in truth_event["hits"]], dtype=float).reshape(-1, 7)
-        self.track = hits[:, 0].astype(int)
-        self.layer = hits[:, 1].astype(int)
-        self.r = hits[:, 4]
-        self.phi = np.array([gen.wrap(p - sector_phi) for p in hits[:, 5]])
-        self.z = hits[:, 6]
+    """Hits of one event in lane order, converted as the geometry unit does."""
 
-    def choose(self, params, layer_mask):
-        """Per layer of the mask, the hit nearest to the fitted helix."""
-        chosen = []
-        kappa = gen.CURV_PER_QOPT * params["qopt"]
+    def __init__(self, truth_event, table, sector_phi_code):
+        by_link = [[] for _ in range(gen.NUM_LINKS)]
+        for hit in truth_event["hits"]:
+            by_link[hit[2]].append(hit)
+        self.points = []
+        self.track = []
         for layer in range(gen.NUM_LAYERS):
-            if not (layer_mask >> layer) & 1:
+            first = sorted(by_link[2 * layer], key=lambda h: h[3])
+            second = sorted(by_link[2 * layer + 1], key=lambda h: h[3])
+            merged = []
+            for k in range(max(len(first), len(second))):
+                merged += first[k:k + 1] + second[k:k + 1]
+            for hit in merged:
+                entry = table[hit[7]]
+                self.points.append(floatfit.convert_hit(entry, layer, hit[8], hit[9], hit[10],
+                                                        sector_phi_code))
+                self.track.append(hit[0])
+
+    def candidates(self, col, row):
+        chosen = floatfit.bin_hits(self.points, col, row)
+        index = {id(p): k for k, p in enumerate(self.points)}
+        return [[index[id(p)] for p in layer] for layer in chosen]
+
+    def layer_hits(self, layer):
+        return [[k for k, p in enumerate(self.points) if p.layer == layer]]
+
+
+def state_from_word(params):
+    """Parameters at rT from the track word fields at r = 0."""
+    qopt = params["qopt"]
+    length = floatfit._arc(0.0, qopt)
+    phit = params["phi0"] / floatfit.BA + floatfit.K_BA * length * qopt
+    zt = params["z0"] - length * params["cot_theta"]
+    return np.array([qopt, phit, params["cot_theta"], zt])
+
+
+def choose_hits(hits, lists, state):
+    """In each layer, the listed hit nearest to the helix of the state."""
+    chosen = []
+    for layer, items in enumerate(lists):
+        if not items:
+            continue
+        best = None
+        for k in items:
+            point = hits.points[k]
+            phi_pred, z_pred, _ = floatfit.predict(state, point.r / 32.0)
+            dist = ((point.phi - phi_pred) ** 2 / floatfit.HIT_VAR_RPHI[layer] * 2.0
+                    + (point.z / 64.0 - z_pred) ** 2 / floatfit.HIT_VAR_Z[layer] * 1024.0)
+            if best is None or dist < best[0]:
+                best = (dist, k)
+        chosen.append(best[1])
+    return chosen
+
+
+def reference_fit(hits, params):
+    """Float fit of the track's candidate bin, or None when the bin does not give the track's layers."""
+    state = state_from_word(params)
+    col, row = floatfit.fitted_bin(state[0], state[1])
+    best = None
+    for dc in (0, -1, 1):
+        for dr in (0, -1, 1):
+            lists = hits.candidates(col + dc, row + dr)
+            counts = [len(items) for items in lists]
+            mask = sum(1 << l for l in range(gen.NUM_LAYERS) if counts[l])
+            if mask != params["layer_mask"]:
                 continue
-            index = np.nonzero(self.layer == layer)[0]
-            if index.size == 0:
-                continue
-            r = self.r[index]
-            arg = np.clip(0.5 * kappa * r, -0.99, 0.99)
-            phi_pred = params["phi0"] - np.arcsin(arg)
-            path = r if abs(kappa) < 1e-12 else 2.0 * np.arcsin(arg) / kappa
-            z_pred = params["z0"] + params["cot_theta"] * path
-            dphi = np.angle(np.exp(1j * (self.phi[index] - phi_pred)))
-            dist = (dphi * r / gen.SIGMA_U[layer]) ** 2 + ((self.z[index] - z_pred) / gen.SIGMA_V[layer]) ** 2
-            best = int(index[int(np.argmin(dist))])
-            chosen.append(best)
-        return chosen
+            result, picks = floatfit.fit_candidate(col + dc, row + dr,
+                                                   [[hits.points[k] for k in items] for items in lists])
+            chosen = [lists[layer][k] for layer, k in picks]
+            exported = result.export()
+            distance = sum(((exported[n] - params[n]) / scale) ** 2
+                           for n, scale in (("qopt", 1e-3), ("phi0", 1e-4), ("cot_theta", 1e-3),
+                                            ("z0", 0.5)))
+            if best is None or distance < best[0]:
+                best = (distance, result, chosen)
+        if best is not None and dc == 0:
+            break
+    return best
 
 
 def match_track(hits, chosen):
@@ -218,18 +270,31 @@ def main():
     print("score: {} output events, {} generated, {} without a trailer".format(
         len(out_events), len(truth["events"]), missing))
 
-    # Finding
+    # Finding, and the float fit of every matched track on its own candidate's hits
+    table = {int(k): int(v, 16) for k, v in truth["table"].items()}
     generated = found = 0
-    tracks_out = fakes = duplicates = 0
-    matched = []
+    tracks_out = fakes = duplicates = unfitted = 0
+    names = ("qopt", "phi0", "cot_theta", "z0")
+    truth_index = {"qopt": 1, "phi0": 2, "cot_theta": 3, "z0": 4}
+    rtl = {n: [] for n in names}
+    flt = {n: [] for n in names}
+    tru = {n: [] for n in names}
+    chi2_ok = []
     for number, (event, truth_event) in enumerate(pairs):
-        hits = EventHits(truth_event, sector_phi)
+        hits = EventHits(truth_event, table, truth["sector_phi_code"])
         targets = reconstructable(truth_event, sector_phi)
         true_by_id = {t[0]: t for t in truth_event["tracks"]}
         seen = set()
         for _, params in event["tracks"]:
             tracks_out += 1
-            chosen = hits.choose(params, params["layer_mask"])
+            reference = reference_fit(hits, params)
+            if reference is None:
+                unfitted += 1
+                lists = [[k for k, p in enumerate(hits.points) if p.layer == layer]
+                         if (params["layer_mask"] >> layer) & 1 else [] for layer in range(gen.NUM_LAYERS)]
+                chosen = choose_hits(hits, lists, state_from_word(params))
+            else:
+                _, result, chosen = reference
             track_id = match_track(hits, chosen)
             if track_id < 0:
                 fakes += 1
@@ -237,38 +302,36 @@ def main():
             if track_id in seen:
                 duplicates += 1
             seen.add(track_id)
-            matched.append((params, true_by_id[track_id], hits, chosen))
+            if reference is None:
+                chi2_ok.append(False)
+                for n in names:
+                    rtl[n].append(params[n])
+                    flt[n].append(math.inf)
+                    tru[n].append(0.0)
+                continue
+            exported = result.export()
+            true_track = true_by_id[track_id]
+            for n in names:
+                rtl[n].append(params[n])
+                flt[n].append(exported[n])
+                value = true_track[truth_index[n]]
+                if n == "phi0":
+                    value = gen.wrap(value - sector_phi)
+                tru[n].append(value)
+            ok = True
+            for part, value in (("chi2_rphi", result.chi2_rphi), ("chi2_rz", result.chi2_rz)):
+                limit = max(CHI2_RELATIVE * abs(value), CHI2_FLOOR_LSB * CHI2_LSB)
+                ok = ok and abs(params[part] - value) <= limit
+            chi2_ok.append(ok)
         generated += len(targets)
         found += len(targets & seen)
         if number % 200 == 0:
             print("score: event {} of {}".format(number, len(pairs)))
     efficiency = found / generated if generated else 0.0
     fake_rate = fakes / tracks_out if tracks_out else 0.0
-
-    # Accuracy against the float fit on the same hits
-    print("score: fitting {} matched tracks in float64".format(len(matched)))
-    names = ("qopt", "phi0", "cot_theta", "z0")
-    truth_index = {"qopt": 1, "phi0": 2, "cot_theta": 3, "z0": 4}
-    rtl = {n: [] for n in names}
-    flt = {n: [] for n in names}
-    tru = {n: [] for n in names}
-    chi2_ok = []
-    for params, true_track, hits, chosen in matched:
-        points = [(int(hits.layer[k]), hits.r[k], hits.phi[k], hits.z[k]) for k in chosen]
-        result = floatfit.fit_track(points, params["qopt"], params["phi0"])
-        for n in names:
-            rtl[n].append(params[n])
-            flt[n].append(result.params[n])
-            value = true_track[truth_index[n]]
-            if n == "phi0":
-                value = gen.wrap(value - sector_phi)
-            tru[n].append(value)
-        ok = True
-        for part in ("chi2_rphi", "chi2_rz"):
-            reference = getattr(result, part)
-            limit = max(CHI2_RELATIVE * reference, CHI2_FLOOR_LSB * CHI2_LSB)
-            ok = ok and abs(params[part] - reference) <= limit
-        chi2_ok.append(ok)
+    matched = chi2_ok
+    if unfitted:
+        print("score: {} output tracks whose layers match no candidate bin of the float model".format(unfitted))
 
     rows = []
     close_all = np.ones(len(matched), dtype=bool)
@@ -277,7 +340,8 @@ def main():
         f = np.array(flt[n])
         t = np.array(tru[n])
         diff_ft = np.angle(np.exp(1j * (f - t))) if n == "phi0" else f - t
-        resolution = float(np.sqrt(np.mean(diff_ft ** 2))) if len(f) else 0.0
+        finite = np.isfinite(f)
+        resolution = float(np.sqrt(np.mean(diff_ft[finite] ** 2))) if finite.any() else 0.0
         close = np.abs(r - f) < ACCURACY_OF_RMS * resolution
         close_all &= close
         fraction = float(np.mean(close)) if len(close) else 0.0
