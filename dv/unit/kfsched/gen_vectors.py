@@ -22,6 +22,7 @@ SEED_COV0 = (0x1234, 0x5678)
 PHASE_DIRECTED = 0
 PHASE_RANDOM = 1
 PHASE_LOAD = 2
+PHASE_STRESS = 3
 
 
 def pack(fields):
@@ -208,8 +209,18 @@ def main():
         cands = [make_candidate(rng, 0, cand_id, generator_counts(rng), holes=False) for cand_id in range(100)]
         events.append((PHASE_LOAD, cands))
 
-    total_updates = {PHASE_DIRECTED: 0, PHASE_RANDOM: 0, PHASE_LOAD: 0}
-    total_cands = {PHASE_DIRECTED: 0, PHASE_RANDOM: 0, PHASE_LOAD: 0}
+    # Heavy candidates that fill the table
+    for _ in range(6):
+        cands = []
+        for cand_id in range(100):
+            counts = [rng.choice((1, 2, 2, 3)) for _ in range(NUM_LAYERS)]
+            cands.append(make_candidate(rng, 0, cand_id, counts, holes=False))
+        events.append((PHASE_STRESS, cands))
+
+    phases = ((PHASE_DIRECTED, "directed"), (PHASE_RANDOM, "random"), (PHASE_LOAD, "load"),
+              (PHASE_STRESS, "stress"))
+    total_updates = {phase: 0 for phase, _ in phases}
+    total_cands = {phase: 0 for phase, _ in phases}
     with open(out / "cands.vec", "w") as beats_file, open(out / "expect.vec", "w") as expect_file:
         beats_file.write("# phase event hex beat\n")
         expect_file.write("# event cand hex track\n")
@@ -222,7 +233,7 @@ def main():
                 expect_file.write(f"{event} {cand['cand']} {track:x}\n")
                 total_updates[phase] += updates
                 total_cands[phase] += 1
-    for phase, name in ((PHASE_DIRECTED, "directed"), (PHASE_RANDOM, "random"), (PHASE_LOAD, "load")):
+    for phase, name in phases:
         print(f"gen_vectors: {name}: {total_cands[phase]} candidates, {total_updates[phase]} updates")
     print(f"gen_vectors: {len(events)} events written to {out}")
 

@@ -10,6 +10,7 @@ module tb_kfsched;
   localparam int unsigned MaxBeats = 20000;
   localparam int unsigned MaxTracks = 4000;
   localparam int unsigned PhaseLoad = 2;
+  localparam int unsigned PhaseStress = 3;
   localparam int unsigned Watchdog = 400000;
   localparam int unsigned BeatW = $bits(cand_beat_t);
   localparam int unsigned TrackW = $bits(track_t);
@@ -171,28 +172,39 @@ module tb_kfsched;
   endtask
 
   // Candidate source
+  localparam int unsigned NumPhases = 4;
+  localparam int unsigned EventPeriod = 240;
+
   int unsigned beat_index = 0;
   bit source_random = 1'b1;
   logic source_valid = 1'b0;
-  longint unsigned load_start = 0;
-  longint unsigned load_end = 0;
-  longint unsigned load_updates_start = 0;
   longint unsigned admit_cycle[int unsigned][int unsigned];
-  longint unsigned latency_max = 0;
-  longint unsigned latency_sum = 0;
+  longint unsigned event_first_admit[int unsigned];
+  longint unsigned event_last_admit[int unsigned];
+  longint unsigned event_last_track[int unsigned];
+  int unsigned event_phase[int unsigned];
+  longint unsigned phase_start[NumPhases];
+  longint unsigned phase_end[NumPhases];
+  longint unsigned phase_cands[NumPhases];
+  longint unsigned phase_beats[NumPhases];
+  longint unsigned phase_stalls[NumPhases];
+  longint unsigned phase_latency_sum[NumPhases];
+  longint unsigned phase_latency_max[NumPhases];
+  int unsigned phase_first_event[NumPhases];
+  int unsigned phase_events[NumPhases];
+  int unsigned min_free = Entries;
+  int unsigned current_phase = 0;
 
   assign cand_if.valid = source_valid;
   assign cand_if.beat = cand_beat_t'(beat_word[beat_index]);
 
-  function automatic bit event_open(int unsigned event_num);
-    if (event_num < NumSlots) return 1'b1;
-    return got_count.exists(event_num - NumSlots) &&
-        (got_count[event_num-NumSlots] == expect_count[event_num-NumSlots]);
+  function automatic bit event_done(int unsigned event_num);
+    return got_count.exists(event_num) && (got_count[event_num] == expect_count[event_num]);
   endfunction
 
   function automatic bit all_done_before(int unsigned event_num);
     for (int unsigned e = 0; e < event_num; e++) begin
-      if (!got_count.exists(e) || got_count[e] != expect_count[e]) return 1'b0;
+      if (!event_done(e)) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -203,23 +215,52 @@ module tb_kfsched;
     return sum;
   endfunction
 
+  // A new phase starts on an empty scheduler, load events start every EventPeriod cycles
+  function automatic bit header_allowed(int unsigned index);
+    int unsigned event_num;
+    int unsigned phase;
+    event_num = beat_event[index];
+    phase = beat_phase[index];
+    if (event_num >= NumSlots && !event_done(event_num - NumSlots)) return 1'b0;
+    if (phase != current_phase) return all_done_before(event_num);
+    if (phase == PhaseLoad && !event_first_admit.exists(event_num)) begin
+      return cycle >= phase_start[phase] + longint'(EventPeriod) * (event_num - phase_first_event[phase]);
+    end
+    return 1'b1;
+  endfunction
+
   always @(posedge clk) begin
+    if (rst_n && cand_if.valid && !cand_if.ready) phase_stalls[current_phase]++;
     if (rst_n && cand_if.valid && cand_if.ready) begin
       cand_beat_t beat;
+      int unsigned event_num;
+      int unsigned phase;
       beat = cand_beat_t'(beat_word[beat_index]);
+      event_num = beat_event[beat_index];
+      phase = beat_phase[beat_index];
       if (beat.header) begin
-        slot_event[beat.hdr.slot] = beat_event[beat_index];
-        admit_cycle[beat_event[beat_index]][beat.hdr.cand] = cycle;
-        if (beat_phase[beat_index] == PhaseLoad && load_start == 0) begin
-          load_start = cycle;
-          load_updates_start = total_updates();
+        if (phase != current_phase || (phase == 0 && phase_start[0] == 0)) begin
+          current_phase = phase;
+          phase_start[phase] = cycle;
+          phase_first_event[phase] = event_num;
+          $display("tb_kfsched: phase %0d starts at cycle %0d", phase, cycle);
         end
+        if (!event_first_admit.exists(event_num)) begin
+          event_first_admit[event_num] = cycle;
+          event_phase[event_num] = phase;
+          phase_events[phase]++;
+        end
+        event_last_admit[event_num] = cycle;
+        slot_event[beat.hdr.slot] = event_num;
+        admit_cycle[event_num][beat.hdr.cand] = cycle;
       end
+      phase_beats[phase]++;
       beat_index <= beat_index + 1;
     end
+    if (rst_n && (u_dut.u_admit.avail_q < min_free)) min_free = u_dut.u_admit.avail_q;
   end
 
-  // Present the next beat, holding each new event until its slot is free
+  // Present the next beat
   always @(negedge clk) begin
     if (!rst_n || beat_index >= num_beats) begin
       source_valid = 1'b0;
@@ -227,17 +268,14 @@ module tb_kfsched;
       bit allowed;
       cand_beat_t beat;
       beat = cand_beat_t'(beat_word[beat_index]);
-      allowed = 1'b1;
-      if (beat.header && !event_open(beat_event[beat_index])) allowed = 1'b0;
-      if (beat.header && beat_phase[beat_index] == PhaseLoad && load_start == 0 &&
-          !all_done_before(beat_event[beat_index])) allowed = 1'b0;
+      allowed = !beat.header || header_allowed(beat_index);
       if (source_valid && !cand_if.ready) allowed = 1'b1;
-      source_random = (beat_phase[beat_index] != PhaseLoad);
+      source_random = (beat_phase[beat_index] < PhaseLoad);
       source_valid = allowed && (source_valid || !source_random || ($urandom_range(99) < 70));
     end
   end
 
-  // Track sink with backpressure outside the load phase
+  // Track sink with backpressure in the first phases
   always @(negedge clk) begin
     track_if.ready = !rst_n ? 1'b0 : (!source_random || ($urandom_range(99) < 80));
   end
@@ -245,6 +283,8 @@ module tb_kfsched;
   always @(posedge clk) begin
     if (rst_n && track_if.valid && track_if.ready) begin
       int unsigned event_num;
+      int unsigned phase;
+      longint unsigned latency;
       track_t got;
       got = track_if.trk;
       event_num = slot_event[got.slot];
@@ -264,48 +304,76 @@ module tb_kfsched;
       if (!got_count.exists(event_num)) got_count[event_num] = 0;
       got_count[event_num]++;
       num_got++;
-      begin
-        longint unsigned latency;
-        latency = cycle - admit_cycle[event_num][32'(got.cand)];
-        if (load_start != 0 && latency > latency_max) latency_max = latency;
-        if (load_start != 0) begin
-          latency_sum += latency;
-          load_cands++;
-        end
-      end
+      phase = event_phase[event_num];
+      latency = cycle - admit_cycle[event_num][32'(got.cand)];
+      phase_cands[phase]++;
+      phase_latency_sum[phase] += latency;
+      if (latency > phase_latency_max[phase]) phase_latency_max[phase] = latency;
+      phase_end[phase] = cycle;
+      event_last_track[event_num] = cycle;
       if (num_got % 500 == 0) $display("tb_kfsched: %0d tracks checked at cycle %0d", num_got, cycle);
-      if (num_got == num_expected) load_end = cycle;
     end
   end
 
+  // Report the load figures of one phase
+  task automatic report_phase(int unsigned phase, string name, longint unsigned updates);
+    longint unsigned cycles;
+    longint unsigned drain_max;
+    cycles = phase_end[phase] - phase_start[phase];
+    drain_max = 0;
+    foreach (event_last_track[e]) begin
+      if (event_phase[e] == phase && event_last_track[e] - event_last_admit[e] > drain_max) begin
+        drain_max = event_last_track[e] - event_last_admit[e];
+      end
+    end
+    $display("tb_kfsched: %s: %0d candidates of %0d events in %0d cycles, %0d beats, %0d cycles held off",
+             name, phase_cands[phase], phase_events[phase], cycles, phase_beats[phase], phase_stalls[phase]);
+    $display("tb_kfsched: %s: %0d updates, %0.2f per candidate, %0.3f per cycle (%0.1f%% of %0d workers)",
+             name, updates, real'(updates) / real'(phase_cands[phase]), real'(updates) / real'(cycles),
+             100.0 * real'(updates) / real'(cycles * Workers), Workers);
+    $display("tb_kfsched: %s: %0.2f cycles per candidate, latency mean %0.1f max %0d, last candidate to last track max %0d",
+             name, real'(cycles) / real'(phase_cands[phase]),
+             real'(phase_latency_sum[phase]) / real'(phase_cands[phase]), phase_latency_max[phase], drain_max);
+  endtask
+
   // Run
   initial begin
+    longint unsigned updates_mark;
+    longint unsigned load_updates;
+    longint unsigned stress_updates;
     for (int unsigned w = 0; w < Workers; w++) lane_updates[w] = 0;
+    for (int unsigned p = 0; p < NumPhases; p++) begin
+      phase_start[p] = 0;
+      phase_end[p] = 0;
+      phase_cands[p] = 0;
+      phase_beats[p] = 0;
+      phase_stalls[p] = 0;
+      phase_latency_sum[p] = 0;
+      phase_latency_max[p] = 0;
+      phase_events[p] = 0;
+    end
     read_vectors();
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
-    $display("tb_kfsched: reset released, directed and random candidates with backpressure");
+    $display("tb_kfsched: reset released");
+    while (current_phase != PhaseLoad && cycle < Watchdog) @(posedge clk);
+    updates_mark = total_updates();
+    while (current_phase != PhaseStress && cycle < Watchdog) @(posedge clk);
+    load_updates = total_updates() - updates_mark;
+    updates_mark = total_updates();
     while (num_got < num_expected && cycle < Watchdog) @(posedge clk);
+    stress_updates = total_updates() - updates_mark;
     if (num_got != num_expected) begin
       $fatal(1, "TEST FAILED: %0d of %0d tracks after %0d cycles", num_got, num_expected, cycle);
     end
     repeat (20) @(posedge clk);
     if (!idle) $fatal(1, "TEST FAILED: scheduler not idle after the last track");
-    begin
-      longint unsigned cycles;
-      longint unsigned updates;
-      cycles = load_end - load_start;
-      updates = total_updates() - load_updates_start;
-      $display("tb_kfsched: load phase %0d candidates in %0d cycles", load_cands, cycles);
-      $display("tb_kfsched: updates %0d, %0.3f per cycle over %0d workers (%0.1f%% busy)", updates,
-               real'(updates) / real'(cycles), Workers, 100.0 * real'(updates) / real'(cycles * Workers));
-      $display("tb_kfsched: %0.2f cycles per candidate, %0.1f cycles per 100-candidate event (budget 240)",
-               real'(cycles) / real'(load_cands), 100.0 * real'(cycles) / real'(load_cands));
-      $display("tb_kfsched: %0.2f updates per candidate, latency mean %0.1f max %0d cycles",
-               real'(updates) / real'(load_cands), real'(latency_sum) / real'(load_cands), latency_max);
-      for (int unsigned w = 0; w < Workers; w++) begin
-        $display("tb_kfsched: worker %0d made %0d updates", w, lane_updates[w]);
-      end
+    $display("tb_kfsched: all %0d tracks match the model", num_got);
+    report_phase(PhaseLoad, "load", load_updates);
+    report_phase(PhaseStress, "stress", stress_updates);
+    $display("tb_kfsched: fewest free entries %0d of %0d", min_free, Entries);
+    for (int unsigned w = 0; w < Workers; w++) begin
+      $display("tb_kfsched: worker %0d made %0d updates", w, lane_updates[w]);
     end
     $display("TEST PASSED");
     $finish;
