@@ -1,0 +1,621 @@
+#!/usr/bin/env python3
+# Reference model self-checks
+
+import math
+import os
+import random
+import sys
+import tempfile
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+
+import otf_gen as gen  # noqa: E402
+from otf_model import chain, egress, formats as fmt, geom, hough, ingress  # noqa: E402
+from otf_model import kfsched, kfupd, regs, scan, select, vectors  # noqa: E402
+from otf_model.formats import Flag  # noqa: E402
+
+FAILURES = []
+BA = 2.0 * math.pi / (1 << 20)
+K_CURV = 0.5 * 0.299792458e-3 * 3.8
+PAR_EXP = (-25, -9, -23, -14)
+COV_EXP = (-18, -3, -13, -5)
+
+
+def check(condition, message):
+    if condition:
+        print("  ok   {}".format(message))
+    else:
+        print("  FAIL {}".format(message))
+        FAILURES.append(message)
+
+
+def section(title):
+    print(title)
+
+
+# Helpers
+
+def module_entry(radius_mm, phi_rad, z_mm=0.0, bend_factor=0.0):
+    """Table entry of a module at (radius, phi) with +u along increasing phi."""
+    x = radius_mm * math.cos(phi_rad)
+    y = radius_mm * math.sin(phi_rad)
+    quad = int(round(math.atan2(y, x) / (0.5 * math.pi))) % 4
+    turn = -quad * 0.5 * math.pi
+    xq = x * math.cos(turn) - y * math.sin(turn)
+    yq = x * math.sin(turn) + y * math.cos(turn)
+    alpha = phi_rad + 0.5 * math.pi + turn
+    return geom.encode_entry(
+        xc=int(round(xq * 2048)), yc=int(round(yq * 2048)),
+        cu=int(round(math.cos(alpha) * 16384)), su=int(round(math.sin(alpha) * 16384)),
+        zc=int(round(z_mm * 64)), bend_scale=int(round(bend_factor * 2048)), quad=quad)
+
+
+def streams_of(events, first_tag):
+    streams = [[(1, fmt.marker_beat(first_tag - 1))] for _ in range(fmt.NUM_LINKS)]
+    for event in events:
+        for link in range(fmt.NUM_LINKS):
+            streams[link].extend(event[link])
+    return streams
+
+
+def empty_event(tag):
+    return [[(1, fmt.marker_beat(tag))] for _ in range(fmt.NUM_LINKS)]
+
+
+def new_chain(table, blk_layer, registers=None):
+    model = chain.Chain(table, blk_layer, keep_results=True)
+    for addr, data in (registers or {}).items():
+        model.apb_write(addr, data)
+    model.apb_write(regs.CTRL, regs.CTRL_COMMIT)
+    model.apb_write(regs.CTRL, regs.CTRL_ENABLE)
+    return model
+
+
+def trailers(words):
+    return [fmt.TRAILER_WORD.unpack(w) for kind, w in words if kind == "T"]
+
+
+def tracks(words):
+    return [fmt.TRACK_WORD.unpack(w) for kind, w in words if kind == "K"]
+
+
+def float_state(state):
+    x = np.array([state.par[i] * 2.0 ** PAR_EXP[i] for i in range(4)])
+    cov = np.zeros((4, 4))
+    for i in range(4):
+        for j in range(4):
+            cov[i, j] = state.cov[fmt.COV_INDEX[(i, j)]] * 2.0 ** (COV_EXP[i] + COV_EXP[j])
+    return x, cov
+
+
+def float_update(x, cov, r, phi, z, layer, bank):
+    """Float64 update of the Kalman section's float reference."""
+    rt = bank.ref_radius / 32.0
+    q = x[0]
+    bucket = min(15, abs(int(round(q * 2 ** 25))) >> 20)
+    var = np.diag([(bank.hit_var_rphi[layer] + bank.ms_rphi[layer][bucket]) / 2.0,
+                   (bank.hit_var_z[layer] + bank.ms_z[layer][bucket]) / 1024.0])
+
+    def series(a):
+        return 1 + a * a / 6 + 3 * a ** 4 / 40
+
+    def slope(a):
+        return 1 + a * a / 2 + 3 * a ** 4 / 8
+
+    length = r * series(K_CURV * r * q) - rt * series(K_CURV * rt * q)
+    deriv = r * slope(K_CURV * r * q) - rt * slope(K_CURV * rt * q)
+    jac = np.zeros((2, 4))
+    jac[0, 0] = -K_CURV * deriv / BA
+    jac[0, 1] = 1.0
+    jac[1, 2] = length
+    jac[1, 3] = 1.0
+    res = np.array([phi - (x[1] - K_CURV * length * q / BA), z - (x[3] + length * x[2])])
+    s = jac @ cov @ jac.T + var
+    s_inv = np.linalg.inv(s)
+    gain = cov @ jac.T @ s_inv
+    weighted = res @ s_inv
+    return x + gain @ res, cov - gain @ jac @ cov, weighted[0] * res[0], weighted[1] * res[1]
+
+
+# Formats
+
+def test_formats():
+    section("formats")
+    beat = fmt.hit_beat(0xABC, -2, 3, -4)
+    check(beat >> 62 == 0 and (beat >> 50) & 0xFFF == 0xABC, "hit beat type and module id at 63:50")
+    check(fmt.to_signed(beat >> 34, 16) == -2 and fmt.to_signed(beat >> 18, 16) == 3,
+          "hit beat u at 49:34 and v at 33:18")
+    check(fmt.to_signed(beat >> 10, 8) == -4 and beat & 0x3FF == 0, "hit beat bend at 17:10")
+    marker = fmt.marker_beat(0x5A)
+    check(marker == (1 << 62) | (0xA5 << 8) | 0x5A, "marker beat with tag and complement")
+    check(ingress.marker_tag(marker) == 0x5A, "well-formed marker is read")
+    check(ingress.marker_tag(marker ^ (1 << 20)) is None, "reserved bit makes a marker malformed")
+    check(ingress.marker_tag(marker ^ (1 << 8)) is None, "wrong complement makes a marker malformed")
+
+    word = fmt.TRACK_WORD.pack(cand=5, flag_overlap=1, layer_mask=0x3F, qopt=-1, phi0=-2)
+    check(word >> 120 == 5 and (word >> 117) & 1 == 1 and (word >> 110) & 0x3F == 0x3F,
+          "track word cand, overlap and layer mask positions")
+    check(word & 0xFFFF == 0xFFFF and (word >> 16) & 0x3FFFF == 0x3FFFE, "track word qopt and phi0")
+    trailer = egress.trailer(7, 3, 4, 2048, 1, 1 << Flag.DROPPED, 0x801)
+    check(trailer >> 127 == 1 and (trailer >> 119) & 0xFF == 7, "trailer tag at 126:119")
+    check((trailer >> 91) & 0xFFF == 2048 and (trailer >> 90) & 1 == 1, "trailer hit count and bank")
+    check((trailer >> 74) & 0xFFFF == 1 << 10 and (trailer >> 62) & 0xFFF == 0x801,
+          "trailer flags and late links")
+
+    rng = random.Random(3)
+    par = [rng.randint(-(1 << 26), (1 << 26) - 1) for _ in range(5)]
+    cov = [rng.randint(-(1 << 26), (1 << 26) - 1) for _ in range(15)]
+    state = kfupd.State(par, cov, 1234, 4321, 1)
+    check(kfupd.State.unpack(state.pack()) == state, "kf_state_t pack and unpack round trip")
+    check(fmt.KF_STATE_W == 573, "kf_state_t is 573 bits")
+    request = kfupd.Request(tag=77, layer=3, bank=1, state=state, hit=(1 << 53) | 5)
+    check(kfupd.Request.unpack(request.pack()).state == state, "kf_req_t round trip")
+
+
+# Geometry
+
+def test_geom():
+    section("geom")
+    bank = regs.Bank()
+    worst_r = 0.0
+    worst_phi = 0.0
+    rng = random.Random(5)
+    for _ in range(400):
+        radius = rng.uniform(240.0, 1100.0)
+        phi_module = rng.uniform(-math.pi, math.pi)
+        entry = module_entry(radius, phi_module, z_mm=rng.uniform(-900, 900))
+        u = rng.randint(-6000, 6000)
+        v = rng.randint(-6000, 6000)
+        out = geom.convert({"u": u, "v": v, "bend": 0}, entry, bank)
+        fields = geom.decode_entry(entry)
+        quad_turn = fields["quad"] * 0.5 * math.pi
+        x = fields["xc"] / 2048.0 + u / 256.0 * fields["cu"] / 16384.0
+        y = fields["yc"] / 2048.0 + u / 256.0 * fields["su"] / 16384.0
+        r_exact = math.hypot(x, y) * 32.0
+        phi_exact = (math.atan2(y, x) + quad_turn) / BA
+        dphi = (out.phi - phi_exact + (1 << 19)) % (1 << 20) - (1 << 19)
+        worst_r = max(worst_r, abs(out.r - r_exact))
+        worst_phi = max(worst_phi, abs(dphi))
+    check(worst_r < 1.0, "r within 1 LSB of the exact radius (worst {:.2f})".format(worst_r))
+    check(worst_phi < 1.5, "phi within 1.5 LSB of the exact azimuth (worst {:.2f})".format(worst_phi))
+
+    entry = module_entry(500.0, 0.0, z_mm=100.0)
+    out = geom.convert({"u": 0, "v": 256, "bend": 0}, entry, bank)
+    check(out.z == int(round(101.0 * 64)), "z from the centre and v")
+    flipped = geom.encode_entry(**{**geom.decode_entry(entry), "v_flip": 1})
+    check(geom.convert({"u": 0, "v": 256, "bend": 0}, flipped, bank).z == 99 * 64, "v_flip turns v")
+    check(out.phi == 0 and out.win_valid == 1, "hit on the sector centre has phi 0")
+    check((out.col_lo, out.col_hi) == (14, 18), "zero bend opens columns 14 to 18")
+    poff = out.phit + 16 * out.step
+    check(abs(poff - 32 * 4096) <= 1, "sector centre is row 32 at column 16")
+
+    wide = geom.encode_entry(**{**geom.decode_entry(entry), "bend_scale": 2048 * 3})
+    far = geom.convert({"u": 0, "v": 0, "bend": 10}, wide, bank)
+    check(far.win_valid == 0 and far.col_lo == 31, "bend beyond the array closes the window")
+    edge = geom.convert({"u": 0, "v": 0, "bend": 5}, wide, bank)
+    check(edge.win_valid == 1 and (edge.col_lo, edge.col_hi) == (29, 31), "window clamped at column 31")
+
+    # Sector edge wraps at plus or minus pi
+    bank_pi = regs.Bank({regs.SECTOR_PHI: 1 << 19})
+    west = geom.convert({"u": 0, "v": 0, "bend": 0}, module_entry(500.0, math.pi - 0.01), bank_pi)
+    east = geom.convert({"u": 0, "v": 0, "bend": 0}, module_entry(500.0, -math.pi + 0.01), bank_pi)
+    check(west.phi < 0 < east.phi and abs(west.phi + east.phi) <= 2, "phi wraps around the sector at pi")
+
+
+# Hough fill
+
+def test_hough():
+    section("hough")
+    rng = random.Random(7)
+    mismatches = 0
+    for _ in range(3000):
+        step = rng.randint(-4095, 4095)
+        phit = rng.randint(-(1 << 20), (1 << 20) - 1)
+        marks = hough.hit_marks(phit, step, 0, 31, 1)
+        exact = []
+        for column in range(32):
+            left = phit + column * step
+            right = left + step
+            low, high = min(left, right) >> 12, max(left, right) >> 12
+            for row in sorted({low, high}):
+                if 0 <= row < 64:
+                    exact.append((column, row))
+        if sorted(marks) != sorted(exact):
+            mismatches += 1
+    check(mismatches == 0, "wrapped 21-bit edges mark the same rows as exact arithmetic")
+
+    marks = hough.hit_marks(5 * 4096 + 100, 0, 3, 6, 1)
+    check(marks == [(c, 5) for c in range(3, 7)], "zero step marks one row in each window column")
+    marks = hough.hit_marks(5 * 4096 + 4000, 200, 0, 0, 1)
+    check(marks == [(0, 5), (0, 6)], "edge crossing marks two rows")
+    check(hough.hit_marks(-4097, 0, 0, 31, 1) == [], "row -2 marks nothing")
+    check(hough.hit_marks(100, 0, 0, 31, 0) == [], "closed window marks nothing")
+    check(hough.hit_marks(100, 0, 9, 3, 1) == [], "inverted window marks nothing")
+
+    array = hough.BinArray()
+    for idx in range(6):
+        array.mark(2, idx, [(4, 10)])
+    check(array.bins[10][4][2] == [0, 1, 2, 3] and array.bin_full, "fifth hit in a bin sets bin full")
+    check(array.word(10, 4, 2) == (4 << 44) | (3 << 33) | (2 << 22) | (1 << 11),
+          "bin word holds the count and indices")
+
+    array = hough.BinArray()
+    for layer in range(5):
+        array.mark(layer, 10 + layer, [(7, 3)])
+    for layer in range(4):
+        array.mark(layer, 20 + layer, [(8, 3)])
+    array.mark(0, 30, [(1, 0)])
+    cands, capped = scan.sweep(array, 5)
+    check(len(cands) == 1 and (cands[0].row, cands[0].col) == (3, 7) and not capped,
+          "majority 5 finds one bin")
+    cands, _ = scan.sweep(array, 4)
+    check([(c.row, c.col) for c in cands] == [(3, 7), (3, 8)], "majority 4 finds both, column order")
+    cands, _ = scan.sweep(array, 0)
+    check([(c.row, c.col) for c in cands][0] == (0, 1), "majority 0 acts as 1, row order first")
+    check(scan.sweep(array, 7)[0] == [], "majority 7 finds nothing")
+
+    array = hough.BinArray()
+    for row in range(64):
+        for column in range(3):
+            for layer in range(5):
+                array.mark(layer, layer, [(column, row)])
+    cands, capped = scan.sweep(array, 5)
+    check(len(cands) == 128 and capped and cands[-1].cand == 127, "candidates capped at 128")
+
+    candidate = scan.Candidate(3, 4, 5, [2, 1, 0, 4, 4, 0], 1, 2,
+                               [(0, 1, 11), (0, 2, 12), (1, 3, 13)] + [(3, i, i) for i in range(4)]
+                               + [(4, i, i) for i in range(4)])
+    beats = scan.beats(candidate)
+    check(len(beats) == 3, "eleven hits give a header and two hit beats")
+    last = scan.CAND_BEAT.unpack(beats[-1])
+    check(last["last"] == 1 and last["hit_valid"] == 0x07, "last beat holds three hits")
+    header = scan.CAND_BEAT.unpack(beats[0])
+    check(header["header"] == 1 and header["hit_valid"] == 0, "header beat carries no hits")
+
+
+# Kalman worker
+
+def test_kfupd():
+    section("kfupd")
+    check(kfupd.RECIP_ROM[0][0] == 261124 and kfupd.RECIP_ROM[127][0] == 131329,
+          "reciprocal ROM follows round(2^35 / Q)")
+    check(kfupd.bitlen(0) == 0 and kfupd.bitlen(-1) == 0 and kfupd.bitlen(5) == 3
+          and kfupd.bitlen(-6) == 3, "bitlen of the examples")
+    check(kfupd.rshr(-3, 1) == -1 and kfupd.rshr(3, 1) == 2 and kfupd.place(3, -2) == 12,
+          "rshr rounds half up, place shifts left for negative n")
+
+    bank = regs.Bank()
+    seed = kfupd.seed(0, 63, bank)
+    check(seed.par[0] == -31 * 349525 and seed.par[1] == 63 * 233017, "seed at the bin centre")
+    check(seed.cov[0] == 1 << 24 and seed.cov[14] == 0, "seed covariance without d0")
+
+    # Straight track through the sector centre with perfect hits
+    state = kfupd.seed(16, 32, bank)
+    positive = True
+    for layer, radius in enumerate(gen.LAYER_RADII):
+        hit = fmt.GPOS.pack(r=int(radius * 32), phi=0, z=int(radius * 0.1 * 64))
+        result = kfupd.update(kfupd.Request(layer=layer, state=state, hit=hit), bank)
+        state = result.state
+        for i in range(4):
+            positive &= state.cov[fmt.COV_INDEX[(i, i)]] > 0
+            for j in range(i + 1, 4):
+                minor = (state.cov[fmt.COV_INDEX[(i, i)]] * state.cov[fmt.COV_INDEX[(j, j)]]
+                         - state.cov[fmt.COV_INDEX[(i, j)]] ** 2)
+                positive &= minor >= 0
+    out = kfupd.export(state, bank)
+    check(positive, "variances positive and 2x2 minors nonnegative after every update")
+    check(abs(out.cot_theta - int(0.1 * 16384)) <= 3 and abs(out.z0) <= 4,
+          "straight track gives cot 0.1 and z0 0 (cot {}, z0 {})".format(out.cot_theta, out.z0))
+    check(abs(out.qopt) <= 4 and abs(out.phi0) <= 8 and state.sat == 0,
+          "straight track gives q/pT 0 and phi0 0")
+    check(out.on_grid and (out.col, out.row) == (16, 32), "fitted bin of a straight track")
+
+    # Agreement with the float reference on generated tracks
+    geometry = gen.build_geometry(2)
+    events = gen.generate_events(geometry, 4, 2)
+    model = new_chain(geometry.table, geometry.blk_layer, {regs.SECTOR_PHI: geometry.sector_phi_code})
+    model.run_events(streams_of([e.links for e in events], events[0].tag))
+    pulls = []
+    chi2_errors = []
+    for result in model.results:
+        for candidate, retirement, track in zip(result.candidates, result.retirements,
+                                                result.tracks):
+            if not retirement.accept:
+                continue
+            lists = kfsched.hit_lists(candidate)
+            state = kfupd.seed(candidate.col, candidate.row, bank)
+            x, cov = float_state(state)
+            chi2 = 0.0
+            for layer in kfsched.layer_order(lists):
+                idx = track.hit_idx[layer]
+                pos = fmt.GPOS.unpack(next(p for i, p in lists[layer] if i == idx))
+                x, cov, part0, part1 = float_update(x, cov, pos["r"] / 32.0, pos["phi"],
+                                                    pos["z"] / 64.0, layer, bank)
+                chi2 += part0 + part1
+            fitted, _ = float_state(track.state)
+            pulls.append([abs(fitted[i] - x[i]) / math.sqrt(cov[i, i]) for i in range(4)])
+            total = (track.state.chi2_rphi + track.state.chi2_rz) / 64.0
+            chi2_errors.append(abs(total - chi2) / max(chi2, 1.0))
+    pulls = np.array(pulls)
+    worst = np.percentile(pulls, 99, axis=0)
+    check(len(pulls) > 20, "{} accepted tracks compared with the float filter".format(len(pulls)))
+    check(all(worst < 0.1), "99% of parameters within 0.1 sigma of the float filter ({})".format(
+        ", ".join("{:.3f}".format(w) for w in worst)))
+    check(np.percentile(chi2_errors, 99) < 0.05,
+          "99% of chi-squares within 5% of the float filter ({:.4f})".format(
+              np.percentile(chi2_errors, 99)))
+
+
+# Scheduler
+
+def test_kfsched():
+    section("kfsched")
+    lists = [[(0, 0)] * n for n in (2, 1, 1, 0, 2, 1)]
+    check(kfsched.layer_order(lists) == [1, 2, 5, 0, 4], "layer order of the example")
+
+    calls = []
+    saved = kfupd.update
+
+    def fake_update(request, bank):
+        calls.append((request.layer, request.state.chi2_rphi, request.hit))
+        parent = request.state
+        state = kfupd.State(parent.par, parent.cov, parent.chi2_rphi + [5, 1, 5, 1][request.hit],
+                            parent.chi2_rz, parent.sat)
+        return kfupd.Result(request.tag, state, [5, 1, 5, 1][request.hit], 0)
+
+    kfupd.update = fake_update
+    try:
+        candidate = scan.Candidate(0, 16, 32, [4, 1, 0, 0, 0, 0], 0, 0,
+                                   [(0, 10 + k, k) for k in range(4)] + [(1, 20, 0)])
+        track = kfsched.fit(candidate, regs.Bank())
+    finally:
+        kfupd.update = saved
+    check([c[0] for c in calls] == [1] + [0] * 4, "one update on layer 1, then four children")
+    check(track.hit_idx[0] == 11 and track.state.chi2_rphi == 6,
+          "tie goes to the earlier issued child")
+    check(track.layer_mask == 3 and track.dchi2[0] == 1 and track.dchi2[1] == 5,
+          "layer mask and chosen increments")
+
+
+# Select and egress
+
+def test_backend():
+    section("select and egress")
+    check(select.overlap(29127, 0) and not select.overlap(29126, 0), "overlap band of zero width")
+    check(select.overlap(-29127 - 2913, 2913) and not select.overlap(29127 + 2914, 2913),
+          "overlap band of 1 degree on both edges")
+    check(select.overlap(0, 40000), "lower bound clamped at zero")
+
+    out = egress.Egress()
+    records = []
+    for tag in (4, 5, 6, 9, 10):
+        record = ingress.EventRecord()
+        record.tag = tag
+        record.bank = 1
+        records.append(record)
+    out.dropped(records[0], 1 << Flag.BIN_FULL)
+    out.dropped(records[1], 0)
+    out.sent(records[2], 0, 0, [])
+    out.dropped(records[3], 0)
+    out.dropped(records[4], 1 << Flag.TAG_JUMP)
+    words = trailers(out.words())
+    check([w["tag"] for w in words] == [4, 5, 6, 9, 10], "every event has one trailer in order")
+    check(words[1]["flags"] == (1 << Flag.BIN_FULL) | (1 << Flag.DROPPED),
+          "trailers of a drop record carry the OR of its flags")
+    check(words[2]["flags"] == 0, "sent event keeps its own flags")
+    check(words[3]["flags"] & (1 << Flag.TAG_JUMP), "record after a sent event starts afresh")
+
+
+# Whole chain
+
+def single_track_setup():
+    geometry = gen.build_geometry(4)
+    registers = {regs.SECTOR_PHI: geometry.sector_phi_code}
+    track = {"qopt": 1 / 20.0, "phi0": geometry.sector_phi + 0.02, "cot_theta": 0.2, "z0": 3.0}
+    events = gen.generate_events(geometry, 1, 4, n_tracks=0, noise=0, smear=False,
+                                 scatter=False, forced=[track])
+    return geometry, registers, events[0]
+
+
+def test_chain():
+    section("chain")
+    geometry, registers, event = single_track_setup()
+    model = new_chain(geometry.table, geometry.blk_layer, registers)
+    words = model.run_events(streams_of([event.links], event.tag))
+    result = model.results[0]
+    lit = 0
+    for row in range(64):
+        for column in range(32):
+            if sum(1 for hits in result.array.bins[row][column] if hits) >= 5:
+                lit += 1
+    layers = len({hit.layer for hit in event.hits})
+    check(layers == 6, "forced track crosses six layers")
+    check(len(result.candidates) == lit and lit >= 1,
+          "one candidate per lit bin ({} bins)".format(lit))
+    per_layer = [sum(1 for hit in event.hits if hit.layer == layer) for layer in range(6)]
+    check(all(c.counts[layer] <= per_layer[layer] for c in result.candidates for layer in range(6)),
+          "candidates hold only the track's hits")
+    found = tracks(words)
+    check(len(found) == 1, "exactly one track survives the bin-consistency cut")
+    if found:
+        qopt = found[0]["qopt"] / 65536.0
+        check(abs(qopt - 0.05) < 0.002, "fitted q/pT {:.4f} near 0.05".format(qopt))
+        check(found[0]["layer_mask"] == 0x3F and found[0]["flag_sat"] == 0, "six layers, no saturation")
+    tail = trailers(words)
+    check(len(tail) == 1 and tail[0]["track_count"] == len(found)
+          and tail[0]["cand_count"] == lit and tail[0]["hit_count"] == len(event.hits),
+          "trailer counts")
+
+    # Empty event gives only a trailer
+    model = new_chain(geometry.table, geometry.blk_layer, registers)
+    words = model.run_events(streams_of([empty_event(9)], 9))
+    tail = trailers(words)
+    check(len(words) == 1 and tail[0]["tag"] == 9 and tail[0]["hit_count"] == 0
+          and tail[0]["flags"] == 0 and tail[0]["bank"] == 1, "empty event gives a trailer only")
+
+    # Tag jump
+    model = new_chain(geometry.table, geometry.blk_layer, registers)
+    words = model.run_events(streams_of([empty_event(t) for t in (0, 1, 5, 6)], 0))
+    flags = [w["flags"] for w in trailers(words)]
+    check(flags == [0, 0, 1 << Flag.TAG_JUMP, 0], "tag jump flagged on the jumping event only")
+    check(model.counter_values()["TAG_JUMP"] == 1, "TAG_JUMP counter")
+
+    # Tag wraps from 255 to 0 without a jump
+    model = new_chain(geometry.table, geometry.blk_layer, registers)
+    words = model.run_events(streams_of([empty_event(t) for t in (254, 255, 0)], 254))
+    check([w["flags"] for w in trailers(words)] == [0, 0, 0], "tag 255 to 0 is no jump")
+
+    # Bin full: five copies of the track's layer 2 hit
+    beats = [list(link) for link in event.links]
+    layer_two = next(hit for hit in event.hits if hit.layer == 2)
+    copy = fmt.hit_beat(layer_two.module_id, layer_two.u_code, layer_two.v_code, layer_two.bend)
+    link = layer_two.link
+    beats[link] = [(0, copy)] * 4 + beats[link]
+    model = new_chain(geometry.table, geometry.blk_layer, registers)
+    words = model.run_events(streams_of([beats], event.tag))
+    tail = trailers(words)
+    check(tail[0]["flags"] == 1 << Flag.BIN_FULL, "fifth hit in a bin layer sets BIN_FULL")
+    cands = model.results[0].candidates
+    check(all(c.counts[2] == 4 for c in cands if c.counts[2]), "bin keeps four hits")
+
+
+def test_ingress():
+    section("ingress")
+    blk_layer = [0, 1, 2, 3, 4, 5] + [7] * 10
+
+    def hit(layer, entry=0, btype=0):
+        word = fmt.hit_beat((layer << 8) | entry, 0, 0, 0)
+        return (0, word | (btype << 62))
+
+    def event(tag, hits=None, override=None):
+        links = [[] for _ in range(fmt.NUM_LINKS)]
+        for link, beat in hits or []:
+            links[link].append(beat)
+        for link in range(fmt.NUM_LINKS):
+            marker = (override or {}).get(link, fmt.marker_beat(tag))
+            links[link].append((1, marker))
+        return links
+
+    def run(events, first_tag=0, enable=0xFFF):
+        model = new_chain({}, blk_layer, {regs.LINK_ENABLE: enable})
+        words = model.run_events(streams_of(events, first_tag))
+        return model, trailers(words)
+
+    # Zipper order
+    model, _ = run([event(0, [(2, hit(1, 1)), (2, hit(1, 2)), (2, hit(1, 3)), (3, hit(1, 4))])])
+    lane = model.results[0].record.lanes[1]
+    check([h.module_id & 0xFF for h in lane] == [1, 4, 2, 3], "zipper alternates starting with link 2L")
+
+    # Bad hit and wrong layer
+    model, tail = run([event(0, [(0, hit(0, btype=2)), (4, hit(3)), (5, hit(2))])])
+    check(tail[0]["flags"] == (1 << Flag.BAD_HIT) | (1 << Flag.WRONG_LAYER) and tail[0]["hit_count"] == 1,
+          "bad hit and wrong-layer hit removed and flagged")
+    check(model.counter_values()["BAD_HIT"] == 1 and model.counter_values()["WRONG_LAYER"] == 1,
+          "BAD_HIT and WRONG_LAYER counters")
+
+    # Malformed marker ends the event on its link
+    bad = fmt.marker_beat(1) ^ (1 << 30)
+    model, tail = run([event(0), event(1, override={3: bad}), event(2)])
+    check([t["flags"] for t in tail] == [0, 1 << Flag.BAD_MARKER, 0], "malformed marker flagged")
+    check(model.link_counter_values()[regs.BAD_MARKER_BASE + 12] == 1, "BAD_MARKER[3] counter")
+
+    # Newer marker is held, the link delivers nothing to the next event
+    model, tail = run([event(0), event(1, [(6, hit(3, 1))], override={6: fmt.marker_beat(2)}),
+                       event(2, [(7, hit(3, 2))])])
+    check([t["tag"] for t in tail] == [0, 1, 2], "held marker keeps the event tags")
+    check(tail[1]["flags"] == 1 << Flag.TAG_MISMATCH and tail[2]["flags"] == 0,
+          "newer marker flags a mismatch once")
+
+    # Older marker: flushed and resynchronised
+    stale = [list(link) for link in event(5)]
+    stale[8] = [hit(4, 7), (1, fmt.marker_beat(3)), hit(4, 8), (1, fmt.marker_beat(5))]
+    model, tail = run([event(4), stale, event(6, [(8, hit(4, 9))]), event(7, [(8, hit(4, 10))])], 4)
+    check([t["tag"] for t in tail] == [4, 5, 6, 7], "stale link follows the majority tag")
+    check(tail[1]["flags"] == 1 << Flag.TAG_MISMATCH, "stale marker flags a mismatch")
+    check(tail[2]["flags"] == 1 << Flag.LINK_RESYNC and tail[2]["hit_count"] == 0,
+          "next event flagged for the resynchronisation, flushed hits dropped")
+    check(tail[3]["hit_count"] == 1, "link rejoins after the flush")
+    check(model.counter_values()["STALE_MARKER"] == 2,
+          "STALE_MARKER counts the close and the flushed older marker")
+
+    # Start-up takes the newest first tag, other links catch up
+    streams = [[(1, fmt.marker_beat(9))] for _ in range(fmt.NUM_LINKS)]
+    streams[0] = [(1, fmt.marker_beat(8)), hit(0, 1), (1, fmt.marker_beat(9))]
+    for link in range(fmt.NUM_LINKS):
+        streams[link].extend(event(10, [(link, hit(link // 2, 3))])[link])
+    model = new_chain({}, blk_layer)
+    tail = trailers(model.run_events(streams))
+    check(len(tail) == 1 and tail[0]["tag"] == 10 and tail[0]["flags"] == 0
+          and tail[0]["hit_count"] == 12, "start-up aligns on the newest first tag")
+
+    # Disabled link takes no part
+    model, tail = run([event(0, [(11, hit(5, 1)), (10, hit(5, 2))])], enable=0x7FF)
+    check(tail[0]["hit_count"] == 1, "disabled link delivers nothing")
+
+    # Hit cap
+    many = [[hit(link // 2, k % 200) for k in range(180)] for link in range(fmt.NUM_LINKS)]
+    capped = [many[link] + [(1, fmt.marker_beat(0))] for link in range(fmt.NUM_LINKS)]
+    model, tail = run([capped, event(1)])
+    check(tail[0]["hit_count"] == 2048 and tail[0]["flags"] == 1 << Flag.HIT_CAP
+          and model.results[0].record.timing_dependent, "2,048-hit cap flagged")
+    check(tail[1]["hit_count"] == 0 and tail[1]["flags"] == 0, "event after the cap is clean")
+    indices = sorted(h.idx for lane in model.results[0].record.lanes for h in lane)
+    check(indices == list(range(2048)), "indices 0 to 2,047 given once")
+
+
+def test_vectors():
+    section("vectors")
+    geometry, registers, event = single_track_setup()
+    geometry.table = {hit.module_id: geometry.table[hit.module_id] for hit in event.hits}
+    events = [event, gen.generate_events(geometry, 1, 5, empty=True, tags=[event.tag + 1])[0]]
+    scenario = vectors.Scenario("selfcheck", geometry, {}, [
+        vectors.Config(writes=registers, geometry=True),
+        vectors.Events(events, timing=vectors.Timing(skew=[3 * k for k in range(12)])),
+        vectors.Reset(datapath=True),
+        vectors.Events([gen.generate_events(geometry, 1, 6, empty=True, tags=[40])[0]]),
+    ])
+    with tempfile.TemporaryDirectory() as folder:
+        expected = vectors.write_case(scenario, folder)
+        lines = {}
+        for name in ("links", "apb", "ctrl", "expect"):
+            with open(os.path.join(folder, name + ".vec")) as handle:
+                lines[name] = [line.split() for line in handle if not line.startswith("#")]
+    per_link = {}
+    ordered = True
+    for cycle, link, tlast, data in lines["links"]:
+        previous = per_link.get(link, -1)
+        ordered &= int(cycle) > previous
+        per_link[link] = int(cycle)
+        ordered &= len(data) == 16 and tlast in ("0", "1")
+    check(ordered, "link beats strictly later per link, 16 hex digits")
+    markers = sum(1 for item in lines["links"] if item[2] == "1")
+    check(markers == 12 * 5, "start-up marker before each run plus one marker per event and link")
+    check([item[0] for item in lines["expect"]].count("T") == 3, "three trailers expected")
+    check(all(len(item[1]) == 32 for item in lines["expect"]), "output words have 32 hex digits")
+    check(lines["ctrl"][-1][1] == "END", "ctrl.vec ends with END")
+    apb_cycles = [int(item[0]) for item in lines["apb"]]
+    check(apb_cycles == sorted(apb_cycles), "APB accesses in cycle order")
+    check(len(expected) == len(lines["expect"]), "expected words returned")
+
+
+def main():
+    tests = [test_formats, test_geom, test_hough, test_kfupd, test_kfsched, test_backend,
+             test_ingress, test_chain, test_vectors]
+    for test in tests:
+        try:
+            test()
+        except Exception as error:  # report and go on with the other tests
+            FAILURES.append("{} raised {!r}".format(test.__name__, error))
+            print("  FAIL {} raised {!r}".format(test.__name__, error))
+    if FAILURES:
+        print("TEST FAILED: {} checks failed".format(len(FAILURES)))
+        return 1
+    print("TEST PASSED")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
