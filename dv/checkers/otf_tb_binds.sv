@@ -8,3 +8,14 @@ bind otf_hough otf_hit_index_checker u_hit_index_checker (
     .hbuf (geo.hbuf),
     .eoe  (geo.eoe)
 );
+
+bind otf_kfupd otf_kf_cov_checker #(
+    .FitD0(FIT_D0)
+) u_kf_cov_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .req_valid(kf.req_valid),
+    .req      (kf.req),
+    .res_valid(kf.res_valid),
+    .res      (kf.res)
+);
