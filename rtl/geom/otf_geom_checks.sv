@@ -21,14 +21,33 @@ module otf_geom_checks (
   import otf_pkg::*;
   import otf_geom_pkg::GeomLatency;
 
-  localparam int unsigned CountW = $clog2(GeomLatency + 1);
+  localparam int unsigned ReadLatency = 2;
 
-  // Count cycles since reset, so that history checks look only at cycles after it
-  logic [CountW-1:0] settled;
+  logic [GeomLatency-1:0][NumLayers-1:0] valid_history;
+  logic [GeomLatency-1:0] eoe_history;
+  logic [GeomLatency-1:0] hbuf_history;
+  logic [GeomLatency-1:0][NumLayers-1:0][HitIdxW-1:0] idx_history;
+  logic [ReadLatency-1:0] read_history;
+
+  // Shadow the pass-through fields, cleared by reset like the pipeline
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_history <= '0;
+      eoe_history   <= '0;
+      read_history  <= '0;
+    end else begin
+      valid_history <= {valid_history[GeomLatency-2:0], lane_valid};
+      eoe_history   <= {eoe_history[GeomLatency-2:0], lane_eoe};
+      read_history  <= {read_history[ReadLatency-2:0], tab_req && !tab_we};
+    end
+  end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) settled <= '0;
-    else if (settled != CountW'(GeomLatency)) settled <= settled + 1'b1;
+    hbuf_history <= {hbuf_history[GeomLatency-2:0], lane_hbuf};
+    for (int unsigned l = 0; l < NumLayers; l++) begin
+      idx_history[0][l] <= lane_hit[l].idx;
+    end
+    for (int unsigned s = 1; s < GeomLatency; s++) idx_history[s] <= idx_history[s-1];
   end
 
   // Every lane hit addresses a block of its own layer
@@ -42,9 +61,7 @@ module otf_geom_checks (
     else $error("geom: lane %0d window %0d..%0d reversed", l, geo_ht[l].col_lo, geo_ht[l].col_hi);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        settled == CountW'(GeomLatency) && geo_valid[l] |-> geo_idx[l] == $past(
-        lane_hit[l].idx, GeomLatency
-    ))
+        geo_valid[l] |-> geo_idx[l] == idx_history[GeomLatency-1][l] && geo_ht[l].idx == geo_idx[l])
     else $error("geom: lane %0d index out of step", l);
   end
 
@@ -54,32 +71,19 @@ module otf_geom_checks (
 
   // Hits and tokens leave a fixed number of cycles after they enter
   assert property (@(posedge clk) disable iff (!rst_n)
-      settled == CountW'(GeomLatency) |-> geo_valid == $past(
-      lane_valid, GeomLatency
-  ) && geo_eoe == $past(
-      lane_eoe, GeomLatency
-  ))
+      geo_valid == valid_history[GeomLatency-1] && geo_eoe == eoe_history[GeomLatency-1])
   else $error("geom: output not %0d cycles after the input", GeomLatency);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      settled == CountW'(GeomLatency) && geo_eoe |-> geo_hbuf == $past(
-      lane_hbuf, GeomLatency
-  ))
+      geo_eoe |-> geo_hbuf == hbuf_history[GeomLatency-1])
   else $error("geom: token buffer out of step");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      settled != CountW'(GeomLatency) |-> geo_valid == '0 && !geo_eoe)
-  else $error("geom: output within %0d cycles of reset", GeomLatency);
 
   // Table accesses only while nothing is in flight
   assert property (@(posedge clk) disable iff (!rst_n) tab_req |-> idle && lane_valid == '0 && !lane_eoe)
   else $error("geom: table access with hits in flight");
 
   // Read data returns two cycles after the read request
-  assert property (@(posedge clk) disable iff (!rst_n)
-      settled >= CountW'(2) |-> tab_rvalid == $past(
-      tab_req && !tab_we, 2
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) tab_rvalid == read_history[ReadLatency-1])
   else $error("geom: table read response out of step");
 
 endmodule

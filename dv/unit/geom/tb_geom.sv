@@ -175,7 +175,7 @@ module tb_geom;
     int fd;
     string line;
     string op;
-    int lines = 0;
+    static int lines = 0;
     int count;
 
     drive_quiet();
