@@ -20,7 +20,7 @@ TRAILER_TAG_MASK = (1 << 127) | (0xFF << 119)
 
 
 def load_case(name):
-    path = os.path.join(CASE_DIR, name + ".json")
+    path = name if name.endswith(".json") else os.path.join(CASE_DIR, name + ".json")
     if not os.path.exists(path):
         raise SystemExit("make_case: no case named {} in the case folder".format(name))
     with open(path) as handle:
@@ -389,8 +389,8 @@ def write_truth(folder, geometry, events):
 def main():
     if len(sys.argv) != 3:
         raise SystemExit("usage: make_case.py <case name> <out dir>")
-    name, folder = sys.argv[1], sys.argv[2]
-    case = load_case(name)
+    case = load_case(sys.argv[1])
+    name, folder = os.path.basename(sys.argv[1]).replace(".json", ""), sys.argv[2]
     print("make_case: building {}".format(name))
     scenario, injected = build_scenario(name, case)
     events = [e for p in scenario.phases if isinstance(p, vec.Events) for e in p.events]

@@ -60,10 +60,8 @@ def mask(width):
 
 
 def to_signed(value, width):
-    value &= mask(width)
-    if value >> (width - 1):
-        value -= 1 << width
-    return value
+    half = 1 << (width - 1)
+    return ((value + half) & ((half << 1) - 1)) - half
 
 
 def to_unsigned(value, width):

@@ -37,15 +37,16 @@ def encode_entry(xc, yc, cu, su, zc, bend_scale, quad, v_flip=0, spare=0):
 
 
 def cordic(x, y, angle):
+    limit = 1 << (CORDIC_W - 1)
     for i in range(CORDIC_ITERATIONS):
         if y >= 0:
             x, y, angle = x + (y >> i), y - (x >> i), angle + CORDIC_ANGLES[i]
         else:
             x, y, angle = x - (y >> i), y + (x >> i), angle - CORDIC_ANGLES[i]
-        x = wrap(x, CORDIC_W)
-        y = wrap(y, CORDIC_W)
-        angle = wrap(angle, ANGLE_W)
-    return x, y, angle
+        if not (-limit <= x < limit and -limit <= y < limit):
+            x = wrap(x, CORDIC_W)
+            y = wrap(y, CORDIC_W)
+    return x, y, wrap(angle, ANGLE_W)
 
 
 def position(u, v, fields, sector_phi):

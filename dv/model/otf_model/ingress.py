@@ -86,6 +86,7 @@ class Ingress:
         self.expected = 0
         self.event_count = 0
         self.pending_flags = 0
+        self.link_set = None
         self.counters = counters or Counters()
 
     def push(self, streams):
@@ -98,6 +99,7 @@ class Ingress:
             self.fifo[link].clear()
         self.state = [STARTUP] * fmt.NUM_LINKS
         self.started = False
+        self.link_set = None
 
     # Start-up
     def _startup(self, enabled):
@@ -174,8 +176,21 @@ class Ingress:
     def _has_marker(self, link):
         return any(tlast for tlast, _ in self.fifo[link])
 
+    def _follow_link_set(self, enabled):
+        for link in range(fmt.NUM_LINKS):
+            if not enabled >> link & 1:
+                self.fifo[link].clear()
+                self.state[link] = STARTUP
+            elif self.link_set is not None and not self.link_set >> link & 1 and self.started:
+                self.state[link] = CATCHUP
+        self.link_set = enabled
+
     def next_event(self, enabled, blk_layer, bank):
         """Form the next complete event, or return None when the links hold no complete event."""
+        if not enabled:
+            self.disable()
+            return None
+        self._follow_link_set(enabled)
         if not self.started:
             if not self._startup(enabled):
                 return None
