@@ -91,6 +91,8 @@ class _Writer:
         self.link_free = [0] * fmt.NUM_LINKS
         self.need_primer = True
         self.primed = [[] for _ in range(fmt.NUM_LINKS)]
+        self.written_shadows = set()
+        self.drained = True
         self.rng = random.Random(scenario.seed)
         self.model = Chain(scenario.geometry.table, scenario.geometry.blk_layer)
 
@@ -103,6 +105,8 @@ class _Writer:
         self.apb_cycle += APB_CYCLES
         if model:
             self.model.apb_write(addr, data)
+        if regs.is_shadow(addr):
+            self.written_shadows.add(addr)
 
     def read(self, addr, expected, check_mask=0xFFFFFFFF):
         self.apb.append("{} R {} {} {}".format(
@@ -121,6 +125,8 @@ class _Writer:
             self.ctrl.append("{} PRESETN 1".format(start + phase.length))
             self.model.reset_apb()
         self.cycle = start + phase.length + RESET_SETTLE
+        if phase.datapath:
+            self.drained = True
         self.apb_cycle = self.cycle
         self.link_free = [max(t, self.cycle) for t in self.link_free]
 
@@ -204,6 +210,7 @@ class _Writer:
         words = self.model.run_events(streams, dropped=phase.dropped, actions=phase.mid_writes)
         self.expect.extend(words)
         self.cycle = last + 1
+        self.drained = phase.drain
         if phase.drain:
             self.cycle += DRAIN_CYCLES + DRAIN_PER_WORD * len(words)
             if phase.backpressure:
@@ -213,6 +220,15 @@ class _Writer:
     def final_reads(self):
         self.apb_at(self.cycle)
         self.read(regs.ID, regs.ID_VALUE)
+        self.read(regs.BUILD, regs.BUILD_VALUE)
+        if self.drained:
+            status = (regs.STATUS_ENABLED if self.model.enabled else 0) | regs.STATUS_DP_IDLE
+            status |= self.model.active << regs.STATUS_ACTIVE_BANK_BIT
+            self.read(regs.STATUS, status, regs.STATUS_CHECK_MASK)
+        for addr in sorted(self.written_shadows):
+            self.read(addr, self.model.shadows[addr])
+        for block, layer in enumerate(self.model.blk_layer):
+            self.read(regs.BLOCK_LAYER_BASE + 4 * block, layer)
         for name, value in self.model.counter_values().items():
             self.read(regs.COUNTERS[name], value)
         for addr, value in sorted(self.model.link_counter_values().items()):
