@@ -94,8 +94,8 @@ def convert_hit(entry, layer, u, v, bend, sector_phi_code):
     quad = (entry >> 114) & 3
     v_flip = (entry >> 116) & 1
 
-    x = xc + ((u * cu + (1 << 10)) >> 11)
-    y = yc + ((u * su + (1 << 10)) >> 11)
+    x = _wrap(4 * xc + ((u * cu + (1 << 8)) >> 9), 28)
+    y = _wrap(4 * yc + ((u * su + (1 << 8)) >> 9), 28)
     z = _sat(zc + (((-v if v_flip else v) + 2) >> 2), 18)
 
     # Vectoring CORDIC
@@ -105,8 +105,10 @@ def convert_hit(entry, layer, u, v, bend, sector_phi_code):
             x, y, angle = x + (y >> i), y - (x >> i), _wrap(angle + step_angle, 24)
         else:
             x, y, angle = x - (y >> i), y + (x >> i), _wrap(angle - step_angle, 24)
+        x = _wrap(x, 28)
+        y = _wrap(y, 28)
     phi = _wrap(angle >> 4, 20)
-    xs = 0 if x < 0 else x >> 2
+    xs = 0 if x < 0 else x >> 4
     r = max(0, min(0xFFFF, (xs * CORDIC_GAIN + (1 << 19)) >> 20))
 
     # Hough inputs and bend window
