@@ -423,7 +423,8 @@ Special cases
 -------------
 
 A lane hit whose block is owned by another lane never reaches geom, because ingress discards it. If one
-did, its results would be undefined and the bound checker reports it. A table access during traffic is
+did, the block port would not serve it, its own results would be undefined, the other lanes would be
+unaffected, and the bound checker would report it. A table access during traffic is
 likewise reported by the checker, and its effect on hits in flight is undefined.
 
 A configuration bank must not change while a hit stamped with it is in the pipeline. otf_cfg commits into a

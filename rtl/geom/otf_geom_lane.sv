@@ -191,9 +191,11 @@ module otf_geom_lane
   assign ref_radius_s27 = bank_cfg[bank_s27].ref_radius;
   assign col_step_scale_s28 = bank_cfg[bank_s28].col_step_scale;
 
-  // Rotate the local offset into the quadrant frame and add the centre
-  assign x_addend = (LocalProdW'(entry.xc) <<< (LocalShift + 2)) + (LocalProdW'(1) <<< (LocalShift - 1));
-  assign y_addend = (LocalProdW'(entry.yc) <<< (LocalShift + 2)) + (LocalProdW'(1) <<< (LocalShift - 1));
+  // Place the hit in the quadrant frame, centre plus the offset along u
+  assign x_addend = (LocalProdW'(entry.xc) <<< (LocalShift + CentreShift))
+      + (LocalProdW'(1) <<< (LocalShift - 1));
+  assign y_addend = (LocalProdW'(entry.yc) <<< (LocalShift + CentreShift))
+      + (LocalProdW'(1) <<< (LocalShift - 1));
 
   otf_geom_mul #(
       .AW(LocalUW),
@@ -233,9 +235,10 @@ module otf_geom_lane
   );
 
   // Add v to the centre z, negated when flipped and rounded to the z LSB
-  assign v_term  = ZSumW'(local_s3.v) ^ {ZSumW{entry.v_flip}};
-  assign z_sum   = (ZSumW'(entry.zc) <<< 2) + v_term + ZSumW'(2) + ZSumW'(entry.v_flip);
-  assign z_round = z_sum >>> 2;
+  assign v_term = ZSumW'(local_s3.v) ^ {ZSumW{entry.v_flip}};
+  assign z_sum = (ZSumW'(entry.zc) <<< ZShift) + v_term + (ZSumW'(1) <<< (ZShift - 1))
+      + ZSumW'(entry.v_flip);
+  assign z_round = z_sum >>> ZShift;
 
   always_ff @(posedge clk) begin
     if (z_round > ZMax) z_s4 <= ZW'(ZMax);
@@ -281,7 +284,7 @@ module otf_geom_lane
   end
 
   // Remove the CORDIC gain and scale phi to rows
-  assign radius_raw = x_s25[CordicW-1] ? '0 : RadiusRawW'(x_s25 >>> 4);
+  assign radius_raw = x_s25[CordicW-1] ? '0 : RadiusRawW'(x_s25 >>> RadiusRawShift);
   assign phi_s25 = angle_s25[AngleW-1:AngleGuardW];
 
   otf_geom_mul #(

@@ -73,6 +73,9 @@ package otf_geom_pkg;
   localparam int unsigned RadiusRawW = 23;
 
   // Fixed-point shifts and widths of the arithmetic
+  localparam int unsigned CentreShift = 2;
+  localparam int unsigned ZShift = 2;
+  localparam int unsigned RadiusRawShift = 4;
   localparam int unsigned LocalShift = 9;
   localparam int unsigned RadiusShift = 20;
   localparam int unsigned RowShift = 12;
