@@ -34,7 +34,12 @@ def describe(kind, word):
 def write_words(path, words):
     with open(path, "w") as out:
         for item in words:
-            out.write("{} {:032x}\n".format(item[0], item[1]))
+            if item[0] == "S":
+                out.write("S\n")
+            elif item[0] == "M":
+                out.write("M {:032x} {:032x}\n".format(item[1], item[2]))
+            else:
+                out.write("{} {:032x}\n".format(item[0], item[1]))
 
 
 def command_gen(args):
@@ -62,10 +67,13 @@ def command_gen(args):
 
     tracks = 0
     cands = 0
-    for kind, word in words:
-        if args.verbose or kind == "T":
+    for item in words:
+        if item[0] == "S":
+            continue
+        kind, word = item[0], item[1]
+        if args.verbose or kind != "K":
             print(describe(kind, word))
-        if kind == "T":
+        if kind != "K":
             trailer = fmt.TRAILER_WORD.unpack(word)
             tracks += trailer["track_count"]
             cands += trailer["cand_count"]
@@ -128,6 +136,7 @@ def command_case(args):
         else:
             model.reset_apb()
     flush()
+    words = [("K" if item[0] == "K" else "T", item[1]) for item in words if item[0] != "S"]
 
     mismatches = 0
     position = 0

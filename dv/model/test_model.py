@@ -75,11 +75,11 @@ def new_chain(table, blk_layer, registers=None):
 
 
 def trailers(words):
-    return [fmt.TRAILER_WORD.unpack(w) for kind, w in words if kind == "T"]
+    return [fmt.TRAILER_WORD.unpack(item[1]) for item in words if item[0] in ("T", "M")]
 
 
 def tracks(words):
-    return [fmt.TRACK_WORD.unpack(w) for kind, w in words if kind == "K"]
+    return [fmt.TRACK_WORD.unpack(item[1]) for item in words if item[0] == "K"]
 
 
 def float_state(state):
@@ -401,8 +401,12 @@ def test_backend():
     out.sent(records[2], 0, 0, [])
     out.dropped(records[3], 0)
     out.dropped(records[4], 1 << Flag.TAG_JUMP)
-    words = trailers(out.words())
+    items = out.words()
+    words = trailers(items)
     check([w["tag"] for w in words] == [4, 5, 6, 9, 10], "every event has one trailer in order")
+    check([item[0] for item in items] == ["M", "M", "T", "M", "M"]
+          and items[0][2] & (1 << (74 + Flag.DROPPED)),
+          "dropped trailers compared under a mask that keeps DROPPED")
     check(words[1]["flags"] == (1 << Flag.BIN_FULL) | (1 << Flag.DROPPED),
           "trailers of a drop record carry the OR of its flags")
     check(words[2]["flags"] == 0, "sent event keeps its own flags")
@@ -502,6 +506,7 @@ def test_ingress():
     def run(events, first_tag=0, enable=0xFFF):
         model = new_chain({}, blk_layer, {regs.LINK_ENABLE: enable})
         words = model.run_events(streams_of(events, first_tag))
+        model.kinds = [item[0] for item in words]
         return model, trailers(words)
 
     # Zipper order
@@ -561,6 +566,7 @@ def test_ingress():
     model, tail = run([capped, event(1)])
     check(tail[0]["hit_count"] == 2048 and tail[0]["flags"] == 1 << Flag.HIT_CAP
           and model.results[0].record.timing_dependent, "2,048-hit cap flagged")
+    check(model.kinds == ["S", "M", "T"], "capped event's tracks skipped and trailer masked")
     check(tail[1]["hit_count"] == 0 and tail[1]["flags"] == 0, "event after the cap is clean")
     indices = sorted(h.idx for lane in model.results[0].record.lanes for h in lane)
     check(indices == list(range(2048)), "indices 0 to 2,047 given once")

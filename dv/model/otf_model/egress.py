@@ -39,6 +39,23 @@ class DropRecord:
         return True
 
 
+def _field_masks(*names):
+    value = 0
+    for name in names:
+        value |= fmt.TRAILER_WORD.field_mask(name)
+    return value
+
+
+FLAGS_LSB = fmt.TRAILER_WORD.by_name["flags"][2]
+
+# Trailer fields that stay exact when the event's contents depend on timing
+CAP_MASK = (_field_masks("is_trailer", "tag", "hit_count", "bank", "late_links", "flags", "rsvd")
+            & ~(((1 << Flag.BIN_FULL) | (1 << Flag.CAND_CAP)) << FLAGS_LSB))
+DROP_MASK = (_field_masks("is_trailer", "tag", "track_count", "cand_count", "hit_count", "bank",
+                          "rsvd")
+             | ((1 << Flag.DROPPED) << FLAGS_LSB))
+
+
 def trailer(tag, track_count, cand_count, hit_count, bank, flags, late_links):
     return fmt.TRAILER_WORD.pack(is_trailer=1, tag=tag, track_count=track_count,
                                  cand_count=cand_count, hit_count=hit_count, bank=bank,
@@ -64,21 +81,27 @@ class Egress:
         self.queue.append(DropRecord(record, flags))
 
     def words(self):
-        """Drain the queue into ('K', word) and ('T', word) items."""
+        """Drain the queue into ('K', word), ('T', word), ('S',) and ('M', word, mask) items."""
         out = []
         for item in self.queue:
             if isinstance(item, DropRecord):
+                # Which events share a drop record depends on output timing
                 for number in range(item.count):
-                    out.append(("T", trailer((item.first_tag + number) & fmt.TAG_MASK, 0, 0, 0,
+                    out.append(("M", trailer((item.first_tag + number) & fmt.TAG_MASK, 0, 0, 0,
                                              item.bank, item.flags | (1 << Flag.DROPPED),
-                                             item.late_links)))
+                                             item.late_links), DROP_MASK))
+                continue
+            record = item.record
+            self.events_out += 1
+            if record.timing_dependent:
+                out.append(("S",))
+                out.append(("M", trailer(record.tag, 0, item.cand_count, record.hit_count,
+                                         record.bank, item.flags, record.late_links), CAP_MASK))
                 continue
             accepted = sorted((r for r in item.retirements if r.accept), key=lambda r: r.cand)
             for retirement in accepted:
                 out.append(("K", retirement.word))
-            record = item.record
             out.append(("T", trailer(record.tag, len(accepted), item.cand_count, record.hit_count,
                                      record.bank, item.flags, record.late_links)))
-            self.events_out += 1
         self.queue = []
         return out

@@ -285,7 +285,9 @@ def write_case(scenario, folder):
     with open(os.path.join(folder, "expect.vec"), "w") as out:
         out.write("# {} expected output words\n".format(scenario.name))
         for item in writer.expect:
-            if item[0] == "M":
+            if item[0] == "S":
+                out.write("S\n")
+            elif item[0] == "M":
                 out.write("M {} {}\n".format(_hex(item[1], 32), _hex(item[2], 32)))
             else:
                 out.write("{} {}\n".format(item[0], _hex(item[1], 32)))
