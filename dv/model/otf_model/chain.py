@@ -170,10 +170,10 @@ class Chain:
                 self.cand_cap += 1
             retirements = []
             for candidate in candidates:
-                track = kfsched.fit(candidate, bank)
+                track = kfsched.fit(candidate, bank, num_cols=self.num_cols)
                 if track.state.sat:
                     self.sat_tracks += 1
-                retirement = select_unit.select(track, bank)
+                retirement = select_unit.select(track, bank, self.num_cols)
                 retirements.append(retirement)
                 if self.keep_results:
                     result.tracks.append(track)

@@ -54,10 +54,10 @@ def layer_order(lists):
     return sorted(layers, key=lambda layer: (len(lists[layer]), layer))
 
 
-def fit(candidate, bank, requests=None):
+def fit(candidate, bank, requests=None, num_cols=fmt.NUM_COLS):
     """Fit one candidate; bank is the configuration bank of its header. Returns a Track."""
     lists = hit_lists(candidate)
-    kept = [Record(kfupd.seed(candidate.col, candidate.row, bank))]
+    kept = [Record(kfupd.seed(candidate.col, candidate.row, bank, num_cols))]
     for layer in layer_order(lists):
         children = []
         for parent in kept:

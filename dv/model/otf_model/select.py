@@ -22,9 +22,9 @@ class Retirement:
         self.sat = sat
 
 
-def select(track, bank):
+def select(track, bank, num_cols=fmt.NUM_COLS):
     """Retirement of one fitted track with the settings of its event's bank."""
-    out = kfupd.export(track.state, bank)
+    out = kfupd.export(track.state, bank, num_cols)
     keep = (out.chi2_rphi <= bank.chi2_cut_rphi
             and out.chi2_rz <= bank.chi2_cut_rz
             and abs(out.qopt) <= bank.qopt_cut
