@@ -556,6 +556,21 @@ def test_ingress():
     check(len(tail) == 1 and tail[0]["tag"] == 10 and tail[0]["flags"] == 0
           and tail[0]["hit_count"] == 12, "start-up aligns on the newest first tag")
 
+    # Late link: event closed by the timeout, link flushed through the next event
+    model = new_chain({}, blk_layer)
+    events = [event(0), event(1, [(7, hit(3, 1)), (6, hit(3, 2))]), event(2, [(7, hit(3, 3))]),
+              event(3, [(7, hit(3, 4))])]
+    words = model.run_events(streams_of(events, 0), late={1: 1 << 7})
+    tail = trailers(words)
+    check([item[0] for item in words] == ["T", "S", "M", "T", "T"], "late event skipped and masked")
+    check(tail[1]["flags"] == 1 << Flag.MARKER_TIMEOUT and tail[1]["late_links"] == 0x80
+          and words[2][2] & (0xFFF << 62), "late event keeps MARKER_TIMEOUT and late_links")
+    check(tail[2]["flags"] == 1 << Flag.LINK_RESYNC and tail[2]["hit_count"] == 0,
+          "next event flagged, the late link's hits flushed")
+    check(tail[3]["hit_count"] == 1 and tail[3]["flags"] == 0, "late link back in step")
+    check(model.counter_values()["MARKER_TIMEOUT"] == 1
+          and model.counter_values()["STALE_MARKER"] == 1, "timeout and the stale late marker counted")
+
     # Disabled link takes no part
     model, tail = run([event(0, [(11, hit(5, 1)), (10, hit(5, 2))])], enable=0x7FF)
     check(tail[0]["hit_count"] == 1, "disabled link delivers nothing")

@@ -47,6 +47,7 @@ class Chain:
         self.geo_data = [0] * 4
         self.counters = ingress_unit.Counters()
         self.clear_counters()
+        self.late_links = 0
         self.reset_datapath()
 
     def clear_counters(self):
@@ -66,6 +67,7 @@ class Chain:
         self.geo_addr = 0
         self.geo_data = [0] * 4
         self.clear_counters()
+        self.late_links = 0
         self.set_enable(False)
 
     @property
@@ -187,20 +189,29 @@ class Chain:
             self.results.append(result)
         return result
 
-    def run_events(self, streams, dropped=(), actions=None):
-        """Feed link beat streams; return the expected output words of the complete events."""
+    def run_events(self, streams, dropped=(), actions=None, late=None):
+        """Feed link beat streams; return the expected output words of the complete events.
+
+        dropped holds the numbers of the events that find no event slot, actions maps an event
+        number to register writes made before it opens, and late maps an event number to the mask
+        of links that miss its marker timeout.
+        """
         self.egress = egress_unit.Egress()
         self.ingress.push(streams)
         dropped = set(dropped)
         actions = actions or {}
+        late = late or {}
         number = 0
         while True:
             for addr, data in actions.get(number, {}).items():
                 self.apb_write(addr, data)
             links = self.banks[self.active].link_enable if self.enabled else 0
-            record = self.ingress.next_event(links, self.blk_layer, self.active)
+            record = self.ingress.next_event(links, self.blk_layer, self.active,
+                                             late.get(number, 0))
             if record is None:
                 break
+            if record.late_links:
+                self.late_links = record.late_links
             self.process(record, drop=number in dropped)
             number += 1
         words = self.egress.words()

@@ -51,6 +51,7 @@ FLAGS_LSB = fmt.TRAILER_WORD.by_name["flags"][2]
 # Trailer fields that stay exact when the event's contents depend on timing
 CAP_MASK = (_field_masks("is_trailer", "tag", "hit_count", "bank", "late_links", "flags", "rsvd")
             & ~(((1 << Flag.BIN_FULL) | (1 << Flag.CAND_CAP)) << FLAGS_LSB))
+LATE_MASK = CAP_MASK & ~_field_masks("hit_count")
 DROP_MASK = (_field_masks("is_trailer", "tag", "track_count", "cand_count", "hit_count", "bank",
                           "rsvd")
              | ((1 << Flag.DROPPED) << FLAGS_LSB))
@@ -95,8 +96,9 @@ class Egress:
             self.events_out += 1
             if record.timing_dependent:
                 out.append(("S",))
+                mask = LATE_MASK if record.late_links else CAP_MASK
                 out.append(("M", trailer(record.tag, 0, item.cand_count, record.hit_count,
-                                         record.bank, item.flags, record.late_links), CAP_MASK))
+                                         record.bank, item.flags, record.late_links), mask))
                 continue
             accepted = sorted((r for r in item.retirements if r.accept), key=lambda r: r.cand)
             for retirement in accepted:

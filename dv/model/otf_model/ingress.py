@@ -185,8 +185,12 @@ class Ingress:
                 self.state[link] = CATCHUP
         self.link_set = enabled
 
-    def next_event(self, enabled, blk_layer, bank):
-        """Form the next complete event, or return None when the links hold no complete event."""
+    def next_event(self, enabled, blk_layer, bank, late=0):
+        """Form the next complete event, or return None when the links hold no complete event.
+
+        Links in the late mask miss the marker timeout of this event. They are taken to deliver no
+        hit before the timeout, and the event is marked as depending on timing.
+        """
         if not enabled:
             self.disable()
             return None
@@ -200,9 +204,11 @@ class Ingress:
                 return None
             if self.state[link] == RESYNC and not self._resync(link):
                 return None
-        if not any(self.fifo[link] for link in links):
+        late &= enabled
+        on_time = [link for link in links if not late >> link & 1]
+        if not any(self.fifo[link] for link in on_time):
             return None
-        for link in links:
+        for link in on_time:
             if not self._has_marker(link):
                 return None
 
@@ -216,7 +222,7 @@ class Ingress:
 
         # Take hits up to each marker
         delivered = [[] for _ in range(fmt.NUM_LINKS)]
-        for link in links:
+        for link in on_time:
             layer = link // 2
             fifo = self.fifo[link]
             while not fifo[0][0]:
@@ -264,7 +270,7 @@ class Ingress:
 
         # Tag vote
         voters = []
-        for link in links:
+        for link in on_time:
             voters.append((link, marker_tag(self.fifo[link][0][1])))
         votes = {}
         for link, tag in voters:
@@ -306,6 +312,15 @@ class Ingress:
             record.set_flag(Flag.TAG_JUMP)
             self.counters.tag_jump += 1
         self.expected = (tag + 1) & fmt.TAG_MASK
+        if late:
+            record.set_flag(Flag.MARKER_TIMEOUT)
+            record.late_links = late
+            record.timing_dependent = True
+            self.counters.marker_timeout += 1
+            for link in links:
+                if late >> link & 1:
+                    self.state[link] = RESYNC
+                    started_resync = True
         if started_resync:
             self.pending_flags |= 1 << Flag.LINK_RESYNC
         return record

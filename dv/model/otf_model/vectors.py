@@ -13,6 +13,7 @@ APB_CYCLES = 4
 DRAIN_CYCLES = 2400
 DRAIN_PER_WORD = 2
 END_MARGIN = 4000
+LATE_MARGIN = 150
 
 
 class Timing:
@@ -42,7 +43,7 @@ class Events:
     """A run of events on the links, with output stalls during it."""
 
     def __init__(self, events, timing=None, stalls=None, backpressure=None,
-                 dropped=None, drain=True, mid_writes=None):
+                 dropped=None, drain=True, mid_writes=None, late=None):
         self.events = list(events)
         self.timing = timing or Timing()
         self.stalls = list(stalls or [])
@@ -50,6 +51,7 @@ class Events:
         self.dropped = set(dropped or [])
         self.drain = drain
         self.mid_writes = dict(mid_writes or {})
+        self.late = dict(late or {})
 
 
 class Reset:
@@ -186,6 +188,12 @@ class _Writer:
                         self.link_free[link] = cycle + 1
                     streams[link] = []
                 cycle = max(self.link_free[link], start)
+                if phase.late.get(number, 0) >> link & 1:
+                    # Hold the whole event back past the marker timeout of the active bank
+                    timeout = self.model.banks[self.model.active].marker_timeout
+                    if not timeout:
+                        raise ValueError("a late link needs MARKER_TIMEOUT above 0")
+                    cycle += timeout + LATE_MARGIN
                 for tlast, tdata in event.links[link]:
                     if timing.gap_prob and rng.random() < timing.gap_prob:
                         cycle += rng.randint(1, 4)
@@ -207,7 +215,8 @@ class _Writer:
         for event in phase.events:
             for link in range(fmt.NUM_LINKS):
                 streams[link].extend(event.links[link])
-        words = self.model.run_events(streams, dropped=phase.dropped, actions=phase.mid_writes)
+        words = self.model.run_events(streams, dropped=phase.dropped, actions=phase.mid_writes,
+                                      late=phase.late)
         self.expect.extend(words)
         self.cycle = last + 1
         self.drained = phase.drain
@@ -224,6 +233,7 @@ class _Writer:
         if self.drained:
             status = (regs.STATUS_ENABLED if self.model.enabled else 0) | regs.STATUS_DP_IDLE
             status |= self.model.active << regs.STATUS_ACTIVE_BANK_BIT
+            status |= self.model.late_links << regs.STATUS_LATE_LINKS_LSB
             self.read(regs.STATUS, status, regs.STATUS_CHECK_MASK)
         for addr in sorted(self.written_shadows):
             self.read(addr, self.model.shadows[addr])
@@ -243,7 +253,17 @@ class _Writer:
         self.apb_cycle = self.cycle
         self.link_free = [self.cycle] * fmt.NUM_LINKS
         self.read(regs.ID, regs.ID_VALUE)
-        for phase in self.scenario.phases:
+        phases = list(self.scenario.phases)
+        if self.scenario.registers:
+            # Scenario-wide registers go with the first configuration
+            first = next((p for p in phases if isinstance(p, Config)), None)
+            if first is None:
+                phases.insert(0, Config(writes=self.scenario.registers, geometry=True))
+            else:
+                merged = dict(self.scenario.registers)
+                merged.update(first.writes)
+                first.writes = merged
+        for phase in phases:
             if isinstance(phase, Config):
                 self.config(phase)
             elif isinstance(phase, Events):
