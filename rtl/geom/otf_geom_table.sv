@@ -45,7 +45,7 @@ module otf_geom_table
     // Table accesses take the port, and come only while no hit is in flight
     assign ram_ce = tab_hit || owner_hit;
     assign ram_we = tab_hit && tab_we;
-    assign ram_addr = tab_req ? tab_addr[EntryAddrW-1:0] : owner_module[EntryAddrW-1:0];
+    assign ram_addr = tab_hit ? tab_addr[EntryAddrW-1:0] : owner_module[EntryAddrW-1:0];
 
     otf_ram_sp #(
         .Depth(GeomBlockDepth),
