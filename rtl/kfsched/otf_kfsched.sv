@@ -7,7 +7,10 @@ module otf_kfsched
     parameter int unsigned NUM_WORKERS = 6,
     parameter int unsigned NUM_ENTRIES = 256,
     parameter int unsigned NUM_EVENTS = 4,
-    parameter int unsigned WORKER_LATENCY = 40
+    parameter int unsigned WORKER_LATENCY = 48,
+    parameter int unsigned NUM_COLS = 32,
+    parameter int unsigned NUM_ROWS = 64,
+    parameter bit FIT_D0 = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -46,10 +49,10 @@ module otf_kfsched
   logic [LaneW-1:0] release_lane;
   logic out_idle;
 
-  bank_cfg_t cfg_bank[2];
+  logic [1:0][KfParMax-1:0][KfCovW-1:0] seed_cov;
 
-  assign cfg_bank[0] = cfg.bank[0];
-  assign cfg_bank[1] = cfg.bank[1];
+  assign seed_cov[0] = cfg.bank[0].seed_cov;
+  assign seed_cov[1] = cfg.bank[1].seed_cov;
 
   otf_kfsched_admit #(
       .NUM_WORKERS(NUM_WORKERS),
@@ -76,11 +79,14 @@ module otf_kfsched
     otf_kfsched_lane #(
         .ENTRIES       (lane_entries(NUM_ENTRIES, NUM_WORKERS, w)),
         .ENTRY_W       (EntryW),
-        .WORKER_LATENCY(WORKER_LATENCY)
+        .WORKER_LATENCY(WORKER_LATENCY),
+        .NUM_COLS      (NUM_COLS),
+        .NUM_ROWS      (NUM_ROWS),
+        .FIT_D0        (FIT_D0)
     ) u_lane (
         .clk         (clk),
         .rst_n       (rst_n),
-        .cfg_bank    (cfg_bank),
+        .seed_cov    (seed_cov),
         .commit_valid(commit_valid && (commit_lane == LaneW'(w))),
         .commit      (commit),
         .commit_hits (commit_hits),

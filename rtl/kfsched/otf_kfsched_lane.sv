@@ -6,12 +6,15 @@ module otf_kfsched_lane
 #(
     parameter int unsigned ENTRIES = 43,
     parameter int unsigned ENTRY_W = 6,
-    parameter int unsigned WORKER_LATENCY = 40
+    parameter int unsigned WORKER_LATENCY = 48,
+    parameter int unsigned NUM_COLS = 32,
+    parameter int unsigned NUM_ROWS = 64,
+    parameter bit FIT_D0 = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
 
-    input bank_cfg_t cfg_bank[2],
+    input logic [1:0][KfParMax-1:0][KfCovW-1:0] seed_cov,
 
     // Candidate from admission
     input logic                                   commit_valid,
@@ -87,7 +90,23 @@ module otf_kfsched_lane
   logic op_last;
   logic retire_pending_q;
 
-  // Memory read stage
+  // Address stage, one cycle behind the operation so that the seed is ready with the memory data
+  logic fetch_valid_q;
+  logic fetch_retire_q;
+  logic fetch_seed_q;
+  logic fetch_last_q;
+  logic [ENTRY_W-1:0] fetch_entry_q;
+  logic [LocW-1:0] fetch_loc_q;
+  logic [ChildW-1:0] fetch_child_q;
+  logic [LayerW-1:0] fetch_layer_q;
+  logic [HitRankW-1:0] fetch_rank_q;
+  logic [SlotW-1:0] fetch_slot_q;
+  logic [CandIdW-1:0] fetch_cand_q;
+  logic [ColW-1:0] fetch_col_q;
+  logic [RowW-1:0] fetch_row_q;
+  logic fetch_bank_q;
+
+  // Memory data stage
   logic rd_valid_q;
   logic rd_retire_q;
   logic rd_seed_q;
@@ -102,7 +121,9 @@ module otf_kfsched_lane
   logic [RowW-1:0] rd_row_q;
   logic rd_bank_q;
   kf_state_t seed_state;
-  kf_state_t seed_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic seed_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [RecW-1:0] state_rdata;
   logic [NumLayers-1:0][LayerHitsW-1:0] hit_rdata;
   kfs_rec_t parent;
@@ -231,8 +252,8 @@ module otf_kfsched_lane
       .we   (wr_valid_q),
       .waddr(wr_addr_q),
       .wdata(wr_rec_q),
-      .re   (op_valid_q && !op_seed_q),
-      .raddr(StateAddrW'({op_entry_q, op_locs_q[op_parent_q[LocW-1:0]]})),
+      .re   (fetch_valid_q && !fetch_seed_q),
+      .raddr(StateAddrW'({fetch_entry_q, fetch_loc_q})),
       .rdata(state_rdata)
   );
 
@@ -246,49 +267,74 @@ module otf_kfsched_lane
         .we   (commit_valid),
         .waddr(HitAddrW'(first_free)),
         .wdata(commit_hits[l]),
-        .re   (op_valid_q && (op_retire_q || (op_layer_q == LayerW'(l)))),
-        .raddr(HitAddrW'(op_entry_q)),
+        .re   (fetch_valid_q && (fetch_retire_q || (fetch_layer_q == LayerW'(l)))),
+        .raddr(HitAddrW'(fetch_entry_q)),
         .rdata(hit_rdata[l])
     );
   end
 
-  // Seed of the candidate's bin
-  otf_kf_seed u_seed (
-      .col  (op_col_q),
-      .row  (op_row_q),
-      .cfg  (cfg_bank[op_bank_q]),
-      .state(seed_state)
+  // Seed of the candidate's bin, ready two cycles after the operation
+  otf_kf_seed #(
+      .NUM_COLS(NUM_COLS),
+      .NUM_ROWS(NUM_ROWS),
+      .FIT_D0  (FIT_D0)
+  ) u_seed (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (op_valid_q && op_seed_q),
+      .col      (op_col_q),
+      .row      (op_row_q),
+      .seed_cov (seed_cov[op_bank_q]),
+      .out_valid(seed_valid),
+      .state    (seed_state)
   );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      fetch_valid_q <= 1'b0;
       rd_valid_q <= 1'b0;
     end else begin
-      rd_valid_q <= op_valid_q;
+      fetch_valid_q <= op_valid_q;
+      rd_valid_q <= fetch_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    rd_retire_q <= op_retire_q;
-    rd_seed_q <= op_seed_q;
-    rd_last_q <= op_last;
-    rd_entry_q <= op_entry_q;
-    rd_child_q <= op_child_q;
-    rd_layer_q <= op_layer_q;
-    rd_rank_q <= op_rank_q;
-    rd_slot_q <= op_slot_q;
-    rd_cand_q <= op_cand_q;
-    rd_col_q <= op_col_q;
-    rd_row_q <= op_row_q;
-    rd_bank_q <= op_bank_q;
-    seed_q <= seed_state;
+    fetch_retire_q <= op_retire_q;
+    fetch_seed_q <= op_seed_q;
+    fetch_last_q <= op_last;
+    fetch_entry_q <= op_entry_q;
+    fetch_loc_q <= op_locs_q[op_parent_q[LocW-1:0]];
+    fetch_child_q <= op_child_q;
+    fetch_layer_q <= op_layer_q;
+    fetch_rank_q <= op_rank_q;
+    fetch_slot_q <= op_slot_q;
+    fetch_cand_q <= op_cand_q;
+    fetch_col_q <= op_col_q;
+    fetch_row_q <= op_row_q;
+    fetch_bank_q <= op_bank_q;
+  end
+
+  always_ff @(posedge clk) begin
+    rd_retire_q <= fetch_retire_q;
+    rd_seed_q <= fetch_seed_q;
+    rd_last_q <= fetch_last_q;
+    rd_entry_q <= fetch_entry_q;
+    rd_child_q <= fetch_child_q;
+    rd_layer_q <= fetch_layer_q;
+    rd_rank_q <= fetch_rank_q;
+    rd_slot_q <= fetch_slot_q;
+    rd_cand_q <= fetch_cand_q;
+    rd_col_q <= fetch_col_q;
+    rd_row_q <= fetch_row_q;
+    rd_bank_q <= fetch_bank_q;
   end
 
   // Parent record, the seed before the first layer
   always_comb begin
     parent = kfs_rec_t'(state_rdata);
     if (rd_seed_q) begin
-      parent.state = seed_q;
+      parent.state = seed_state;
       parent.hist = '0;
     end
     for (int unsigned l = 0; l < NumLayers; l++) begin
@@ -448,7 +494,7 @@ module otf_kfsched_lane
   assign out_track = hold_q;
   assign release_valid = hold_valid_q && out_ready;
 
-  assign idle = !table_busy && !op_valid_q && !rd_valid_q && !kf.req_valid && (flight_wr_q == flight_rd_q)
+  assign idle = !table_busy && !op_valid_q && !fetch_valid_q && !rd_valid_q && !kf.req_valid && (flight_wr_q == flight_rd_q)
       && !res_valid_q && !ins_valid_q && !wr_valid_q && !advance_q && !hold_valid_q;
 
 endmodule

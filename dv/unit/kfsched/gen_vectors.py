@@ -16,7 +16,12 @@ NUM_SLOTS = 8
 MASK32 = 0xFFFFFFFF
 MASK27 = (1 << 27) - 1
 CHI2_MAX = 0xFFFF
-SEED_COV0 = (0x1234, 0x5678)
+SEED_COV = ((0x1000000, 0x0800000, 0x0400000, 0x0200000, 0x0100000),
+            (0x1234567, 0x0765432, 0x0333333, 0x0222222, 0x0111111))
+FIT_D0 = 0
+NUM_COLS = 32
+NUM_ROWS = 64
+DIAGONAL = (0, 5, 9, 12, 14)
 
 # Phases of the test
 PHASE_DIRECTED = 0
@@ -63,10 +68,12 @@ class State:
 
 
 def seed(col, row, bank):
+    """Seed at the centre of the bin, as the Kalman specification gives it."""
     state = State()
-    state.par[0] = col
-    state.par[1] = row
-    state.cov[0] = SEED_COV0[bank]
+    state.par[0] = ((2 * col + 1 - NUM_COLS) * 349525) & MASK27
+    state.par[1] = ((2 * row + 1 - NUM_ROWS) * 233017) & MASK27
+    for p in range(5 if FIT_D0 else 4):
+        state.cov[DIAGONAL[p]] = SEED_COV[bank][p]
     return state
 
 

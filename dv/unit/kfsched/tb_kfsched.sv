@@ -6,7 +6,7 @@ module tb_kfsched;
   localparam int unsigned Workers = 6;
   localparam int unsigned Entries = 256;
   localparam int unsigned Events = 4;
-  localparam int unsigned Latency = 40;
+  localparam int unsigned Latency = 48;
   localparam int unsigned MaxBeats = 20000;
   localparam int unsigned MaxTracks = 4000;
   localparam int unsigned PhaseLoad = 2;
@@ -53,8 +53,8 @@ module tb_kfsched;
     cfg_if.blk_layer = '0;
     cfg_if.bank[0] = '0;
     cfg_if.bank[1] = '0;
-    cfg_if.bank[0].seed_cov[0] = KfCovW'(32'h1234);
-    cfg_if.bank[1].seed_cov[0] = KfCovW'(32'h5678);
+    cfg_if.bank[0].seed_cov = {27'h0100000, 27'h0200000, 27'h0400000, 27'h0800000, 27'h1000000};
+    cfg_if.bank[1].seed_cov = {27'h0111111, 27'h0222222, 27'h0333333, 27'h0765432, 27'h1234567};
   end
 
   // Stub worker: fixed latency, child derived from the parent and the hit
