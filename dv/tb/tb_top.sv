@@ -15,6 +15,11 @@ module tb_top;
   localparam longint ProgressEvery = 20000;
   localparam int unsigned MaxErrors = 20;
 
+  // First APB access after presetn, in edges after the last edge that sampled it low: the setup
+  // phase is driven at ProbeStart, and the access completes after its one wait state at ProbeDone
+  localparam longint ProbeStart = 3;
+  localparam longint ProbeDone = 6;
+
   // Ports
   logic clk;
   logic rst_n;
@@ -337,6 +342,10 @@ module tb_top;
         apb_start = cycle;
       end
       ApbAccess: begin
+        if (apb_probe && pready && cycle - apb_low_edge < ProbeDone) begin
+          status.error($sformatf(
+                       "[%0d] first access after presetn ended without its wait state", cycle));
+        end
         if (pready) begin
           check_apb(apb_cur, prdata, pslverr, apb_probe);
           if (!apb_probe) apb_done++;
@@ -344,7 +353,7 @@ module tb_top;
           apb_state = ApbIdle;
           psel <= 1'b0;
           penable <= 1'b0;
-        end else if (apb_probe && cycle - apb_low_edge >= 4) begin
+        end else if (apb_probe && cycle - apb_low_edge >= ProbeDone) begin
           status.error($sformatf(
                        "[%0d] APB access not accepted in the first cycle after presetn", cycle));
           apb_probe = 1'b0;
@@ -359,7 +368,7 @@ module tb_top;
 
     // Start the first-cycle probe or the next access from the file
     if (apb_state == ApbIdle) begin
-      if (apb_low_edge > 0 && cycle - apb_low_edge == 1 && presetn) begin
+      if (apb_low_edge > 0 && cycle - apb_low_edge == ProbeStart && presetn) begin
         apb_op_t op;
         op.cycle  = cycle;
         op.kind   = OpRead;
@@ -371,7 +380,7 @@ module tb_top;
       end else if (apb_q.size() > 0 && apb_q[0].cycle <= cycle) begin
         apb_setup(apb_q.pop_front());
       end
-    end else if (apb_low_edge > 0 && cycle - apb_low_edge == 1 && presetn) begin
+    end else if (apb_low_edge > 0 && cycle - apb_low_edge == ProbeStart && presetn) begin
       status.error($sformatf(
                    "[%0d] APB busy when presetn ended, first-cycle access not tried", cycle));
     end
