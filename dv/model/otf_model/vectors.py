@@ -115,6 +115,27 @@ class _Writer:
             self.apb_cycle, _hex(addr, 4), _hex(expected, 8), _hex(check_mask, 8)))
         self.apb_cycle += APB_CYCLES
 
+    def write_error(self, addr, data):
+        self.apb.append("{} WE {} {}".format(self.apb_cycle, _hex(addr, 4), _hex(data, 8)))
+        self.apb_cycle += APB_CYCLES
+
+    def read_error(self, addr):
+        self.apb.append("{} RE {}".format(self.apb_cycle, _hex(addr, 4)))
+        self.apb_cycle += APB_CYCLES
+
+    def error_accesses(self):
+        self.read_error(0x010)
+        self.read_error(0x230)
+        self.read_error(0x202)
+        self.write_error(regs.ID, 0)
+        self.write_error(regs.STATUS, 0xFFFFFFFF)
+        self.write_error(regs.COUNTERS["EVENTS_IN"], 0)
+        self.read_error(regs.GEO_CMD)
+        self.write_error(regs.GEO_CMD, 3)
+        if self.model.enabled:
+            self.write_error(regs.GEO_CMD, regs.GEO_CMD_WRITE)
+            self.write_error(regs.BLOCK_LAYER_BASE, 1)
+
     def reset(self, phase):
         start = max(self.cycle, self.apb_cycle)
         if phase.datapath:
@@ -224,6 +245,8 @@ class _Writer:
             self.cycle += DRAIN_CYCLES + DRAIN_PER_WORD * len(words)
             if phase.backpressure:
                 self.cycle += DRAIN_PER_WORD * len(words) * 4
+        if phase.backpressure:
+            self.ctrl.append("{} BP 0".format(self.cycle))
         self.apb_cycle = max(self.apb_cycle, self.cycle)
 
     def final_reads(self):
@@ -239,6 +262,8 @@ class _Writer:
             self.read(addr, self.model.shadows[addr])
         for block, layer in enumerate(self.model.blk_layer):
             self.read(regs.BLOCK_LAYER_BASE + 4 * block, layer)
+        self.error_accesses()
+        self.read(regs.ID, regs.ID_VALUE)
         for name, value in self.model.counter_values().items():
             self.read(regs.COUNTERS[name], value)
         for addr, value in sorted(self.model.link_counter_values().items()):
