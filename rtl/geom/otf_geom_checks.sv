@@ -86,6 +86,14 @@ module otf_geom_checks (
   assert property (@(posedge clk) disable iff (!rst_n) tab_rvalid == read_history[ReadLatency-1])
   else $error("geom: table read response out of step");
 
+  // Cases the tests must reach
+  cover property (@(posedge clk) disable iff (!rst_n) &lane_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) lane_eoe ##1 lane_valid != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) tab_req && tab_we ##1 tab_req && !tab_we);
+  for (genvar l = 0; l < NumLayers; l++) begin : g_cover
+    cover property (@(posedge clk) disable iff (!rst_n) geo_valid[l] && !geo_ht[l].win_valid);
+  end
+
 endmodule
 
 bind otf_geom otf_geom_checks u_checks (
