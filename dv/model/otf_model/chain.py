@@ -161,8 +161,10 @@ class Chain:
         flags = record.flags
         if array.bin_full:
             flags |= 1 << Flag.BIN_FULL
+            # spec: BIN_FULL counts events, as the array pulses stat.bin_full once per event
             self.bin_full += 1
         if drop:
+            # spec: the start record of a dropped event already carries BIN_FULL
             result.dropped = True
             self.egress.dropped(record, flags)
         else:
@@ -173,6 +175,7 @@ class Chain:
             retirements = []
             for candidate in candidates:
                 track = kfsched.fit(candidate, bank, num_cols=self.num_cols)
+                # spec: SAT_TRACKS follows the final state's flag, not the export clamps
                 if track.state.sat:
                     self.sat_tracks += 1
                 retirement = select_unit.select(track, bank, self.num_cols)

@@ -156,6 +156,7 @@ class Ingress:
         fifo = self.fifo[link]
         while fifo:
             tlast, tdata = fifo[0]
+            # spec: hits and bad hits flushed by a resynchronisation are neither counted nor flagged
             if not tlast:
                 fifo.popleft()
                 continue
@@ -312,6 +313,7 @@ class Ingress:
             record.set_flag(Flag.TAG_JUMP)
             self.counters.tag_jump += 1
         self.expected = (tag + 1) & fmt.TAG_MASK
+        # spec: a late link is taken to deliver no hit before the timeout
         if late:
             record.set_flag(Flag.MARKER_TIMEOUT)
             record.late_links = late
