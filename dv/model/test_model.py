@@ -622,9 +622,45 @@ def test_vectors():
     check(len(expected) == len(lines["expect"]), "expected words returned")
 
 
+def test_edits():
+    section("link edits")
+    geometry = gen.build_geometry(8)
+    registers = {regs.SECTOR_PHI: geometry.sector_phi_code}
+    events = gen.generate_events(geometry, 6, 8, n_tracks=10, noise=10)
+    foreign = next(block << 8 for block, layer in enumerate(geometry.blk_layer) if layer == 5)
+    edited = list(events)
+    edited[1] = vectors.with_bad_marker(events[1], 4)
+    edited[2] = vectors.without_marker(events[2], 9)
+    edited[4] = vectors.with_bad_hit(vectors.with_foreign_hit(events[4], 0, foreign), 3)
+    edited[5] = vectors.with_marker_tag(events[5], 2, 200)
+
+    def run(items):
+        model = new_chain(geometry.table, geometry.blk_layer, registers)
+        words = model.run_events(streams_of([e.links for e in items], items[0].tag))
+        return model, words
+
+    _, clean = run(events)
+    model, words = run(edited)
+    tail = trailers(words)
+    clean_tail = trailers(clean)
+    check([t["tag"] for t in tail] == [e.tag for e in events], "every tag keeps its trailer")
+    check(tail[1]["flags"] == 1 << Flag.BAD_MARKER, "malformed marker flagged")
+    check(tail[2]["flags"] == 1 << Flag.TAG_MISMATCH
+          and tail[2]["hit_count"] == clean_tail[2]["hit_count"] + len(events[3].links[9]) - 1,
+          "missing marker runs the link's hits into the event")
+    check(tail[3]["flags"] == 0 and tail[3]["hit_count"] == clean_tail[3]["hit_count"]
+          - len(events[3].links[9]) + 1, "next event gets nothing from that link")
+    check(tail[4]["flags"] == (1 << Flag.BAD_HIT) | (1 << Flag.WRONG_LAYER)
+          and tail[4]["hit_count"] == clean_tail[4]["hit_count"], "bad and foreign hits removed")
+    check(tail[5]["flags"] == 1 << Flag.TAG_MISMATCH, "older tag on one link flagged")
+    check(tail[4]["track_count"] == clean_tail[4]["track_count"] and tail[0] == clean_tail[0],
+          "tracks of untouched layers unchanged")
+    check(model.counter_values()["STALE_MARKER"] == 1, "older marker counted as stale")
+
+
 def main():
     tests = [test_formats, test_geom, test_hough, test_kfupd, test_kfsched, test_backend,
-             test_ingress, test_chain, test_vectors]
+             test_ingress, test_chain, test_edits, test_vectors]
     for test in tests:
         try:
             test()

@@ -337,3 +337,56 @@ def write_case(scenario, folder):
             else:
                 out.write("{} {}\n".format(item[0], _hex(item[1], 32)))
     return writer.expect
+
+
+# Link stream edits for error cases
+
+class EditedEvent:
+    """An event whose link beats were edited; the generator's other fields are kept."""
+
+    def __init__(self, event, links):
+        self.__dict__.update(event.__dict__)
+        self.links = links
+
+
+def _edit(event, link, change):
+    links = [list(beats) for beats in event.links]
+    change(links[link])
+    return EditedEvent(event, links)
+
+
+def with_bad_marker(event, link):
+    """The link's marker gets a wrong complement, so it takes no part in the vote."""
+    def change(beats):
+        tlast, tdata = beats[-1]
+        beats[-1] = (tlast, tdata ^ (1 << 8))
+    return _edit(event, link, change)
+
+
+def with_marker_tag(event, link, tag):
+    """The link's marker carries another tag."""
+    def change(beats):
+        beats[-1] = (1, fmt.marker_beat(tag))
+    return _edit(event, link, change)
+
+
+def without_marker(event, link):
+    """The link loses its marker, so its hits run into the next event."""
+    def change(beats):
+        beats.pop()
+    return _edit(event, link, change)
+
+
+def with_bad_hit(event, link, position=0, btype=2):
+    """A beat of a reserved type is placed among the link's hits."""
+    def change(beats):
+        word = fmt.hit_beat(0, 0, 0, 0) | (btype << 62)
+        beats.insert(min(position, len(beats) - 1), (0, word))
+    return _edit(event, link, change)
+
+
+def with_foreign_hit(event, link, module_id, position=0):
+    """A hit on a module whose block belongs to another layer."""
+    def change(beats):
+        beats.insert(min(position, len(beats) - 1), (0, fmt.hit_beat(module_id, 0, 0, 0)))
+    return _edit(event, link, change)
