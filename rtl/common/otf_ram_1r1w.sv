@@ -107,7 +107,8 @@ module otf_ram_1r1w #(
   // Behavioural model
   logic [Width-1:0] mem[Depth];
 
-  always_ff @(posedge clk) begin
+  // Plain always so that the random fill below may also write the array
+  always @(posedge clk) begin
     if (we) mem[waddr] <= wdata;
   end
 

@@ -85,7 +85,8 @@ module otf_ram_sp #(
   // Behavioural model
   logic [Width-1:0] mem[Depth];
 
-  always_ff @(posedge clk) begin
+  // Plain always so that the random fill below may also write the array
+  always @(posedge clk) begin
     if (ce) begin
       if (we) mem[addr] <= wdata;
       else rdata <= mem[addr];

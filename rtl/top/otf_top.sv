@@ -78,6 +78,7 @@ module otf_top #(
   stat_t egress_stat;
 
   logic ingress_idle;
+  logic geom_idle;
   logic hough_idle;
   logic scan_idle;
   logic sched_idle;
@@ -136,7 +137,7 @@ module otf_top #(
   );
 
   assign cfg_if.stat = ingress_stat | hough_stat | scan_stat | sched_stat | select_stat | egress_stat;
-  assign cfg_if.dp_idle = ingress_idle && hough_idle && scan_idle && sched_idle && egress_idle;
+  assign cfg_if.dp_idle = ingress_idle && geom_idle && hough_idle && scan_idle && sched_idle && egress_idle;
 
   // Front end
   otf_ingress #(
@@ -161,7 +162,8 @@ module otf_top #(
       .cfg   (cfg_if),
       .geotab(geotab_if),
       .lane  (lane_if),
-      .geo   (geom_if)
+      .geo   (geom_if),
+      .idle  (geom_idle)
   );
 
   otf_hitstore u_hitstore (
