@@ -28,7 +28,7 @@ class Timing:
 
 
 class Config:
-    """Register writes, optionally followed by COMMIT and ENABLE."""
+    """Register writes, then COMMIT, then ENABLE set (True), cleared (False) or kept (None)."""
 
     def __init__(self, writes=None, commit=True, enable=True, geometry=False,
                  disable_first=False):
@@ -169,14 +169,9 @@ class _Writer:
                 self.write(regs.GEO_CMD, regs.GEO_CMD_WRITE)
         for addr in sorted(phase.writes):
             self.write(addr, phase.writes[addr])
-        ctrl = 0
         if phase.commit:
-            ctrl |= regs.CTRL_COMMIT
-        if phase.enable:
-            ctrl |= regs.CTRL_ENABLE
-        if ctrl:
-            if phase.commit:
-                self.write(regs.CTRL, (regs.CTRL_ENABLE if self.model.enabled else 0) | regs.CTRL_COMMIT)
+            self.write(regs.CTRL, (regs.CTRL_ENABLE if self.model.enabled else 0) | regs.CTRL_COMMIT)
+        if phase.enable is not None:
             self.write(regs.CTRL, regs.CTRL_ENABLE if phase.enable else 0)
         self.cycle = self.apb_cycle + 32
         self.link_free = [max(t, self.cycle) for t in self.link_free]
