@@ -553,9 +553,6 @@ Ports and latency
    * - ``kf``
      - ``otf_kf_if.worker``
      - Requests in, results out
-   * - ``idle``
-     - output
-     - No update in flight
 
 A request with ``req_valid`` in cycle t gives its result with ``res_valid`` in cycle t + ``KfLatency``
 (48, in ``otf_kf_pkg``), one result per request and in request order. The tag travels unchanged. There is no
@@ -598,7 +595,7 @@ use the other bank are in flight.
      - Final state and REF_RADIUS of its bank
    * - ``out_valid``
      - output
-     - ``KfExportLatency`` (24) cycles after ``in_valid``
+     - ``KfExportLatency`` (23) cycles after ``in_valid``
    * - ``qopt``, ``phi0``, ``cot_theta``, ``z0``, ``d0``, ``chi2_rphi``, ``chi2_rz``, ``sat``
      - output
      - Track word fields

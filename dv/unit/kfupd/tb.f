@@ -1,0 +1,2 @@
+-f rtl/kfupd/kfupd_checks.f
+dv/unit/kfupd/tb_kfupd.sv

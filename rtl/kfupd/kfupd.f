@@ -1,0 +1,13 @@
+rtl/kfupd/otf_kf_pkg.sv
+rtl/kfupd/otf_kf_mul.sv
+rtl/kfupd/otf_kf_delay.sv
+rtl/kfupd/otf_kf_recip_rom.sv
+rtl/kfupd/otf_kf_predict.sv
+rtl/kfupd/otf_kf_innov.sv
+rtl/kfupd/otf_kf_inverse.sv
+rtl/kfupd/otf_kf_gain.sv
+rtl/kfupd/otf_kf_apply.sv
+rtl/kfupd/otf_kf_chi2.sv
+rtl/kfupd/otf_kfupd.sv
+rtl/kfupd/otf_kf_seed.sv
+rtl/kfupd/otf_kf_export.sv

@@ -1,0 +1,1 @@
+rtl/kfupd/otf_kfupd_checks.sv

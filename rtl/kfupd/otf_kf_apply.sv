@@ -1,0 +1,184 @@
+// Kalman state and covariance update
+
+module otf_kf_apply
+  import otf_pkg::*;
+  import otf_kf_pkg::*;
+#(
+    parameter int unsigned NP = KfParBase
+) (
+    input  logic                          clk,
+    input  logic signed [ KfMantW-1:0]    kap   [NP][KfMeasW],
+    input  logic        [  KfExpW-1:0]    f     [NP][KfMeasW],
+    input  logic        [  KfExpW-1:0]    n,
+    input  logic signed [  KfExpW-1:0]    e0,
+    input  logic signed [  KfExpW-1:0]    e1,
+    input  logic signed [  KfResW-1:0]    rp,
+    input  logic signed [  KfResW-1:0]    rz,
+    input  logic signed [    KfUW-1:0]    u     [NP][KfMeasW],
+    input  kf_par_t     [KfParMax-1:0]    par,
+    input  kf_cov_t     [KfCovMax-1:0]    cov,
+    output kf_par_t     [KfParMax-1:0]    par_out,
+    output kf_cov_t     [KfCovMax-1:0]    cov_out,
+    output logic                          sat
+);
+
+  localparam int unsigned PW = KfMantW + KfResW + 1;
+  localparam int unsigned NumCov = NP * (NP + 1) / 2;
+  localparam int unsigned NumTerms = KfMeasW * (NP + NumCov);
+
+  // Rounded placement of a product, saturated to the term width
+  function automatic logic signed [KfGainW-1:0] shift_first(input logic signed [PW-1:0] p,
+                                                            input logic signed [KfShiftW-1:0] sh);
+    if (sh >= 1) return KfGainW'(p) >>> (sh - 1);
+    return KfGainW'(p);
+  endfunction
+
+  function automatic logic [KfGainW:0] place_second(input logic signed [KfGainW-1:0] q,
+                                                    input logic signed [KfShiftW-1:0] sh);
+    logic signed [KfGainW-1:0] value;
+    int unsigned left;
+    logic over;
+    over = 1'b0;
+    if (sh >= 1) begin
+      value = (q + 1) >>> 1;
+    end else begin
+      left = unsigned'(-int'(sh));
+      if (q != 0 && kf_bitlen(q) + left > KfTermW - 1) begin
+        over  = 1'b1;
+        value = q[KfGainW-1] ? -(KfGainW'(1) <<< (KfTermW - 1)) : (KfGainW'(1) <<< (KfTermW - 1));
+      end else begin
+        value = q <<< left;
+      end
+    end
+    over = over || kf_over(value, KfTermW);
+    return {over, kf_clamp(value, KfTermW)};
+  endfunction
+
+  // Exponents of every term
+  logic signed [KfShiftW-1:0] sh_state_c[NP][KfMeasW];
+  logic signed [KfShiftW-1:0] sh_cov_c[NP][KfMeasW];
+  logic signed [KfShiftW-1:0] sh_state_d2[NP][KfMeasW];
+  logic signed [KfShiftW-1:0] sh_cov_d2[NP][KfMeasW];
+  logic signed [KfResW-1:0] res[KfMeasW];
+
+  assign res[0] = rp;
+  assign res[1] = rz;
+
+  for (genvar i = 0; i < NP; i++) begin : g_shift
+    for (genvar k = 0; k < KfMeasW; k++) begin : g_meas
+      logic signed [KfShiftW-1:0] base;
+      assign base = KfShiftW'(int'(n) + ((k == 0) ? int'(e0) : int'(e1)) - int'(f[i][k]));
+      assign sh_state_c[i][k] = base + KfShiftW'(KfGainShift[i][k]);
+      assign sh_cov_c[i][k] = base - 1;
+
+      otf_kf_delay #(.W(2 * KfShiftW), .N(2)) u_sh_d (
+          .clk(clk),
+          .d  ({sh_state_c[i][k], sh_cov_c[i][k]}),
+          .q  ({sh_state_d2[i][k], sh_cov_d2[i][k]})
+      );
+    end
+  end
+
+  // Multiply the gain by the residuals and by U
+  logic signed [PW-1:0] state_p[NP][KfMeasW];
+  logic signed [PW-1:0] cov_p[NP][NP][KfMeasW];
+
+  for (genvar i = 0; i < NP; i++) begin : g_par
+    for (genvar k = 0; k < KfMeasW; k++) begin : g_meas
+      otf_kf_mul #(.AW(KfMantW), .BW(KfResW), .CW(2)) u_state (
+          .clk(clk),
+          .a  (kap[i][k]),
+          .b  (res[k]),
+          .c  (2'sd0),
+          .p  (state_p[i][k])
+      );
+
+      for (genvar j = i; j < NP; j++) begin : g_col
+        otf_kf_mul #(.AW(KfMantW), .BW(KfUW), .CW(2)) u_cov (
+            .clk(clk),
+            .a  (kap[i][k]),
+            .b  (u[j][k]),
+            .c  (2'sd0),
+            .p  (cov_p[i][j][k])
+        );
+      end
+    end
+  end
+
+  // Place every term in its destination format
+  logic signed [KfGainW-1:0] state_q[NP][KfMeasW];
+  logic signed [KfGainW-1:0] cov_q[NP][NP][KfMeasW];
+  logic signed [KfShiftW-1:0] sh_state_q[NP][KfMeasW];
+  logic signed [KfShiftW-1:0] sh_cov_q[NP][KfMeasW];
+  logic signed [KfTermW-1:0] state_t[NP][KfMeasW];
+  logic signed [KfTermW-1:0] cov_t[NP][NP][KfMeasW];
+  logic [NumTerms-1:0] term_over;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NP; i++) begin
+      for (int k = 0; k < KfMeasW; k++) begin
+        state_q[i][k] <= shift_first(state_p[i][k], sh_state_d2[i][k]);
+        sh_state_q[i][k] <= sh_state_d2[i][k];
+        sh_cov_q[i][k] <= sh_cov_d2[i][k];
+        for (int j = i; j < NP; j++) begin
+          cov_q[i][j][k] <= shift_first(cov_p[i][j][k], sh_cov_d2[i][k]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    int unsigned t;
+    logic [KfGainW:0] placed;
+    t = 0;
+    for (int i = 0; i < NP; i++) begin
+      for (int k = 0; k < KfMeasW; k++) begin
+        placed = place_second(state_q[i][k], sh_state_q[i][k]);
+        state_t[i][k] <= KfTermW'(placed[KfGainW-1:0]);
+        term_over[t] <= placed[KfGainW];
+        t++;
+        for (int j = i; j < NP; j++) begin
+          placed = place_second(cov_q[i][j][k], sh_cov_q[i][k]);
+          cov_t[i][j][k] <= KfTermW'(placed[KfGainW-1:0]);
+          term_over[t] <= placed[KfGainW];
+          t++;
+        end
+      end
+    end
+  end
+
+  // Add the terms to the parent and saturate
+  kf_par_t [KfParMax-1:0] par_d4;
+  kf_cov_t [KfCovMax-1:0] cov_d4;
+
+  otf_kf_delay #(.W($bits(par) + $bits(cov)), .N(4)) u_state_d (
+      .clk(clk),
+      .d  ({par, cov}),
+      .q  ({par_d4, cov_d4})
+  );
+
+  always_ff @(posedge clk) begin
+    logic signed [KfGainW-1:0] sum;
+    logic over;
+    over = |term_over;
+    par_out <= '0;
+    cov_out <= '0;
+    for (int i = 0; i < NP; i++) begin
+      sum = KfGainW'(par_d4[i]) + KfGainW'(state_t[i][0]) + KfGainW'(state_t[i][1]);
+      over = over || kf_over(sum, KfParW);
+      par_out[i] <= KfParW'(kf_clamp(sum, KfParW));
+      for (int j = i; j < NP; j++) begin
+        sum = KfGainW'(cov_d4[kf_tri(i, j)]) - KfGainW'(cov_t[i][j][0]) - KfGainW'(cov_t[i][j][1]);
+        over = over || kf_over(sum, KfCovW);
+        sum = kf_clamp(sum, KfCovW);
+        if (i == j && sum < 1) begin
+          over = 1'b1;
+          sum  = 1;
+        end
+        cov_out[kf_tri(i, j)] <= KfCovW'(sum);
+      end
+    end
+    sat <= over;
+  end
+
+endmodule

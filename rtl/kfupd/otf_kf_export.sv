@@ -1,0 +1,149 @@
+// Kalman state to track word fields
+
+module otf_kf_export
+  import otf_pkg::*;
+  import otf_kf_pkg::*;
+#(
+    parameter int unsigned NUM_COLS = NumCols,
+    parameter int unsigned NUM_ROWS = NumRows,
+    parameter bit          FIT_D0   = 1'b0
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      in_valid,
+    input  kf_state_t                 state,
+    input  logic        [RadiusW-1:0] ref_radius,
+    output logic                      out_valid,
+    output logic signed [       15:0] qopt,
+    output logic signed [       17:0] phi0,
+    output logic signed [       15:0] cot_theta,
+    output logic signed [       15:0] z0,
+    output logic signed [       15:0] d0,
+    output logic        [       13:0] chi2_rphi,
+    output logic        [       13:0] chi2_rz,
+    output logic                      sat,
+    output logic        [   ColW-1:0] col,
+    output logic        [   RowW-1:0] row,
+    output logic                      on_grid,
+    output logic signed [   PhiW-1:0] phit
+);
+
+  localparam int unsigned StPred = 1;
+  localparam int unsigned StFields = StPred + KfPredResLat + 2;
+  localparam int ColScale = 3 * NUM_COLS / 2;
+  localparam int RowScale = 18 * NUM_ROWS;
+  localparam int unsigned GridW = 48;
+  localparam int unsigned Chi2WordMax = (1 << 14) - 1;
+
+  if (StFields + 1 != KfExportLatency) begin : g_latency_check
+    $error("otf_kf_export: stage plan gives %0d cycles, KfExportLatency is %0d", StFields + 1,
+           KfExportLatency);
+  end
+
+  // Valid pipeline
+  logic [KfExportLatency:1] valid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) valid_q <= '0;
+    else valid_q <= {valid_q[KfExportLatency-1:1], in_valid};
+  end
+
+  assign out_valid = valid_q[KfExportLatency];
+
+  // Register the state
+  kf_state_t state_q;
+  logic [RadiusW-1:0] rt_q;
+
+  always_ff @(posedge clk) begin
+    state_q <= state;
+    rt_q <= ref_radius;
+  end
+
+  // Evaluate the helix at the beam line
+  kf_par_t [KfParBase-1:0] pred_par;
+  logic signed [KfJacW-1:0] h0_unused;
+  logic signed [KfJacW-1:0] len_unused;
+  logic signed [KfResW-1:0] rp;
+  logic signed [KfResW-1:0] rz;
+  logic pred_sat;
+
+  for (genvar p = 0; p < KfParBase; p++) begin : g_pred_par
+    assign pred_par[p] = state_q.par[p];
+  end
+
+  otf_kf_predict u_predict (
+      .clk(clk),
+      .par(pred_par),
+      .r  ('0),
+      .rt (rt_q),
+      .phi('0),
+      .z  ('0),
+      .h0 (h0_unused),
+      .len(len_unused),
+      .rp (rp),
+      .rz (rz),
+      .sat(pred_sat)
+  );
+
+  // Convert phi0 to radians
+  logic signed [KfResW:0] phi0f;
+  logic signed [KfResW+19:0] phi0_p;
+  logic signed [KfResW:0] z0f_d2;
+  logic pred_sat_d2;
+
+  assign phi0f = -(KfResW + 1)'(rp);
+
+  otf_kf_mul #(.AW(KfResW + 1), .BW(19), .CW(28)) u_phi0 (
+      .clk(clk),
+      .a  (phi0f),
+      .b  (19'(KfPic)),
+      .c  (28'(1 << 26)),
+      .p  (phi0_p)
+  );
+
+  otf_kf_delay #(.W(KfResW + 2), .N(2)) u_z0_d (
+      .clk(clk),
+      .d  ({-(KfResW + 1)'(rz), pred_sat}),
+      .q  ({z0f_d2, pred_sat_d2})
+  );
+
+  // Form the fields from the delayed state
+  kf_state_t state_d;
+  logic signed [KfGainW-1:0] qopt_raw;
+  logic signed [KfGainW-1:0] phi0_raw;
+  logic signed [KfGainW-1:0] cot_raw;
+  logic signed [KfGainW-1:0] z0_raw;
+  logic signed [GridW-1:0] col_raw;
+  logic signed [GridW-1:0] row_raw;
+
+  otf_kf_delay #(.W($bits(kf_state_t)), .N(StFields - StPred)) u_state_d (
+      .clk(clk),
+      .d  (state_q),
+      .q  (state_d)
+  );
+
+  assign qopt_raw = kf_rshr(KfGainW'($signed(state_d.par[0])), 9);
+  assign phi0_raw = KfGainW'(phi0_p >>> 27);
+  assign cot_raw  = kf_rshr(KfGainW'($signed(state_d.par[2])), 9);
+  assign z0_raw   = kf_rshr(KfGainW'(z0f_d2), 8);
+  assign col_raw  = (GridW'($signed(state_d.par[0])) * ColScale + (GridW'(1) <<< 24) * NUM_COLS) >>> 25;
+  assign row_raw  = (GridW'($signed(state_d.par[1])) * RowScale + (GridW'(1) <<< 28) * NUM_ROWS) >>> 29;
+
+  always_ff @(posedge clk) begin
+    qopt <= 16'(kf_clamp(qopt_raw, 16));
+    phi0 <= 18'(kf_clamp(phi0_raw, 18));
+    cot_theta <= 16'(kf_clamp(cot_raw, 16));
+    z0 <= 16'(kf_clamp(z0_raw, 16));
+    d0 <= '0;
+    chi2_rphi <= (state_d.chi2_rphi > Chi2W'(Chi2WordMax)) ? 14'(Chi2WordMax) : state_d.chi2_rphi[13:0];
+    chi2_rz <= (state_d.chi2_rz > Chi2W'(Chi2WordMax)) ? 14'(Chi2WordMax) : state_d.chi2_rz[13:0];
+    sat <= state_d.sat || pred_sat_d2 || kf_over(qopt_raw, 16) || kf_over(phi0_raw, 18)
+        || kf_over(cot_raw, 16) || kf_over(z0_raw, 16);
+    col <= ColW'(col_raw);
+    row <= RowW'(row_raw);
+    on_grid <= (col_raw >= 0) && (col_raw < GridW'(NUM_COLS)) && (row_raw >= 0)
+        && (row_raw < GridW'(NUM_ROWS));
+    phit <= PhiW'(kf_rshr(KfGainW'($signed(state_d.par[1])), 9));
+  end
+
+endmodule

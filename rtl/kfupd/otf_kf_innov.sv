@@ -1,0 +1,121 @@
+// Kalman innovation covariance
+
+module otf_kf_innov
+  import otf_pkg::*;
+  import otf_kf_pkg::*;
+#(
+    parameter int unsigned NP = KfParBase
+) (
+    input  logic                                  clk,
+    input  logic signed [KfJacW-1:0]              h0,
+    input  logic signed [KfJacW-1:0]              len,
+    input  kf_cov_t     [KfCovMax-1:0]            cov,
+    input  logic        [ KfVarW-1:0]             v0,
+    input  logic        [ KfVarW-1:0]             v1,
+    output logic signed [   KfUW-1:0]             u   [NP][KfMeasW],
+    output logic signed [   KfSW-1:0]             s00,
+    output logic signed [   KfSW-1:0]             s01,
+    output logic signed [   KfSW-1:0]             s11,
+    output logic                                  sat
+);
+
+  localparam int unsigned UCW = KfCovW + 15;
+  localparam int unsigned UPW = KfCovW + KfJacW + 1;
+  localparam int unsigned SCW = KfUW + 16;
+  localparam int unsigned SPW = KfUW + KfJacW + 1;
+
+  // Form U = P H' for every parameter
+  logic signed [UPW-1:0] u_p[NP][KfMeasW];
+  logic signed [KfGainW-1:0] u_raw[NP][KfMeasW];
+  logic [NP-1:0] u_over;
+
+  for (genvar i = 0; i < NP; i++) begin : g_u
+    otf_kf_mul #(.AW(KfCovW), .BW(KfJacW), .CW(UCW)) u_phi (
+        .clk(clk),
+        .a  (cov[kf_tri(i, 0)]),
+        .b  (h0),
+        .c  ((UCW'(cov[kf_tri(i, 1)]) <<< 14) + UCW'(1 << 15)),
+        .p  (u_p[i][0])
+    );
+
+    otf_kf_mul #(.AW(KfCovW), .BW(KfJacW), .CW(UCW)) u_z (
+        .clk(clk),
+        .a  (cov[kf_tri(i, 2)]),
+        .b  (len),
+        .c  ((UCW'(cov[kf_tri(i, 3)]) <<< 14) + UCW'(1 << 15)),
+        .p  (u_p[i][1])
+    );
+
+    for (genvar k = 0; k < KfMeasW; k++) begin : g_meas
+      assign u_raw[i][k] = KfGainW'(u_p[i][k] >>> 16);
+      assign u[i][k] = KfUW'(kf_clamp(u_raw[i][k], KfUW));
+    end
+
+    assign u_over[i] = kf_over(u_raw[i][0], KfUW) || kf_over(u_raw[i][1], KfUW);
+  end
+
+  // Align the Jacobian and the variances with U
+  logic signed [KfJacW-1:0] h0_d2;
+  logic signed [KfJacW-1:0] len_d2;
+  logic [KfVarW-1:0] v0_d2;
+  logic [KfVarW-1:0] v1_d2;
+
+  otf_kf_delay #(.W(2 * KfJacW + 2 * KfVarW), .N(2)) u_jac_d (
+      .clk(clk),
+      .d  ({h0, len, v0, v1}),
+      .q  ({h0_d2, len_d2, v0_d2, v1_d2})
+  );
+
+  // Form S = H U + V on the upper triangle
+  logic signed [SPW-1:0] s00_p;
+  logic signed [SPW-1:0] s01_p;
+  logic signed [SPW-1:0] s11_p;
+
+  otf_kf_mul #(.AW(KfUW), .BW(KfJacW), .CW(SCW)) u_s00 (
+      .clk(clk),
+      .a  (u[0][0]),
+      .b  (h0_d2),
+      .c  ((SCW'(u[1][0]) <<< 14) + (SCW'(v0_d2) <<< 17) + SCW'(1 << 11)),
+      .p  (s00_p)
+  );
+
+  otf_kf_mul #(.AW(KfUW), .BW(KfJacW), .CW(SCW)) u_s01 (
+      .clk(clk),
+      .a  (u[0][1]),
+      .b  (h0_d2),
+      .c  ((SCW'(u[1][1]) <<< 14) + SCW'(1 << 11)),
+      .p  (s01_p)
+  );
+
+  otf_kf_mul #(.AW(KfUW), .BW(KfJacW), .CW(SCW)) u_s11 (
+      .clk(clk),
+      .a  (u[2][1]),
+      .b  (len_d2),
+      .c  ((SCW'(u[3][1]) <<< 14) + (SCW'(v1_d2) <<< 12) + SCW'(1 << 11)),
+      .p  (s11_p)
+  );
+
+  // Keep the diagonal at one or more
+  logic u_flag_d4;
+  logic signed [KfSW-1:0] s00_raw;
+  logic signed [KfSW-1:0] s01_raw;
+  logic signed [KfSW-1:0] s11_raw;
+
+  otf_kf_delay #(.W(1), .N(2)) u_uflag_d (
+      .clk(clk),
+      .d  (|u_over),
+      .q  (u_flag_d4)
+  );
+
+  assign s00_raw = KfSW'(s00_p >>> 12);
+  assign s01_raw = KfSW'(s01_p >>> 12);
+  assign s11_raw = KfSW'(s11_p >>> 12);
+
+  always_ff @(posedge clk) begin
+    s00 <= (s00_raw < 1) ? KfSW'(1) : s00_raw;
+    s01 <= s01_raw;
+    s11 <= (s11_raw < 1) ? KfSW'(1) : s11_raw;
+    sat <= u_flag_d4 || (s00_raw < 1) || (s11_raw < 1);
+  end
+
+endmodule

@@ -1,0 +1,97 @@
+// Kalman worker formats and constants
+
+package otf_kf_pkg;
+  import otf_pkg::*;
+
+  // Parameters and covariance
+  localparam int unsigned KfParBase = 4;
+  localparam int unsigned KfMeasW = 2;
+
+  // Latencies seen at the ports
+  localparam int unsigned KfLatency = 48;
+  localparam int unsigned KfSeedLatency = 2;
+  localparam int unsigned KfExportLatency = 23;
+
+  // Internal stage counts, each from the first valid input cycle
+  localparam int unsigned KfPredHLat = 15;
+  localparam int unsigned KfPredResLat = 19;
+  localparam int unsigned KfInnovULat = 2;
+  localparam int unsigned KfInnovSLat = 5;
+  localparam int unsigned KfInvLat = 16;
+  localparam int unsigned KfGainLat = 6;
+  localparam int unsigned KfApplyLat = 5;
+  localparam int unsigned KfChi2Lat = 10;
+
+  // Element widths
+  localparam int unsigned KfResW = 27;
+  localparam int unsigned KfJacW = 18;
+  localparam int unsigned KfUW = 27;
+  localparam int unsigned KfSW = 34;
+  localparam int unsigned KfVarW = 17;
+  localparam int unsigned KfExpW = 6;
+  localparam int unsigned KfMantW = 27;
+  localparam int unsigned KfDetW = 54;
+  localparam int unsigned KfGainW = 72;
+  localparam int unsigned KfTermW = 40;
+  localparam int unsigned KfPullW = 18;
+  localparam int unsigned KfShiftW = 8;
+
+  // Physics constants in the integer formats
+  localparam int KfKr = 76451;
+  localparam int KfKba = 97341;
+  localparam int KfG1 = 21845;
+  localparam int KfG2 = 9830;
+  localparam int KfD1 = 65536;
+  localparam int KfD2 = 49152;
+  localparam int KfPic = 205887;
+
+  // State update exponent offsets per parameter and measurement
+  localparam int KfGainShift[KfParMax][KfMeasW] = '{'{0, 3}, '{1, 4}, '{-3, 0}, '{-2, 1}, '{3, 6}};
+
+  typedef logic signed [KfParW-1:0] kf_par_t;
+  typedef logic signed [KfCovW-1:0] kf_cov_t;
+
+  // Packed upper-triangle index of element (i, j)
+  function automatic int unsigned kf_tri(int unsigned i, int unsigned j);
+    int unsigned lo;
+    int unsigned hi;
+    lo = (i < j) ? i : j;
+    hi = (i < j) ? j : i;
+    return lo * KfParMax - (lo * (lo - 1)) / 2 + (hi - lo);
+  endfunction
+
+  // Magnitude bits of a two's complement value, as the specification's bitlen
+  function automatic int unsigned kf_bitlen(input logic signed [KfGainW-1:0] x);
+    logic [KfGainW-1:0] mag;
+    int unsigned len;
+    mag = x[KfGainW-1] ? ~x : x;
+    len = 0;
+    for (int unsigned b = 0; b < KfGainW; b++) begin
+      if (mag[b]) len = b + 1;
+    end
+    return len;
+  endfunction
+
+  // Clamp to a signed width
+  function automatic logic signed [KfGainW-1:0] kf_clamp(input logic signed [KfGainW-1:0] x,
+                                                       input int unsigned w);
+    logic signed [KfGainW-1:0] hi;
+    logic signed [KfGainW-1:0] lo;
+    hi = (KfGainW'(1) <<< (w - 1)) - 1;
+    lo = -(KfGainW'(1) <<< (w - 1));
+    if (x > hi) return hi;
+    if (x < lo) return lo;
+    return x;
+  endfunction
+
+  function automatic logic kf_over(input logic signed [KfGainW-1:0] x, input int unsigned w);
+    return kf_clamp(x, w) != x;
+  endfunction
+
+  // Round half up by a constant shift of at least one bit
+  function automatic logic signed [KfGainW-1:0] kf_rshr(input logic signed [KfGainW-1:0] x,
+                                                      input int unsigned n);
+    return (x + (KfGainW'(1) <<< (n - 1))) >>> n;
+  endfunction
+
+endpackage

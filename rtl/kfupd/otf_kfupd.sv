@@ -1,0 +1,355 @@
+// Kalman worker
+
+module otf_kfupd
+  import otf_pkg::*;
+  import otf_kf_pkg::*;
+#(
+    parameter bit FIT_D0 = 1'b0
+) (
+    input  logic            clk,
+    input  logic            rst_n,
+    otf_cfg_if.unit         cfg,
+    otf_kf_if.worker        kf
+);
+
+  localparam int unsigned NP = FIT_D0 ? KfParMax : KfParBase;
+
+  // Stage numbers, counted from the request cycle
+  localparam int unsigned StPred = 1;
+  localparam int unsigned StInnov = StPred + KfPredHLat;
+  localparam int unsigned StRes = StPred + KfPredResLat;
+  localparam int unsigned StU = StInnov + KfInnovULat;
+  localparam int unsigned StInv = StInnov + KfInnovSLat;
+  localparam int unsigned StGain = StInv + KfInvLat;
+  localparam int unsigned StApply = StGain + KfGainLat;
+  localparam int unsigned StChi2 = StGain;
+  localparam int unsigned StOut = StApply + KfApplyLat;
+  localparam int unsigned StVar = 2;
+
+  if (StOut != KfLatency) begin : g_latency_check
+    $error("otf_kfupd: stage plan gives %0d cycles, KfLatency is %0d", StOut, KfLatency);
+  end
+
+  // Valid and tag pipeline
+  logic [KfLatency:1] valid_q;
+  logic [KfTagW-1:0] tag_out;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) valid_q <= '0;
+    else valid_q <= {valid_q[KfLatency-1:1], kf.req_valid};
+  end
+
+  otf_kf_delay #(.W(KfTagW), .N(KfLatency)) u_tag_d (
+      .clk(clk),
+      .d  (kf.req.tag),
+      .q  (tag_out)
+  );
+
+  // Capture the request and the bank values it needs
+  bank_cfg_t bank_in;
+  logic [LayerW-1:0] layer_c;
+  logic [3:0] bucket_c;
+  logic [KfParW-1:0] qopt_mag;
+  kf_state_t state_q;
+  gpos_t hit_q;
+  logic [RadiusW-1:0] rt_q;
+  logic bank_q;
+  logic [LayerW-1:0] layer_q;
+  logic [3:0] bucket_q;
+
+  assign bank_in  = cfg.bank[kf.req.bank];
+  assign layer_c  = (kf.req.layer > LayerW'(NumLayers - 1)) ? LayerW'(NumLayers - 1) : kf.req.layer;
+  assign qopt_mag = kf.req.state.par[0][KfParW-1] ? -kf.req.state.par[0] : kf.req.state.par[0];
+  assign bucket_c = (qopt_mag[KfParW-1:20] > 15) ? 4'd15 : 4'(qopt_mag[KfParW-1:20]);
+
+  always_ff @(posedge clk) begin
+    state_q  <= kf.req.state;
+    hit_q    <= kf.req.hit;
+    rt_q     <= bank_in.ref_radius;
+    bank_q   <= kf.req.bank;
+    layer_q  <= layer_c;
+    bucket_q <= bucket_c;
+  end
+
+  // Look up the measurement variance
+  bank_cfg_t bank_sel;
+  logic [KfVarW-1:0] v0_q;
+  logic [KfVarW-1:0] v1_q;
+
+  assign bank_sel = cfg.bank[bank_q];
+
+  always_ff @(posedge clk) begin
+    v0_q <= KfVarW'(bank_sel.hit_var_rphi[layer_q]) + KfVarW'(bank_sel.ms_rphi[layer_q][bucket_q]);
+    v1_q <= KfVarW'(bank_sel.hit_var_z[layer_q]) + KfVarW'(bank_sel.ms_z[layer_q][bucket_q]);
+  end
+
+  // Predict the hit
+  kf_par_t [KfParBase-1:0] pred_par;
+  logic signed [KfJacW-1:0] h0;
+  logic signed [KfJacW-1:0] len;
+  logic signed [KfResW-1:0] rp;
+  logic signed [KfResW-1:0] rz;
+  logic pred_sat;
+
+  for (genvar p = 0; p < KfParBase; p++) begin : g_pred_par
+    assign pred_par[p] = state_q.par[p];
+  end
+
+  otf_kf_predict u_predict (
+      .clk(clk),
+      .par(pred_par),
+      .r  (hit_q.r),
+      .rt (rt_q),
+      .phi(hit_q.phi),
+      .z  (hit_q.z),
+      .h0 (h0),
+      .len(len),
+      .rp (rp),
+      .rz (rz),
+      .sat(pred_sat)
+  );
+
+  // Form U and S
+  kf_cov_t [KfCovMax-1:0] cov_innov;
+  logic [KfVarW-1:0] v0_innov;
+  logic [KfVarW-1:0] v1_innov;
+  logic signed [KfUW-1:0] u[NP][KfMeasW];
+  logic signed [KfSW-1:0] s00;
+  logic signed [KfSW-1:0] s01;
+  logic signed [KfSW-1:0] s11;
+  logic innov_sat;
+
+  otf_kf_delay #(.W($bits(cov_innov)), .N(StInnov - 1)) u_cov_d (
+      .clk(clk),
+      .d  (state_q.cov),
+      .q  (cov_innov)
+  );
+
+  otf_kf_delay #(.W(2 * KfVarW), .N(StInnov - StVar)) u_var_d (
+      .clk(clk),
+      .d  ({v0_q, v1_q}),
+      .q  ({v0_innov, v1_innov})
+  );
+
+  otf_kf_innov #(.NP(NP)) u_innov (
+      .clk(clk),
+      .h0 (h0),
+      .len(len),
+      .cov(cov_innov),
+      .v0 (v0_innov),
+      .v1 (v1_innov),
+      .u  (u),
+      .s00(s00),
+      .s01(s01),
+      .s11(s11),
+      .sat(innov_sat)
+  );
+
+  // Invert S
+  logic signed [KfMantW-1:0] inv00;
+  logic signed [KfMantW-1:0] inv01;
+  logic signed [KfMantW-1:0] inv11;
+  logic signed [KfExpW-1:0] e0;
+  logic signed [KfExpW-1:0] e1;
+  logic [KfExpW-1:0] n;
+  logic inv_sat;
+
+  otf_kf_inverse u_inverse (
+      .clk  (clk),
+      .s00  (s00),
+      .s01  (s01),
+      .s11  (s11),
+      .inv00(inv00),
+      .inv01(inv01),
+      .inv11(inv11),
+      .e0   (e0),
+      .e1   (e1),
+      .n    (n),
+      .sat  (inv_sat)
+  );
+
+  // Hold U until the gain and the update
+  logic [NP-1:0][KfMeasW-1:0][KfUW-1:0] u_flat;
+  logic [NP-1:0][KfMeasW-1:0][KfUW-1:0] u_gain_flat;
+  logic [NP-1:0][KfMeasW-1:0][KfUW-1:0] u_apply_flat;
+  logic signed [KfUW-1:0] gain_u[NP][KfMeasW];
+  logic signed [KfUW-1:0] apply_u[NP][KfMeasW];
+
+  for (genvar i = 0; i < NP; i++) begin : g_u
+    for (genvar k = 0; k < KfMeasW; k++) begin : g_meas
+      assign u_flat[i][k]  = u[i][k];
+      assign gain_u[i][k]  = u_gain_flat[i][k];
+      assign apply_u[i][k] = u_apply_flat[i][k];
+    end
+  end
+
+  otf_kf_delay #(.W($bits(u_flat)), .N(StGain - StU)) u_u_gain_d (
+      .clk(clk),
+      .d  (u_flat),
+      .q  (u_gain_flat)
+  );
+
+  otf_kf_delay #(.W($bits(u_flat)), .N(StApply - StGain)) u_u_apply_d (
+      .clk(clk),
+      .d  (u_gain_flat),
+      .q  (u_apply_flat)
+  );
+
+  // Compute the gain mantissas
+  logic signed [KfMantW-1:0] kap[NP][KfMeasW];
+  logic [KfExpW-1:0] f[NP][KfMeasW];
+
+  otf_kf_gain #(.NP(NP)) u_gain (
+      .clk  (clk),
+      .u    (gain_u),
+      .inv00(inv00),
+      .inv01(inv01),
+      .inv11(inv11),
+      .e0   (e0),
+      .e1   (e1),
+      .kap  (kap),
+      .f    (f)
+  );
+
+  // Update the state and the covariance
+  logic [KfExpW-1:0] n_apply;
+  logic signed [KfExpW-1:0] e0_apply;
+  logic signed [KfExpW-1:0] e1_apply;
+  logic signed [KfResW-1:0] rp_gain;
+  logic signed [KfResW-1:0] rz_gain;
+  logic signed [KfResW-1:0] rp_apply;
+  logic signed [KfResW-1:0] rz_apply;
+  kf_par_t [KfParMax-1:0] par_apply;
+  kf_cov_t [KfCovMax-1:0] cov_apply;
+  kf_par_t [KfParMax-1:0] par_out;
+  kf_cov_t [KfCovMax-1:0] cov_out;
+  logic apply_sat;
+
+  otf_kf_delay #(.W(3 * KfExpW), .N(StApply - StGain)) u_exp_d (
+      .clk(clk),
+      .d  ({n, e0, e1}),
+      .q  ({n_apply, e0_apply, e1_apply})
+  );
+
+  otf_kf_delay #(.W(2 * KfResW), .N(StGain - StRes)) u_res_gain_d (
+      .clk(clk),
+      .d  ({rp, rz}),
+      .q  ({rp_gain, rz_gain})
+  );
+
+  otf_kf_delay #(.W(2 * KfResW), .N(StApply - StGain)) u_res_apply_d (
+      .clk(clk),
+      .d  ({rp_gain, rz_gain}),
+      .q  ({rp_apply, rz_apply})
+  );
+
+  otf_kf_delay #(.W($bits(par_apply) + $bits(cov_apply)), .N(StApply - 1)) u_state_d (
+      .clk(clk),
+      .d  ({state_q.par, state_q.cov}),
+      .q  ({par_apply, cov_apply})
+  );
+
+  otf_kf_apply #(.NP(NP)) u_apply (
+      .clk    (clk),
+      .kap    (kap),
+      .f      (f),
+      .n      (n_apply),
+      .e0     (e0_apply),
+      .e1     (e1_apply),
+      .rp     (rp_apply),
+      .rz     (rz_apply),
+      .u      (apply_u),
+      .par    (par_apply),
+      .cov    (cov_apply),
+      .par_out(par_out),
+      .cov_out(cov_out),
+      .sat    (apply_sat)
+  );
+
+  // Compute the chi-square increments
+  logic [Chi2W-1:0] chi2_rphi_chi2;
+  logic [Chi2W-1:0] chi2_rz_chi2;
+  logic [Chi2W-1:0] dchi2_rphi;
+  logic [Chi2W-1:0] dchi2_rz;
+  logic [Chi2W-1:0] chi2_rphi_new;
+  logic [Chi2W-1:0] chi2_rz_new;
+  logic [Chi2W-1:0] dchi2_rphi_out;
+  logic [Chi2W-1:0] dchi2_rz_out;
+  logic [Chi2W-1:0] chi2_rphi_out;
+  logic [Chi2W-1:0] chi2_rz_out;
+
+  otf_kf_delay #(.W(2 * Chi2W), .N(StChi2 - 1)) u_chi2_in_d (
+      .clk(clk),
+      .d  ({state_q.chi2_rphi, state_q.chi2_rz}),
+      .q  ({chi2_rphi_chi2, chi2_rz_chi2})
+  );
+
+  otf_kf_chi2 u_chi2 (
+      .clk          (clk),
+      .rp           (rp_gain),
+      .rz           (rz_gain),
+      .e0           (e0),
+      .e1           (e1),
+      .n            (n),
+      .inv00        (inv00),
+      .inv01        (inv01),
+      .inv11        (inv11),
+      .chi2_rphi    (chi2_rphi_chi2),
+      .chi2_rz      (chi2_rz_chi2),
+      .dchi2_rphi   (dchi2_rphi),
+      .dchi2_rz     (dchi2_rz),
+      .chi2_rphi_out(chi2_rphi_new),
+      .chi2_rz_out  (chi2_rz_new)
+  );
+
+  otf_kf_delay #(.W(4 * Chi2W), .N(StOut - StChi2 - KfChi2Lat)) u_chi2_out_d (
+      .clk(clk),
+      .d  ({dchi2_rphi, dchi2_rz, chi2_rphi_new, chi2_rz_new}),
+      .q  ({dchi2_rphi_out, dchi2_rz_out, chi2_rphi_out, chi2_rz_out})
+  );
+
+  // Collect the saturation flags
+  logic parent_sat_out;
+  logic pred_sat_out;
+  logic innov_sat_out;
+  logic inv_sat_out;
+
+  otf_kf_delay #(.W(1), .N(StOut - 1)) u_parent_sat_d (
+      .clk(clk),
+      .d  (state_q.sat),
+      .q  (parent_sat_out)
+  );
+
+  otf_kf_delay #(.W(1), .N(StOut - StRes)) u_pred_sat_d (
+      .clk(clk),
+      .d  (pred_sat),
+      .q  (pred_sat_out)
+  );
+
+  otf_kf_delay #(.W(1), .N(StOut - StInv)) u_innov_sat_d (
+      .clk(clk),
+      .d  (innov_sat),
+      .q  (innov_sat_out)
+  );
+
+  otf_kf_delay #(.W(1), .N(StOut - StGain)) u_inv_sat_d (
+      .clk(clk),
+      .d  (inv_sat),
+      .q  (inv_sat_out)
+  );
+
+  // Drive the result
+  always_comb begin
+    kf.res_valid = valid_q[KfLatency];
+    kf.res = '0;
+    kf.res.tag = tag_out;
+    kf.res.state.par = par_out;
+    kf.res.state.cov = cov_out;
+    kf.res.state.chi2_rphi = chi2_rphi_out;
+    kf.res.state.chi2_rz = chi2_rz_out;
+    kf.res.state.sat = parent_sat_out | pred_sat_out | innov_sat_out | inv_sat_out | apply_sat;
+    kf.res.dchi2_rphi = dchi2_rphi_out;
+    kf.res.dchi2_rz = dchi2_rz_out;
+  end
+
+endmodule
