@@ -52,6 +52,7 @@ class Chain:
 
     def clear_counters(self):
         self.counters.clear()
+        self.uncertain = set()
         self.events_out = 0
         self.events_dropped = 0
         self.bin_full = 0
@@ -159,6 +160,9 @@ class Chain:
         bank = self.banks[record.bank]
         converted, array, positions = self.front_end(record)
         flags = record.flags
+        if record.timing_dependent:
+            # The cut hits decide these counts
+            self.uncertain.update(("BIN_FULL", "CAND_CAP", "SAT_TRACKS"))
         if array.bin_full:
             flags |= 1 << Flag.BIN_FULL
             # spec: BIN_FULL counts events, as the array pulses stat.bin_full once per event

@@ -260,7 +260,7 @@ class _Writer:
         self.error_accesses()
         self.read(regs.ID, regs.ID_VALUE)
         for name, value in self.model.counter_values().items():
-            self.read(regs.COUNTERS[name], value)
+            self.read(regs.COUNTERS[name], value, 0 if name in self.model.uncertain else 0xFFFFFFFF)
         for addr, value in sorted(self.model.link_counter_values().items()):
             self.read(addr, value)
 
