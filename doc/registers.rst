@@ -49,8 +49,9 @@ Resets
 ~~~~~~
 
 ``pready`` stays low while ``presetn`` is in effect, so no transfer is accepted. If ``presetn`` is first
-sampled high at edge *k*, the first access can complete at edge *k* + 3. A transfer in progress when
-``presetn`` is asserted is abandoned, and the master must start it again.
+sampled high at edge *k*, the setup cycle of the first access can end at edge *k* + 3 and the access completes
+at edge *k* + 5. A transfer in progress when ``presetn`` is asserted is abandoned. If the master still holds it
+when the reset ends, it is taken as a new transfer and completes with its usual wait state.
 
 .. list-table::
    :header-rows: 1
@@ -258,19 +259,19 @@ value loaded into both banks at power-on.
      - SEED_COV[p]
      - 26:0
      - SH
-     - (Kalman)
+     - Kalman default
      - Seed covariance diagonal of parameter *p* = 0 to 4
    * - 0x260 + 4l
      - HIT_VAR_RPHI[l]
      - 15:0
      - SH
-     - (Kalman)
+     - Kalman default
      - r-phi hit variance of layer *l* = 0 to 5
    * - 0x280 + 4l
      - HIT_VAR_Z[l]
      - 15:0
      - SH
-     - (Kalman)
+     - Kalman default
      - z hit variance of layer *l*
    * - 0x300 + 4k
      - BLOCK_LAYER[k]
@@ -300,16 +301,17 @@ value loaded into both banks at power-on.
      - MS_RPHI[l][b]
      - 15:0
      - SH
-     - (Kalman)
+     - Kalman default
      - r-phi multiple-scattering variance of layer *l*, \|q/pT\| bucket *b* = 0 to 15
    * - 0x600 + 4(16l + b)
      - MS_Z[l][b]
      - 15:0
      - SH
-     - (Kalman)
+     - Kalman default
      - z multiple-scattering variance of layer *l*, bucket *b*
 
 The meaning and scaling of the geometry and Kalman settings are given in the geometry and Kalman sections.
+A reset value marked Kalman default is listed under Defaults in the Kalman section.
 The cuts and the overlap band are used by select as described in the back-end section.
 
 Counters

@@ -1,0 +1,133 @@
+#!/usr/bin/env python3
+"""Expected register map of the cfg unit test, read from the register and Kalman documents."""
+
+import re
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[3]
+INDEX_RANGES = {"p": range(5), "l": range(6), "k": range(16), "j": range(4), "i": range(12)}
+
+
+def list_rows(text, header):
+    """Rows of the list-table that follows a line containing header."""
+    start = text.index(header)
+    rows = []
+    for block in re.split(r"\n   \* -", text[start:])[1:]:
+        cells = [block.split("\n")[0].strip()]
+        for line in block.split("\n")[1:]:
+            if line.startswith("     - ") or line == "     -":
+                cells.append(line[7:].strip())
+            elif line.startswith("       ") and cells:
+                cells[-1] += " " + line.strip()
+            elif line.strip() == "" or not line.startswith(" "):
+                break
+        rows.append(cells)
+        if "\n\n" in block and not block.split("\n\n")[1].startswith("   *"):
+            break
+    return rows
+
+
+def field_mask(bits):
+    if ":" in bits:
+        hi, lo = (int(x) for x in bits.split(":"))
+    else:
+        hi = lo = int(bits)
+    return ((1 << (hi - lo + 1)) - 1) << lo
+
+
+def kalman_defaults():
+    text = (ROOT / "doc" / "kalman.rst").read_text()
+    seed = int(re.search(r"Every SEED_COV\[p\] defaults to 2\^24 \((0x[0-9A-Fa-f]+)\)", text).group(1), 16)
+    hit_var = {}
+    for name in ("HIT_VAR_RPHI[l]", "HIT_VAR_Z[l]"):
+        defaults = text[text.index("Defaults\n~~~~"):]
+        block = defaults[defaults.index("   * - " + name + "\n"):]
+        hit_var[name] = [int(v) for v in re.findall(r"\n     - (\d+)", block)[:6]]
+    ms = {}
+    for name in ("MS_RPHI", "MS_Z"):
+        block = text[text.index(".. list-table:: %s[l][b]" % name):]
+        values = re.findall(r"\n     - ((?:\d+ ){15}\d+)", block)[:6]
+        ms[name] = [[int(v) for v in row.split()] for row in values]
+    return seed, hit_var, ms
+
+
+def expand(addr_text):
+    """Addresses named by an address cell, with the index values that produced them."""
+    addr_text = addr_text.replace(" ", "")
+    m = re.fullmatch(r"0x([0-9A-Fa-f]+)\+4\(16l\+b\)", addr_text)
+    if m:
+        base = int(m.group(1), 16)
+        return [(base + 4 * (16 * l + b), (l, b)) for l in range(6) for b in range(16)]
+    m = re.fullmatch(r"0x([0-9A-Fa-f]+)\+4([a-z])", addr_text)
+    if m:
+        base = int(m.group(1), 16)
+        return [(base + 4 * n, (n,)) for n in INDEX_RANGES[m.group(2)]]
+    m = re.fullmatch(r"0x([0-9A-Fa-f]+)", addr_text)
+    if m:
+        return [(int(m.group(1), 16), ())]
+    return None
+
+
+def main():
+    out_dir = Path(sys.argv[1]) if len(sys.argv) > 1 else Path(".")
+    text = (ROOT / "doc" / "registers.rst").read_text()
+    seed, hit_var, ms = kalman_defaults()
+    regs = {}
+    current = None
+    for cells in list_rows(text, ".. list-table::\n   :header-rows: 1\n   :widths: 10 20 8 10 14 38"):
+        if cells[0] == "Address":
+            continue
+        addr_cell, name, bits, access, reset = cells[:5]
+        if addr_cell:
+            current = expand(addr_cell)
+        if current is None:
+            continue
+        mask = field_mask(bits)
+        for addr, index in current:
+            reg = regs.setdefault(addr, {"reset": 0, "rw": 0, "w1": 0, "access": access, "dynamic": 0})
+            if access in ("RW", "SH"):
+                reg["rw"] |= mask
+            if access == "W1":
+                reg["w1"] |= mask
+                continue
+            if reg["access"] in ("RW", "SH", "W1") and access in ("RW", "SH"):
+                reg["access"] = access
+            value = None
+            lo = (mask & -mask).bit_length() - 1
+            if reset.startswith("0x"):
+                value = int(reset.split(",")[0], 16)
+            elif re.fullmatch(r"\d+(, power-on only| at power-on)?", reset):
+                value = int(reset.split(",")[0].split()[0])
+            elif reset == "Kalman default":
+                if name.startswith("SEED_COV"):
+                    value = seed
+                elif name.startswith("HIT_VAR_RPHI"):
+                    value = hit_var["HIT_VAR_RPHI[l]"][index[0]]
+                elif name.startswith("HIT_VAR_Z"):
+                    value = hit_var["HIT_VAR_Z[l]"][index[0]]
+                elif name.startswith("MS_RPHI"):
+                    value = ms["MS_RPHI"][index[0]][index[1]]
+                elif name.startswith("MS_Z"):
+                    value = ms["MS_Z"][index[0]][index[1]]
+            if value is None:
+                reg["dynamic"] |= mask
+            else:
+                reg["reset"] |= (value << lo) & mask
+    for cells in list_rows(text, ".. list-table::\n   :header-rows: 1\n   :widths: 14 22 64"):
+        if cells[0] == "Address":
+            continue
+        for addr, _ in expand(cells[0]):
+            regs[addr] = {"reset": 0, "rw": 0, "w1": 0, "access": "RO", "dynamic": 0}
+    codes = {"RO": 0, "RW": 1, "SH": 1, "WO": 2, "W1": 1}
+    with open(out_dir / "regs.vec", "w") as f:
+        f.write("# addr reset rw_mask w1_mask dynamic_mask access (0 RO, 1 RW, 2 WO)\n")
+        for addr in sorted(regs):
+            r = regs[addr]
+            f.write("%04x %08x %08x %08x %08x %d\n" % (addr, r["reset"], r["rw"], r["w1"], r["dynamic"],
+                                                    codes[r["access"]]))
+    print("gen_vectors: %d registers written to %s" % (len(regs), out_dir / "regs.vec"))
+
+
+if __name__ == "__main__":
+    main()

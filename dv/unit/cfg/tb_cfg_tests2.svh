@@ -1,0 +1,255 @@
+// Commit, counter and reset tests
+
+int exp_count[otf_cfg_pkg::NumCounters];
+
+function automatic logic [31:0] reset_value(input logic [15:0] addr);
+  return reg_reset[reg_index[int'(addr)]];
+endfunction
+
+// COMMIT waits for the inactive bank to drain
+task automatic check_commit();
+  logic [31:0] qopt_default = reset_value(AddrQoptCut);
+  repeat (3) event_in(1'b0);
+  write_reg(AddrQoptCut, 32'h1111, 1'b0);
+  write_reg(AddrCtrl, 32'h2, 1'b0);
+  if (cfg_if.active_bank !== 1'b1) fail("commit into an empty bank did not switch at the next edge");
+  if (cfg_if.bank[1].qopt_cut !== 16'h1111 || cfg_if.bank[0].qopt_cut !== 16'(qopt_default)) begin
+    fail("first commit copied the wrong values");
+  end
+  check_reg(AddrStatus, 32'h4, 32'h7);
+
+  // Bank 0 still has three events in flight
+  repeat (2) event_in(1'b1);
+  write_reg(AddrQoptCut, 32'h2222, 1'b0);
+  write_reg(AddrCtrl, 32'h2, 1'b0);
+  check_reg(AddrStatus, 32'h6, 32'h7);
+  write_reg(AddrQoptCut, 32'h3333, 1'b0);
+  write_reg(AddrCtrl, 32'h2, 1'b0);
+  event_out(1'b0, 1'b0);
+  event_out(1'b0, 1'b0);
+  repeat (4) @(posedge clk);
+  check_reg(AddrStatus, 32'h6, 32'h7);
+  if (cfg_if.bank[0].qopt_cut !== 16'(qopt_default)) fail("bank 0 changed with events in flight");
+
+  // The last drop drains it: count at this edge, copy at the next
+  event_out(1'b0, 1'b1);
+  if (cfg_if.active_bank !== 1'b1) fail("bank switched before the drain was counted");
+  @(posedge clk);
+  #1;
+  if (cfg_if.active_bank !== 1'b0) fail("bank did not switch one edge after the drain");
+  if (cfg_if.bank[0].qopt_cut !== 16'h3333) fail("pending commit did not take the latest shadow");
+  if (cfg_if.bank[1].qopt_cut !== 16'h1111) fail("the old active bank changed");
+  check_reg(AddrStatus, 32'h0, 32'h7);
+  repeat (2) event_out(1'b1, 1'b0);
+  $display("commit: immediate switch into an empty bank, pending while three events drain, latest shadow copied");
+endtask
+
+// Pulse every counter source and read the counters back
+task automatic check_counters();
+  stat_t s;
+  for (int c = 0; c < otf_cfg_pkg::NumCounters; c++) exp_count[c] = 0;
+  write_reg(AddrCtrl, 32'h4, 1'b0);
+  for (int n = 0; n < 6; n++) begin
+    s = '0;
+    s.event_in = 1'b1;
+    s.event_in_bank = 1'b1;
+    s.wrong_layer = (n < 1);
+    s.hit_cap = (n < 2);
+    s.marker_timeout = (n < 3);
+    s.tag_mismatch = (n < 4);
+    s.tag_jump = (n < 5);
+    s.bin_full = (n < 6);
+    s.cand_cap = (n < 2);
+    s.trailer_lost = (n < 3);
+    s.sat_track = (n < 4);
+    s.bad_hit = NumLinks'($urandom);
+    s.stale_marker = NumLinks'($urandom);
+    s.link_full = NumLinks'($urandom);
+    s.bad_marker = NumLinks'($urandom);
+    pulse_stat(s);
+    exp_count[0]++;
+    exp_count[3] += int'(s.wrong_layer);
+    exp_count[4] += int'(s.hit_cap);
+    exp_count[5] += int'(s.marker_timeout);
+    exp_count[6] += int'(s.tag_mismatch);
+    exp_count[7] += int'(s.tag_jump);
+    exp_count[8] += int'(s.bin_full);
+    exp_count[9] += int'(s.cand_cap);
+    exp_count[10] += int'(s.trailer_lost);
+    exp_count[11] += int'(s.sat_track);
+    exp_count[12] += $countones(s.bad_hit);
+    exp_count[13] += $countones(s.stale_marker);
+    for (int i = 0; i < NumLinks; i++) begin
+      exp_count[14+i] += int'(s.link_full[i]);
+      exp_count[26+i] += int'(s.bad_marker[i]);
+    end
+  end
+  repeat (4) event_out(1'b1, 1'b0);
+  repeat (2) event_out(1'b1, 1'b1);
+  exp_count[1] = 4;
+  exp_count[2] = 2;
+  repeat (2) @(posedge clk);
+  for (int c = 0; c < otf_cfg_pkg::NumCounters; c++) begin
+    logic [15:0] addr = (c < 14) ? 16'h0100 + 16'(4 * c) : (c < 26) ? 16'h0140 + 16'(4 * (c - 14)) :
+        16'h0180 + 16'(4 * (c - 26));
+    check_reg(addr, 32'(exp_count[c]), 32'hFFFF_FFFF);
+  end
+
+  // Saturation from just below the top
+  force dut.u_counters.count_q[12] = 32'hFFFF_FFF8;
+  @(posedge clk);
+  release dut.u_counters.count_q[12];
+  s = '0;
+  s.bad_hit = '1;
+  pulse_stat(s);
+  pulse_stat(s);
+  repeat (2) @(posedge clk);
+  check_reg(16'h0130, 32'hFFFF_FFFF, 32'hFFFF_FFFF);
+
+  // Clear
+  write_reg(AddrCtrl, 32'h4, 1'b0);
+  for (int c = 0; c < 14; c++) check_reg(16'h0100 + 16'(4 * c), 32'h0, 32'hFFFF_FFFF);
+  $display("counters: %0d counters count their pulses, BAD_HIT saturates, CLEAR_COUNTERS clears",
+           otf_cfg_pkg::NumCounters);
+endtask
+
+// Every register except the ones that survive presetn holds its reset value
+task automatic check_apb_defaults(input string phase);
+  logic [31:0] data;
+  for (int r = 0; r < reg_count; r++) begin
+    logic [15:0] addr = 16'(reg_addr[r]);
+    if (reg_access[r] == 2 || addr == AddrStatus || addr == AddrBuild) continue;
+    if (addr >= AddrBlockLayer && addr < AddrBlockLayer + 16'h40) continue;
+    check_reg(addr, reg_reset[r], ~reg_dynamic[r]);
+  end
+  $display("%s: registers, shadows and counters are back at their reset values", phase);
+endtask
+
+// presetn alone keeps banks, the active pointer and BLOCK_LAYER
+task automatic check_presetn_alone();
+  logic [31:0] data;
+  write_reg(AddrCtrl, 32'h1, 1'b0);
+  event_in(1'b1);
+  write_reg(AddrCtrl, 32'h3, 1'b0);
+  check_reg(AddrStatus, 32'h3, 32'h7);
+  write_reg(AddrGeoAddr, 32'h123, 1'b0);
+  pulse_resets(1'b1, 1'b0, 3);
+
+  // First access in the first cycle after the reset ends
+  @(posedge apb_rst_done);
+  read_reg(AddrId, data, 1'b0);
+  if (data !== reset_value(AddrId)) fail("first access after presetn read the wrong ID");
+  check_apb_defaults("presetn alone");
+  check_reg(AddrBlockLayer + 16'h4, 32'h3, 32'hFFFF_FFFF);
+  if (cfg_if.active_bank !== 1'b0 || cfg_if.bank[0].qopt_cut !== 16'h3333) fail("presetn changed a bank");
+  if (cfg_if.enable !== 1'b0) fail("presetn left the data path enabled");
+
+  // The cancelled commit never happens
+  event_out(1'b1, 1'b0);
+  repeat (8) @(posedge clk);
+  if (cfg_if.active_bank !== 1'b0) fail("cancelled commit switched the bank");
+  $display("presetn alone: banks, active pointer and BLOCK_LAYER kept, pending commit cancelled");
+endtask
+
+// rst_n alone keeps every register and finishes a pending commit
+task automatic check_rst_n_alone();
+  logic [31:0] data;
+  logic [31:0] rdata;
+  bit err;
+  int waits;
+  write_reg(AddrQoptCut, 32'h4444, 1'b0);
+  begin
+    stat_t s = '0;
+    s.hit_cap = 1'b1;
+    pulse_stat(s);
+  end
+  event_in(1'b1);
+  event_in(1'b1);
+  write_reg(AddrCtrl, 32'h2, 1'b0);
+  check_reg(AddrStatus, 32'h2, 32'h7);
+  #1 rst_n_pin = 1'b0;
+  repeat (6) @(posedge clk);
+  check_reg(AddrStatus, 32'h1C, 32'h1F);
+  write_reg(AddrGeoCmd, 32'h1, 1'b1);
+  write_reg(AddrBlockLayer, 32'h1, 1'b1);
+  check_reg(AddrQoptCut, 32'h4444, 32'hFFFF_FFFF);
+  check_reg(16'h0110, 32'h1, 32'hFFFF_FFFF);
+  if (cfg_if.active_bank !== 1'b1 || cfg_if.bank[1].qopt_cut !== 16'h4444) begin
+    fail("pending commit did not complete during the data path reset");
+  end
+  #1 rst_n_pin = 1'b1;
+
+  // Table command set up in the first cycle with the data path out of reset
+  @(posedge dp_rst_done);
+  write_reg(AddrGeoCmd, 32'h2, 1'b0);
+  check_reg(AddrStatus, 32'h0C, 32'h1F);
+
+  // A table read cut short by the data path reset
+  fork
+    apb(1'b1, AddrGeoCmd, 32'h2, 4'hF, rdata, err, waits);
+    begin
+      @(posedge clk);
+      #1 rst_n_pin = 1'b0;
+      repeat (4) @(posedge clk);
+      #1 rst_n_pin = 1'b1;
+    end
+  join
+  if (!err) fail("table read during a data path reset completed without PSLVERR");
+  while (!dp_rst_done) @(posedge clk);
+  $display("rst_n alone: registers kept, STATUS shows the reset, table access refused, pending commit done");
+endtask
+
+initial begin
+  logic [31:0] data;
+  logic [31:0] rdata;
+  bit err;
+  int waits;
+  cfg_if.stat = '0;
+  cfg_if.dp_idle = 1'b1;
+  geo_cmds = 0;
+  load_map();
+
+  // Power-on with a read held through the reset
+  #1;
+  psel = 1'b1;
+  penable = 1'b0;
+  paddr = AddrId;
+  pwrite = 1'b0;
+  repeat (3) @(posedge clk);
+  #1 penable = 1'b1;
+  repeat (4) @(posedge clk);
+  #1;
+  presetn_pin = 1'b1;
+  rst_n_pin = 1'b1;
+  waits = 0;
+  do begin
+    @(posedge clk);
+    if (pready && !apb_rst_done) fail("transfer completed during reset");
+    waits++;
+  end while (!pready);
+  if (prdata !== reset_value(AddrId) || pslverr) fail("held read returned the wrong ID");
+  $display("power-on: read held through the reset completed after %0d cycles", waits);
+  #1;
+  psel = 1'b0;
+  penable = 1'b0;
+
+  check_reset_values("power-on");
+  check_address_space();
+  check_access_types();
+  check_strobes();
+  check_geometry();
+  check_commit();
+  check_counters();
+  check_presetn_alone();
+  check_rst_n_alone();
+
+  // Power-on again restores banks and BLOCK_LAYER
+  pulse_resets(1'b1, 1'b1, 4);
+  while (!apb_rst_done) @(posedge clk);
+  check_reset_values("power-on again");
+  if (cfg_if.active_bank !== 1'b0 || cfg_if.bank[0] !== cfg_if.bank[1]) fail("banks not restored");
+  if (cfg_if.bank[0].qopt_cut !== 16'(reset_value(AddrQoptCut))) fail("bank not at its reset value");
+
+  $display("TEST PASSED");
+  $finish;
+end

@@ -1,0 +1,179 @@
+// Shadow registers and active banks
+
+module otf_cfg_bank (
+    input  logic                                              clk,
+    input  logic                                              presetn,
+    input  logic                                              rst_n,
+    input  otf_cfg_pkg::shadow_e                              sel_shadow,
+    input  logic                 [otf_cfg_pkg::RegIndexW-1:0] sel_index,
+    input  logic                                              sample,
+    output logic                 [                      31:0] rdata,
+    input  logic                                              write,
+    input  logic                 [                      31:0] wdata,
+    input  logic                 [                       3:0] wstrb,
+    input  logic                                              commit,
+    input  logic                                              event_in,
+    input  logic                                              event_in_bank,
+    input  logic                                              event_out,
+    input  logic                                              event_out_bank,
+    output otf_pkg::bank_cfg_t                                bank          [2],
+    output logic                                              active_bank,
+    output logic                                              commit_pending
+);
+  import otf_pkg::*;
+  import otf_cfg_pkg::*;
+
+  // Events in flight per bank stay well below this
+  localparam int unsigned InFlightW = 6;
+  // Cycles after a copy before the next one, covering the event_in report delay
+  localparam int unsigned FlipGuard = 4;
+  localparam int unsigned GuardW = $clog2(FlipGuard + 1);
+
+  bank_cfg_t shadow_q;
+  bank_cfg_t bank_q[2];
+  logic active_q;
+  logic pending_q;
+  logic [1:0][InFlightW-1:0] in_flight_q;
+  logic [GuardW-1:0] guard_q;
+  logic flip;
+
+  logic [LayerW-1:0] sel_layer;
+  logic [$clog2(MsBuckets)-1:0] sel_bucket;
+  logic [31:0] read_value;
+
+  assign sel_layer  = sel_index[6:4];
+  assign sel_bucket = sel_index[3:0];
+
+  // Shadow write
+  always_ff @(posedge clk) begin
+    if (!presetn) begin
+      shadow_q <= BankDefault;
+    end else if (write) begin
+      unique case (sel_shadow)
+        ShLinkEnable:
+        shadow_q.link_enable <= NumLinks'(merge_bytes(32'(shadow_q.link_enable), wdata, wstrb));
+        ShMarkerTimeout:
+        shadow_q.marker_timeout <= 16'(merge_bytes(32'(shadow_q.marker_timeout), wdata, wstrb));
+        ShSectorPhi:
+        shadow_q.sector_phi <= PhiW'(merge_bytes(32'(shadow_q.sector_phi), wdata, wstrb));
+        ShRefRadius:
+        shadow_q.ref_radius <= RadiusW'(merge_bytes(32'(shadow_q.ref_radius), wdata, wstrb));
+        ShPhiRowScale:
+        shadow_q.phi_row_scale <= 16'(merge_bytes(32'(shadow_q.phi_row_scale), wdata, wstrb));
+        ShColStepScale:
+        shadow_q.col_step_scale <= 16'(merge_bytes(32'(shadow_q.col_step_scale), wdata, wstrb));
+        ShBendTol: shadow_q.bend_tol <= 3'(merge_bytes(32'(shadow_q.bend_tol), wdata, wstrb));
+        ShMajority: shadow_q.majority <= 3'(merge_bytes(32'(shadow_q.majority), wdata, wstrb));
+        ShChi2CutRphi:
+        shadow_q.chi2_cut_rphi <= 14'(merge_bytes(32'(shadow_q.chi2_cut_rphi), wdata, wstrb));
+        ShChi2CutRz:
+        shadow_q.chi2_cut_rz <= 14'(merge_bytes(32'(shadow_q.chi2_cut_rz), wdata, wstrb));
+        ShQoptCut: shadow_q.qopt_cut <= 16'(merge_bytes(32'(shadow_q.qopt_cut), wdata, wstrb));
+        ShOverlapBand:
+        shadow_q.overlap_band <= PhiW'(merge_bytes(32'(shadow_q.overlap_band), wdata, wstrb));
+        ShSeedCov:
+        shadow_q.seed_cov[sel_index] <= KfCovW'(merge_bytes(
+            32'(shadow_q.seed_cov[sel_index]), wdata, wstrb
+        ));
+        ShHitVarRphi:
+        shadow_q.hit_var_rphi[sel_index] <= HitVarW'(merge_bytes(
+            32'(shadow_q.hit_var_rphi[sel_index]), wdata, wstrb
+        ));
+        ShHitVarZ:
+        shadow_q.hit_var_z[sel_index] <= HitVarW'(merge_bytes(
+            32'(shadow_q.hit_var_z[sel_index]), wdata, wstrb
+        ));
+        ShMsRphi:
+        shadow_q.ms_rphi[sel_layer][sel_bucket] <= MsW'(merge_bytes(
+            32'(shadow_q.ms_rphi[sel_layer][sel_bucket]), wdata, wstrb
+        ));
+        ShMsZ:
+        shadow_q.ms_z[sel_layer][sel_bucket] <= MsW'(merge_bytes(
+            32'(shadow_q.ms_z[sel_layer][sel_bucket]), wdata, wstrb
+        ));
+        default: ;
+      endcase
+    end
+  end
+
+  // Shadow read
+  always_comb begin
+    unique case (sel_shadow)
+      ShLinkEnable: read_value = 32'(shadow_q.link_enable);
+      ShMarkerTimeout: read_value = 32'(shadow_q.marker_timeout);
+      ShSectorPhi: read_value = 32'(shadow_q.sector_phi);
+      ShRefRadius: read_value = 32'(shadow_q.ref_radius);
+      ShPhiRowScale: read_value = 32'(shadow_q.phi_row_scale);
+      ShColStepScale: read_value = 32'(shadow_q.col_step_scale);
+      ShBendTol: read_value = 32'(shadow_q.bend_tol);
+      ShMajority: read_value = 32'(shadow_q.majority);
+      ShChi2CutRphi: read_value = 32'(shadow_q.chi2_cut_rphi);
+      ShChi2CutRz: read_value = 32'(shadow_q.chi2_cut_rz);
+      ShQoptCut: read_value = 32'(shadow_q.qopt_cut);
+      ShOverlapBand: read_value = 32'(shadow_q.overlap_band);
+      ShSeedCov: read_value = 32'(shadow_q.seed_cov[sel_index]);
+      ShHitVarRphi: read_value = 32'(shadow_q.hit_var_rphi[sel_index]);
+      ShHitVarZ: read_value = 32'(shadow_q.hit_var_z[sel_index]);
+      ShMsRphi: read_value = 32'(shadow_q.ms_rphi[sel_layer][sel_bucket]);
+      ShMsZ: read_value = 32'(shadow_q.ms_z[sel_layer][sel_bucket]);
+      default: read_value = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (sample) rdata <= read_value;
+  end
+
+  // Events in flight per bank
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight_q <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        in_flight_q[b] <= in_flight_q[b] + InFlightW'(event_in && (event_in_bank == 1'(b))) -
+            InFlightW'(event_out && (event_out_bank == 1'(b)));
+      end
+    end
+  end
+
+  // Copy once the inactive bank has drained
+  assign flip = presetn && pending_q && (in_flight_q[!active_q] == '0) && (guard_q == '0);
+
+  always_ff @(posedge clk) begin
+    if (!presetn) begin
+      pending_q <= 1'b0;
+    end else if (flip) begin
+      pending_q <= 1'b0;
+    end else if (commit) begin
+      pending_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      guard_q <= '0;
+    end else if (flip) begin
+      guard_q <= GuardW'(FlipGuard);
+    end else if (guard_q != '0) begin
+      guard_q <= guard_q - 1'b1;
+    end
+  end
+
+  // Banks and the active pointer survive either reset alone
+  always_ff @(posedge clk) begin
+    if (!presetn && !rst_n) begin
+      bank_q[0] <= BankDefault;
+      bank_q[1] <= BankDefault;
+      active_q  <= 1'b0;
+    end else if (flip) begin
+      bank_q[!active_q] <= shadow_q;
+      active_q <= !active_q;
+    end
+  end
+
+  assign bank[0] = bank_q[0];
+  assign bank[1] = bank_q[1];
+  assign active_bank = active_q;
+  assign commit_pending = pending_q;
+
+endmodule

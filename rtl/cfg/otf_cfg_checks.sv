@@ -1,0 +1,119 @@
+// Configuration checks
+
+module otf_cfg_checks (
+    input logic                           clk,
+    input logic                           presetn,
+    input logic                           rst_n,
+    input logic                           apb_rst_done,
+    input logic                           psel,
+    input logic                           penable,
+    input logic                           pwrite,
+    input logic               [15:0]      paddr,
+    input logic               [31:0]      pwdata,
+    input logic                           pready,
+    input logic                           pslverr,
+    input logic                           enable_q,
+    input logic                           dp_rst_done,
+    input logic                           geo_req,
+    input logic                           geo_we,
+    input logic                           geo_rvalid,
+    input logic                           event_out,
+    input logic                           event_out_bank,
+    input logic               [ 1:0][5:0] in_flight_q,
+    input otf_pkg::bank_cfg_t [ 1:0]      bank_q,
+    input otf_pkg::bank_cfg_t             shadow_q,
+    input logic                           active_q
+);
+
+  // Checks start once each reset has been seen, because the flops start random
+  bit apb_armed = 1'b0;
+  bit dp_armed = 1'b0;
+
+  always @(posedge clk) begin
+    if (!presetn) apb_armed <= 1'b1;
+    if (!rst_n) dp_armed <= 1'b1;
+  end
+
+  // Master side of the protocol
+  assert property (@(posedge clk) disable iff (!apb_armed || !presetn)
+      psel && penable && !pready |=> psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ))
+  else $error("cfg: APB master changed an access before it completed");
+
+  // Completion only in an access phase, errors only with completion
+  assert property (@(posedge clk) disable iff (!apb_armed || !presetn) pready |-> psel && penable)
+  else $error("cfg: pready outside an access phase");
+
+  assert property (@(posedge clk) disable iff (!apb_armed || !presetn) pslverr |-> pready)
+  else $error("cfg: pslverr without pready");
+
+  assert property (@(posedge clk) disable iff (!apb_armed || !presetn) !apb_rst_done |-> !pready)
+  else $error("cfg: transfer completed during the APB reset");
+
+  // Table commands only while disabled and out of reset
+  assert property (@(posedge clk) disable iff (!apb_armed || !presetn) geo_req |-> !$past(
+      enable_q
+  ) && $past(
+      dp_rst_done
+  ))
+  else $error("cfg: geometry table command while enabled or in reset");
+
+  // A read returns two cycles after its command
+  assert property (@(posedge clk) disable iff (!apb_armed || !dp_armed || !presetn || !rst_n) geo_rvalid |-> $past(
+      geo_req && !geo_we, 2
+  ))
+  else $error("cfg: geometry table data without a read command");
+
+  // In-flight counts never underflow
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    assert property (@(posedge clk) disable iff (!dp_armed || !rst_n)
+        event_out && (event_out_bank == 1'(b)) |-> (in_flight_q[b] != '0))
+    else $error("cfg: bank %0d reports an event out with none in flight", b);
+
+    // A bank with events in flight never changes
+    assert property (@(posedge clk) disable iff (!apb_armed || !dp_armed || !rst_n || !presetn)
+        (in_flight_q[b] != '0) |=> $stable(
+        bank_q[b]
+    ))
+    else $error("cfg: bank %0d changed with events in flight", b);
+  end
+
+  // A switch makes the copied shadows active
+  assert property (@(posedge clk) disable iff (!apb_armed || !dp_armed || !presetn || !rst_n) (active_q != $past(
+      active_q
+  )) |-> (bank_q[active_q] == $past(
+      shadow_q
+  )))
+  else $error("cfg: active bank switched without the shadow copy");
+
+endmodule
+
+bind otf_cfg otf_cfg_checks u_checks (
+    .clk           (clk),
+    .presetn       (presetn),
+    .rst_n         (rst_n),
+    .apb_rst_done  (apb_rst_done),
+    .psel          (psel),
+    .penable       (penable),
+    .pwrite        (pwrite),
+    .paddr         (paddr),
+    .pwdata        (pwdata),
+    .pready        (pready),
+    .pslverr       (pslverr),
+    .enable_q      (enable_q),
+    .dp_rst_done   (dp_rst_done),
+    .geo_req       (geotab.req),
+    .geo_we        (geotab.we),
+    .geo_rvalid    (geotab.rvalid),
+    .event_out     (cfg.stat.event_out || cfg.stat.event_drop),
+    .event_out_bank(cfg.stat.event_out_bank),
+    .in_flight_q   (u_bank.in_flight_q),
+    .bank_q        ({u_bank.bank_q[1], u_bank.bank_q[0]}),
+    .shadow_q      (u_bank.shadow_q),
+    .active_q      (u_bank.active_q)
+);
