@@ -35,7 +35,7 @@ accept. The array raises ``fill.hold`` while any lane FIFO has fewer than
    * - ``fill.hold``
      - registered, high while any FIFO holds more than 80 entries
    * - Cell write queue
-     - 4 entries, lane paused while any queue holds 2 or more
+     - 6 entries, lane paused while any queue holds 4 or more
    * - Cell pipeline
      - 1 cycle per column, then 1 cycle to the write queue
    * - Read-modify-write
@@ -123,8 +123,8 @@ one event and the first of the next meet in a cell at the event boundary and
 use different buffers, so a row match alone must not forward.
 
 A hit that marks two rows queues two read-modify-writes. Each cell has a
-write queue of four entries, and a lane pauses all of its cells and its FIFO
-read two cycles after any of its queues reaches two entries. The pause does not
+write queue of six entries, and a lane pauses all of its cells and its FIFO
+read two cycles after any of its queues reaches four entries. The pause does not
 change the order of hits in a lane, so bin contents do not depend on it.
 
 End of event

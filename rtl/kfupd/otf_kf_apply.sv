@@ -6,20 +6,20 @@ module otf_kf_apply
 #(
     parameter int unsigned NP = KfParBase
 ) (
-    input  logic                          clk,
-    input  logic signed [ KfMantW-1:0]    kap   [NP][KfMeasW],
-    input  logic        [  KfExpW-1:0]    f     [NP][KfMeasW],
-    input  logic        [  KfExpW-1:0]    n,
-    input  logic signed [  KfExpW-1:0]    e0,
-    input  logic signed [  KfExpW-1:0]    e1,
-    input  logic signed [  KfResW-1:0]    rp,
-    input  logic signed [  KfResW-1:0]    rz,
-    input  logic signed [    KfUW-1:0]    u     [NP][KfMeasW],
-    input  kf_par_t     [KfParMax-1:0]    par,
-    input  kf_cov_t     [KfCovMax-1:0]    cov,
-    output kf_par_t     [KfParMax-1:0]    par_out,
-    output kf_cov_t     [KfCovMax-1:0]    cov_out,
-    output logic                          sat
+    input  logic                       clk,
+    input  logic signed [ KfMantW-1:0] kap    [NP][KfMeasW],
+    input  logic        [  KfExpW-1:0] f      [NP][KfMeasW],
+    input  logic        [  KfExpW-1:0] n,
+    input  logic signed [  KfExpW-1:0] e0,
+    input  logic signed [  KfExpW-1:0] e1,
+    input  logic signed [  KfResW-1:0] rp,
+    input  logic signed [  KfResW-1:0] rz,
+    input  logic signed [    KfUW-1:0] u      [NP][KfMeasW],
+    input  kf_par_t     [KfParMax-1:0] par,
+    input  kf_cov_t     [KfCovMax-1:0] cov,
+    output kf_par_t     [KfParMax-1:0] par_out,
+    output kf_cov_t     [KfCovMax-1:0] cov_out,
+    output logic                       sat
 );
 
   localparam int unsigned PW = KfMantW + KfResW + 1;
@@ -71,7 +71,10 @@ module otf_kf_apply
       assign sh_state_c[i][k] = base + KfShiftW'(KfGainShift[i][k]);
       assign sh_cov_c[i][k] = base - 1;
 
-      otf_kf_delay #(.W(2 * KfShiftW), .N(2)) u_sh_d (
+      otf_kf_delay #(
+          .W(2 * KfShiftW),
+          .N(2)
+      ) u_sh_d (
           .clk(clk),
           .d  ({sh_state_c[i][k], sh_cov_c[i][k]}),
           .q  ({sh_state_d2[i][k], sh_cov_d2[i][k]})
@@ -85,7 +88,11 @@ module otf_kf_apply
 
   for (genvar i = 0; i < NP; i++) begin : g_par
     for (genvar k = 0; k < KfMeasW; k++) begin : g_meas
-      otf_kf_mul #(.AW(KfMantW), .BW(KfResW), .CW(2)) u_state (
+      otf_kf_mul #(
+          .AW(KfMantW),
+          .BW(KfResW),
+          .CW(2)
+      ) u_state (
           .clk(clk),
           .a  (kap[i][k]),
           .b  (res[k]),
@@ -94,7 +101,11 @@ module otf_kf_apply
       );
 
       for (genvar j = i; j < NP; j++) begin : g_col
-        otf_kf_mul #(.AW(KfMantW), .BW(KfUW), .CW(2)) u_cov (
+        otf_kf_mul #(
+            .AW(KfMantW),
+            .BW(KfUW),
+            .CW(2)
+        ) u_cov (
             .clk(clk),
             .a  (kap[i][k]),
             .b  (u[j][k]),
@@ -135,12 +146,12 @@ module otf_kf_apply
       for (int k = 0; k < KfMeasW; k++) begin
         placed = place_second(state_q[i][k], sh_state_q[i][k]);
         state_t[i][k] <= KfTermW'(placed[KfGainW-1:0]);
-        term_over[t] <= placed[KfGainW];
+        term_over[t]  <= placed[KfGainW];
         t++;
         for (int j = i; j < NP; j++) begin
           placed = place_second(cov_q[i][j][k], sh_cov_q[i][k]);
           cov_t[i][j][k] <= KfTermW'(placed[KfGainW-1:0]);
-          term_over[t] <= placed[KfGainW];
+          term_over[t]   <= placed[KfGainW];
           t++;
         end
       end
@@ -151,7 +162,10 @@ module otf_kf_apply
   kf_par_t [KfParMax-1:0] par_d4;
   kf_cov_t [KfCovMax-1:0] cov_d4;
 
-  otf_kf_delay #(.W($bits(par) + $bits(cov)), .N(4)) u_state_d (
+  otf_kf_delay #(
+      .W($bits(par) + $bits(cov)),
+      .N(4)
+  ) u_state_d (
       .clk(clk),
       .d  ({par, cov}),
       .q  ({par_d4, cov_d4})
@@ -164,13 +178,13 @@ module otf_kf_apply
     par_out <= '0;
     cov_out <= '0;
     for (int i = 0; i < NP; i++) begin
-      sum = KfGainW'(par_d4[i]) + KfGainW'(state_t[i][0]) + KfGainW'(state_t[i][1]);
+      sum  = KfGainW'(par_d4[i]) + KfGainW'(state_t[i][0]) + KfGainW'(state_t[i][1]);
       over = over || kf_over(sum, KfParW);
       par_out[i] <= KfParW'(kf_clamp(sum, KfParW));
       for (int j = i; j < NP; j++) begin
-        sum = KfGainW'(cov_d4[kf_tri(i, j)]) - KfGainW'(cov_t[i][j][0]) - KfGainW'(cov_t[i][j][1]);
+        sum  = KfGainW'(cov_d4[kf_tri(i, j)]) - KfGainW'(cov_t[i][j][0]) - KfGainW'(cov_t[i][j][1]);
         over = over || kf_over(sum, KfCovW);
-        sum = kf_clamp(sum, KfCovW);
+        sum  = kf_clamp(sum, KfCovW);
         if (i == j && sum < 1) begin
           over = 1'b1;
           sum  = 1;

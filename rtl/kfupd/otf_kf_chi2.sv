@@ -4,21 +4,21 @@ module otf_kf_chi2
   import otf_pkg::*;
   import otf_kf_pkg::*;
 (
-    input  logic                       clk,
-    input  logic signed [ KfResW-1:0]  rp,
-    input  logic signed [ KfResW-1:0]  rz,
-    input  logic signed [ KfExpW-1:0]  e0,
-    input  logic signed [ KfExpW-1:0]  e1,
-    input  logic        [ KfExpW-1:0]  n,
-    input  logic signed [KfMantW-1:0]  inv00,
-    input  logic signed [KfMantW-1:0]  inv01,
-    input  logic signed [KfMantW-1:0]  inv11,
-    input  logic        [   Chi2W-1:0] chi2_rphi,
-    input  logic        [   Chi2W-1:0] chi2_rz,
-    output logic        [   Chi2W-1:0] dchi2_rphi,
-    output logic        [   Chi2W-1:0] dchi2_rz,
-    output logic        [   Chi2W-1:0] chi2_rphi_out,
-    output logic        [   Chi2W-1:0] chi2_rz_out
+    input  logic                      clk,
+    input  logic signed [ KfResW-1:0] rp,
+    input  logic signed [ KfResW-1:0] rz,
+    input  logic signed [ KfExpW-1:0] e0,
+    input  logic signed [ KfExpW-1:0] e1,
+    input  logic        [ KfExpW-1:0] n,
+    input  logic signed [KfMantW-1:0] inv00,
+    input  logic signed [KfMantW-1:0] inv01,
+    input  logic signed [KfMantW-1:0] inv11,
+    input  logic        [  Chi2W-1:0] chi2_rphi,
+    input  logic        [  Chi2W-1:0] chi2_rz,
+    output logic        [  Chi2W-1:0] dchi2_rphi,
+    output logic        [  Chi2W-1:0] dchi2_rz,
+    output logic        [  Chi2W-1:0] chi2_rphi_out,
+    output logic        [  Chi2W-1:0] chi2_rz_out
 );
 
   localparam int unsigned VW = KfMantW + 1;
@@ -41,27 +41,41 @@ module otf_kf_chi2
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < KfMeasW; k++) begin
-      w_q[k] <= KfPullW'(kf_clamp((w_sh_q[k] >= 1) ? ((w_first[k] + 1) >>> 1) : w_first[k], KfPullW));
+      w_q[k] <=
+          KfPullW'(kf_clamp((w_sh_q[k] >= 1) ? ((w_first[k] + 1) >>> 1) : w_first[k], KfPullW));
     end
   end
 
   // Weight the pulls by the inverse
   logic signed [KfMantW-1:0] inv_d2[KfMeasW][KfMeasW];
+  logic signed [KfMantW-1:0] inv00_d2;
+  logic signed [KfMantW-1:0] inv01_d2;
+  logic signed [KfMantW-1:0] inv11_d2;
   logic signed [KfMantW+KfPullW:0] vp_p[KfMeasW][KfMeasW];
   logic signed [VW-1:0] v_q[KfMeasW];
   logic signed [KfPullW-1:0] w_d5[KfMeasW];
 
-  otf_kf_delay #(.W(3 * KfMantW), .N(2)) u_inv_d (
+  otf_kf_delay #(
+      .W(3 * KfMantW),
+      .N(2)
+  ) u_inv_d (
       .clk(clk),
       .d  ({inv00, inv01, inv11}),
-      .q  ({inv_d2[0][0], inv_d2[0][1], inv_d2[1][1]})
+      .q  ({inv00_d2, inv01_d2, inv11_d2})
   );
 
-  assign inv_d2[1][0] = inv_d2[0][1];
+  assign inv_d2[0][0] = inv00_d2;
+  assign inv_d2[0][1] = inv01_d2;
+  assign inv_d2[1][0] = inv01_d2;
+  assign inv_d2[1][1] = inv11_d2;
 
   for (genvar j = 0; j < KfMeasW; j++) begin : g_row
     for (genvar k = 0; k < KfMeasW; k++) begin : g_col
-      otf_kf_mul #(.AW(KfMantW), .BW(KfPullW), .CW(2)) u_vp (
+      otf_kf_mul #(
+          .AW(KfMantW),
+          .BW(KfPullW),
+          .CW(2)
+      ) u_vp (
           .clk(clk),
           .a  (inv_d2[j][k]),
           .b  (w_q[k]),
@@ -77,7 +91,10 @@ module otf_kf_chi2
     end
   end
 
-  otf_kf_delay #(.W(2 * KfPullW), .N(3)) u_w_d (
+  otf_kf_delay #(
+      .W(2 * KfPullW),
+      .N(3)
+  ) u_w_d (
       .clk(clk),
       .d  ({w_q[0], w_q[1]}),
       .q  ({w_d5[0], w_d5[1]})
@@ -93,7 +110,11 @@ module otf_kf_chi2
   logic [Chi2W-1:0] chi2_d8[KfMeasW];
 
   for (genvar j = 0; j < KfMeasW; j++) begin : g_inc
-    otf_kf_mul #(.AW(VW), .BW(KfPullW), .CW(2)) u_e (
+    otf_kf_mul #(
+        .AW(VW),
+        .BW(KfPullW),
+        .CW(2)
+    ) u_e (
         .clk(clk),
         .a  (v_q[j]),
         .b  (w_d5[j]),
@@ -102,13 +123,19 @@ module otf_kf_chi2
     );
   end
 
-  otf_kf_delay #(.W(KfExpW), .N(7)) u_n_d (
+  otf_kf_delay #(
+      .W(KfExpW),
+      .N(7)
+  ) u_n_d (
       .clk(clk),
       .d  (n),
       .q  (n_d7)
   );
 
-  otf_kf_delay #(.W(2 * Chi2W), .N(9)) u_chi2_d (
+  otf_kf_delay #(
+      .W(2 * Chi2W),
+      .N(9)
+  ) u_chi2_d (
       .clk(clk),
       .d  ({chi2_rphi, chi2_rz}),
       .q  ({chi2_d8[0], chi2_d8[1]})
@@ -145,7 +172,7 @@ module otf_kf_chi2
   always_ff @(posedge clk) begin
     logic [Chi2W:0] total;
     dchi2_rphi <= inc_q[0];
-    dchi2_rz <= inc_q[1];
+    dchi2_rz   <= inc_q[1];
     total = {1'b0, chi2_d8[0]} + {1'b0, inc_q[0]};
     chi2_rphi_out <= total[Chi2W] ? Chi2W'(Chi2Max) : total[Chi2W-1:0];
     total = {1'b0, chi2_d8[1]} + {1'b0, inc_q[1]};

@@ -6,12 +6,18 @@ module otf_kf_export
 #(
     parameter int unsigned NUM_COLS = NumCols,
     parameter int unsigned NUM_ROWS = NumRows,
+    // The d0 field stays zero until the five-parameter fit is built
+    // verilator lint_off UNUSEDPARAM
     parameter bit          FIT_D0   = 1'b0
+    // verilator lint_on UNUSEDPARAM
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
     input  logic                      in_valid,
+    // The export reads the parameters, the chi-squares and the flag of the state
+    // verilator lint_off UNUSEDSIGNAL
     input  kf_state_t                 state,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic        [RadiusW-1:0] ref_radius,
     output logic                      out_valid,
     output logic signed [       15:0] qopt,
@@ -36,8 +42,11 @@ module otf_kf_export
   localparam int unsigned Chi2WordMax = (1 << 14) - 1;
 
   if (StFields + 1 != KfExportLatency) begin : g_latency_check
-    $error("otf_kf_export: stage plan gives %0d cycles, KfExportLatency is %0d", StFields + 1,
-           KfExportLatency);
+    $error(
+        "otf_kf_export: stage plan gives %0d cycles, KfExportLatency is %0d",
+        StFields + 1,
+        KfExportLatency
+    );
   end
 
   // Valid pipeline
@@ -50,30 +59,31 @@ module otf_kf_export
 
   assign out_valid = valid_q[KfExportLatency];
 
-  // Register the state
-  kf_state_t state_q;
+  // Register the parts of the state in use
+  kf_par_t [KfParBase-1:0] par_q;
+  logic [Chi2W-1:0] chi2_rphi_q;
+  logic [Chi2W-1:0] chi2_rz_q;
+  logic sat_q;
   logic [RadiusW-1:0] rt_q;
 
   always_ff @(posedge clk) begin
-    state_q <= state;
+    for (int p = 0; p < KfParBase; p++) par_q[p] <= state.par[p];
+    chi2_rphi_q <= state.chi2_rphi;
+    chi2_rz_q <= state.chi2_rz;
+    sat_q <= state.sat;
     rt_q <= ref_radius;
   end
 
   // Evaluate the helix at the beam line
-  kf_par_t [KfParBase-1:0] pred_par;
   logic signed [KfJacW-1:0] h0_unused;
   logic signed [KfJacW-1:0] len_unused;
   logic signed [KfResW-1:0] rp;
   logic signed [KfResW-1:0] rz;
   logic pred_sat;
 
-  for (genvar p = 0; p < KfParBase; p++) begin : g_pred_par
-    assign pred_par[p] = state_q.par[p];
-  end
-
   otf_kf_predict u_predict (
       .clk(clk),
-      .par(pred_par),
+      .par(par_q),
       .r  ('0),
       .rt (rt_q),
       .phi('0),
@@ -87,13 +97,17 @@ module otf_kf_export
 
   // Convert phi0 to radians
   logic signed [KfResW:0] phi0f;
-  logic signed [KfResW+19:0] phi0_p;
+  logic signed [KfResW+20:0] phi0_p;
   logic signed [KfResW:0] z0f_d2;
   logic pred_sat_d2;
 
   assign phi0f = -(KfResW + 1)'(rp);
 
-  otf_kf_mul #(.AW(KfResW + 1), .BW(19), .CW(28)) u_phi0 (
+  otf_kf_mul #(
+      .AW(KfResW + 1),
+      .BW(19),
+      .CW(28)
+  ) u_phi0 (
       .clk(clk),
       .a  (phi0f),
       .b  (19'(KfPic)),
@@ -101,14 +115,27 @@ module otf_kf_export
       .p  (phi0_p)
   );
 
-  otf_kf_delay #(.W(KfResW + 2), .N(2)) u_z0_d (
+  otf_kf_delay #(
+      .W(KfResW + 2),
+      .N(2)
+  ) u_z0_d (
       .clk(clk),
       .d  ({-(KfResW + 1)'(rz), pred_sat}),
       .q  ({z0f_d2, pred_sat_d2})
   );
 
   // Form the fields from the delayed state
-  kf_state_t state_d;
+  typedef struct packed {
+    kf_par_t qopt;
+    kf_par_t phit;
+    kf_par_t cot;
+    logic [Chi2W-1:0] chi2_rphi;
+    logic [Chi2W-1:0] chi2_rz;
+    logic sat;
+  } fields_t;
+
+  fields_t fields_q;
+  fields_t state_d;
   logic signed [KfGainW-1:0] qopt_raw;
   logic signed [KfGainW-1:0] phi0_raw;
   logic signed [KfGainW-1:0] cot_raw;
@@ -116,18 +143,30 @@ module otf_kf_export
   logic signed [GridW-1:0] col_raw;
   logic signed [GridW-1:0] row_raw;
 
-  otf_kf_delay #(.W($bits(kf_state_t)), .N(StFields - StPred)) u_state_d (
+  assign fields_q = '{
+          qopt: par_q[0],
+          phit: par_q[1],
+          cot: par_q[2],
+          chi2_rphi: chi2_rphi_q,
+          chi2_rz: chi2_rz_q,
+          sat: sat_q
+      };
+
+  otf_kf_delay #(
+      .W($bits(fields_t)),
+      .N(StFields - StPred)
+  ) u_state_d (
       .clk(clk),
-      .d  (state_q),
+      .d  (fields_q),
       .q  (state_d)
   );
 
-  assign qopt_raw = kf_rshr(KfGainW'($signed(state_d.par[0])), 9);
+  assign qopt_raw = kf_rshr(KfGainW'(state_d.qopt), 9);
   assign phi0_raw = KfGainW'(phi0_p >>> 27);
-  assign cot_raw  = kf_rshr(KfGainW'($signed(state_d.par[2])), 9);
+  assign cot_raw  = kf_rshr(KfGainW'(state_d.cot), 9);
   assign z0_raw   = kf_rshr(KfGainW'(z0f_d2), 8);
-  assign col_raw  = (GridW'($signed(state_d.par[0])) * ColScale + (GridW'(1) <<< 24) * NUM_COLS) >>> 25;
-  assign row_raw  = (GridW'($signed(state_d.par[1])) * RowScale + (GridW'(1) <<< 28) * NUM_ROWS) >>> 29;
+  assign col_raw  = (GridW'(state_d.qopt) * ColScale + (GridW'(1) <<< 24) * NUM_COLS) >>> 25;
+  assign row_raw  = (GridW'(state_d.phit) * RowScale + (GridW'(1) <<< 28) * NUM_ROWS) >>> 29;
 
   always_ff @(posedge clk) begin
     qopt <= 16'(kf_clamp(qopt_raw, 16));
@@ -137,13 +176,20 @@ module otf_kf_export
     d0 <= '0;
     chi2_rphi <= (state_d.chi2_rphi > Chi2W'(Chi2WordMax)) ? 14'(Chi2WordMax) : state_d.chi2_rphi[13:0];
     chi2_rz <= (state_d.chi2_rz > Chi2W'(Chi2WordMax)) ? 14'(Chi2WordMax) : state_d.chi2_rz[13:0];
-    sat <= state_d.sat || pred_sat_d2 || kf_over(qopt_raw, 16) || kf_over(phi0_raw, 18)
-        || kf_over(cot_raw, 16) || kf_over(z0_raw, 16);
+    sat <= state_d.sat || pred_sat_d2 || kf_over(
+        qopt_raw, 16
+    ) || kf_over(
+        phi0_raw, 18
+    ) || kf_over(
+        cot_raw, 16
+    ) || kf_over(
+        z0_raw, 16
+    );
     col <= ColW'(col_raw);
     row <= RowW'(row_raw);
     on_grid <= (col_raw >= 0) && (col_raw < GridW'(NUM_COLS)) && (row_raw >= 0)
         && (row_raw < GridW'(NUM_ROWS));
-    phit <= PhiW'(kf_rshr(KfGainW'($signed(state_d.par[1])), 9));
+    phit <= PhiW'(kf_rshr(KfGainW'(state_d.phit), 9));
   end
 
 endmodule

@@ -6,15 +6,15 @@ module otf_kf_gain
 #(
     parameter int unsigned NP = KfParBase
 ) (
-    input  logic                        clk,
-    input  logic signed [   KfUW-1:0]   u    [NP][KfMeasW],
-    input  logic signed [KfMantW-1:0]   inv00,
-    input  logic signed [KfMantW-1:0]   inv01,
-    input  logic signed [KfMantW-1:0]   inv11,
-    input  logic signed [ KfExpW-1:0]   e0,
-    input  logic signed [ KfExpW-1:0]   e1,
-    output logic signed [KfMantW-1:0]   kap  [NP][KfMeasW],
-    output logic        [ KfExpW-1:0]   f    [NP][KfMeasW]
+    input  logic                      clk,
+    input  logic signed [   KfUW-1:0] u    [NP][KfMeasW],
+    input  logic signed [KfMantW-1:0] inv00,
+    input  logic signed [KfMantW-1:0] inv01,
+    input  logic signed [KfMantW-1:0] inv11,
+    input  logic signed [ KfExpW-1:0] e0,
+    input  logic signed [ KfExpW-1:0] e1,
+    output logic signed [KfMantW-1:0] kap  [NP][KfMeasW],
+    output logic        [ KfExpW-1:0] f    [NP][KfMeasW]
 );
 
   localparam int unsigned PW = KfUW + KfMantW + 1;
@@ -28,7 +28,10 @@ module otf_kf_gain
   assign inv[1][0] = inv01;
   assign inv[1][1] = inv11;
 
-  otf_kf_delay #(.W(2 * KfExpW), .N(2)) u_e_d (
+  otf_kf_delay #(
+      .W(2 * KfExpW),
+      .N(2)
+  ) u_e_d (
       .clk(clk),
       .d  ({e0, e1}),
       .q  ({e0_d2, e1_d2})
@@ -44,7 +47,11 @@ module otf_kf_gain
 
       // Multiply U by the columns of the inverse
       for (genvar j = 0; j < KfMeasW; j++) begin : g_term
-        otf_kf_mul #(.AW(KfUW), .BW(KfMantW), .CW(2)) u_prod (
+        otf_kf_mul #(
+            .AW(KfUW),
+            .BW(KfMantW),
+            .CW(2)
+        ) u_prod (
             .clk(clk),
             .a  (u[i][j]),
             .b  (inv[j][k]),

@@ -6,17 +6,17 @@ module otf_kf_innov
 #(
     parameter int unsigned NP = KfParBase
 ) (
-    input  logic                                  clk,
-    input  logic signed [KfJacW-1:0]              h0,
-    input  logic signed [KfJacW-1:0]              len,
-    input  kf_cov_t     [KfCovMax-1:0]            cov,
-    input  logic        [ KfVarW-1:0]             v0,
-    input  logic        [ KfVarW-1:0]             v1,
-    output logic signed [   KfUW-1:0]             u   [NP][KfMeasW],
-    output logic signed [   KfSW-1:0]             s00,
-    output logic signed [   KfSW-1:0]             s01,
-    output logic signed [   KfSW-1:0]             s11,
-    output logic                                  sat
+    input  logic                       clk,
+    input  logic signed [  KfJacW-1:0] h0,
+    input  logic signed [  KfJacW-1:0] len,
+    input  kf_cov_t     [KfCovMax-1:0] cov,
+    input  logic        [  KfVarW-1:0] v0,
+    input  logic        [  KfVarW-1:0] v1,
+    output logic signed [    KfUW-1:0] u  [NP][KfMeasW],
+    output logic signed [    KfSW-1:0] s00,
+    output logic signed [    KfSW-1:0] s01,
+    output logic signed [    KfSW-1:0] s11,
+    output logic                       sat
 );
 
   localparam int unsigned UCW = KfCovW + 15;
@@ -30,7 +30,11 @@ module otf_kf_innov
   logic [NP-1:0] u_over;
 
   for (genvar i = 0; i < NP; i++) begin : g_u
-    otf_kf_mul #(.AW(KfCovW), .BW(KfJacW), .CW(UCW)) u_phi (
+    otf_kf_mul #(
+        .AW(KfCovW),
+        .BW(KfJacW),
+        .CW(UCW)
+    ) u_phi (
         .clk(clk),
         .a  (cov[kf_tri(i, 0)]),
         .b  (h0),
@@ -38,7 +42,11 @@ module otf_kf_innov
         .p  (u_p[i][0])
     );
 
-    otf_kf_mul #(.AW(KfCovW), .BW(KfJacW), .CW(UCW)) u_z (
+    otf_kf_mul #(
+        .AW(KfCovW),
+        .BW(KfJacW),
+        .CW(UCW)
+    ) u_z (
         .clk(clk),
         .a  (cov[kf_tri(i, 2)]),
         .b  (len),
@@ -60,7 +68,10 @@ module otf_kf_innov
   logic [KfVarW-1:0] v0_d2;
   logic [KfVarW-1:0] v1_d2;
 
-  otf_kf_delay #(.W(2 * KfJacW + 2 * KfVarW), .N(2)) u_jac_d (
+  otf_kf_delay #(
+      .W(2 * KfJacW + 2 * KfVarW),
+      .N(2)
+  ) u_jac_d (
       .clk(clk),
       .d  ({h0, len, v0, v1}),
       .q  ({h0_d2, len_d2, v0_d2, v1_d2})
@@ -71,7 +82,11 @@ module otf_kf_innov
   logic signed [SPW-1:0] s01_p;
   logic signed [SPW-1:0] s11_p;
 
-  otf_kf_mul #(.AW(KfUW), .BW(KfJacW), .CW(SCW)) u_s00 (
+  otf_kf_mul #(
+      .AW(KfUW),
+      .BW(KfJacW),
+      .CW(SCW)
+  ) u_s00 (
       .clk(clk),
       .a  (u[0][0]),
       .b  (h0_d2),
@@ -79,7 +94,11 @@ module otf_kf_innov
       .p  (s00_p)
   );
 
-  otf_kf_mul #(.AW(KfUW), .BW(KfJacW), .CW(SCW)) u_s01 (
+  otf_kf_mul #(
+      .AW(KfUW),
+      .BW(KfJacW),
+      .CW(SCW)
+  ) u_s01 (
       .clk(clk),
       .a  (u[0][1]),
       .b  (h0_d2),
@@ -87,7 +106,11 @@ module otf_kf_innov
       .p  (s01_p)
   );
 
-  otf_kf_mul #(.AW(KfUW), .BW(KfJacW), .CW(SCW)) u_s11 (
+  otf_kf_mul #(
+      .AW(KfUW),
+      .BW(KfJacW),
+      .CW(SCW)
+  ) u_s11 (
       .clk(clk),
       .a  (u[2][1]),
       .b  (len_d2),
@@ -101,7 +124,10 @@ module otf_kf_innov
   logic signed [KfSW-1:0] s01_raw;
   logic signed [KfSW-1:0] s11_raw;
 
-  otf_kf_delay #(.W(1), .N(2)) u_uflag_d (
+  otf_kf_delay #(
+      .W(1),
+      .N(2)
+  ) u_uflag_d (
       .clk(clk),
       .d  (|u_over),
       .q  (u_flag_d4)

@@ -4,17 +4,17 @@ module otf_kf_inverse
   import otf_pkg::*;
   import otf_kf_pkg::*;
 (
-    input  logic                       clk,
-    input  logic signed [   KfSW-1:0]  s00,
-    input  logic signed [   KfSW-1:0]  s01,
-    input  logic signed [   KfSW-1:0]  s11,
-    output logic signed [ KfMantW-1:0] inv00,
-    output logic signed [ KfMantW-1:0] inv01,
-    output logic signed [ KfMantW-1:0] inv11,
-    output logic signed [  KfExpW-1:0] e0,
-    output logic signed [  KfExpW-1:0] e1,
-    output logic        [  KfExpW-1:0] n,
-    output logic                       sat
+    input  logic                      clk,
+    input  logic signed [   KfSW-1:0] s00,
+    input  logic signed [   KfSW-1:0] s01,
+    input  logic signed [   KfSW-1:0] s11,
+    output logic signed [KfMantW-1:0] inv00,
+    output logic signed [KfMantW-1:0] inv01,
+    output logic signed [KfMantW-1:0] inv11,
+    output logic signed [ KfExpW-1:0] e0,
+    output logic signed [ KfExpW-1:0] e1,
+    output logic        [ KfExpW-1:0] n,
+    output logic                      sat
 );
 
   localparam int unsigned MW = KfMantW;
@@ -23,7 +23,7 @@ module otf_kf_inverse
 
   // Variable shift right (or left for a negative amount)
   function automatic logic signed [KfGainW-1:0] shf(input logic signed [KfGainW-1:0] x,
-                                                   input int amount);
+                                                    input int amount);
     return (amount >= 0) ? (x >>> amount) : (x <<< (-amount));
   endfunction
 
@@ -59,7 +59,11 @@ module otf_kf_inverse
   logic flag_d3;
   logic flag_q4;
 
-  otf_kf_mul #(.AW(MW), .BW(MW), .CW(2)) u_ab (
+  otf_kf_mul #(
+      .AW(MW),
+      .BW(MW),
+      .CW(2)
+  ) u_ab (
       .clk(clk),
       .a  (a_q),
       .b  (b_q),
@@ -67,7 +71,11 @@ module otf_kf_inverse
       .p  (ab_p)
   );
 
-  otf_kf_mul #(.AW(MW), .BW(MW), .CW(2)) u_cc (
+  otf_kf_mul #(
+      .AW(MW),
+      .BW(MW),
+      .CW(2)
+  ) u_cc (
       .clk(clk),
       .a  (c_q),
       .b  (c_q),
@@ -75,7 +83,10 @@ module otf_kf_inverse
       .p  (cc_p)
   );
 
-  otf_kf_delay #(.W(1), .N(2)) u_cflag_d (
+  otf_kf_delay #(
+      .W(1),
+      .N(2)
+  ) u_cflag_d (
       .clk(clk),
       .d  (c_flag_q),
       .q  (flag_d3)
@@ -129,7 +140,11 @@ module otf_kf_inverse
   logic signed [MW-1:0] md_d9;
   logic signed [YW-1:0] y1;
 
-  otf_kf_mul #(.AW(19), .BW(19), .CW(17)) u_newton1 (
+  otf_kf_mul #(
+      .AW(19),
+      .BW(19),
+      .CW(17)
+  ) u_newton1 (
       .clk(clk),
       .a  ($signed({1'b0, md_q7[25:8]})),
       .b  ($signed({1'b0, q0_q7})),
@@ -137,7 +152,10 @@ module otf_kf_inverse
       .p  (nq_p)
   );
 
-  otf_kf_delay #(.W(18 + MW), .N(2)) u_newton1_d (
+  otf_kf_delay #(
+      .W(18 + MW),
+      .N(2)
+  ) u_newton1_d (
       .clk(clk),
       .d  ({y0_q7, md_q7}),
       .q  ({y0_d9, md_d9})
@@ -147,11 +165,14 @@ module otf_kf_inverse
 
   // Take the second Newton step at full width
   logic signed [MW+YW:0] my_p;
-  logic signed [YW-1:0] y1_d11;
-  logic signed [KfGainW-1:0] t_raw;
-  logic signed [TW-1:0] t;
+  logic signed [ YW-1:0] y1_d11;
+  logic signed [ TW-1:0] t;
 
-  otf_kf_mul #(.AW(MW), .BW(YW), .CW(2)) u_newton2 (
+  otf_kf_mul #(
+      .AW(MW),
+      .BW(YW),
+      .CW(2)
+  ) u_newton2 (
       .clk(clk),
       .a  (md_d9),
       .b  (y1),
@@ -159,20 +180,26 @@ module otf_kf_inverse
       .p  (my_p)
   );
 
-  otf_kf_delay #(.W(YW), .N(2)) u_y1_d (
+  otf_kf_delay #(
+      .W(YW),
+      .N(2)
+  ) u_y1_d (
       .clk(clk),
       .d  (y1),
       .q  (y1_d11)
   );
 
-  assign t_raw = ((KfGainW'(1) <<< 44) + (KfGainW'(1) <<< 16) - KfGainW'(my_p)) >>> 17;
-  assign t     = TW'(t_raw);
+  assign t = TW'(((KfGainW'(1) <<< 44) + (KfGainW'(1) <<< 16) - KfGainW'(my_p)) >>> 17);
 
   logic signed [TW+YW:0] y2_p;
   logic signed [KfGainW-1:0] y2_raw;
   logic signed [MW-1:0] y2;
 
-  otf_kf_mul #(.AW(TW), .BW(YW), .CW(19)) u_y2 (
+  otf_kf_mul #(
+      .AW(TW),
+      .BW(YW),
+      .CW(19)
+  ) u_y2 (
       .clk(clk),
       .a  (t),
       .b  (y1_d11),
@@ -192,7 +219,10 @@ module otf_kf_inverse
   logic signed [2*MW:0] inv11_p;
   logic signed [2*MW+1:0] inv01_p;
 
-  otf_kf_delay #(.W(3 * MW), .N(12)) u_adj_d (
+  otf_kf_delay #(
+      .W(3 * MW),
+      .N(12)
+  ) u_adj_d (
       .clk(clk),
       .d  ({a_q, b_q, c_q}),
       .q  ({a_d13, b_d13, c_d13})
@@ -200,7 +230,11 @@ module otf_kf_inverse
 
   assign c_neg = -(MW + 1)'(c_d13);
 
-  otf_kf_mul #(.AW(MW), .BW(MW), .CW(27)) u_inv00 (
+  otf_kf_mul #(
+      .AW(MW),
+      .BW(MW),
+      .CW(27)
+  ) u_inv00 (
       .clk(clk),
       .a  (b_d13),
       .b  (y2),
@@ -208,7 +242,11 @@ module otf_kf_inverse
       .p  (inv00_p)
   );
 
-  otf_kf_mul #(.AW(MW), .BW(MW), .CW(27)) u_inv11 (
+  otf_kf_mul #(
+      .AW(MW),
+      .BW(MW),
+      .CW(27)
+  ) u_inv11 (
       .clk(clk),
       .a  (a_d13),
       .b  (y2),
@@ -216,7 +254,11 @@ module otf_kf_inverse
       .p  (inv11_p)
   );
 
-  otf_kf_mul #(.AW(MW + 1), .BW(MW), .CW(27)) u_inv01 (
+  otf_kf_mul #(
+      .AW(MW + 1),
+      .BW(MW),
+      .CW(27)
+  ) u_inv01 (
       .clk(clk),
       .a  (c_neg),
       .b  (y2),
@@ -230,19 +272,28 @@ module otf_kf_inverse
   logic signed [KfExpW-1:0] h1_d15;
   logic flag_d15;
 
-  otf_kf_delay #(.W(KfExpW), .N(9)) u_n_d (
+  otf_kf_delay #(
+      .W(KfExpW),
+      .N(9)
+  ) u_n_d (
       .clk(clk),
       .d  (n_q6),
       .q  (n_d15)
   );
 
-  otf_kf_delay #(.W(2 * KfExpW), .N(14)) u_h_d (
+  otf_kf_delay #(
+      .W(2 * KfExpW),
+      .N(14)
+  ) u_h_d (
       .clk(clk),
       .d  ({h0_q, h1_q}),
       .q  ({h0_d15, h1_d15})
   );
 
-  otf_kf_delay #(.W(1), .N(11)) u_flag_d (
+  otf_kf_delay #(
+      .W(1),
+      .N(11)
+  ) u_flag_d (
       .clk(clk),
       .d  (flag_q4),
       .q  (flag_d15)

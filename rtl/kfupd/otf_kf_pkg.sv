@@ -1,5 +1,7 @@
 // Kalman worker formats and constants
 
+// The worker, the seed, the export and their users each take part of this package
+// verilator lint_off UNUSEDPARAM
 package otf_kf_pkg;
   import otf_pkg::*;
 
@@ -30,7 +32,7 @@ package otf_kf_pkg;
   localparam int unsigned KfVarW = 17;
   localparam int unsigned KfExpW = 6;
   localparam int unsigned KfMantW = 27;
-  localparam int unsigned KfDetW = 54;
+  localparam int unsigned KfDetW = 55;
   localparam int unsigned KfGainW = 72;
   localparam int unsigned KfTermW = 40;
   localparam int unsigned KfPullW = 18;
@@ -74,7 +76,7 @@ package otf_kf_pkg;
 
   // Clamp to a signed width
   function automatic logic signed [KfGainW-1:0] kf_clamp(input logic signed [KfGainW-1:0] x,
-                                                       input int unsigned w);
+                                                         input int unsigned w);
     logic signed [KfGainW-1:0] hi;
     logic signed [KfGainW-1:0] lo;
     hi = (KfGainW'(1) <<< (w - 1)) - 1;
@@ -90,8 +92,9 @@ package otf_kf_pkg;
 
   // Round half up by a constant shift of at least one bit
   function automatic logic signed [KfGainW-1:0] kf_rshr(input logic signed [KfGainW-1:0] x,
-                                                      input int unsigned n);
+                                                        input int unsigned n);
     return (x + (KfGainW'(1) <<< (n - 1))) >>> n;
   endfunction
 
 endpackage
+// verilator lint_on UNUSEDPARAM

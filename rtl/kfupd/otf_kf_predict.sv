@@ -4,17 +4,17 @@ module otf_kf_predict
   import otf_pkg::*;
   import otf_kf_pkg::*;
 (
-    input  logic                          clk,
-    input  kf_par_t     [KfParBase-1:0]   par,
-    input  logic        [  RadiusW-1:0]   r,
-    input  logic        [  RadiusW-1:0]   rt,
-    input  logic signed [     PhiW-1:0]   phi,
-    input  logic signed [       ZW-1:0]   z,
-    output logic signed [   KfJacW-1:0]   h0,
-    output logic signed [   KfJacW-1:0]   len,
-    output logic signed [   KfResW-1:0]   rp,
-    output logic signed [   KfResW-1:0]   rz,
-    output logic                          sat
+    input  logic                        clk,
+    input  kf_par_t     [KfParBase-1:0] par,
+    input  logic        [  RadiusW-1:0] r,
+    input  logic        [  RadiusW-1:0] rt,
+    input  logic signed [     PhiW-1:0] phi,
+    input  logic signed [       ZW-1:0] z,
+    output logic signed [   KfJacW-1:0] h0,
+    output logic signed [   KfJacW-1:0] len,
+    output logic signed [   KfResW-1:0] rp,
+    output logic signed [   KfResW-1:0] rz,
+    output logic                        sat
 );
 
   localparam int unsigned RW = RadiusW + 1;
@@ -38,7 +38,11 @@ module otf_kf_predict
   logic signed [RW+18:0] krt_p;
   logic signed [KfParW+RW:0] e_p;
 
-  otf_kf_mul #(.AW(RW), .BW(18), .CW(17)) u_kr (
+  otf_kf_mul #(
+      .AW(RW),
+      .BW(18),
+      .CW(17)
+  ) u_kr (
       .clk(clk),
       .a  (r_s),
       .b  (18'(KfKr)),
@@ -46,7 +50,11 @@ module otf_kf_predict
       .p  (kr_p)
   );
 
-  otf_kf_mul #(.AW(RW), .BW(18), .CW(17)) u_krt (
+  otf_kf_mul #(
+      .AW(RW),
+      .BW(18),
+      .CW(17)
+  ) u_krt (
       .clk(clk),
       .a  (rt_s),
       .b  (18'(KfKr)),
@@ -54,7 +62,11 @@ module otf_kf_predict
       .p  (krt_p)
   );
 
-  otf_kf_mul #(.AW(KfParW), .BW(RW), .CW(2)) u_e (
+  otf_kf_mul #(
+      .AW(KfParW),
+      .BW(RW),
+      .CW(2)
+  ) u_e (
       .clk(clk),
       .a  (par[0]),
       .b  (dr),
@@ -74,7 +86,10 @@ module otf_kf_predict
   logic signed [XW-1:0] xt;
   logic x_flag;
 
-  otf_kf_delay #(.W(QW), .N(2)) u_qh_d (
+  otf_kf_delay #(
+      .W(QW),
+      .N(2)
+  ) u_qh_d (
       .clk(clk),
       .d  (qh),
       .q  (qh_d2)
@@ -83,7 +98,11 @@ module otf_kf_predict
   assign kr  = QW'(kr_p >>> 16);
   assign krt = QW'(krt_p >>> 16);
 
-  otf_kf_mul #(.AW(QW), .BW(QW), .CW(16)) u_x (
+  otf_kf_mul #(
+      .AW(QW),
+      .BW(QW),
+      .CW(16)
+  ) u_x (
       .clk(clk),
       .a  (kr),
       .b  (qh_d2),
@@ -91,7 +110,11 @@ module otf_kf_predict
       .p  (x_p)
   );
 
-  otf_kf_mul #(.AW(QW), .BW(QW), .CW(16)) u_xt (
+  otf_kf_mul #(
+      .AW(QW),
+      .BW(QW),
+      .CW(16)
+  ) u_xt (
       .clk(clk),
       .a  (krt),
       .b  (qh_d2),
@@ -111,7 +134,11 @@ module otf_kf_predict
   logic signed [XW-1:0] x2;
   logic signed [XW-1:0] xt2;
 
-  otf_kf_mul #(.AW(XW), .BW(XW), .CW(18)) u_x2 (
+  otf_kf_mul #(
+      .AW(XW),
+      .BW(XW),
+      .CW(18)
+  ) u_x2 (
       .clk(clk),
       .a  (x),
       .b  (x),
@@ -119,7 +146,11 @@ module otf_kf_predict
       .p  (x2_p)
   );
 
-  otf_kf_mul #(.AW(XW), .BW(XW), .CW(18)) u_xt2 (
+  otf_kf_mul #(
+      .AW(XW),
+      .BW(XW),
+      .CW(18)
+  ) u_xt2 (
       .clk(clk),
       .a  (xt),
       .b  (xt),
@@ -130,16 +161,20 @@ module otf_kf_predict
   assign x2  = XW'(x2_p >>> 17);
   assign xt2 = XW'(xt2_p >>> 17);
 
-  logic signed [2*XW:0] x4_p;
-  logic signed [2*XW:0] xt4_p;
+  logic signed [ 2*XW:0] x4_p;
+  logic signed [ 2*XW:0] xt4_p;
   logic signed [XW+18:0] x2g_p;
   logic signed [XW+18:0] xt2g_p;
   logic signed [XW+18:0] x2d_p;
   logic signed [XW+18:0] xt2d_p;
-  logic signed [XW-1:0] x4;
-  logic signed [XW-1:0] xt4;
+  logic signed [ XW-1:0] x4;
+  logic signed [ XW-1:0] xt4;
 
-  otf_kf_mul #(.AW(XW), .BW(XW), .CW(18)) u_x4 (
+  otf_kf_mul #(
+      .AW(XW),
+      .BW(XW),
+      .CW(18)
+  ) u_x4 (
       .clk(clk),
       .a  (x2),
       .b  (x2),
@@ -147,7 +182,11 @@ module otf_kf_predict
       .p  (x4_p)
   );
 
-  otf_kf_mul #(.AW(XW), .BW(XW), .CW(18)) u_xt4 (
+  otf_kf_mul #(
+      .AW(XW),
+      .BW(XW),
+      .CW(18)
+  ) u_xt4 (
       .clk(clk),
       .a  (xt2),
       .b  (xt2),
@@ -155,7 +194,11 @@ module otf_kf_predict
       .p  (xt4_p)
   );
 
-  otf_kf_mul #(.AW(XW), .BW(18), .CW(18)) u_x2g (
+  otf_kf_mul #(
+      .AW(XW),
+      .BW(18),
+      .CW(18)
+  ) u_x2g (
       .clk(clk),
       .a  (x2),
       .b  (18'(KfG1)),
@@ -163,7 +206,11 @@ module otf_kf_predict
       .p  (x2g_p)
   );
 
-  otf_kf_mul #(.AW(XW), .BW(18), .CW(18)) u_xt2g (
+  otf_kf_mul #(
+      .AW(XW),
+      .BW(18),
+      .CW(18)
+  ) u_xt2g (
       .clk(clk),
       .a  (xt2),
       .b  (18'(KfG1)),
@@ -171,7 +218,11 @@ module otf_kf_predict
       .p  (xt2g_p)
   );
 
-  otf_kf_mul #(.AW(XW), .BW(18), .CW(18)) u_x2d (
+  otf_kf_mul #(
+      .AW(XW),
+      .BW(18),
+      .CW(18)
+  ) u_x2d (
       .clk(clk),
       .a  (x2),
       .b  (18'(KfD1)),
@@ -179,7 +230,11 @@ module otf_kf_predict
       .p  (x2d_p)
   );
 
-  otf_kf_mul #(.AW(XW), .BW(18), .CW(18)) u_xt2d (
+  otf_kf_mul #(
+      .AW(XW),
+      .BW(18),
+      .CW(18)
+  ) u_xt2d (
       .clk(clk),
       .a  (xt2),
       .b  (18'(KfD1)),
@@ -195,12 +250,16 @@ module otf_kf_predict
   logic signed [XW+19:0] gt_p;
   logic signed [XW+19:0] gp_p;
   logic signed [XW+19:0] gpt_p;
-  logic signed [XW-1:0] g;
-  logic signed [XW-1:0] gt;
-  logic signed [XW-1:0] gp;
-  logic signed [XW-1:0] gpt;
+  logic signed [ XW-1:0] g;
+  logic signed [ XW-1:0] gt;
+  logic signed [ XW-1:0] gp;
+  logic signed [ XW-1:0] gpt;
 
-  otf_kf_mul #(.AW(XW), .BW(18), .CW(XW + 19)) u_g (
+  otf_kf_mul #(
+      .AW(XW),
+      .BW(18),
+      .CW(XW + 19)
+  ) u_g (
       .clk(clk),
       .a  (x4),
       .b  (18'(KfG2)),
@@ -208,7 +267,11 @@ module otf_kf_predict
       .p  (g_p)
   );
 
-  otf_kf_mul #(.AW(XW), .BW(18), .CW(XW + 19)) u_gt (
+  otf_kf_mul #(
+      .AW(XW),
+      .BW(18),
+      .CW(XW + 19)
+  ) u_gt (
       .clk(clk),
       .a  (xt4),
       .b  (18'(KfG2)),
@@ -216,7 +279,11 @@ module otf_kf_predict
       .p  (gt_p)
   );
 
-  otf_kf_mul #(.AW(XW), .BW(18), .CW(XW + 19)) u_gp (
+  otf_kf_mul #(
+      .AW(XW),
+      .BW(18),
+      .CW(XW + 19)
+  ) u_gp (
       .clk(clk),
       .a  (x4),
       .b  (18'(KfD2)),
@@ -224,7 +291,11 @@ module otf_kf_predict
       .p  (gp_p)
   );
 
-  otf_kf_mul #(.AW(XW), .BW(18), .CW(XW + 19)) u_gpt (
+  otf_kf_mul #(
+      .AW(XW),
+      .BW(18),
+      .CW(XW + 19)
+  ) u_gpt (
       .clk(clk),
       .a  (xt4),
       .b  (18'(KfD2)),
@@ -238,20 +309,27 @@ module otf_kf_predict
   assign gpt = XW'(gpt_p >>> 17);
 
   // Scale the series terms by the radii
-  logic signed [RW-1:0] r_d10;
-  logic signed [RW-1:0] rt_d10;
+  logic signed [ RW-1:0] r_d10;
+  logic signed [ RW-1:0] rt_d10;
   logic signed [RW+XW:0] rg_p;
   logic signed [RW+XW:0] rtgt_p;
   logic signed [RW+XW:0] rgp_p;
   logic signed [RW+XW:0] rtgpt_p;
 
-  otf_kf_delay #(.W(2 * RW), .N(10)) u_radius_d (
+  otf_kf_delay #(
+      .W(2 * RW),
+      .N(10)
+  ) u_radius_d (
       .clk(clk),
       .d  ({r_s, rt_s}),
       .q  ({r_d10, rt_d10})
   );
 
-  otf_kf_mul #(.AW(RW), .BW(XW), .CW(2)) u_rg (
+  otf_kf_mul #(
+      .AW(RW),
+      .BW(XW),
+      .CW(2)
+  ) u_rg (
       .clk(clk),
       .a  (r_d10),
       .b  (g),
@@ -259,7 +337,11 @@ module otf_kf_predict
       .p  (rg_p)
   );
 
-  otf_kf_mul #(.AW(RW), .BW(XW), .CW(2)) u_rtgt (
+  otf_kf_mul #(
+      .AW(RW),
+      .BW(XW),
+      .CW(2)
+  ) u_rtgt (
       .clk(clk),
       .a  (rt_d10),
       .b  (gt),
@@ -267,7 +349,11 @@ module otf_kf_predict
       .p  (rtgt_p)
   );
 
-  otf_kf_mul #(.AW(RW), .BW(XW), .CW(2)) u_rgp (
+  otf_kf_mul #(
+      .AW(RW),
+      .BW(XW),
+      .CW(2)
+  ) u_rgp (
       .clk(clk),
       .a  (r_d10),
       .b  (gp),
@@ -275,7 +361,11 @@ module otf_kf_predict
       .p  (rgp_p)
   );
 
-  otf_kf_mul #(.AW(RW), .BW(XW), .CW(2)) u_rtgpt (
+  otf_kf_mul #(
+      .AW(RW),
+      .BW(XW),
+      .CW(2)
+  ) u_rtgpt (
       .clk(clk),
       .a  (rt_d10),
       .b  (gpt),
@@ -296,13 +386,19 @@ module otf_kf_predict
   logic signed [KfJacW-1:0] deriv_q;
   logic arc_flag_q;
 
-  otf_kf_delay #(.W(RW), .N(12)) u_dr_d (
+  otf_kf_delay #(
+      .W(RW),
+      .N(12)
+  ) u_dr_d (
       .clk(clk),
       .d  (dr),
       .q  (dr_d12)
   );
 
-  otf_kf_delay #(.W(1), .N(8)) u_xflag_d (
+  otf_kf_delay #(
+      .W(1),
+      .N(8)
+  ) u_xflag_d (
       .clk(clk),
       .d  (x_flag),
       .q  (x_flag_d12)
@@ -318,8 +414,13 @@ module otf_kf_predict
     corr_q <= KfJacW'(kf_clamp(corr_raw, KfJacW));
     len_q <= KfJacW'(kf_clamp(len_raw, KfJacW));
     deriv_q <= KfJacW'(kf_clamp(deriv_raw, KfJacW));
-    arc_flag_q <= x_flag_d12 || kf_over(corr_raw, KfJacW) || kf_over(len_raw, KfJacW)
-        || kf_over(deriv_raw, KfJacW);
+    arc_flag_q <= x_flag_d12 || kf_over(
+        corr_raw, KfJacW
+    ) || kf_over(
+        len_raw, KfJacW
+    ) || kf_over(
+        deriv_raw, KfJacW
+    );
   end
 
   // Turn D into the phi Jacobian and form q/pT times L and cot(theta) times L
@@ -339,31 +440,47 @@ module otf_kf_predict
   logic signed [KfJacW-1:0] len_d15;
   logic arc_flag_d15;
 
-  otf_kf_delay #(.W(2 * KfParW), .N(13)) u_par02_d (
+  otf_kf_delay #(
+      .W(2 * KfParW),
+      .N(13)
+  ) u_par02_d (
       .clk(clk),
       .d  ({par[0], par[2]}),
       .q  ({par0_d13, par2_d13})
   );
 
-  otf_kf_delay #(.W(KfParW + ZW), .N(15)) u_par3_d (
+  otf_kf_delay #(
+      .W(KfParW + ZW),
+      .N(15)
+  ) u_par3_d (
       .clk(clk),
       .d  ({par[3], z}),
       .q  ({par3_d15, z_d15})
   );
 
-  otf_kf_delay #(.W(KfParW + PhiW), .N(18)) u_par1_d (
+  otf_kf_delay #(
+      .W(KfParW + PhiW),
+      .N(18)
+  ) u_par1_d (
       .clk(clk),
       .d  ({par[1], phi}),
       .q  ({par1_d18, phi_d18})
   );
 
-  otf_kf_delay #(.W(KfParW + RW + 1), .N(11)) u_e_d (
+  otf_kf_delay #(
+      .W(KfParW + RW + 1),
+      .N(11)
+  ) u_e_d (
       .clk(clk),
       .d  (e_p),
       .q  (e_d13)
   );
 
-  otf_kf_mul #(.AW(KfJacW), .BW(18), .CW(18)) u_h0 (
+  otf_kf_mul #(
+      .AW(KfJacW),
+      .BW(18),
+      .CW(18)
+  ) u_h0 (
       .clk(clk),
       .a  (deriv_q),
       .b  (-18'(KfKba)),
@@ -371,7 +488,11 @@ module otf_kf_predict
       .p  (h0_p)
   );
 
-  otf_kf_mul #(.AW(KfParW), .BW(KfJacW), .CW(BendCW)) u_bend (
+  otf_kf_mul #(
+      .AW(KfParW),
+      .BW(KfJacW),
+      .CW(BendCW)
+  ) u_bend (
       .clk(clk),
       .a  (par0_d13),
       .b  (corr_q),
@@ -379,7 +500,11 @@ module otf_kf_predict
       .p  (bend_p)
   );
 
-  otf_kf_mul #(.AW(KfParW), .BW(KfJacW), .CW(16)) u_zc (
+  otf_kf_mul #(
+      .AW(KfParW),
+      .BW(KfJacW),
+      .CW(16)
+  ) u_zc (
       .clk(clk),
       .a  (par2_d13),
       .b  (len_q),
@@ -387,7 +512,10 @@ module otf_kf_predict
       .p  (zc_p)
   );
 
-  otf_kf_delay #(.W(KfJacW + 1), .N(2)) u_len_d (
+  otf_kf_delay #(
+      .W(KfJacW + 1),
+      .N(2)
+  ) u_len_d (
       .clk(clk),
       .d  ({len_q, arc_flag_q}),
       .q  ({len_d15, arc_flag_d15})
@@ -407,8 +535,13 @@ module otf_kf_predict
   always_ff @(posedge clk) begin
     bend_q <= KfParW'(kf_clamp(bend_raw, KfParW));
     rz_q <= KfResW'(kf_clamp(rz_raw, KfResW));
-    flag_q16 <= arc_flag_d15 || kf_over(h0_raw, KfJacW) || kf_over(bend_raw, KfParW)
-        || kf_over(rz_raw, KfResW);
+    flag_q16 <= arc_flag_d15 || kf_over(
+        h0_raw, KfJacW
+    ) || kf_over(
+        bend_raw, KfParW
+    ) || kf_over(
+        rz_raw, KfResW
+    );
   end
 
   // Bend phi and form the phi residual
@@ -417,7 +550,11 @@ module otf_kf_predict
   logic signed [KfResW-1:0] rz_d19;
   logic flag_d18;
 
-  otf_kf_mul #(.AW(KfParW), .BW(18), .CW(16)) u_pt (
+  otf_kf_mul #(
+      .AW(KfParW),
+      .BW(18),
+      .CW(16)
+  ) u_pt (
       .clk(clk),
       .a  (bend_q),
       .b  (18'(KfKba)),
@@ -425,13 +562,19 @@ module otf_kf_predict
       .p  (pt_p)
   );
 
-  otf_kf_delay #(.W(KfResW), .N(3)) u_rz_d (
+  otf_kf_delay #(
+      .W(KfResW),
+      .N(3)
+  ) u_rz_d (
       .clk(clk),
       .d  (rz_q),
       .q  (rz_d19)
   );
 
-  otf_kf_delay #(.W(1), .N(2)) u_flag_d (
+  otf_kf_delay #(
+      .W(1),
+      .N(2)
+  ) u_flag_d (
       .clk(clk),
       .d  (flag_q16),
       .q  (flag_d18)

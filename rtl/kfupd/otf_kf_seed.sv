@@ -8,14 +8,14 @@ module otf_kf_seed
     parameter int unsigned NUM_ROWS = NumRows,
     parameter bit          FIT_D0   = 1'b0
 ) (
-    input  logic            clk,
-    input  logic            rst_n,
-    input  logic            in_valid,
-    input  logic [ColW-1:0] col,
-    input  logic [RowW-1:0] row,
-    input  logic [KfParMax-1:0][KfCovW-1:0] seed_cov,
-    output logic            out_valid,
-    output kf_state_t       state
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 in_valid,
+    input  logic      [    ColW-1:0]             col,
+    input  logic      [    RowW-1:0]             row,
+    input  logic      [KfParMax-1:0][KfCovW-1:0] seed_cov,
+    output logic                                 out_valid,
+    output kf_state_t                            state
 );
 
   localparam int unsigned NP = FIT_D0 ? KfParMax : KfParBase;

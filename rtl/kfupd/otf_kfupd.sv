@@ -6,10 +6,10 @@ module otf_kfupd
 #(
     parameter bit FIT_D0 = 1'b0
 ) (
-    input  logic            clk,
-    input  logic            rst_n,
-    otf_cfg_if.unit         cfg,
-    otf_kf_if.worker        kf
+    input logic            clk,
+    input logic            rst_n,
+          otf_cfg_if.unit  cfg,
+          otf_kf_if.worker kf
 );
 
   localparam int unsigned NP = FIT_D0 ? KfParMax : KfParBase;
@@ -32,21 +32,23 @@ module otf_kfupd
 
   // Valid and tag pipeline
   logic [KfLatency:1] valid_q;
-  logic [KfTagW-1:0] tag_out;
+  logic [ KfTagW-1:0] tag_out;
 
   always_ff @(posedge clk) begin
     if (!rst_n) valid_q <= '0;
     else valid_q <= {valid_q[KfLatency-1:1], kf.req_valid};
   end
 
-  otf_kf_delay #(.W(KfTagW), .N(KfLatency)) u_tag_d (
+  otf_kf_delay #(
+      .W(KfTagW),
+      .N(KfLatency)
+  ) u_tag_d (
       .clk(clk),
       .d  (kf.req.tag),
       .q  (tag_out)
   );
 
   // Capture the request and the bank values it needs
-  bank_cfg_t bank_in;
   logic [LayerW-1:0] layer_c;
   logic [3:0] bucket_c;
   logic [KfParW-1:0] qopt_mag;
@@ -57,30 +59,28 @@ module otf_kfupd
   logic [LayerW-1:0] layer_q;
   logic [3:0] bucket_q;
 
-  assign bank_in  = cfg.bank[kf.req.bank];
   assign layer_c  = (kf.req.layer > LayerW'(NumLayers - 1)) ? LayerW'(NumLayers - 1) : kf.req.layer;
   assign qopt_mag = kf.req.state.par[0][KfParW-1] ? -kf.req.state.par[0] : kf.req.state.par[0];
-  assign bucket_c = (qopt_mag[KfParW-1:20] > 15) ? 4'd15 : 4'(qopt_mag[KfParW-1:20]);
+  assign bucket_c = ((qopt_mag >> 20) > 15) ? 4'd15 : 4'(qopt_mag >> 20);
 
   always_ff @(posedge clk) begin
     state_q  <= kf.req.state;
     hit_q    <= kf.req.hit;
-    rt_q     <= bank_in.ref_radius;
+    rt_q     <= cfg.bank[kf.req.bank].ref_radius;
     bank_q   <= kf.req.bank;
     layer_q  <= layer_c;
     bucket_q <= bucket_c;
   end
 
   // Look up the measurement variance
-  bank_cfg_t bank_sel;
   logic [KfVarW-1:0] v0_q;
   logic [KfVarW-1:0] v1_q;
 
-  assign bank_sel = cfg.bank[bank_q];
-
   always_ff @(posedge clk) begin
-    v0_q <= KfVarW'(bank_sel.hit_var_rphi[layer_q]) + KfVarW'(bank_sel.ms_rphi[layer_q][bucket_q]);
-    v1_q <= KfVarW'(bank_sel.hit_var_z[layer_q]) + KfVarW'(bank_sel.ms_z[layer_q][bucket_q]);
+    v0_q <= KfVarW'(cfg.bank[bank_q].hit_var_rphi[layer_q])
+        + KfVarW'(cfg.bank[bank_q].ms_rphi[layer_q][bucket_q]);
+    v1_q <= KfVarW'(cfg.bank[bank_q].hit_var_z[layer_q])
+        + KfVarW'(cfg.bank[bank_q].ms_z[layer_q][bucket_q]);
   end
 
   // Predict the hit
@@ -119,19 +119,27 @@ module otf_kfupd
   logic signed [KfSW-1:0] s11;
   logic innov_sat;
 
-  otf_kf_delay #(.W($bits(cov_innov)), .N(StInnov - 1)) u_cov_d (
+  otf_kf_delay #(
+      .W($bits(cov_innov)),
+      .N(StInnov - 1)
+  ) u_cov_d (
       .clk(clk),
       .d  (state_q.cov),
       .q  (cov_innov)
   );
 
-  otf_kf_delay #(.W(2 * KfVarW), .N(StInnov - StVar)) u_var_d (
+  otf_kf_delay #(
+      .W(2 * KfVarW),
+      .N(StInnov - StVar)
+  ) u_var_d (
       .clk(clk),
       .d  ({v0_q, v1_q}),
       .q  ({v0_innov, v1_innov})
   );
 
-  otf_kf_innov #(.NP(NP)) u_innov (
+  otf_kf_innov #(
+      .NP(NP)
+  ) u_innov (
       .clk(clk),
       .h0 (h0),
       .len(len),
@@ -183,13 +191,19 @@ module otf_kfupd
     end
   end
 
-  otf_kf_delay #(.W($bits(u_flat)), .N(StGain - StU)) u_u_gain_d (
+  otf_kf_delay #(
+      .W($bits(u_flat)),
+      .N(StGain - StU)
+  ) u_u_gain_d (
       .clk(clk),
       .d  (u_flat),
       .q  (u_gain_flat)
   );
 
-  otf_kf_delay #(.W($bits(u_flat)), .N(StApply - StGain)) u_u_apply_d (
+  otf_kf_delay #(
+      .W($bits(u_flat)),
+      .N(StApply - StGain)
+  ) u_u_apply_d (
       .clk(clk),
       .d  (u_gain_flat),
       .q  (u_apply_flat)
@@ -199,7 +213,9 @@ module otf_kfupd
   logic signed [KfMantW-1:0] kap[NP][KfMeasW];
   logic [KfExpW-1:0] f[NP][KfMeasW];
 
-  otf_kf_gain #(.NP(NP)) u_gain (
+  otf_kf_gain #(
+      .NP(NP)
+  ) u_gain (
       .clk  (clk),
       .u    (gain_u),
       .inv00(inv00),
@@ -225,31 +241,45 @@ module otf_kfupd
   kf_cov_t [KfCovMax-1:0] cov_out;
   logic apply_sat;
 
-  otf_kf_delay #(.W(3 * KfExpW), .N(StApply - StGain)) u_exp_d (
+  otf_kf_delay #(
+      .W(3 * KfExpW),
+      .N(StApply - StGain)
+  ) u_exp_d (
       .clk(clk),
       .d  ({n, e0, e1}),
       .q  ({n_apply, e0_apply, e1_apply})
   );
 
-  otf_kf_delay #(.W(2 * KfResW), .N(StGain - StRes)) u_res_gain_d (
+  otf_kf_delay #(
+      .W(2 * KfResW),
+      .N(StGain - StRes)
+  ) u_res_gain_d (
       .clk(clk),
       .d  ({rp, rz}),
       .q  ({rp_gain, rz_gain})
   );
 
-  otf_kf_delay #(.W(2 * KfResW), .N(StApply - StGain)) u_res_apply_d (
+  otf_kf_delay #(
+      .W(2 * KfResW),
+      .N(StApply - StGain)
+  ) u_res_apply_d (
       .clk(clk),
       .d  ({rp_gain, rz_gain}),
       .q  ({rp_apply, rz_apply})
   );
 
-  otf_kf_delay #(.W($bits(par_apply) + $bits(cov_apply)), .N(StApply - 1)) u_state_d (
+  otf_kf_delay #(
+      .W($bits(par_apply) + $bits(cov_apply)),
+      .N(StApply - 1)
+  ) u_state_d (
       .clk(clk),
       .d  ({state_q.par, state_q.cov}),
       .q  ({par_apply, cov_apply})
   );
 
-  otf_kf_apply #(.NP(NP)) u_apply (
+  otf_kf_apply #(
+      .NP(NP)
+  ) u_apply (
       .clk    (clk),
       .kap    (kap),
       .f      (f),
@@ -278,7 +308,10 @@ module otf_kfupd
   logic [Chi2W-1:0] chi2_rphi_out;
   logic [Chi2W-1:0] chi2_rz_out;
 
-  otf_kf_delay #(.W(2 * Chi2W), .N(StChi2 - 1)) u_chi2_in_d (
+  otf_kf_delay #(
+      .W(2 * Chi2W),
+      .N(StChi2 - 1)
+  ) u_chi2_in_d (
       .clk(clk),
       .d  ({state_q.chi2_rphi, state_q.chi2_rz}),
       .q  ({chi2_rphi_chi2, chi2_rz_chi2})
@@ -302,7 +335,10 @@ module otf_kfupd
       .chi2_rz_out  (chi2_rz_new)
   );
 
-  otf_kf_delay #(.W(4 * Chi2W), .N(StOut - StChi2 - KfChi2Lat)) u_chi2_out_d (
+  otf_kf_delay #(
+      .W(4 * Chi2W),
+      .N(StOut - StChi2 - KfChi2Lat)
+  ) u_chi2_out_d (
       .clk(clk),
       .d  ({dchi2_rphi, dchi2_rz, chi2_rphi_new, chi2_rz_new}),
       .q  ({dchi2_rphi_out, dchi2_rz_out, chi2_rphi_out, chi2_rz_out})
@@ -314,25 +350,37 @@ module otf_kfupd
   logic innov_sat_out;
   logic inv_sat_out;
 
-  otf_kf_delay #(.W(1), .N(StOut - 1)) u_parent_sat_d (
+  otf_kf_delay #(
+      .W(1),
+      .N(StOut - 1)
+  ) u_parent_sat_d (
       .clk(clk),
       .d  (state_q.sat),
       .q  (parent_sat_out)
   );
 
-  otf_kf_delay #(.W(1), .N(StOut - StRes)) u_pred_sat_d (
+  otf_kf_delay #(
+      .W(1),
+      .N(StOut - StRes)
+  ) u_pred_sat_d (
       .clk(clk),
       .d  (pred_sat),
       .q  (pred_sat_out)
   );
 
-  otf_kf_delay #(.W(1), .N(StOut - StInv)) u_innov_sat_d (
+  otf_kf_delay #(
+      .W(1),
+      .N(StOut - StInv)
+  ) u_innov_sat_d (
       .clk(clk),
       .d  (innov_sat),
       .q  (innov_sat_out)
   );
 
-  otf_kf_delay #(.W(1), .N(StOut - StGain)) u_inv_sat_d (
+  otf_kf_delay #(
+      .W(1),
+      .N(StOut - StGain)
+  ) u_inv_sat_d (
       .clk(clk),
       .d  (inv_sat),
       .q  (inv_sat_out)

@@ -1,17 +1,19 @@
 // Kalman worker checks
 
+// The checks read the covariance, the tag and the flag, so the other fields stay unread
+// verilator lint_off UNUSEDSIGNAL
 module otf_kfupd_checks
   import otf_pkg::*;
   import otf_kf_pkg::*;
 #(
     parameter bit FIT_D0 = 1'b0
 ) (
-    input logic      clk,
-    input logic      rst_n,
-    input logic      req_valid,
-    input kf_req_t   req,
-    input logic      res_valid,
-    input kf_res_t   res
+    input logic    clk,
+    input logic    rst_n,
+    input logic    req_valid,
+    input kf_req_t req,
+    input logic    res_valid,
+    input kf_res_t res
 );
 
   localparam int unsigned NP = FIT_D0 ? KfParMax : KfParBase;
@@ -48,7 +50,7 @@ module otf_kfupd_checks
   function automatic logic d0_zero(kf_state_t state);
     d0_zero = FIT_D0 || (state.par[KfParMax-1] == '0);
     for (int unsigned i = 0; i < KfParMax; i++) begin
-      if (!FIT_D0 && state.cov[kf_tri(i, KfParMax - 1)] != '0) d0_zero = 1'b0;
+      if (!FIT_D0 && state.cov[kf_tri(i, KfParMax-1)] != '0) d0_zero = 1'b0;
     end
   endfunction
 
@@ -85,7 +87,9 @@ module otf_kfupd_checks
 
   a_minors :
   assert property (@(posedge clk) disable iff (!rst_n)
-      res_valid && parent_ok_q[KfLatency-1] && !res.state.sat |-> minors_ok(res.state))
+      res_valid && parent_ok_q[KfLatency-1] && !res.state.sat |-> minors_ok(
+      res.state
+  ))
   else $error("2x2 principal minor negative, tag %0h", res.tag);
 
   a_d0_zero :
@@ -93,6 +97,7 @@ module otf_kfupd_checks
   else $error("d0 element not zero in the four-parameter fit, tag %0h", res.tag);
 
 endmodule
+// verilator lint_on UNUSEDSIGNAL
 
 bind otf_kfupd otf_kfupd_checks #(
     .FIT_D0(FIT_D0)

@@ -56,7 +56,9 @@ module tb_kfupd;
     fd = $fopen({dir, "/req.vec"}, "r");
     if (fd == 0) fail("req.vec missing");
     num_reqs = 0;
-    while ($fscanf(fd, "%d %h\n", gap, req) == 2) begin
+    while ($fscanf(
+        fd, "%d %h\n", gap, req
+    ) == 2) begin
       gaps[num_reqs] = gap;
       reqs[num_reqs] = req;
       num_reqs++;
@@ -65,7 +67,9 @@ module tb_kfupd;
     fd = $fopen({dir, "/res.vec"}, "r");
     if (fd == 0) fail("res.vec missing");
     num_res = 0;
-    while ($fscanf(fd, "%h\n", res) == 1) begin
+    while ($fscanf(
+        fd, "%h\n", res
+    ) == 1) begin
       exp_res[num_res] = res;
       num_res++;
     end
@@ -84,13 +88,29 @@ module tb_kfupd;
           $display("mismatch at result %0d tag %0h", results_seen, kf.res.tag);
           for (int p = 0; p < KfParMax; p++) begin
             if (kf.res.state.par[p] !== exp_res[results_seen].state.par[p])
-              $display("  par[%0d] got %0d expected %0d", p, $signed(kf.res.state.par[p]),
-                       $signed(exp_res[results_seen].state.par[p]));
+              $display(
+                  "  par[%0d] got %0d expected %0d",
+                  p,
+                  $signed(
+                      kf.res.state.par[p]
+                  ),
+                  $signed(
+                      exp_res[results_seen].state.par[p]
+                  )
+              );
           end
           for (int c = 0; c < KfCovMax; c++) begin
             if (kf.res.state.cov[c] !== exp_res[results_seen].state.cov[c])
-              $display("  cov[%0d] got %0d expected %0d", c, $signed(kf.res.state.cov[c]),
-                       $signed(exp_res[results_seen].state.cov[c]));
+              $display(
+                  "  cov[%0d] got %0d expected %0d",
+                  c,
+                  $signed(
+                      kf.res.state.cov[c]
+                  ),
+                  $signed(
+                      exp_res[results_seen].state.cov[c]
+                  )
+              );
           end
           $display("  chi2 got %0d %0d expected %0d %0d, dchi2 got %0d %0d expected %0d %0d",
                    kf.res.state.chi2_rphi, kf.res.state.chi2_rz,
@@ -171,8 +191,20 @@ module tb_kfupd;
       .phit      (ex_phit)
   );
 
-  assign exp_fields = {ex_qopt, ex_phi0, ex_cot, ex_z0, ex_d0, ex_chi2_rphi, ex_chi2_rz, ex_sat,
-                       ex_col, ex_row, ex_on_grid, ex_phit};
+  assign exp_fields = {
+    ex_qopt,
+    ex_phi0,
+    ex_cot,
+    ex_z0,
+    ex_d0,
+    ex_chi2_rphi,
+    ex_chi2_rz,
+    ex_sat,
+    ex_col,
+    ex_row,
+    ex_on_grid,
+    ex_phit
+  };
 
   task automatic run_seeds();
     int fd;
@@ -184,7 +216,9 @@ module tb_kfupd;
     fd = $fopen({dir, "/seed.vec"}, "r");
     if (fd == 0) fail("seed.vec missing");
     count = 0;
-    while ($fscanf(fd, "%h %h %h %h\n", col, row, bank, expected) == 4) begin
+    while ($fscanf(
+        fd, "%h %h %h %h\n", col, row, bank, expected
+    ) == 4) begin
       @(negedge clk);
       seed_in_valid = 1'b1;
       seed_col = ColW'(col);
@@ -227,14 +261,30 @@ module tb_kfupd;
     count = 0;
     fork
       begin
-        while ($fscanf(fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h\n", bank, state, f_qopt, f_phi0,
-                       f_cot, f_z0, f_d0, f_c1, f_c2, f_sat, f_col, f_row, f_grid, f_phit) == 14) begin
+        while ($fscanf(
+            fd,
+            "%h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+            bank,
+            state,
+            f_qopt,
+            f_phi0,
+            f_cot,
+            f_z0,
+            f_d0,
+            f_c1,
+            f_c2,
+            f_sat,
+            f_col,
+            f_row,
+            f_grid,
+            f_phit
+        ) == 14) begin
           @(negedge clk);
           exp_in_valid = 1'b1;
           exp_state = state;
           exp_bank = bank[0];
-          expected.push_back({f_qopt, f_phi0, f_cot, f_z0, f_d0, f_c1, f_c2, f_sat, f_col, f_row,
-                              f_grid, f_phit});
+          expected.push_back(
+              {f_qopt, f_phi0, f_cot, f_z0, f_d0, f_c1, f_c2, f_sat, f_col, f_row, f_grid, f_phit});
         end
         @(negedge clk);
         exp_in_valid = 1'b0;
@@ -247,8 +297,10 @@ module tb_kfupd;
             if (expected.size() == 0) fail("export result without input");
             if (exp_fields !== expected[0]) begin
               errors++;
-              if (errors <= 20) $display("export mismatch at %0d: got %h expected %h", count, exp_fields,
-                                         expected[0]);
+              if (errors <= 20)
+                $display(
+                    "export mismatch at %0d: got %h expected %h", count, exp_fields, expected[0]
+                );
             end
             void'(expected.pop_front());
             count++;
