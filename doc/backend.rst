@@ -20,7 +20,9 @@ The last rule removes duplicates. A track crosses two or three neighbouring bins
 candidate, and only the candidate whose bin contains the fitted (q/pT, phiT) survives.
 
 A kept track retires with ``accept`` = 1 and its track word. A rejected track retires with ``accept`` = 0.
-Retirements leave in the order in which the tracks arrived, and egress accepts one per cycle.
+Retirements leave in the order in which the tracks arrived, KfExportLatency + 3 cycles after the track is
+taken when egress is ready. Select holds up to 32 tracks between its input and its retirement FIFO and takes a
+new track only while one of those places is free, so it accepts one track per cycle as long as egress does.
 
 Track word flags
 ~~~~~~~~~~~~~~~~
@@ -32,7 +34,7 @@ Track word flags
    * - Flag
      - Value
    * - sat
-     - Saturation flag of the final state
+     - ``sat`` of otf_kf_export, which is the final state's flag ORed with the clamps of the export
    * - refit
      - The track was refitted (from the scheduler)
    * - overlap
@@ -71,8 +73,9 @@ Emission
 
 The head event is sent once its done handshake has been received and its retired count equals its candidate
 count. Its accepted tracks are sent in increasing candidate id, found one per cycle in the bitmap by a staged
-priority encoder, followed by its trailer. Egress starts the next event two cycles after the previous trailer
-is issued, so an event with *n* tracks occupies the output for *n* + 3 cycles when the output is not held off.
+priority encoder, followed by its trailer. An event with *n* tracks takes *n* + 3 cycles from the cycle after
+the previous trailer was issued to the issue of its own trailer, when it is complete and the output is not held
+off. A drop record of *m* events takes *m* + 1 cycles.
 
 The output is an AXI4-Stream master driven from registers. Once ``out_tvalid`` is high, ``out_tdata`` and
 ``out_tlast`` hold their values until a cycle in which ``out_tready`` is high. ``out_tlast`` is set on every

@@ -26,8 +26,11 @@ module otf_cfg_checks (
 );
 
   // Checks start once each reset has been seen, because the flops start random
+  // The flags live only in simulation and need a known start
+  /* verilator lint_off PROCASSINIT */
   bit apb_armed = 1'b0;
   bit dp_armed = 1'b0;
+  /* verilator lint_on PROCASSINIT */
 
   always @(posedge clk) begin
     if (!presetn) apb_armed <= 1'b1;
