@@ -1,6 +1,7 @@
 rtl/kfupd/otf_kf_pkg.sv
 rtl/kfupd/otf_kf_mul.sv
 rtl/kfupd/otf_kf_delay.sv
+rtl/kfupd/otf_kf_hold.sv
 rtl/kfupd/otf_kf_recip_rom.sv
 rtl/kfupd/otf_kf_predict.sv
 rtl/kfupd/otf_kf_innov.sv

@@ -119,13 +119,14 @@ module otf_kfupd
   logic signed [KfSW-1:0] s11;
   logic innov_sat;
 
-  otf_kf_delay #(
+  otf_kf_hold #(
       .W($bits(cov_innov)),
       .N(StInnov - 1)
-  ) u_cov_d (
-      .clk(clk),
-      .d  (state_q.cov),
-      .q  (cov_innov)
+  ) u_cov_hold (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (state_q.cov),
+      .q    (cov_innov)
   );
 
   otf_kf_delay #(
@@ -191,22 +192,24 @@ module otf_kfupd
     end
   end
 
-  otf_kf_delay #(
+  otf_kf_hold #(
       .W($bits(u_flat)),
       .N(StGain - StU)
-  ) u_u_gain_d (
-      .clk(clk),
-      .d  (u_flat),
-      .q  (u_gain_flat)
+  ) u_u_gain_hold (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (u_flat),
+      .q    (u_gain_flat)
   );
 
-  otf_kf_delay #(
+  otf_kf_hold #(
       .W($bits(u_flat)),
       .N(StApply - StGain)
-  ) u_u_apply_d (
-      .clk(clk),
-      .d  (u_gain_flat),
-      .q  (u_apply_flat)
+  ) u_u_apply_hold (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (u_gain_flat),
+      .q    (u_apply_flat)
   );
 
   // Compute the gain mantissas
@@ -268,13 +271,14 @@ module otf_kfupd
       .q  ({rp_apply, rz_apply})
   );
 
-  otf_kf_delay #(
+  otf_kf_hold #(
       .W($bits(par_apply) + $bits(cov_apply)),
       .N(StApply - 1)
-  ) u_state_d (
-      .clk(clk),
-      .d  ({state_q.par, state_q.cov}),
-      .q  ({par_apply, cov_apply})
+  ) u_state_hold (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    ({state_q.par, state_q.cov}),
+      .q    ({par_apply, cov_apply})
   );
 
   otf_kf_apply #(

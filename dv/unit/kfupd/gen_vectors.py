@@ -19,7 +19,7 @@ from otf_model import kfupd as kf  # noqa: E402
 from otf_model import regs  # noqa: E402
 
 SEED = 20261220
-NUM_TRACKS = 400
+NUM_TRACKS = 1000
 NUM_RANDOM_PSD = 1500
 NUM_RANDOM_RAW = 600
 NUM_SEEDS = 300
@@ -121,10 +121,10 @@ def track_hits(rng, qopt, phi0, cot, z0):
 
 def realistic(vec, rng, count):
     """Seeded candidates fitted layer by layer, chained through the model."""
-    worst = np.zeros(6)
+    errors = []
     sat_count = 0
     for t in range(count):
-        bank_id = t & 1
+        bank_id = 1 if t % 5 == 4 else 0
         bank = vec.banks[bank_id]
         inv_pt = rng.uniform(1.0 / 100.0, 1.0 / 3.0)
         qopt = inv_pt * rng.choice((-1.0, 1.0))
@@ -146,13 +146,14 @@ def realistic(vec, rng, count):
                                         hit["phi"], hit["z"] / 64.0, v0 / 2.0, v1 / 1024.0)
         if state.sat:
             sat_count += 1
+        if bank_id != 0 or state.sat or max(state.chi2_rphi, state.chi2_rz) == kf.CHI2_MAX:
             continue
         xi, _ = float_state(state)
-        err = np.abs(xi - x) / np.sqrt(np.diag(cov))
-        worst[:4] = np.maximum(worst[:4], err)
+        err = list(np.abs(xi - x) / np.sqrt(np.diag(cov)))
         for j, value in enumerate((state.chi2_rphi, state.chi2_rz)):
-            worst[4 + j] = max(worst[4 + j], abs(value / 64.0 - chi2[j]) / max(1.0, chi2[j]))
-    return worst, sat_count
+            err.append(abs(value / 64.0 - chi2[j]) / max(1.0, chi2[j]))
+        errors.append(err)
+    return np.array(errors), sat_count
 
 
 def random_psd_state(rng):
@@ -216,7 +217,9 @@ def main():
     vec = Vectors(banks)
 
     print("gen_vectors: realistic tracks", flush=True)
-    worst, sat_tracks = realistic(vec, rng, NUM_TRACKS)
+    errors, sat_tracks = realistic(vec, rng, NUM_TRACKS)
+    worst = errors.max(axis=0)
+    p99 = np.percentile(errors, 99, axis=0)
     realistic_count = len(vec.requests)
 
     print("gen_vectors: random states with positive definite covariance", flush=True)
@@ -262,10 +265,10 @@ def main():
     print("gen_vectors: {} requests ({} from {} realistic tracks), {} results with sat set".format(
         len(vec.requests), realistic_count, NUM_TRACKS, sat_results))
     print("gen_vectors: realistic tracks with sat set: {}".format(sat_tracks))
-    print("gen_vectors: worst |integer - float64| / sigma: q/pT {:.4f} phiT {:.4f} cot {:.4f} "
-          "zT {:.4f}".format(*worst[:4]))
-    print("gen_vectors: worst relative chi-square difference: r-phi {:.4f} r-z {:.4f}".format(
-        *worst[4:]))
+    print("gen_vectors: {} tracks on the default bank compared with float64".format(len(errors)))
+    for name, values in (("worst", worst), ("99th percentile", p99)):
+        print("gen_vectors: {} |integer - float64| / sigma: q/pT {:.4f} phiT {:.4f} cot {:.4f} "
+              "zT {:.4f}, relative chi-square r-phi {:.4f} r-z {:.4f}".format(name, *values))
 
 
 if __name__ == "__main__":
