@@ -141,13 +141,15 @@ event with no hits is issued as its ``eoe`` cycle alone.
 Flow control
 ~~~~~~~~~~~~
 
-Ingress issues a hit or an ``eoe`` only in a cycle in which ``fill.ready`` was high and ``fill.hold`` was
-low in the previous cycle and the event's buffer is free. Buffer *b* is busy from the ``eoe`` cycle of an
-event in buffer *b* until ``fill.release_valid`` is seen with ``fill.release_buf`` = *b*. Both buffers are
-free after ``rst_n``. The event of count *k*, counted from 0 after ``rst_n``, uses buffer *k* mod 2.
+Ingress reacts to the fill control two cycles late. A cycle with a hit or an ``eoe`` on ``lane`` appears
+only if, two cycles earlier, ``fill.ready`` was high, ``fill.hold`` was low and the event's buffer was free.
+Buffer *b* is busy from the ``eoe`` cycle of an event in buffer *b* until a cycle with
+``fill.release_valid`` and ``fill.release_buf`` = *b*. Both buffers are free after ``rst_n``. The event of
+count *k*, counted from 0 after ``rst_n``, uses buffer *k* mod 2. A release of a buffer that is not busy
+is a protocol error.
 
-The event record is offered on ``ev`` from the cycle after the event's ``eoe`` cycle, in event order.
-Ingress holds up to two records and issues no ``eoe`` while two are waiting.
+The event record is offered on ``ev`` from the event's ``eoe`` cycle on, in event order. Ingress holds up
+to two records and issues no ``eoe`` while two are waiting.
 
 Events
 ------
@@ -197,27 +199,30 @@ Marker timeout
 ~~~~~~~~~~~~~~
 
 The timeout runs from the first cycle in which any enabled link has a marker of the event at its head,
-including a marker kept from the previous close. If the event has not closed after MARKER_TIMEOUT cycles, it
-closes with the links that have a marker at their head. Every other enabled link is late. The event gets
-``FlagMarkerTimeout``, its ``late_links`` field holds the late links, and every late link is resynchronised.
-A hit that a late link delivered before the timeout stays in the event. MARKER_TIMEOUT = 0 turns the timeout
-off. The register's reset value is 512.
+including a marker kept from the previous close. Once MARKER_TIMEOUT cycles have passed without a close, an
+enabled link that has not reached its marker is late as soon as its FIFO is empty, either at that moment or
+later while the event is still open. A late link is resynchronised at once, so the zipper no longer holds
+back the other link of its lane. The event closes when every enabled link has reached its marker or is late.
+If any link was late, the event gets ``FlagMarkerTimeout`` and its ``late_links`` field holds the late
+links. Hits that a late link delivered before it became late stay in the event. MARKER_TIMEOUT = 0 turns
+the timeout off. The register's reset value is 512.
 
 Resynchronisation
 ~~~~~~~~~~~~~~~~~
 
 A resynchronised link discards every beat that reaches its FIFO head. Each marker met on the way is compared
-with the expected tag *X* of the open event, which is the closed event's tag plus one:
+with the expected tag *X* of the open event, which is the previous event's tag plus one:
 
 * a well-formed marker older than *X* is discarded, pulses ``stat.stale_marker[i]``, and the flush goes on;
 * a malformed marker is discarded, pulses ``stat.bad_marker[i]``, sets ``FlagBadMarker`` on the open event,
   and the flush goes on;
 * a well-formed marker with tag *X* or newer ends the flush and stays at the head as the link's marker.
 
-The link therefore delivers no hits to the event during which it is flushed. The next event to open after a
-close at which at least one link started a resynchronisation gets ``FlagLinkResync``. A link still being
-flushed when the following event closes by timeout is late again and is flushed on, and that event's
-successor is flagged again.
+The link therefore delivers no hits to the event during which it is flushed. A late link whose marker
+arrives before its event has closed stops at that marker and takes part in the vote. The event that follows
+an event with a late link or with a marker older than its tag gets ``FlagLinkResync``. A link still being
+flushed when the following event closes by timeout is late again, so that event's successor is flagged
+again.
 
 When the late link's next marker belongs to the event after next, that marker is newer than *X*. It stops
 the flush, the link sits out the open event, and it rejoins with that marker.
@@ -265,7 +270,7 @@ Event record
    * - ``FlagMarkerTimeout``
      - The event was closed by the marker timeout
    * - ``FlagLinkResync``
-     - A link started a resynchronisation when the previous event closed
+     - The previous event had a late link or a marker older than its tag
    * - ``FlagBadMarker``
      - A malformed marker was removed at the close or discarded by a resynchronisation during the event
    * - ``FlagTagMismatch``
@@ -336,7 +341,7 @@ Counters
    * - ``wrong_layer``
      - Once per wrong-layer hit. Several removals in one cycle are pulsed in later cycles, one per cycle.
    * - ``hit_cap``, ``marker_timeout``, ``tag_mismatch``, ``tag_jump``
-     - Once per event with the flag, in the cycle its record is queued
+     - Once per event with the flag, a few cycles after its ``eoe``
    * - ``event_in``, ``event_in_bank``
      - Once per opened event, with its bank
 

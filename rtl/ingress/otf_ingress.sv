@@ -31,6 +31,7 @@ module otf_ingress
 
   link_mode_e [NUM_LINKS-1:0] mode;
   logic [NUM_LINKS-1:0] full_drop;
+  logic [NUM_LINKS-1:0] fifo_empty;
   logic [NUM_LINKS-1:0] head_valid;
   fifo_entry_t [NUM_LINKS-1:0] head;
   logic [NUM_LINKS-1:0] pop;
@@ -103,6 +104,7 @@ module otf_ingress
         .wr_last   (link_tlast[i]),
         .wr_data   (link_tdata[i]),
         .full_drop (full_drop[i]),
+        .empty     (fifo_empty[i]),
         .head_valid(head_valid[i]),
         .head      (head[i]),
         .pop       (pop[i])
@@ -180,6 +182,7 @@ module otf_ingress
       .cfg_mask         (cfg_mask),
       .cfg_timeout      (cfg_timeout),
       .head_valid       (head_valid),
+      .fifo_empty       (fifo_empty),
       .parked           (parked),
       .marker_ok        (marker_ok),
       .marker_tag       (marker_tag),

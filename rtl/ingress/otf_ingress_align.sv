@@ -13,6 +13,7 @@ module otf_ingress_align
     input  logic       [NUM_LINKS-1:0]           cfg_mask,
     input  logic       [ TimeoutW-1:0]           cfg_timeout,
     input  logic       [NUM_LINKS-1:0]           head_valid,
+    input  logic       [NUM_LINKS-1:0]           fifo_empty,
     input  logic       [NUM_LINKS-1:0]           parked,
     input  logic       [NUM_LINKS-1:0]           marker_ok,
     input  logic       [NUM_LINKS-1:0][TagW-1:0] marker_tag,
@@ -91,6 +92,9 @@ module otf_ingress_align
   logic vote_jump;
   logic vote_loss;
 
+  logic expired;
+  logic [NUM_LINKS-1:0] late_now;
+  logic [NUM_LINKS-1:0] late_acc;
   logic [NUM_LINKS-1:0] late_q;
   logic timed_out_q;
   logic [NUM_LINKS-1:0] older_q;
@@ -113,7 +117,10 @@ module otf_ingress_align
   assign all_waiting = &(waiting | ~mask_q);
   assign all_parked = &(parked | ~mask_q);
   assign open_now = (state == StIdle) && enable_ok && (|(mask_q & running & head_valid));
-  assign trigger = (state == StOpen) && (all_parked || timer_fire);
+  // Past the timeout, a link whose FIFO runs dry before its marker is late
+  assign late_now = (expired || timer_fire) ? (mask_q & ~parked & fifo_empty) : '0;
+  assign trigger = (state == StOpen) &&
+                   (all_parked || ((expired || timer_fire) && (&(~mask_q | parked | late_acc | late_now))));
   assign closing = (state == StClose) && eoe_done;
 
   // Marker timeout from the first marker at a head
@@ -130,6 +137,16 @@ module otf_ingress_align
       remaining <= timeout_q - 1'b1;
     end else if (timer_on && (remaining != '0)) begin
       remaining <= remaining - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (state != StOpen) || trigger) begin
+      expired  <= 1'b0;
+      late_acc <= '0;
+    end else begin
+      expired  <= expired || timer_fire;
+      late_acc <= late_acc | late_now;
     end
   end
 
@@ -210,7 +227,7 @@ module otf_ingress_align
             else if (join_links[i]) mode_q[i] <= ModeCatchup;
           end
           StOpen: begin
-            if (trigger && mask_q[i] && !parked[i]) mode_q[i] <= ModeResync;
+            if (late_now[i]) mode_q[i] <= ModeResync;
           end
           StClose: begin
             if (eoe_done && older_q[i]) mode_q[i] <= ModeResync;
@@ -303,8 +320,8 @@ module otf_ingress_align
       late_q      <= '0;
       timed_out_q <= 1'b0;
     end else if (trigger) begin
-      late_q      <= all_parked ? '0 : (mask_q & ~parked);
-      timed_out_q <= !all_parked;
+      late_q      <= late_acc | late_now;
+      timed_out_q <= (late_acc | late_now) != '0;
     end
   end
 

@@ -10,6 +10,7 @@ module otf_ingress_fifo
     input  logic                             wr_last,
     input  logic        [otf_pkg::LinkW-1:0] wr_data,
     output logic                             full_drop,
+    output logic                             empty,
     output logic                             head_valid,
     output fifo_entry_t                      head,
     input  logic                             pop
@@ -104,6 +105,7 @@ module otf_ingress_fifo
     end
   end
 
+  assign empty = (occupancy == '0);
   assign head_valid = (head_count != '0);
   assign head = head_q[0];
 

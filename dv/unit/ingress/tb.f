@@ -1,0 +1,4 @@
+rtl/ingress/otf_ingress_fifo_checks.sv
+rtl/ingress/otf_ingress_checks.sv
++incdir+dv/unit/ingress
+dv/unit/ingress/tb_ingress.sv

@@ -1,0 +1,486 @@
+// Ingress test cases
+
+localparam logic [NL-1:0] AllLinks = '1;
+localparam longint Watchdog = 400000;
+
+// Clear what the checks collect for one segment
+task automatic new_segment();
+  for (int i = 0; i < NL; i++) begin
+    seg[i].delete();
+    pend_v[i] = 0;
+    lossflag[i] = 0;
+    drops[i] = 0;
+    accepted[i] = 0;
+    cnt_bad_hit[i] = 0;
+    cnt_bad_marker[i] = 0;
+    cnt_stale[i] = 0;
+    seg_mask[i] = mask[i];
+  end
+  cnt_wrong = 0;
+  cnt_cap = 0;
+  cnt_timeout = 0;
+  cnt_mismatch = 0;
+  cnt_jump = 0;
+  cnt_event_in = 0;
+  got_q.delete();
+  rec_q.delete();
+  late_hint.delete();
+  join_hint.delete();
+  check_counts = 1;
+  start_mask = mask;
+endtask
+
+task automatic set_config(logic [NL-1:0] links, int timeout, logic bank);
+  mask = links;
+  for (int b = 0; b < 2; b++) begin
+    cfg.bank[b] = '0;
+    cfg.bank[b].link_enable = NumLinks'(links);
+    cfg.bank[b].marker_timeout = 16'(timeout);
+  end
+  cfg.active_bank = bank;
+  for (int k = 0; k < GeomBlocks; k++) blk[k] = (k < 12) ? LayerW'(k / 2) : 3'd7;
+  cfg.blk_layer = blk;
+  for (int i = 0; i < NL; i++) seg_mask[i] = links[i];
+endtask
+
+task automatic reset_dut();
+  drive_en = 0;
+  repeat (3) @(posedge clk);
+  rst_n <= 1'b0;
+  repeat (2) @(posedge clk);
+  new_segment();
+  epoch_events = 0;
+  repeat (3) @(posedge clk);
+  rst_n <= 1'b1;
+  repeat (3) @(posedge clk);
+  drive_en = 1;
+endtask
+
+task automatic case_begin(string name, logic [NL-1:0] links = AllLinks, int timeout = 3000,
+                          logic bank = 1'b0);
+  case_count++;
+  case_name = name;
+  $display("case %0d: %s", case_count, name);
+  cfg.enable = 1'b1;
+  set_config(links, timeout, bank);
+  gap_pct = 25;
+  stall_pct = 4;
+  stall_max = 24;
+  hold_pct = 5;
+  ready_pct = 70;
+  force_stall = 0;
+  reset_dut();
+endtask
+
+// Wait until every beat is sent and the unit has settled
+task automatic drain();
+  longint start;
+  int quiet;
+  start = cycle;
+  quiet = 0;
+  while (quiet < 60) begin
+    @(posedge clk);
+    if (tx_empty() && idle && !ev.valid && (rel_q.size() == 0)) quiet++;
+    else quiet = 0;
+    if (cycle - start > Watchdog) begin
+      $display("ERROR: %s: unit did not settle within %0d cycles", case_name, Watchdog);
+      errors++;
+      break;
+    end
+  end
+endtask
+
+task automatic wait_records(int n);
+  longint start;
+  start = cycle;
+  while (rec_q.size() < n) begin
+    @(posedge clk);
+    if (cycle - start > Watchdog) begin
+      $display("ERROR: %s: waiting for %0d records, %0d seen", case_name, n, rec_q.size());
+      errors++;
+      break;
+    end
+  end
+endtask
+
+task automatic case_end(logic bank = 1'b0);
+  int errors_before;
+  errors_before = errors;
+  drain();
+  check_segment(bank);
+  $display("  %s", (errors == errors_before) ? "passed" : "FAILED");
+endtask
+
+// First markers that start-up discards
+task automatic send_first(logic [TagW-1:0] tag, logic [NL-1:0] links = AllLinks);
+  for (int i = 0; i < NL; i++) begin
+    if (links[i]) begin
+      send_hits(i, $urandom_range(3), cycle);
+      send_marker(i, tag, cycle);
+    end
+  end
+endtask
+
+task automatic case_normal();
+  case_begin("normal events with skew and gaps");
+
+  // Link 7 starts one event behind and catches up
+  send_hits(7, 4, cycle);
+  send_marker(7, 8'd8, cycle);
+  send_first(8'd9);
+  for (int t = 10; t < 18; t++) send_event(8'(t), cycle + 150 * (t - 9), AllLinks, 20);
+  case_end();
+endtask
+
+task automatic case_zipper();
+  int lengths[6][2] = '{'{10, 3}, '{0, 5}, '{5, 0}, '{1, 12}, '{0, 0}, '{7, 7}};
+  case_begin("zipper order with unequal link lengths");
+  gap_pct = 50;
+  send_first(8'd19);
+  for (int t = 20; t < 26; t++) begin
+    for (int l = 0; l < NLanes; l++) begin
+      for (int s = 0; s < 2; s++) begin
+        int n;
+        n = lengths[(l + t) % 6][s];
+        send_hits(2 * l + s, n, cycle + 40 * s);
+        send_marker(2 * l + s, 8'(t), cycle);
+      end
+    end
+  end
+  case_end();
+endtask
+
+task automatic case_newer();
+  case_begin("newer tag on one link after a lost marker");
+  send_first(8'd29);
+  send_event(8'd30, cycle, AllLinks, 10);
+
+  // Link 4 lost its marker 31, so its hits of 31 and 32 join event 31
+  send_event(8'd31, cycle + 150, AllLinks & ~(NL'(1) << 4), 10);
+  send_hits(4, 6, cycle + 150);
+  send_event(8'd32, cycle + 300, AllLinks, 10);
+  send_event(8'd33, cycle + 450, AllLinks, 10);
+  case_end();
+endtask
+
+task automatic case_older();
+  case_begin("older tag on one link");
+  send_first(8'd39);
+  send_event(8'd40, cycle, AllLinks, 10);
+
+  // Link 6 closes event 41 with a stale tag and is flushed through 42
+  send_event(8'd41, cycle + 150, AllLinks & ~(NL'(1) << 6), 10);
+  send_hits(6, 5, cycle + 150);
+  send_marker(6, 8'd40, cycle + 150);
+  send_event(8'd42, cycle + 300, AllLinks, 10);
+  send_event(8'd43, cycle + 450, AllLinks, 10);
+  case_end();
+endtask
+
+task automatic case_jump();
+  case_begin("tag jump and tied vote");
+  send_first(8'd49);
+  send_event(8'd50, cycle, AllLinks, 8);
+  send_event(8'd51, cycle + 120, AllLinks, 8);
+  send_event(8'd55, cycle + 240, AllLinks, 8);
+
+  // Six links each hold 56 and 57: the expected tag 56 wins the tie
+  send_event(8'd56, cycle + 360, NL'(12'b000000111111), 8);
+  send_event(8'd57, cycle + 480, AllLinks, 8);
+  send_event(8'd58, cycle + 600, AllLinks, 8);
+
+  // Six links each hold 70 and 71, neither expected: link 0 decides
+  send_event(8'd70, cycle + 720, NL'(12'b000000111111), 8);
+  send_event(8'd71, cycle + 720, NL'(12'b111111000000), 8);
+  send_event(8'd71, cycle + 840, NL'(12'b000000111111), 8);
+  send_event(8'd72, cycle + 960, AllLinks, 8);
+  case_end();
+endtask
+
+task automatic case_malformed();
+  case_begin("malformed markers");
+  send_first(8'd59);
+  send_event(8'd60, cycle, AllLinks, 8);
+  for (int i = 0; i < NL; i++) begin
+    send_hits(i, $urandom_range(8), cycle + 150);
+    send_marker(i, 8'd61, cycle + 150, i == 2);
+  end
+  for (int i = 0; i < NL; i++) begin
+    send_hits(i, $urandom_range(8), cycle + 300);
+    if (i == 9) send_raw(i, marker_beat(8'd62) | (LinkW'(1) << 40), 1'b1, cycle + 300);
+    else if (i == 10) send_raw(i, hit_beat(i, good_block(i)), 1'b1, cycle + 300);
+    else send_marker(i, 8'd62, cycle + 300);
+  end
+  send_event(8'd63, cycle + 450, AllLinks, 8);
+  case_end();
+endtask
+
+task automatic case_timeout();
+  case_begin("marker timeout with a late link", AllLinks, 1000);
+  send_first(8'd69);
+  send_event(8'd70, cycle, AllLinks, 10);
+
+  // Link 5 sends nothing of event 71 until it has closed
+  send_event(8'd71, cycle + 150, AllLinks & ~(NL'(1) << 5), 10);
+  late_hint[1] = NL'(1) << 5;
+  wait_records(2);
+  send_hits(5, 7, cycle);
+  send_marker(5, 8'd71, cycle);
+  send_hits(5, 4, cycle);
+  send_marker(5, 8'd72, cycle);
+  send_event(8'd72, cycle + 30, AllLinks & ~(NL'(1) << 5), 10);
+  send_event(8'd73, cycle + 200, AllLinks, 10);
+  case_end();
+endtask
+
+task automatic case_after_next();
+  case_begin("late link whose next marker is the event after next", AllLinks, 1000);
+  send_first(8'd79);
+  send_event(8'd80, cycle, AllLinks, 10);
+
+  // Link 5 loses events 81 and 82 and returns with 83
+  send_event(8'd81, cycle + 150, AllLinks & ~(NL'(1) << 5), 10);
+  late_hint[1] = NL'(1) << 5;
+  wait_records(2);
+  send_hits(5, 6, cycle);
+  send_marker(5, 8'd83, cycle);
+  send_event(8'd82, cycle + 20, AllLinks & ~(NL'(1) << 5), 10);
+  send_event(8'd83, cycle + 200, AllLinks & ~(NL'(1) << 5), 10);
+  send_event(8'd84, cycle + 350, AllLinks, 10);
+  case_end();
+endtask
+
+task automatic case_overflow();
+  int sent;
+  case_begin("link FIFO overflow then realignment by tag", AllLinks, 0);
+  send_first(8'd89);
+  send_event(8'd90, cycle, AllLinks, 6);
+  wait_records(1);
+
+  // Hold the fill while link 4 overruns its FIFO and loses markers
+  force_stall = 1;
+  for (int t = 91; t < 98; t++) begin
+    send_event(8'(t), cycle, AllLinks & ~(NL'(1) << 4), 4);
+    send_hits(4, (t == 91) ? 400 : 120, cycle);
+    send_marker(4, 8'(t), cycle);
+  end
+  while (!tx_empty()) @(posedge clk);
+  repeat (20) @(posedge clk);
+  sent = 400 + 120 * 6 + 7;
+  if ((drops[4] == 0) || (accepted[4] > 256 + 8 + 20)) begin
+    $display("ERROR: %s: link 4 accepted %0d and discarded %0d beats", case_name, accepted[4],
+             drops[4]);
+    errors++;
+  end
+  $display("  link 4 discarded %0d of %0d beats", drops[4], sent);
+  force_stall = 0;
+  send_event(8'd98, cycle + 100, AllLinks, 6);
+  send_event(8'd99, cycle + 250, AllLinks, 6);
+  send_event(8'd100, cycle + 400, AllLinks, 6);
+  case_end();
+endtask
+
+task automatic case_reset();
+  int errors_before;
+  case_begin("rst_n in mid-event with the post-reset flush");
+  send_first(8'd99);
+  send_event(8'd100, cycle, AllLinks, 10);
+  send_event(8'd101, cycle + 150, AllLinks, 10);
+  wait_records(2);
+
+  // Links 0 to 5 finish event 102 and start 103 before the reset
+  for (int i = 0; i < NL; i++) begin
+    send_hits(i, 12, cycle);
+    if (i < 6) begin
+      send_marker(i, 8'd102, cycle);
+      if (i < 3) send_hits(i, 3, cycle);
+    end
+  end
+  while (!tx_empty()) @(posedge clk);
+  repeat (5) @(posedge clk);
+  drive_en = 0;
+  errors_before = errors;
+  check_counts = 0;
+  check_segment(1'b0);
+  $display("  %s before the reset", (errors == errors_before) ? "passed" : "FAILED");
+
+  // The sources go on where they stopped
+  for (int i = 0; i < NL; i++) begin
+    if (i >= 6) begin
+      send_hits(i, 5, cycle);
+      send_marker(i, 8'd102, cycle);
+    end
+    send_hits(i, (i < 3) ? 4 : 7, cycle);
+    send_marker(i, 8'd103, cycle);
+  end
+  for (int t = 104; t < 108; t++) send_event(8'(t), cycle + 150 * (t - 103), AllLinks, 10);
+  reset_dut();
+  case_end();
+endtask
+
+task automatic case_disabled();
+  logic [NL-1:0] links;
+  links = AllLinks & ~(NL'(1) << 3) & ~(NL'(1) << 8);
+  case_begin("disabled links and a link enabled between events", links);
+  send_first(8'd109, links);
+  for (int t = 110; t < 113; t++) begin
+    send_event(8'(t), cycle + 150 * (t - 110), links, 10);
+    send_hits(3, 5, cycle + 150 * (t - 110));
+    send_raw(3, marker_beat(8'(t), 1), 1'b1, cycle + 150 * (t - 110));
+    send_raw(8, hit_beat(8, 0, 2'b10), 1'b0, cycle + 150 * (t - 110));
+  end
+  drain();
+
+  // Link 3 joins in mid-stream and catches up through marker 112
+  mask = mask | (NL'(1) << 3);
+  cfg.bank[0].link_enable = NumLinks'(mask);
+  cfg.bank[1].link_enable = NumLinks'(mask);
+  repeat (4) @(posedge clk);
+  seg_mask[3] = 1;
+  join_hint[3] = NL'(1) << 3;
+  send_hits(3, 4, cycle);
+  send_marker(3, 8'd112, cycle);
+  for (int t = 113; t < 116; t++) send_event(8'(t), cycle + 20 + 150 * (t - 113), mask, 10);
+  case_end();
+endtask
+
+task automatic case_removed();
+  case_begin("wrong-layer and bad hits", AllLinks, 3000, 1'b1);
+  send_first(8'd119);
+  for (int t = 120; t < 124; t++) begin
+    for (int i = 0; i < NL; i++) begin
+      int n;
+      n = $urandom_range(4, 12);
+      for (int k = 0; k < n; k++) begin
+        int r;
+        r = $urandom_range(9);
+        if (r == 0) send_raw(i, hit_beat(i, 13), 1'b0, cycle + 150 * (t - 120));
+        else if (r == 1) send_raw(i, hit_beat(i, (good_block(i) + 2) % 12), 1'b0, cycle + 150 * (t - 120));
+        else if (r == 2) send_raw(i, hit_beat(i, good_block(i), 2'($urandom_range(1, 3))), 1'b0,
+                                  cycle + 150 * (t - 120));
+        else send_raw(i, hit_beat(i, good_block(i)), 1'b0, cycle + 150 * (t - 120));
+      end
+      send_marker(i, 8'(t), cycle + 150 * (t - 120));
+    end
+  end
+  case_end(1'b1);
+endtask
+
+task automatic case_cap();
+  case_begin("2,048-hit cap followed by an empty event", AllLinks, 0);
+  send_first(8'd129);
+  send_event(8'd130, cycle, AllLinks, 6);
+  for (int i = 0; i < NL; i++) begin
+    send_hits(i, 180, cycle + 200);
+    send_marker(i, 8'd131, cycle + 200);
+  end
+  for (int i = 0; i < NL; i++) send_marker(i, 8'd132, cycle + 200);
+  send_event(8'd133, cycle + 700, AllLinks, 6);
+  case_end();
+endtask
+
+task automatic case_enable();
+  int errors_before;
+  case_begin("enable cleared in mid-event and set again");
+  send_first(8'd139);
+  send_event(8'd140, cycle, AllLinks, 8);
+  send_event(8'd141, cycle + 150, AllLinks, 8);
+  wait_records(2);
+
+  // Clear enable once event 142 has started
+  for (int i = 0; i < NL; i++) begin
+    send_hits(i, 30, cycle);
+    send_marker(i, 8'd142, cycle);
+  end
+  while (got_q.size() == 2 && cur.hits == 0) @(posedge clk);
+  cfg.enable = 1'b0;
+  wait_records(3);
+  drain();
+  errors_before = errors;
+  check_segment(1'b0);
+  $display("  %s before the enable", (errors == errors_before) ? "passed" : "FAILED");
+  new_segment();
+
+  // Beats while disabled are discarded
+  for (int i = 0; i < NL; i++) seg_mask[i] = 0;
+  send_event(8'd143, cycle, AllLinks, 8);
+  while (!tx_empty()) @(posedge clk);
+  repeat (20) @(posedge clk);
+  if (!idle || (got_q.size() != 0) || (cnt_event_in != 0)) begin
+    $display("ERROR: %s: activity while disabled", case_name);
+    errors++;
+  end
+
+  // Start-up again after the enable
+  cfg.enable = 1'b1;
+  repeat (4) @(posedge clk);
+  for (int i = 0; i < NL; i++) seg_mask[i] = 1;
+  send_first(8'd144);
+  for (int t = 145; t < 148; t++) send_event(8'(t), cycle + 150 * (t - 144), AllLinks, 8);
+  case_end();
+endtask
+
+// Random cases on fixed seeds: heavy backpressure
+task automatic case_backpressure();
+  case_begin("heavy backpressure on fill and records");
+  stall_pct = 10;
+  stall_max = 40;
+  hold_pct = 20;
+  ready_pct = 30;
+  send_first(8'd149);
+  for (int t = 150; t < 160; t++) send_event(8'(t), cycle + 100 * (t - 149), AllLinks, 30);
+  case_end();
+endtask
+
+initial begin
+  cycle = 0;
+  errors = 0;
+  case_count = 0;
+  uniq = 0;
+  rst_n = 1'b0;
+  drive_en = 0;
+  link_valid = '0;
+  link_tlast = '0;
+  link_tdata = '0;
+  cfg.enable = 1'b0;
+  cfg.active_bank = 1'b0;
+  cfg.bank[0] = '0;
+  cfg.bank[1] = '0;
+  cfg.blk_layer = '0;
+  cur = new();
+  gap_pct = 0;
+  stall_pct = 0;
+  stall_max = 1;
+  hold_pct = 0;
+  ready_pct = 100;
+  force_stall = 0;
+  for (int i = 0; i < NL; i++) begin
+    pend_v[i] = 0;
+    lossflag[i] = 0;
+  end
+  repeat (5) @(posedge clk);
+
+  case_normal();
+  case_zipper();
+  case_newer();
+  case_older();
+  case_jump();
+  case_malformed();
+  case_timeout();
+  case_after_next();
+  case_overflow();
+  case_reset();
+  case_disabled();
+  case_removed();
+  case_cap();
+  case_enable();
+  case_backpressure();
+
+  if (errors == 0) begin
+    $display("TEST PASSED: %0d cases", case_count);
+    $finish;
+  end else begin
+    $display("TEST FAILED: %0d errors", errors);
+    $fatal(1, "ingress unit test failed");
+  end
+end
