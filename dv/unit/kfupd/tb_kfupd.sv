@@ -14,6 +14,7 @@ module tb_kfupd;
 
   otf_cfg_if cfg ();
   otf_kf_if kf ();
+  otf_kf_if kf_d0 ();
 
   otf_kfupd #(
       .FIT_D0(1'b0)
@@ -24,6 +25,30 @@ module tb_kfupd;
       .kf   (kf)
   );
 
+  // The five-parameter build sees the same requests with an uncorrelated d0
+  localparam logic [KfCovW-1:0] D0Var = KfCovW'(1 << 24);
+
+  otf_kfupd #(
+      .FIT_D0(1'b1)
+  ) dut_d0 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg),
+      .kf   (kf_d0)
+  );
+
+  function automatic kf_req_t with_d0(kf_req_t req);
+    kf_req_t out;
+    out = req;
+    out.state.par[4] = '0;
+    for (int i = 0; i < KfParMax - 1; i++) out.state.cov[kf_tri(i, 4)] = '0;
+    out.state.cov[kf_tri(4, 4)] = D0Var;
+    return out;
+  endfunction
+
+  assign kf_d0.req_valid = kf.req_valid;
+  assign kf_d0.req = with_d0(kf.req);
+
   // Vectors
   bank_cfg_t banks[2];
   int unsigned gaps[MaxReqs];
@@ -32,6 +57,7 @@ module tb_kfupd;
   int unsigned num_reqs;
   int unsigned num_res;
   int unsigned results_seen;
+  int unsigned d0_seen;
   int unsigned errors;
   string dir;
 
@@ -122,6 +148,21 @@ module tb_kfupd;
       end
       results_seen++;
       if (results_seen % 1000 == 0) $display("kfupd: %0d results checked", results_seen);
+    end
+  end
+
+  // Compare the five-parameter build with the model result and the untouched d0 variance
+  always @(posedge clk) begin
+    kf_res_t expected;
+    if (rst_n && kf_d0.res_valid && d0_seen < num_res) begin
+      expected = exp_res[d0_seen];
+      expected.state.cov[kf_tri(4, 4)] = D0Var;
+      if (kf_d0.res !== expected) begin
+        errors++;
+        if (errors <= 10)
+          $display("five-parameter mismatch at result %0d tag %0h", d0_seen, kf_d0.res.tag);
+      end
+      d0_seen++;
     end
   end
 
@@ -332,6 +373,7 @@ module tb_kfupd;
     exp_state = '0;
     exp_bank = 1'b0;
     results_seen = 0;
+    d0_seen = 0;
     errors = 0;
     $display("kfupd: %0d requests loaded", num_reqs);
     repeat (4) @(negedge clk);
@@ -353,6 +395,8 @@ module tb_kfupd;
     kf.req_valid = 1'b0;
     repeat (KfLatency + 4) @(negedge clk);
     if (results_seen != num_res) fail($sformatf("%0d of %0d results seen", results_seen, num_res));
+    if (d0_seen != num_res) fail("five-parameter results missing");
+    $display("kfupd: %0d five-parameter results checked", d0_seen);
 
     // A reset drops the updates in flight
     for (int unsigned k = 0; k < 20; k++) begin
@@ -365,7 +409,7 @@ module tb_kfupd;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     repeat (KfLatency + 4) @(negedge clk);
-    if (results_seen != num_res) fail("results appeared after a reset");
+    if (results_seen != num_res || d0_seen != num_res) fail("results appeared after a reset");
 
     run_seeds();
     run_exports();
