@@ -1,0 +1,2 @@
+-f rtl/hough/hough_checks.f
+dv/unit/hough/tb_hough.sv
