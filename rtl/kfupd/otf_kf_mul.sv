@@ -14,23 +14,40 @@ module otf_kf_mul #(
     output logic signed [PW-1:0] p
 );
 
-  localparam int unsigned LoW = BW / 2;
-  localparam int unsigned HiW = BW - LoW;
+  // Split b into slices of at most nine bits, so that each partial product is at most 27 x 9
+  localparam int unsigned NumSlices = (BW + 8) / 9;
+  localparam int unsigned SliceW = (BW + NumSlices - 1) / NumSlices;
+  localparam int unsigned TopW = BW - SliceW * (NumSlices - 1);
+  localparam int unsigned PartW = AW + SliceW + 1;
 
-  logic signed [AW+LoW:0] lo_q;
-  logic signed [AW+HiW-1:0] hi_q;
+  logic signed [PartW-1:0] part_q[NumSlices];
   logic signed [CW-1:0] c_q;
 
-  // Form the two partial products of the split operand
-  always_ff @(posedge clk) begin
-    lo_q <= (AW + LoW + 1)'(a) * (AW + LoW + 1)'($signed({1'b0, b[LoW-1:0]}));
-    hi_q <= (AW + HiW)'(a) * (AW + HiW)'($signed(b[BW-1:LoW]));
-    c_q  <= c;
+  // Form the partial products, the top slice signed and the others unsigned
+  for (genvar s = 0; s < NumSlices; s++) begin : g_slice
+    if (s == NumSlices - 1) begin : g_top
+      always_ff @(posedge clk) begin
+        part_q[s] <= PartW'(a) * PartW'($signed(b[BW-1-:TopW]));
+      end
+    end else begin : g_low
+      always_ff @(posedge clk) begin
+        part_q[s] <= PartW'(a) * PartW'($signed({1'b0, b[s*SliceW+:SliceW]}));
+      end
+    end
   end
 
-  // Add the partial products and the addend
   always_ff @(posedge clk) begin
-    p <= PW'(lo_q) + (PW'(hi_q) <<< LoW) + PW'(c_q);
+    c_q <= c;
+  end
+
+  // Add the shifted partial products and the addend
+  always_ff @(posedge clk) begin
+    logic signed [PW-1:0] sum;
+    sum = PW'(c_q);
+    for (int s = 0; s < NumSlices; s++) begin
+      sum = sum + (PW'(part_q[s]) <<< (s * SliceW));
+    end
+    p <= sum;
   end
 
 endmodule
