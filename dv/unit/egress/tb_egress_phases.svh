@@ -29,13 +29,17 @@ task automatic run_flowing(input int count, input int max_cands, input int accep
 endtask
 
 // Enter or leave a full output stall
+int stall_start;
+
 task automatic set_stall(input bit on);
   if (on) begin
+    stall_start = cycle;
     bp_percent = 100;
     wait_cycles(3);
     m_cap = OutBuffer;
     m_buffered = 0;
   end else begin
+    $display("stall: output held off for %0d cycles", cycle - stall_start);
     m_cap = -1;
     model_settle();
   end
@@ -105,10 +109,12 @@ initial begin
     next_tag = (next_tag + 1) % 256;
     held.push_back(e);
   end
-  for (int i = 0; i < 3; i++) begin
+  // A long run of consecutive tags folds into one record
+  for (int i = 0; i < 100; i++) begin
     stall_event(next_tag, 1'b0, 0, e);
     next_tag = (next_tag + 1) % 256;
   end
+  if (model_records() != 1 || exp_lost != 0) fail("consecutive drops did not share one record");
   next_tag = (next_tag + 5) % 256;
   stall_event(next_tag, 1'b0, 0, e);
   next_tag = (next_tag + 1) % 256;
