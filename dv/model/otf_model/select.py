@@ -31,7 +31,7 @@ def select(track, bank, num_cols=fmt.NUM_COLS):
             and out.on_grid
             and out.col == track.col
             and out.row == track.row)
-    # spec: the word's sat flag is the export's, which adds the export clamps to the state flag
+    # Pack the track word
     word = fmt.TRACK_WORD.pack(
         is_trailer=0, cand=track.cand, flag_rsvd=0, flag_refit=track.refit,
         flag_overlap=1 if overlap(out.phit, bank.overlap_band) else 0,
