@@ -557,8 +557,8 @@ Ports and latency
 A request with ``req_valid`` in cycle t gives its result with ``res_valid`` in cycle t + ``KfLatency``
 (48, in ``otf_kf_pkg``), one result per request and in request order. The tag travels unchanged. There is no
 backpressure. A reset drops every update in flight, and no ``res_valid`` follows a request made before the
-reset ended. The bank registers are read in the first stage only, so a bank may change while updates that
-use the other bank are in flight.
+reset ended. The bank registers are read in the first two cycles of an update, so a bank may change while
+updates that use the other bank are in flight.
 
 .. list-table:: otf_kf_seed, parameters NUM_COLS, NUM_ROWS, FIT_D0
    :header-rows: 1
@@ -603,6 +603,50 @@ use the other bank are in flight.
      - output
      - Fitted bin and phiT
 
+Pipeline
+--------
+
+Every multiply takes two stages. Its second operand is split into slices of at most nine bits, the partial
+products are registered, and the second stage adds them with the addend of the step (a rounding constant or
+another term). Rounding shifts and clamps of a product are done at the start of the following stage. The parent
+state and U wait in two-port RAMs used as circular buffers (``otf_kf_hold``), because they are needed 42 and
+25 cycles after they are formed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Step
+     - Cycles
+     - Result
+   * - Request capture
+     - 1
+     - State, hit, layer, bank, REF_RADIUS
+   * - Measurement variance
+     - 2
+     - V0, V1
+   * - Prediction and Jacobian
+     - 2 to 16
+     - H0 and L in cycle 16
+   * - Residuals
+     - 17 to 20
+     - ``rp``, ``rz`` in cycle 20
+   * - U and S
+     - 17 to 21
+     - S in cycle 21
+   * - Inverse
+     - 22 to 37
+     - ``s00``, ``s01``, ``s11``, h0, h1, n
+   * - Gain
+     - 38 to 43
+     - ``kap``, ``f``
+   * - Chi-square
+     - 38 to 47
+     - Increments and new chi-squares
+   * - State and covariance update
+     - 44 to 48
+     - Result in cycle 48
+
 Float reference
 ---------------
 
@@ -614,8 +658,79 @@ are the same as for the integer filter.
 Checks
 ------
 
-The bound checker ``otf_kfupd_checks`` asserts, for every result whose parent had positive variances and
-nonnegative 2 x 2 principal minors, that the child's variances are positive and that every 2 x 2 principal
-minor P(i, i) P(j, j) - P(i, j)^2 is nonnegative, computed exactly on the integers (the formats of the two
-diagonal elements make the product's LSB equal to that of the squared off-diagonal element). It also checks
-that ``res_valid`` follows ``req_valid`` by exactly ``KfLatency`` cycles with the same tag.
+The bound checker ``otf_kfupd_checks`` asserts the following on every result:
+
+* ``res_valid`` follows ``req_valid`` by exactly ``KfLatency`` cycles, with the request's tag;
+* every variance of the child is positive;
+* every 2 x 2 principal minor P(i, i) P(j, j) - P(i, j)^2 of the child is nonnegative, when the parent's
+  variances were positive, its minors nonnegative and the child's ``sat`` is clear. The comparison is exact on
+  the integers, because the product of the LSBs of P(i, i) and P(j, j) equals the square of the LSB of P(i, j);
+* with ``FIT_D0`` = 0, every d0 element of the child is zero.
+
+Verification
+------------
+
+The unit testbench (``make unit-kfupd``) runs the worker, a second worker built with ``FIT_D0`` = 1, the seed
+and the export against the bit-exact model of this page. The requests come back to back with occasional
+gaps, from both banks. Bank 0 holds the defaults and bank 1 random values of every Kalman register and a
+different REF_RADIUS.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 15 35
+
+   * - Case
+     - Count
+     - Result
+   * - Realistic candidates, seeded from their bin and fitted over six layers
+     - 6,000 updates
+     - Bit-exact, no saturation
+   * - Random states with a positive definite covariance, random and on-layer hits
+     - 1,500 updates
+     - Bit-exact, covariance checks hold
+   * - Random bit patterns in every state field
+     - 600 updates
+     - Bit-exact, saturation and clamps exercised
+   * - Five-parameter build on the same requests with an uncorrelated d0
+     - 8,100 updates
+     - Bit-exact in the first four parameters, d0 untouched
+   * - Reset with 20 updates in flight
+     - 1
+     - No result after the reset
+   * - Seeds and exports
+     - 300 and 8,100
+     - Bit-exact
+
+The realistic candidates on the default bank (795 of them, the others use bank 1 or reach the chi-square
+ceiling) are also fitted in float64 as described above. The difference of the integer fit, in units of the
+float fit's standard deviation, is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - Difference
+     - q/pT
+     - phiT
+     - cot(theta)
+     - zT
+     - chi2_rphi
+     - chi2_rz
+   * - Worst case
+     - 0.005
+     - 0.009
+     - 0.051
+     - 0.031
+     - 3.1%
+     - 2.0%
+   * - 99th percentile
+     - 0.004
+     - 0.004
+     - 0.033
+     - 0.016
+     - 2.3%
+     - 1.3%
+
+The chi-square differences are relative, with a floor of one unit, and come mostly from the 2^-6 LSB of
+the increments. The hits of these candidates carry smearing but no scattering. Synthesis and timing of the
+worker have not been run.
