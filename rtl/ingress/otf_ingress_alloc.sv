@@ -62,18 +62,17 @@ module otf_ingress_alloc
   assign go = fill_ready_q && !fill_hold_q && !busy[hbuf];
   assign stage_pop = go ? stage_valid : '0;
 
-  // Index each offered hit by its position among the valid lanes
+  // Index each staged hit by its position among the valid lanes, from registers only
   always_comb begin
     logic [PosW-1:0] sum;
     sum = '0;
     for (int unsigned l = 0; l < NUM_LANES; l++) begin
       position[l] = sum;
-      sum = sum + PosW'(stage_pop[l]);
+      sum = sum + PosW'(stage_valid[l]);
     end
-    offered = sum;
+    offered = go ? sum : '0;
   end
 
-  assign room = HitCountW'(MaxHits) - count;
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_accept
     assign accept[l] = stage_pop[l] && (HitCountW'(position[l]) < room);
   end
@@ -84,14 +83,13 @@ module otf_ingress_alloc
   assign eoe_fire = close_valid && !eoe_done && go && (stage_valid == '0) && (rec_count < 2'(RecDepth));
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || eoe_fire) begin
       count  <= '0;
-      capped <= 1'b0;
-    end else if (eoe_fire) begin
-      count  <= '0;
+      room   <= HitCountW'(MaxHits);
       capped <= 1'b0;
     end else begin
       count  <= count + accepted;
+      room   <= room - accepted;
       capped <= capped || cut;
     end
   end

@@ -39,6 +39,7 @@ module tb_ingress;
 
   // Event seen at the ports
   class got_event;
+    longint eoe_cycle;
     logic hbuf;
     logic bank;
     int hits;
@@ -140,6 +141,7 @@ module tb_ingress;
   int stall_left;
 
   exp_event exp_q[$];
+  longint marker_cycle[int];
   logic [GeomBlocks-1:0][LayerW-1:0] blk;
   logic [NL-1:0] mask;
   logic [NL-1:0] start_mask;
@@ -209,6 +211,7 @@ module tb_ingress;
       if (rst_n && drive_en && (txq[i].size() != 0) && (txq[i][0].at <= cycle) &&
           ($urandom_range(99) >= gap_pct)) begin
         link_valid[i] <= 1'b1;
+        if (txq[i][0].last) marker_cycle[int'(txq[i][0].data[TagW-1:0])] = cycle + 1;
         link_tlast[i] <= txq[i][0].last;
         link_tdata[i] <= txq[i][0].data;
         void'(txq[i].pop_front());
@@ -315,6 +318,7 @@ module tb_ingress;
         end
         cur.hbuf = lane.hbuf;
         cur.bank = lane.bank;
+        cur.eoe_cycle = cycle;
         got_q.push_back(cur);
         rel_q.push_back('{b: lane.hbuf, at: cycle + longint'($urandom_range(3, 90))});
         cur = new();

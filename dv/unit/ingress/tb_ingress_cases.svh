@@ -52,7 +52,9 @@ task automatic reset_dut();
   epoch_events = 0;
   repeat (3) @(posedge clk);
   rst_n <= 1'b1;
-  repeat (3) @(posedge clk);
+
+  // Offer the first beat in the first cycle out of reset
+  @(posedge clk);
   drive_en = 1;
 endtask
 
@@ -432,6 +434,54 @@ task automatic case_backpressure();
   case_end();
 endtask
 
+// Generator load: 700 hits every 240 cycles with no backpressure
+task automatic case_throughput();
+  longint period_sum;
+  longint latency_max;
+  longint latency_sum;
+  int n;
+  case_begin("throughput at 700 hits every 240 cycles");
+  gap_pct = 65;
+  stall_pct = 0;
+  hold_pct = 0;
+  ready_pct = 100;
+  repeat (90) @(posedge clk);
+  send_first(8'd159);
+  for (int t = 160; t < 190; t++) begin
+    for (int i = 0; i < NL; i++) begin
+      send_hits(i, 58 + ((i < 4) ? 1 : 0), cycle + 240 * (t - 159));
+      send_marker(i, 8'(t), cycle + 240 * (t - 159));
+    end
+  end
+  drain();
+  n = (got_q.size() < rec_q.size()) ? got_q.size() : rec_q.size();
+  period_sum = 0;
+  latency_sum = 0;
+  latency_max = 0;
+  for (int k = 1; k < n; k++) begin
+    longint latency;
+    period_sum += got_q[k].eoe_cycle - got_q[k-1].eoe_cycle;
+    latency = got_q[k].eoe_cycle - marker_cycle[int'(rec_q[k].tag)];
+    latency_sum += latency;
+    if (latency > latency_max) latency_max = latency;
+  end
+  if (n > 1) begin
+    $display("  %0d events, mean period %0d cycles, end of event %0d cycles after the last marker (max %0d)",
+             n, period_sum / (n - 1), latency_sum / (n - 1), latency_max);
+  end
+  for (int i = 0; i < NL; i++) begin
+    if (drops[i] != 0) begin
+      $display("ERROR: %s: link %0d discarded %0d beats", case_name, i, drops[i]);
+      errors++;
+    end
+  end
+  if ((n > 1) && (period_sum / (n - 1) > 240)) begin
+    $display("ERROR: %s: events leave slower than they arrive", case_name);
+    errors++;
+  end
+  case_end();
+endtask
+
 initial begin
   cycle = 0;
   errors = 0;
@@ -475,6 +525,7 @@ initial begin
   case_cap();
   case_enable();
   case_backpressure();
+  case_throughput();
 
   if (errors == 0) begin
     $display("TEST PASSED: %0d cases", case_count);

@@ -303,6 +303,7 @@ task automatic check_segment(logic bank);
     e = exp_q[k];
     g = got_q[k];
     r = rec_q[k];
+    $display("  event %3d flags %4h late %3h hits %4d", r.tag, r.flags, r.late_links, r.hit_count);
     if ((r.tag != e.tag) || (r.flags != e.flags) || (r.late_links != NumLinks'(e.late)) ||
         (int'(r.hit_count) != e.hit_count) || (r.bank != e.bank) ||
         (r.hbuf != 1'(epoch_events + k))) begin
