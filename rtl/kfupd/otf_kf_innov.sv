@@ -16,6 +16,8 @@ module otf_kf_innov
     output logic signed [    KfSW-1:0] s00,
     output logic signed [    KfSW-1:0] s01,
     output logic signed [    KfSW-1:0] s11,
+    output logic signed [  KfExpW-1:0] e0,
+    output logic signed [  KfExpW-1:0] e1,
     output logic                       sat
 );
 
@@ -137,10 +139,18 @@ module otf_kf_innov
   assign s01_raw = KfSW'(s01_p >>> 12);
   assign s11_raw = KfSW'(s11_p >>> 12);
 
+  // Find the scaling exponents of the diagonal alongside its clamp
+  function automatic logic signed [KfExpW-1:0] scale_exp(input logic signed [KfSW-1:0] x);
+    if (x < 1) return KfExpW'((1 - 25) >>> 1);
+    return KfExpW'((int'(kf_bitlen(KfGainW'(x))) - 25) >>> 1);
+  endfunction
+
   always_ff @(posedge clk) begin
     s00 <= (s00_raw < 1) ? KfSW'(1) : s00_raw;
     s01 <= s01_raw;
     s11 <= (s11_raw < 1) ? KfSW'(1) : s11_raw;
+    e0  <= scale_exp(s00_raw);
+    e1  <= scale_exp(s11_raw);
     sat <= u_flag_d4 || (s00_raw < 1) || (s11_raw < 1);
   end
 

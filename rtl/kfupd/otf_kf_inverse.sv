@@ -8,6 +8,8 @@ module otf_kf_inverse
     input  logic signed [   KfSW-1:0] s00,
     input  logic signed [   KfSW-1:0] s01,
     input  logic signed [   KfSW-1:0] s11,
+    input  logic signed [ KfExpW-1:0] scale0,
+    input  logic signed [ KfExpW-1:0] scale1,
     output logic signed [KfMantW-1:0] inv00,
     output logic signed [KfMantW-1:0] inv01,
     output logic signed [KfMantW-1:0] inv11,
@@ -28,8 +30,6 @@ module otf_kf_inverse
   endfunction
 
   // Scale S so that its diagonal has 25 or 26 bits
-  logic signed [KfExpW-1:0] h0_c;
-  logic signed [KfExpW-1:0] h1_c;
   logic signed [KfGainW-1:0] c_raw;
   logic signed [MW-1:0] a_q;
   logic signed [MW-1:0] b_q;
@@ -38,17 +38,15 @@ module otf_kf_inverse
   logic signed [KfExpW-1:0] h1_q;
   logic c_flag_q;
 
-  assign h0_c  = KfExpW'((int'(kf_bitlen(KfGainW'(s00))) - 25) >>> 1);
-  assign h1_c  = KfExpW'((int'(kf_bitlen(KfGainW'(s11))) - 25) >>> 1);
-  assign c_raw = shf(KfGainW'(s01), int'(h0_c) + int'(h1_c));
+  assign c_raw = shf(KfGainW'(s01), int'(scale0) + int'(scale1));
 
   always_ff @(posedge clk) begin
-    a_q <= MW'(shf(KfGainW'(s00), 2 * int'(h0_c)));
-    b_q <= MW'(shf(KfGainW'(s11), 2 * int'(h1_c)));
+    a_q <= MW'(shf(KfGainW'(s00), 2 * int'(scale0)));
+    b_q <= MW'(shf(KfGainW'(s11), 2 * int'(scale1)));
     c_q <= MW'(kf_clamp(c_raw, MW));
     c_flag_q <= kf_over(c_raw, MW);
-    h0_q <= h0_c;
-    h1_q <= h1_c;
+    h0_q <= scale0;
+    h1_q <= scale1;
   end
 
   // Form the determinant of the scaled matrix

@@ -117,6 +117,8 @@ module otf_kfupd
   logic signed [KfSW-1:0] s00;
   logic signed [KfSW-1:0] s01;
   logic signed [KfSW-1:0] s11;
+  logic signed [KfExpW-1:0] s_e0;
+  logic signed [KfExpW-1:0] s_e1;
   logic innov_sat;
 
   otf_kf_hold #(
@@ -151,6 +153,8 @@ module otf_kfupd
       .s00(s00),
       .s01(s01),
       .s11(s11),
+      .e0 (s_e0),
+      .e1 (s_e1),
       .sat(innov_sat)
   );
 
@@ -164,17 +168,19 @@ module otf_kfupd
   logic inv_sat;
 
   otf_kf_inverse u_inverse (
-      .clk  (clk),
-      .s00  (s00),
-      .s01  (s01),
-      .s11  (s11),
-      .inv00(inv00),
-      .inv01(inv01),
-      .inv11(inv11),
-      .e0   (e0),
-      .e1   (e1),
-      .n    (n),
-      .sat  (inv_sat)
+      .clk   (clk),
+      .s00   (s00),
+      .s01   (s01),
+      .s11   (s11),
+      .scale0(s_e0),
+      .scale1(s_e1),
+      .inv00 (inv00),
+      .inv01 (inv01),
+      .inv11 (inv11),
+      .e0    (e0),
+      .e1    (e1),
+      .n     (n),
+      .sat   (inv_sat)
   );
 
   // Hold U until the gain and the update
