@@ -46,7 +46,8 @@ With A = \|phiT\| taken as a 20-bit unsigned value, the flag is set when EdgePhi
 EdgePhi + OVERLAP_BAND, with the lower bound clamped at zero. The flag is computed for every track but appears
 only on kept ones.
 
-SAT_TRACKS counts every track that reaches select with the saturation flag set, whether kept or not.
+SAT_TRACKS counts every track whose final state reaches select with its saturation flag set, whether kept or
+not. The clamps of the export set the track word flag but are not counted.
 
 Egress
 ------

@@ -363,7 +363,7 @@ a per-link pulse vector advances by the number of links that pulse in one cycle.
      - Dropped events whose trailer was lost because the drop record queue was full
    * - 0x12C
      - SAT_TRACKS
-     - Fitted tracks reaching select with the saturation flag set, kept or not
+     - Fitted tracks whose final state reaches select with its saturation flag set, kept or not
    * - 0x130
      - BAD_HIT
      - Bad hit beats, summed over the links

@@ -35,6 +35,7 @@ module otf_select #(
     logic bank;
     logic [NumLayers-1:0] layer_mask;
     logic refit;
+    logic state_sat;
   } meta_t;
 
   logic ready_q;
@@ -64,6 +65,7 @@ module otf_select #(
   logic valid_a_q;
   logic [SlotW-1:0] slot_a_q;
   logic [CandIdW-1:0] cand_a_q;
+  logic state_sat_a_q;
   track_word_t word_a_q;
   logic chi2_pass_a_q;
   logic bin_match_a_q;
@@ -138,7 +140,8 @@ module otf_select #(
           row: track.trk.row,
           bank: track.trk.bank,
           layer_mask: track.trk.layer_mask,
-          refit: track.trk.refit
+          refit: track.trk.refit,
+          state_sat: track.trk.state.sat
       };
 
   always_ff @(posedge clk) begin
@@ -164,6 +167,7 @@ module otf_select #(
   always_ff @(posedge clk) begin
     slot_a_q <= meta_q[Latency-1].slot;
     cand_a_q <= meta_q[Latency-1].cand;
+    state_sat_a_q <= meta_q[Latency-1].state_sat;
     word_a_q <= '{
         is_trailer: 1'b0,
         cand: meta_q[Latency-1].cand,
@@ -212,7 +216,7 @@ module otf_select #(
     ret_b_q.cand <= cand_a_q;
     ret_b_q.accept <= keep_b;
     ret_b_q.word <= word_b;
-    sat_b_q <= word_a_q.flag_sat;
+    sat_b_q <= state_sat_a_q;
   end
 
   // Retirement FIFO
@@ -239,7 +243,7 @@ module otf_select #(
   assign ret.valid = (count_q != '0);
   assign ret.ret   = fifo_q[rd_ptr_q];
 
-  // Count saturated fits, kept or not
+  // Count fits whose final state saturated, kept or not
   always_comb begin
     stat = '0;
     stat.sat_track = valid_b_q && sat_b_q;
