@@ -27,11 +27,41 @@ module otf_ingress_fifo
   logic write;
   logic room;
 
+  // Reserved bits of a hit beat are dropped
+  // verilator lint_off UNUSEDSIGNAL
+  otf_pkg::hit_beat_t wr_hit;
+  // verilator lint_on UNUSEDSIGNAL
+  otf_pkg::marker_beat_t wr_marker;
+  logic [PayloadW-1:0] wr_payload;
+
   logic read;
   logic read_pending;
   logic [EntryW-1:0] ram_rdata;
   fifo_entry_t [HeadDepth-1:0] head_q;
   logic [CountW-1:0] head_count;
+
+  // Check markers on the way in and drop the reserved bits of hits
+  assign wr_hit = otf_pkg::hit_beat_t'(wr_data);
+  assign wr_marker = otf_pkg::marker_beat_t'(wr_data);
+  assign wr_payload = wr_last ? PayloadW'(marker_word_t
+'{
+          zero: '0,
+          ok:
+          (
+          wr_marker.btype == otf_pkg::BeatMarker
+          ) && (
+          wr_marker.tag_n == ~wr_marker.tag
+          ) && (
+          wr_marker.rsvd == '0
+          ),
+          tag: wr_marker.tag
+      }
+      ) : PayloadW'(hit_word_t
+'{
+          btype: wr_hit.btype,
+          fields: '{module_id: wr_hit.module_id, u: wr_hit.u, v: wr_hit.v, bend: wr_hit.bend}
+      }
+      );
 
   // Admit a hit below the reserve, a marker while any entry is free
   assign room = wr_last ? (occupancy < FifoPtrW'(FifoDepth))
@@ -67,7 +97,7 @@ module otf_ingress_fifo
       .clk  (clk),
       .we   (write),
       .waddr(wr_ptr[AddrW-1:0]),
-      .wdata({lost, wr_last, wr_data}),
+      .wdata({lost, wr_last, wr_payload}),
       .re   (read),
       .raddr(rd_ptr[AddrW-1:0]),
       .rdata(ram_rdata)

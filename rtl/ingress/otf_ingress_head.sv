@@ -33,11 +33,11 @@ module otf_ingress_head
     output logic                                     flag_loss
 );
 
-  // Reserved bits of a hit beat are ignored
+  hit_word_t hit;
+  // The upper bits of a marker word are zero
   // verilator lint_off UNUSEDSIGNAL
-  hit_beat_t hit;
+  marker_word_t marker;
   // verilator lint_on UNUSEDSIGNAL
-  marker_beat_t marker;
   logic is_marker;
   logic is_hit;
   logic good_hit;
@@ -49,15 +49,15 @@ module otf_ingress_head
   logic own_pop;
 
   // Classify the head beat
-  assign hit = hit_beat_t'(head.data);
-  assign marker = marker_beat_t'(head.data);
+  assign hit = hit_word_t'(head.payload);
+  assign marker = marker_word_t'(head.payload);
   assign is_marker = head_valid && head.last;
   assign is_hit = head_valid && !head.last;
-  assign marker_ok = (marker.btype == BeatMarker) && (marker.tag_n == ~marker.tag) && (marker.rsvd == '0);
+  assign marker_ok = marker.ok;
   assign marker_tag = marker.tag;
-  assign good_hit = (hit.btype == BeatHit) && (blk_layer[hit.module_id[ModuleW-1-:GeomBlockW]] == LayerW'(LAYER));
+  assign good_hit = (hit.btype == BeatHit) && (blk_layer[hit.fields.module_id[ModuleW-1-:GeomBlockW]] == LayerW'(LAYER));
 
-  assign hit_fields = '{module_id: hit.module_id, u: hit.u, v: hit.v, bend: hit.bend};
+  assign hit_fields = hit.fields;
 
   // Normal operation: hits to the zipper, a marker parks the link
   assign avail = (mode == ModeRun) && is_hit && good_hit;

@@ -20,13 +20,6 @@ package otf_ingress_pkg;
     ModeCatchup = 3'd5
   } link_mode_e;
 
-  // FIFO entry: loss mark, tlast, beat
-  typedef struct packed {
-    logic loss;
-    logic last;
-    logic [otf_pkg::LinkW-1:0] data;
-  } fifo_entry_t;
-
   // Hit fields carried from a link to its lane
   typedef struct packed {
     logic [otf_pkg::ModuleW-1:0] module_id;
@@ -34,6 +27,26 @@ package otf_ingress_pkg;
     logic signed [otf_pkg::LocalVW-1:0] v;
     logic signed [otf_pkg::BendW-1:0] bend;
   } stage_hit_t;
+
+  // FIFO payload: a hit without its reserved bits, or a checked marker
+  localparam int unsigned PayloadW = 2 + $bits(stage_hit_t);
+
+  typedef struct packed {
+    logic [1:0] btype;
+    stage_hit_t fields;
+  } hit_word_t;
+
+  typedef struct packed {
+    logic [PayloadW-otf_pkg::TagW-2:0] zero;
+    logic ok;
+    logic [otf_pkg::TagW-1:0] tag;
+  } marker_word_t;
+
+  typedef struct packed {
+    logic loss;
+    logic last;
+    logic [PayloadW-1:0] payload;
+  } fifo_entry_t;
 
   // Modulo-256 tag order
   function automatic logic tag_newer(input logic [otf_pkg::TagW-1:0] tag,
