@@ -26,32 +26,33 @@ module otf_kf_apply
   localparam int unsigned NumCov = NP * (NP + 1) / 2;
   localparam int unsigned NumTerms = KfMeasW * (NP + NumCov);
 
-  // Rounded placement of a product, saturated to the term width
-  function automatic logic signed [KfGainW-1:0] shift_first(input logic signed [PW-1:0] p,
-                                                            input logic signed [KfShiftW-1:0] sh);
-    if (sh >= 1) return KfGainW'(p) >>> (sh - 1);
-    return KfGainW'(p);
+  // Shift a product right by all but the last bit of its rounding shift
+  function automatic logic signed [PW-1:0] shift_first(input logic signed [PW-1:0] p,
+                                                       input logic signed [KfShiftW-1:0] sh);
+    if (sh >= 1) return p >>> (sh - 1);
+    return p;
   endfunction
 
-  function automatic logic [KfGainW:0] place_second(input logic signed [KfGainW-1:0] q,
+  // Finish the rounding or shift left, and saturate to the term width with its flag
+  function automatic logic [KfTermW:0] place_second(input logic signed [PW-1:0] q,
                                                     input logic signed [KfShiftW-1:0] sh);
     logic signed [KfGainW-1:0] value;
     int unsigned left;
     logic over;
     over = 1'b0;
     if (sh >= 1) begin
-      value = (q + 1) >>> 1;
+      value = (KfGainW'(q) + 1) >>> 1;
     end else begin
       left = unsigned'(-int'(sh));
-      if (q != 0 && kf_bitlen(q) + left > KfTermW - 1) begin
+      if (q != 0 && kf_bitlen(KfGainW'(q)) + left > KfTermW - 1) begin
         over  = 1'b1;
-        value = q[KfGainW-1] ? -(KfGainW'(1) <<< (KfTermW - 1)) : (KfGainW'(1) <<< (KfTermW - 1));
+        value = q[PW-1] ? -(KfGainW'(1) <<< (KfTermW - 1)) : (KfGainW'(1) <<< (KfTermW - 1));
       end else begin
-        value = q <<< left;
+        value = KfGainW'(q) <<< left;
       end
     end
     over = over || kf_over(value, KfTermW);
-    return {over, kf_clamp(value, KfTermW)};
+    return {over, KfTermW'(kf_clamp(value, KfTermW))};
   endfunction
 
   // Exponents of every term
@@ -117,8 +118,8 @@ module otf_kf_apply
   end
 
   // Place every term in its destination format
-  logic signed [KfGainW-1:0] state_q[NP][KfMeasW];
-  logic signed [KfGainW-1:0] cov_q[NP][NP][KfMeasW];
+  logic signed [PW-1:0] state_q[NP][KfMeasW];
+  logic signed [PW-1:0] cov_q[NP][NP][KfMeasW];
   logic signed [KfShiftW-1:0] sh_state_q[NP][KfMeasW];
   logic signed [KfShiftW-1:0] sh_cov_q[NP][KfMeasW];
   logic signed [KfTermW-1:0] state_t[NP][KfMeasW];
@@ -140,18 +141,18 @@ module otf_kf_apply
 
   always_ff @(posedge clk) begin
     int unsigned t;
-    logic [KfGainW:0] placed;
+    logic [KfTermW:0] placed;
     t = 0;
     for (int i = 0; i < NP; i++) begin
       for (int k = 0; k < KfMeasW; k++) begin
         placed = place_second(state_q[i][k], sh_state_q[i][k]);
-        state_t[i][k] <= KfTermW'(placed[KfGainW-1:0]);
-        term_over[t]  <= placed[KfGainW];
+        state_t[i][k] <= placed[KfTermW-1:0];
+        term_over[t]  <= placed[KfTermW];
         t++;
         for (int j = i; j < NP; j++) begin
           placed = place_second(cov_q[i][j][k], sh_cov_q[i][k]);
-          cov_t[i][j][k] <= KfTermW'(placed[KfGainW-1:0]);
-          term_over[t]   <= placed[KfGainW];
+          cov_t[i][j][k] <= placed[KfTermW-1:0];
+          term_over[t]   <= placed[KfTermW];
           t++;
         end
       end
