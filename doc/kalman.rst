@@ -732,5 +732,7 @@ float fit's standard deviation, is:
      - 1.3%
 
 The chi-square differences are relative, with a floor of one unit, and come mostly from the 2^-6 LSB of
-the increments. The hits of these candidates carry smearing but no scattering. Synthesis and timing of the
-worker have not been run.
+the increments. The hits of these candidates carry smearing but no scattering.
+
+Yosys elaborates the worker with no latch, combinational loop, undriven or multiply driven net. Synthesis and
+timing of the worker have not been run.
