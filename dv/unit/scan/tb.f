@@ -1,0 +1,1 @@
+dv/unit/scan/tb_scan.sv

@@ -1,0 +1,412 @@
+// Scan unit testbench
+
+module tb_scan;
+  import otf_pkg::*;
+
+  localparam int unsigned Cols = 32;
+  localparam int unsigned MaxEvents = 32;
+  localparam int unsigned ResetCycles = 5;
+  localparam int unsigned WatchdogCycles = 200000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned cycle = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  otf_cfg_if cfg ();
+  otf_event_if ev ();
+  otf_bin_if #(.NumCols(Cols)) bin ();
+  otf_hs_rd_if hs ();
+  otf_fill_ctl_if fill ();
+  otf_slot_if slot ();
+  otf_cand_if cand ();
+  stat_t stat;
+  logic  idle;
+
+  otf_scan #(
+      .NUM_COLS(Cols)
+  ) u_dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg),
+      .ev   (ev),
+      .bin  (bin),
+      .hs   (hs),
+      .fill (fill),
+      .slot (slot),
+      .cand (cand),
+      .stat (stat),
+      .idle (idle)
+  );
+
+  // Vectors
+  typedef struct {
+    string name;
+    bit hbuf;
+    bit bank;
+    int unsigned majority;
+    bit drop;
+    bit bin_full;
+    int unsigned slot;
+    bit backpressure;
+    event_rec_t rec;
+    event_rec_t start_rec;
+    int unsigned first_bin;
+    int unsigned num_bins;
+    int unsigned first_pos;
+    int unsigned num_pos;
+    int unsigned first_beat;
+    int unsigned num_beats;
+    int unsigned count;
+    logic [EvFlagW-1:0] flags;
+  } event_t;
+
+  typedef struct packed {
+    logic [RowW-1:0] row;
+    logic [ColW-1:0] col;
+    logic [LayerW-1:0] layer;
+    logic [BinWordW-1:0] word;
+  } bin_entry_t;
+
+  event_t events[MaxEvents];
+  int unsigned num_events = 0;
+  bin_entry_t bin_list[$];
+  logic [HitIdxW-1:0] pos_idx[$];
+  gpos_t pos_list[$];
+  cand_beat_t beat_list[$];
+
+  task automatic fail(string reason);
+    $display("TEST FAILED: %s", reason);
+    $fatal(1, reason);
+  endtask
+
+  task automatic load_vectors();
+    int fd;
+    int code;
+    string tag;
+    fd = $fopen("scan_vectors.txt", "r");
+    if (fd == 0) fail("scan_vectors.txt not found");
+    forever begin
+      code = $fscanf(fd, "%s", tag);
+      if (code != 1 || tag == "END") break;
+      if (tag == "#") begin
+        void'($fgets(tag, fd));
+      end else if (tag == "E") begin
+        event_t e;
+        int unsigned hbuf, bank, drop, full, bp;
+        logic [63:0] rec;
+        logic [63:0] start_rec;
+        logic [63:0] flags;
+        code = $fscanf(
+            fd,
+            "%s %d %d %d %d %d %d %d %h %h %d %d %d %d %h",
+            e.name,
+            hbuf,
+            bank,
+            e.majority,
+            drop,
+            full,
+            e.slot,
+            bp,
+            rec,
+            start_rec,
+            e.num_bins,
+            e.num_pos,
+            e.num_beats,
+            e.count,
+            flags
+        );
+        if (code != 15) fail("bad event line");
+        e.hbuf = hbuf[0];
+        e.bank = bank[0];
+        e.drop = drop[0];
+        e.bin_full = full[0];
+        e.backpressure = bp[0];
+        e.rec = event_rec_t'(rec[$bits(event_rec_t)-1:0]);
+        e.start_rec = event_rec_t'(start_rec[$bits(event_rec_t)-1:0]);
+        e.flags = flags[EvFlagW-1:0];
+        e.first_bin = bin_list.size();
+        e.first_pos = pos_list.size();
+        e.first_beat = beat_list.size();
+        for (int unsigned n = 0; n < e.num_bins; n++) begin
+          int unsigned row, col, layer;
+          logic [63:0] word;
+          bin_entry_t entry;
+          code = $fscanf(fd, " B %d %d %d %h", row, col, layer, word);
+          if (code != 4) fail("bad bin line");
+          entry.row   = RowW'(row);
+          entry.col   = ColW'(col);
+          entry.layer = LayerW'(layer);
+          entry.word  = word[BinWordW-1:0];
+          bin_list.push_back(entry);
+        end
+        for (int unsigned n = 0; n < e.num_pos; n++) begin
+          int unsigned idx;
+          logic [63:0] pos;
+          code = $fscanf(fd, " P %d %h", idx, pos);
+          if (code != 2) fail("bad position line");
+          pos_idx.push_back(HitIdxW'(idx));
+          pos_list.push_back(gpos_t'(pos[$bits(gpos_t)-1:0]));
+        end
+        for (int unsigned n = 0; n < e.num_beats; n++) begin
+          logic [$bits(cand_beat_t)-1:0] beat;
+          code = $fscanf(fd, " C %h", beat);
+          if (code != 1) fail("bad beat line");
+          beat_list.push_back(cand_beat_t'(beat));
+        end
+        events[num_events] = e;
+        num_events++;
+      end
+    end
+    $fclose(fd);
+    $display("tb_scan: %0d events, %0d bins, %0d beats expected", num_events, bin_list.size(),
+             beat_list.size());
+  endtask
+
+  // Bin memories of both buffers with the readout latency of the Hough array
+  logic [BinWordW-1:0] bin_mem[2][NumRows][Cols][NumLayers];
+  logic [Cols-1:0][NumLayers-1:0][BinWordW-1:0] rd_pipe[BinRdLatency];
+  bit [1:0] buf_loaded;
+
+  always @(posedge clk) begin
+    if (bin.rd_en) begin
+      for (int unsigned c = 0; c < Cols; c++) begin
+        for (int unsigned l = 0; l < NumLayers; l++) begin
+          rd_pipe[0][c][l] <= bin_mem[bin.rd_buf][bin.rd_row][c][l];
+        end
+      end
+    end else begin
+      rd_pipe[0] <= 'x;
+    end
+    rd_pipe[1] <= rd_pipe[0];
+    if (bin.clr_en) begin
+      for (int unsigned c = 0; c < Cols; c++) begin
+        for (int unsigned l = 0; l < NumLayers; l++) bin_mem[bin.clr_buf][bin.clr_row][c][l] <= '0;
+      end
+    end
+  end
+
+  assign bin.rd_data = rd_pipe[BinRdLatency-1];
+
+  // Hitstore of both buffers
+  gpos_t hitstore[2][MaxHits];
+  logic [NumHsBanks-1:0][HsWordW-1:0] hs_pipe[HsRdLatency];
+
+  always @(posedge clk) begin
+    for (int unsigned b = 0; b < NumHsBanks; b++) begin
+      if (hs.en[b]) begin
+        hs_pipe[0][b] <= HsWordW'(hitstore[hs.hbuf][{hs.addr[b], 4'(b)}]);
+      end else begin
+        hs_pipe[0][b] <= 'x;
+      end
+    end
+    hs_pipe[1] <= hs_pipe[0];
+  end
+
+  assign hs.data = hs_pipe[HsRdLatency-1];
+
+  // Event driver: load a buffer, report its fill and present the record
+  int unsigned released_events = 0;
+  bit [1:0] buf_busy = '0;
+  int unsigned start_cycle[MaxEvents];
+  int unsigned release_cycle[MaxEvents];
+  int unsigned release_seen = 0;
+
+  task automatic drive_events();
+    for (int unsigned e = 0; e < num_events; e++) begin
+      event_t ev_now;
+      ev_now = events[e];
+      while (buf_busy[ev_now.hbuf]) @(negedge clk);
+      buf_busy[ev_now.hbuf] = 1'b1;
+      for (int unsigned n = 0; n < ev_now.num_pos; n++) begin
+        hitstore[ev_now.hbuf][pos_idx[ev_now.first_pos+n]] = pos_list[ev_now.first_pos+n];
+      end
+      for (int unsigned n = 0; n < ev_now.num_bins; n++) begin
+        bin_entry_t entry;
+        entry = bin_list[ev_now.first_bin+n];
+        bin_mem[ev_now.hbuf][entry.row][entry.col][entry.layer] = entry.word;
+      end
+      cfg.bank[ev_now.bank].majority <= 3'(ev_now.majority);
+
+      // Alternate the order of the fill report and the record
+      if (e % 2 == 0) begin
+        report_fill(ev_now);
+        present_record(ev_now);
+      end else begin
+        present_record(ev_now);
+        report_fill(ev_now);
+      end
+      wait_popped();
+    end
+  endtask
+
+  task automatic report_fill(event_t ev_now);
+    @(negedge clk);
+    bin.fill_done <= 1'b1;
+    bin.fill_buf <= ev_now.hbuf;
+    bin.fill_bin_full <= ev_now.bin_full;
+    @(negedge clk);
+    bin.fill_done <= 1'b0;
+  endtask
+
+  task automatic present_record(event_t ev_now);
+    @(negedge clk);
+    ev.valid <= 1'b1;
+    ev.rec   <= ev_now.rec;
+  endtask
+
+  task automatic wait_popped();
+    int unsigned target;
+    target = start_index + 1;
+    while (start_index < target) @(negedge clk);
+    ev.valid <= 1'b0;
+    ev.rec   <= 'x;
+  endtask
+
+  // Egress model: slot handshakes after random delays
+  int unsigned start_index = 0;
+  int unsigned done_index = 0;
+  int unsigned beat_index = 0;
+  int unsigned beat_event = 0;
+  int unsigned beat_cand = 0;
+
+  always @(negedge clk) begin
+    slot.start_ready <= rst_n && ($urandom_range(0, 2) == 0);
+    slot.done_ready  <= rst_n && ($urandom_range(0, 2) == 0);
+    slot.start_drop  <= events[start_index].drop;
+    slot.start_slot  <= SlotW'(events[start_index].slot);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && slot.start_valid && slot.start_ready) begin
+      event_t e;
+      e = events[start_index];
+      if (slot.start_rec !== e.start_rec) begin
+        fail($sformatf("%s: start record %h, expected %h", e.name, slot.start_rec, e.start_rec));
+      end
+      start_cycle[start_index] = cycle;
+      start_index++;
+    end
+    if (rst_n && slot.done_valid && slot.done_ready) begin
+      event_t e;
+      while (events[done_index].drop) done_index++;
+      e = events[done_index];
+      if (slot.done_slot != SlotW'(e.slot) || slot.done_count != CandCountW'(e.count) ||
+          slot.done_flags != e.flags) begin
+        fail($sformatf(
+             "%s: done slot %0d count %0d flags %h, expected %0d %0d %h",
+             e.name,
+             slot.done_slot,
+             slot.done_count,
+             slot.done_flags,
+             e.slot,
+             e.count,
+             e.flags
+             ));
+      end
+      if (beat_index != e.first_beat + e.num_beats)
+        fail($sformatf("%s: done before all beats", e.name));
+      $display("tb_scan: %s done, %0d candidates, flags %h", e.name, slot.done_count,
+               slot.done_flags);
+      done_index++;
+    end
+  end
+
+  // Scheduler model: candidate beats against the expected list
+  bit bp_on = 0;
+  int unsigned stat_cap = 0;
+
+  always @(negedge clk) begin
+    cand.ready <= rst_n && (!bp_on || ($urandom_range(0, 99) >= 40));
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && cand.valid && cand.ready) begin
+      if (beat_index >= beat_list.size()) fail("beat beyond the expected list");
+      if (cand.beat !== beat_list[beat_index]) begin
+        $display("tb_scan: beat %0d\n  got      %h\n  expected %h", beat_index, cand.beat,
+                 beat_list[beat_index]);
+        fail("candidate beat differs");
+      end
+      beat_index++;
+    end
+    if (stat.cand_cap) stat_cap++;
+  end
+
+  // Buffer release: every row of the buffer must be clear
+  always @(posedge clk) begin
+    if (rst_n && fill.release_valid) begin
+      event_t e;
+      e = events[release_seen];
+      if (fill.release_buf != e.hbuf) fail($sformatf("%s: release of the wrong buffer", e.name));
+      release_cycle[release_seen] = cycle;
+      release_seen++;
+      fork
+        check_cleared(e);
+      join_none
+    end
+  end
+
+  task automatic check_cleared(event_t e);
+    @(negedge clk);
+    for (int unsigned r = 0; r < NumRows; r++) begin
+      for (int unsigned c = 0; c < Cols; c++) begin
+        for (int unsigned l = 0; l < NumLayers; l++) begin
+          if (bin_mem[e.hbuf][r][c][l] != '0) fail($sformatf("%s: row %0d not cleared", e.name, r));
+        end
+      end
+    end
+    buf_busy[e.hbuf] = 1'b0;
+  endtask
+
+  // Main sequence
+  initial begin
+    ev.valid = 1'b0;
+    bin.fill_done = 1'b0;
+    bin.fill_buf = 1'b0;
+    bin.fill_bin_full = 1'b0;
+    cfg.enable = 1'b1;
+    cfg.active_bank = 1'b0;
+    cfg.bank[0] = '0;
+    cfg.bank[1] = '0;
+    cfg.blk_layer = '0;
+    for (int unsigned b = 0; b < 2; b++) begin
+      for (int unsigned r = 0; r < NumRows; r++) begin
+        for (int unsigned c = 0; c < Cols; c++) begin
+          for (int unsigned l = 0; l < NumLayers; l++) bin_mem[b][r][c][l] = '0;
+        end
+      end
+    end
+    load_vectors();
+    repeat (ResetCycles) @(negedge clk);
+    rst_n = 1'b1;
+    fork
+      drive_events();
+      forever begin
+        @(negedge clk);
+        bp_on = (start_index > 0) && events[start_index-1].backpressure;
+      end
+    join_any
+    wait (release_seen == num_events);
+    repeat (50) @(negedge clk);
+    if (beat_index != beat_list.size()) fail("beats missing");
+    if (!idle) fail("not idle at the end");
+    for (int unsigned e = 0; e < num_events; e++) begin
+      $display("tb_scan: %s: %0d candidates, %0d beats, %0d cycles from start to release",
+               events[e].name, events[e].count, events[e].num_beats,
+               release_cycle[e] - start_cycle[e]);
+    end
+    if (stat_cap != 1) fail($sformatf("cand_cap pulsed %0d times, expected once", stat_cap));
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    fail("watchdog");
+  end
+
+endmodule
