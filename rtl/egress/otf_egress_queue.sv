@@ -46,14 +46,13 @@ module otf_egress_queue #(
   entry_t entry_q[Depth];
   logic [PtrW-1:0] rd_ptr_q;
   logic [PtrW-1:0] wr_ptr_q;
-  logic [PtrW-1:0] tail_ptr;
+  logic [PtrW-1:0] tail_ptr_q;
   logic [CountW-1:0] count_q;
   logic [DropCountW-1:0] drop_count_q;
 
-  logic tail_is_drop;
-  logic [TagW-1:0] tail_tag;
-  logic [TagW-1:0] tail_last_index;
-  logic tail_bank;
+  logic tail_open_q;
+  logic [TagW-1:0] tail_next_tag_q;
+  logic tail_bank_q;
   logic tail_popped;
   logic extend;
   logic new_record;
@@ -65,19 +64,12 @@ module otf_egress_queue #(
     return (ptr == PtrW'(Depth - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
-  assign tail_ptr = (wr_ptr_q == '0) ? PtrW'(Depth - 1) : wr_ptr_q - 1'b1;
-  assign tail_is_drop = entry_q[tail_ptr].is_drop;
-  assign tail_tag = entry_q[tail_ptr].tag;
-  assign tail_last_index = entry_q[tail_ptr].last_index;
-  assign tail_bank = entry_q[tail_ptr].bank;
-
   // Extend the tail record or start a new one
   // A tail that is also the head and leaves this cycle cannot be extended, because its last trailer is
   // being issued now.
   assign tail_popped = pop && (count_q == CountW'(1));
-  assign extend = push_drop && (count_q != '0) && !tail_popped && tail_is_drop &&
-      (push_tag == tail_tag + tail_last_index + 1'b1) && (push_bank == tail_bank) &&
-      (tail_last_index != '1);
+  assign extend = push_drop && (count_q != '0) && !tail_popped && tail_open_q &&
+      (push_tag == tail_next_tag_q) && (push_bank == tail_bank_q);
   assign new_record = push_drop && !extend && (drop_count_q != DropCountW'(NUM_DROP_RECORDS));
   assign push_lost = push_drop && !extend && !new_record;
   assign push = push_slot || new_record;
@@ -95,9 +87,31 @@ module otf_egress_queue #(
       entry_q[wr_ptr_q].late_links <= push_late_links;
     end
     if (extend) begin
-      entry_q[tail_ptr].last_index <= tail_last_index + 1'b1;
-      entry_q[tail_ptr].flags <= entry_q[tail_ptr].flags | push_flags;
-      entry_q[tail_ptr].late_links <= entry_q[tail_ptr].late_links | push_late_links;
+      entry_q[tail_ptr_q].last_index <= entry_q[tail_ptr_q].last_index + 1'b1;
+      entry_q[tail_ptr_q].flags <= entry_q[tail_ptr_q].flags | push_flags;
+      entry_q[tail_ptr_q].late_links <= entry_q[tail_ptr_q].late_links | push_late_links;
+    end
+  end
+
+  // Keep the tail's extension test ready in registers
+  // A record stops taking events at 256, so the last index never wraps.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tail_open_q <= 1'b0;
+    end else if (push) begin
+      tail_open_q <= push_drop;
+    end else if (extend) begin
+      tail_open_q <= (entry_q[tail_ptr_q].last_index != TagW'(254));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      tail_ptr_q <= wr_ptr_q;
+      tail_next_tag_q <= push_tag + 1'b1;
+      tail_bank_q <= push_bank;
+    end else if (extend) begin
+      tail_next_tag_q <= tail_next_tag_q + 1'b1;
     end
   end
 

@@ -109,12 +109,14 @@ initial begin
     next_tag = (next_tag + 1) % 256;
     held.push_back(e);
   end
-  // A long run of consecutive tags folds into one record
-  for (int i = 0; i < 100; i++) begin
-    stall_event(next_tag, 1'b0, 0, e);
+  // A long run of consecutive tags folds into records of at most 256 events
+  for (int i = 0; i < 300; i++) begin
+    e = new_event(next_tag, 1'b0, 0, 50);
+    start_event(e, 1'b1);
+    wait_cycles((i < 100) ? 40 : 3);
     next_tag = (next_tag + 1) % 256;
   end
-  if (model_records() != 1 || exp_lost != 0) fail("consecutive drops did not share one record");
+  if (model_records() != 2 || exp_lost != 0) fail("consecutive drops did not fill records of 256");
   next_tag = (next_tag + 5) % 256;
   stall_event(next_tag, 1'b0, 0, e);
   next_tag = (next_tag + 1) % 256;
