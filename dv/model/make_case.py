@@ -345,10 +345,24 @@ def shift_apb(folder, addresses, cycles):
     write_lines(path, header + [" ".join(item) for item in items])
 
 
+def count_injected(folder, events):
+    """Events cut by a reset were opened before it, so EVENTS_IN counts them."""
+    path = os.path.join(folder, "apb.vec")
+    out = []
+    for line in read_lines(path):
+        parts = line.split()
+        if len(parts) == 5 and parts[1] == "R" and int(parts[2], 16) == regs.COUNTERS["EVENTS_IN"]:
+            parts[3] = format(int(parts[3], 16) + events, "08x")
+            line = " ".join(parts)
+        out.append(line)
+    write_lines(path, out)
+
+
 def apply_tweaks(folder, case, injected):
     last = 0
     for number, spec, events in injected:
         inject_events(folder, number, spec, events)
+        count_injected(folder, len(events))
     for tweak in case.get("tweaks", []):
         kind = tweak["kind"]
         if kind == "delay_link":

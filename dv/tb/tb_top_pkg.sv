@@ -76,6 +76,10 @@ package tb_top_pkg;
 
   // Short text of a track or trailer word for messages
   function automatic string describe_word(logic [127:0] word);
+    shortint qopt;
+    int phi0;
+    shortint cot;
+    shortint z0;
     if (word[127]) begin
       return $sformatf(
           "tag %02h tracks %0d cands %0d hits %0d bank %0d flags %04h late %03h",
@@ -88,22 +92,18 @@ package tb_top_pkg;
           word[73:62]
       );
     end
+    qopt = word[15:0];
+    phi0 = $signed(word[33:16]);
+    cot  = word[49:34];
+    z0   = word[65:50];
     return $sformatf(
         "cand %0d mask %02h qopt %0d phi0 %0d cot %0d z0 %0d chi2 %0d/%0d",
         word[126:120],
         word[115:110],
-        $signed(
-            word[15:0]
-        ),
-        $signed(
-            word[33:16]
-        ),
-        $signed(
-            word[49:34]
-        ),
-        $signed(
-            word[65:50]
-        ),
+        qopt,
+        phi0,
+        cot,
+        z0,
         word[95:82],
         word[109:96]
     );
