@@ -93,7 +93,7 @@ package tb_top_pkg;
       );
     end
     qopt = word[15:0];
-    phi0 = $signed(word[33:16]);
+    phi0 = 32'($signed(word[33:16]));
     cot  = word[49:34];
     z0   = word[65:50];
     return $sformatf(
