@@ -135,7 +135,6 @@ module otf_scan_build
   hit_ref_t [CandBeatHits-1:0] cur_hits;
   hit_ref_t [CandBeatHits-1:0] nxt_hits;
   logic [CandBeatHits-1:0] cur_used;
-  logic [CandBeatHits-1:0] nxt_used;
   logic [CandBeatHits-1:0] issue_cur;
   logic [CandBeatHits-1:0] issue_nxt;
   logic [NumHsBanks-1:0] cur_banks;
@@ -147,8 +146,6 @@ module otf_scan_build
   assign cur_hits = seq_list_q[beat_q*CandBeatHits+:CandBeatHits];
   assign nxt_hits = seq_list_q[(32'(nxt_beat)%BeatsMax)*CandBeatHits+:CandBeatHits];
   assign cur_used = seq_used_q[beat_q*CandBeatHits+:CandBeatHits];
-  assign nxt_used = (nxt_beat > seq_last_beat_q) ? '0 :
-      seq_used_q[(32'(nxt_beat)%BeatsMax)*CandBeatHits+:CandBeatHits];
 
   // Read each remaining hit of the current beat whose bank no earlier one uses, and fill the
   // banks left over with hits of the next beat so that a conflict rarely costs a cycle

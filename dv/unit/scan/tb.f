@@ -1,1 +1,2 @@
+-f rtl/scan/scan_checks.f
 dv/unit/scan/tb_scan.sv

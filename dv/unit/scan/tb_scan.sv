@@ -270,8 +270,6 @@ module tb_scan;
   int unsigned start_index = 0;
   int unsigned done_index = 0;
   int unsigned beat_index = 0;
-  int unsigned beat_event = 0;
-  int unsigned beat_cand = 0;
 
   always @(negedge clk) begin
     slot.start_ready <= rst_n && ($urandom_range(0, 2) == 0);
@@ -316,6 +314,18 @@ module tb_scan;
   end
 
   // Scheduler model: candidate beats against the expected list
+  int unsigned first_beat_cycle[MaxEvents];
+  int unsigned last_beat_cycle [MaxEvents];
+
+  function automatic int unsigned beat_event_of(int unsigned index);
+    for (int unsigned e = 0; e < num_events; e++) begin
+      if (index >= events[e].first_beat && index < events[e].first_beat + events[e].num_beats) begin
+        return e;
+      end
+    end
+    return 0;
+  endfunction
+
   bit bp_on = 0;
   int unsigned stat_cap = 0;
 
@@ -331,6 +341,10 @@ module tb_scan;
                  beat_list[beat_index]);
         fail("candidate beat differs");
       end
+      if (beat_index == events[beat_event_of(beat_index)].first_beat) begin
+        first_beat_cycle[beat_event_of(beat_index)] = cycle;
+      end
+      last_beat_cycle[beat_event_of(beat_index)] = cycle;
       beat_index++;
     end
     if (stat.cand_cap) stat_cap++;
@@ -395,9 +409,10 @@ module tb_scan;
     if (beat_index != beat_list.size()) fail("beats missing");
     if (!idle) fail("not idle at the end");
     for (int unsigned e = 0; e < num_events; e++) begin
-      $display("tb_scan: %s: %0d candidates, %0d beats, %0d cycles from start to release",
-               events[e].name, events[e].count, events[e].num_beats,
-               release_cycle[e] - start_cycle[e]);
+      $display(
+          "tb_scan: %s: %0d candidates, %0d beats, %0d cycles from start to release, %0d cycles from first to last beat",
+          events[e].name, events[e].count, events[e].num_beats, release_cycle[e] - start_cycle[e],
+          events[e].num_beats == 0 ? 0 : last_beat_cycle[e] - first_beat_cycle[e] + 1);
     end
     if (stat_cap != 1) fail($sformatf("cand_cap pulsed %0d times, expected once", stat_cap));
     $display("TEST PASSED");

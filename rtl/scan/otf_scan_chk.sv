@@ -1,0 +1,143 @@
+// Scan checks
+
+module otf_scan_chk
+  import otf_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        start_fire,
+    input logic                        hbuf,
+    input logic                        fill_done,
+    input logic                        fill_buf,
+    input logic       [           1:0] filled,
+    input logic                        start_valid,
+    input logic                        start_ready,
+    input event_rec_t                  start_rec,
+    input logic                        done_valid,
+    input logic                        done_ready,
+    input logic       [     SlotW-1:0] done_slot,
+    input logic       [CandCountW-1:0] done_count,
+    input logic       [   EvFlagW-1:0] done_flags,
+    input logic                        cand_valid,
+    input logic                        cand_ready,
+    input cand_beat_t                  cand_beat,
+    input logic                        rd_en,
+    input logic                        rd_buf,
+    input logic                        clr_en,
+    input logic                        clr_buf,
+    input logic                        release_valid,
+    input logic                        release_buf
+);
+
+  // Valid holds its payload until ready
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (start_valid && !start_ready) |=> (start_valid && $stable(
+      start_rec
+  )))
+  else $error("start request changed before it was accepted");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (done_valid && !done_ready) |=> (done_valid && $stable(
+      {done_slot, done_count, done_flags}
+  )))
+  else $error("done changed before it was accepted");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cand_valid && !cand_ready) |=> (cand_valid && $stable(
+      cand_beat
+  )))
+  else $error("candidate beat changed before it was accepted");
+
+  // A buffer is reported filled once per event
+  assert property (@(posedge clk) disable iff (!rst_n) fill_done |-> !filled[fill_buf])
+  else $error("second fill of a buffer that was not swept");
+
+  // Reads, clears and the release stay on the buffer of the event
+  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> (rd_buf == hbuf))
+  else $error("read of another buffer");
+
+  assert property (@(posedge clk) disable iff (!rst_n) clr_en |-> (clr_buf == hbuf))
+  else $error("clear of another buffer");
+
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> (release_buf == hbuf))
+  else $error("release of another buffer");
+
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |=> !release_valid)
+  else $error("release longer than one cycle");
+
+  // Beat structure: header, one to three hit beats, last on the final one, ids in order
+  logic in_cand_q;
+  logic [1:0] hit_beats_q;
+  logic [CandCountW-1:0] next_cand_q;
+  logic beat_fire;
+
+  assign beat_fire = cand_valid && cand_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_cand_q   <= 1'b0;
+      hit_beats_q <= '0;
+      next_cand_q <= '0;
+    end else begin
+      if (start_fire) begin
+        next_cand_q <= '0;
+      end
+      if (beat_fire) begin
+        if (cand_beat.header) begin
+          assert (!in_cand_q)
+          else $error("header inside a candidate");
+          assert (cand_beat.hit_valid == '0 && !cand_beat.last)
+          else $error("header beat with hits or last");
+          assert (CandCountW'(cand_beat.hdr.cand) == next_cand_q && 32'(next_cand_q) < MaxCands)
+          else $error("candidate id %0d out of order", cand_beat.hdr.cand);
+          in_cand_q   <= 1'b1;
+          hit_beats_q <= '0;
+          next_cand_q <= next_cand_q + 1'b1;
+        end else begin
+          assert (in_cand_q)
+          else $error("hit beat without a header");
+          assert (cand_beat.hit_valid != '0 &&
+                  ((cand_beat.hit_valid & (cand_beat.hit_valid + 1'b1)) == '0))
+          else $error("hit beat positions not packed from 0");
+          assert (hit_beats_q < 2'd3)
+          else $error("more than three hit beats");
+          assert (!(hit_beats_q == 2'd2 && !cand_beat.last))
+          else $error("third hit beat without last");
+          hit_beats_q <= hit_beats_q + 1'b1;
+          if (cand_beat.last) in_cand_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> !in_cand_q)
+  else $error("done inside a candidate");
+
+endmodule
+
+bind otf_scan otf_scan_chk u_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .start_fire   (start_fire),
+    .hbuf         (hbuf_q),
+    .fill_done    (bin.fill_done),
+    .fill_buf     (bin.fill_buf),
+    .filled       (filled_q),
+    .start_valid  (slot.start_valid),
+    .start_ready  (slot.start_ready),
+    .start_rec    (slot.start_rec),
+    .done_valid   (slot.done_valid),
+    .done_ready   (slot.done_ready),
+    .done_slot    (slot.done_slot),
+    .done_count   (slot.done_count),
+    .done_flags   (slot.done_flags),
+    .cand_valid   (cand.valid),
+    .cand_ready   (cand.ready),
+    .cand_beat    (cand.beat),
+    .rd_en        (bin.rd_en),
+    .rd_buf       (bin.rd_buf),
+    .clr_en       (bin.clr_en),
+    .clr_buf      (bin.clr_buf),
+    .release_valid(fill.release_valid),
+    .release_buf  (fill.release_buf)
+);
