@@ -1,1 +1,13 @@
+rtl/cfg/otf_cfg_checks.sv
+rtl/egress/otf_egress_checks.sv
+rtl/geom/otf_geom_checks.sv
 rtl/hitstore/otf_hitstore_checks.sv
+rtl/hough/otf_hough_cell_chk.sv
+rtl/hough/otf_hough_chk.sv
+rtl/hough/otf_hough_fifo_chk.sv
+rtl/ingress/otf_ingress_checks.sv
+rtl/ingress/otf_ingress_fifo_checks.sv
+rtl/kfsched/otf_kfsched_checks.sv
+rtl/kfsched/otf_kfsched_lane_checks.sv
+rtl/kfupd/otf_kfupd_checks.sv
+rtl/select/otf_select_checks.sv

@@ -229,6 +229,11 @@ module otf_top #(
     );
   end
 
+  // Rows are fixed by the bin word layout
+  if (NUM_ROWS != NumRows) begin : g_rows
+    $fatal(1, "otf_top: NUM_ROWS must be %0d", NumRows);
+  end
+
   // Refit stage
   if (HIT_DROP_REFIT) begin : g_refit
     $fatal(1, "otf_top: HIT_DROP_REFIT = 1 is not built in this release");
