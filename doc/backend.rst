@@ -19,6 +19,29 @@ event. A track is kept when all of these hold:
 The last rule removes duplicates. A track crosses two or three neighbouring bins, each of which becomes a
 candidate, and only the candidate whose bin contains the fitted (q/pT, phiT) survives.
 
+.. list-table:: otf_select, parameters NUM_COLS, NUM_ROWS, FIT_D0
+   :header-rows: 1
+   :widths: 20 25 55
+
+   * - Port
+     - Type
+     - Use
+   * - ``clk``, ``rst_n``
+     - input
+     - Clock and synchronous active-low data path reset
+   * - ``cfg``
+     - ``otf_cfg_if.unit``
+     - Banks, read for REF_RADIUS, the cuts and OVERLAP_BAND of the track's bank
+   * - ``track``
+     - ``otf_track_if.dst``
+     - Fitted tracks, valid/ready
+   * - ``ret``
+     - ``otf_retire_if.src``
+     - One retirement per track, valid/ready
+   * - ``stat``
+     - output
+     - ``sat_track``
+
 A kept track retires with ``accept`` = 1 and its track word. A rejected track retires with ``accept`` = 0.
 Retirements leave in the order in which the tracks arrived, KfExportLatency + 3 cycles after the track is
 taken when egress is ready. Select holds up to 32 tracks between its input and its retirement FIFO and takes a
@@ -54,6 +77,32 @@ Egress
 
 otf_egress is the reorder buffer between the Kalman path and the track output. It holds up to eight events,
 one per event slot, and sends them in the order in which the scan started them.
+
+.. list-table:: otf_egress, parameter NUM_SLOTS (8)
+   :header-rows: 1
+   :widths: 20 25 55
+
+   * - Port
+     - Type
+     - Use
+   * - ``clk``, ``rst_n``
+     - input
+     - Clock and synchronous active-low data path reset
+   * - ``slot``
+     - ``otf_slot_if.egress``
+     - Event start with slot grant or drop, and the done report with the candidate count
+   * - ``ret``
+     - ``otf_retire_if.dst``
+     - Retirements from select, one per cycle
+   * - ``out_tdata``, ``out_tvalid``, ``out_tlast``, ``out_tready``
+     - AXI4-Stream master
+     - Track and trailer words
+   * - ``stat``
+     - output
+     - ``event_out``, ``event_out_bank``, ``event_drop``, ``trailer_lost``
+   * - ``idle``
+     - output
+     - Nothing in flight
 
 Event slots
 ~~~~~~~~~~~
