@@ -60,11 +60,11 @@ module otf_hit_index_checker
   // Every index enters once, in lane order from zero
   a_index_order :
   assert property (@(posedge clk) disable iff (!rst_n) &in_order)
-  else $error("hit index out of order: valid %b idx %p, next %0d", valid, idx, next_q);
+  else $error("hit index out of order: valid %b idx %h, next %0d", valid, idx, next_q);
 
   a_index_once :
   assert property (@(posedge clk) disable iff (!rst_n)~|repeated)
-  else $error("hit index entered the Hough array twice: valid %b idx %p", valid, idx);
+  else $error("hit index entered the Hough array twice: valid %b idx %h", valid, idx);
 
   // The end-of-event cycle carries no hit
   a_eoe_alone :
