@@ -62,6 +62,7 @@ class Chain:
 
     def reset_datapath(self):
         self.ingress = ingress_unit.Ingress(self.counters)
+        self.leftover = 0
 
     def reset_apb(self):
         self.shadows = regs.default_shadows()
@@ -221,6 +222,9 @@ class Chain:
                 self.late_links = record.late_links
             self.process(record, drop=number in dropped)
             number += 1
+        enabled = self.banks[self.active].link_enable if self.enabled else 0
+        self.leftover = sum(len(self.ingress.fifo[link]) for link in range(fmt.NUM_LINKS)
+                            if enabled >> link & 1)
         words = self.egress.words()
         self.events_out += self.egress.events_out
         self.events_dropped += self.egress.events_dropped

@@ -233,6 +233,10 @@ class _Writer:
                 streams[link].extend(event.links[link])
         words = self.model.run_events(streams, dropped=phase.dropped, actions=phase.mid_writes,
                                       late=phase.late)
+        if self.model.leftover:
+            # Beats left on the links would open an event that only a timeout can close
+            raise ValueError("{}: {} beats remain on the links after the run".format(
+                self.scenario.name, self.model.leftover))
         self.expect.extend(words)
         self.cycle = last + 1
         self.drained = phase.drain
@@ -369,6 +373,13 @@ def without_marker(event, link):
     """The link loses its marker, so its hits run into the next event."""
     def change(beats):
         beats.pop()
+    return _edit(event, link, change)
+
+
+def without_link(event, link):
+    """The link sends nothing for the event, so its next marker is newer than the event's tag."""
+    def change(beats):
+        beats.clear()
     return _edit(event, link, change)
 
 
