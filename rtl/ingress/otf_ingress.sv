@@ -21,6 +21,7 @@ module otf_ingress
 
   localparam int unsigned NumLanes = NUM_LINKS / 2;
   localparam int unsigned PendingW = 16;
+  localparam int unsigned WrongW = $clog2(NUM_LINKS + 1);
 
   // Configuration of the active bank
   logic cfg_enable;
@@ -77,6 +78,8 @@ module otf_ingress
   logic stat_hit_cap;
   logic [NUM_LINKS-1:0] close_bad_marker;
   logic [NUM_LINKS-1:0] close_stale_marker;
+  logic [NUM_LINKS-1:0] wrong_q;
+  logic [WrongW-1:0] wrong_count;
   logic [PendingW-1:0] wrong_pending;
   stat_t stat_q;
   stat_t stat_out;
@@ -96,8 +99,11 @@ module otf_ingress
 
   // Link FIFOs and heads
   for (genvar i = 0; i < NUM_LINKS; i++) begin : g_link
-    otf_ingress_fifo u_fifo (
+    otf_ingress_fifo #(
+        .LAYER(i / 2)
+    ) u_fifo (
         .clk       (clk),
+        .blk_layer (blk_layer_q),
         .rst_n     (rst_n),
         .clear     (mode[i] == ModeOff),
         .wr_valid  (link_valid[i]),
@@ -110,13 +116,10 @@ module otf_ingress
         .pop       (pop[i])
     );
 
-    otf_ingress_head #(
-        .LAYER(i / 2)
-    ) u_head (
+    otf_ingress_head u_head (
         .mode           (mode[i]),
         .head_valid     (head_valid[i]),
         .head           (head[i]),
-        .blk_layer      (blk_layer_q),
         .ev_open        (ev_open),
         .expect_tag     (expect_tag),
         .expect_hold    (expect_hold),
@@ -233,13 +236,16 @@ module otf_ingress
       .idle        (alloc_idle)
   );
 
-  // Wrong-layer hits pulse one per cycle
+  // Wrong-layer hits pulse one per cycle, counted over two register stages
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      wrong_q       <= '0;
+      wrong_count   <= '0;
       wrong_pending <= '0;
     end else begin
-      wrong_pending <= wrong_pending + PendingW'($countones(wrong_layer)) -
-          PendingW'(wrong_pending != '0);
+      wrong_q       <= wrong_layer;
+      wrong_count   <= WrongW'($countones(wrong_q));
+      wrong_pending <= wrong_pending + PendingW'(wrong_count) - PendingW'(wrong_pending != '0);
     end
   end
 

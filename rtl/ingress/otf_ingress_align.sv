@@ -123,9 +123,16 @@ module otf_ingress_align
                    (all_parked || ((expired || timer_fire) && (&(~mask_q | parked | late_acc | late_now))));
   assign closing = (state == StClose) && eoe_done;
 
-  // Marker timeout from the first marker at a head
-  assign timer_start = ((state == StOpen) && (|(mask_q & parked))) ||
-                       ((state == StStart) && (|(mask_q & waiting)));
+  // Marker timeout from the first marker at a head, seen through a register
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      timer_start <= 1'b0;
+    end else begin
+      timer_start <= ((state == StOpen) && (|(mask_q & parked))) ||
+                     ((state == StStart) && (|(mask_q & waiting)));
+    end
+  end
+
   assign timer_fire = timer_on && (remaining == '0) && (timeout_q != '0);
 
   always_ff @(posedge clk) begin

@@ -39,7 +39,8 @@ module otf_ingress_alloc
   logic [NUM_LANES-1:0][PosW-1:0] position;
   logic [NUM_LANES-1:0] accept;
   logic [PosW-1:0] offered;
-  logic [HitCountW-1:0] accepted;
+  logic [PosW-1:0] accepted;
+  logic room_low;
   logic cut;
   logic eoe_fire;
 
@@ -70,14 +71,17 @@ module otf_ingress_alloc
       position[l] = sum;
       sum = sum + PosW'(stage_valid[l]);
     end
-    offered = go ? sum : '0;
   end
 
+  // Compare with the room left only in the low bits once it falls below one cycle of hits
+  assign offered  = go ? PosW'($countones(stage_valid)) : '0;
+  assign room_low = (room[HitCountW-1:PosW] == '0);
+
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_accept
-    assign accept[l] = stage_pop[l] && (HitCountW'(position[l]) < room);
+    assign accept[l] = stage_pop[l] && (!room_low || (position[l] < room[PosW-1:0]));
   end
-  assign cut = (HitCountW'(offered) > room);
-  assign accepted = cut ? room : HitCountW'(offered);
+  assign cut = room_low && (offered > room[PosW-1:0]);
+  assign accepted = cut ? room[PosW-1:0] : offered;
 
   // Close the event once its hits have left and a record slot is free
   assign eoe_fire = close_valid && !eoe_done && go && (stage_valid == '0) && (rec_count < 2'(RecDepth));
@@ -88,8 +92,8 @@ module otf_ingress_alloc
       room   <= HitCountW'(MaxHits);
       capped <= 1'b0;
     end else begin
-      count  <= count + accepted;
-      room   <= room - accepted;
+      count  <= count + HitCountW'(accepted);
+      room   <= room - HitCountW'(accepted);
       capped <= capped || cut;
     end
   end

@@ -2,28 +2,33 @@
 
 module otf_ingress_fifo
   import otf_ingress_pkg::*;
-(
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             clear,
-    input  logic                             wr_valid,
-    input  logic                             wr_last,
-    input  logic        [otf_pkg::LinkW-1:0] wr_data,
-    output logic                             full_drop,
-    output logic                             empty,
-    output logic                             head_valid,
-    output fifo_entry_t                      head,
-    input  logic                             pop
+#(
+    parameter int unsigned LAYER = 0
+) (
+    input  logic                                                       clk,
+    input  logic                                                       rst_n,
+    input  logic                                                       clear,
+    input  logic        [otf_pkg::GeomBlocks-1:0][otf_pkg::LayerW-1:0] blk_layer,
+    input  logic                                                       wr_valid,
+    input  logic                                                       wr_last,
+    input  logic        [     otf_pkg::LinkW-1:0]                      wr_data,
+    output logic                                                       full_drop,
+    output logic                                                       empty,
+    output logic                                                       head_valid,
+    output fifo_entry_t                                                head,
+    input  logic                                                       pop
 );
 
   localparam int unsigned AddrW = $clog2(FifoDepth);
   localparam int unsigned EntryW = $bits(fifo_entry_t);
   localparam int unsigned CountW = $clog2(HeadDepth + 1);
+  localparam int unsigned SlotW = $clog2(HeadDepth);
 
   logic [FifoPtrW-1:0] wr_ptr;
   logic [FifoPtrW-1:0] rd_ptr;
   logic [FifoPtrW-1:0] occupancy;
   logic lost;
+  logic pop_q;
   logic write;
   logic room;
 
@@ -37,10 +42,12 @@ module otf_ingress_fifo
   logic read;
   logic read_pending;
   logic [EntryW-1:0] ram_rdata;
-  fifo_entry_t [HeadDepth-1:0] head_q;
+  fifo_entry_t head_q[HeadDepth];
   logic [CountW-1:0] head_count;
+  logic [SlotW-1:0] head_wr;
+  logic [SlotW-1:0] head_rd;
 
-  // Check markers on the way in and drop the reserved bits of hits
+  // Check markers and classify hits on the way in, because block owners change only while disabled
   assign wr_hit = otf_pkg::hit_beat_t'(wr_data);
   assign wr_marker = otf_pkg::marker_beat_t'(wr_data);
   assign wr_payload = wr_last ? PayloadW'(marker_word_t
@@ -58,7 +65,14 @@ module otf_ingress_fifo
       }
       ) : PayloadW'(hit_word_t
 '{
-          btype: wr_hit.btype,
+          bad: wr_hit.btype != otf_pkg::BeatHit,
+          wrong_layer:
+          blk_layer[wr_hit.module_id[otf_pkg::ModuleW-1-:otf_pkg::GeomBlockW]]
+          !=
+          otf_pkg::LayerW
+          '(
+          LAYER
+          ),
           fields: '{module_id: wr_hit.module_id, u: wr_hit.u, v: wr_hit.v, bend: wr_hit.bend}
       }
       );
@@ -81,12 +95,14 @@ module otf_ingress_fifo
     end
   end
 
-  // Count entries until the head logic takes them
+  // Count entries until the head logic takes them, a cycle late on pops to keep the head path short
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       occupancy <= '0;
+      pop_q     <= 1'b0;
     end else begin
-      occupancy <= occupancy + FifoPtrW'(write) - FifoPtrW'(pop);
+      occupancy <= occupancy + FifoPtrW'(write) - FifoPtrW'(pop_q);
+      pop_q     <= pop;
     end
   end
 
@@ -116,27 +132,25 @@ module otf_ingress_fifo
     end
   end
 
-  // Shift the head registers on pop, fill behind the last valid one
+  // Head registers as a small ring, so a pop moves only a pointer
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       head_count <= '0;
+      head_wr    <= '0;
+      head_rd    <= '0;
     end else begin
       head_count <= head_count + CountW'(read_pending) - CountW'(pop);
+      if (read_pending) head_wr <= (head_wr == SlotW'(HeadDepth - 1)) ? '0 : head_wr + 1'b1;
+      if (pop) head_rd <= (head_rd == SlotW'(HeadDepth - 1)) ? '0 : head_rd + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int unsigned e = 0; e < HeadDepth; e++) begin
-      if (read_pending && (CountW'(e) == head_count - CountW'(pop))) begin
-        head_q[e] <= fifo_entry_t'(ram_rdata);
-      end else if (pop && (e + 1 < HeadDepth)) begin
-        head_q[e] <= head_q[(e+1)%HeadDepth];
-      end
-    end
+    if (read_pending) head_q[head_wr] <= fifo_entry_t'(ram_rdata);
   end
 
   assign empty = (occupancy == '0);
   assign head_valid = (head_count != '0);
-  assign head = head_q[0];
+  assign head = head_q[head_rd];
 
 endmodule

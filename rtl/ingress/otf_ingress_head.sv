@@ -3,34 +3,31 @@
 module otf_ingress_head
   import otf_pkg::*;
   import otf_ingress_pkg::*;
-#(
-    parameter int unsigned LAYER = 0
-) (
-    input  link_mode_e                               mode,
-    input  logic                                     head_valid,
-    input  fifo_entry_t                              head,
-    input  logic        [GeomBlocks-1:0][LayerW-1:0] blk_layer,
-    input  logic                                     ev_open,
-    input  logic        [      TagW-1:0]             expect_tag,
-    input  logic                                     expect_hold,
-    input  logic                                     take,
-    input  logic                                     consume,
-    output logic                                     pop,
-    output stage_hit_t                               hit_fields,
-    output logic                                     avail,
-    output logic                                     done,
-    output logic                                     parked,
-    output logic                                     marker_ok,
-    output logic        [      TagW-1:0]             marker_tag,
-    output logic                                     first_marker,
-    output logic                                     flush_stop,
-    output logic                                     catchup_end,
-    output logic                                     bad_hit,
-    output logic                                     wrong_layer,
-    output logic                                     bad_marker,
-    output logic                                     stale_marker,
-    output logic                                     flag_bad_marker,
-    output logic                                     flag_loss
+(
+    input  link_mode_e             mode,
+    input  logic                   head_valid,
+    input  fifo_entry_t            head,
+    input  logic                   ev_open,
+    input  logic        [TagW-1:0] expect_tag,
+    input  logic                   expect_hold,
+    input  logic                   take,
+    input  logic                   consume,
+    output logic                   pop,
+    output stage_hit_t             hit_fields,
+    output logic                   avail,
+    output logic                   done,
+    output logic                   parked,
+    output logic                   marker_ok,
+    output logic        [TagW-1:0] marker_tag,
+    output logic                   first_marker,
+    output logic                   flush_stop,
+    output logic                   catchup_end,
+    output logic                   bad_hit,
+    output logic                   wrong_layer,
+    output logic                   bad_marker,
+    output logic                   stale_marker,
+    output logic                   flag_bad_marker,
+    output logic                   flag_loss
 );
 
   hit_word_t hit;
@@ -55,7 +52,7 @@ module otf_ingress_head
   assign is_hit = head_valid && !head.last;
   assign marker_ok = marker.ok;
   assign marker_tag = marker.tag;
-  assign good_hit = (hit.btype == BeatHit) && (blk_layer[hit.fields.module_id[ModuleW-1-:GeomBlockW]] == LayerW'(LAYER));
+  assign good_hit = !hit.bad && !hit.wrong_layer;
 
   assign hit_fields = hit.fields;
 
@@ -63,8 +60,8 @@ module otf_ingress_head
   assign avail = (mode == ModeRun) && is_hit && good_hit;
   assign parked = (mode == ModeRun) && is_marker;
   assign removed = (mode == ModeRun) && is_hit && !good_hit && ev_open;
-  assign bad_hit = removed && (hit.btype != BeatHit);
-  assign wrong_layer = removed && (hit.btype == BeatHit);
+  assign bad_hit = removed && hit.bad;
+  assign wrong_layer = removed && !hit.bad;
   assign done = parked || (mode == ModeResync) || (mode == ModeOff);
 
   // Flushes compare well-formed markers with the expected tag

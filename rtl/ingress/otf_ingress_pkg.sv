@@ -28,11 +28,12 @@ package otf_ingress_pkg;
     logic signed [otf_pkg::BendW-1:0] bend;
   } stage_hit_t;
 
-  // FIFO payload: a hit without its reserved bits, or a checked marker
+  // FIFO payload: a classified hit without its reserved bits, or a checked marker
   localparam int unsigned PayloadW = 2 + $bits(stage_hit_t);
 
   typedef struct packed {
-    logic [1:0] btype;
+    logic bad;
+    logic wrong_layer;
     stage_hit_t fields;
   } hit_word_t;
 
