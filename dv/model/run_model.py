@@ -177,6 +177,20 @@ def command_case(args):
     return 0 if mismatches == 0 else 1
 
 
+def command_write(args):
+    import otf_gen as gen
+    from otf_model import scenarios, vectors
+
+    if args.name not in scenarios.SCENARIOS:
+        print("run_model: scenarios are {}".format(", ".join(sorted(scenarios.SCENARIOS))))
+        return 1
+    scenario = scenarios.SCENARIOS[args.name](gen)
+    print("run_model: writing {} to {}".format(args.name, args.folder))
+    words = vectors.write_case(scenario, args.folder)
+    print("run_model: {} expected items".format(len(words)))
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description="Otoro-TF reference model")
     sub = parser.add_subparsers(dest="command", required=True)
@@ -189,9 +203,14 @@ def main():
     gen_parser.add_argument("--verbose", action="store_true", help="print every track")
     case_parser = sub.add_parser("case", help="replay a case folder and compare with expect.vec")
     case_parser.add_argument("folder")
+    write_parser = sub.add_parser("write", help="write a directed scenario as a case folder")
+    write_parser.add_argument("name")
+    write_parser.add_argument("folder")
     args = parser.parse_args()
     if args.command == "gen":
         return command_gen(args)
+    if args.command == "write":
+        return command_write(args)
     return command_case(args)
 
 

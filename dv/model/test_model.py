@@ -658,9 +658,21 @@ def test_edits():
     check(model.counter_values()["STALE_MARKER"] == 1, "older marker counted as stale")
 
 
+def test_scenarios():
+    section("scenarios")
+    from otf_model import scenarios
+    scenario = scenarios.link_errors(gen)
+    with tempfile.TemporaryDirectory() as folder:
+        items = vectors.write_case(scenario, folder)
+    tags = [fmt.TRAILER_WORD.get(item[1], "tag") for item in items if item[0] in ("T", "M")]
+    check(tags == list(range(10)), "link error scenario keeps one trailer per tag")
+    check([item[0] for item in items].count("S") == 1, "only the late event is skipped")
+
+
 def main():
     tests = [test_formats, test_geom, test_hough, test_kfupd, test_kfsched, test_backend,
-             test_ingress, test_chain, test_edits, test_vectors]
+             test_ingress, test_chain, test_edits, test_vectors,
+             test_scenarios]
     for test in tests:
         try:
             test()

@@ -280,7 +280,7 @@ class _Writer:
         phases = list(self.scenario.phases)
         if self.scenario.registers:
             # Scenario-wide registers go with the first configuration
-            first = next((p for p in phases if isinstance(p, Config)), None)
+            first = phases[0] if phases and isinstance(phases[0], Config) else None
             if first is None:
                 phases.insert(0, Config(writes=self.scenario.registers, geometry=True))
             else:

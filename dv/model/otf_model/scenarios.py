@@ -1,0 +1,58 @@
+# Directed scenarios built on the link edits and bank changes
+
+from . import regs
+from . import vectors as vec
+
+
+def _keep_used(geometry, events):
+    used = {hit.module_id for event in events for hit in event.hits}
+    geometry.table = {mid: entry for mid, entry in geometry.table.items() if mid in used}
+
+
+def link_errors(gen, seed=8):
+    """Malformed, missing and skipped markers, bad and foreign hits, an older tag, a late link."""
+    geometry = gen.build_geometry(seed)
+    events = gen.generate_events(geometry, 10, seed, n_tracks=20, noise=20)
+    foreign = next(block << 8 for block, layer in enumerate(geometry.blk_layer) if layer == 5)
+    edited = list(events)
+    edited[1] = vec.with_bad_marker(events[1], 4)
+    edited[2] = vec.without_marker(events[2], 9)
+    edited[4] = vec.with_bad_hit(vec.with_foreign_hit(events[4], 0, foreign), 3)
+    edited[5] = vec.with_marker_tag(events[5], 2, 200)
+    edited[7] = vec.without_link(events[7], 11)
+    _keep_used(geometry, events)
+    skew = vec.Timing(skew=[5 * link for link in range(12)])
+    return vec.Scenario("link_errors", geometry, {regs.SECTOR_PHI: geometry.sector_phi_code}, [
+        vec.Events(edited[:6]),
+        vec.Events(edited[6:], timing=skew, late={1: 1 << 3}),
+    ])
+
+
+def bank_changes(gen, seed=31):
+    """Three committed banks with other majority, window, cuts, seed and variances, a link off."""
+    geometry = gen.build_geometry(seed)
+    first = gen.generate_events(geometry, 4, seed, n_tracks=40, noise=40)
+    second = gen.generate_events(geometry, 4, seed + 1, n_tracks=40, noise=40, tags=[4, 5, 6, 7])
+    third = gen.generate_events(geometry, 3, seed + 2, n_tracks=220, noise=100, tags=[8, 9, 10])
+    fourth = gen.generate_events(geometry, 3, seed + 3, n_tracks=30, noise=30, tags=[20, 21, 22])
+    fourth[1] = gen.generate_events(geometry, 1, seed + 4, empty=True, tags=[21])[0]
+    _keep_used(geometry, first + second + third + fourth)
+    settings = {
+        regs.MAJORITY: 4, regs.BEND_TOL: 1, regs.QOPT_CUT: 0x4000, regs.OVERLAP_BAND: 0x3000,
+        regs.CHI2_CUT_RPHI: 0x400, regs.CHI2_CUT_RZ: 0x1800, regs.REF_RADIUS: 0x5000,
+        regs.SEED_COV_BASE + 8: 0x2000000, regs.SEED_COV_BASE + 12: 0x3FFFFFF,
+        regs.HIT_VAR_RPHI_BASE + 8: 300, regs.HIT_VAR_Z_BASE + 20: 2000,
+        regs.MS_RPHI_BASE + 4 * (16 * 5 + 3): 5000,
+    }
+    later = {regs.MAJORITY: 5, regs.BEND_TOL: 3, regs.LINK_ENABLE: 0xBFF}
+    return vec.Scenario("bank_changes", geometry, {regs.SECTOR_PHI: geometry.sector_phi_code}, [
+        vec.Events(first),
+        vec.Config(writes=settings),
+        vec.Events(second),
+        vec.Config(writes=later),
+        vec.Events(third),
+        vec.Events(fourth),
+    ])
+
+
+SCENARIOS = {"link_errors": link_errors, "bank_changes": bank_changes}
