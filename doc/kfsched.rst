@@ -31,8 +31,14 @@ Parameters and ports
      - 4
      - Events whose candidates the scheduler holds at once
    * - ``WORKER_LATENCY``
-     - ``KfLatency``
-     - Cycles from a request to its result on ``kf``, used only by the checks
+     - 48
+     - Cycles from a request to its result on ``kf``, which must equal ``KfLatency`` of the worker
+   * - ``MAX_BURST``
+     - 16
+     - Longest burst. The worker latency must exceed it, which elaboration checks
+   * - ``NUM_COLS``, ``NUM_ROWS``, ``FIT_D0``
+     - 32, 64, 0
+     - Passed to ``otf_kf_seed``
 
 .. list-table::
    :header-rows: 1
@@ -183,6 +189,105 @@ After its last layer a candidate's best record is read and sent to a holding reg
 a track takes one cycle of the lane's state memory and is done between bursts, ahead of any waiting burst.
 The lanes share the ``track`` output through a round-robin arbiter and a two-entry FIFO. The entry is freed
 when the track leaves its holding register. Every admitted candidate produces exactly one track.
+
+With the ``track`` output never held off, a candidate leaves within *B* cycles of its commit, where *E* is
+the number of entries of its lane and *L* the worker latency:
+
+   *B* = (*E* - 1)(6 x 16 + 1) + 6(2 x 16 + *E* + *L* + 8) + 8
+
+The first term covers the bursts of every candidate admitted earlier, which are served first, and the
+second covers six layer steps of the candidate itself, each waiting for one burst in progress and one track
+read per held entry. For 43 entries and a latency of 48 the bound is 4,868 cycles. Cycles in which a track
+waits at the output of the lane are not counted.
+
+Lane pipeline
+-------------
+
+Each lane works in the stages below. One operation (a burst or a track read) is chosen per cycle in which the
+previous one ends, so bursts follow each other without a gap.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Stage
+     - Work
+   * - Pick
+     - The oldest entry waiting for its next burst, or the oldest entry waiting for its track read, is chosen
+       from an age matrix over the lane's entries and loaded into the operation register.
+   * - Operation
+     - The operation register steps through the (kept record, hit) pairs, one per cycle, and starts the
+       seed, which takes two cycles.
+   * - Fetch
+     - The state memory is read at the record of the pair, and the hit memory of the layer (all six for a
+       track read) at the entry.
+   * - Data
+     - The parent is taken from the state memory, or from the seed before the first layer. The request is
+       registered and its parent's layer choices are written to the flight memory, which keeps them until the
+       result returns.
+   * - Result
+     - The result is registered and its flight record is read. The child's total and its increment are formed.
+   * - Insert
+     - The child is placed in the best-four list of the burst being returned.
+   * - Write
+     - A kept child is written to the state memory at the location it took. After the last child of a burst
+       the entry's kept list and layer progress are updated.
+
+A layer step of a burst of *n* updates takes *L* + *n* + 7 cycles from the cycle in which the entry becomes
+ready until it is ready again. A candidate of six one-hit layers therefore needs at least 6(*L* + 8) + 10
+cycles, about 346 at a latency of 48.
+
+Memories
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Memory (per lane)
+     - Words x bits
+     - Contents
+   * - State
+     - 4 *E* x 687
+     - Four records per entry (``kf_state_t``, chosen flags, hit numbers and increments per layer)
+   * - Hits
+     - 6 of *E* x 260
+     - Per layer, the four hits of each entry (``idx`` and ``pos``)
+   * - Flight
+     - 64 x 120
+     - Per request in flight, the parent's layer choices, the layer, the hit number and a last-child flag
+
+The entry table (status, header fields, remaining layers, kept list) and the age matrix are held in flops.
+
+Checks
+------
+
+Bound checker modules hold these properties as concurrent assertions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Property
+     - Checker
+   * - An entry is committed only while free, and released only after its track read
+     - ``otf_kfsched_lane_checks``
+   * - Every entry leaves within the bound *B*
+     - ``otf_kfsched_lane_checks``
+   * - Results return exactly ``WORKER_LATENCY`` cycles after their request, with its tag
+     - ``otf_kfsched_lane_checks``
+   * - No child is written to an entry whose burst is still issuing
+     - ``otf_kfsched_lane_checks``
+   * - The flight memory never overflows, and no result arrives without a request
+     - ``otf_kfsched_lane_checks``
+   * - At most ``NUM_EVENTS`` events are held
+     - ``otf_kfsched_checks``
+   * - Every track belongs to an admitted candidate, and no more candidates are held than entries
+     - ``otf_kfsched_checks``
+   * - Beats arrive as a header and then hit beats, never more than four hits of a layer
+     - ``otf_kfsched_checks``
+   * - A track stays valid and unchanged until it is taken
+     - ``otf_kfsched_checks``
 
 Reset
 -----

@@ -8,6 +8,7 @@ module otf_kfsched
     parameter int unsigned NUM_ENTRIES = 256,
     parameter int unsigned NUM_EVENTS = 4,
     parameter int unsigned WORKER_LATENCY = 48,
+    parameter int unsigned MAX_BURST = MaxBurst,
     parameter int unsigned NUM_COLS = 32,
     parameter int unsigned NUM_ROWS = 64,
     parameter bit FIT_D0 = 1'b0
@@ -80,6 +81,7 @@ module otf_kfsched
         .ENTRIES       (lane_entries(NUM_ENTRIES, NUM_WORKERS, w)),
         .ENTRY_W       (EntryW),
         .WORKER_LATENCY(WORKER_LATENCY),
+        .MAX_BURST     (MAX_BURST),
         .NUM_COLS      (NUM_COLS),
         .NUM_ROWS      (NUM_ROWS),
         .FIT_D0        (FIT_D0)

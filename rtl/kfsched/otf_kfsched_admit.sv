@@ -24,13 +24,13 @@ module otf_kfsched_admit
     input logic [SlotW-1:0] leave_slot,
 
     // Candidate committed to a lane
-    output logic                                          commit_valid,
-    output logic            [                LaneW-1:0]   commit_lane,
-    output kfs_commit_t                                   commit,
-    output kfs_layer_hits_t [            NumLayers-1:0]   commit_hits,
-    output logic            [$clog2(NUM_EVENTS+1)-1:0]    events_held,
-    output logic                                          hit_dropped,
-    output logic                                          idle
+    output logic                                       commit_valid,
+    output logic            [               LaneW-1:0] commit_lane,
+    output kfs_commit_t                                commit,
+    output kfs_layer_hits_t [           NumLayers-1:0] commit_hits,
+    output logic            [$clog2(NUM_EVENTS+1)-1:0] events_held,
+    output logic                                       hit_dropped,
+    output logic                                       idle
 );
 
   localparam int unsigned HeldW = $clog2(NUM_EVENTS + 1);
@@ -47,6 +47,7 @@ module otf_kfsched_admit
 
   // Free entries per lane
   logic [NUM_WORKERS-1:0][TotalW-1:0] lane_free_q;
+  logic [NUM_WORKERS-1:0] lane_wins;
   logic [LaneW-1:0] best_lane;
 
   // Events held
@@ -101,7 +102,7 @@ module otf_kfsched_admit
     end
   end
 
-  assign header_ok = (avail_q != '0) && ((|event_match) || (held_count < HeldW'(NUM_EVENTS)));
+  assign header_ok  = (avail_q != '0) && ((|event_match) || (held_count < HeldW'(NUM_EVENTS)));
   assign cand.ready = run_q && (!cand.beat.header || header_ok);
 
   always_ff @(posedge clk) begin
@@ -163,11 +164,11 @@ module otf_kfsched_admit
       for (int unsigned j = 0; j < i; j++) begin
         if (beat_valid[j] && (beat_hit[j].layer == beat_hit[i].layer)) prior = prior + RankSumW'(1);
       end
-      beat_rank[i] = '0;
+      beat_rank[i]  = '0;
       beat_place[i] = 1'b0;
       if (beat_valid[i]) begin
         if (beat_hit[i].layer < LayerW'(NumLayers)) begin
-          beat_rank[i] = prior + RankSumW'(counts_q[beat_hit[i].layer]);
+          beat_rank[i]  = prior + RankSumW'(counts_q[beat_hit[i].layer]);
           beat_place[i] = (beat_rank[i] < RankSumW'(BinHits));
         end
         hit_dropped = hit_dropped || !beat_place[i];
@@ -215,16 +216,18 @@ module otf_kfsched_admit
       .hits  (order_hits)
   );
 
-  // Choose the lane with the most free entries, lowest lane on a tie
+  // Choose the lane with the most free entries, lowest lane on a tie, comparing all pairs at once
   always_comb begin
-    logic [TotalW-1:0] most;
-    best_lane = '0;
-    most = lane_free_q[0];
-    for (int unsigned w = 1; w < NUM_WORKERS; w++) begin
-      if (lane_free_q[w] > most) begin
-        most = lane_free_q[w];
-        best_lane = LaneW'(w);
+    for (int unsigned w = 0; w < NUM_WORKERS; w++) begin
+      lane_wins[w] = 1'b1;
+      for (int unsigned v = 0; v < NUM_WORKERS; v++) begin
+        if (v < w && lane_free_q[v] >= lane_free_q[w]) lane_wins[w] = 1'b0;
+        if (v > w && lane_free_q[v] > lane_free_q[w]) lane_wins[w] = 1'b0;
       end
+    end
+    best_lane = '0;
+    for (int unsigned w = 0; w < NUM_WORKERS; w++) begin
+      if (lane_wins[w]) best_lane = best_lane | LaneW'(w);
     end
   end
 

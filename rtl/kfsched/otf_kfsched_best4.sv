@@ -62,22 +62,22 @@ module otf_kfsched_best4
   // Insert at the child's position
   assign valid_shift = {valid_in[KeptMax-2:0], 1'b0};
   assign total_shift = {total_q[KeptMax-2:0], Chi2TotalW'(0)};
-  assign loc_shift = {loc_q[KeptMax-2:0], LocW'(0)};
+  assign loc_shift   = {loc_q[KeptMax-2:0], LocW'(0)};
 
   always_comb begin
     for (int unsigned i = 0; i < KeptMax; i++) begin
       if (KeptW'(i) < position) begin
         valid_new[i] = valid_in[i];
         total_new[i] = total_q[i];
-        loc_new[i] = loc_q[i];
+        loc_new[i]   = loc_q[i];
       end else if (KeptW'(i) == position) begin
         valid_new[i] = 1'b1;
         total_new[i] = child_total;
-        loc_new[i] = keep_loc;
+        loc_new[i]   = keep_loc;
       end else begin
         valid_new[i] = valid_shift[i];
         total_new[i] = total_shift[i];
-        loc_new[i] = loc_shift[i];
+        loc_new[i]   = loc_shift[i];
       end
     end
   end
@@ -95,7 +95,7 @@ module otf_kfsched_best4
   always_ff @(posedge clk) begin
     if (keep) begin
       total_q <= total_new;
-      loc_q <= loc_new;
+      loc_q   <= loc_new;
     end
   end
 

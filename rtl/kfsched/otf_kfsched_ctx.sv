@@ -11,32 +11,32 @@ module otf_kfsched_ctx
     input logic rst_n,
 
     // New candidate, stored at first_free
-    input  logic                   commit_valid,
-    input  kfs_commit_t            commit,
-    output logic       [ENTRY_W-1:0] first_free,
+    input  logic                      commit_valid,
+    input  kfs_commit_t               commit,
+    output logic        [ENTRY_W-1:0] first_free,
 
     // Next operation of the lane
-    input  logic                                    pick_enable,
-    input  logic                                    retire_credit,
-    output logic                                    grant_valid,
-    output logic                                    grant_retire,
-    output logic        [ENTRY_W-1:0]               grant_entry,
-    output logic                                    grant_seed,
-    output logic        [ LayerW-1:0]               grant_layer,
-    output logic        [BinCountW-1:0]             grant_hits,
-    output logic        [  KeptW-1:0]               grant_kept,
-    output logic        [KeptMax-1:0][LocW-1:0]     grant_locs,
-    output logic        [  SlotW-1:0]               grant_slot,
-    output logic        [CandIdW-1:0]               grant_cand,
-    output logic        [   ColW-1:0]               grant_col,
-    output logic        [   RowW-1:0]               grant_row,
-    output logic                                    grant_bank,
+    input  logic                           pick_enable,
+    input  logic                           retire_credit,
+    output logic                           grant_valid,
+    output logic                           grant_retire,
+    output logic [  ENTRY_W-1:0]           grant_entry,
+    output logic                           grant_seed,
+    output logic [   LayerW-1:0]           grant_layer,
+    output logic [BinCountW-1:0]           grant_hits,
+    output logic [    KeptW-1:0]           grant_kept,
+    output logic [  KeptMax-1:0][LocW-1:0] grant_locs,
+    output logic [    SlotW-1:0]           grant_slot,
+    output logic [  CandIdW-1:0]           grant_cand,
+    output logic [     ColW-1:0]           grant_col,
+    output logic [     RowW-1:0]           grant_row,
+    output logic                           grant_bank,
 
     // Layer finished, with the new kept list
-    input logic                            advance_valid,
-    input logic [ENTRY_W-1:0]              advance_entry,
-    input logic [  KeptW-1:0]              advance_kept,
-    input logic [KeptMax-1:0][LocW-1:0]    advance_locs,
+    input logic                         advance_valid,
+    input logic [ENTRY_W-1:0]           advance_entry,
+    input logic [  KeptW-1:0]           advance_kept,
+    input logic [KeptMax-1:0][LocW-1:0] advance_locs,
 
     // Track taken from the lane
     input logic               release_valid,
@@ -90,19 +90,19 @@ module otf_kfsched_ctx
   always_comb begin
     for (int unsigned i = 0; i < ENTRIES; i++) begin
       ready_mask[i] = (status_q[i] == EntryReady);
-      done_mask[i] = (status_q[i] == EntryDone);
+      done_mask[i]  = (status_q[i] == EntryDone);
     end
     for (int unsigned i = 0; i < ENTRIES; i++) begin
       logic ready_ahead;
       logic done_ahead;
       ready_ahead = 1'b0;
-      done_ahead = 1'b0;
+      done_ahead  = 1'b0;
       for (int unsigned j = 0; j < ENTRIES; j++) begin
         ready_ahead = ready_ahead || (ready_mask[j] && older[j][i]);
-        done_ahead = done_ahead || (done_mask[j] && older[j][i]);
+        done_ahead  = done_ahead || (done_mask[j] && older[j][i]);
       end
       ready_oldest[i] = ready_mask[i] && !ready_ahead;
-      done_oldest[i] = done_mask[i] && !done_ahead;
+      done_oldest[i]  = done_mask[i] && !done_ahead;
     end
   end
 
@@ -135,16 +135,16 @@ module otf_kfsched_ctx
     end
   end
 
-  assign grant_seed = granted.seed;
+  assign grant_seed  = granted.seed;
   assign grant_layer = granted.layers[0];
-  assign grant_hits = granted.hits[0];
-  assign grant_kept = granted.kept;
-  assign grant_locs = granted.locs;
-  assign grant_slot = granted.slot;
-  assign grant_cand = granted.cand;
-  assign grant_col = granted.col;
-  assign grant_row = granted.row;
-  assign grant_bank = granted.bank;
+  assign grant_hits  = granted.hits[0];
+  assign grant_kept  = granted.kept;
+  assign grant_locs  = granted.locs;
+  assign grant_slot  = granted.slot;
+  assign grant_cand  = granted.cand;
+  assign grant_col   = granted.col;
+  assign grant_row   = granted.row;
+  assign grant_bank  = granted.bank;
 
   // Status of each entry
   always_ff @(posedge clk) begin
@@ -181,12 +181,12 @@ module otf_kfsched_ctx
         entry_q[i].kept <= KeptW'(1);
         entry_q[i].locs <= '0;
       end else if (advance_valid && (advance_entry == ENTRY_W'(i))) begin
-        entry_q[i].seed <= 1'b0;
-        entry_q[i].steps <= entry_q[i].steps - StepW'(1);
+        entry_q[i].seed   <= 1'b0;
+        entry_q[i].steps  <= entry_q[i].steps - StepW'(1);
         entry_q[i].layers <= entry_q[i].layers >> LayerW;
-        entry_q[i].hits <= entry_q[i].hits >> BinCountW;
-        entry_q[i].kept <= advance_kept;
-        entry_q[i].locs <= advance_locs;
+        entry_q[i].hits   <= entry_q[i].hits >> BinCountW;
+        entry_q[i].kept   <= advance_kept;
+        entry_q[i].locs   <= advance_locs;
       end
     end
   end

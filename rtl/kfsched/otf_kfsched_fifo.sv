@@ -1,8 +1,8 @@
 // Small flop FIFO
 
 module otf_kfsched_fifo #(
-    parameter int unsigned WIDTH = 8,
-    parameter int unsigned DEPTH = 2,
+    parameter  int unsigned WIDTH  = 8,
+    parameter  int unsigned DEPTH  = 2,
     localparam int unsigned CountW = $clog2(DEPTH + 1)
 ) (
     input logic clk,
@@ -33,7 +33,7 @@ module otf_kfsched_fifo #(
     if (!rst_n) begin
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
-      count_q <= '0;
+      count_q  <= '0;
     end else begin
       if (push) wr_ptr_q <= next_ptr(wr_ptr_q);
       if (pop) rd_ptr_q <= next_ptr(rd_ptr_q);
@@ -45,8 +45,8 @@ module otf_kfsched_fifo #(
     if (push) store_q[wr_ptr_q] <= push_data;
   end
 
-  assign full = (count_q == CountW'(DEPTH));
+  assign full  = (count_q == CountW'(DEPTH));
   assign valid = (count_q != '0);
-  assign data = store_q[rd_ptr_q];
+  assign data  = store_q[rd_ptr_q];
 
 endmodule

@@ -7,6 +7,7 @@ module otf_kfsched_lane
     parameter int unsigned ENTRIES = 43,
     parameter int unsigned ENTRY_W = 6,
     parameter int unsigned WORKER_LATENCY = 48,
+    parameter int unsigned MAX_BURST = MaxBurst,
     parameter int unsigned NUM_COLS = 32,
     parameter int unsigned NUM_ROWS = 64,
     parameter bit FIT_D0 = 1'b0
@@ -17,9 +18,9 @@ module otf_kfsched_lane
     input logic [1:0][KfParMax-1:0][KfCovW-1:0] seed_cov,
 
     // Candidate from admission
-    input logic                                   commit_valid,
-    input kfs_commit_t                            commit,
-    input kfs_layer_hits_t [NumLayers-1:0]        commit_hits,
+    input logic                            commit_valid,
+    input kfs_commit_t                     commit,
+    input kfs_layer_hits_t [NumLayers-1:0] commit_hits,
 
     otf_kf_if.sched kf,
 
@@ -42,8 +43,8 @@ module otf_kfsched_lane
 
   // Children overwrite their parents in place, so every parent of a burst must be read before its first child
   // returns.
-  if (WORKER_LATENCY <= MaxBurst) begin : g_latency_check
-    $error("otf_kfsched_lane: worker latency %0d does not exceed the longest burst %0d", WORKER_LATENCY, MaxBurst);
+  if (WORKER_LATENCY <= MAX_BURST) begin : g_latency_check
+    $error("otf_kfsched_lane: worker latency %0d does not exceed the longest burst %0d", WORKER_LATENCY, MAX_BURST);
   end
 
   // Entry table
@@ -235,7 +236,7 @@ module otf_kfsched_lane
     end else if (op_valid_q) begin
       op_child_q <= op_child_q + ChildW'(1);
       if (op_last_rank) begin
-        op_rank_q <= '0;
+        op_rank_q   <= '0;
         op_parent_q <= op_parent_q + KeptW'(1);
       end else begin
         op_rank_q <= op_rank_q + HitRankW'(1);
@@ -335,7 +336,7 @@ module otf_kfsched_lane
     parent = kfs_rec_t'(state_rdata);
     if (rd_seed_q) begin
       parent.state = seed_state;
-      parent.hist = '0;
+      parent.hist  = '0;
     end
     for (int unsigned l = 0; l < NumLayers; l++) begin
       rd_hits[l] = kfs_layer_hits_t'(hit_rdata[l]);
@@ -352,11 +353,11 @@ module otf_kfsched_lane
   end
 
   always_ff @(posedge clk) begin
-    kf.req.tag <= KfTagW'({rd_entry_q, rd_child_q});
+    kf.req.tag   <= KfTagW'({rd_entry_q, rd_child_q});
     kf.req.layer <= rd_layer_q;
-    kf.req.bank <= rd_bank_q;
+    kf.req.bank  <= rd_bank_q;
     kf.req.state <= parent.state;
-    kf.req.hit <= rd_hits[rd_layer_q][rd_rank_q].pos;
+    kf.req.hit   <= rd_hits[rd_layer_q][rd_rank_q].pos;
   end
 
   // Keep the parent's layer choices until the child returns
@@ -442,22 +443,22 @@ module otf_kfsched_lane
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wr_valid_q <= 1'b0;
-      advance_q <= 1'b0;
+      advance_q  <= 1'b0;
     end else begin
       wr_valid_q <= keep;
-      advance_q <= ins_valid_q && ins_last_q;
+      advance_q  <= ins_valid_q && ins_last_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (keep) begin
       wr_addr_q <= StateAddrW'({ins_entry_q, keep_loc});
-      wr_rec_q <= ins_rec_q;
+      wr_rec_q  <= ins_rec_q;
     end
     if (ins_valid_q) begin
       advance_entry_q <= ins_entry_q;
-      advance_kept_q <= kept_next;
-      advance_locs_q <= locs_next;
+      advance_kept_q  <= kept_next;
+      advance_locs_q  <= locs_next;
     end
   end
 
@@ -485,7 +486,7 @@ module otf_kfsched_lane
       hold_q.refit <= 1'b0;
       for (int unsigned l = 0; l < NumLayers; l++) begin
         hold_q.hit_idx[l] <= parent.hist.chosen[l] ? rd_hits[l][parent.hist.rank[l]].idx : '0;
-        hold_q.dchi2[l] <= parent.hist.dchi2[l];
+        hold_q.dchi2[l]   <= parent.hist.dchi2[l];
       end
     end
   end

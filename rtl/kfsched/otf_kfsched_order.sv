@@ -30,15 +30,15 @@ module otf_kfsched_order
 
   // Place the layers at their ranks
   always_comb begin
-    steps = '0;
+    steps  = '0;
     layers = '0;
-    hits = '0;
+    hits   = '0;
     for (int unsigned l = 0; l < NumLayers; l++) begin
       steps = steps + StepW'(nonempty[l]);
       for (int unsigned r = 0; r < NumLayers; r++) begin
         if (nonempty[l] && (position[l] == StepW'(r))) begin
           layers[r] = layers[r] | LayerW'(l);
-          hits[r] = hits[r] | counts[l];
+          hits[r]   = hits[r] | counts[l];
         end
       end
     end

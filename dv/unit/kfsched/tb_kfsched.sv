@@ -83,7 +83,7 @@ module tb_kfsched;
     res.dchi2_rz = 16'((x >> 4) & 32'h7);
     if (((x >> 8) & 32'h3F) == 0) begin
       res.dchi2_rphi = 16'hFFF0;
-      res.dchi2_rz = 16'h0400;
+      res.dchi2_rz   = 16'h0400;
     end
     res.state = req.state;
     res.state.par[2] = KfParW'(x >> 5);
@@ -144,20 +144,24 @@ module tb_kfsched;
     logic [TrackW-1:0] track;
     fd = $fopen("cands.vec", "r");
     if (fd == 0) $fatal(1, "TEST FAILED: cands.vec not found");
-    while (!$feof(fd)) begin
+    while (!$feof(
+        fd
+    )) begin
       code = $fgets(line, fd);
       if (code <= 0 || line.len() < 3 || line[0] == "#") continue;
       code = $sscanf(line, "%d %d %h", phase, event_num, word);
       if (code != 3) $fatal(1, "TEST FAILED: bad line in cands.vec: %s", line);
       beat_phase[num_beats] = phase;
       beat_event[num_beats] = event_num;
-      beat_word[num_beats] = word;
+      beat_word[num_beats]  = word;
       num_beats++;
     end
     $fclose(fd);
     fd = $fopen("expect.vec", "r");
     if (fd == 0) $fatal(1, "TEST FAILED: expect.vec not found");
-    while (!$feof(fd)) begin
+    while (!$feof(
+        fd
+    )) begin
       code = $fgets(line, fd);
       if (code <= 0 || line.len() < 3 || line[0] == "#") continue;
       code = $sscanf(line, "%d %d %h", event_num, cand, track);
@@ -196,7 +200,7 @@ module tb_kfsched;
   int unsigned current_phase = 0;
 
   assign cand_if.valid = source_valid;
-  assign cand_if.beat = cand_beat_t'(beat_word[beat_index]);
+  assign cand_if.beat  = cand_beat_t'(beat_word[beat_index]);
 
   function automatic bit event_done(int unsigned event_num);
     return got_count.exists(event_num) && (got_count[event_num] == expect_count[event_num]);
@@ -232,7 +236,7 @@ module tb_kfsched;
   always @(posedge clk) begin
     if (rst_n && cand_if.valid && !cand_if.ready) phase_stalls[current_phase]++;
     if (rst_n && cand_if.valid && cand_if.ready) begin
-      cand_beat_t beat;
+      cand_beat_t  beat;
       int unsigned event_num;
       int unsigned phase;
       beat = cand_beat_t'(beat_word[beat_index]);
@@ -271,7 +275,7 @@ module tb_kfsched;
       allowed = !beat.header || header_allowed(beat_index);
       if (source_valid && !cand_if.ready) allowed = 1'b1;
       source_random = (beat_phase[beat_index] < PhaseLoad);
-      source_valid = allowed && (source_valid || !source_random || ($urandom_range(99) < 70));
+      source_valid  = allowed && (source_valid || !source_random || ($urandom_range(99) < 70));
     end
   end
 
@@ -294,17 +298,17 @@ module tb_kfsched;
       if (expect_track[event_num][32'(got.cand)] !== TrackW'(got)) begin
         track_t want;
         want = track_t'(expect_track[event_num][32'(got.cand)]);
-        $display("  got  mask %b hits %p dchi2 %p chi2 %0d/%0d sat %0d", got.layer_mask, got.hit_idx,
-                 got.dchi2, got.state.chi2_rphi, got.state.chi2_rz, got.state.sat);
-        $display("  want mask %b hits %p dchi2 %p chi2 %0d/%0d sat %0d", want.layer_mask, want.hit_idx,
-                 want.dchi2, want.state.chi2_rphi, want.state.chi2_rz, want.state.sat);
+        $display("  got  mask %b hits %p dchi2 %p chi2 %0d/%0d sat %0d", got.layer_mask, got.hit_idx, got.dchi2,
+                 got.state.chi2_rphi, got.state.chi2_rz, got.state.sat);
+        $display("  want mask %b hits %p dchi2 %p chi2 %0d/%0d sat %0d", want.layer_mask, want.hit_idx, want.dchi2,
+                 want.state.chi2_rphi, want.state.chi2_rz, want.state.sat);
         $fatal(1, "TEST FAILED: track of event %0d cand %0d differs", event_num, got.cand);
       end
       expect_track[event_num].delete(32'(got.cand));
       if (!got_count.exists(event_num)) got_count[event_num] = 0;
       got_count[event_num]++;
       num_got++;
-      phase = event_phase[event_num];
+      phase   = event_phase[event_num];
       latency = cycle - admit_cycle[event_num][32'(got.cand)];
       phase_cands[phase]++;
       phase_latency_sum[phase] += latency;
@@ -326,14 +330,15 @@ module tb_kfsched;
         drain_max = event_last_track[e] - event_last_admit[e];
       end
     end
-    $display("tb_kfsched: %s: %0d candidates of %0d events in %0d cycles, %0d beats, %0d cycles held off",
-             name, phase_cands[phase], phase_events[phase], cycles, phase_beats[phase], phase_stalls[phase]);
-    $display("tb_kfsched: %s: %0d updates, %0.2f per candidate, %0.3f per cycle (%0.1f%% of %0d workers)",
-             name, updates, real'(updates) / real'(phase_cands[phase]), real'(updates) / real'(cycles),
+    $display("tb_kfsched: %s: %0d candidates of %0d events in %0d cycles, %0d beats, %0d cycles held off", name,
+             phase_cands[phase], phase_events[phase], cycles, phase_beats[phase], phase_stalls[phase]);
+    $display("tb_kfsched: %s: %0d updates, %0.2f per candidate, %0.3f per cycle (%0.1f%% of %0d workers)", name,
+             updates, real'(updates) / real'(phase_cands[phase]), real'(updates) / real'(cycles),
              100.0 * real'(updates) / real'(cycles * Workers), Workers);
-    $display("tb_kfsched: %s: %0.2f cycles per candidate, latency mean %0.1f max %0d, last candidate to last track max %0d",
-             name, real'(cycles) / real'(phase_cands[phase]),
-             real'(phase_latency_sum[phase]) / real'(phase_cands[phase]), phase_latency_max[phase], drain_max);
+    $display(
+        "tb_kfsched: %s: %0.2f cycles per candidate, latency mean %0.1f max %0d, last candidate to last track max %0d",
+        name, real'(cycles) / real'(phase_cands[phase]), real'(phase_latency_sum[phase]) / real'(phase_cands[phase]),
+        phase_latency_max[phase], drain_max);
   endtask
 
   // Run

@@ -1,0 +1,47 @@
+[tasks]
+bmc
+prove
+
+[options]
+bmc: mode bmc
+bmc: depth 30
+prove: mode prove
+multiclock off
+
+[engines]
+bmc: smtbmc yices
+prove: abc pdr
+
+[script]
+read_slang -DSYNTHESIS -DFORMAL --top otf_kfsched_formal \
+  otf_pkg.sv otf_cand_if.sv otf_kf_if.sv otf_track_if.sv otf_cfg_if.sv otf_ram_1r1w.sv \
+  otf_kfsched_pkg.sv otf_kfsched_order.sv otf_kfsched_admit.sv otf_kfsched_ctx.sv otf_kfsched_best4.sv \
+  otf_kfsched_fifo.sv otf_kfsched_lane.sv otf_kfsched_out.sv otf_kfsched.sv \
+  otf_kfsched_checks.sv otf_kfsched_lane_checks.sv otf_kf_pkg.sv otf_kf_seed.sv otf_kfsched_formal.sv
+prep -top otf_kfsched_formal
+flatten
+cutpoint w:*u_state_ram.rdata w:*u_hit_ram.rdata
+opt_clean
+memory -nomap
+
+[files]
+../../rtl/common/otf_pkg.sv
+../../rtl/common/otf_cand_if.sv
+../../rtl/common/otf_kf_if.sv
+../../rtl/common/otf_track_if.sv
+../../rtl/common/otf_cfg_if.sv
+../../rtl/common/otf_ram_1r1w.sv
+../../rtl/kfsched/otf_kfsched_pkg.sv
+../../rtl/kfsched/otf_kfsched_order.sv
+../../rtl/kfsched/otf_kfsched_admit.sv
+../../rtl/kfsched/otf_kfsched_ctx.sv
+../../rtl/kfsched/otf_kfsched_best4.sv
+../../rtl/kfsched/otf_kfsched_fifo.sv
+../../rtl/kfsched/otf_kfsched_lane.sv
+../../rtl/kfsched/otf_kfsched_out.sv
+../../rtl/kfsched/otf_kfsched.sv
+../../rtl/kfsched/otf_kfsched_checks.sv
+../../rtl/kfsched/otf_kfsched_lane_checks.sv
+../../rtl/kfupd/otf_kf_pkg.sv
+../../rtl/kfupd/otf_kf_seed.sv
+otf_kfsched_formal.sv

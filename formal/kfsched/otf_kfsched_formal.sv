@@ -1,0 +1,137 @@
+// Kalman scheduler formal harness
+
+module otf_kfsched_formal
+  import otf_pkg::*;
+#(
+    parameter int unsigned NUM_WORKERS = 2,
+    parameter int unsigned NUM_ENTRIES = 4,
+    parameter int unsigned NUM_EVENTS = 2,
+    parameter int unsigned MAX_BURST = 2,
+    parameter int unsigned WORKER_LATENCY = 3
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic       cand_valid,
+    input cand_beat_t cand_beat,
+    input logic       track_ready,
+
+    input logic [NUM_WORKERS-1:0][Chi2W-1:0] res_chi2_rphi,
+    input logic [NUM_WORKERS-1:0][Chi2W-1:0] res_chi2_rz
+);
+
+  otf_cfg_if cfg_if ();
+  otf_cand_if cand_if ();
+  otf_kf_if kf_if[NUM_WORKERS] ();
+  otf_track_if track_if ();
+  otf_pkg::stat_t stat;
+  logic idle;
+  logic in_cand_q;
+  logic started_q;
+
+  assign cfg_if.enable = 1'b1;
+  assign cfg_if.active_bank = 1'b0;
+  assign cfg_if.blk_layer = '0;
+  assign cfg_if.bank[0] = '0;
+  assign cfg_if.bank[1] = '0;
+  assign cand_if.valid = cand_valid;
+  assign cand_if.beat = cand_beat;
+  assign track_if.ready = track_ready;
+
+  otf_kfsched #(
+      .NUM_WORKERS   (NUM_WORKERS),
+      .NUM_ENTRIES   (NUM_ENTRIES),
+      .NUM_EVENTS    (NUM_EVENTS),
+      .WORKER_LATENCY(WORKER_LATENCY),
+      .MAX_BURST     (MAX_BURST)
+  ) u_dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg_if),
+      .cand (cand_if),
+      .kf   (kf_if),
+      .track(track_if),
+      .stat (stat),
+      .idle (idle)
+  );
+
+  // Stub workers: fixed latency, free chi-squares
+  for (genvar w = 0; w < NUM_WORKERS; w++) begin : g_worker
+    logic [WORKER_LATENCY-1:0] pipe_valid_q;
+    logic [WORKER_LATENCY-1:0][KfTagW-1:0] pipe_tag_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) pipe_valid_q <= '0;
+      else pipe_valid_q <= {pipe_valid_q[WORKER_LATENCY-2:0], kf_if[w].req_valid};
+      pipe_tag_q <= {pipe_tag_q[WORKER_LATENCY-2:0], kf_if[w].req.tag};
+    end
+
+    always_comb begin
+      kf_if[w].res_valid = pipe_valid_q[WORKER_LATENCY-1];
+      kf_if[w].res = '0;
+      kf_if[w].res.tag = pipe_tag_q[WORKER_LATENCY-1];
+      kf_if[w].res.state.chi2_rphi = res_chi2_rphi[w];
+      kf_if[w].res.state.chi2_rz = res_chi2_rz[w];
+    end
+  end
+
+  // Reset in the first cycle only
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+    if (!rst_n) in_cand_q <= 1'b0;
+    else if (cand_valid && cand_if.ready) in_cand_q <= !cand_beat.last;
+  end
+
+  initial started_q = 1'b0;
+
+  assume property (@(posedge clk) started_q || !rst_n);
+  assume property (@(posedge clk) !started_q || rst_n);
+
+  // Scan protocol: a header, then one hit beat with at most two hits of layers 0 to 5, so that no burst is
+  // longer than MAX_BURST
+  assume property (@(posedge clk) !cand_valid || (cand_beat.header == !in_cand_q));
+  assume property (@(posedge clk) !cand_valid || !cand_beat.header || !cand_beat.last);
+  assume property (@(posedge clk) !cand_valid || cand_beat.header || cand_beat.last);
+  assume property (@(posedge clk) !cand_valid || cand_beat.header || (cand_beat.hit_valid[7:2] == '0));
+  assume property (@(posedge clk) !cand_valid || cand_beat.header || (cand_beat.hits[0][67:65] < 3'd6));
+  assume property (@(posedge clk) !cand_valid || cand_beat.header || (cand_beat.hits[1][67:65] < 3'd6));
+
+  // Small chi-squares so that ties and reordering are frequent
+  for (genvar w = 0; w < NUM_WORKERS; w++) begin : g_chi2
+    assume property (@(posedge clk) (res_chi2_rphi[w] < 16'd4) && (res_chi2_rz[w] < 16'd4));
+  end
+
+  // The output is never held off, so that retirement is bounded
+  assume property (@(posedge clk) track_ready);
+
+endmodule
+
+// Tighter retirement bound for the harness's candidates: one layer step or two, one track read
+bind otf_kfsched_lane otf_kfsched_lane_checks #(
+    .ENTRIES       (ENTRIES),
+    .ENTRY_W       (ENTRY_W),
+    .WORKER_LATENCY(WORKER_LATENCY),
+    .FLIGHT_W      (FlightAddrW),
+    .RETIRE_BOUND  (2 * (WORKER_LATENCY + 10) + 4 * ENTRIES)
+) u_formal_checks (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .status        (status),
+    .commit_valid  (commit_valid),
+    .first_free    (first_free),
+    .release_valid (release_valid),
+    .release_entry (hold_entry_q),
+    .op_valid      (op_valid_q),
+    .op_retire     (op_retire_q),
+    .op_entry      (op_entry_q),
+    .state_we      (wr_valid_q),
+    .state_we_entry(ENTRY_W'(wr_addr_q >> otf_kfsched_pkg::LocW)),
+    .req_valid     (kf.req_valid),
+    .req_tag       (kf.req.tag),
+    .res_valid     (kf.res_valid),
+    .res_tag       (kf.res.tag),
+    .flight_wr     (flight_wr_q),
+    .flight_rd     (flight_rd_q),
+    .out_valid     (out_valid),
+    .out_ready     (out_ready)
+);
