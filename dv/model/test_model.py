@@ -412,6 +412,16 @@ def test_backend():
     check(words[2]["flags"] == 0, "sent event keeps its own flags")
     check(words[3]["flags"] & (1 << Flag.TAG_JUMP), "record after a sent event starts afresh")
 
+    out = egress.Egress()
+    out.sent(records[2], 0, 0, [])
+    out.dropped(records[0], 0)
+    out.dropped(records[3], 0, lost=True)
+    items = out.words()
+    lost_bit = 1 << (74 + Flag.TRAILER_LOST)
+    check(len(items) == 2 and out.trailer_lost == 1, "lost trailer leaves no word and is counted")
+    check(all(item[0] == "M" and not item[2] & lost_bit for item in items),
+          "TRAILER_LOST left unchecked on every trailer of a run with a loss")
+
 
 # Whole chain
 

@@ -155,7 +155,7 @@ class Chain:
         array = hough.fill(record.lanes, converted, self.num_cols)
         return converted, array, positions
 
-    def process(self, record, drop=False):
+    def process(self, record, drop=False, lost=False):
         """Run one event record through the chain and queue its output."""
         result = EventResult(record)
         bank = self.banks[record.bank]
@@ -171,7 +171,7 @@ class Chain:
         if drop:
             # spec: the start record of a dropped event already carries BIN_FULL
             result.dropped = True
-            self.egress.dropped(record, flags)
+            self.egress.dropped(record, flags, lost)
         else:
             candidates, capped = scan.sweep(array, bank.majority, record.bank, 0, positions)
             if capped:
@@ -197,12 +197,13 @@ class Chain:
             self.results.append(result)
         return result
 
-    def run_events(self, streams, dropped=(), actions=None, late=None):
+    def run_events(self, streams, dropped=(), actions=None, late=None, lost=()):
         """Feed link beat streams; return the expected output words of the complete events.
 
         dropped holds the numbers of the events that find no event slot, actions maps an event
         number to register writes made before it opens, and late maps an event number to the mask
-        of links that miss its marker timeout.
+        of links that miss its marker timeout. lost holds the dropped events whose trailer finds
+        the drop record queue full.
         """
         self.egress = egress_unit.Egress()
         self.ingress.push(streams)
@@ -220,7 +221,8 @@ class Chain:
                 break
             if record.late_links:
                 self.late_links = record.late_links
-            self.process(record, drop=number in dropped)
+            self.process(record, drop=number in dropped or number in lost,
+                         lost=number in lost)
             number += 1
         enabled = self.banks[self.active].link_enable if self.enabled else 0
         self.leftover = sum(len(self.ingress.fifo[link]) for link in range(fmt.NUM_LINKS)
@@ -228,6 +230,7 @@ class Chain:
         words = self.egress.words()
         self.events_out += self.egress.events_out
         self.events_dropped += self.egress.events_dropped
+        self.trailer_lost += self.egress.trailer_lost
         return words
 
 

@@ -10,6 +10,10 @@ DROP_RECORD_EVENTS = 256
 RECORD_FLAGS = fmt.mask(13) & ~(1 << Flag.DROPPED) & ~(1 << Flag.TRAILER_LOST)
 
 
+LOST = "lost"
+LOST_FLAG = (1 << Flag.TRAILER_LOST) << 74
+
+
 class SentEvent:
     def __init__(self, record, flags, cand_count, retirements):
         self.record = record
@@ -70,13 +74,19 @@ class Egress:
         self.queue = []
         self.events_out = 0
         self.events_dropped = 0
+        self.trailer_lost = 0
 
     def sent(self, record, flags, cand_count, retirements):
         self.queue.append(SentEvent(record, flags, cand_count, retirements))
 
-    def dropped(self, record, flags):
+    def dropped(self, record, flags, lost=False):
+        """Queue a dropped event; a lost one found the record queue full and has no trailer."""
         self.events_dropped += 1
         tail = self.queue[-1] if self.queue else None
+        if lost:
+            self.trailer_lost += 1
+            self.queue.append(LOST)
+            return
         if isinstance(tail, DropRecord) and tail.extend(record, flags):
             return
         self.queue.append(DropRecord(record, flags))
@@ -84,26 +94,38 @@ class Egress:
     def words(self):
         """Drain the queue into ('K', word), ('T', word), ('S',) and ('M', word, mask) items."""
         out = []
+        # Which trailer carries TRAILER_LOST depends on how far the output got before the loss,
+        # and a held-off output can give it to an event that arrived before the lost one
+        unsure = LOST in self.queue
         for item in self.queue:
+            if item is LOST:
+                continue
             if isinstance(item, DropRecord):
                 # Which events share a drop record depends on output timing
                 for number in range(item.count):
+                    mask = DROP_MASK & ~LOST_FLAG if unsure else DROP_MASK
                     out.append(("M", trailer((item.first_tag + number) & fmt.TAG_MASK, 0, 0, 0,
                                              item.bank, item.flags | (1 << Flag.DROPPED),
-                                             item.late_links), DROP_MASK))
+                                             item.late_links), mask))
                 continue
             record = item.record
             self.events_out += 1
             if record.timing_dependent:
-                out.append(("S",))
                 mask = LATE_MASK if record.late_links else CAP_MASK
+                if unsure:
+                    mask &= ~LOST_FLAG
+                out.append(("S",))
                 out.append(("M", trailer(record.tag, 0, item.cand_count, record.hit_count,
                                          record.bank, item.flags, record.late_links), mask))
                 continue
             accepted = sorted((r for r in item.retirements if r.accept), key=lambda r: r.cand)
             for retirement in accepted:
                 out.append(("K", retirement.word))
-            out.append(("T", trailer(record.tag, len(accepted), item.cand_count, record.hit_count,
-                                     record.bank, item.flags, record.late_links)))
+            word = trailer(record.tag, len(accepted), item.cand_count, record.hit_count, record.bank,
+                           item.flags, record.late_links)
+            if unsure:
+                out.append(("M", word, fmt.mask(128) & ~LOST_FLAG))
+            else:
+                out.append(("T", word))
         self.queue = []
         return out

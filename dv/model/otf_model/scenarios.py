@@ -55,4 +55,24 @@ def bank_changes(gen, seed=31):
     ])
 
 
-SCENARIOS = {"link_errors": link_errors, "bank_changes": bank_changes}
+def trailer_loss(gen, seed=41):
+    """Output held off while dropped events jump tags, so the drop record queue overflows."""
+    geometry = gen.build_geometry(seed)
+    tags = list(range(8)) + [9 + 2 * k for k in range(14)]
+    # The first event has enough tracks to fill the output pipeline, so no slot frees up
+    held = gen.generate_events(geometry, len(tags), seed, n_tracks=10, noise=10, tags=tags,
+                               per_event={0: {"n_tracks": 60}})
+    after = gen.generate_events(geometry, 3, seed + 1, n_tracks=20, noise=20, tags=[40, 41, 42])
+    _keep_used(geometry, held + after)
+    stall = len(tags) * 240 + 1500
+    # Eight events take the slots, nine single-event records fill the queue, the rest are lost
+    dropped = range(8, 17)
+    lost = range(17, len(tags))
+    return vec.Scenario("trailer_loss", geometry, {regs.SECTOR_PHI: geometry.sector_phi_code}, [
+        vec.Events(held, stalls=[(0, stall)], dropped=dropped, lost=lost),
+        vec.Events(after),
+    ])
+
+
+SCENARIOS = {"link_errors": link_errors, "bank_changes": bank_changes,
+             "trailer_loss": trailer_loss}

@@ -43,7 +43,7 @@ class Events:
     """A run of events on the links, with output stalls during it."""
 
     def __init__(self, events, timing=None, stalls=None, backpressure=None,
-                 dropped=None, drain=True, mid_writes=None, late=None):
+                 dropped=None, drain=True, mid_writes=None, late=None, lost=None):
         self.events = list(events)
         self.timing = timing or Timing()
         self.stalls = list(stalls or [])
@@ -52,6 +52,7 @@ class Events:
         self.drain = drain
         self.mid_writes = dict(mid_writes or {})
         self.late = dict(late or {})
+        self.lost = set(lost or [])
 
 
 class Reset:
@@ -232,7 +233,7 @@ class _Writer:
             for link in range(fmt.NUM_LINKS):
                 streams[link].extend(event.links[link])
         words = self.model.run_events(streams, dropped=phase.dropped, actions=phase.mid_writes,
-                                      late=phase.late)
+                                      late=phase.late, lost=phase.lost)
         if self.model.leftover:
             # Beats left on the links would open an event that only a timeout can close
             raise ValueError("{}: {} beats remain on the links after the run".format(
