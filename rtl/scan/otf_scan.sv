@@ -19,42 +19,44 @@ module otf_scan
     output logic                idle
 );
 
+  localparam int unsigned FinishCountW = $clog2(FinishFifoDepth + 1);
+  localparam int unsigned SentW = CandCountW + 1;
+
   typedef enum logic [1:0] {
-    StateIdle,
-    StateStart,
-    StateRun,
-    StateDone
-  } state_e;
+    FrontIdle,
+    FrontStart,
+    FrontRun
+  } front_e;
 
   // Completed fills per buffer
   logic [1:0] filled_q;
   logic [1:0] fill_full_q;
-  logic take;
 
-  // Event in progress
-  state_e state_q;
+  // Front: start handshake and sweep of one event
+  front_e front_q;
   logic hbuf_q;
   logic bank_q;
   logic drop_q;
   logic bin_full_q;
   logic [SlotW-1:0] slot_q;
   logic [2:0] majority_q;
+  logic [2:0] majority_cfg;
+  logic take;
   logic start_fire;
-  logic run_end;
+  logic [FinishCountW-1:0] finish_count;
 
   logic sweep_done;
-  logic sweep_done_q;
   logic cand_valid;
   cand_entry_t cand_entry;
   logic cand_pop;
   logic [CandCountW-1:0] cand_count;
   logic cand_cap;
   logic build_idle;
-  logic [2:0] majority_cfg;
 
-  assign take = (state_q == StateIdle) && ev.valid && filled_q[ev.rec.hbuf];
-  assign start_fire = (state_q == StateStart) && slot.start_ready;
-  assign run_end = (state_q == StateRun) && sweep_done_q && !cand_valid && build_idle;
+  // An event is taken only when the finish queue has room for it
+  assign take = (front_q == FrontIdle) && ev.valid && filled_q[ev.rec.hbuf] &&
+      (finish_count < FinishCountW'(FinishFifoDepth));
+  assign start_fire = (front_q == FrontStart) && slot.start_ready;
   assign ev.ready = start_fire;
 
   // A majority of zero would make empty bins candidates
@@ -64,34 +66,26 @@ module otf_scan
     if (!rst_n) begin
       filled_q <= '0;
       fill_full_q <= '0;
-      state_q <= StateIdle;
-      sweep_done_q <= 1'b0;
+      front_q <= FrontIdle;
     end else begin
       if (bin.fill_done) begin
         filled_q[bin.fill_buf] <= 1'b1;
         fill_full_q[bin.fill_buf] <= bin.fill_bin_full;
       end
-      if (sweep_done) begin
-        sweep_done_q <= 1'b1;
-      end
-      unique case (state_q)
-        StateIdle: begin
-          if (take) state_q <= StateStart;
+      unique case (front_q)
+        FrontIdle: begin
+          if (take) front_q <= FrontStart;
         end
-        StateStart: begin
+        FrontStart: begin
           if (start_fire) begin
             filled_q[hbuf_q] <= 1'b0;
-            sweep_done_q <= 1'b0;
-            state_q <= StateRun;
+            front_q <= FrontRun;
           end
         end
-        StateRun: begin
-          if (run_end) state_q <= drop_q ? StateIdle : StateDone;
+        FrontRun: begin
+          if (sweep_done) front_q <= FrontIdle;
         end
-        StateDone: begin
-          if (slot.done_ready) state_q <= StateIdle;
-        end
-        default: state_q <= StateIdle;
+        default: front_q <= FrontIdle;
       endcase
     end
   end
@@ -109,28 +103,10 @@ module otf_scan
     end
   end
 
-  // Event slot handshake with egress
   always_comb begin
-    slot.start_valid = (state_q == StateStart);
+    slot.start_valid = (front_q == FrontStart);
     slot.start_rec = ev.rec;
     slot.start_rec.flags[FlagBinFull] = ev.rec.flags[FlagBinFull] | bin_full_q;
-    slot.done_valid = (state_q == StateDone);
-    slot.done_slot = slot_q;
-    slot.done_count = cand_count;
-    slot.done_flags = '0;
-    slot.done_flags[FlagBinFull] = bin_full_q;
-    slot.done_flags[FlagCandCap] = cand_cap;
-  end
-
-  // Release both buffers of the event once swept, cleared and sent
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fill.release_valid <= 1'b0;
-      fill.release_buf   <= 1'b0;
-    end else begin
-      fill.release_valid <= run_end;
-      fill.release_buf   <= hbuf_q;
-    end
   end
 
   // Sweep and pick
@@ -141,6 +117,8 @@ module otf_scan
       .rst_n     (rst_n),
       .start     (start_fire),
       .hbuf      (hbuf_q),
+      .slot      (slot_q),
+      .bank      (bank_q),
       .majority  (majority_q),
       .drop      (drop_q),
       .rd_en     (bin.rd_en),
@@ -162,9 +140,6 @@ module otf_scan
   otf_scan_build u_build (
       .clk       (clk),
       .rst_n     (rst_n),
-      .slot      (slot_q),
-      .bank      (bank_q),
-      .hbuf      (hbuf_q),
       .cand_valid(cand_valid),
       .cand_entry(cand_entry),
       .cand_pop  (cand_pop),
@@ -173,17 +148,81 @@ module otf_scan
       .build_idle(build_idle)
   );
 
+  // Back: swept events wait for their last beat, then release and report done
+  finish_t finish_push;
+  finish_t finish_head;
+  logic finish_valid;
+  logic finish_pop;
+  logic done_wait_q;
+  logic [SentW-1:0] sent_q;
+  logic last_sent;
+  logic complete;
+
+  always_comb begin
+    finish_push.hbuf = hbuf_q;
+    finish_push.drop = drop_q;
+    finish_push.slot = slot_q;
+    finish_push.count = cand_count;
+    finish_push.flags = '0;
+    finish_push.flags[FlagBinFull] = bin_full_q;
+    finish_push.flags[FlagCandCap] = cand_cap;
+  end
+
+  otf_scan_fifo #(
+      .Depth(FinishFifoDepth),
+      .Width($bits(finish_t))
+  ) u_finish_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (sweep_done),
+      .push_data (finish_push),
+      .pop       (finish_pop),
+      .head_valid(finish_valid),
+      .head_data (finish_head),
+      .count     (finish_count)
+  );
+
+  // Beats of the next event follow the last beat of this one, so one counter serves both
+  assign last_sent  = cand.valid && cand.ready && cand.beat.last;
+  assign complete   = finish_valid && !done_wait_q && (sent_q >= SentW'(finish_head.count));
+  assign finish_pop = (complete && finish_head.drop) || (done_wait_q && slot.done_ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_wait_q <= 1'b0;
+      sent_q <= '0;
+      fill.release_valid <= 1'b0;
+      fill.release_buf <= 1'b0;
+    end else begin
+      sent_q <= sent_q + SentW'(last_sent) - (complete ? SentW'(finish_head.count) : '0);
+      fill.release_valid <= complete;
+      fill.release_buf <= finish_head.hbuf;
+      if (complete && !finish_head.drop) begin
+        done_wait_q <= 1'b1;
+      end else if (done_wait_q && slot.done_ready) begin
+        done_wait_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    slot.done_valid = done_wait_q;
+    slot.done_slot  = finish_head.slot;
+    slot.done_count = finish_head.count;
+    slot.done_flags = finish_head.flags;
+  end
+
   // Counter pulse and idle
   always_comb begin
     stat = '0;
-    stat.cand_cap = run_end && cand_cap;
+    stat.cand_cap = sweep_done && cand_cap;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       idle <= 1'b0;
     end else begin
-      idle <= (state_q == StateIdle) && (filled_q == '0);
+      idle <= (front_q == FrontIdle) && (filled_q == '0) && !finish_valid && build_idle && !cand_valid;
     end
   end
 

@@ -4,17 +4,14 @@ module otf_scan_build
   import otf_pkg::*;
   import otf_scan_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic             [SlotW-1:0] slot,
-    input  logic                         bank,
-    input  logic                         hbuf,
-    input  logic                         cand_valid,
-    input  cand_entry_t                  cand_entry,
-    output logic                         cand_pop,
-           otf_hs_rd_if.scan             hs,
-           otf_cand_if.src               cand,
-    output logic                         build_idle
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             cand_valid,
+    input  cand_entry_t      cand_entry,
+    output logic             cand_pop,
+           otf_hs_rd_if.scan hs,
+           otf_cand_if.src   cand,
+    output logic             build_idle
 );
 
   localparam int unsigned BeatCountW = $clog2(BeatFifoDepth + 1);
@@ -55,6 +52,7 @@ module otf_scan_build
 
   // Compact the six bin lists into one hit list
   cand_hdr_t list_hdr_q;
+  logic list_hbuf_q;
   hit_ref_t [HitSlots-1:0] list_q;
   logic [HitSlots-1:0] list_used_q;
   logic [1:0] list_last_beat_q;
@@ -86,14 +84,15 @@ module otf_scan_build
         list_used_q[k] <= (k < 32'(prep_total_q));
       end
       list_last_beat_q <= 2'((32'(prep_total_q) - 1) / CandBeatHits);
-      list_hdr_q.slot  <= slot;
+      list_hdr_q.slot  <= prep_q.slot;
       list_hdr_q.cand  <= prep_q.cand;
       list_hdr_q.col   <= prep_q.col;
       list_hdr_q.row   <= prep_q.row;
       for (int unsigned l = 0; l < NumLayers; l++) begin
         list_hdr_q.counts[l] <= prep_q.words[l].count;
       end
-      list_hdr_q.bank <= bank;
+      list_hdr_q.bank <= prep_q.bank;
+      list_hbuf_q <= prep_q.hbuf;
     end
   end
 
@@ -124,6 +123,7 @@ module otf_scan_build
   logic [CandBeatHits-1:0] cur_remain_q;
   logic [CandBeatHits-1:0] nxt_remain_q;
   cand_hdr_t seq_hdr_q;
+  logic seq_hbuf_q;
   hit_ref_t [HitSlots-1:0] seq_list_q;
   logic [HitSlots-1:0] seq_used_q;
   logic [1:0] seq_last_beat_q;
@@ -190,6 +190,7 @@ module otf_scan_build
   always_ff @(posedge clk) begin
     if (seq_take) begin
       seq_hdr_q <= list_hdr_q;
+      seq_hbuf_q <= list_hbuf_q;
       seq_list_q <= list_q;
       seq_used_q <= list_used_q;
       seq_last_beat_q <= list_last_beat_q;
@@ -224,7 +225,7 @@ module otf_scan_build
   end
 
   always_ff @(posedge clk) begin
-    hs.hbuf <= hbuf;
+    hs.hbuf <= seq_hbuf_q;
     for (int unsigned k = 0; k < CandBeatHits; k++) begin
       if (issue_cur[k]) hs.addr[cur_hits[k].idx[BankW-1:0]] <= cur_hits[k].idx[HitIdxW-1:BankW];
       if (issue_nxt[k]) hs.addr[nxt_hits[k].idx[BankW-1:0]] <= nxt_hits[k].idx[HitIdxW-1:BankW];

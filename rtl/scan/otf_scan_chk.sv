@@ -5,8 +5,10 @@ module otf_scan_chk
 (
     input logic                        clk,
     input logic                        rst_n,
-    input logic                        start_fire,
+    input logic                        sweep_done,
+    input logic       [CandCountW-1:0] sweep_count,
     input logic                        hbuf,
+    input logic                        sweeping,
     input logic                        fill_done,
     input logic                        fill_buf,
     input logic       [           1:0] filled,
@@ -59,8 +61,9 @@ module otf_scan_chk
   assert property (@(posedge clk) disable iff (!rst_n) clr_en |-> (clr_buf == hbuf))
   else $error("clear of another buffer");
 
-  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> (release_buf == hbuf))
-  else $error("release of another buffer");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (release_valid && sweeping) |-> (release_buf != hbuf))
+  else $error("release of the buffer being swept");
 
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |=> !release_valid)
   else $error("release longer than one cycle");
@@ -68,31 +71,38 @@ module otf_scan_chk
   // Beat structure: header, one to three hit beats, last on the final one, ids in order
   logic in_cand_q;
   logic [1:0] hit_beats_q;
-  logic [CandCountW-1:0] next_cand_q;
+  int unsigned next_cand;
+  int unsigned swept_counts[$];
   logic beat_fire;
 
   assign beat_fire = cand_valid && cand_ready;
 
-  always_ff @(posedge clk) begin
+  // Plain always block: the expected ids live in a queue of the swept events' counts
+  always @(posedge clk) begin
     if (!rst_n) begin
       in_cand_q   <= 1'b0;
       hit_beats_q <= '0;
-      next_cand_q <= '0;
+      next_cand = 0;
+      swept_counts.delete();
     end else begin
-      if (start_fire) begin
-        next_cand_q <= '0;
+      if (sweep_done && sweep_count != '0) begin
+        swept_counts.push_back(32'(sweep_count));
       end
       if (beat_fire) begin
         if (cand_beat.header) begin
+          if (swept_counts.size() != 0 && next_cand == swept_counts[0]) begin
+            void'(swept_counts.pop_front());
+            next_cand = 0;
+          end
           assert (!in_cand_q)
           else $error("header inside a candidate");
           assert (cand_beat.hit_valid == '0 && !cand_beat.last)
           else $error("header beat with hits or last");
-          assert (CandCountW'(cand_beat.hdr.cand) == next_cand_q && 32'(next_cand_q) < MaxCands)
+          assert (32'(cand_beat.hdr.cand) == next_cand && next_cand < MaxCands)
           else $error("candidate id %0d out of order", cand_beat.hdr.cand);
           in_cand_q   <= 1'b1;
           hit_beats_q <= '0;
-          next_cand_q <= next_cand_q + 1'b1;
+          next_cand = next_cand + 1;
         end else begin
           assert (in_cand_q)
           else $error("hit beat without a header");
@@ -110,16 +120,15 @@ module otf_scan_chk
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> !in_cand_q)
-  else $error("done inside a candidate");
-
 endmodule
 
 bind otf_scan otf_scan_chk u_chk (
     .clk          (clk),
     .rst_n        (rst_n),
-    .start_fire   (start_fire),
+    .sweep_done   (sweep_done),
+    .sweep_count  (cand_count),
     .hbuf         (hbuf_q),
+    .sweeping     (front_q == FrontRun),
     .fill_done    (bin.fill_done),
     .fill_buf     (bin.fill_buf),
     .filled       (filled_q),

@@ -7,6 +7,7 @@ package otf_scan_pkg;
   localparam int unsigned MaskFifoDepth = 8;
   localparam int unsigned CandFifoDepth = 8;
   localparam int unsigned BeatFifoDepth = 6;
+  localparam int unsigned FinishFifoDepth = 2;
 
   // Bin read to row latch: request register, two cycles of readout, latch
   localparam int unsigned ReadStages = BinRdLatency + 2;
@@ -17,11 +18,23 @@ package otf_scan_pkg;
   localparam int unsigned BankW = $clog2(NumHsBanks);
 
   typedef struct packed {
+    logic [SlotW-1:0] slot;
+    logic bank;
+    logic hbuf;
     logic [CandIdW-1:0] cand;
     logic [ColW-1:0] col;
     logic [RowW-1:0] row;
     bin_word_t [NumLayers-1:0] words;
   } cand_entry_t;
+
+  // Swept event waiting for its last beat
+  typedef struct packed {
+    logic hbuf;
+    logic drop;
+    logic [SlotW-1:0] slot;
+    logic [CandCountW-1:0] count;
+    logic [EvFlagW-1:0] flags;
+  } finish_t;
 
   typedef struct packed {
     logic [LayerW-1:0]  layer;

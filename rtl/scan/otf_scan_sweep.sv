@@ -10,6 +10,8 @@ module otf_scan_sweep
     input  logic                                                      rst_n,
     input  logic                                                      start,
     input  logic                                                      hbuf,
+    input  logic        [     SlotW-1:0]                              slot,
+    input  logic                                                      bank,
     input  logic        [           2:0]                              majority,
     input  logic                                                      drop,
     output logic                                                      rd_en,
@@ -240,6 +242,9 @@ module otf_scan_sweep
   cand_entry_t cand_push;
 
   always_comb begin
+    cand_push.slot  = slot;
+    cand_push.bank  = bank;
+    cand_push.hbuf  = hbuf;
     cand_push.cand  = latch_tag.cand;
     cand_push.col   = latch_tag.col;
     cand_push.row   = latch_tag.row;

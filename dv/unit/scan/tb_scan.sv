@@ -305,7 +305,7 @@ module tb_scan;
              e.flags
              ));
       end
-      if (beat_index != e.first_beat + e.num_beats)
+      if (beat_index < e.first_beat + e.num_beats)
         fail($sformatf("%s: done before all beats", e.name));
       $display("tb_scan: %s done, %0d candidates, flags %h", e.name, slot.done_count,
                slot.done_flags);
@@ -376,6 +376,7 @@ module tb_scan;
     buf_busy[e.hbuf] = 1'b0;
   endtask
 
+
   // Main sequence
   initial begin
     ev.valid = 1'b0;
@@ -410,9 +411,10 @@ module tb_scan;
     if (!idle) fail("not idle at the end");
     for (int unsigned e = 0; e < num_events; e++) begin
       $display(
-          "tb_scan: %s: %0d candidates, %0d beats, %0d cycles from start to release, %0d cycles from first to last beat",
+          "tb_scan: %s: %0d candidates, %0d beats, %0d cycles start to release, %0d first to last beat, %0d since the previous release",
           events[e].name, events[e].count, events[e].num_beats, release_cycle[e] - start_cycle[e],
-          events[e].num_beats == 0 ? 0 : last_beat_cycle[e] - first_beat_cycle[e] + 1);
+          events[e].num_beats == 0 ? 0 : last_beat_cycle[e] - first_beat_cycle[e] + 1,
+          e == 0 ? 0 : release_cycle[e] - release_cycle[e-1]);
     end
     if (stat_cap != 1) fail($sformatf("cand_cap pulsed %0d times, expected once", stat_cap));
     $display("TEST PASSED");
