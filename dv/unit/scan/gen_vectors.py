@@ -127,6 +127,12 @@ def main():
     events.append(ev)
     events.append(track_event(rng, "after-drop", 30, 20))
 
+    # Reset after part of the beats of an event, then a normal event
+    ev = track_event(rng, "reset", 60, 40)
+    ev["reset_after"] = 50
+    events.append(ev)
+    events.append(track_event(rng, "after-reset", 40, 40))
+
     # Full bins reported by the fill, four hits in every layer
     ev = new_event(rng, "full-bins", 700)
     ev["bin_full"] = 1
@@ -156,16 +162,17 @@ def main():
     events.append(ev)
 
     lines = [f"# Scan vectors, {NUM_COLS} columns"]
+    hbuf = 0
     for number, ev in enumerate(events):
         ev["tag"] = (number * 3 + 11) & 0xFF
         ev["slot"] = number % 8
         ev["flags"] = rng.getrandbits(8) & ~(1 << FLAG_BIN_FULL) if number % 3 == 0 else 0
         beats, count, flags, cap = scan(ev)
         rec = pack([(ev["tag"], 8), (ev["flags"], 16), (0, 12), (ev["num_hits"] & 0xFFF, 12),
-                    (ev["bank"], 1), (number & 1, 1)])
+                    (ev["bank"], 1), (hbuf, 1)])
         start_rec = rec | ((ev["bin_full"] << FLAG_BIN_FULL) << 26)
         hit_words = sorted({idx for stored in ev["bins"].values() for idx in stored})
-        lines.append(f"E {ev['name']} {number & 1} {ev['bank']} {ev['majority']} {ev['drop']} "
+        lines.append(f"E {ev['name']} {hbuf} {ev.get('reset_after', -1)} {ev['bank']} {ev['majority']} {ev['drop']} "
                      f"{ev['bin_full']} {ev['slot']} {int(ev.get('backpressure', 0))} "
                      f"{rec:x} {start_rec:x} {len(ev['bins'])} {len(hit_words)} {len(beats)} "
                      f"{count} {flags:x}")
@@ -175,6 +182,8 @@ def main():
             lines.append(f"P {idx} {ev['pos'][idx]:x}")
         for beat in beats:
             lines.append(f"C {beat:x}")
+        # Buffers count from 0 again after a reset
+        hbuf = 0 if "reset_after" in ev else hbuf ^ 1
         print(f"gen_vectors: {ev['name']}: {len(ev['bins'])} bins, {count} candidates, "
               f"{len(beats)} beats, cap {int(cap)}, drop {ev['drop']}")
     lines.append("END")

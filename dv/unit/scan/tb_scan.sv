@@ -46,6 +46,7 @@ module tb_scan;
   typedef struct {
     string name;
     bit hbuf;
+    int reset_after;
     bit bank;
     int unsigned majority;
     bit drop;
@@ -102,9 +103,10 @@ module tb_scan;
         logic [63:0] flags;
         code = $fscanf(
             fd,
-            "%s %d %d %d %d %d %d %d %h %h %d %d %d %d %h",
+            "%s %d %d %d %d %d %d %d %d %h %h %d %d %d %d %h",
             e.name,
             hbuf,
+            e.reset_after,
             bank,
             e.majority,
             drop,
@@ -119,7 +121,7 @@ module tb_scan;
             e.count,
             flags
         );
-        if (code != 15) fail("bad event line");
+        if (code != 16) fail("bad event line");
         e.hbuf = hbuf[0];
         e.bank = bank[0];
         e.drop = drop[0];
@@ -219,6 +221,11 @@ module tb_scan;
     for (int unsigned e = 0; e < num_events; e++) begin
       event_t ev_now;
       ev_now = events[e];
+
+      // A reset event starts from an idle scan so that only its own beats are lost
+      if (ev_now.reset_after >= 0) begin
+        while (release_seen != e) @(negedge clk);
+      end
       while (buf_busy[ev_now.hbuf]) @(negedge clk);
       buf_busy[ev_now.hbuf] = 1'b1;
       for (int unsigned n = 0; n < ev_now.num_pos; n++) begin
@@ -240,7 +247,37 @@ module tb_scan;
         report_fill(ev_now);
       end
       wait_popped();
+      if (ev_now.reset_after >= 0) begin
+        reset_event(e);
+      end
     end
+  endtask
+
+  // Reset once part of the event's beats have been taken, then resume with the next event
+  int unsigned resets = 0;
+
+  task automatic reset_event(int unsigned e);
+    event_t ev_now;
+    ev_now = events[e];
+    while (beat_index < ev_now.first_beat + 32'(ev_now.reset_after)) @(negedge clk);
+    $display("tb_scan: %s: reset after %0d beats at cycle %0d", ev_now.name, ev_now.reset_after,
+             cycle);
+    rst_n = 1'b0;
+    repeat (ResetCycles) @(negedge clk);
+    for (int unsigned b = 0; b < 2; b++) begin
+      for (int unsigned r = 0; r < NumRows; r++) begin
+        for (int unsigned c = 0; c < Cols; c++) begin
+          for (int unsigned l = 0; l < NumLayers; l++) bin_mem[b][r][c][l] = '0;
+        end
+      end
+    end
+    buf_busy = '0;
+    start_index = e + 1;
+    done_index = e + 1;
+    release_seen = e + 1;
+    beat_index = events[e+1].first_beat;
+    resets++;
+    rst_n = 1'b1;
   endtask
 
   task automatic report_fill(event_t ev_now);
@@ -357,6 +394,7 @@ module tb_scan;
       e = events[release_seen];
       if (fill.release_buf != e.hbuf) fail($sformatf("%s: release of the wrong buffer", e.name));
       release_cycle[release_seen] = cycle;
+      if (e.reset_after >= 0) fail($sformatf("%s: released although reset", e.name));
       release_seen++;
       fork
         check_cleared(e);
@@ -410,12 +448,14 @@ module tb_scan;
     if (beat_index != beat_list.size()) fail("beats missing");
     if (!idle) fail("not idle at the end");
     for (int unsigned e = 0; e < num_events; e++) begin
+      if (events[e].reset_after >= 0) continue;
       $display(
           "tb_scan: %s: %0d candidates, %0d beats, %0d cycles start to release, %0d first to last beat, %0d since the previous release",
           events[e].name, events[e].count, events[e].num_beats, release_cycle[e] - start_cycle[e],
           events[e].num_beats == 0 ? 0 : last_beat_cycle[e] - first_beat_cycle[e] + 1,
-          e == 0 ? 0 : release_cycle[e] - release_cycle[e-1]);
+          (e == 0 || events[e-1].reset_after >= 0) ? 0 : release_cycle[e] - release_cycle[e-1]);
     end
+    if (resets != 1) fail("reset in mid-event not exercised");
     if (stat_cap != 1) fail($sformatf("cand_cap pulsed %0d times, expected once", stat_cap));
     $display("TEST PASSED");
     $finish;
