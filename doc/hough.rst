@@ -160,9 +160,13 @@ same cycle return the old word.
 Scan
 ----
 
-The scan takes one event at a time. It holds the completions of the Hough array
-per buffer, and starts the oldest event record from ``ev`` once the fill of the
-record's ``hbuf`` is complete.
+The scan has a front end that starts events and sweeps their buffers, and a
+builder that turns the candidates into beats. It holds the completions of the
+Hough array per buffer, and starts the oldest event record from ``ev`` once the
+fill of the record's ``hbuf`` is complete. The front end takes the next event as
+soon as the sweep of the previous one is done, while the builder is still
+sending the previous event's beats, so the beats of consecutive events follow
+each other without a gap.
 
 Event slot
 ~~~~~~~~~~
@@ -172,30 +176,38 @@ record, with FlagBinFull added when the fill reported a full bin. The event
 record is popped in the handshake cycle. If egress answers ``start_drop``, the
 event is swept and cleared like any other but no candidate is sent and no
 ``done`` is given, because the event holds no slot. Otherwise the slot number
-from ``start_slot`` is placed in every candidate header. After the last beat of
-the event has been accepted, the scan presents ``done_valid`` with the slot, the
-number of candidates sent (0 to 128) and the flags FlagBinFull and FlagCandCap.
-No other flag bit is set in ``done_flags``.
+from ``start_slot`` is placed in every candidate header.
+
+After the last beat of the event has been accepted, the scan presents
+``done_valid`` with the slot, the number of candidates sent (0 to 128) and the
+flags FlagBinFull and FlagCandCap. No other flag bit is set in ``done_flags``.
+Done handshakes are given in event order. Note that the start handshake of the
+next event can come before the done of the previous one, and that its beats
+can be in flight while the previous ``done_valid`` waits for ``done_ready``.
 
 Sweep and majority
 ~~~~~~~~~~~~~~~~~~
 
 The sweep reads rows 0 to 63 of the readout buffer, one row of all
-``NUM_COLS`` x 6 memories per cycle, into a row latch. For each column it counts
+``NUM_COLS`` x 6 memories per read, into a row latch. For each column it counts
 the layers whose ``count`` is nonzero. The bin is a candidate when that number
 is at least M, where M is ``MAJORITY`` of the event's configuration bank
-(``cfg.bank[rec.bank].majority``). M = 0 is treated as 1, so a candidate always
-has at least one hit, and M = 7 gives no candidate.
+(``cfg.bank[rec.bank].majority``), taken when the event is started. M = 0 is
+treated as 1, so a candidate always has at least one hit, and M = 7 gives no
+candidate.
 
-Candidates are taken in sweep order: row 0 to 63 and, within a row, column 0 to
+The row masks go to a picker, which takes the candidates of a row one per
+cycle, lowest column first, and reads the row again for each of them to copy
+the six bin words of that column into the candidate queue. Candidates are
+therefore taken in sweep order: row 0 to 63 and, within a row, column 0 to
 ``NUM_COLS`` - 1. Candidate ids count from 0 in that order. Only the first 128
 candidates of an event (ids 0 to 127) are sent. If a further bin passes the
 test, FlagCandCap is set for the event and ``stat.cand_cap`` pulses once. The
 sweep still reads and clears every row.
 
-A row is cleared after its last candidate has been read from it, or right
-after the majority test when it has none. Once all 64 rows are cleared and the
-last beat of the event has been accepted by the scheduler, the scan pulses
+A row is cleared together with the read of its last candidate, or when the
+picker reaches it and it has none. Once all 64 rows are cleared and the last
+beat of the event has been accepted by the scheduler, the scan pulses
 ``fill.release_valid`` for one cycle with ``release_buf`` equal to the event's
 ``hbuf``. The release frees both the Hough buffer and the hitstore buffer.
 
@@ -230,31 +242,42 @@ layer, the index and ``pos``, bits 53:0 of the hitstore word.
 
 The scan reads hit coordinates through ``otf_hs_rd_if`` from the event's
 ``hbuf``. Index i is read from bank ``i mod 16`` at address ``i / 16`` and the
-word arrives ``HsRdLatency`` (2) cycles later. The hits of one beat are read in
-one cycle when their banks differ. When k hits of a beat share a bank, that beat
-takes k cycles.
+word arrives ``HsRdLatency`` (2) cycles later. Each cycle the builder reads the
+remaining hits of the current beat whose banks no earlier remaining hit of that
+beat uses, and fills the free banks with hits of the next beat of the same
+candidate. The hits of a beat are read during the header or the previous beat
+where banks allow, so a beat is late only when its hits need more than two
+cycles of reads. Beat contents do not depend on this timing.
 
 Throughput
 ~~~~~~~~~~
 
-.. list-table:: Scan timing
+The output carries one beat per cycle, and the builder reaches that rate
+unless bank conflicts delay the last beat of a candidate. An event therefore
+takes about one cycle per beat plus a fixed overhead, and a candidate of up to
+eight hits takes two cycles. The scan cannot reach 1.5 cycles per candidate,
+because the header beat holds no hits.
+
+.. list-table:: Scan timing (``NUM_COLS`` = 32, measured)
    :header-rows: 1
 
-   * - Item
+   * - Case
      - Cycles
-   * - Sweep, event without candidates
-     - 64 row reads, about 80 from start to release
-   * - Candidate read
-     - 1 read port cycle per candidate, shared with the sweep
-   * - Candidate output
-     - 1 + ``ceil(n / 8)`` beats, one per cycle, plus bank conflicts
-   * - Event overhead
-     - start handshake, pipeline fill and drain, done handshake
+   * - Start handshake to first beat
+     - about 20
+   * - Event without candidates, start to release
+     - 74
+   * - 100 candidates in 230 to 237 beats, release to release
+     - 241 to 257
+   * - 100 candidates, start to release
+     - 265 to 272
+   * - 128 candidates in 301 beats, release to release
+     - 325
+   * - Output beats per cycle within an event, no backpressure
+     - 0.94 to 0.95
 
-The builder runs overlapped with the sweep, so an event takes about its beat
-count plus the event overhead. Output backpressure stops the builder and, when
-its queues fill, the sweep. The figures measured by the unit testbenches are
-listed in the Results section.
+Output backpressure stops the builder and, when its queues fill, the picker and
+the sweep.
 
 Ports
 -----
@@ -341,5 +364,38 @@ beat structure.
 Results
 -------
 
-The results are filled in from the unit testbenches (``make unit-hough`` and
-``make unit-scan``).
+Both unit testbenches compare against an independent Python reference written
+from this page and run with random RAM contents at power-up.
+
+.. list-table:: Unit test results
+   :header-rows: 1
+
+   * - Test
+     - Cases
+     - Result
+   * - ``make unit-hough``
+     - typical events, two-row marks, forwarding one and two cycles back, one
+       row marked across an event boundary in one column (from one and two
+       cycles back), write queue stall, hold, fifth hit, empty event, reset in
+       mid-event followed by a clean event
+     - passes, 27,842 bin words compared
+   * - ``make unit-scan``
+     - typical events, the 128 cap, drop, full bins, bank conflicts, majority
+       0 and 6, empty event, backpressure, reset in mid-event
+     - passes, 1,442 beats compared
+
+.. list-table:: Hough array timing (``NUM_COLS`` = 32, measured)
+   :header-rows: 1
+
+   * - Case
+     - Cycles
+   * - ``rst_n`` released to ``fill.ready``
+     - 67
+   * - End-of-event marker at geom to ``fill_done``, typical event
+     - 42
+   * - Same, 40 hits marking two rows in every column of one lane
+     - 112
+
+A lane whose hits mark two rows in every column can take at most one hit per two
+cycles, because each cell makes one read-modify-write per cycle. Typical hits
+mark a few columns of their window and pass at one per cycle.
