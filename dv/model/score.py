@@ -327,6 +327,8 @@ def main():
         found += len(targets & seen)
         if number % 200 == 0:
             print("score: event {} of {}".format(number, len(pairs)))
+    print("score: a generated track counts when pT >= 3 GeV, it has hits in 5 or more layers "
+          "and its phiT lies inside the sector")
     efficiency = found / generated if generated else 0.0
     fake_rate = fakes / tracks_out if tracks_out else 0.0
     matched = chi2_ok
