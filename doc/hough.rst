@@ -378,7 +378,8 @@ from this page and run with random RAM contents at power-up.
        row marked across an event boundary in one column (from one and two
        cycles back), write queue stall, hold, fifth hit, empty event, reset in
        mid-event followed by a clean event
-     - passes, 27,842 bin words compared
+     - passes, 27,842 bin words compared in a 32-column array and the columns
+       0 to 7 of an 8-column array fed with the same hits
    * - ``make unit-scan``
      - typical events, the 128 cap, drop, full bins, bank conflicts, majority
        0 and 6, empty event, backpressure, reset in mid-event

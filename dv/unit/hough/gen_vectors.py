@@ -6,6 +6,7 @@ import sys
 from pathlib import Path
 
 NUM_COLS = 32
+SMALL_COLS = 8
 NUM_ROWS = 64
 NUM_LAYERS = 6
 BIN_HITS = 4
@@ -38,7 +39,7 @@ def pack_hit(hit):
     return word
 
 
-def fill(event):
+def fill(event, num_cols=NUM_COLS):
     """Bins and the bin-full flag of one event, lane by lane in lane order."""
     bins = {}
     full = False
@@ -47,7 +48,7 @@ def fill(event):
             hit = cycle[layer]
             if hit is None or not hit["win_valid"]:
                 continue
-            for col in range(hit["col_lo"], min(hit["col_hi"], NUM_COLS - 1) + 1):
+            for col in range(hit["col_lo"], min(hit["col_hi"], num_cols - 1) + 1):
                 for row in rows_marked(hit["phit"], hit["step"], col):
                     stored = bins.setdefault((row, col, layer), [])
                     if len(stored) < BIN_HITS:
@@ -188,6 +189,7 @@ def main():
             ev_buf = buf
             buf ^= 1
         bins, full = fill(ev)
+        _, full_small = fill(ev, SMALL_COLS)
         for cycle in ev["cycles"]:
             for entry in cycle:
                 if entry is not None and entry["win_valid"]:
@@ -195,7 +197,7 @@ def main():
                         two_row += len(rows_marked(entry["phit"], entry["step"], col)) == 2
         nonzero = sorted(bins.items())
         lines.append(f"E {ev['name']} {len(ev['cycles'])} {ev['gap']} {ev['reset_at']} "
-                     f"{ev_buf} {int(full)} {len(nonzero)}")
+                     f"{ev_buf} {int(full)} {len(nonzero)} {int(full_small)}")
         for cycle in ev["cycles"]:
             valid = sum(1 << n for n, entry in enumerate(cycle) if entry is not None)
             words = " ".join(f"{pack_hit(entry) if entry else 0:015x}" for entry in cycle)

@@ -36,6 +36,33 @@ module tb_hough;
       .idle (idle)
   );
 
+  // Layout size on the same hits, checked on its own columns
+  localparam int unsigned SmallCols = 8;
+
+  otf_fill_ctl_if fill_small ();
+  otf_bin_if #(.NumCols(SmallCols)) bin_small ();
+  stat_t stat_small;
+  logic  idle_small;
+
+  otf_hough #(
+      .NUM_COLS(SmallCols)
+  ) u_dut_small (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .geo  (geo),
+      .fill (fill_small),
+      .bin  (bin_small),
+      .stat (stat_small),
+      .idle (idle_small)
+  );
+
+  assign bin_small.rd_en   = bin.rd_en;
+  assign bin_small.rd_buf  = bin.rd_buf;
+  assign bin_small.rd_row  = bin.rd_row;
+  assign bin_small.clr_en  = bin.clr_en;
+  assign bin_small.clr_buf = bin.clr_buf;
+  assign bin_small.clr_row = bin.clr_row;
+
   // Vectors
   typedef struct {
     string name;
@@ -45,6 +72,7 @@ module tb_hough;
     int reset_at;
     bit hbuf;
     bit bin_full;
+    bit bin_full_small;
   } event_t;
 
   event_t events[MaxEvents];
@@ -78,19 +106,23 @@ module tb_hough;
         int unsigned words;
         int unsigned hbuf;
         int unsigned full;
+        int unsigned full_small;
         code = $fscanf(
             fd,
-            "%s %d %d %d %d %d %d",
+            "%s %d %d %d %d %d %d %d",
             ev.name,
             ev.num_cycles,
             ev.gap,
             ev.reset_at,
             hbuf,
             full,
-            words
+            words,
+            full_small
         );
+        if (code != 8) fail("bad event line");
         ev.hbuf = hbuf[0];
         ev.bin_full = full[0];
+        ev.bin_full_small = full_small[0];
         ev.first_cycle = total_cycles;
         for (int unsigned n = 0; n < ev.num_cycles; n++) begin
           logic [63:0] lane_word[NumLayers];
@@ -182,11 +214,11 @@ module tb_hough;
       end
 
       // Wait for the buffer and for ready
-      while (!fill.ready || buf_busy[ev.hbuf]) tick(idle_beat);
+      while (!fill.ready || !fill_small.ready || buf_busy[ev.hbuf]) tick(idle_beat);
       buf_busy[ev.hbuf] = 1'b1;
       n = 0;
       while (n < ev.num_cycles && !(ev.reset_at >= 0 && n == ev.reset_at)) begin
-        if (!fill.hold) begin
+        if (!fill.hold && !fill_small.hold) begin
           beat.valid = hit_valid[ev.first_cycle+n];
           for (int unsigned l = 0; l < NumLayers; l++) beat.ht[l] = hit_data[ev.first_cycle+n][l];
           beat.hbuf = ev.hbuf;
@@ -235,6 +267,8 @@ module tb_hough;
   int unsigned done_queue[$];
   bit done_full[$];
   int unsigned done_cycle[$];
+  int unsigned small_queue[$];
+  bit small_full[$];
 
   always @(negedge clk) begin
     if (rst_n && bin.fill_done) begin
@@ -242,6 +276,10 @@ module tb_hough;
       done_full.push_back(bin.fill_bin_full);
       done_cycle.push_back(cycle);
       if (stat.bin_full != bin.fill_bin_full) fail("stat.bin_full differs from fill_bin_full");
+    end
+    if (rst_n && bin_small.fill_done) begin
+      small_queue.push_back(32'(bin_small.fill_buf));
+      small_full.push_back(bin_small.fill_bin_full);
     end
   end
 
@@ -257,6 +295,7 @@ module tb_hough;
       bit full;
       int unsigned at;
       int unsigned mismatches;
+      bit small_full_seen;
       ev = events[e];
       if (ev.reset_at >= 0) begin
         wait (checked_events > e);
@@ -266,6 +305,19 @@ module tb_hough;
       buf_done = done_queue.pop_front();
       full = done_full.pop_front();
       at = done_cycle.pop_front();
+      while (small_queue.size() == 0) @(negedge clk);
+      if (small_queue.pop_front() != 32'(ev.hbuf)) begin
+        fail($sformatf("%s: fill_done of the small array for the wrong buffer", ev.name));
+      end
+      small_full_seen = small_full.pop_front();
+      if (small_full_seen != ev.bin_full_small) begin
+        fail($sformatf(
+             "%s: small array fill_bin_full %0d, expected %0d",
+             ev.name,
+             small_full_seen,
+             ev.bin_full_small
+             ));
+      end
       if (buf_done != 32'(ev.hbuf)) fail($sformatf("%s: fill_done for the wrong buffer", ev.name));
       if (full != ev.bin_full) begin
         fail($sformatf("%s: fill_bin_full %0d, expected %0d", ev.name, full, ev.bin_full));
@@ -293,6 +345,14 @@ module tb_hough;
               longint key;
               key  = word_key(e, row, c, l);
               want = expected.exists(key) ? expected[key] : '0;
+              if (c < SmallCols && bin_small.rd_data[c][l] !== want) begin
+                if (mismatches < 10) begin
+                  $display(
+                      "tb_hough: %s small array row %0d col %0d layer %0d: read %h, expected %h",
+                      ev.name, row, c, l, bin_small.rd_data[c][l], want);
+                end
+                mismatches++;
+              end
               if (bin.rd_data[c][l] !== want) begin
                 if (mismatches < 10) begin
                   $display("tb_hough: %s row %0d col %0d layer %0d: read %h, expected %h", ev.name,
@@ -376,7 +436,7 @@ module tb_hough;
     join_any
     wait (checked_events == num_events);
     repeat (20) @(negedge clk);
-    if (!idle) fail("not idle at the end");
+    if (!idle || !idle_small) fail("not idle at the end");
     $display("tb_hough: ready %0d cycles after reset", ready_delay);
     $display("tb_hough: fill done after eoe, mean %0d, max %0d cycles",
              fill_latency_sum / (fill_latency_count == 0 ? 1 : fill_latency_count),
