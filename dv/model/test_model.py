@@ -678,6 +678,14 @@ def test_scenarios():
     check(tags == list(range(10)), "link error scenario keeps one trailer per tag")
     check([item[0] for item in items].count("S") == 1, "only the late event is skipped")
 
+    model_words = []
+    scenario = scenarios.startup(gen)
+    with tempfile.TemporaryDirectory() as folder:
+        model_words = vectors.write_case(scenario, folder)
+    tail = trailers(model_words)
+    check([t["tag"] for t in tail] == [100, 101, 102, 7, 8, 9] and all(t["flags"] == 0 for t in tail),
+          "start-up with mixed first markers opens clean events")
+
 
 def main():
     tests = [test_formats, test_geom, test_hough, test_kfupd, test_kfsched, test_backend,

@@ -74,5 +74,29 @@ def trailer_loss(gen, seed=41):
     ])
 
 
-SCENARIOS = {"link_errors": link_errors, "bank_changes": bank_changes,
+def startup(gen, seed=51):
+    """Start-up after each reset with older, malformed and newer first markers on some links."""
+    geometry = gen.build_geometry(seed)
+    first = gen.generate_events(geometry, 3, seed, n_tracks=20, noise=20, tags=[100, 101, 102])
+    second = gen.generate_events(geometry, 3, seed + 1, n_tracks=20, noise=20, tags=[7, 8, 9])
+    _keep_used(geometry, first + second)
+    hit = (0, second[0].links[0][0][1])
+
+    def marker(tag):
+        return (1, vec.fmt.marker_beat(tag))
+
+    bad = (1, vec.fmt.marker_beat(98) ^ (1 << 40))
+    # Link 0 decides the newest tag, the others catch up through a marker with that tag
+    primer_first = {0: [marker(99)], 3: [marker(97), hit, marker(98), hit, marker(99)],
+                    6: [bad, hit, marker(99)], 9: [marker(98), marker(99)]}
+    primer_second = {0: [marker(5)], 1: [marker(6)], 2: [marker(4), hit, marker(6)],
+                     11: [marker(6)]}
+    return vec.Scenario("startup", geometry, {regs.SECTOR_PHI: geometry.sector_phi_code}, [
+        vec.Events(first, primer=primer_first),
+        vec.Reset(datapath=True),
+        vec.Events(second, primer=primer_second),
+    ])
+
+
+SCENARIOS = {"startup": startup, "link_errors": link_errors, "bank_changes": bank_changes,
              "trailer_loss": trailer_loss}

@@ -43,7 +43,7 @@ class Events:
     """A run of events on the links, with output stalls during it."""
 
     def __init__(self, events, timing=None, stalls=None, backpressure=None,
-                 dropped=None, drain=True, mid_writes=None, late=None, lost=None):
+                 dropped=None, drain=True, mid_writes=None, late=None, lost=None, primer=None):
         self.events = list(events)
         self.timing = timing or Timing()
         self.stalls = list(stalls or [])
@@ -53,6 +53,7 @@ class Events:
         self.mid_writes = dict(mid_writes or {})
         self.late = dict(late or {})
         self.lost = set(lost or [])
+        self.primer = dict(primer or {})
 
 
 class Reset:
@@ -186,7 +187,7 @@ class _Writer:
         streams = [[] for _ in range(fmt.NUM_LINKS)]
         if self.need_primer or self.model.needs_startup:
             for link in range(fmt.NUM_LINKS):
-                streams[link].extend(primer_beats(events[0].tag))
+                streams[link].extend(phase.primer.get(link, primer_beats(events[0].tag)))
             self.need_primer = False
         self.primed = [list(beats) for beats in streams]
         base = self.cycle
