@@ -686,6 +686,14 @@ def test_scenarios():
     check([t["tag"] for t in tail] == [100, 101, 102, 7, 8, 9] and all(t["flags"] == 0 for t in tail),
           "start-up with mixed first markers opens clean events")
 
+    with tempfile.TemporaryDirectory() as folder:
+        model_words = vectors.write_case(scenarios.enable_changes(gen), folder)
+    tail = trailers(model_words)
+    check([t["tag"] for t in tail] == [0, 1, 20, 21, 30, 31, 40, 41],
+          "events sent while disabled are lost, later runs come through")
+    check([t["flags"] for t in tail][2:5] == [0, 0, 1 << Flag.TAG_JUMP],
+          "re-enable starts up clean, a commit alone keeps the expected tag")
+
 
 def main():
     tests = [test_formats, test_geom, test_hough, test_kfupd, test_kfsched, test_backend,

@@ -98,5 +98,25 @@ def startup(gen, seed=51):
     ])
 
 
-SCENARIOS = {"startup": startup, "link_errors": link_errors, "bank_changes": bank_changes,
+def enable_changes(gen, seed=61):
+    """ENABLE cleared and set again, a link leaving and rejoining, counters cleared."""
+    geometry = gen.build_geometry(seed)
+    runs = [gen.generate_events(geometry, 2, seed + k, n_tracks=20, noise=20,
+                                tags=[10 * k + n for n in range(2)]) for k in range(5)]
+    _keep_used(geometry, [event for run in runs for event in run])
+    keep = regs.CTRL_ENABLE
+    return vec.Scenario("enable_changes", geometry, {regs.SECTOR_PHI: geometry.sector_phi_code}, [
+        vec.Events(runs[0]),
+        vec.Config(commit=False, enable=False),
+        vec.Events(runs[1]),
+        vec.Config(writes={regs.CTRL: keep | regs.CTRL_CLEAR_COUNTERS}, commit=False),
+        vec.Events(runs[2]),
+        vec.Config(writes={regs.LINK_ENABLE: 0xFF7}),
+        vec.Events(runs[3]),
+        vec.Config(writes={regs.LINK_ENABLE: 0xFFF}),
+        vec.Events(runs[4]),
+    ])
+
+
+SCENARIOS = {"startup": startup, "enable_changes": enable_changes, "link_errors": link_errors, "bank_changes": bank_changes,
              "trailer_loss": trailer_loss}
