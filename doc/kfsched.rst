@@ -289,6 +289,71 @@ Bound checker modules hold these properties as concurrent assertions.
    * - A track stays valid and unchanged until it is taken
      - ``otf_kfsched_checks``
 
+Verification
+------------
+
+The unit testbench (``make unit-kfsched``) runs the scheduler at full size with six stub workers of latency
+48 and the seed module of the worker. The stub worker derives each child and both increments from a hash of
+the parent state and the hit, so equal totals are frequent and the tie rule is exercised. A Python model of
+the filtering rules above, with the same stub worker, gives the expected track of every candidate, and every
+track is compared in full. The test has four phases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Phase
+     - Candidates
+   * - Directed
+     - Six candidates: the layer order example above, full bursts of 16, a single hit, 24 hits, holes in
+       ``hit_valid`` and header counts that disagree with the beats
+   * - Random
+     - 401 candidates over ten events with random hit counts, random gaps on ``cand`` and the ``track`` output
+       held off 20% of the time
+   * - Load
+     - Twelve events of 100 candidates at the mix of a five-of-six majority (11.7 updates per candidate), one
+       event every 240 cycles
+   * - Stress
+     - Six events of 100 candidates of 6 to 18 hits (32.9 updates per candidate), sent as fast as admitted
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Result
+     - Load
+     - Stress
+   * - Cycles held off at ``cand``
+     - 0
+     - 534
+   * - Updates per cycle over six workers
+     - 4.14
+     - 5.11
+   * - Candidate latency, mean and maximum (cycles)
+     - 429, 617
+     - 1,074, 1,659
+   * - Last candidate of an event to its last track, maximum (cycles)
+     - 521
+     - 1,592
+   * - Fewest free entries
+     -
+     - 0
+   * - Updates per cycle while fewer than 16 entries are free
+     -
+     - 5.83 (97%)
+
+In the load phase the scheduler keeps up with one event every 240 cycles and never holds off the scan. Its
+workers are busy 69% of the time, with the idle time at the start and the end of the phase. The stress
+phase fills the table. While the table is nearly full the workers are busy 97% of the cycles, and the rest
+are the one-cycle track reads between bursts.
+
+The formal harness (``formal/kfsched``) runs the scheduler with two lanes of two entries, two events and
+stub workers of latency three. Candidates have at most two hits, so no burst is longer than two updates,
+and the output is never held off. The contents of the state and hit memories and of the tracks are left
+free, because no control decision depends on them, and the workers return free chi-squares below four so
+that ties are frequent. The lane checks are bound once more with a retirement bound of 34 cycles for these
+candidates. A bounded check with one entry per lane was run to depth 26 and found no failure.
+
 Reset
 -----
 

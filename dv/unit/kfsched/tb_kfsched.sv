@@ -97,6 +97,7 @@ module tb_kfsched;
   endfunction
 
   longint unsigned lane_updates[Workers];
+  logic [Workers-1:0] req_valid_vec;
 
   for (genvar w = 0; w < Workers; w++) begin : g_worker
     logic [Latency-1:0] pipe_valid;
@@ -113,6 +114,7 @@ module tb_kfsched;
     end
 
     assign kf_if[w].res_valid = pipe_valid[Latency-1];
+    assign req_valid_vec[w] = kf_if[w].req_valid;
     assign kf_if[w].res = pipe_res[Latency-1];
 
     always @(posedge clk) begin
@@ -197,6 +199,8 @@ module tb_kfsched;
   int unsigned phase_first_event[NumPhases];
   int unsigned phase_events[NumPhases];
   int unsigned min_free = Entries;
+  longint unsigned full_cycles = 0;
+  longint unsigned full_updates = 0;
   int unsigned current_phase = 0;
 
   assign cand_if.valid = source_valid;
@@ -262,6 +266,10 @@ module tb_kfsched;
       beat_index <= beat_index + 1;
     end
     if (rst_n && (u_dut.u_admit.avail_q < min_free)) min_free = u_dut.u_admit.avail_q;
+    if (rst_n && (u_dut.u_admit.avail_q < 16)) begin
+      full_cycles++;
+      full_updates += longint'($countones(req_valid_vec));
+    end
   end
 
   // Present the next beat
@@ -377,6 +385,10 @@ module tb_kfsched;
     report_phase(PhaseLoad, "load", load_updates);
     report_phase(PhaseStress, "stress", stress_updates);
     $display("tb_kfsched: fewest free entries %0d of %0d", min_free, Entries);
+    $display(
+        "tb_kfsched: with fewer than 16 entries free: %0d cycles, %0.3f updates per cycle (%0.1f%% of %0d workers)",
+        full_cycles, real'(full_updates) / real'(full_cycles),
+        100.0 * real'(full_updates) / real'(full_cycles * Workers), Workers);
     for (int unsigned w = 0; w < Workers; w++) begin
       $display("tb_kfsched: worker %0d made %0d updates", w, lane_updates[w]);
     end
