@@ -123,9 +123,9 @@ Emission
 
 The head event is sent once its done handshake has been received and its retired count equals its candidate
 count. Its accepted tracks are sent in increasing candidate id, found one per cycle in the bitmap by a staged
-priority encoder, followed by its trailer. An event with *n* tracks takes *n* + 3 cycles from the cycle after
+priority encoder, followed by its trailer. An event with *n* tracks takes *n* + 4 cycles from the cycle after
 the previous trailer was issued to the issue of its own trailer, when it is complete and the output is not held
-off. A drop record of *m* events takes *m* + 1 cycles.
+off. A drop record of *m* events takes *m* + 2 cycles.
 
 The output is an AXI4-Stream master driven from registers. Once ``out_tvalid`` is high, ``out_tdata`` and
 ``out_tlast`` hold their values until a cycle in which ``out_tready`` is high. ``out_tlast`` is set on every

@@ -66,6 +66,8 @@ module otf_egress #(
 
   // Emission
   logic pop;
+  logic pop_slot;
+  logic [SlotIdW-1:0] cur_slot;
   logic rd_en;
   logic [SlotIdW-1:0] rd_slot;
   logic [CandIdW-1:0] rd_cand;
@@ -122,7 +124,7 @@ module otf_egress #(
       in_use_q <= '0;
       done_q   <= '0;
     end else begin
-      if (pop && !head_is_drop) in_use_q[head_slot] <= 1'b0;
+      if (pop_slot) in_use_q[cur_slot] <= 1'b0;
       if (grant) begin
         in_use_q[free_slot] <= 1'b1;
         done_q[free_slot]   <= 1'b0;
@@ -217,7 +219,7 @@ module otf_egress #(
   );
 
   // Head event is complete once every candidate has retired
-  assign slot_complete = done_q[head_slot] && (retired_q[head_slot] == cand_count_q[head_slot]);
+  assign slot_complete = done_q[cur_slot] && (retired_q[cur_slot] == cand_count_q[cur_slot]);
 
   otf_egress_emit #(
       .NUM_SLOTS(NUM_SLOTS)
@@ -233,14 +235,16 @@ module otf_egress #(
       .head_flags      (head_flags),
       .head_late_links (head_late_links),
       .slot_complete   (slot_complete),
-      .slot_accepted   (bitmap_q[head_slot]),
-      .slot_rec        (rec_q[head_slot]),
-      .slot_cand_count (cand_count_q[head_slot]),
-      .slot_track_count(accepted_q[head_slot]),
-      .slot_done_flags (done_flags_q[head_slot]),
+      .slot_accepted   (bitmap_q[cur_slot]),
+      .slot_rec        (rec_q[cur_slot]),
+      .slot_cand_count (cand_count_q[cur_slot]),
+      .slot_track_count(accepted_q[cur_slot]),
+      .slot_done_flags (done_flags_q[cur_slot]),
       .trailer_lost    (drop_lost_q && report_drop),
       .can_issue       (can_issue),
       .pop             (pop),
+      .pop_slot        (pop_slot),
+      .cur_slot        (cur_slot),
       .rd_en           (rd_en),
       .rd_slot         (rd_slot),
       .rd_cand         (rd_cand),

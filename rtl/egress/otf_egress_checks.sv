@@ -27,9 +27,9 @@ module otf_egress_checks #(
     input logic [otf_pkg::CandCountW-1:0] cand_count_q[NUM_SLOTS],
     input logic [otf_pkg::CandCountW-1:0] retired_q[NUM_SLOTS],
     input logic [NUM_SLOTS-1:0][otf_pkg::MaxCands-1:0] bitmap_q,
-    input logic pop,
-    input logic head_is_drop,
-    input logic [SlotIdW-1:0] head_slot,
+    input logic pop_slot,
+    input logic [SlotIdW-1:0] cur_slot,
+    input logic [$clog2(2 * NUM_SLOTS + 2)-1:0] queue_count,
     input logic slot_complete,
     input logic issue_q,
     input logic can_issue
@@ -98,8 +98,13 @@ module otf_egress_checks #(
 
   // A slot event leaves only when complete
   assert property (@(posedge clk) disable iff (!rst_n)
-      pop && !head_is_drop |-> slot_complete && in_use_q[head_slot])
-  else $error("egress: slot %0d left before it was complete", head_slot);
+      pop_slot |-> slot_complete && in_use_q[cur_slot])
+  else $error("egress: slot %0d left before it was complete", cur_slot);
+
+  // Drops happen only behind every slot event, so a drop record is never extended at the head
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_valid && start_ready && start_drop |-> (32'(queue_count) >= NUM_SLOTS))
+  else $error("egress: drop with fewer queue entries than slots");
 
   // Issue only with credit
   assert property (@(posedge clk) disable iff (!rst_n) issue_q |-> $past(can_issue))
@@ -133,9 +138,9 @@ bind otf_egress otf_egress_checks #(
     .cand_count_q (cand_count_q),
     .retired_q    (retired_q),
     .bitmap_q     (bitmap_q),
-    .pop          (pop),
-    .head_is_drop (head_is_drop),
-    .head_slot    (head_slot),
+    .pop_slot     (pop_slot),
+    .cur_slot     (cur_slot),
+    .queue_count  (u_queue.count_q),
     .slot_complete(slot_complete),
     .issue_q      (issue_q),
     .can_issue    (can_issue)

@@ -26,6 +26,8 @@ module otf_egress_emit #(
     input  logic                                          trailer_lost,
     input  logic                                          can_issue,
     output logic                                          pop,
+    output logic                                          pop_slot,
+    output logic                [            SlotIdW-1:0] cur_slot,
     output logic                                          rd_en,
     output logic                [            SlotIdW-1:0] rd_slot,
     output logic                [   otf_pkg::CandIdW-1:0] rd_cand,
@@ -44,6 +46,7 @@ module otf_egress_emit #(
 
   typedef enum logic [2:0] {
     EmitIdle,
+    EmitLoad,
     EmitSeek,
     EmitTracks,
     EmitTrailer,
@@ -57,6 +60,15 @@ module otf_egress_emit #(
   logic [GroupW-1:0] word_q;
   logic [TagW-1:0] index_q;
   logic lost_pending_q;
+
+  // Copy of the queue head, taken while idle
+  logic is_drop_q;
+  logic [SlotIdW-1:0] slot_q;
+  logic [TagW-1:0] tag_q;
+  logic [TagW-1:0] last_index_q;
+  logic bank_q;
+  logic [EvFlagW-1:0] flags_q;
+  logic [NumLinks-1:0] late_links_q;
 
   logic [GroupIdW-1:0] next_group;
   logic [BitIdW-1:0] next_bit;
@@ -86,8 +98,8 @@ module otf_egress_emit #(
   // Issue decisions
   assign issue_track = (state_q == EmitTracks) && can_issue;
   assign issue_trailer = ((state_q == EmitTrailer) || (state_q == EmitDrop)) && can_issue;
-  assign pop = ((state_q == EmitTrailer) && can_issue) ||
-      ((state_q == EmitDrop) && can_issue && (index_q == head_last_index));
+  assign pop_slot = (state_q == EmitTrailer) && can_issue;
+  assign pop = pop_slot || ((state_q == EmitDrop) && can_issue && (index_q == last_index_q));
 
   // Sequencer
   always_ff @(posedge clk) begin
@@ -96,9 +108,12 @@ module otf_egress_emit #(
     end else begin
       unique case (state_q)
         EmitIdle: begin
-          if (head_valid && head_is_drop) begin
+          if (head_valid) state_q <= EmitLoad;
+        end
+        EmitLoad: begin
+          if (is_drop_q) begin
             state_q <= EmitDrop;
-          end else if (head_valid && slot_complete) begin
+          end else if (slot_complete) begin
             state_q <= EmitSeek;
           end
         end
@@ -116,11 +131,26 @@ module otf_egress_emit #(
     end
   end
 
+  // Hold the head while it is being sent
+  // The head entry never changes until it is popped: a drop record can be extended only while slot events
+  // sit in front of it, so the copy stays exact.
+  always_ff @(posedge clk) begin
+    if (state_q == EmitIdle) begin
+      is_drop_q <= head_is_drop;
+      slot_q <= head_slot;
+      tag_q <= head_tag;
+      last_index_q <= head_last_index;
+      bank_q <= head_bank;
+      flags_q <= head_flags;
+      late_links_q <= head_late_links;
+    end
+  end
+
   // Bitmap walk
   // The bitmap is copied once per event, then drained eight ids at a time so that each cycle needs only a
   // 16-bit and an 8-bit priority encoder.
   always_ff @(posedge clk) begin
-    if (state_q == EmitIdle) begin
+    if (state_q == EmitLoad) begin
       bits_q <= slot_accepted;
       for (int unsigned g = 0; g < NumGroups; g++) begin
         groups_q[g] <= |slot_accepted[g*GroupW+:GroupW];
@@ -159,11 +189,11 @@ module otf_egress_emit #(
     trailer = '0;
     trailer.is_trailer = 1'b1;
     if (state_q == EmitDrop) begin
-      trailer.tag = head_tag + index_q;
-      trailer.bank = head_bank;
-      trailer.flags = head_flags;
+      trailer.tag = tag_q + index_q;
+      trailer.bank = bank_q;
+      trailer.flags = flags_q;
       trailer.flags[FlagDropped] = 1'b1;
-      trailer.late_links = head_late_links;
+      trailer.late_links = late_links_q;
     end else begin
       trailer.tag = slot_rec.tag;
       trailer.track_count = slot_track_count;
@@ -178,7 +208,7 @@ module otf_egress_emit #(
 
   // Read request for the next track
   assign rd_en   = issue_track;
-  assign rd_slot = head_slot;
+  assign rd_slot = slot_q;
   assign rd_cand = {group_q, next_bit};
 
   // Issue stage register
@@ -193,11 +223,12 @@ module otf_egress_emit #(
   always_ff @(posedge clk) begin
     if (issue_track || issue_trailer) begin
       issue_trailer_q <= issue_trailer;
-      issue_slot_q <= head_slot;
+      issue_slot_q <= slot_q;
       trailer_q <= trailer;
     end
   end
 
   assign busy = (state_q != EmitIdle);
+  assign cur_slot = slot_q;
 
 endmodule

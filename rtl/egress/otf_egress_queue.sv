@@ -53,7 +53,6 @@ module otf_egress_queue #(
   logic tail_open_q;
   logic [TagW-1:0] tail_next_tag_q;
   logic tail_bank_q;
-  logic tail_popped;
   logic extend;
   logic new_record;
   logic push;
@@ -65,10 +64,8 @@ module otf_egress_queue #(
   endfunction
 
   // Extend the tail record or start a new one
-  // A tail that is also the head and leaves this cycle cannot be extended, because its last trailer is
-  // being issued now.
-  assign tail_popped = pop && (count_q == CountW'(1));
-  assign extend = push_drop && (count_q != '0) && !tail_popped && tail_open_q &&
+  // An event is dropped only while every slot event is queued, so the tail record is never the head.
+  assign extend = push_drop && (count_q != '0) && tail_open_q &&
       (push_tag == tail_next_tag_q) && (push_bank == tail_bank_q);
   assign new_record = push_drop && !extend && (drop_count_q != DropCountW'(NUM_DROP_RECORDS));
   assign push_lost = push_drop && !extend && !new_record;
