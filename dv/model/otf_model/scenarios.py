@@ -45,8 +45,9 @@ def bank_changes(gen, seed=31):
         regs.MS_RPHI_BASE + 4 * (16 * 5 + 3): 5000,
     }
     later = {regs.MAJORITY: 5, regs.BEND_TOL: 3, regs.LINK_ENABLE: 0xBFF}
+    # The shadow write in mid-event waits for the next commit
     return vec.Scenario("bank_changes", geometry, {regs.SECTOR_PHI: geometry.sector_phi_code}, [
-        vec.Events(first),
+        vec.Events(first, mid_writes={2: {regs.HIT_VAR_Z_BASE: 200}}),
         vec.Config(writes=settings),
         vec.Events(second),
         vec.Config(writes=later),
