@@ -77,7 +77,7 @@ NORMAL = "normal"
 
 
 class Ingress:
-    """Event formation from the link contents, assuming no timeout and no FIFO overflow."""
+    """Event formation from the link contents; no FIFO overflows, and timeouts only where named."""
 
     def __init__(self, counters=None):
         self.fifo = [deque() for _ in range(fmt.NUM_LINKS)]
