@@ -47,9 +47,11 @@ module otf_hough_cell
 
   assign step_ext = HtPhiW'(hit_q.ht.step);
   assign right_edge = hit_q.ht.phit + step_ext;
-  // Column 0 always meets the lower bound
+  // Column 0 always meets the lower bound and column 31 the upper one
   /* verilator lint_off UNSIGNED */
+  /* verilator lint_off CMPCONST */
   assign in_window = hit_q.ht.win_valid && (hit_q.ht.col_lo <= ColIdx) && (ColIdx <= hit_q.ht.col_hi);
+  /* verilator lint_on CMPCONST */
   /* verilator lint_on UNSIGNED */
 
   // Pass the right edge on as the next column's left edge
