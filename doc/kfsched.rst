@@ -296,7 +296,9 @@ The unit testbench (``make unit-kfsched``) runs the scheduler at full size with 
 48 and the seed module of the worker. The stub worker derives each child and both increments from a hash of
 the parent state and the hit, so equal totals are frequent and the tie rule is exercised. A Python model of
 the filtering rules above, with the same stub worker, gives the expected track of every candidate, and every
-track is compared in full. The test has four phases.
+track is compared in full. The test starts with a reset while the first candidates are in the filter, checks
+that ``cand.ready`` and ``track.valid`` stay low during it, presents the first beat again in the first cycle
+after it, and then runs four phases.
 
 .. list-table::
    :header-rows: 1

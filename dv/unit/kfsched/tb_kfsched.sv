@@ -349,11 +349,8 @@ module tb_kfsched;
         phase_latency_max[phase], drain_max);
   endtask
 
-  // Run
-  initial begin
-    longint unsigned updates_mark;
-    longint unsigned load_updates;
-    longint unsigned stress_updates;
+  task automatic clear_stats();
+    current_phase = 0;
     for (int unsigned w = 0; w < Workers; w++) lane_updates[w] = 0;
     for (int unsigned p = 0; p < NumPhases; p++) begin
       phase_start[p] = 0;
@@ -365,10 +362,36 @@ module tb_kfsched;
       phase_latency_max[p] = 0;
       phase_events[p] = 0;
     end
+  endtask
+
+  // Run
+  initial begin
+    longint unsigned updates_mark;
+    longint unsigned load_updates;
+    longint unsigned stress_updates;
+    clear_stats();
     read_vectors();
-    repeat (4) @(posedge clk);
+    repeat (4) @(negedge clk);
     rst_n = 1'b1;
-    $display("tb_kfsched: reset released");
+    $display("tb_kfsched: reset released, candidates sent until a reset in mid-run");
+
+    // Reset while candidates are in the filter, then start again from the first beat
+    repeat (45) @(negedge clk);
+    if (num_got != 0 || beat_index == 0) $fatal(1, "TEST FAILED: no candidate in flight at the reset");
+    $display("tb_kfsched: reset at cycle %0d with %0d beats taken", cycle, beat_index);
+    rst_n = 1'b0;
+    repeat (6) begin
+      @(negedge clk);
+      if (cand_if.ready || track_if.valid) $fatal(1, "TEST FAILED: handshake enabled during reset");
+    end
+    beat_index = 0;
+    event_first_admit.delete();
+    event_last_admit.delete();
+    admit_cycle.delete();
+    event_phase.delete();
+    clear_stats();
+    rst_n = 1'b1;
+    $display("tb_kfsched: reset released at cycle %0d, first beat presented at once", cycle);
     while (current_phase != PhaseLoad && cycle < Watchdog) @(posedge clk);
     updates_mark = total_updates();
     while (current_phase != PhaseStress && cycle < Watchdog) @(posedge clk);
