@@ -203,8 +203,8 @@ including a marker kept from the previous close. Once MARKER_TIMEOUT cycles have
 enabled link that has not reached its marker is late as soon as its FIFO is empty, either at that moment or
 later while the event is still open. A late link is resynchronised at once, so the zipper no longer holds
 back the other link of its lane. The event closes when every enabled link has reached its marker or is late.
-If any link was late, the event gets ``FlagMarkerTimeout`` and its ``late_links`` field holds the late
-links. Hits that a late link delivered before it became late stay in the event. MARKER_TIMEOUT = 0 turns
+A link whose beats are held in its FIFO by backpressure from the front end is therefore never late. If any
+link was late, the event gets ``FlagMarkerTimeout`` and its ``late_links`` field holds the late links. Hits that a late link delivered before it became late stay in the event. MARKER_TIMEOUT = 0 turns
 the timeout off. The register's reset value is 512.
 
 Resynchronisation
@@ -296,7 +296,8 @@ like ``cfg.enable`` = 0.
 ``cfg.enable`` is looked at only while no event is open. When it is low, no event opens, start-up stops, and
 every link behaves as disabled. When it rises, start-up begins. An open event always runs to its close.
 
-``cfg.blk_layer`` is read on every hit. Software changes it only while the block is disabled and idle.
+``cfg.blk_layer`` is applied to each hit as it is written into its FIFO. Software changes it only while the
+block is disabled and idle, when every FIFO is empty.
 
 Start-up
 ~~~~~~~~

@@ -434,6 +434,23 @@ task automatic case_backpressure();
   case_end();
 endtask
 
+// The timeout must not run while the front end holds the lanes
+task automatic case_stall_timeout();
+  case_begin("fill held far longer than the marker timeout", AllLinks, 300);
+  send_first(8'd169);
+  send_event(8'd170, cycle, AllLinks, 8);
+  wait_records(1);
+  force_stall = 1;
+  for (int i = 0; i < NL; i++) begin
+    send_hits(i, (i == 0) ? 0 : 40, cycle);
+    send_marker(i, 8'd171, cycle);
+  end
+  repeat (2000) @(posedge clk);
+  force_stall = 0;
+  send_event(8'd172, cycle, AllLinks, 8);
+  case_end();
+endtask
+
 // Generator load: 700 hits every 240 cycles with no backpressure
 task automatic case_throughput();
   longint period_sum;
@@ -525,6 +542,7 @@ initial begin
   case_cap();
   case_enable();
   case_backpressure();
+  case_stall_timeout();
   case_throughput();
 
   if (errors == 0) begin
