@@ -116,7 +116,7 @@ the other link follows in order. The zipper waits for the hit whose turn it is, 
 however the beats of the two links are spaced in time.
 
 A link delivers no hits to an event when it is disabled, when it holds a marker from an earlier close (see
-Alignment), or while it is being resynchronised. While it catches up after start-up or after being enabled,
+Closing), or while it is being resynchronised. While it catches up after start-up or after being enabled,
 the zipper waits for it.
 
 Hit indices and the cap
@@ -166,8 +166,9 @@ cycle after the opening, with ``stat.event_in_bank`` set to the bank.
 Closing
 ~~~~~~~
 
-The event closes when every enabled link has a marker at its FIFO head, or when the marker timeout expires.
-A link that reaches its marker stops there and delivers nothing more until the event closes.
+The event closes when every enabled link has a marker at its FIFO head, or earlier after a marker timeout as
+described below. A link that reaches its marker stops there and delivers nothing more until the event
+closes.
 
 The voters are the links with a well-formed marker at the head when the event closes. The event's tag *M* is
 the tag held by the most voters. If several tags are held by equally many voters, *M* is the expected tag
@@ -204,8 +205,9 @@ enabled link that has not reached its marker is late as soon as its FIFO is empt
 later while the event is still open. A late link is resynchronised at once, so the zipper no longer holds
 back the other link of its lane. The event closes when every enabled link has reached its marker or is late.
 A link whose beats are held in its FIFO by backpressure from the front end is therefore never late. If any
-link was late, the event gets ``FlagMarkerTimeout`` and its ``late_links`` field holds the late links. Hits that a late link delivered before it became late stay in the event. MARKER_TIMEOUT = 0 turns
-the timeout off. The register's reset value is 512.
+link was late, the event gets ``FlagMarkerTimeout`` and its ``late_links`` field holds the late links. Hits
+that a late link delivered before it became late stay in the event. MARKER_TIMEOUT = 0 turns the timeout
+off. The register's reset value is 512.
 
 Resynchronisation
 ~~~~~~~~~~~~~~~~~
@@ -317,8 +319,8 @@ on every link.
 Data path reset
 ~~~~~~~~~~~~~~~
 
-``rst_n`` empties every FIFO, drops the open event and every staged hit and record without an ``eoe`` or
-record, clears both buffers to free, restarts the event count at 0 and clears *X*. After the reset,
+``rst_n`` empties every FIFO and drops the open event with its staged hits and waiting records, without an
+``eoe``. It marks both buffers free, restarts the event count at 0 and clears *X*. After the reset,
 ingress starts up when ``cfg.enable`` is set and issues nothing until ``fill.ready`` is high.
 
 Counters
