@@ -10,4 +10,6 @@ rtl/ingress/otf_ingress_fifo_checks.sv
 rtl/kfsched/otf_kfsched_checks.sv
 rtl/kfsched/otf_kfsched_lane_checks.sv
 rtl/kfupd/otf_kfupd_checks.sv
+rtl/scan/otf_scan_chk.sv
+rtl/scan/otf_scan_fifo_chk.sv
 rtl/select/otf_select_checks.sv
