@@ -347,7 +347,8 @@ after it, and then runs four phases.
 In the load phase the scheduler keeps up with one event every 240 cycles and never holds off the scan. Its
 workers are busy 69% of the time, with the idle time at the start and the end of the phase. The stress
 phase fills the table. While the table is nearly full the workers are busy 97% of the cycles, and the rest
-are the one-cycle track reads between bursts.
+are the one-cycle track reads between bursts. The stress candidates need almost three times the updates of
+the generator mix, so their latencies are not held to the output latency requirement.
 
 The formal harness (``formal/kfsched``) runs the scheduler with two lanes of two entries, two events and
 stub workers of latency three. Candidates have at most two hits, so no burst is longer than two updates,
@@ -359,6 +360,6 @@ candidates. A bounded check with one entry per lane was run to depth 26 and foun
 Reset
 -----
 
-A reset empties the table, the staging of a partly received candidate and every pipeline. The workers must be reset
-together with the scheduler, because a result of a request issued before the reset would be taken for a new
-one. The state and hit memories are not cleared, because an entry is written before it is read.
+A reset empties the table, the staging of a partly received candidate and every pipeline. The workers must be
+reset together with the scheduler, because a result of a request issued before the reset would be taken for
+a new one. The state and hit memories are not cleared, because an entry is written before it is read.

@@ -1,23 +1,25 @@
 [tasks]
-bmc
-prove
+one_entry small
+two_entries
+cover small
 
 [options]
-bmc: mode bmc
-bmc: depth 30
-prove: mode prove
+one_entry: mode bmc
+one_entry: depth 36
+two_entries: mode bmc
+two_entries: depth 24
+cover: mode cover
+cover: depth 36
 multiclock off
 
 [engines]
-bmc: smtbmc yices
-prove: abc pdr
+one_entry: abc bmc3
+two_entries: abc bmc3
+cover: smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS -DFORMAL --top otf_kfsched_formal \
-  otf_pkg.sv otf_cand_if.sv otf_kf_if.sv otf_track_if.sv otf_cfg_if.sv otf_ram_1r1w.sv \
-  otf_kfsched_pkg.sv otf_kfsched_order.sv otf_kfsched_admit.sv otf_kfsched_ctx.sv otf_kfsched_best4.sv \
-  otf_kfsched_fifo.sv otf_kfsched_lane.sv otf_kfsched_out.sv otf_kfsched.sv \
-  otf_kfsched_checks.sv otf_kfsched_lane_checks.sv otf_kf_pkg.sv otf_kf_seed.sv otf_kfsched_formal.sv
+small: read_slang -DSYNTHESIS -DFORMAL -G NUM_ENTRIES=2 --top otf_kfsched_formal otf_pkg.sv otf_cand_if.sv otf_kf_if.sv otf_track_if.sv otf_cfg_if.sv otf_ram_1r1w.sv otf_kfsched_pkg.sv otf_kfsched_order.sv otf_kfsched_admit.sv otf_kfsched_ctx.sv otf_kfsched_best4.sv otf_kfsched_fifo.sv otf_kfsched_lane.sv otf_kfsched_out.sv otf_kfsched.sv otf_kfsched_checks.sv otf_kfsched_lane_checks.sv otf_kf_pkg.sv otf_kf_seed.sv otf_kfsched_formal.sv
+two_entries: read_slang -DSYNTHESIS -DFORMAL -G NUM_ENTRIES=4 --top otf_kfsched_formal otf_pkg.sv otf_cand_if.sv otf_kf_if.sv otf_track_if.sv otf_cfg_if.sv otf_ram_1r1w.sv otf_kfsched_pkg.sv otf_kfsched_order.sv otf_kfsched_admit.sv otf_kfsched_ctx.sv otf_kfsched_best4.sv otf_kfsched_fifo.sv otf_kfsched_lane.sv otf_kfsched_out.sv otf_kfsched.sv otf_kfsched_checks.sv otf_kfsched_lane_checks.sv otf_kf_pkg.sv otf_kf_seed.sv otf_kfsched_formal.sv
 prep -top otf_kfsched_formal
 flatten
 cutpoint w:*u_state_ram.rdata w:*u_hit_ram.rdata
