@@ -42,6 +42,14 @@ module otf_hit_index_checker
     end
   end
 
+  // Arm the checks once the reset has reached this unit, because every flop is random before it.
+  // The initial value is legal here because the checker never reaches a netlist.
+  logic armed;
+  initial armed = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) armed <= 1'b1;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       seen_q <= '0;
@@ -59,25 +67,25 @@ module otf_hit_index_checker
 
   // Every index enters once, in lane order from zero
   a_index_order :
-  assert property (@(posedge clk) disable iff (!rst_n) &in_order)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) &in_order)
   else $error("hit index out of order: valid %b idx %h, next %0d", valid, idx, next_q);
 
   a_index_once :
-  assert property (@(posedge clk) disable iff (!rst_n)~|repeated)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)~|repeated)
   else $error("hit index entered the Hough array twice: valid %b idx %h", valid, idx);
 
   // The end-of-event cycle carries no hit
   a_eoe_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) eoe |-> ~|valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) eoe |-> ~|valid)
   else $error("hits in the end-of-event cycle: valid %b", valid);
 
   // Buffers alternate from event to event
   a_hbuf_alternates :
-  assert property (@(posedge clk) disable iff (!rst_n) (|valid || eoe) |-> hbuf == hbuf_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) (|valid || eoe) |-> hbuf == hbuf_q)
   else $error("event on buffer %0d, expected %0d", hbuf, hbuf_q);
 
   // Count checked events
   c_event_closed :
-  cover property (@(posedge clk) disable iff (!rst_n) eoe && next_q > 0);
+  cover property (@(posedge clk) disable iff (!rst_n || !armed) eoe && next_q > 0);
 
 endmodule

@@ -58,6 +58,14 @@ module otf_kf_cov_checker
   logic [Latency-1:0] parent_ok_q;
   logic [Latency-1:0] parent_valid_q;
 
+  // Arm the checks once the reset has reached this unit, because every flop is random before it.
+  // The initial value is legal here because the checker never reaches a netlist.
+  logic armed;
+  initial armed = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) armed <= 1'b1;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       parent_ok_q <= '0;
@@ -72,20 +80,22 @@ module otf_kf_cov_checker
   assign parent_ok = parent_ok_q[Latency-1];
 
   a_res_follows_req :
-  assert property (@(posedge clk) disable iff (!rst_n) res_valid == parent_valid_q[Latency-1])
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) res_valid == parent_valid_q[Latency-1])
   else $error("worker result out of step with its request");
 
   a_cov_invariant :
-  assert property (@(posedge clk) disable iff (!rst_n) res_valid && parent_ok |-> cov_ok(res.state))
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) res_valid && parent_ok |-> cov_ok(
+      res.state
+  ))
   else $error("covariance lost a positive variance or a nonnegative 2x2 minor, tag %0h", res.tag);
 
   if (!FitD0) begin : g_d0
     a_d0_zero :
-    assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> d0_zero(res.state))
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) res_valid |-> d0_zero(res.state))
     else $error("d0 element nonzero in the four-parameter fit, tag %0h", res.tag);
   end
 
   c_update_checked :
-  cover property (@(posedge clk) disable iff (!rst_n) res_valid && parent_ok);
+  cover property (@(posedge clk) disable iff (!rst_n || !armed) res_valid && parent_ok);
 
 endmodule
