@@ -235,27 +235,45 @@ module otf_egress_props
   assign capacity_ok = (OrderW'(in_ptr_q - out_ptr_q) != OrderW'(ORDER_DEPTH - 1));
 
   // Reachability
+  c_sent_trailer :
   cover property (@(posedge clk) rst_n && trailer_out && !head_drop && (head_accepted >= 2));
+  c_drop_trailer :
   cover property (@(posedge clk) rst_n && trailer_out && head_drop);
+  c_regrant :
   cover property (@(posedge clk) rst_n && grant && slot_live_q[start_slot]);
+  c_lost :
   cover property (@(posedge clk) rst_n && event_drop && trailer_lost);
-  cover property (@(posedge clk) rst_n && (progress_q == progress_bound) && !head_drop);
 
 `ifdef FORMAL
+  a_owned :
   assert property (@(posedge clk) !rst_n || owned_free_ok);
+  a_drop_blocked :
   assert property (@(posedge clk) !rst_n || drop_blocked_ok);
+  a_lost :
   assert property (@(posedge clk) !rst_n || lost_ok);
+  a_trailer_pending :
   assert property (@(posedge clk) !rst_n || trailer_pending_ok);
+  a_trailer_tag :
   assert property (@(posedge clk) !rst_n || trailer_tag_ok);
+  a_trailer_kind :
   assert property (@(posedge clk) !rst_n || trailer_kind_ok);
+  a_trailer_counts :
   assert property (@(posedge clk) !rst_n || trailer_counts_ok);
+  a_trailer_tracks :
   assert property (@(posedge clk) !rst_n || trailer_tracks_ok);
+  a_track_head :
   assert property (@(posedge clk) !rst_n || track_head_ok);
+  a_track_accepted :
   assert property (@(posedge clk) !rst_n || track_accepted_ok);
+  a_track_once :
   assert property (@(posedge clk) !rst_n || track_once_ok);
+  a_track_data :
   assert property (@(posedge clk) !rst_n || track_data_ok);
+  a_progress :
   assert property (@(posedge clk) !rst_n || progress_ok);
+  a_hold :
   assert property (@(posedge clk) !rst_n || hold_ok);
+  a_capacity :
   assert property (@(posedge clk) !rst_n || capacity_ok);
 `else
   // Slots

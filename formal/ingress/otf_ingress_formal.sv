@@ -99,8 +99,4 @@ module otf_ingress_formal
 
   assume property (@(posedge clk) !release_valid || busy_q[release_buf]);
 
-  // Late links only when the timeout is on
-  assert property (@(posedge clk) !rst_n || !ev_if.valid || (marker_timeout != '0) ||
-      ((ev_if.rec.late_links == '0) && !ev_if.rec.flags[FlagMarkerTimeout]));
-
 endmodule

@@ -27,6 +27,8 @@ module otf_ingress_props
     input stage_hit_t           [NUM_LINKS-1:0]  hit_fields,
     input logic                 [NUM_LINKS-1:0]  bad_hit,
     input logic                 [     TagW-1:0]  expect_tag,
+    input logic                 [ TimeoutW-1:0]  cfg_timeout,
+    input logic                                  ev_open,
     input logic                                  close_valid,
     input logic                 [  EvFlagW-1:0]  close_flags,
     input logic                 [NUM_LINKS-1:0]  close_late,
@@ -85,8 +87,10 @@ module otf_ingress_props
   logic rec_pop;
 
   logic closing;
+  logic [TimeoutW-1:0] timeout_q;
   logic [NUM_LINKS-1:0] head_last;
   logic [NUM_LINKS-1:0] mode_resync;
+  logic [NUM_LINKS-1:0] mode_run;
   logic [NUM_LINKS-1:0] marker_pop_ok;
   logic [NUM_LINKS-1:0] close_ready_ok;
   logic [NUM_LINKS-1:0] take_hit_ok;
@@ -99,6 +103,9 @@ module otf_ingress_props
   logic link_full_ok;
   logic record_ok;
   logic record_count_ok;
+  logic record_after_ok;
+  logic [HitCountW-1:0] expect_count;
+  logic expect_hbuf;
   logic take_count_ok;
 
   assign closing = close_valid && eoe_done;
@@ -150,6 +157,7 @@ module otf_ingress_props
     assign marker_at_head = head_valid[i] && head[i].last;
     assign head_last[i] = head[i].last;
     assign mode_resync[i] = (mode[i] == ModeResync);
+    assign mode_run[i] = (mode[i] == ModeRun);
     assign flushing = (mode[i] == ModeResync) || (mode[i] == ModeCatchup);
 
     assign marker_pop_ok[i] = !(pop[i] && marker_at_head) || (mode[i] == ModeStart) ||
@@ -169,6 +177,11 @@ module otf_ingress_props
   always_ff @(posedge clk) begin
     if (!rst_n) full_drop_q <= '0;
     else full_drop_q <= full_drop;
+  end
+
+  // Marker timeout taken by the event when it opened
+  always_ff @(posedge clk) begin
+    if (!ev_open) timeout_q <= cfg_timeout;
   end
 
   // Hits issued and hits taken since the last end of event
@@ -222,36 +235,61 @@ module otf_ingress_props
     end
   end
 
+  // Record due next, passed straight through when it leaves in its own end-of-event cycle
+  assign expect_count = (rec_fill_q == '0) ? lane_count_q : rec_count_q[rec_rd_q];
+  assign expect_hbuf = (rec_fill_q == '0) ? lane_hbuf : rec_hbuf_q[rec_rd_q];
+
   // Property terms of the event
   assign consume_close_ok = (consume == '0) || closing;
-  assign late_timeout_ok = !close_valid || (close_late == '0) || close_flags[FlagMarkerTimeout];
+  assign late_timeout_ok = !close_valid || (close_late == '0) || (close_flags[FlagMarkerTimeout] && (timeout_q != '0));
   assign link_full_ok = (NUM_LINKS'(stat.link_full) == full_drop_q);
   assign index_ok = !first_seen || (lane_count_q >= HitCountW'(MaxHits)) ||
       (HitCountW'(first_idx) == lane_count_q);
-  assign record_ok = !rec_pop || ((rec_fill_q != '0) && (ev_rec.hbuf == rec_hbuf_q[rec_rd_q]));
-  assign record_count_ok = !rec_pop || (ev_rec.hit_count == rec_count_q[rec_rd_q]);
+  assign record_ok = !rec_pop || (((rec_fill_q != '0) || lane_eoe) && (ev_rec.hbuf == expect_hbuf));
+  assign record_count_ok = !rec_pop || (ev_rec.hit_count == expect_count);
+  assign record_after_ok = !ev_valid || (rec_fill_q != '0);
   assign take_count_ok = !lane_eoe || (take_count_q == lane_count_q) || (lane_count_q == HitCountW'(MaxHits));
 
   // Reachability
+  c_record :
   cover property (@(posedge clk) rst_n && rec_pop && (ev_rec.hit_count >= 12'd2));
+  c_late_close :
   cover property (@(posedge clk) rst_n && closing && (close_late != '0));
-  cover property (@(posedge clk) rst_n && closing && (consume != '0) && (rec_fill_q == '0) && (lane_count_q == '0));
+  c_full_close :
+  cover property (@(posedge clk) rst_n && closing && (consume == mode_run) && (consume != '0));
+  c_resync_marker :
   cover property (@(posedge clk) rst_n && (|(pop & head_valid & head_last & mode_resync)));
 
 `ifdef FORMAL
+  a_marker_pop :
   assert property (@(posedge clk) !rst_n || (&marker_pop_ok));
+  a_consume_close :
   assert property (@(posedge clk) !rst_n || consume_close_ok);
+  a_close_ready :
   assert property (@(posedge clk) !rst_n || (&close_ready_ok));
+  a_late_timeout :
   assert property (@(posedge clk) !rst_n || late_timeout_ok);
+  a_take_hit :
   assert property (@(posedge clk) !rst_n || (&take_hit_ok));
+  a_consume_marker :
   assert property (@(posedge clk) !rst_n || (&consume_marker_ok));
+  a_bad_hit :
   assert property (@(posedge clk) !rst_n || (&bad_hit_ok));
+  a_input :
   assert property (@(posedge clk) !rst_n || (&input_ok));
+  a_shadow :
   assert property (@(posedge clk) !rst_n || (&shadow_ok));
+  a_link_full :
   assert property (@(posedge clk) !rst_n || link_full_ok);
+  a_index :
   assert property (@(posedge clk) !rst_n || index_ok);
+  a_record :
   assert property (@(posedge clk) !rst_n || record_ok);
+  a_record_count :
   assert property (@(posedge clk) !rst_n || record_count_ok);
+  a_record_after :
+  assert property (@(posedge clk) !rst_n || record_after_ok);
+  a_take_count :
   assert property (@(posedge clk) !rst_n || take_count_ok);
 `else
   for (genvar i = 0; i < NUM_LINKS; i++) begin : g_assert
@@ -294,7 +332,7 @@ module otf_ingress_props
   else $error("ingress props: marker consumed outside a close");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      close_valid && (close_late != '0) |-> close_flags[FlagMarkerTimeout])
+      close_valid && (close_late != '0) |-> close_flags[FlagMarkerTimeout] && (timeout_q != '0))
   else $error("ingress props: late links without a marker timeout");
 
   assert property (@(posedge clk) disable iff (!rst_n) NUM_LINKS'(stat.link_full) == full_drop_q)
@@ -306,11 +344,14 @@ module otf_ingress_props
   else $error("ingress props: lane index %0d, expected %0d", first_idx, lane_count_q);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      rec_pop |-> (rec_fill_q != '0) && (ev_rec.hbuf == rec_hbuf_q[rec_rd_q]))
+      rec_pop |-> ((rec_fill_q != '0) || lane_eoe) && (ev_rec.hbuf == expect_hbuf))
   else $error("ingress props: record without an end of event or with the wrong buffer");
 
-  assert property (@(posedge clk) disable iff (!rst_n) rec_pop |-> (ev_rec.hit_count == rec_count_q[rec_rd_q]))
-  else $error("ingress props: record hit count %0d, lanes issued %0d", ev_rec.hit_count, rec_count_q[rec_rd_q]);
+  assert property (@(posedge clk) disable iff (!rst_n) rec_pop |-> (ev_rec.hit_count == expect_count))
+  else $error("ingress props: record hit count %0d, lanes issued %0d", ev_rec.hit_count, expect_count);
+
+  assert property (@(posedge clk) disable iff (!rst_n) ev_valid |-> (rec_fill_q != '0))
+  else $error("ingress props: record offered before the cycle after its end of event");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_eoe && (lane_count_q < HitCountW'(MaxHits)) |-> (take_count_q == lane_count_q))
@@ -345,6 +386,8 @@ bind otf_ingress otf_ingress_props #(
     .hit_fields (hit_fields),
     .bad_hit    (bad_hit),
     .expect_tag (expect_tag),
+    .cfg_timeout(cfg_timeout),
+    .ev_open    (ev_open),
     .close_valid(close_valid),
     .close_flags(close_flags),
     .close_late (close_late),

@@ -1,0 +1,248 @@
+Formal verification
+===================
+
+The ordering and accounting rules that simulation misses most easily are checked with SymbiYosys. Each
+unit with such rules has a folder under ``formal/`` holding a harness, a checker module with the properties
+and a ``.sby`` file with one task per group of properties. The harness drives the unit from free inputs
+under assumptions that follow the interface contract, so the solver explores every legal input sequence up
+to the stated depth.
+
+Every property is written twice in the checker module. The proof uses a single clocked expression per
+property, which is the form the Yosys front end accepts, and simulation uses the same condition as
+concurrent SVA with an implication and a message. The checker binds itself to the unit, so adding the file
+to a testbench is enough to run the properties there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Checker
+     - Testbench file list that binds it
+   * - ``formal/egress/otf_egress_props.sv``
+     - ``dv/unit/egress/tb.f`` and the top-level testbench
+   * - ``formal/ingress/otf_ingress_props.sv``
+     - ``dv/unit/ingress/tb.f`` and the top-level testbench
+
+Running the proofs
+------------------
+
+You run every task of every ``formal/*/*.sby`` with::
+
+    bash scripts/formal.sh
+
+The script starts the tasks in parallel in ``build/formal/``, each under a time limit of
+``FORMAL_TIMEOUT`` seconds (1,800 by default). It prints one line per task with PASS or FAIL, the mode and
+depth, and the run time, and it closes with ``N passed, N failed``. A task that times out, cannot be
+elaborated or returns no result counts as failed, and so does a missing tool. A cover task passes only when
+every cover statement is reached.
+
+Bounded runs use ``abc bmc3``. A bound of *k* steps means that every input sequence of *k* clock cycles
+after the reset cycle was checked. Cover tasks use ``smtbmc`` with yices and show that the harness reaches
+the interesting cases, so that a bounded pass is not vacuous.
+
+Egress
+------
+
+Harness
+~~~~~~~
+
+``otf_egress_formal`` drives ``otf_egress`` with eight slots. ``NUM_SLOTS`` must equal the slot field of
+the package, so the slot count cannot be reduced. The environment obeys the slot and retirement contract:
+
+* a request holds its valid and its contents until it is taken;
+* tags of successive starts rise by one or two, so both extended and new drop records occur;
+* an event record carries only ingress flags, and a done handshake only ``FlagBinFull`` and
+  ``FlagCandCap``;
+* every granted slot gets one done with a count of at most three, and candidate ids below three;
+* every candidate retires at most once, in any order, before or after the done, and never at an id at or
+  above the count;
+* an accepted retirement carries a track word with ``is_trailer`` = 0 and its own candidate id;
+* ``out_tready`` is free in every cycle.
+
+Two reductions keep the proof small, and neither hides a failure. The region RAMs are replaced by a model
+(``otf_ram_1r1w_abstract.sv``) that stores only the four lowest words and returns a free value for any
+other address. The checker compares a slice of every output word (the word type, the tag or candidate id,
+both counts, ``FlagDropped`` and the lowest byte). The data path handles every bit alike, and the bits left
+out drop out of the cone of influence.
+
+Properties
+~~~~~~~~~~
+
+The checker numbers events in start order and keeps, for each, its tag, whether it was dropped, its done
+count, its retired and accepted counts, the accepted candidate ids and their words. The head event is the
+oldest one whose trailer has not left. A dropped event whose trailer is reported lost is removed again.
+This is exact because ``start_ready`` stays low until the drop has been reported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Property
+     - Statement
+   * - ``a_owned``
+     - A slot is granted again only after every candidate of its previous event has retired and its done
+       has been seen
+   * - ``a_drop_blocked``
+     - No event starts while a drop waits to be reported
+   * - ``a_lost``
+     - A trailer reported lost has not been sent
+   * - ``a_trailer_pending``
+     - A trailer leaves only while some started event is due
+   * - ``a_trailer_tag``
+     - Each trailer carries the tag of the head event, so trailers leave in start order, each once
+   * - ``a_trailer_kind``
+     - ``FlagDropped`` of each trailer matches whether the head event was dropped
+   * - ``a_trailer_counts``
+     - The trailer of a sent event leaves only when the event is complete, with ``track_count`` equal to
+       its accepted candidates and ``cand_count`` equal to its done count
+   * - ``a_trailer_tracks``
+     - Every accepted track of an event has left before its trailer
+   * - ``a_track_head``
+     - A track word leaves only while a sent event is due
+   * - ``a_track_accepted``
+     - Each track word belongs to an accepted candidate of the head event
+   * - ``a_track_once``
+     - No track word leaves twice
+   * - ``a_track_data``
+     - Each track word equals the word given at its retirement
+   * - ``a_progress``
+     - While ``out_tready`` is high in every cycle, a complete head event (or a dropped one) has its trailer
+       out within *n* + 10 cycles of the retirement or done that completed it, where *n* is its number of
+       accepted tracks
+   * - ``a_hold``
+     - ``out_tdata`` and ``out_tlast`` hold while ``out_tvalid`` waits for ``out_tready``
+   * - ``a_capacity``
+     - The checker never holds more events than its depth (16 in the proof, 1,024 in simulation)
+
+The shortest bound for which ``a_progress`` holds was found by lowering the slack: the property fails at
+*n* + 5 and passes at *n* + 7 to the depth below, and *n* + 10 is kept for margin.
+
+Ingress
+-------
+
+Harnesses
+~~~~~~~~~
+
+Ingress needs about 26 cycles from reset to its first end of event (start-up, the FIFO read, the vote and
+the close), which is beyond the depth that a bounded run of the whole unit reaches. Its properties are
+therefore proved on three harnesses, each at four links:
+
+``otf_ingress_align_formal``
+    The link heads, the zippers and ``otf_ingress_align`` without the FIFOs. Each head is a free beat that
+    holds until it is popped, as a FIFO head does, and ``fifo_empty`` is free but never set under a valid
+    head. The enabled link set is any nonzero constant and MARKER_TIMEOUT any constant from 0 to 6. The end
+    of event follows the close at a free time once the lanes are empty.
+
+``otf_ingress_alloc_formal``
+    ``otf_ingress_alloc`` with free staged hits that hold until popped, a close that holds until its end of
+    event, free flow control and a scan that releases only a busy buffer.
+
+``otf_ingress_formal``
+    The whole unit with free link beats, the same configuration constants and any ``blk_layer``. The link
+    FIFO RAMs use the abstract model with 32 stored words, which the bound never exceeds.
+
+The FIFO depth is a package constant (256) and not a parameter, so a full FIFO cannot be reached by a
+bounded run. The discard rule is checked in simulation only.
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Property
+     - Statement
+   * - ``a_marker_pop``
+     - A marker leaves a link head only when the event closes and the link is running (``consume``), during
+       start-up (the link's first marker), or by a flush when it is malformed or older than the expected tag
+   * - ``a_consume_close``
+     - Markers are consumed only in the closing cycle
+   * - ``a_close_ready``
+     - At a close, every enabled link has its marker at the head or is listed in ``late_links``
+   * - ``a_late_timeout``
+     - Late links occur only with ``FlagMarkerTimeout`` and a nonzero MARKER_TIMEOUT
+   * - ``a_take_hit``
+     - A beat delivered to a lane is a hit beat and leaves its FIFO
+   * - ``a_consume_marker``
+     - A consumed beat is a marker and is never delivered as a hit in the same cycle
+   * - ``a_bad_hit``
+     - A beat counted as a bad hit is a non-hit beat that is not delivered
+   * - ``a_input``
+     - A beat on an enabled link is discarded exactly when its FIFO has no room by the rule of the Ingress
+       specification, section Link FIFOs
+   * - ``a_shadow``
+     - Every beat that is not discarded reaches the head of its FIFO in order, with its type, marker tag and
+       validity, module id and bend unchanged
+   * - ``a_link_full``
+     - ``stat.link_full`` pulses once per discarded beat, one cycle later
+   * - ``a_index``
+     - The first hit of each lane cycle has the index equal to the number of hits issued before it in the
+       event
+   * - ``a_record``
+     - Each record follows an end of event, in order, with the buffer of that end of event
+   * - ``a_record_count``
+     - The hit count of each record equals the hits issued on the lanes for its event
+   * - ``a_record_after``
+     - A record is offered only from the cycle after its end-of-event cycle
+   * - ``a_take_count``
+     - The hits taken from the links for an event equal the hits issued for it, unless the cap cut it
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 24 14 36
+
+   * - Task
+     - Properties
+     - Result
+     - Mode, depth and time
+   * - ``egress`` order
+     - ``a_owned`` to ``a_trailer_kind``, ``a_capacity``
+     - PASS
+     - bmc, 14 steps
+   * - ``egress`` tracks
+     - ``a_trailer_counts`` to ``a_track_data``
+     - PASS
+     - bmc, 14 steps
+   * - ``egress`` progress
+     - ``a_progress``, ``a_hold``
+     - PASS
+     - bmc, 20 steps
+   * - ``egress`` cover
+     - five cover points
+     - PASS
+     - cover, 14 steps
+   * - ``ingress`` align
+     - ``a_marker_pop`` to ``a_consume_marker``
+     - PASS
+     - bmc, 40 steps
+   * - ``ingress`` align_cover
+     - late close, full close, resynchronising marker
+     - PASS
+     - cover, 30 steps
+   * - ``ingress`` alloc
+     - ``a_index``, ``a_record``, ``a_record_count``, ``a_take_count``
+     - PASS
+     - bmc, 30 steps
+   * - ``ingress`` record_after
+     - ``a_record_after``
+     - FAIL
+     - bmc, counterexample at step 4
+   * - ``ingress`` unit
+     - ``a_take_hit``, ``a_bad_hit``, ``a_input``, ``a_shadow``, ``a_link_full`` and the others
+     - PASS
+     - bmc, 16 steps
+
+Known failures and limits
+-------------------------
+
+``a_record_after`` fails. ``otf_ingress_alloc`` raises ``ev.valid`` in the same cycle as ``lane.eoe``,
+while the Ingress specification (section Flow control) offers the record from the cycle after. Either the
+specification or the record queue must change.
+
+The egress bound is shallow. Losing a trailer needs nine queued drop records behind eight busy slots,
+about 26 cycles, so that path is checked only in simulation. The scheduler's proof is described in its own
+document.
