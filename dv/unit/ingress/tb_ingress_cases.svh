@@ -451,6 +451,41 @@ task automatic case_stall_timeout();
   case_end();
 endtask
 
+// Random events with every kind of link error, on fixed seeds
+task automatic case_random(int seed);
+  int unsigned tag;
+  void'($urandom(seed));
+  case_begin($sformatf("random link errors, seed %0d", seed));
+  stall_pct = 6;
+  stall_max = 30;
+  hold_pct = 8;
+  ready_pct = 60;
+  tag = 200 + seed;
+  send_first(8'(tag - 1));
+  for (int e = 0; e < 40; e++) begin
+    longint at;
+    at = cycle + 160 * e;
+    for (int i = 0; i < NL; i++) begin
+      int n;
+      int r;
+      n = $urandom_range(30);
+      for (int k = 0; k < n; k++) begin
+        r = $urandom_range(99);
+        if (r < 2) send_raw(i, hit_beat(i, good_block(i), 2'($urandom_range(1, 3))), 1'b0, at);
+        else if (r < 4) send_raw(i, hit_beat(i, 12 + $urandom_range(3)), 1'b0, at);
+        else send_raw(i, hit_beat(i, good_block(i)), 1'b0, at);
+      end
+      r = (e < 37) ? $urandom_range(99) : 99;
+      if (r < 3) send_marker(i, 8'(tag), at, 1);
+      else if (r < 5) begin
+      end else if (r < 7) send_marker(i, 8'(tag - $urandom_range(1, 3)), at);
+      else send_marker(i, 8'(tag), at);
+    end
+    tag += ((e < 37) && ($urandom_range(99) < 5)) ? $urandom_range(2, 5) : 1;
+  end
+  case_end();
+endtask
+
 // Generator load: 700 hits every 240 cycles with no backpressure
 task automatic case_throughput();
   longint period_sum;
@@ -543,6 +578,9 @@ initial begin
   case_enable();
   case_backpressure();
   case_stall_timeout();
+  case_random(1);
+  case_random(2);
+  case_random(3);
   case_throughput();
 
   if (errors == 0) begin
