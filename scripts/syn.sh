@@ -1,0 +1,107 @@
+#!/usr/bin/env bash
+# Unit synthesis, timing and place-and-route on ASAP7
+#
+# Usage: scripts/syn.sh synth <unit>|all
+#        scripts/syn.sh pnr <unit>
+# Runs go to build/syn/<unit>. FLOW_HOME must point to the OpenROAD flow scripts.
+
+set -euo pipefail
+
+ROOT=$(cd "$(dirname "$0")/.." && pwd)
+UNITS="otf_cfg otf_egress otf_select otf_hitstore otf_ingress otf_scan otf_hough otf_geom otf_kfsched otf_kfupd"
+SYNTH_TIMEOUT=${SYNTH_TIMEOUT:-3600}
+PNR_TIMEOUT=${PNR_TIMEOUT:-14400}
+
+export TMPDIR=/tmp
+
+fail() {
+  echo "syn: FAIL $*"
+  exit 1
+}
+
+[ -n "${FLOW_HOME:-}" ] || fail "FLOW_HOME is not set"
+[ -f "$FLOW_HOME/Makefile" ] || fail "no flow Makefile in FLOW_HOME"
+
+# Run one flow target for one unit
+flow() {
+  local unit=$1 target=$2 limit=$3
+  timeout "$limit" make -C "$FLOW_HOME" DESIGN_CONFIG="$ROOT/syn/config.mk" UNIT="$unit" \
+    WORK_HOME="$ROOT/build/syn/$unit" "$target"
+}
+
+# Paths under the flow's work folder
+unit_dirs() {
+  local unit=$1
+  WORK=$ROOT/build/syn/$unit
+  RESULTS=$WORK/results/asap7/$unit/base
+  REPORTS=$WORK/reports/asap7/$unit/base
+  LOGS=$WORK/logs/asap7/$unit/base
+}
+
+# Synthesize one unit and time its netlist
+synth_unit() {
+  local unit=$1
+  unit_dirs "$unit"
+  mkdir -p "$WORK"
+  echo "syn: synthesizing $unit"
+  flow "$unit" synth "$SYNTH_TIMEOUT" > "$WORK/synth.log" 2>&1 \
+    || fail "$unit synthesis (see $WORK/synth.log)"
+
+  echo "syn: timing $unit at the slow corner"
+  UNIT="$unit" RESULTS_DIR="$RESULTS" REPORT="$WORK/timing.rpt" \
+    timeout 1800 make -C "$FLOW_HOME" DESIGN_CONFIG="$ROOT/syn/config.mk" UNIT="$unit" \
+    WORK_HOME="$WORK" run RUN_SCRIPT="$ROOT/syn/sta_synth.tcl" > "$WORK/sta.log" 2>&1 \
+    || fail "$unit timing (see $WORK/sta.log)"
+
+  summarize "$unit"
+}
+
+# One line of results per unit
+summarize() {
+  local unit=$1 cells area slack
+  unit_dirs "$unit"
+  cells=$(awk '/ cells$/ {n = $1} END {print n}' "$REPORTS/synth_stat.txt")
+  area=$(awk '/Chip area for module/ {a = $NF} END {print a}' "$REPORTS/synth_stat.txt")
+  slack=$(awk '/^worst setup slack/ {print $NF}' "$WORK/timing.rpt")
+  [ -n "$slack" ] || fail "$unit has no slack in its timing report"
+  echo "syn: $unit cells $cells area ${area} um2 worst setup slack ${slack} ps"
+  echo "$unit $cells $area $slack" > "$WORK/summary.txt"
+}
+
+# Full flow to a routed block, then the sign-off checks
+pnr_unit() {
+  local unit=$1
+  unit_dirs "$unit"
+  mkdir -p "$WORK"
+  echo "syn: place and route of $unit"
+  flow "$unit" finish "$PNR_TIMEOUT" > "$WORK/pnr.log" 2>&1 \
+    || fail "$unit place and route (see $WORK/pnr.log)"
+
+  echo "syn: checking $unit"
+  UNIT="$unit" REPORT="$WORK/signoff.rpt" \
+    timeout 1800 make -C "$FLOW_HOME" DESIGN_CONFIG="$ROOT/syn/config.mk" UNIT="$unit" \
+    WORK_HOME="$WORK" run RUN_SCRIPT="$ROOT/syn/signoff.tcl" > "$WORK/signoff.log" 2>&1 \
+    || fail "$unit checks (see $WORK/signoff.log)"
+  grep -q "^signoff: PASS" "$WORK/signoff.rpt" || fail "$unit checks (see $WORK/signoff.rpt)"
+  echo "syn: PASS $unit routed with no violation"
+}
+
+case "${1:-}" in
+  synth)
+    [ -n "${2:-}" ] || fail "no unit given"
+    if [ "$2" = all ]; then
+      for unit in $UNITS; do synth_unit "$unit"; done
+    else
+      synth_unit "$2"
+    fi
+    ;;
+  pnr)
+    [ -n "${2:-}" ] || fail "no unit given"
+    pnr_unit "$2"
+    ;;
+  *)
+    echo "usage: $0 synth <unit>|all"
+    echo "       $0 pnr <unit>"
+    exit 2
+    ;;
+esac

@@ -1,0 +1,48 @@
+# Otoro-TF units on ASAP7
+#
+# Pass UNIT (otf_select, otf_hough, ...) on the make command line. Each unit is
+# built from its thin wrapper otf_syn_<name> in syn/wrappers, which gives it flat ports.
+
+OTF_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+
+UNIT ?= otf_select
+UNIT_NAME := $(patsubst otf_%,%,$(UNIT))
+
+export PLATFORM = asap7
+export DESIGN_NAME = otf_syn_$(UNIT_NAME)
+export DESIGN_NICKNAME = $(UNIT)
+
+# Sources from the design file lists
+OTF_FILE_LISTS := $(addprefix $(OTF_ROOT)/,$(filter-out -f,$(shell cat $(OTF_ROOT)/rtl/otf.f)))
+export VERILOG_FILES = $(addprefix $(OTF_ROOT)/,$(filter-out -f,$(shell cat $(OTF_FILE_LISTS)))) \
+	$(OTF_ROOT)/syn/wrappers/$(DESIGN_NAME).sv
+export SDC_FILE = $(OTF_ROOT)/syn/constraints.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export VERILOG_DEFINES = -DOTF_ASAP7_MACROS
+
+# Place-and-route sizes of the Hough array and the scan
+ifneq ($(filter hough scan,$(UNIT_NAME)),)
+export VERILOG_TOP_PARAMS = NUM_COLS 8
+endif
+
+# RAM macros behind otf_ram_1r1w and otf_ram_sp
+OTF_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 fakeram7_128x64 fakeram_256x128
+export ADDITIONAL_LEFS = $(foreach m,$(OTF_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(OTF_MACROS),$(LIB_DIR)/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow corner for optimisation, fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# The platform adder cells are slower than the Kogge-Stone map at this clock
+export ADDER_MAP_FILE :=
+
+# Floorplan
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2

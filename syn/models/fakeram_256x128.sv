@@ -1,0 +1,22 @@
+// fakeram_256x128 simulation model
+
+module fakeram_256x128 (
+    input  logic         clk,
+    output logic [127:0] rd_out,
+    input  logic         we_in,
+    input  logic         ce_in,
+    input  logic [  7:0] addr_in,
+    input  logic [127:0] wd_in
+);
+
+  logic [127:0] mem[256];
+
+  // Write or read, one per enabled cycle
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) mem[addr_in] <= wd_in;
+      else rd_out <= mem[addr_in];
+    end
+  end
+
+endmodule

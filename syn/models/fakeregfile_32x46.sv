@@ -1,0 +1,27 @@
+// fakeregfile_32x46 simulation model
+
+module fakeregfile_32x46 (
+    input  logic        rclk,
+    input  logic        wclk,
+    output logic [45:0] rdata_out,
+    input  logic        wen_in,
+    input  logic        ren_in,
+    input  logic [ 4:0] raddr_in,
+    input  logic [ 4:0] waddr_in,
+    input  logic [45:0] wdata_in,
+    input  logic [45:0] wmask_in
+);
+
+  logic [45:0] mem[32];
+
+  // Write under the bit mask
+  always @(posedge wclk) begin
+    if (wen_in) mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+  end
+
+  // Read returns the old word on a same-address write
+  always @(posedge rclk) begin
+    if (ren_in) rdata_out <= mem[raddr_in];
+  end
+
+endmodule

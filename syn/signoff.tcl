@@ -1,0 +1,60 @@
+# Checks of a routed unit: routing, router DRC, setup and hold at both corners
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+extract_parasitics -ext_model_file $::env(RCX_RULES)
+
+set report [open $::env(REPORT) w]
+set failures 0
+
+# Count signal nets without wires
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  set type [$net getSigType]
+  if { $type == "POWER" || $type == "GROUND" } {
+    continue
+  }
+  if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+    continue
+  }
+  if { [$net getWire] == "NULL" } {
+    incr unrouted
+  }
+}
+puts $report "unrouted nets $unrouted"
+if { $unrouted > 0 } {
+  incr failures
+}
+
+# Count router DRC violations left in the last iteration
+set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
+if { [file exists $drc_file] } {
+  set drc_count [llength [regexp -all -inline {violation type} [read [open $drc_file]]]]
+} else {
+  set drc_count 0
+}
+puts $report "router DRC violations $drc_count"
+if { $drc_count > 0 } {
+  incr failures
+}
+
+# Worst setup and hold slack at each corner
+foreach corner $::env(CORNERS) {
+  foreach {check min_max} {setup -max hold -min} {
+    set slack [sta::worst_slack -corner $corner $min_max]
+    puts $report [format "%s %s worst slack %.1f" $corner $check $slack]
+    if { $slack < 0 } {
+      incr failures
+    }
+  }
+}
+
+if { $failures == 0 } {
+  puts $report "signoff: PASS"
+} else {
+  puts $report "signoff: FAIL $failures checks"
+}
+close $report
+
+report_checks -path_delay max -corner WC -digits 1 >> $::env(REPORT)
+report_checks -path_delay min -corner BC -digits 1 >> $::env(REPORT)
