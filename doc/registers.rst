@@ -389,7 +389,7 @@ edge. The copy takes the shadows as they are at that edge, so a second COMMIT be
 effect. The earliest copy is at the edge after COMMIT_PENDING is set.
 
 The bank counts rely on ingress reporting each opened event within two cycles of sampling the active bank. A
-copy is never made within four cycles of the previous one, so an event that opened just before a copy is
+copy is made no sooner than five cycles after the previous one, so an event that opened just before a copy is
 counted before the next copy is considered.
 
 Geometry table access

@@ -32,6 +32,10 @@ module tb_cfg;
 
   always #5 clk = !clk;
 
+  // Cycle count for timing checks
+  int cycle = 0;
+  always @(posedge clk) cycle++;
+
   // Reset trees as at the top
   otf_rst_tree #(
       .NumLeaves(1)

@@ -41,6 +41,24 @@ task automatic check_commit();
   if (cfg_if.bank[1].qopt_cut !== 16'h1111) fail("the old active bank changed");
   check_reg(AddrStatus, 32'h0, 32'h7);
   repeat (2) event_out(1'b1, 1'b0);
+
+  // Two commits back to back are five cycles apart at least
+  begin
+    int first_copy;
+    int gap;
+    write_reg(AddrCtrl, 32'h2, 1'b0);
+    if (cfg_if.active_bank !== 1'b1) fail("commit into a drained bank did not switch");
+    first_copy = cycle;
+    write_reg(AddrCtrl, 32'h2, 1'b0);
+    while (cfg_if.active_bank !== 1'b0) begin
+      @(posedge clk);
+      #1;
+      if (cycle - first_copy > 20) fail("second commit never switched");
+    end
+    gap = cycle - first_copy;
+    if (gap < 5) fail($sformatf("two copies only %0d cycles apart", gap));
+    $display("commit: back-to-back copies %0d cycles apart", gap);
+  end
   $display("commit: immediate switch into an empty bank, pending while three events drain, latest shadow copied");
 endtask
 
