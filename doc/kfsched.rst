@@ -350,12 +350,33 @@ phase fills the table. While the table is nearly full the workers are busy 97% o
 are the one-cycle track reads between bursts. The stress candidates need almost three times the updates of
 the generator mix, so their latencies are not held to the output latency requirement.
 
-The formal harness (``formal/kfsched``) runs the scheduler with two lanes of two entries, two events and
-stub workers of latency three. Candidates have at most two hits, so no burst is longer than two updates,
-and the output is never held off. The contents of the state and hit memories and of the tracks are left
-free, because no control decision depends on them, and the workers return free chi-squares below four so
-that ties are frequent. The lane checks are bound once more with a retirement bound of 34 cycles for these
-candidates. A bounded check with one entry per lane was run to depth 26 and found no failure.
+The formal harness (``formal/kfsched``) runs the scheduler with two lanes, two events and stub workers of
+latency three, with one or two entries per lane. Candidates have at most two hits, so no burst is longer than
+two updates, and the output is never held off. The contents of the state and hit memories and of the tracks
+are left free, because no control decision depends on them, and the workers return free chi-squares below
+four so that ties are frequent. The lane checks are bound once more with a retirement bound of 2(*L* + 10) +
+4 *E* cycles for these candidates, 30 cycles with one entry per lane and 34 with two. The properties are
+those of the checker modules, written in the one-expression form that both Verilator and SymbiYosys accept.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Task
+     - Depth
+     - Result
+   * - ``one_entry`` (bounded check)
+     - 32
+     - No failure. A separate run reached depth 40 without failure.
+   * - ``two_entries`` (bounded check)
+     - 24
+     - No failure. A separate run reached depth 28 without failure.
+   * - ``cover``
+     - 26
+     - A track after a filtered candidate at step 15, and an entry reused by a third candidate at step 23
+
+These are bounded proofs. An induction proof was tried with the PDR engine and did not converge within 40
+minutes, because the retirement bound needs invariants that tie each entry's age to its pipeline state.
 
 Reset
 -----

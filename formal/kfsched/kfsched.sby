@@ -5,11 +5,11 @@ cover small
 
 [options]
 one_entry: mode bmc
-one_entry: depth 36
+one_entry: depth 32
 two_entries: mode bmc
 two_entries: depth 24
 cover: mode cover
-cover: depth 36
+cover: depth 26
 multiclock off
 
 [engines]

@@ -104,28 +104,31 @@ module otf_kfsched_formal
   // The output is never held off, so that retirement is bounded
   assume property (@(posedge clk) track_ready);
 
-  // Reach a retirement, and a third one after five results, which with one entry per lane and at most two
-  // results per candidate needs an entry that is reused after a filtered candidate
-  logic [1:0] tracks_q;
+  // Reach a retirement after a filtered candidate, and a third admission after three results, which with one
+  // entry per lane and at most two results per candidate reuses the entry of a filtered candidate
+  logic [1:0] headers_q;
   logic [2:0] results_q;
   logic [NUM_WORKERS-1:0] res_valid_vec;
+  logic header_accept;
 
   for (genvar w = 0; w < NUM_WORKERS; w++) begin : g_res
     assign res_valid_vec[w] = kf_if[w].res_valid;
   end
 
+  assign header_accept = cand_valid && cand_if.ready && cand_beat.header;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tracks_q  <= '0;
+      headers_q <= '0;
       results_q <= '0;
     end else begin
-      if (track_if.valid && track_if.ready && (tracks_q != 2'd3)) tracks_q <= tracks_q + 2'd1;
+      if (header_accept && (headers_q != 2'd3)) headers_q <= headers_q + 2'd1;
       if ((res_valid_vec != '0) && (results_q != 3'd7)) results_q <= results_q + 3'd1;
     end
   end
 
   cover property (@(posedge clk) rst_n && track_if.valid && track_if.ready && (results_q != '0));
-  cover property (@(posedge clk) rst_n && track_if.valid && track_if.ready && (tracks_q == 2'd2) && (results_q >= 3'd5));
+  cover property (@(posedge clk) rst_n && header_accept && (headers_q == 2'd2) && (results_q >= 3'd3));
 
 endmodule
 
