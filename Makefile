@@ -12,7 +12,8 @@ export TMPDIR ?= /tmp
 BUILDS := 0/0
 
 VFLAGS := --binary --assert --timing -j $(NPROC) -Wno-fatal \
-	--x-assign unique --x-initial unique -O2 lint/verilator.vlt
+	--x-assign unique --x-initial unique lint/verilator.vlt \
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 UNITS := $(notdir $(wildcard dv/unit/*))
 

@@ -403,8 +403,17 @@ def write_truth(folder, geometry, events):
 def main():
     if len(sys.argv) != 3:
         raise SystemExit("usage: make_case.py <case name> <out dir>")
-    case = load_case(sys.argv[1])
     name, folder = os.path.basename(sys.argv[1]).replace(".json", ""), sys.argv[2]
+
+    # Write a model scenario when no case file carries the name
+    from otf_model import scenarios
+    if name in scenarios.SCENARIOS and not os.path.exists(sys.argv[1]) and not os.path.exists(
+            os.path.join(CASE_DIR, name + ".json")):
+        print("make_case: writing scenario {}".format(name))
+        expected = vec.write_case(scenarios.SCENARIOS[name](gen), folder)
+        print("make_case: {} expected words written to {}".format(len(expected), folder))
+        return
+    case = load_case(sys.argv[1])
     print("make_case: building {}".format(name))
     scenario, injected = build_scenario(name, case)
     events = [e for p in scenario.phases if isinstance(p, vec.Events) for e in p.events]

@@ -14,6 +14,8 @@ module tb_top;
   localparam longint ApbTimeout = 20000;
   localparam longint ProgressEvery = 20000;
   localparam int unsigned MaxErrors = 20;
+  // Register stages from a reset pin to the leaves of its tree
+  localparam int unsigned ResetTreeDepth = 2;
 
   // First APB access after presetn, in edges after the last edge that sampled it low: the setup
   // phase is driven at ProbeStart, and the access completes after its one wait state at ProbeDone
@@ -540,6 +542,15 @@ module tb_top;
     apb_state = ApbIdle;
     apb_probe = 1'b0;
     foreach (last_hit_edge[i]) last_hit_edge[i] = -1;
+
+    // Hold the design's checkers off until both resets have reached every leaf
+    $assertoff;
+    fork
+      begin
+        repeat (ResetTreeDepth + 2) @(posedge clk);
+        $asserton;
+      end
+    join_none
 
     rst_n = 1'b0;
     presetn = 1'b0;
