@@ -362,8 +362,9 @@ If ``rst_n`` is first sampled high at clock edge *k*, the data path logic leaves
 ``link_tready`` and the output handshake are enabled after edge *k* + 2, so the first link beat and the first
 output word can transfer at edge *k* + 3. If ``rst_n`` is sampled low at edge *j*, ``link_tready`` and
 ``trk_tvalid`` fall after edge *j*, before any logic is reset. ``presetn`` works the same way for the APB
-port: ``pready`` stays low while the APB side is in reset, so no transfer is accepted, and the first access
-can complete at edge *k* + 3.
+port: ``pready`` stays low while the APB side is in reset, so no transfer is accepted. If ``presetn`` is
+first sampled high at edge *k*, the setup cycle of the first access can end at edge *k* + 3, and with its one
+wait state the access completes at edge *k* + 5.
 
 .. list-table::
    :header-rows: 1
