@@ -288,6 +288,8 @@ Bound checker modules hold these properties as concurrent assertions.
      - ``otf_kfsched_checks``
    * - A track stays valid and unchanged until it is taken
      - ``otf_kfsched_checks``
+   * - The output FIFO is never pushed while full or popped while empty
+     - ``otf_kfsched_fifo_checks``
 
 Verification
 ------------
