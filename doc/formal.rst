@@ -36,8 +36,8 @@ depth, and the run time, and it closes with ``N passed, N failed``. A task that 
 elaborated or returns no result counts as failed, and so does a missing tool. A cover task passes only when
 every cover statement is reached.
 
-Bounded runs use ``abc bmc3``. A bound of *k* steps means that every input sequence of *k* clock cycles
-after the reset cycle was checked. Cover tasks use ``smtbmc`` with yices and show that the harness reaches
+Bounded runs use ``abc bmc3``. A bound of *k* steps means that every input sequence of *k* clock cycles,
+the first of which is the reset cycle, was checked. Cover tasks use ``smtbmc`` with yices and show that the harness reaches
 the interesting cases, so that a bounded pass is not vacuous.
 
 Egress
@@ -46,8 +46,12 @@ Egress
 Harness
 ~~~~~~~
 
-``otf_egress_formal`` drives ``otf_egress`` with eight slots. ``NUM_SLOTS`` must equal the slot field of
-the package, so the slot count cannot be reduced. The environment obeys the slot and retirement contract:
+``otf_egress_formal`` drives ``otf_egress`` in two configurations. ``NUM_SLOTS`` must equal the slot
+field of the package, so the reduced configuration reads a copy of the package with ``NumSlots`` = 2,
+which ``scripts/formal.sh`` derives from ``rtl/common/otf_pkg.sv`` before the run. With two slots (three
+drop records), dropped events, drop records and lost trailers are all reached within the bound. The full
+configuration keeps eight slots, and its bound ends before a dropped event's trailer can leave, because
+eight sent trailers come first. The environment obeys the slot and retirement contract:
 
 * a request holds its valid and its contents until it is taken;
 * tags of successive starts rise by one or two, so both extended and new drop records occur;
@@ -123,8 +127,8 @@ Ingress
 Harnesses
 ~~~~~~~~~
 
-Ingress needs about 26 cycles from reset to its first end of event (start-up, the FIFO read, the vote and
-the close), which is beyond the depth that a bounded run of the whole unit reaches. Its properties are
+Ingress needs more than 20 cycles from reset to its first close (start-up, the FIFO read and the vote),
+which is beyond the depth that a bounded run of the whole unit reaches. Its properties are
 therefore proved on three harnesses, each at four links:
 
 ``otf_ingress_align_formal``

@@ -11,13 +11,24 @@ export TMPDIR=/tmp
 mkdir -p "$build"
 
 # Check the tools first, because a missing tool is a failure
-for tool in sby yosys yosys-abc yices-smt2; do
+for tool in sby yosys yosys-abc yices-smt2 bitwuzla; do
     if ! command -v "$tool" > /dev/null; then
         echo "formal: $tool not found"
         echo "0 passed, 1 failed"
         exit 1
     fi
 done
+
+# Derive the two-slot package for the reduced egress proofs
+# The slot count of egress follows the package, so the reduced size needs its own copy of the package.
+mkdir -p "$build/slots2"
+sed 's/localparam int unsigned NumSlots = 8;/localparam int unsigned NumSlots = 2;/' \
+    "$root/rtl/common/otf_pkg.sv" > "$build/slots2/otf_pkg.sv"
+if ! grep -q 'localparam int unsigned NumSlots = 2;' "$build/slots2/otf_pkg.sv"; then
+    echo "formal: cannot derive the two-slot package"
+    echo "0 passed, 1 failed"
+    exit 1
+fi
 
 # Collect every task of every proof
 runs=()
@@ -57,7 +68,7 @@ for run in "${runs[@]}"; do
     pids+=($!)
 done
 
-# Report each task as it finishes in list order
+# Report every task in list order
 passed=0
 failed=0
 for i in "${!runs[@]}"; do
@@ -72,6 +83,7 @@ for i in "${!runs[@]}"; do
     fi
     mode=$(awk '$1 == "mode" { print $2; exit }' <<< "$cfg")
     depth=$(awk '$1 == "depth" { print $2; exit }' <<< "$cfg")
+    expect=$(awk '$1 == "expect" { print $2; exit }' <<< "$cfg")
     status=$(cat "$dir/status" 2> /dev/null | awk '{ print $1 }')
     if [ "$code" -eq 124 ]; then
         status="TIMEOUT"
@@ -81,9 +93,13 @@ for i in "${!runs[@]}"; do
         cover) what="cover depth ${depth:-20}" ;;
         *) what="bmc depth ${depth:-20}" ;;
     esac
+    # A reachability task expects its counterexample, which sby then reports with exit code 0
+    if [ "$expect" = fail ]; then
+        what="$what, trace expected"
+    fi
     elapsed=$(grep -o 'Elapsed clock time \[H:MM:SS (secs)\]: [0-9:]* ([0-9]*)' "$build/${name}_${task}.log" |
         sed 's/.*(\([0-9]*\))/\1/' | tail -1)
-    if [ "$status" = PASS ] && [ "$code" -eq 0 ]; then
+    if [ "$code" -eq 0 ] && { [ "$status" = PASS ] || [ "$status" = FAIL ]; }; then
         passed=$((passed + 1))
         echo "PASS  $unit/$name $task ($what, ${elapsed:-?} s)"
     else

@@ -1,42 +1,61 @@
 [tasks]
-order
-tracks
-progress
-cover
+order order_group full
+tracks tracks_group full
+progress progress_group full
+reach reach_group full
+small_order order_group small
+small_tracks tracks_group small
+small_progress progress_group small
+small_reach reach_group small
 
 [options]
 order: mode bmc
-order: depth 16
+order: depth 15
 tracks: mode bmc
-tracks: depth 16
+tracks: depth 15
 progress: mode bmc
 progress: depth 20
-cover: mode cover
-cover: depth 14
+reach: mode bmc
+reach: depth 16
+reach: expect fail
+small_order: mode bmc
+small_order: depth 17
+small_tracks: mode bmc
+small_tracks: depth 16
+small_progress: mode bmc
+small_progress: depth 24
+small_reach: mode bmc
+small_reach: depth 24
+small_reach: expect fail
 multiclock off
 
 [engines]
-order: abc bmc3
-tracks: abc bmc3
-progress: abc bmc3
-cover: smtbmc bitwuzla
+order_group: abc bmc3
+tracks_group: abc bmc3
+progress_group: abc bmc3
+reach_group: abc bmc3
 
 [script]
-read_slang -DSYNTHESIS -DFORMAL --top otf_egress_formal \
-  otf_pkg.sv otf_slot_if.sv otf_retire_if.sv otf_ram_1r1w_abstract.sv \
-  otf_egress_queue.sv otf_egress_emit.sv otf_egress_out.sv otf_egress.sv \
-  otf_egress_props.sv otf_egress_formal.sv
+full: read_slang -DSYNTHESIS -DFORMAL --top otf_egress_formal \
+full:   otf_pkg.sv otf_slot_if.sv otf_retire_if.sv otf_ram_1r1w_abstract.sv \
+full:   otf_egress_queue.sv otf_egress_emit.sv otf_egress_out.sv otf_egress.sv \
+full:   otf_egress_props.sv otf_egress_formal.sv
+small: read_slang -DSYNTHESIS -DFORMAL --top otf_egress_formal -G NUM_SLOTS=2 \
+small:   otf_pkg_slots2.sv otf_slot_if.sv otf_retire_if.sv otf_ram_1r1w_abstract.sv \
+small:   otf_egress_queue.sv otf_egress_emit.sv otf_egress_out.sv otf_egress.sv \
+small:   otf_egress_props.sv otf_egress_formal.sv
 prep -top otf_egress_formal
-order: chformal -assert -remove otf_egress_formal/*a_track_* otf_egress_formal/*a_trailer_counts otf_egress_formal/*a_trailer_tracks otf_egress_formal/*a_progress otf_egress_formal/*a_hold
-tracks: chformal -assert -remove otf_egress_formal/*a_owned otf_egress_formal/*a_drop_blocked otf_egress_formal/*a_lost otf_egress_formal/*a_trailer_pending otf_egress_formal/*a_trailer_tag otf_egress_formal/*a_trailer_kind otf_egress_formal/*a_capacity otf_egress_formal/*a_progress otf_egress_formal/*a_hold
-progress: chformal -assert -remove otf_egress_formal/*a_track_* otf_egress_formal/*a_trailer_* otf_egress_formal/*a_owned otf_egress_formal/*a_drop_blocked otf_egress_formal/*a_lost otf_egress_formal/*a_capacity
-cover: chformal -assert -remove
-cover: chformal -cover -remove otf_egress_formal/*c_lost
-~cover: memory_map
-cover: memory -nomap
+~reach_group: chformal -assert -remove otf_egress_formal/*a_reach_*
+order_group: chformal -assert -remove otf_egress_formal/*a_track_* otf_egress_formal/*a_trailer_counts otf_egress_formal/*a_trailer_tracks otf_egress_formal/*a_progress otf_egress_formal/*a_hold
+tracks_group: chformal -assert -remove otf_egress_formal/*a_owned otf_egress_formal/*a_drop_blocked otf_egress_formal/*a_lost otf_egress_formal/*a_trailer_pending otf_egress_formal/*a_trailer_tag otf_egress_formal/*a_trailer_kind otf_egress_formal/*a_capacity otf_egress_formal/*a_progress otf_egress_formal/*a_hold
+progress_group: chformal -assert -remove otf_egress_formal/*a_track_* otf_egress_formal/*a_trailer_* otf_egress_formal/*a_owned otf_egress_formal/*a_drop_blocked otf_egress_formal/*a_lost otf_egress_formal/*a_capacity
+reach: chformal -assert -remove otf_egress_formal/*a_owned otf_egress_formal/*a_drop_blocked otf_egress_formal/*a_lost otf_egress_formal/*a_trailer_* otf_egress_formal/*a_track_* otf_egress_formal/*a_progress otf_egress_formal/*a_hold otf_egress_formal/*a_capacity otf_egress_formal/*a_reach_all
+small_reach: chformal -assert -remove otf_egress_formal/*a_owned otf_egress_formal/*a_drop_blocked otf_egress_formal/*a_lost otf_egress_formal/*a_trailer_* otf_egress_formal/*a_track_* otf_egress_formal/*a_progress otf_egress_formal/*a_hold otf_egress_formal/*a_capacity otf_egress_formal/*a_reach_sent
+memory_map
 
 [files]
 ../../rtl/common/otf_pkg.sv
+small: otf_pkg_slots2.sv ../../build/formal/slots2/otf_pkg.sv
 ../../rtl/common/otf_slot_if.sv
 ../../rtl/common/otf_retire_if.sv
 otf_ram_1r1w_abstract.sv

@@ -245,6 +245,25 @@ module otf_egress_props
   cover property (@(posedge clk) rst_n && event_drop && trailer_lost);
 
 `ifdef FORMAL
+  // Reach the cases above in one trace, which the reach tasks expect to fail
+  logic [3:0] reached_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reached_q <= '0;
+    end else begin
+      reached_q[0] <= reached_q[0] || (trailer_out && !head_drop && (head_accepted >= 2));
+      reached_q[1] <= reached_q[1] || grant && slot_live_q[start_slot];
+      reached_q[2] <= reached_q[2] || (trailer_out && head_drop);
+      reached_q[3] <= reached_q[3] || (event_drop && trailer_lost);
+    end
+  end
+
+  a_reach_sent :
+  assert property (@(posedge clk) !rst_n || (reached_q[1:0] != 2'b11));
+  a_reach_all :
+  assert property (@(posedge clk) !rst_n || (reached_q != 4'b1111));
+
   a_owned :
   assert property (@(posedge clk) !rst_n || owned_free_ok);
   a_drop_blocked :

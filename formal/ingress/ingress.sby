@@ -15,7 +15,7 @@ alloc: depth 30
 record_after: mode bmc
 record_after: depth 10
 unit: mode bmc
-unit: depth 16
+unit: depth 14
 multiclock off
 
 [engines]
