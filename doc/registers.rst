@@ -382,14 +382,15 @@ Commit
 ~~~~~~
 
 Writing 1 to CTRL.COMMIT sets STATUS.COMMIT_PENDING at the edge that ends the first access-phase cycle. While
-it is set, otf_cfg counts the events in flight per bank. An event is counted from the cycle in which ingress
-opens it until its trailer leaves the output, or until egress drops it. When the count of the inactive bank is
-zero, the shadows are copied into that bank, the bank becomes active and COMMIT_PENDING clears, all at one
-edge. The copy takes the shadows as they are at that edge, so a second COMMIT before the copy has no further
-effect. The earliest copy is at the edge after COMMIT_PENDING is set.
+The block counts the events in flight per bank. An event is counted from the cycle in which ingress reports it
+open until its trailer leaves the output, or until egress drops it. The first cycle in which COMMIT_PENDING is
+set and the count of the inactive bank reads zero decides the copy. At the second edge after that cycle, the
+shadows are copied into the inactive bank, the bank becomes active and COMMIT_PENDING clears. The copy takes the
+shadows as they are at that edge, so a second COMMIT before the copy has no further effect. With nothing in
+flight, the copy is made at the second edge after COMMIT_PENDING is set.
 
 The bank counts rely on ingress reporting each opened event within two cycles of sampling the active bank. A
-copy is made no sooner than five cycles after the previous one, so an event that opened just before a copy is
+copy is made no sooner than six cycles after the previous one, so an event that opened just before a copy is
 counted before the next copy is considered.
 
 Geometry table access

@@ -35,7 +35,9 @@ module otf_cfg_bank (
   logic pending_q;
   logic [1:0][InFlightW-1:0] in_flight_q;
   logic [GuardW-1:0] guard_q;
-  logic flip;
+  logic drained;
+  logic [1:0] copy_q;
+  logic copy;
 
   logic [LayerW-1:0] sel_layer;
   logic [$clog2(MsBuckets)-1:0] sel_bucket;
@@ -136,13 +138,24 @@ module otf_cfg_bank (
     end
   end
 
-  // Copy once the inactive bank has drained
-  assign flip = presetn && pending_q && (in_flight_q[!active_q] == '0) && (guard_q == '0);
+  // Decide the copy once the inactive bank has drained
+  assign drained = presetn && pending_q && !copy && (in_flight_q[!active_q] == '0) && (guard_q == '0);
+
+  // Each bank loads from a flop of its own, because the load fans out to every bit of the bank.
+  always_ff @(posedge clk) begin
+    if (!presetn) begin
+      copy_q <= '0;
+    end else begin
+      copy_q <= drained ? {!active_q, active_q} : 2'b00;
+    end
+  end
+
+  assign copy = |copy_q;
 
   always_ff @(posedge clk) begin
     if (!presetn) begin
       pending_q <= 1'b0;
-    end else if (flip) begin
+    end else if (copy) begin
       pending_q <= 1'b0;
     end else if (commit) begin
       pending_q <= 1'b1;
@@ -152,7 +165,7 @@ module otf_cfg_bank (
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       guard_q <= '0;
-    end else if (flip) begin
+    end else if (copy) begin
       guard_q <= GuardW'(FlipGuard);
     end else if (guard_q != '0) begin
       guard_q <= guard_q - 1'b1;
@@ -165,9 +178,10 @@ module otf_cfg_bank (
       bank_q[0] <= BankDefault;
       bank_q[1] <= BankDefault;
       active_q  <= 1'b0;
-    end else if (flip) begin
-      bank_q[!active_q] <= shadow_q;
-      active_q <= !active_q;
+    end else begin
+      if (copy_q[0]) bank_q[0] <= shadow_q;
+      if (copy_q[1]) bank_q[1] <= shadow_q;
+      if (copy) active_q <= !active_q;
     end
   end
 

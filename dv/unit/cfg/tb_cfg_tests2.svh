@@ -12,7 +12,10 @@ task automatic check_commit();
   repeat (3) event_in(1'b0);
   write_reg(AddrQoptCut, 32'h1111, 1'b0);
   write_reg(AddrCtrl, 32'h2, 1'b0);
-  if (cfg_if.active_bank !== 1'b1) fail("commit into an empty bank did not switch at the next edge");
+  if (cfg_if.active_bank !== 1'b0) fail("commit switched before its second edge");
+  @(posedge clk);
+  #1;
+  if (cfg_if.active_bank !== 1'b1) fail("commit into an empty bank did not switch at its second edge");
   if (cfg_if.bank[1].qopt_cut !== 16'h1111 || cfg_if.bank[0].qopt_cut !== 16'(qopt_default)) begin
     fail("first commit copied the wrong values");
   end
@@ -31,22 +34,27 @@ task automatic check_commit();
   check_reg(AddrStatus, 32'h6, 32'h7);
   if (cfg_if.bank[0].qopt_cut !== 16'(qopt_default)) fail("bank 0 changed with events in flight");
 
-  // The last drop drains it: count at this edge, copy at the next
+  // The last drop drains it: count at this edge, decision in the next cycle, copy at the edge after
   event_out(1'b0, 1'b1);
   if (cfg_if.active_bank !== 1'b1) fail("bank switched before the drain was counted");
   @(posedge clk);
   #1;
-  if (cfg_if.active_bank !== 1'b0) fail("bank did not switch one edge after the drain");
+  if (cfg_if.active_bank !== 1'b1) fail("bank switched one edge after the drain");
+  @(posedge clk);
+  #1;
+  if (cfg_if.active_bank !== 1'b0) fail("bank did not switch two edges after the drain");
   if (cfg_if.bank[0].qopt_cut !== 16'h3333) fail("pending commit did not take the latest shadow");
   if (cfg_if.bank[1].qopt_cut !== 16'h1111) fail("the old active bank changed");
   check_reg(AddrStatus, 32'h0, 32'h7);
   repeat (2) event_out(1'b1, 1'b0);
 
-  // Two commits back to back are five cycles apart at least
+  // Two commits back to back are six cycles apart at least
   begin
     int first_copy;
     int gap;
     write_reg(AddrCtrl, 32'h2, 1'b0);
+    @(posedge clk);
+    #1;
     if (cfg_if.active_bank !== 1'b1) fail("commit into a drained bank did not switch");
     first_copy = cycle;
     write_reg(AddrCtrl, 32'h2, 1'b0);
@@ -56,7 +64,7 @@ task automatic check_commit();
       if (cycle - first_copy > 20) fail("second commit never switched");
     end
     gap = cycle - first_copy;
-    if (gap < 5) fail($sformatf("two copies only %0d cycles apart", gap));
+    if (gap < 6) fail($sformatf("two copies only %0d cycles apart", gap));
     $display("commit: back-to-back copies %0d cycles apart", gap);
   end
   $display("commit: immediate switch into an empty bank, pending while three events drain, latest shadow copied");
