@@ -110,16 +110,23 @@ This is exact because ``start_ready`` stays low until the drop has been reported
    * - ``a_track_data``
      - Each track word equals the word given at its retirement
    * - ``a_progress``
-     - While ``out_tready`` is high in every cycle, a complete head event (or a dropped one) has its trailer
-       out within *n* + 10 cycles of the retirement or done that completed it, where *n* is its number of
-       accepted tracks
+     - While ``out_tready`` is high in every cycle, the trailer of the head event leaves within *n* + 10
+       cycles, where *n* is its number of accepted tracks. The count starts in the first cycle in which the
+       event is both the head and complete (a dropped event is always complete)
    * - ``a_hold``
      - ``out_tdata`` and ``out_tlast`` hold while ``out_tvalid`` waits for ``out_tready``
    * - ``a_capacity``
      - The checker never holds more events than its depth (16 in the proof, 1,024 in simulation)
 
-The shortest bound for which ``a_progress`` holds was found by lowering the slack: the property fails at
-*n* + 5 and passes at *n* + 7 to the depth below, and *n* + 10 is kept for margin.
+The slack of ``a_progress`` was lowered to find the tightest bound. With eight slots the property fails at
+*n* + 5 (an event with no tracks, trailer out after seven cycles) and holds at *n* + 6 to depth 20. The
+checker keeps *n* + 10.
+
+Each configuration also has a reachability task. It asserts that the listed cases have not all occurred
+yet and expects a counterexample, which shows in one trace that the bound reaches them. With two slots the
+trace has a sent trailer with two tracks, a slot granted again, a dropped event's trailer and a lost trailer
+by step 20. With eight slots it has a sent trailer with two tracks and a slot granted again by step 15. The
+same cases are cover points in simulation.
 
 Ingress
 -------

@@ -9,15 +9,15 @@ module otf_egress_formal
     input logic clk,
     input logic rst_n,
 
-    input logic                  start_valid,
-    input event_rec_t            start_rec,
-    input logic                  done_valid,
-    input logic [     SlotW-1:0] done_slot,
-    input logic [CandCountW-1:0] done_count,
-    input logic [   EvFlagW-1:0] done_flags,
-    input logic                  ret_valid,
-    input retire_t               ret,
-    input logic                  out_tready
+    input logic                        start_valid,
+    input event_rec_t                  start_rec,
+    input logic                        done_valid,
+    input logic       [     SlotW-1:0] done_slot,
+    input logic       [CandCountW-1:0] done_count,
+    input logic       [   EvFlagW-1:0] done_flags,
+    input logic                        ret_valid,
+    input retire_t                     ret,
+    input logic                        out_tready
 );
 
   localparam logic [EvFlagW-1:0] DoneFlags = EvFlagW'((1 << FlagBinFull) | (1 << FlagCandCap));
@@ -75,9 +75,9 @@ module otf_egress_formal
       .idle      (idle)
   );
 
-  assign start = start_valid && slot_if.start_ready;
-  assign grant = start && !slot_if.start_drop;
-  assign done = done_valid && slot_if.done_ready;
+  assign start  = start_valid && slot_if.start_ready;
+  assign grant  = start && !slot_if.start_drop;
+  assign done   = done_valid && slot_if.done_ready;
   assign retire = ret_valid && retire_if.ready;
 
   // Reset in the first cycle only

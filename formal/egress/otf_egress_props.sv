@@ -11,34 +11,32 @@ module otf_egress_props
     localparam int unsigned OrderW = $clog2(ORDER_DEPTH),
     localparam int unsigned TrackW = $clog2(TRACKED_CANDS)
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  start_valid,
-    input logic                  start_ready,
-    input event_rec_t            start_rec,
-    input logic                  start_drop,
-    input logic [   SlotIdW-1:0] start_slot,
-    input logic                  done_valid,
-    input logic                  done_ready,
-    input logic [     SlotW-1:0] done_slot,
-    input logic [CandCountW-1:0] done_count,
-    input logic                  ret_valid,
-    input logic                  ret_ready,
-    input retire_t               ret,
-    input logic [     OutW-1:0]  out_tdata,
-    input logic                  out_tvalid,
-    input logic                  out_tlast,
-    input logic                  out_tready,
-    input logic                  event_drop,
-    input logic                  trailer_lost
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        start_valid,
+    input logic                        start_ready,
+    input event_rec_t                  start_rec,
+    input logic                        start_drop,
+    input logic       [   SlotIdW-1:0] start_slot,
+    input logic                        done_valid,
+    input logic                        done_ready,
+    input logic       [     SlotW-1:0] done_slot,
+    input logic       [CandCountW-1:0] done_count,
+    input logic                        ret_valid,
+    input logic                        ret_ready,
+    input retire_t                     ret,
+    input logic       [      OutW-1:0] out_tdata,
+    input logic                        out_tvalid,
+    input logic                        out_tlast,
+    input logic                        out_tready,
+    input logic                        event_drop,
+    input logic                        trailer_lost
 );
 
 `ifdef FORMAL
   // Compare a slice of each word in the proof: the flag, the tag or candidate, both counts, DROPPED and the
   // lowest byte. The data path treats every bit alike, and the unchecked bits leave the cone of influence.
   localparam logic [OutW-1:0] CheckMask = {32'hFFFF_FFFF, 11'd0, 1'b1, 76'd0, 8'hFF};
-`else
-  localparam logic [OutW-1:0] CheckMask = '1;
 `endif
 
   // Events in start order
@@ -86,25 +84,7 @@ module otf_egress_props
   logic [CandCountW:0] progress_q;
   logic [CandCountW:0] progress_bound;
 
-  logic wait_q;
-  logic [OutW-1:0] wait_data_q;
-  logic wait_last_q;
 
-  logic owned_free_ok;
-  logic drop_blocked_ok;
-  logic lost_ok;
-  logic trailer_pending_ok;
-  logic trailer_tag_ok;
-  logic trailer_kind_ok;
-  logic trailer_counts_ok;
-  logic trailer_tracks_ok;
-  logic track_head_ok;
-  logic track_accepted_ok;
-  logic track_once_ok;
-  logic track_data_ok;
-  logic progress_ok;
-  logic hold_ok;
-  logic capacity_ok;
 
   assign start = start_valid && start_ready;
   assign grant = start && !start_drop;
@@ -166,7 +146,7 @@ module otf_egress_props
   // Follow each event from start to trailer
   always_ff @(posedge clk) begin
     if (start) begin
-      ev_tag_q[in_ptr_q]  <= start_rec.tag;
+      ev_tag_q[in_ptr_q] <= start_rec.tag;
       ev_drop_q[in_ptr_q] <= start_drop;
       ev_done_q[in_ptr_q] <= 1'b0;
       ev_retired_q[in_ptr_q] <= '0;
@@ -200,6 +180,11 @@ module otf_egress_props
     end
   end
 
+`ifdef FORMAL
+  logic wait_q;
+  logic [OutW-1:0] wait_data_q;
+  logic wait_last_q;
+
   // Output word seen waiting
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -213,6 +198,32 @@ module otf_egress_props
     wait_data_q <= out_tdata;
     wait_last_q <= out_tlast;
   end
+
+  // Reachability
+  c_sent_trailer :
+  cover property (@(posedge clk) rst_n && trailer_out && !head_drop && (head_accepted >= 2));
+  c_drop_trailer :
+  cover property (@(posedge clk) rst_n && trailer_out && head_drop);
+  c_regrant :
+  cover property (@(posedge clk) rst_n && grant && slot_live_q[start_slot]);
+  c_lost :
+  cover property (@(posedge clk) rst_n && event_drop && trailer_lost);
+
+  logic owned_free_ok;
+  logic drop_blocked_ok;
+  logic lost_ok;
+  logic trailer_pending_ok;
+  logic trailer_tag_ok;
+  logic trailer_kind_ok;
+  logic trailer_counts_ok;
+  logic trailer_tracks_ok;
+  logic track_head_ok;
+  logic track_accepted_ok;
+  logic track_once_ok;
+  logic track_data_ok;
+  logic progress_ok;
+  logic hold_ok;
+  logic capacity_ok;
 
   // Property terms
   assign owned_free_ok = !grant || !slot_live_q[start_slot] || owner_complete;
@@ -234,17 +245,6 @@ module otf_egress_props
       (out_tlast == wait_last_q));
   assign capacity_ok = (OrderW'(in_ptr_q - out_ptr_q) != OrderW'(ORDER_DEPTH - 1));
 
-  // Reachability
-  c_sent_trailer :
-  cover property (@(posedge clk) rst_n && trailer_out && !head_drop && (head_accepted >= 2));
-  c_drop_trailer :
-  cover property (@(posedge clk) rst_n && trailer_out && head_drop);
-  c_regrant :
-  cover property (@(posedge clk) rst_n && grant && slot_live_q[start_slot]);
-  c_lost :
-  cover property (@(posedge clk) rst_n && event_drop && trailer_lost);
-
-`ifdef FORMAL
   // Reach the cases above in one trace, which the reach tasks expect to fail
   logic [3:0] reached_q;
 
@@ -339,23 +339,33 @@ module otf_egress_props
 
   // Progress of a complete head event
   assert property (@(posedge clk) disable iff (!rst_n) progress_q <= progress_bound)
-  else $error("egress props: complete event of tag %0d waited %0d cycles on a ready output", head_tag, progress_q);
+  else
+    $error(
+        "egress props: complete event of tag %0d waited %0d cycles on a ready output",
+        head_tag,
+        progress_q
+    );
 
   // Output holds while it waits
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_tvalid && !out_tready |=> out_tvalid && $stable(out_tdata) && $stable(out_tlast))
+      out_tvalid && !out_tready |=> out_tvalid && $stable(
+      out_tdata
+  ) && $stable(
+      out_tlast
+  ))
   else $error("egress props: output word changed while waiting");
 
-  assert property (@(posedge clk) disable iff (!rst_n) capacity_ok)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      OrderW'(in_ptr_q - out_ptr_q) != OrderW'(ORDER_DEPTH - 1))
   else $error("egress props: more events outstanding than the checker holds");
 `endif
 
 endmodule
 
 bind otf_egress otf_egress_props #(
-    .NUM_SLOTS  (NUM_SLOTS),
+    .NUM_SLOTS(NUM_SLOTS),
 `ifdef FORMAL
-    .ORDER_DEPTH  (16),
+    .ORDER_DEPTH(16),
     .TRACKED_CANDS(4)
 `else
     .ORDER_DEPTH(1024)

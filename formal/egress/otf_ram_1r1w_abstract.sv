@@ -5,9 +5,9 @@
 `endif
 
 module otf_ram_1r1w #(
-    parameter int unsigned Depth = 64,
-    parameter int unsigned Width = 64,
-    parameter int unsigned KEEP = `OTF_RAM_KEEP,
+    parameter  int unsigned Depth = 64,
+    parameter  int unsigned Width = 64,
+    parameter  int unsigned KEEP  = `OTF_RAM_KEEP,
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1,
     localparam int unsigned KeepW = (KEEP > 1) ? $clog2(KEEP) : 1
 ) (

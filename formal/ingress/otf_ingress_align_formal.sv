@@ -10,11 +10,11 @@ module otf_ingress_align_formal
     input logic clk,
     input logic rst_n,
 
-    input logic        [NUM_LINKS-1:0] head_valid,
-    input fifo_entry_t [NUM_LINKS-1:0] head,
-    input logic        [NUM_LINKS-1:0] fifo_empty,
+    input logic        [  NUM_LINKS-1:0] head_valid,
+    input fifo_entry_t [  NUM_LINKS-1:0] head,
+    input logic        [  NUM_LINKS-1:0] fifo_empty,
     input logic        [NUM_LINKS/2-1:0] stage_pop,
-    input logic                        eoe_go
+    input logic                          eoe_go
 );
 
   localparam int unsigned NumLanes = NUM_LINKS / 2;

@@ -97,7 +97,7 @@ module otf_ingress_alloc_formal
 
   for (genvar l = 0; l < NumLanes; l++) begin : g_stage
     assume property (@(posedge clk) !stage_wait_q[l] || (stage_valid[l] && (stage_hit[l] == stage_hit_q[l])));
-    assign take[2*l] = pop_q[l];
+    assign take[2*l]   = pop_q[l];
     assign take[2*l+1] = 1'b0;
   end
 

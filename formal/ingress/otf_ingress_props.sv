@@ -6,41 +6,40 @@ module otf_ingress_props
 #(
     parameter int unsigned NUM_LINKS = 12,
     parameter int unsigned SHADOW_DEPTH = FifoDepth,
-    localparam int unsigned ShadowW = $clog2(SHADOW_DEPTH),
-    localparam int unsigned NumLanes = NUM_LINKS / 2
+    localparam int unsigned ShadowW = $clog2(SHADOW_DEPTH)
 ) (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                 [NUM_LINKS-1:0]  link_valid,
-    input logic                 [NUM_LINKS-1:0]  link_tlast,
-    input logic                 [NUM_LINKS-1:0][LinkW-1:0] link_tdata,
-    input link_mode_e           [NUM_LINKS-1:0]  mode,
-    input logic                 [NUM_LINKS-1:0]  full_drop,
-    input logic                 [NUM_LINKS-1:0]  head_valid,
-    input fifo_entry_t          [NUM_LINKS-1:0]  head,
-    input logic                 [NUM_LINKS-1:0]  pop,
-    input logic                 [NUM_LINKS-1:0]  take,
-    input logic                 [NUM_LINKS-1:0]  consume,
-    input logic                 [NUM_LINKS-1:0]  parked,
-    input logic                 [NUM_LINKS-1:0]  marker_ok,
-    input logic                 [NUM_LINKS-1:0][TagW-1:0] marker_tag,
-    input stage_hit_t           [NUM_LINKS-1:0]  hit_fields,
-    input logic                 [NUM_LINKS-1:0]  bad_hit,
-    input logic                 [     TagW-1:0]  expect_tag,
-    input logic                 [ TimeoutW-1:0]  cfg_timeout,
-    input logic                                  ev_open,
-    input logic                                  close_valid,
-    input logic                 [  EvFlagW-1:0]  close_flags,
-    input logic                 [NUM_LINKS-1:0]  close_late,
-    input logic                                  eoe_done,
-    input logic                 [NumLayers-1:0]  lane_valid,
-    input lane_hit_t            [NumLayers-1:0]  lane_hit,
-    input logic                                  lane_hbuf,
-    input logic                                  lane_eoe,
-    input logic                                  ev_valid,
-    input logic                                  ev_ready,
-    input event_rec_t                            ev_rec,
-    input stat_t                                 stat
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic        [NUM_LINKS-1:0]            link_valid,
+    input logic        [NUM_LINKS-1:0]            link_tlast,
+    input logic        [NUM_LINKS-1:0][LinkW-1:0] link_tdata,
+    input link_mode_e  [NUM_LINKS-1:0]            mode,
+    input logic        [NUM_LINKS-1:0]            full_drop,
+    input logic        [NUM_LINKS-1:0]            head_valid,
+    input fifo_entry_t [NUM_LINKS-1:0]            head,
+    input logic        [NUM_LINKS-1:0]            pop,
+    input logic        [NUM_LINKS-1:0]            take,
+    input logic        [NUM_LINKS-1:0]            consume,
+    input logic        [NUM_LINKS-1:0]            parked,
+    input logic        [NUM_LINKS-1:0]            marker_ok,
+    input logic        [NUM_LINKS-1:0][ TagW-1:0] marker_tag,
+    input stage_hit_t  [NUM_LINKS-1:0]            hit_fields,
+    input logic        [NUM_LINKS-1:0]            bad_hit,
+    input logic        [     TagW-1:0]            expect_tag,
+    input logic        [ TimeoutW-1:0]            cfg_timeout,
+    input logic                                   ev_open,
+    input logic                                   close_valid,
+    input logic        [  EvFlagW-1:0]            close_flags,
+    input logic        [NUM_LINKS-1:0]            close_late,
+    input logic                                   eoe_done,
+    input logic        [NumLayers-1:0]            lane_valid,
+    input lane_hit_t   [NumLayers-1:0]            lane_hit,
+    input logic                                   lane_hbuf,
+    input logic                                   lane_eoe,
+    input logic                                   ev_valid,
+    input logic                                   ev_ready,
+    input event_rec_t                             ev_rec,
+    input stat_t                                  stat
 );
 
   localparam int unsigned CountW = $clog2(FifoDepth) + 1;
@@ -76,7 +75,6 @@ module otf_ingress_props
   logic [HitCountW-1:0] take_cycle;
   logic [HitIdxW-1:0] first_idx;
   logic first_seen;
-  logic index_ok;
 
   // Records expected on ev
   logic [HitCountW-1:0] rec_count_q[RecQueue];
@@ -91,29 +89,31 @@ module otf_ingress_props
   logic [NUM_LINKS-1:0] head_last;
   logic [NUM_LINKS-1:0] mode_resync;
   logic [NUM_LINKS-1:0] mode_run;
+  logic [NUM_LINKS-1:0] shadow_ok;
+  logic [HitCountW-1:0] expect_count;
+  logic expect_hbuf;
+
+`ifdef FORMAL
   logic [NUM_LINKS-1:0] marker_pop_ok;
   logic [NUM_LINKS-1:0] close_ready_ok;
   logic [NUM_LINKS-1:0] take_hit_ok;
   logic [NUM_LINKS-1:0] consume_marker_ok;
   logic [NUM_LINKS-1:0] bad_hit_ok;
   logic [NUM_LINKS-1:0] input_ok;
-  logic [NUM_LINKS-1:0] shadow_ok;
   logic consume_close_ok;
   logic late_timeout_ok;
   logic link_full_ok;
   logic record_ok;
   logic record_count_ok;
   logic record_after_ok;
-  logic [HitCountW-1:0] expect_count;
-  logic expect_hbuf;
   logic take_count_ok;
+  logic index_ok;
+`endif
 
   assign closing = close_valid && eoe_done;
 
   // Count writes and pops per link, emptied with the FIFO
   for (genvar i = 0; i < NUM_LINKS; i++) begin : g_link
-    logic marker_at_head;
-    logic flushing;
 
     assign occupancy[i] = written_q[i] - taken_q[i];
     assign room[i] = link_tlast[i] ? (occupancy[i] < CountW'(FifoDepth))
@@ -133,19 +133,19 @@ module otf_ingress_props
         (shadow_marker.rsvd == '0);
     assign shadow_tag[i] = shadow_marker.tag;
     assign shadow_fields[i] = '{
-        module_id: shadow_hit.module_id,
-        u: shadow_hit.u,
-        v: shadow_hit.v,
-        bend: shadow_hit.bend
-    };
+            module_id: shadow_hit.module_id,
+            u: shadow_hit.u,
+            v: shadow_hit.v,
+            bend: shadow_hit.bend
+        };
 
     always_ff @(posedge clk) begin
       if (!rst_n || (mode[i] == ModeOff)) begin
         written_q[i] <= '0;
-        taken_q[i] <= '0;
+        taken_q[i]   <= '0;
       end else begin
         written_q[i] <= written_q[i] + CountW'(write[i]);
-        taken_q[i] <= taken_q[i] + CountW'(pop[i]);
+        taken_q[i]   <= taken_q[i] + CountW'(pop[i]);
       end
     end
 
@@ -153,22 +153,32 @@ module otf_ingress_props
       if (write[i]) shadow_q[i][ShadowW'(written_q[i])] <= {link_tlast[i], link_tdata[i]};
     end
 
-    // Property terms of this link
-    assign marker_at_head = head_valid[i] && head[i].last;
+    // Link states seen by the cover points
     assign head_last[i] = head[i].last;
     assign mode_resync[i] = (mode[i] == ModeResync);
     assign mode_run[i] = (mode[i] == ModeRun);
+
+`ifdef FORMAL
+    // Property terms of this link
+    logic marker_at_head;
+    logic flushing;
+
+    assign marker_at_head = head_valid[i] && head[i].last;
     assign flushing = (mode[i] == ModeResync) || (mode[i] == ModeCatchup);
 
     assign marker_pop_ok[i] = !(pop[i] && marker_at_head) || (mode[i] == ModeStart) ||
         ((mode[i] == ModeRun) && consume[i] && closing) ||
-        (flushing && (!marker_ok[i] || tag_older(marker_tag[i], expect_tag)));
+        (flushing && (!marker_ok[i] || tag_older(
+        marker_tag[i], expect_tag
+    )));
     assign close_ready_ok[i] = !closing || (mode[i] == ModeOff) || parked[i] || close_late[i];
     assign take_hit_ok[i] = !take[i] ||
         (head_valid[i] && !head[i].last && shadow_is_hit[i] && pop[i]);
     assign consume_marker_ok[i] = !consume[i] || (marker_at_head && pop[i] && !take[i]);
     assign bad_hit_ok[i] = !bad_hit[i] || (head_valid[i] && !head[i].last && !shadow_is_hit[i] && !take[i]);
     assign input_ok[i] = (full_drop[i] == (link_valid[i] && (mode[i] != ModeOff) && !room[i]));
+`endif
+
     assign shadow_ok[i] = !head_valid[i] || ((occupancy[i] != '0) && (head[i].last == shadow_last[i]) &&
         (head[i].last ? ((marker_ok[i] == shadow_marker_ok[i]) && (!marker_ok[i] || (marker_tag[i] == shadow_tag[i])))
                       : ((hit_fields[i] & FieldMask) == (shadow_fields[i] & FieldMask))));
@@ -187,7 +197,8 @@ module otf_ingress_props
   // Hits issued and hits taken since the last end of event
   always_comb begin
     lane_cycle = '0;
-    for (int unsigned l = 0; l < NumLayers; l++) lane_cycle = lane_cycle + HitCountW'(lane_valid[l]);
+    for (int unsigned l = 0; l < NumLayers; l++)
+    lane_cycle = lane_cycle + HitCountW'(lane_valid[l]);
     take_cycle = '0;
     for (int unsigned i = 0; i < NUM_LINKS; i++) take_cycle = take_cycle + HitCountW'(take[i]);
   end
@@ -218,13 +229,17 @@ module otf_ingress_props
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rec_wr_q <= '0;
-      rec_rd_q <= '0;
+      rec_wr_q   <= '0;
+      rec_rd_q   <= '0;
       rec_fill_q <= '0;
     end else begin
       if (lane_eoe) rec_wr_q <= rec_wr_q + 1'b1;
       if (rec_pop) rec_rd_q <= rec_rd_q + 1'b1;
-      rec_fill_q <= rec_fill_q + ($clog2(RecQueue) + 1)'(lane_eoe) - ($clog2(RecQueue) + 1)'(rec_pop);
+      rec_fill_q <= rec_fill_q + ($clog2(
+          RecQueue
+      ) + 1)'(lane_eoe) - ($clog2(
+          RecQueue
+      ) + 1)'(rec_pop);
     end
   end
 
@@ -237,8 +252,9 @@ module otf_ingress_props
 
   // Record due next, passed straight through when it leaves in its own end-of-event cycle
   assign expect_count = (rec_fill_q == '0) ? lane_count_q : rec_count_q[rec_rd_q];
-  assign expect_hbuf = (rec_fill_q == '0) ? lane_hbuf : rec_hbuf_q[rec_rd_q];
+  assign expect_hbuf  = (rec_fill_q == '0) ? lane_hbuf : rec_hbuf_q[rec_rd_q];
 
+`ifdef FORMAL
   // Property terms of the event
   assign consume_close_ok = (consume == '0) || closing;
   assign late_timeout_ok = !close_valid || (close_late == '0) || (close_flags[FlagMarkerTimeout] && (timeout_q != '0));
@@ -249,6 +265,7 @@ module otf_ingress_props
   assign record_count_ok = !rec_pop || (ev_rec.hit_count == expect_count);
   assign record_after_ok = !ev_valid || (rec_fill_q != '0);
   assign take_count_ok = !lane_eoe || (take_count_q == lane_count_q) || (lane_count_q == HitCountW'(MaxHits));
+`endif
 
   // Reachability
   c_record :
@@ -298,7 +315,9 @@ module otf_ingress_props
         pop[i] && head_valid[i] && head[i].last && (mode[i] != ModeStart) |->
         ((mode[i] == ModeRun) && consume[i] && closing) ||
         (((mode[i] == ModeResync) || (mode[i] == ModeCatchup)) &&
-         (!marker_ok[i] || tag_older(marker_tag[i], expect_tag))))
+         (!marker_ok[i] || tag_older(
+        marker_tag[i], expect_tag
+    ))))
     else $error("ingress props: link %0d removed a marker outside a close or flush", i);
 
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -323,8 +342,7 @@ module otf_ingress_props
         full_drop[i] == (link_valid[i] && (mode[i] != ModeOff) && !room[i]))
     else $error("ingress props: link %0d discarded a beat with room or wrote one without", i);
 
-    assert property (@(posedge clk) disable iff (!rst_n)
-        head_valid[i] |-> shadow_ok[i])
+    assert property (@(posedge clk) disable iff (!rst_n) head_valid[i] |-> shadow_ok[i])
     else $error("ingress props: link %0d FIFO head differs from the beat written", i);
   end
 
@@ -348,7 +366,8 @@ module otf_ingress_props
   else $error("ingress props: record without an end of event or with the wrong buffer");
 
   assert property (@(posedge clk) disable iff (!rst_n) rec_pop |-> (ev_rec.hit_count == expect_count))
-  else $error("ingress props: record hit count %0d, lanes issued %0d", ev_rec.hit_count, expect_count);
+  else
+    $error("ingress props: record hit count %0d, lanes issued %0d", ev_rec.hit_count, expect_count);
 
   assert property (@(posedge clk) disable iff (!rst_n) ev_valid |-> (rec_fill_q != '0))
   else $error("ingress props: record offered before the cycle after its end of event");
