@@ -379,6 +379,9 @@ those of the checker modules, written in the one-expression form that both Veril
 
 These are bounded proofs. An induction proof was tried with the PDR engine and did not converge within 40
 minutes, because the retirement bound needs invariants that tie each entry's age to its pipeline state.
+A k-induction of the three ownership checks alone fails at depth 8 from a state in which the free-entry
+counters of admission disagree with the status of the entries, so an invariant relating the two is still
+needed.
 
 Reset
 -----

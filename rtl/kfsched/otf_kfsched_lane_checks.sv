@@ -69,12 +69,15 @@ module otf_kfsched_lane_checks
   assign flight_used = flight_wr - flight_rd;
 
   // Ownership
+  a_own_commit :
   assert property (@(posedge clk) !rst_n || !commit_valid || (status[first_free] == EntryFree))
   else $error("kfsched lane: entry %0d committed while owned", first_free);
 
+  a_own_release :
   assert property (@(posedge clk) !rst_n || !release_valid || (status[release_entry] == EntryRetire))
   else $error("kfsched lane: entry %0d released while not retiring", release_entry);
 
+  a_own_both :
   assert property (@(posedge clk) !rst_n || !commit_valid || !release_valid || (first_free != release_entry))
   else $error("kfsched lane: entry %0d committed and released in one cycle", first_free);
 
