@@ -346,7 +346,10 @@ after it, and then runs four phases.
      -
      - 5.83 (97%)
 
-In the load phase the scheduler keeps up with one event every 240 cycles and never holds off the scan. Its
+The test fails if the scan is held off in the load phase, or if the last track of a load event leaves more
+than 600 cycles after the event's last candidate, which is the filter's share of the 1,440-cycle output
+latency. In the load phase the scheduler keeps up with one event every 240 cycles and never holds off the
+scan. Its
 workers are busy 69% of the time, with the idle time at the start and the end of the phase. The stress
 phase fills the table. While the table is nearly full the workers are busy 97% of the cycles, and the rest
 are the one-cycle track reads between bursts. The stress candidates need almost three times the updates of

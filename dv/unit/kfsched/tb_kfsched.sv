@@ -180,6 +180,7 @@ module tb_kfsched;
   // Candidate source
   localparam int unsigned NumPhases = 4;
   localparam int unsigned EventPeriod = 240;
+  localparam int unsigned FilterBudget = 600;
 
   int unsigned beat_index = 0;
   bit source_random = 1'b1;
@@ -328,16 +329,19 @@ module tb_kfsched;
   end
 
   // Report the load figures of one phase
-  task automatic report_phase(int unsigned phase, string name, longint unsigned updates);
-    longint unsigned cycles;
-    longint unsigned drain_max;
-    cycles = phase_end[phase] - phase_start[phase];
-    drain_max = 0;
+  function automatic longint unsigned drain_max(int unsigned phase);
+    longint unsigned most = 0;
     foreach (event_last_track[e]) begin
-      if (event_phase[e] == phase && event_last_track[e] - event_last_admit[e] > drain_max) begin
-        drain_max = event_last_track[e] - event_last_admit[e];
+      if (event_phase[e] == phase && event_last_track[e] - event_last_admit[e] > most) begin
+        most = event_last_track[e] - event_last_admit[e];
       end
     end
+    return most;
+  endfunction
+
+  task automatic report_phase(int unsigned phase, string name, longint unsigned updates);
+    longint unsigned cycles;
+    cycles = phase_end[phase] - phase_start[phase];
     $display("tb_kfsched: %s: %0d candidates of %0d events in %0d cycles, %0d beats, %0d cycles held off", name,
              phase_cands[phase], phase_events[phase], cycles, phase_beats[phase], phase_stalls[phase]);
     $display("tb_kfsched: %s: %0d updates, %0.2f per candidate, %0.3f per cycle (%0.1f%% of %0d workers)", name,
@@ -346,7 +350,7 @@ module tb_kfsched;
     $display(
         "tb_kfsched: %s: %0.2f cycles per candidate, latency mean %0.1f max %0d, last candidate to last track max %0d",
         name, real'(cycles) / real'(phase_cands[phase]), real'(phase_latency_sum[phase]) / real'(phase_cands[phase]),
-        phase_latency_max[phase], drain_max);
+        phase_latency_max[phase], drain_max(phase));
   endtask
 
   task automatic clear_stats();
@@ -407,6 +411,14 @@ module tb_kfsched;
     $display("tb_kfsched: all %0d tracks match the model", num_got);
     report_phase(PhaseLoad, "load", load_updates);
     report_phase(PhaseStress, "stress", stress_updates);
+    if (phase_stalls[PhaseLoad] != 0) begin
+      $fatal(1, "TEST FAILED: the scan was held off %0d cycles at one event every %0d cycles", phase_stalls[PhaseLoad],
+             EventPeriod);
+    end
+    if (drain_max(PhaseLoad) > FilterBudget) begin
+      $fatal(1, "TEST FAILED: last track %0d cycles after the last candidate of its event, budget %0d", drain_max(
+             PhaseLoad), FilterBudget);
+    end
     $display("tb_kfsched: fewest free entries %0d of %0d", min_free, Entries);
     $display(
         "tb_kfsched: with fewer than 16 entries free: %0d cycles, %0.3f updates per cycle (%0.1f%% of %0d workers)",
