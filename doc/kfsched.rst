@@ -362,6 +362,8 @@ are left free, because no control decision depends on them, and the workers retu
 four so that ties are frequent. The lane checks are bound once more with a retirement bound of 2(*L* + 10) +
 4 *E* cycles for these candidates, 30 cycles with one entry per lane and 34 with two. The properties are
 those of the checker modules, written in the one-expression form that both Verilator and SymbiYosys accept.
+The harness adds two invariants of admission: the free-entry counter of each lane equals the number of its
+free entries, and the entries not yet promised plus the candidates still to commit equal the free entries.
 
 .. list-table::
    :header-rows: 1
@@ -382,9 +384,9 @@ those of the checker modules, written in the one-expression form that both Veril
 
 These are bounded proofs. An induction proof was tried with the PDR engine and did not converge within 40
 minutes, because the retirement bound needs invariants that tie each entry's age to its pipeline state.
-A k-induction of the three ownership checks alone fails at depth 8 from a state in which the free-entry
-counters of admission disagree with the status of the entries, so an invariant relating the two is still
-needed.
+A k-induction of the ownership checks, with the two counter invariants of the harness as lemmas, fails at
+depth 14 from a state in which a result in flight names a free entry, so invariants over the result pipeline
+are still needed.
 
 Reset
 -----

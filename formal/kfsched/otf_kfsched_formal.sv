@@ -104,6 +104,34 @@ module otf_kfsched_formal
   // The output is never held off, so that retirement is bounded
   assume property (@(posedge clk) track_ready);
 
+  // The free-entry counters of admission agree with the entry status
+  for (genvar w = 0; w < NUM_WORKERS; w++) begin : g_lemma
+    logic [2:0] free_entries;
+
+    always_comb begin
+      free_entries = '0;
+      for (int unsigned e = 0; e < NUM_ENTRIES / NUM_WORKERS; e++) begin
+        free_entries = free_entries + 3'(u_dut.g_lane[w].u_lane.status[e] == otf_kfsched_pkg::EntryFree);
+      end
+    end
+
+    a_lemma_lane_free :
+    assert property (@(posedge clk) !rst_n || (u_dut.u_admit.lane_free_q[w] == 4'(free_entries)));
+  end
+
+  // Entries not promised to a candidate plus the candidates still to commit are the free entries
+  logic [3:0] free_total;
+  logic [3:0] promised;
+
+  always_comb begin
+    free_total = '0;
+    for (int unsigned w = 0; w < NUM_WORKERS; w++) free_total = free_total + 4'(u_dut.u_admit.lane_free_q[w]);
+    promised = 4'(u_dut.u_admit.in_cand_q) + 4'(u_dut.u_admit.done_q) + 4'(u_dut.u_admit.commit_valid);
+  end
+
+  a_lemma_avail :
+  assert property (@(posedge clk) !rst_n || (4'(u_dut.u_admit.avail_q) + promised == free_total));
+
   // Reach a retirement after a filtered candidate, and a third admission after three results, which with one
   // entry per lane and at most two results per candidate reuses the entry of a filtered candidate
   logic [1:0] headers_q;

@@ -1,9 +1,14 @@
-// Ingress unit testbench
+// Ingress unit test bench for one link count
 
-module tb_ingress;
+module tb_ingress_bench #(
+    parameter int unsigned NL = 12
+) (
+    input  logic start,
+    output logic done,
+    output int   error_count
+);
   import otf_pkg::*;
 
-  localparam int unsigned NL = 12;
   localparam int unsigned NLanes = NL / 2;
   localparam int unsigned FieldW = ModuleW + LocalUW + LocalVW + BendW;
 
@@ -134,7 +139,7 @@ module tb_ingress;
   int exp_jump;
 
   typedef struct {
-    logic b;
+    logic   b;
     longint at;
   } release_t;
   release_t rel_q[$];
@@ -163,8 +168,8 @@ module tb_ingress;
   function automatic logic [LinkW-1:0] marker_beat(logic [TagW-1:0] tag, bit malformed = 0);
     marker_beat_t m;
     m.btype = BeatMarker;
-    m.rsvd = '0;
-    m.tag = tag;
+    m.rsvd  = '0;
+    m.tag   = tag;
     m.tag_n = malformed ? tag : ~tag;
     return LinkW'(m);
   endfunction
@@ -208,8 +213,9 @@ module tb_ingress;
   // Link drivers; every driven beat is transferred
   always @(posedge clk) begin
     for (int i = 0; i < NL; i++) begin
-      if (rst_n && drive_en && (txq[i].size() != 0) && (txq[i][0].at <= cycle) &&
-          ($urandom_range(99) >= gap_pct)) begin
+      if (rst_n && drive_en && (txq[i].size() != 0) && (txq[i][0].at <= cycle) && ($urandom_range(
+              99
+          ) >= gap_pct)) begin
         link_valid[i] <= 1'b1;
         if (txq[i][0].last) marker_cycle[int'(txq[i][0].data[TagW-1:0])] = cycle + 1;
         link_tlast[i] <= txq[i][0].last;
@@ -232,7 +238,7 @@ module tb_ingress;
           drops[i]++;
         end else begin
           pend[i].loss = lossflag[i];
-          lossflag[i] = 1'b0;
+          lossflag[i]  = 1'b0;
           seg[i].push_back(pend[i]);
           accepted[i]++;
         end
@@ -242,7 +248,7 @@ module tb_ingress;
         errors++;
       end
       if (rst_n && link_valid[i] && seg_mask[i]) begin
-        pend[i] = '{last: link_tlast[i], loss: 1'b0, data: link_tdata[i]};
+        pend[i]   = '{last: link_tlast[i], loss: 1'b0, data: link_tdata[i]};
         pend_v[i] = 1'b1;
       end
     end
@@ -270,10 +276,10 @@ module tb_ingress;
         fill.ready <= 1'b1;
       end
       fill.hold <= ($urandom_range(99) < hold_pct);
-      ev.ready <= ($urandom_range(99) < ready_pct);
+      ev.ready  <= ($urandom_range(99) < ready_pct);
       if ((rel_q.size() != 0) && (rel_q[0].at <= cycle)) begin
         fill.release_valid <= 1'b1;
-        fill.release_buf <= rel_q[0].b;
+        fill.release_buf   <= rel_q[0].b;
         void'(rel_q.pop_front());
       end else begin
         fill.release_valid <= 1'b0;
@@ -304,8 +310,9 @@ module tb_ingress;
             end
             cur.hbuf = lane.hbuf;
             cur.bank = lane.bank;
-            cur.lanes[l].push_back('{fields: {lane.hit[l].module_id, lane.hit[l].u, lane.hit[l].v,
-                                              lane.hit[l].bend}, idx: lane.hit[l].idx});
+            cur.lanes[l].push_back(
+                '{fields: {lane.hit[l].module_id, lane.hit[l].u, lane.hit[l].v, lane.hit[l].bend},
+                idx: lane.hit[l].idx});
             cur.hits++;
             next_idx++;
           end
@@ -343,13 +350,14 @@ module tb_ingress;
       cnt_jump += int'(stat.tag_jump);
       cnt_event_in += int'(stat.event_in);
       if (stat.event_in && (stat.event_in_bank != cfg.active_bank)) begin
-        $display("ERROR: event_in_bank %0d with active bank %0d", stat.event_in_bank, cfg.active_bank);
+        $display("ERROR: event_in_bank %0d with active bank %0d", stat.event_in_bank,
+                 cfg.active_bank);
         errors++;
       end
     end
   end
 
-`include "tb_ingress_model.svh"
-`include "tb_ingress_cases.svh"
+  `include "tb_ingress_model.svh"
+  `include "tb_ingress_cases.svh"
 
 endmodule

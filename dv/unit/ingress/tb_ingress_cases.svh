@@ -62,7 +62,7 @@ task automatic case_begin(string name, logic [NL-1:0] links = AllLinks, int time
                           logic bank = 1'b0);
   case_count++;
   case_name = name;
-  $display("case %0d: %s", case_count, name);
+  $display("case %0d, %0d links: %s", case_count, NL, name);
   cfg.enable = 1'b1;
   set_config(links, timeout, bank);
   gap_pct = 25;
@@ -130,7 +130,7 @@ task automatic case_normal();
   send_hits(7, 4, cycle);
   send_marker(7, 8'd8, cycle);
   send_first(8'd9);
-  for (int t = 10; t < 18; t++) send_event(8'(t), cycle + 150 * (t - 9), AllLinks, 20);
+  for (longint t = 10; t < 18; t++) send_event(8'(t), cycle + 150 * (t - 9), AllLinks, 20);
   case_end();
 endtask
 
@@ -144,7 +144,7 @@ task automatic case_zipper();
       for (int s = 0; s < 2; s++) begin
         int n;
         n = lengths[(l + t) % 6][s];
-        send_hits(2 * l + s, n, cycle + 40 * s);
+        send_hits(2 * l + s, n, cycle + longint'(40 * s));
         send_marker(2 * l + s, 8'(t), cycle);
       end
     end
@@ -254,6 +254,7 @@ endtask
 
 task automatic case_overflow();
   int sent;
+  int victim;
   case_begin("link FIFO overflow then realignment by tag", AllLinks, 0);
   send_first(8'd89);
   send_event(8'd90, cycle, AllLinks, 6);
@@ -261,7 +262,7 @@ task automatic case_overflow();
 
   // Hold the fill while link 4 overruns its FIFO and loses markers
   force_stall = 1;
-  for (int t = 91; t < 98; t++) begin
+  for (longint t = 91; t < 98; t++) begin
     send_event(8'(t), cycle, AllLinks & ~(NL'(1) << 4), 4);
     send_hits(4, (t == 91) ? 400 : 120, cycle);
     send_marker(4, 8'(t), cycle);
@@ -269,12 +270,13 @@ task automatic case_overflow();
   while (!tx_empty()) @(posedge clk);
   repeat (20) @(posedge clk);
   sent = 400 + 120 * 6 + 7;
-  if ((drops[4] == 0) || (accepted[4] > 256 + 8 + 20)) begin
-    $display("ERROR: %s: link 4 accepted %0d and discarded %0d beats", case_name, accepted[4],
-             drops[4]);
+  victim = 4;
+  if ((drops[victim] == 0) || (accepted[victim] > 256 + 8 + 20)) begin
+    $display("ERROR: %s: link 4 accepted %0d and discarded %0d beats", case_name, accepted[victim],
+             drops[victim]);
     errors++;
   end
-  $display("  link 4 discarded %0d of %0d beats", drops[4], sent);
+  $display("  link 4 discarded %0d of %0d beats", drops[victim], sent);
   force_stall = 0;
   send_event(8'd98, cycle + 100, AllLinks, 6);
   send_event(8'd99, cycle + 250, AllLinks, 6);
@@ -315,7 +317,7 @@ task automatic case_reset();
     send_hits(i, (i < 3) ? 4 : 7, cycle);
     send_marker(i, 8'd103, cycle);
   end
-  for (int t = 104; t < 108; t++) send_event(8'(t), cycle + 150 * (t - 103), AllLinks, 10);
+  for (longint t = 104; t < 108; t++) send_event(8'(t), cycle + 150 * (t - 103), AllLinks, 10);
   reset_dut();
   case_end();
 endtask
@@ -325,7 +327,7 @@ task automatic case_disabled();
   links = AllLinks & ~(NL'(1) << 3) & ~(NL'(1) << 8);
   case_begin("disabled links and a link enabled between events", links);
   send_first(8'd109, links);
-  for (int t = 110; t < 113; t++) begin
+  for (longint t = 110; t < 113; t++) begin
     send_event(8'(t), cycle + 150 * (t - 110), links, 10);
     send_hits(3, 5, cycle + 150 * (t - 110));
     send_raw(3, marker_beat(8'(t), 1), 1'b1, cycle + 150 * (t - 110));
@@ -342,14 +344,14 @@ task automatic case_disabled();
   join_hint[3] = NL'(1) << 3;
   send_hits(3, 4, cycle);
   send_marker(3, 8'd112, cycle);
-  for (int t = 113; t < 116; t++) send_event(8'(t), cycle + 20 + 150 * (t - 113), mask, 10);
+  for (longint t = 113; t < 116; t++) send_event(8'(t), cycle + 20 + 150 * (t - 113), mask, 10);
   case_end();
 endtask
 
 task automatic case_removed();
   case_begin("wrong-layer and bad hits", AllLinks, 3000, 1'b1);
   send_first(8'd119);
-  for (int t = 120; t < 124; t++) begin
+  for (longint t = 120; t < 124; t++) begin
     for (int i = 0; i < NL; i++) begin
       int n;
       n = $urandom_range(4, 12);
@@ -418,7 +420,7 @@ task automatic case_enable();
   repeat (4) @(posedge clk);
   for (int i = 0; i < NL; i++) seg_mask[i] = 1;
   send_first(8'd144);
-  for (int t = 145; t < 148; t++) send_event(8'(t), cycle + 150 * (t - 144), AllLinks, 8);
+  for (longint t = 145; t < 148; t++) send_event(8'(t), cycle + 150 * (t - 144), AllLinks, 8);
   case_end();
 endtask
 
@@ -430,7 +432,7 @@ task automatic case_backpressure();
   hold_pct = 20;
   ready_pct = 30;
   send_first(8'd149);
-  for (int t = 150; t < 160; t++) send_event(8'(t), cycle + 100 * (t - 149), AllLinks, 30);
+  for (longint t = 150; t < 160; t++) send_event(8'(t), cycle + 100 * (t - 149), AllLinks, 30);
   case_end();
 endtask
 
@@ -448,6 +450,34 @@ task automatic case_stall_timeout();
   repeat (2000) @(posedge clk);
   force_stall = 0;
   send_event(8'd172, cycle, AllLinks, 8);
+  case_end();
+endtask
+
+// Four-link build: every recovery on a small scale
+task automatic case_small();
+  case_begin("older, newer, malformed and late markers", AllLinks, 600);
+  send_first(8'd9);
+  send_event(8'd10, cycle, AllLinks, 10);
+  send_event(8'd11, cycle + 150, NL'(4'b1011), 10);
+  send_hits(2, 3, cycle + 150);
+  send_marker(2, 8'd10, cycle + 150);
+  send_event(8'd12, cycle + 300, AllLinks, 10);
+  send_event(8'd13, cycle + 450, NL'(4'b0111), 10);
+  send_hits(3, 4, cycle + 450);
+  send_event(8'd14, cycle + 600, AllLinks, 10);
+  for (int i = 0; i < 4; i++) begin
+    send_hits(i, 5, cycle + 750);
+    send_marker(i, 8'd15, cycle + 750, i == 1);
+  end
+  send_event(8'd16, cycle + 900, NL'(4'b1101), 10);
+  late_hint[6] = NL'(4'b0010);
+  wait_records(7);
+  send_hits(1, 5, cycle);
+  send_marker(1, 8'd16, cycle);
+  send_hits(1, 3, cycle);
+  send_marker(1, 8'd17, cycle);
+  send_event(8'd17, cycle + 20, NL'(4'b1101), 10);
+  send_event(8'd18, cycle + 200, AllLinks, 10);
   case_end();
 endtask
 
@@ -499,7 +529,7 @@ task automatic case_throughput();
   ready_pct = 100;
   repeat (90) @(posedge clk);
   send_first(8'd159);
-  for (int t = 160; t < 190; t++) begin
+  for (longint t = 160; t < 190; t++) begin
     for (int i = 0; i < NL; i++) begin
       send_hits(i, 58 + ((i < 4) ? 1 : 0), cycle + 240 * (t - 159));
       send_marker(i, 8'(t), cycle + 240 * (t - 159));
@@ -519,7 +549,7 @@ task automatic case_throughput();
   end
   if (n > 1) begin
     $display("  %0d events, mean period %0d cycles, end of event %0d cycles after the last marker (max %0d)",
-             n, period_sum / (n - 1), latency_sum / (n - 1), latency_max);
+             n, period_sum / (longint'(n) - 1), latency_sum / (longint'(n) - 1), latency_max);
   end
   for (int i = 0; i < NL; i++) begin
     if (drops[i] != 0) begin
@@ -527,7 +557,7 @@ task automatic case_throughput();
       errors++;
     end
   end
-  if ((n > 1) && (period_sum / (n - 1) > 240)) begin
+  if ((n > 1) && (period_sum / (longint'(n) - 1) > 240)) begin
     $display("ERROR: %s: events leave slower than they arrive", case_name);
     errors++;
   end
@@ -535,6 +565,8 @@ task automatic case_throughput();
 endtask
 
 initial begin
+  done = 1'b0;
+  error_count = 0;
   cycle = 0;
   errors = 0;
   case_count = 0;
@@ -561,33 +593,35 @@ initial begin
     lossflag[i] = 0;
   end
   repeat (5) @(posedge clk);
+  wait (start);
 
-  case_normal();
-  case_zipper();
-  case_newer();
-  case_older();
-  case_jump();
-  case_malformed();
-  case_timeout();
-  case_after_next();
-  case_overflow();
-  case_reset();
-  case_disabled();
-  case_removed();
-  case_cap();
-  case_enable();
-  case_backpressure();
-  case_stall_timeout();
-  case_random(1);
-  case_random(2);
-  case_random(3);
-  case_throughput();
-
-  if (errors == 0) begin
-    $display("TEST PASSED: %0d cases", case_count);
-    $finish;
+  if (NL == 12) begin
+    case_normal();
+    case_zipper();
+    case_newer();
+    case_older();
+    case_jump();
+    case_malformed();
+    case_timeout();
+    case_after_next();
+    case_overflow();
+    case_reset();
+    case_disabled();
+    case_removed();
+    case_cap();
+    case_enable();
+    case_backpressure();
+    case_stall_timeout();
+    case_random(1);
+    case_random(2);
+    case_random(3);
+    case_throughput();
   end else begin
-    $display("TEST FAILED: %0d errors", errors);
-    $fatal(1, "ingress unit test failed");
+    case_small();
+    case_random(4);
+    case_random(5);
   end
+
+  error_count = errors;
+  done = 1'b1;
 end
