@@ -27,6 +27,12 @@ ifneq ($(filter hough scan,$(UNIT_NAME)),)
 export VERILOG_TOP_PARAMS = NUM_COLS 8
 endif
 
+# The two configuration banks are read whole every cycle, so they stay flops.
+# The flow's memory guard counts them as one 2 x 3565 array.
+ifeq ($(UNIT_NAME),cfg)
+export SYNTH_MEMORY_MAX_BITS = 8192
+endif
+
 # RAM macros behind otf_ram_1r1w and otf_ram_sp
 OTF_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 fakeram7_128x64 fakeram_256x128
 export ADDITIONAL_LEFS = $(foreach m,$(OTF_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
