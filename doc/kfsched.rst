@@ -373,11 +373,11 @@ free entries, and the entries not yet promised plus the candidates still to comm
      - Depth
      - Result
    * - ``one_entry`` (bounded check)
-     - 32
-     - No failure. A separate run reached depth 40 without failure.
+     - 40
+     - No failure
    * - ``two_entries`` (bounded check)
-     - 24
-     - No failure. A separate run reached depth 28 without failure.
+     - 32
+     - No failure
    * - ``cover``
      - 26
      - A track after a filtered candidate at step 15, and an entry reused by a third candidate at step 23

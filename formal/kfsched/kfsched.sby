@@ -5,9 +5,9 @@ cover small
 
 [options]
 one_entry: mode bmc
-one_entry: depth 32
+one_entry: depth 40
 two_entries: mode bmc
-two_entries: depth 24
+two_entries: depth 32
 cover: mode cover
 cover: depth 26
 multiclock off
