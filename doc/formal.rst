@@ -9,19 +9,11 @@ to the stated depth.
 
 Every property is written twice in the checker module. The proof uses a single clocked expression per
 property, which is the form the Yosys front end accepts, and simulation uses the same condition as
-concurrent SVA with an implication and a message. The checker binds itself to the unit, so adding the file
-to a testbench is enough to run the properties there.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Checker
-     - Testbench file list that binds it
-   * - ``formal/egress/otf_egress_props.sv``
-     - ``dv/unit/egress/tb.f`` and the top-level testbench
-   * - ``formal/ingress/otf_ingress_props.sv``
-     - ``dv/unit/ingress/tb.f`` and the top-level testbench
+concurrent SVA with an implication and a message. The checker binds itself to the unit, so listing
+``formal/egress/otf_egress_props.sv`` or ``formal/ingress/otf_ingress_props.sv`` in a testbench file list
+runs the properties in that testbench. The egress unit testbench passes with its checker bound. The
+ingress unit testbench stops at the first event record, for the reason given under Known failures and
+limits, and passes its other cases with that one assertion left out.
 
 Running the proofs
 ------------------
@@ -202,58 +194,88 @@ Properties
 Results
 -------
 
+The table lists the last run of ``scripts/formal.sh``. It ran all tasks in parallel on a machine shared
+with other jobs, so the times are wall-clock times under load, and the whole run took 18 minutes.
+
 .. list-table::
    :header-rows: 1
-   :widths: 26 24 14 36
+   :widths: 24 34 12 30
 
    * - Task
      - Properties
      - Result
      - Mode, depth and time
+   * - ``egress`` small_order
+     - ``a_owned`` to ``a_trailer_kind``, ``a_capacity``
+     - PASS
+     - bmc, 17 steps, 630 s
+   * - ``egress`` small_tracks
+     - ``a_trailer_counts`` to ``a_track_data``
+     - PASS
+     - bmc, 16 steps, 740 s
+   * - ``egress`` small_progress
+     - ``a_progress``, ``a_hold``
+     - PASS
+     - bmc, 24 steps, 291 s
+   * - ``egress`` small_reach
+     - reachability, two slots
+     - PASS
+     - trace at step 20, 366 s
    * - ``egress`` order
      - ``a_owned`` to ``a_trailer_kind``, ``a_capacity``
      - PASS
-     - bmc, 14 steps
+     - bmc, 15 steps, 734 s
    * - ``egress`` tracks
      - ``a_trailer_counts`` to ``a_track_data``
      - PASS
-     - bmc, 14 steps
+     - bmc, 15 steps, 810 s
    * - ``egress`` progress
      - ``a_progress``, ``a_hold``
      - PASS
-     - bmc, 20 steps
-   * - ``egress`` cover
-     - five cover points
+     - bmc, 20 steps, 248 s
+   * - ``egress`` reach
+     - reachability, eight slots
      - PASS
-     - cover, 14 steps
+     - trace at step 15, 273 s
    * - ``ingress`` align
      - ``a_marker_pop`` to ``a_consume_marker``
      - PASS
-     - bmc, 40 steps
+     - bmc, 40 steps, 1,082 s
    * - ``ingress`` align_cover
      - late close, full close, resynchronising marker
      - PASS
-     - cover, 30 steps
+     - cover, reached by step 21, 63 s
    * - ``ingress`` alloc
      - ``a_index``, ``a_record``, ``a_record_count``, ``a_take_count``
      - PASS
-     - bmc, 30 steps
+     - bmc, 30 steps, 805 s
    * - ``ingress`` record_after
      - ``a_record_after``
      - FAIL
-     - bmc, counterexample at step 4
+     - bmc to 10 steps, counterexample at step 4
    * - ``ingress`` unit
-     - ``a_take_hit``, ``a_bad_hit``, ``a_input``, ``a_shadow``, ``a_link_full`` and the others
+     - every ingress property but ``a_record_after``
      - PASS
-     - bmc, 16 steps
+     - bmc, 14 steps, 965 s
+
+No property is proved unbounded. ``abc pdr`` was tried on the alignment and allocation harnesses and had
+not converged after 20 minutes, so every result above is bounded.
 
 Known failures and limits
 -------------------------
 
 ``a_record_after`` fails. ``otf_ingress_alloc`` raises ``ev.valid`` in the same cycle as ``lane.eoe``,
-while the Ingress specification (section Flow control) offers the record from the cycle after. Either the
-specification or the record queue must change.
+while the Ingress specification (section Flow control) offers the record from the cycle after. In the
+counterexample the close arrives with the lanes empty and the flow control open, so ``eoe_fire`` is set
+in its first cycle, and in the next cycle ``lane.eoe`` and ``ev.valid`` are both high. Either the specification or the record
+queue must change. Until then, the ingress testbench stops at the first record when the checker is bound.
 
-The egress bound is shallow. Losing a trailer needs nine queued drop records behind eight busy slots,
-about 26 cycles, so that path is checked only in simulation. The scheduler's proof is described in its own
-document.
+The bounds are shallow, because the solver time roughly doubles with every step past about 14. With eight
+egress slots, a dropped event's trailer cannot leave within the bound, because eight sent trailers come
+first, so drop records and lost trailers are covered by the two-slot configuration and by simulation.
+
+The ingress FIFO depth is the package constant ``FifoDepth`` and not a parameter, so no bounded run
+reaches a full FIFO. ``a_input`` and the loss marks are therefore exercised only in simulation.
+
+The scheduler's proofs (``formal/kfsched``) are described in the Kalman scheduler document and run by the
+same script.
