@@ -117,6 +117,7 @@ module otf_ingress_align
   assign all_waiting = &(waiting | ~mask_q);
   assign all_parked = &(parked | ~mask_q);
   assign open_now = (state == StIdle) && enable_ok && (|(mask_q & running & head_valid));
+
   // Past the timeout, a link whose FIFO runs dry before its marker is late
   assign late_now = (expired || timer_fire) ? (mask_q & ~parked & fifo_empty) : '0;
   assign trigger = (state == StOpen) &&
