@@ -29,8 +29,9 @@ elaborated or returns no result counts as failed, and so does a missing tool. A 
 every cover statement is reached.
 
 Bounded runs use ``abc bmc3``. A bound of *k* steps means that every input sequence of *k* clock cycles,
-the first of which is the reset cycle, was checked. Cover tasks use ``smtbmc`` with yices and show that the harness reaches
-the interesting cases, so that a bounded pass is not vacuous.
+the first of which is the reset cycle, was checked. Cover and reachability tasks show that the harness
+reaches the interesting cases within the bound, so that a bounded pass is not vacuous. The ingress cover
+task uses ``smtbmc`` with yices. The egress reachability tasks are described with the egress properties.
 
 Egress
 ------
@@ -55,11 +56,12 @@ eight sent trailers come first. The environment obeys the slot and retirement co
 * an accepted retirement carries a track word with ``is_trailer`` = 0 and its own candidate id;
 * ``out_tready`` is free in every cycle.
 
-Two reductions keep the proof small, and neither hides a failure. The region RAMs are replaced by a model
+Two reductions keep the proof small. The region RAMs are replaced by a model
 (``otf_ram_1r1w_abstract.sv``) that stores only the four lowest words and returns a free value for any
-other address. The checker compares a slice of every output word (the word type, the tag or candidate id,
-both counts, ``FlagDropped`` and the lowest byte). The data path handles every bit alike, and the bits left
-out drop out of the cone of influence.
+other address, which only adds behaviour. The checker compares a slice of every output word (the word
+type, the tag or candidate id, both counts, ``FlagDropped`` and the lowest byte), so the other bits drop
+out of the cone of influence. The data path handles every bit alike, but a fault confined to an unchecked
+bit is left to simulation, where the checker compares whole words.
 
 Properties
 ~~~~~~~~~~
@@ -111,7 +113,7 @@ This is exact because ``start_ready`` stays low until the drop has been reported
      - The checker never holds more events than its depth (16 in the proof, 1,024 in simulation)
 
 The slack of ``a_progress`` was lowered to find the tightest bound. With eight slots the property fails at
-*n* + 5 (an event with no tracks, trailer out after seven cycles) and holds at *n* + 6 to depth 20. The
+*n* + 5 (on an event with no tracks) and holds at *n* + 6 to depth 20. The
 checker keeps *n* + 10.
 
 Each configuration also has a reachability task. It asserts that the listed cases have not all occurred
@@ -127,8 +129,8 @@ Harnesses
 ~~~~~~~~~
 
 Ingress needs more than 20 cycles from reset to its first close (start-up, the FIFO read and the vote),
-which is beyond the depth that a bounded run of the whole unit reaches. Its properties are
-therefore proved on three harnesses, each at four links:
+which is beyond the depth that a bounded run of the whole unit reaches. Its properties are therefore
+checked on three harnesses, each at four links:
 
 ``otf_ingress_align_formal``
     The link heads, the zippers and ``otf_ingress_align`` without the FIFOs. Each head is a free beat that
@@ -138,14 +140,15 @@ therefore proved on three harnesses, each at four links:
 
 ``otf_ingress_alloc_formal``
     ``otf_ingress_alloc`` with free staged hits that hold until popped, a close that holds until its end of
-    event, free flow control and a scan that releases only a busy buffer.
+    event, free flow control and a scan that releases only a busy buffer. Staged hits may also arrive
+    during a close, which the zipper never does, so a popped hit counts as taken in the cycle in which it
+    is issued.
 
 ``otf_ingress_formal``
     The whole unit with free link beats, the same configuration constants and any ``blk_layer``. The link
-    FIFO RAMs use the abstract model with 32 stored words, which the bound never exceeds.
-
-The FIFO depth is a package constant (256) and not a parameter, so a full FIFO cannot be reached by a
-bounded run. The discard rule is checked in simulation only.
+    FIFO RAMs use the abstract model with 32 stored words, which the bound never exceeds. The bound covers
+    start-up and the beats through the FIFOs and link heads but no close, so the event properties rest on
+    the other two harnesses.
 
 Properties
 ~~~~~~~~~~
