@@ -6,7 +6,6 @@ set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=$root/build/formal
 limit=${FORMAL_TIMEOUT:-1800}
-export TMPDIR=/tmp
 
 mkdir -p "$build"
 
