@@ -180,6 +180,16 @@ module otf_egress_props
     end
   end
 
+  // Reachability
+  c_sent_trailer :
+  cover property (@(posedge clk) rst_n && trailer_out && !head_drop && (head_accepted >= 2));
+  c_drop_trailer :
+  cover property (@(posedge clk) rst_n && trailer_out && head_drop);
+  c_regrant :
+  cover property (@(posedge clk) rst_n && grant && slot_live_q[start_slot]);
+  c_lost :
+  cover property (@(posedge clk) rst_n && event_drop && trailer_lost);
+
 `ifdef FORMAL
   logic wait_q;
   logic [OutW-1:0] wait_data_q;
@@ -198,16 +208,6 @@ module otf_egress_props
     wait_data_q <= out_tdata;
     wait_last_q <= out_tlast;
   end
-
-  // Reachability
-  c_sent_trailer :
-  cover property (@(posedge clk) rst_n && trailer_out && !head_drop && (head_accepted >= 2));
-  c_drop_trailer :
-  cover property (@(posedge clk) rst_n && trailer_out && head_drop);
-  c_regrant :
-  cover property (@(posedge clk) rst_n && grant && slot_live_q[start_slot]);
-  c_lost :
-  cover property (@(posedge clk) rst_n && event_drop && trailer_lost);
 
   logic owned_free_ok;
   logic drop_blocked_ok;
