@@ -20,7 +20,7 @@ Transfers
 Every access has exactly one wait state. ``pready`` is low in the first cycle of the access phase and high in
 the second, in which ``prdata`` and ``pslverr`` are valid. A write takes effect at the clock edge that ends the
 first access-phase cycle, so an access that starts after the write completes sees it. Read data is sampled at
-the edge that ends the setup cycle.
+that same edge.
 
 A GEO_CMD read command (value 2) holds ``pready`` low until the geometry unit returns the entry, which is then
 in GEO_DATA0 to GEO_DATA3 when the access completes.

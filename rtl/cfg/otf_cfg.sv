@@ -51,7 +51,7 @@ module otf_cfg #(
   logic access_write;
   logic geo_read;
   logic err_q;
-  logic [31:0] local_rdata_q;
+  logic [31:0] local_rdata;
   logic [31:0] shadow_rdata;
   logic [31:0] counter_rdata;
 
@@ -73,7 +73,7 @@ module otf_cfg #(
   logic unused_pprot;
   assign unused_pprot = ^pprot;
 
-  // Decode the address in the setup cycle
+  // Decode the address in the setup cycle, read in the access cycle
   // A transfer held in its access phase through presetn is taken as a new one
   assign setup = (state_q == ApbIdle) && psel && apb_rst_done;
   assign dec = decode(paddr);
@@ -107,17 +107,21 @@ module otf_cfg #(
       dec_q <= dec;
       decode_err_q <= decode_err;
       write_q <= pwrite;
-      unique case (dec.kind)
-        AddrId: local_rdata_q <= IdValue;
-        AddrCtrl: local_rdata_q <= 32'(enable_q);
-        AddrStatus: local_rdata_q <= status;
-        AddrBuild: local_rdata_q <= build;
-        AddrBlockLayer: local_rdata_q <= 32'(blk_layer_q[dec.index[GeomBlockW-1:0]]);
-        AddrGeoAddr: local_rdata_q <= 32'(geo_addr_q);
-        AddrGeoData: local_rdata_q <= geo_data_q[dec.index[1:0]];
-        default: local_rdata_q <= '0;
-      endcase
     end
+  end
+
+  // Registers of this module, read in the access cycle
+  always_comb begin
+    unique case (dec_q.kind)
+      AddrId: local_rdata = IdValue;
+      AddrCtrl: local_rdata = 32'(enable_q);
+      AddrStatus: local_rdata = status;
+      AddrBuild: local_rdata = build;
+      AddrBlockLayer: local_rdata = 32'(blk_layer_q[dec_q.index[GeomBlockW-1:0]]);
+      AddrGeoAddr: local_rdata = 32'(geo_addr_q);
+      AddrGeoData: local_rdata = geo_data_q[dec_q.index[1:0]];
+      default: local_rdata = '0;
+    endcase
   end
 
   // Table writes need a disabled, idle data path out of reset
@@ -164,7 +168,7 @@ module otf_cfg #(
         unique case (dec_q.kind)
           AddrShadow: prdata <= shadow_rdata;
           AddrCounter: prdata <= counter_rdata;
-          default: prdata <= local_rdata_q;
+          default: prdata <= local_rdata;
         endcase
       end
     end
@@ -229,9 +233,8 @@ module otf_cfg #(
       .clk           (clk),
       .presetn       (presetn),
       .rst_n         (rst_n),
-      .sel_shadow    (access_write ? dec_q.shadow : dec.shadow),
-      .sel_index     (access_write ? dec_q.index : dec.index),
-      .sample        (setup),
+      .sel_shadow    (dec_q.shadow),
+      .sel_index     (dec_q.index),
       .rdata         (shadow_rdata),
       .write         (access_write && (dec_q.kind == AddrShadow)),
       .wdata         (pwdata),
@@ -252,8 +255,7 @@ module otf_cfg #(
       .presetn  (presetn),
       .stat     (cfg.stat),
       .clear    (clear),
-      .sel_index(dec.index[CounterIdW-1:0]),
-      .sample   (setup),
+      .sel_index(dec_q.index[CounterIdW-1:0]),
       .rdata    (counter_rdata)
   );
 

@@ -6,7 +6,6 @@ module otf_cfg_bank (
     input  logic                                              rst_n,
     input  otf_cfg_pkg::shadow_e                              sel_shadow,
     input  logic                 [otf_cfg_pkg::RegIndexW-1:0] sel_index,
-    input  logic                                              sample,
     output logic                 [                      31:0] rdata,
     input  logic                                              write,
     input  logic                 [                      31:0] wdata,
@@ -122,9 +121,7 @@ module otf_cfg_bank (
     endcase
   end
 
-  always_ff @(posedge clk) begin
-    if (sample) rdata <= read_value;
-  end
+  assign rdata = read_value;
 
   // Events in flight per bank
   always_ff @(posedge clk) begin

@@ -6,7 +6,6 @@ module otf_cfg_counters (
     input  otf_pkg::stat_t                               stat,
     input  logic                                         clear,
     input  logic           [otf_cfg_pkg::CounterIdW-1:0] sel_index,
-    input  logic                                         sample,
     output logic           [                       31:0] rdata
 );
   import otf_pkg::*;
@@ -77,8 +76,6 @@ module otf_cfg_counters (
   end
 
   // Read port
-  always_ff @(posedge clk) begin
-    if (sample) rdata <= (32'(sel_index) < NumCounters) ? count_q[sel_index] : '0;
-  end
+  assign rdata = (32'(sel_index) < NumCounters) ? count_q[sel_index] : '0;
 
 endmodule
