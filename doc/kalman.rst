@@ -734,5 +734,39 @@ float fit's standard deviation, is:
 The chi-square differences are relative, with a floor of one unit, and come mostly from the 2^-6 LSB of
 the increments. The hits of these candidates carry smearing but no scattering.
 
-Yosys elaborates the worker with no latch, combinational loop, undriven or multiply driven net. Synthesis and
-timing of the worker have not been run.
+Yosys elaborates the worker with no latch, combinational loop, undriven or multiply driven net.
+
+Timing was estimated module by module, not for the whole worker and not after placement. Each module, with
+registered inputs, was synthesised by Yosys with the flow's ABC speed script for the ASAP7 RVT slow corner,
+buffered and resized by OpenROAD (``repair_design``, ``repair_timing``) without placement, and timed by
+OpenSTA at 2,083 ps with an ideal clock. Before the repair, the registers that drive the multiplier operands
+of the gain and the update carry loads up to 320 fF, which the repair splits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Module
+     - Slack before repair
+     - Slack after repair
+   * - ``otf_kf_mul`` (27 x 27 with addend)
+     - +394 ps
+     - not run
+   * - ``otf_kf_predict``
+     - +120 ps
+     - not run
+   * - ``otf_kf_inverse``
+     - +223 ps
+     - not run
+   * - ``otf_kf_chi2``
+     - +341 ps
+     - not run
+   * - ``otf_kf_gain``
+     - -370 ps
+     - +8 ps
+   * - ``otf_kf_apply``
+     - -126 ps
+     - +5 ps
+
+The gain and the update therefore have almost no margin left for wires, and layout may need the operand
+registers duplicated or a further pipeline stage.
