@@ -25,6 +25,10 @@ Parameters and ports
      - 12
      - Links, two per layer. The unit serves ``NUM_LINKS``/2 lanes and drives the other lanes of ``lane``
        with zeros.
+   * - ``FIFO_DEPTH``
+     - 256
+     - Beats per link FIFO, a power of two. Only reduced formal harnesses change it, and the figures
+       below are for the default.
 
 .. list-table::
    :header-rows: 1

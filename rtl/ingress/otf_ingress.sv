@@ -4,7 +4,8 @@ module otf_ingress
   import otf_pkg::*;
   import otf_ingress_pkg::*;
 #(
-    parameter int unsigned NUM_LINKS = 12
+    parameter int unsigned NUM_LINKS  = 12,
+    parameter int unsigned FIFO_DEPTH = FifoDepth
 ) (
     input  logic                                              clk,
     input  logic                                              rst_n,
@@ -100,7 +101,8 @@ module otf_ingress
   // Link FIFOs and heads
   for (genvar i = 0; i < NUM_LINKS; i++) begin : g_link
     otf_ingress_fifo #(
-        .LAYER(i / 2)
+        .LAYER(i / 2),
+        .DEPTH(FIFO_DEPTH)
     ) u_fifo (
         .clk       (clk),
         .blk_layer (blk_layer_q),

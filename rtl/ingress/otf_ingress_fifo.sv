@@ -3,7 +3,8 @@
 module otf_ingress_fifo
   import otf_ingress_pkg::*;
 #(
-    parameter int unsigned LAYER = 0
+    parameter int unsigned LAYER = 0,
+    parameter int unsigned DEPTH = FifoDepth
 ) (
     input  logic                                                       clk,
     input  logic                                                       rst_n,
@@ -19,14 +20,15 @@ module otf_ingress_fifo
     input  logic                                                       pop
 );
 
-  localparam int unsigned AddrW = $clog2(FifoDepth);
+  localparam int unsigned AddrW = $clog2(DEPTH);
+  localparam int unsigned PtrW = AddrW + 1;
   localparam int unsigned EntryW = $bits(fifo_entry_t);
   localparam int unsigned CountW = $clog2(HeadDepth + 1);
   localparam int unsigned SlotW = $clog2(HeadDepth);
 
-  logic [FifoPtrW-1:0] wr_ptr;
-  logic [FifoPtrW-1:0] rd_ptr;
-  logic [FifoPtrW-1:0] occupancy;
+  logic [PtrW-1:0] wr_ptr;
+  logic [PtrW-1:0] rd_ptr;
+  logic [PtrW-1:0] occupancy;
   logic lost;
   logic pop_q;
   logic write;
@@ -78,8 +80,7 @@ module otf_ingress_fifo
       );
 
   // Admit a hit below the reserve, a marker while any entry is free
-  assign room = wr_last ? (occupancy < FifoPtrW'(FifoDepth))
-                        : (occupancy < FifoPtrW'(FifoDepth - FifoReserve));
+  assign room = wr_last ? (occupancy < PtrW'(DEPTH)) : (occupancy < PtrW'(DEPTH - FifoReserve));
   assign write = wr_valid && !clear && room;
   assign full_drop = wr_valid && !clear && !room;
 
@@ -101,13 +102,13 @@ module otf_ingress_fifo
       occupancy <= '0;
       pop_q     <= 1'b0;
     end else begin
-      occupancy <= occupancy + FifoPtrW'(write) - FifoPtrW'(pop_q);
+      occupancy <= occupancy + PtrW'(write) - PtrW'(pop_q);
       pop_q     <= pop;
     end
   end
 
   otf_ram_1r1w #(
-      .Depth(FifoDepth),
+      .Depth(DEPTH),
       .Width(EntryW)
   ) u_ram (
       .clk  (clk),
@@ -127,7 +128,7 @@ module otf_ingress_fifo
       rd_ptr       <= '0;
       read_pending <= 1'b0;
     end else begin
-      rd_ptr       <= rd_ptr + FifoPtrW'(read);
+      rd_ptr       <= rd_ptr + PtrW'(read);
       read_pending <= read;
     end
   end

@@ -2,21 +2,24 @@
 
 module otf_ingress_fifo_checks
   import otf_ingress_pkg::*;
-(
-    input logic                clk,
-    input logic                rst_n,
-    input logic                clear,
-    input logic                wr_valid,
-    input logic                wr_last,
-    input logic                write,
-    input logic                full_drop,
-    input logic [FifoPtrW-1:0] occupancy,
-    input logic [FifoPtrW-1:0] wr_ptr,
-    input logic [FifoPtrW-1:0] rd_ptr,
-    input logic [         1:0] head_count,
-    input logic                read_pending,
-    input logic                head_valid,
-    input logic                pop
+#(
+    parameter  int unsigned DEPTH = FifoDepth,
+    localparam int unsigned PtrW  = $clog2(DEPTH) + 1
+) (
+    input logic            clk,
+    input logic            rst_n,
+    input logic            clear,
+    input logic            wr_valid,
+    input logic            wr_last,
+    input logic            write,
+    input logic            full_drop,
+    input logic [PtrW-1:0] occupancy,
+    input logic [PtrW-1:0] wr_ptr,
+    input logic [PtrW-1:0] rd_ptr,
+    input logic [     1:0] head_count,
+    input logic            read_pending,
+    input logic            head_valid,
+    input logic            pop
 );
 
   // Every beat is written or counted, never held
@@ -25,14 +28,14 @@ module otf_ingress_fifo_checks
 
   // Hits stay out of the reserved entries
   assert property (@(posedge clk) disable iff (!rst_n)
-      (write && !wr_last) |-> (occupancy < FifoPtrW'(FifoDepth - FifoReserve)))
+      (write && !wr_last) |-> (occupancy < PtrW'(DEPTH - FifoReserve)))
   else $error("ingress fifo: hit written into a reserved entry");
 
-  assert property (@(posedge clk) disable iff (!rst_n) occupancy <= FifoPtrW'(FifoDepth))
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy <= PtrW'(DEPTH))
   else $error("ingress fifo: occupancy %0d above depth", occupancy);
 
   // Reads stay behind writes, heads within their registers
-  assert property (@(posedge clk) disable iff (!rst_n) (wr_ptr - rd_ptr) <= FifoPtrW'(FifoDepth))
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_ptr - rd_ptr) <= PtrW'(DEPTH))
   else $error("ingress fifo: read pointer passed the write pointer");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -48,7 +51,9 @@ module otf_ingress_fifo_checks
 endmodule
 
 `ifndef SYNTHESIS
-bind otf_ingress_fifo otf_ingress_fifo_checks u_checks (
+bind otf_ingress_fifo otf_ingress_fifo_checks #(
+    .DEPTH(DEPTH)
+) u_checks (
     .clk         (clk),
     .rst_n       (rst_n),
     .clear       (clear),

@@ -5,7 +5,6 @@ package otf_ingress_pkg;
   // Link FIFO
   localparam int unsigned FifoDepth = 256;
   localparam int unsigned FifoReserve = 4;
-  localparam int unsigned FifoPtrW = $clog2(FifoDepth) + 1;
   localparam int unsigned HeadDepth = 3;
 
   // Start-up and timeout
