@@ -62,9 +62,6 @@ Parameters and ports
    * - ``track``
      - ``otf_track_if.src``
      - Fitted tracks toward select
-   * - ``stat``
-     - ``otf_pkg::stat_t``
-     - ``sat_track`` pulses once per track that leaves with ``state.sat`` set, the other fields are zero
    * - ``idle``
      - output
      - High when no candidate is held, staged or in a pipeline

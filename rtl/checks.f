@@ -8,6 +8,7 @@ rtl/hough/otf_hough_fifo_chk.sv
 rtl/ingress/otf_ingress_checks.sv
 rtl/ingress/otf_ingress_fifo_checks.sv
 rtl/kfsched/otf_kfsched_checks.sv
+rtl/kfsched/otf_kfsched_fifo_checks.sv
 rtl/kfsched/otf_kfsched_lane_checks.sv
 rtl/kfupd/otf_kfupd_checks.sv
 rtl/scan/otf_scan_chk.sv

@@ -24,7 +24,6 @@ module otf_kfsched_formal
   otf_cand_if cand_if ();
   otf_kf_if kf_if[NUM_WORKERS] ();
   otf_track_if track_if ();
-  otf_pkg::stat_t stat;
   logic idle;
   logic in_cand_q;
   logic started_q;
@@ -51,7 +50,6 @@ module otf_kfsched_formal
       .cand (cand_if),
       .kf   (kf_if),
       .track(track_if),
-      .stat (stat),
       .idle (idle)
   );
 

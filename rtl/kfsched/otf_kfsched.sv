@@ -21,8 +21,7 @@ module otf_kfsched
     otf_kf_if.sched  kf   [NUM_WORKERS],
     otf_track_if.src track,
 
-    output otf_pkg::stat_t stat,
-    output logic           idle
+    output logic idle
 );
 
   localparam int unsigned LaneW = (NUM_WORKERS > 1) ? $clog2(NUM_WORKERS) : 1;
@@ -113,12 +112,6 @@ module otf_kfsched
       .release_lane (release_lane),
       .idle         (out_idle)
   );
-
-  // Saturated tracks
-  always_comb begin
-    stat = '0;
-    stat.sat_track = track.valid && track.ready && track.trk.state.sat;
-  end
 
   assign idle = admit_idle && (&lane_idle) && out_idle;
 

@@ -73,7 +73,6 @@ module otf_top #(
   stat_t ingress_stat;
   stat_t hough_stat;
   stat_t scan_stat;
-  stat_t sched_stat;
   stat_t select_stat;
   stat_t egress_stat;
 
@@ -136,7 +135,7 @@ module otf_top #(
       .geotab      (geotab_if)
   );
 
-  assign cfg_if.stat = ingress_stat | hough_stat | scan_stat | sched_stat | select_stat | egress_stat;
+  assign cfg_if.stat = ingress_stat | hough_stat | scan_stat | select_stat | egress_stat;
   assign cfg_if.dp_idle = ingress_idle && geom_idle && hough_idle && scan_idle && sched_idle && egress_idle;
 
   // Front end
@@ -204,9 +203,13 @@ module otf_top #(
 
   // Kalman path
   otf_kfsched #(
-      .NUM_WORKERS(NUM_WORKERS),
-      .NUM_ENTRIES(NUM_ENTRIES),
-      .NUM_EVENTS (NUM_EVENTS)
+      .NUM_WORKERS   (NUM_WORKERS),
+      .NUM_ENTRIES   (NUM_ENTRIES),
+      .NUM_EVENTS    (NUM_EVENTS),
+      .WORKER_LATENCY(otf_kf_pkg::KfLatency),
+      .NUM_COLS      (NUM_COLS),
+      .NUM_ROWS      (NUM_ROWS),
+      .FIT_D0        (FIT_D0)
   ) u_kfsched (
       .clk  (clk),
       .rst_n(dp_rst_n[LeafSched]),
@@ -214,7 +217,6 @@ module otf_top #(
       .cand (cand_if),
       .kf   (kf_if),
       .track(track_if),
-      .stat (sched_stat),
       .idle (sched_idle)
   );
 

@@ -27,7 +27,6 @@ module tb_kfsched;
   otf_cand_if cand_if ();
   otf_kf_if kf_if[Workers] ();
   otf_track_if track_if ();
-  otf_pkg::stat_t stat;
   logic idle;
 
   otf_kfsched #(
@@ -42,7 +41,6 @@ module tb_kfsched;
       .cand (cand_if),
       .kf   (kf_if),
       .track(track_if),
-      .stat (stat),
       .idle (idle)
   );
 
