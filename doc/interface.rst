@@ -418,8 +418,8 @@ Requests that meet
    * - Geometry table or BLOCK_LAYER write while enabled or busy
      - PSLVERR, nothing written.
    * - CTRL.ENABLE cleared in mid-event
-     - The event completes. No new event opens until ENABLE is set again. Beats keep arriving and fill the
-       link FIFOs, which then discard hits as on overflow.
+     - The event completes. No new event opens until ENABLE is set again, and until then every link behaves
+       as disabled, so its beats are discarded on arrival without being counted.
    * - CLEAR_COUNTERS in the cycle of a counter increment
      - The counter reads 0 afterwards. The increment is lost.
    * - Two hits of one event in one bin layer
