@@ -242,8 +242,9 @@ value loaded into both banks at power-on.
      - CHI2_CUT_RZ
      - 13:0
      - SH
-     - 0x0800
-     - Largest r-z chi-square kept, LSB 2^-6 (32.0)
+     - 0x1000
+     - Largest r-z chi-square kept, LSB 2^-6 (64.0). The default is looser than the r-phi cut because
+       the MS_Z tables are computed at eta = 0 and the zT seed prior adds to the chi-square of steep tracks.
    * - 0x228
      - QOPT_CUT
      - 15:0

@@ -221,7 +221,7 @@ package otf_cfg_pkg;
     bank.bend_tol = 3'd2;
     bank.majority = 3'd5;
     bank.chi2_cut_rphi = 14'h0800;
-    bank.chi2_cut_rz = 14'h0800;
+    bank.chi2_cut_rz = 14'h1000;
     bank.qopt_cut = 16'h5555;
     bank.overlap_band = 20'h00B61;
     for (int p = 0; p < KfParMax; p++) bank.seed_cov[p] = SeedCovDefault;

@@ -69,7 +69,7 @@ SHADOWS = {
     BEND_TOL: ("bend_tol", 3, 2),
     MAJORITY: ("majority", 3, 5),
     CHI2_CUT_RPHI: ("chi2_cut_rphi", 14, 0x0800),
-    CHI2_CUT_RZ: ("chi2_cut_rz", 14, 0x0800),
+    CHI2_CUT_RZ: ("chi2_cut_rz", 14, 0x1000),
     QOPT_CUT: ("qopt_cut", 16, 0x5555),
     OVERLAP_BAND: ("overlap_band", 20, 0x00B61),
 }
