@@ -19,9 +19,9 @@ reach: mode bmc
 reach: depth 16
 reach: expect fail
 small_order: mode bmc
-small_order: depth 17
+small_order: depth 20
 small_tracks: mode bmc
-small_tracks: depth 16
+small_tracks: depth 17
 small_progress: mode bmc
 small_progress: depth 24
 small_reach: mode bmc
