@@ -381,8 +381,9 @@ wait state the access completes at edge *k* + 5.
        before the first event is accepted. An APB access that needs the data path (GEO_CMD) while ``rst_n``
        is in effect completes with PSLVERR.
    * - ``presetn`` alone
-     - Registers, shadows and counters return to their reset values. The data path keeps running on the
-       active banks it holds, so events in flight are not disturbed. CTRL.ENABLE returns to 0, which takes
+     - Registers, shadows and counters return to their reset values. The active banks, BLOCK_LAYER and the
+       geometry table keep their contents, and the data path keeps running on them, so events in flight are
+       not disturbed. CTRL.ENABLE returns to 0, which takes
        effect at the next event boundary.
    * - Both together
      - Power-on reset. The active banks are loaded with the register reset values.

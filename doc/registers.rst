@@ -152,8 +152,8 @@ value loaded into both banks at power-on.
      - 27:16
      - RO
      - 0
-     - Links that missed the marker timeout of the latest event that timed out. Not built in this release,
-       reads 0
+     - Links that missed the marker timeout of the latest event that timed out, updated when that event's
+       record leaves ingress
    * - 0x00C
      - BUILD.FIT_D0
      - 0

@@ -68,6 +68,7 @@ module otf_cfg #(
   logic active_bank;
   logic [31:0] status;
   logic [31:0] build;
+  logic [NumLinks-1:0] late_links_q;
 
   // The protection attributes carry no meaning for this block
   logic unused_pprot;
@@ -91,7 +92,7 @@ module otf_cfg #(
 
   assign status = {
     4'b0,
-    NumLinks'(0),
+    late_links_q,
     11'b0,
     !dp_rst_done,
     cfg.dp_idle,
@@ -186,6 +187,15 @@ module otf_cfg #(
       enable_q <= 1'b0;
     end else if (access_write && (dec_q.kind == AddrCtrl) && pstrb[0]) begin
       enable_q <= pwdata[0];
+    end
+  end
+
+  // Late links of the latest timed-out event
+  always_ff @(posedge clk) begin
+    if (!presetn) begin
+      late_links_q <= '0;
+    end else if (cfg.late_valid && (|cfg.late_links)) begin
+      late_links_q <= cfg.late_links;
     end
   end
 

@@ -10,7 +10,9 @@ interface otf_cfg_if;
 
   logic dp_idle;
   stat_t stat;
+  logic late_valid;
+  logic [NumLinks-1:0] late_links;
 
-  modport cfg(output enable, active_bank, bank, blk_layer, input dp_idle, stat);
+  modport cfg(output enable, active_bank, bank, blk_layer, input dp_idle, stat, late_valid, late_links);
   modport unit(input enable, active_bank, bank, blk_layer);
 endinterface

@@ -136,6 +136,8 @@ module otf_top #(
   );
 
   assign cfg_if.stat = ingress_stat | hough_stat | scan_stat | select_stat | egress_stat;
+  assign cfg_if.late_valid = event_if.valid && event_if.ready;
+  assign cfg_if.late_links = event_if.rec.late_links;
   assign cfg_if.dp_idle = ingress_idle && geom_idle && hough_idle && scan_idle && sched_idle && egress_idle;
 
   // Front end
@@ -242,7 +244,11 @@ module otf_top #(
   end
 
   // Select and egress
-  otf_select u_select (
+  otf_select #(
+      .NUM_COLS(NUM_COLS),
+      .NUM_ROWS(NUM_ROWS),
+      .FIT_D0  (FIT_D0)
+  ) u_select (
       .clk  (clk),
       .rst_n(dp_rst_n[LeafSelect]),
       .cfg  (cfg_if),

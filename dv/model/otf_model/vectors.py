@@ -257,7 +257,7 @@ class _Writer:
         if self.drained:
             status = (regs.STATUS_ENABLED if self.model.enabled else 0) | regs.STATUS_DP_IDLE
             status |= self.model.active << regs.STATUS_ACTIVE_BANK_BIT
-            # spec: STATUS.LATE_LINKS is not built and reads 0
+            status |= self.model.late_links << regs.STATUS_LATE_LINKS_BIT
             self.read(regs.STATUS, status, regs.STATUS_CHECK_MASK)
         for addr in sorted(self.written_shadows):
             self.read(addr, self.model.shadows[addr])

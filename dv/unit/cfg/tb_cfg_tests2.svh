@@ -232,6 +232,8 @@ initial begin
   int waits;
   cfg_if.stat = '0;
   cfg_if.dp_idle = 1'b1;
+  cfg_if.late_valid = 1'b0;
+  cfg_if.late_links = '0;
   geo_cmds = 0;
   load_map();
 
