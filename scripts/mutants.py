@@ -36,6 +36,8 @@ OPERATORS = [
     (r"'0", "'1"),
 ]
 
+CONSTANT = re.compile(r"(<=|=)\s*('0|'1|\d*'[bdh][0-9a-fA-F_]+)\s*;")
+ARITHMETIC = re.compile(r"[\w)\]]\s*(\+|-|\*|>>>|<<<|>>|<<|\^)\s*[\w(]")
 CONTROL_WORDS = re.compile(
     r"\b(if|case|valid|ready|state|busy|full|empty|done|count|ptr|pending|grant|free|idle|hold|last)\w*"
 )
@@ -66,7 +68,12 @@ def candidate_lines():
                     continue
                 if not any(re.search(pattern, line) for pattern, _ in OPERATORS):
                     continue
-                kind = "control" if CONTROL_WORDS.search(line) else "data"
+                if CONSTANT.search(line) or CONTROL_WORDS.search(line):
+                    kind = "control"
+                elif ARITHMETIC.search(line):
+                    kind = "data"
+                else:
+                    continue
                 lines.append((unit, kind, str(path.relative_to(ROOT)), number, line))
     return lines
 
