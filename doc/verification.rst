@@ -130,3 +130,15 @@ seed covariance of one bin width and 0.2 mrad hit errors. The refit must drop la
 is ranked by its residual against the final state normalised by V - HPH', not by the increment recorded
 during filtering. The five-parameter fit needs the same accuracy run as the four-parameter one, with d0 in
 the comparison.
+
+Mutation runs
+-------------
+
+``dv/mutants/mutants.tsv`` holds thirty deliberate test bugs: one-line faults in the RTL, each with its old
+text, its new text and the test that must catch it. ``scripts/mutants.py draw`` drew the lines once with
+``shuf`` on a fixed random source, half of them in control logic, and took each fault from a fixed list of
+operators. ``make mutants`` applies every fault to a copy of the tree under ``build/mutants/`` and runs its
+test there. The design itself is never changed. A fault is killed when its test fails, through a check or the
+testbench's cycle watchdog. A fault whose copy does not build, or whose line has changed, fails the run and
+its row must leave the table. Later draws only add rows. A unit's faults run in CI once its own tests pass,
+as listed in ``dv/mutants/enabled.txt``.
