@@ -17,10 +17,10 @@ VFLAGS := --binary --assert --timing -j $(NPROC) -Wno-fatal \
 
 UNITS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: help lint elab test unit-tests top-tests mutants mutants-draw score random model
+.PHONY: help lint elab test unit-tests top-tests mutants mutants-draw score random model formal
 
 help:
-	@echo "targets: lint elab test unit-tests top-tests mutants mutants-draw score random model unit-<name>"
+	@echo "targets: lint elab test unit-tests top-tests mutants mutants-draw score random model formal unit-<name>"
 	@echo "units: $(UNITS)"
 
 # Verilator -Wall and slang on every shipped build
@@ -79,3 +79,7 @@ random:
 
 model:
 	$(PYTHON) dv/model/test_model.py
+
+# SymbiYosys proofs at reduced sizes
+formal:
+	@bash scripts/formal.sh
