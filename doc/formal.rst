@@ -198,7 +198,7 @@ Results
 -------
 
 The table lists the last run of ``scripts/formal.sh``. It ran all tasks in parallel on a machine shared
-with other jobs, so the times are wall-clock times under load, and the whole run took 18 minutes.
+with other jobs, so the times are wall-clock times under load, and the whole run took 10 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -211,47 +211,47 @@ with other jobs, so the times are wall-clock times under load, and the whole run
    * - ``egress`` small_order
      - ``a_owned`` to ``a_trailer_kind``, ``a_capacity``
      - PASS
-     - bmc, 17 steps, 630 s
+     - bmc, 20 steps, 590 s
    * - ``egress`` small_tracks
      - ``a_trailer_counts`` to ``a_track_data``
      - PASS
-     - bmc, 16 steps, 740 s
+     - bmc, 17 steps, 451 s
    * - ``egress`` small_progress
      - ``a_progress``, ``a_hold``
      - PASS
-     - bmc, 24 steps, 291 s
+     - bmc, 24 steps, 115 s
    * - ``egress`` small_reach
      - reachability, two slots
      - PASS
-     - trace at step 20, 366 s
+     - trace at step 20, 127 s
    * - ``egress`` order
      - ``a_owned`` to ``a_trailer_kind``, ``a_capacity``
      - PASS
-     - bmc, 15 steps, 734 s
+     - bmc, 15 steps, 256 s
    * - ``egress`` tracks
      - ``a_trailer_counts`` to ``a_track_data``
      - PASS
-     - bmc, 15 steps, 810 s
+     - bmc, 15 steps, 289 s
    * - ``egress`` progress
      - ``a_progress``, ``a_hold``
      - PASS
-     - bmc, 20 steps, 248 s
+     - bmc, 20 steps, 98 s
    * - ``egress`` reach
      - reachability, eight slots
      - PASS
-     - trace at step 15, 273 s
+     - trace at step 15, 120 s
    * - ``ingress`` align
      - ``a_marker_pop`` to ``a_consume_marker``
      - PASS
-     - bmc, 40 steps, 1,082 s
+     - bmc, 40 steps, 419 s
    * - ``ingress`` align_cover
      - late close, full close, resynchronising marker
      - PASS
-     - cover, reached by step 21, 63 s
+     - cover, reached by step 21, 23 s
    * - ``ingress`` alloc
      - ``a_index``, ``a_record``, ``a_record_count``, ``a_take_count``
      - PASS
-     - bmc, 30 steps, 805 s
+     - bmc, 30 steps, 285 s
    * - ``ingress`` record_after
      - ``a_record_after``
      - FAIL
@@ -259,7 +259,7 @@ with other jobs, so the times are wall-clock times under load, and the whole run
    * - ``ingress`` unit
      - every ingress property but ``a_record_after``
      - PASS
-     - bmc, 14 steps, 965 s
+     - bmc, 14 steps, 351 s
 
 No property is proved unbounded. ``abc pdr`` was tried on the alignment and allocation harnesses and had
 not converged after 20 minutes, so every result above is bounded.
