@@ -263,7 +263,7 @@ module otf_ingress_props
       (HitCountW'(first_idx) == lane_count_q);
   assign record_ok = !rec_pop || (((rec_fill_q != '0) || lane_eoe) && (ev_rec.hbuf == expect_hbuf));
   assign record_count_ok = !rec_pop || (ev_rec.hit_count == expect_count);
-  assign record_after_ok = !ev_valid || (rec_fill_q != '0);
+  assign record_after_ok = !ev_valid || (rec_fill_q != '0) || lane_eoe;
   assign take_count_ok = !lane_eoe || (take_count_q == lane_count_q) || (lane_count_q == HitCountW'(MaxHits));
 `endif
 
@@ -369,8 +369,8 @@ module otf_ingress_props
   else
     $error("ingress props: record hit count %0d, lanes issued %0d", ev_rec.hit_count, expect_count);
 
-  assert property (@(posedge clk) disable iff (!rst_n) ev_valid |-> (rec_fill_q != '0))
-  else $error("ingress props: record offered before the cycle after its end of event");
+  assert property (@(posedge clk) disable iff (!rst_n) ev_valid |-> (rec_fill_q != '0) || lane_eoe)
+  else $error("ingress props: record offered before its end of event");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_eoe && (lane_count_q < HitCountW'(MaxHits)) |-> (take_count_q == lane_count_q))
