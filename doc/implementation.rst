@@ -137,6 +137,11 @@ without wires.
      - 10,553
      - 857
      - ``cfg_active_bank`` to ``u_align.mode``
+   * - ``otf_geom``
+     - 175,586
+     - 46,713
+     - 76
+     - ``cfg_phi_row_scale`` to ``u_lane.u_row_mul.prod_low``
    * - ``otf_hitstore``
      - 15,654
      - 12,768
@@ -164,11 +169,16 @@ without wires.
      - ``paddr`` to ``u_bank.shadow_q``
 
 The macro count is part of the cell count: 24 ``fakeregfile_128x64`` in
-``otf_ingress``, 32 ``fakeram7_128x64`` in ``otf_hitstore`` and 16
+``otf_ingress``, 16 ``fakeram_256x128`` in ``otf_geom``, 32 ``fakeram7_128x64`` in ``otf_hitstore`` and 16
 ``fakeregfile_128x64`` in ``otf_egress``. Every unit above meets 480 MHz at the
-slow corner before placement. The shortest margin is in the select stage, where
-a register-to-register step of the track export (the phi0 partial product) takes
-1666 ps of the 2064 ps available after setup.
+slow corner before placement.
+
+Two paths have little margin left for wires. In geom, the bank-selected
+``phi_row_scale`` goes from the configuration port through the bank multiplexer
+straight into the low partial product of the row multiplier, 1363 ps of logic
+after the 625 ps input budget, and 76 ps of slack remain. In select, a
+register-to-register step of the track export (``u_phi0``, the phi0 partial
+product) takes 1666 ps of the 2064 ps available after setup.
 
 The scan has a combinational path from ``slot.start_ready`` to ``ev.ready``. It
 takes only 92 ps inside the scan, but at the top it joins the ready logic of
@@ -199,9 +209,10 @@ global routes.
    * - Hold buffers inserted after clock tree synthesis
      - 3246
 
-Detailed routing had not finished when this document was written, so there is
-no result yet for routed nets, router DRC violations or the slack on extracted
-parasitics. The layout does not pass until ``signoff.rpt`` ends with
+Detailed routing had not finished when this document was written. Its first
+pass took 21 minutes and left 6432 violations, and the second pass had brought
+them to 4766 at 40 % of the block. There is no result yet for routed nets,
+router DRC violations or the slack on extracted parasitics. The layout does not pass until ``signoff.rpt`` ends with
 ``signoff: PASS``.
 
 Not run
@@ -209,8 +220,8 @@ Not run
 
 The following checks were not run:
 
-* Synthesis of ``otf_geom``, ``otf_hough``, ``otf_kfsched`` and ``otf_kfupd``.
-  They have no results in the table above.
+* Synthesis of ``otf_hough``, ``otf_kfsched`` and ``otf_kfupd``. They have no
+  results in the table above.
 * Layout of every unit other than ``otf_egress``, and the checks of the routed
   ``otf_egress``.
 * Timing of the assembled design. The unit runs do not cover paths that cross a
