@@ -13,8 +13,7 @@ unit by unit. Each unit is built through a thin wrapper
 (``syn/wrappers/otf_syn_<unit>.sv``) that turns its SystemVerilog interfaces
 into flat ports. A unit that reads the configuration banks only sees the bank
 fields it uses as wrapper ports. The other fields are tied to zero in the
-wrapper, which keeps the pin count of the block close to that of the real
-boundary.
+wrapper, so the block has pins only for the signals the unit uses.
 
 Running the flow
 ----------------
@@ -111,10 +110,9 @@ buffered, so the synthesis-stage report (``syn/sta_synth.tcl``) removes the path
 from ``rst_n`` and ``presetn`` and times the data pins only. Placement and
 every later stage time all ports.
 
-Note that the port budgets hold at the top level only where the sum of the
-logic on both sides of a unit boundary fits in one cycle. A path that leaves a
-unit through more than 1458 ps of logic and enters the next unit through more
-than 625 ps is not covered by the unit runs.
+Note that a unit run limits the logic on its own side of a port to 1458 ps. A
+path that crosses a unit boundary is met at the top level only when the logic on
+both sides together fits in 2083 ps, which the unit runs do not check.
 
 Synthesis results
 -----------------
