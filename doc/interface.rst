@@ -501,6 +501,15 @@ checks the trailer flags and counts under a mask and checks every other event wo
      - The bank bit of each trailer is masked. Events are compared word for word against the expected
        output for the bank they report, and the bank never returns to the old one once changed.
 
+Refit
+-----
+
+The refit is not built in this release. When HIT_DROP_REFIT is 1, a six-layer track that fails the
+chi-square cut is refitted once without one hit. The hit to drop is the one whose residual against the final
+fitted state, normalised by its variance V - HPH', is largest. The increment recorded while the track was
+filtered is not used, because a noise hit accepted early under a loose seed can give a good later hit the
+largest increment.
+
 Unit specifications
 -------------------
 
