@@ -145,6 +145,11 @@ without wires.
      - 12,768
      - 1019
      - ``geo_idx`` to ``wr_data_q``
+   * - ``otf_hough`` (8 columns)
+     - 94,847
+     - 37,763
+     - 999
+     - ``geo_eoe`` to ``u_lane.u_fifo.ram_count_q``
    * - ``otf_scan`` (8 columns)
      - 90,350
      - 11,408
@@ -167,7 +172,8 @@ without wires.
      - ``paddr`` to ``u_bank.shadow_q``
 
 The macro count is part of the cell count: 24 ``fakeregfile_128x64`` in
-``otf_ingress``, 16 ``fakeram_256x128`` in ``otf_geom``, 32 ``fakeram7_128x64`` in ``otf_hitstore`` and 16
+``otf_ingress``, 16 ``fakeram_256x128`` in ``otf_geom``, 96 ``fakeregfile_64x64`` and 6
+``fakeregfile_128x64`` in ``otf_hough``, 32 ``fakeram7_128x64`` in ``otf_hitstore`` and 16
 ``fakeregfile_128x64`` in ``otf_egress``. Every unit above meets 480 MHz at the
 slow corner before placement.
 
@@ -209,7 +215,7 @@ global routes.
 
 Detailed routing had not finished when this document was written. Its first
 pass took 21 minutes and left 6432 violations, and the second pass had brought
-them to 4766 at 40 % of the block. There is no result yet for routed nets,
+them to 3507 at 70 % of the block. There is no result yet for routed nets,
 router DRC violations or the slack on extracted parasitics. The layout does not pass until ``signoff.rpt`` ends with
 ``signoff: PASS``.
 
@@ -218,8 +224,8 @@ Not run
 
 The following checks were not run:
 
-* Synthesis of ``otf_hough``, ``otf_kfsched`` and ``otf_kfupd``. They have no
-  results in the table above.
+* Synthesis of ``otf_kfsched`` and ``otf_kfupd``. They have no results in the
+  table above.
 * Layout of every unit other than ``otf_egress``, and the checks of the routed
   ``otf_egress``.
 * Timing of the assembled design. The unit runs do not cover paths that cross a
