@@ -192,8 +192,8 @@ design.
 Place and route
 ---------------
 
-One layout was run, on ``otf_egress`` with ``scripts/syn.sh pnr otf_egress``.
-It passed floorplan, placement, clock tree synthesis and global routing. The
+One layout was run, on ``otf_egress`` with
+``PNR_TIMEOUT=5400 scripts/syn.sh pnr otf_egress``. It passed floorplan, placement, clock tree synthesis and global routing. The
 table gives the state after global routing, with parasitics estimated from the
 global routes.
 
@@ -213,10 +213,11 @@ global routes.
    * - Hold buffers inserted after clock tree synthesis
      - 3246
 
-Detailed routing had not finished when this document was written. Its first
-pass took 21 minutes and left 6432 violations, and the second pass had brought
-them to 3507 at 70 % of the block. There is no result yet for routed nets,
-router DRC violations or the slack on extracted parasitics. The layout does not pass until ``signoff.rpt`` ends with
+The run was stopped by its 90-minute time-out in the second pass of detailed
+routing, so it counts as a failure. The first pass took 21 minutes and left 6432
+violations, and the second pass had brought them to 3507 at 70 % of the block.
+There is no result for routed nets, router DRC violations or the slack on
+extracted parasitics. The layout does not pass until ``signoff.rpt`` ends with
 ``signoff: PASS``.
 
 Not run
@@ -226,8 +227,8 @@ The following checks were not run:
 
 * Synthesis of ``otf_kfsched`` and ``otf_kfupd``. They have no results in the
   table above.
-* Layout of every unit other than ``otf_egress``, and the checks of the routed
-  ``otf_egress``.
+* Layout of every unit other than ``otf_egress``, and the layout of
+  ``otf_egress`` beyond global routing.
 * Timing of the assembled design. The unit runs do not cover paths that cross a
   unit boundary (see Constraints).
 * Simulation of a synthesized netlist with the macro models, and the start
