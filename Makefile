@@ -17,10 +17,10 @@ VFLAGS := --binary --assert --timing -j $(NPROC) -Wno-fatal \
 
 UNITS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: help lint elab test unit-tests top-tests mutants mutants-draw score random model formal
+.PHONY: help lint elab test unit-tests top-tests mutants mutants-draw score random model formal synth pnr
 
 help:
-	@echo "targets: lint elab test unit-tests top-tests mutants mutants-draw score random model formal unit-<name>"
+	@echo "targets: lint elab test unit-tests top-tests mutants mutants-draw score random model formal synth pnr unit-<name>"
 	@echo "units: $(UNITS)"
 
 # Verilator -Wall and slang on every shipped build
@@ -83,3 +83,12 @@ model:
 # SymbiYosys proofs at reduced sizes
 formal:
 	@bash scripts/formal.sh
+
+# Unit synthesis and slow-corner timing on ASAP7, outside CI
+synth:
+	@bash scripts/syn.sh synth all
+
+# Unit layout on ASAP7 with the sign-off checks, outside CI
+PNR_UNITS := otf_select otf_cfg otf_egress otf_hitstore otf_ingress otf_scan otf_hough otf_geom otf_kfsched otf_kfupd
+pnr:
+	@for unit in $(PNR_UNITS); do bash scripts/syn.sh pnr $$unit || exit 1; done
