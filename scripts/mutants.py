@@ -140,7 +140,7 @@ def run_one(row):
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
-    for item in ("rtl", "dv", "doc", "lint", "scripts", "syn", "Makefile"):
+    for item in ("rtl", "dv", "doc", "formal", "lint", "scripts", "syn", "Makefile"):
         src = ROOT / item
         if src.is_dir():
             shutil.copytree(src, work / item)
