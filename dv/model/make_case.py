@@ -358,6 +358,21 @@ def count_injected(folder, events):
     write_lines(path, out)
 
 
+def expect_late_link(folder, link):
+    """Expect a delayed link in STATUS.LATE_LINKS of the reads at the end of the case."""
+    path = os.path.join(folder, "apb.vec")
+    status = format(regs.STATUS, "04x")
+    out = []
+    for line in read_lines(path):
+        parts = line.split()
+        if len(parts) == 5 and parts[1] == "R" and parts[2] == status:
+            value = int(parts[3], 16) & ~(0xFFF << regs.STATUS_LATE_LINKS_BIT)
+            parts[3] = format(value | (1 << (link + regs.STATUS_LATE_LINKS_BIT)), "08x")
+            line = " ".join(parts)
+        out.append(line)
+    write_lines(path, out)
+
+
 def apply_tweaks(folder, case, injected):
     last = 0
     for number, spec, events in injected:
@@ -367,6 +382,7 @@ def apply_tweaks(folder, case, injected):
         kind = tweak["kind"]
         if kind == "delay_link":
             last = max(last, delay_link(folder, tweak["link"], tweak["tag"], tweak["cycles"]))
+            expect_late_link(folder, tweak["link"])
         elif kind == "mask_events":
             mask_events(folder, tweak["tags"], tweak.get("keep", ()))
         elif kind == "mask_counters":
