@@ -382,7 +382,9 @@ def apply_tweaks(folder, case, injected):
         kind = tweak["kind"]
         if kind == "delay_link":
             last = max(last, delay_link(folder, tweak["link"], tweak["tag"], tweak["cycles"]))
-            expect_late_link(folder, tweak["link"])
+            timeout = case.get("registers", {}).get("MARKER_TIMEOUT", regs.SHADOWS[regs.MARKER_TIMEOUT][2])
+            if timeout and tweak["cycles"] > timeout:
+                expect_late_link(folder, tweak["link"])
         elif kind == "mask_events":
             mask_events(folder, tweak["tags"], tweak.get("keep", ()))
         elif kind == "mask_counters":

@@ -135,9 +135,9 @@ Features of the requirements that are not built yet, targets not met, and checks
   it has no sign-off result. The gain and update stages of the worker met 480 MHz only after buffering in a
   block-level trial, with almost no margin, and geom keeps 76 ps of slack before wires on the path from the
   bank-selected PHI_ROW_SCALE into its row multiplier.
-- CI (`.ci/run`: lint, elab, mutants and test) took about 30 minutes on this machine while it was loaded by
-  other builds, against the ten-minute aim. Most of it is the Verilator build of the top-level testbench and
-  the mutation runs.
+- CI (`.ci/run`: lint, elab, mutants and test) takes about 20 minutes on an 8-core machine (lint 1, elab 3,
+  mutants 11, test 5), against the ten-minute aim. Most of it is the thirty mutant builds and the Verilator
+  build of the top-level testbench.
 - Formal results are bounded. abc pdr did not converge on the ingress harnesses. The ingress FIFO depth and
   the egress slot count are package constants, so a full FIFO is checked only in simulation and the two-slot
   egress proof reads a derived copy of the package.
