@@ -25,19 +25,23 @@ module otf_hitstore (
 
   logic [NumBuffers-1:0][NumHsBanks-1:0][HsWordW-1:0] bank_rdata;
 
-  // Steer each lane's write to the bank of its index
+  // Match each lane's index to its bank
+  logic [NumHsBanks-1:0][NumLayers-1:0] lane_to_bank;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < NumHsBanks; bank++) begin
+      for (int unsigned lane = 0; lane < NumLayers; lane++) begin
+        lane_to_bank[bank][lane] = geo.valid[lane] && (geo.idx[lane][BankSelW-1:0] == BankSelW'(bank));
+      end
+    end
+  end
+
+  // Steer each lane's write to its bank
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wr_en_q <= '0;
     end else begin
-      for (int unsigned bank = 0; bank < NumHsBanks; bank++) begin
-        wr_en_q[bank] <= 1'b0;
-        for (int unsigned lane = 0; lane < NumLayers; lane++) begin
-          if (geo.valid[lane] && (geo.idx[lane][BankSelW-1:0] == BankSelW'(bank))) begin
-            wr_en_q[bank] <= 1'b1;
-          end
-        end
-      end
+      for (int unsigned bank = 0; bank < NumHsBanks; bank++) wr_en_q[bank] <= |lane_to_bank[bank];
     end
   end
 
@@ -45,7 +49,7 @@ module otf_hitstore (
     wr_buf_q <= geo.hbuf;
     for (int unsigned bank = 0; bank < NumHsBanks; bank++) begin
       for (int unsigned lane = 0; lane < NumLayers; lane++) begin
-        if (geo.valid[lane] && (geo.idx[lane][BankSelW-1:0] == BankSelW'(bank))) begin
+        if (lane_to_bank[bank][lane]) begin
           wr_addr_q[bank] <= geo.idx[lane][HitIdxW-1:BankSelW];
           wr_data_q[bank] <= HsWordW'(geo.pos[lane]);
         end
