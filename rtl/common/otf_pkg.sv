@@ -17,6 +17,8 @@ package otf_pkg;
   localparam int unsigned ColW = $clog2(NumCols);
   localparam int unsigned LayerW = 3;
   localparam int unsigned SlotW = $clog2(NumSlots);
+  localparam int unsigned WorkerIdW = 3;
+  localparam int unsigned EntryIdW = 6;
 
   // Event limits
   localparam int unsigned MaxHits = 2048;
@@ -212,8 +214,19 @@ package otf_pkg;
     logic [NumLayers-1:0] layer_mask;
     logic [NumLayers-1:0][HitIdxW-1:0] hit_idx;
     logic [NumLayers-1:0][Chi2W-1:0] dchi2;
+    gpos_t [NumLayers-1:0] hit_pos;
+    logic [WorkerIdW-1:0] lane;
+    logic [EntryIdW-1:0] entry;
     logic refit;
   } track_t;
+
+  // Refit decision back to the scheduler lane that holds the entry
+  typedef struct packed {
+    logic [WorkerIdW-1:0] lane;
+    logic [EntryIdW-1:0] entry;
+    logic refit;
+    logic [LayerW-1:0] drop_layer;
+  } refit_cmd_t;
 
   // Output words
   localparam int unsigned OutW = 128;

@@ -83,7 +83,8 @@ module otf_kfsched
         .MAX_BURST     (MAX_BURST),
         .NUM_COLS      (NUM_COLS),
         .NUM_ROWS      (NUM_ROWS),
-        .FIT_D0        (FIT_D0)
+        .FIT_D0        (FIT_D0),
+        .LANE_ID       (w)
     ) u_lane (
         .clk         (clk),
         .rst_n       (rst_n),

@@ -10,7 +10,8 @@ module otf_kfsched_lane
     parameter int unsigned MAX_BURST = MaxBurst,
     parameter int unsigned NUM_COLS = 32,
     parameter int unsigned NUM_ROWS = 64,
-    parameter bit FIT_D0 = 1'b0
+    parameter bit FIT_D0 = 1'b0,
+    parameter int unsigned LANE_ID = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -484,8 +485,11 @@ module otf_kfsched_lane
       hold_q.state <= parent.state;
       hold_q.layer_mask <= parent.hist.chosen;
       hold_q.refit <= 1'b0;
+      hold_q.lane <= WorkerIdW'(LANE_ID);
+      hold_q.entry <= EntryIdW'(rd_entry_q);
       for (int unsigned l = 0; l < NumLayers; l++) begin
         hold_q.hit_idx[l] <= parent.hist.chosen[l] ? rd_hits[l][parent.hist.rank[l]].idx : '0;
+        hold_q.hit_pos[l] <= parent.hist.chosen[l] ? rd_hits[l][parent.hist.rank[l]].pos : '0;
         hold_q.dchi2[l]   <= parent.hist.dchi2[l];
       end
     end
