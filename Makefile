@@ -2,7 +2,8 @@
 
 SHELL := /bin/bash
 NPROC := $(shell nproc)
-BUILD := build
+BUILD ?= build
+VEXTRA ?=
 PYTHON ?= python3
 VERILATOR ?= verilator
 YOSYS ?= yosys
@@ -13,14 +14,14 @@ BUILDS := 0/0
 
 VFLAGS := --binary --assert --timing -j $(NPROC) -Wno-fatal \
 	--x-assign unique --x-initial unique lint/verilator.vlt \
-	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" $(VEXTRA)
 
 UNITS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: help lint elab test unit-tests top-tests mutants mutants-draw score random model formal synth pnr
+.PHONY: help lint elab test unit-tests top-tests mutants mutants-draw score random model formal coverage synth pnr
 
 help:
-	@echo "targets: lint elab test unit-tests top-tests mutants mutants-draw score random model formal synth pnr unit-<name>"
+	@echo "targets: lint elab test unit-tests top-tests mutants mutants-draw score random model formal coverage synth pnr unit-<name>"
 	@echo "units: $(UNITS)"
 
 # Verilator -Wall and slang on every shipped build
@@ -79,6 +80,10 @@ random:
 
 model:
 	$(PYTHON) dv/model/test_model.py
+
+# Line, branch and cover-point coverage of the RTL over make test
+coverage:
+	@bash scripts/coverage.sh
 
 # SymbiYosys proofs at reduced sizes
 formal:

@@ -4,7 +4,7 @@ set -u
 cd "$(dirname "$0")/.."
 
 mode=${1:-all}
-build=build
+build=${BUILD:-build}
 logs=$build/logs
 list=dv/tests/ci.txt
 known=dv/tests/known_failures.txt
@@ -12,6 +12,8 @@ python=${PYTHON:-python3}
 jobs=$(nproc)
 vflags=(--binary --assert --timing -j "$jobs" -Wno-fatal --x-assign unique --x-initial unique lint/verilator.vlt
   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
+read -r -a extra <<< "${VEXTRA:-}"
+vflags+=("${extra[@]}")
 
 mkdir -p "$logs"
 

@@ -19,3 +19,12 @@ bind otf_kfupd otf_kf_cov_checker #(
     .res_valid(kf.res_valid),
     .res      (kf.res)
 );
+
+bind otf_top otf_cover_points u_cover_points (
+    .clk      (clk),
+    .rst_n    (dp_rst_done),
+    .stat     (cfg_if.stat),
+    .out_valid(trk_tvalid),
+    .out_ready(trk_tready),
+    .out_data (trk_tdata)
+);
