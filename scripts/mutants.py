@@ -109,15 +109,43 @@ def write_table(rows):
     TABLE.write_text("\n".join(out) + "\n")
 
 
-def draw(_args):
-    """Add rows until the table holds TOTAL faults, half of them in control logic."""
+def update(_args):
+    """Follow moved lines and drop the rows whose line is gone."""
+    rows = read_table()
+    kept = []
+    for row in rows:
+        path = ROOT / row["file"]
+        text = path.read_text().splitlines() if path.exists() else []
+        places = [n for n, line in enumerate(text, start=1) if line.strip() == row["old"]]
+        if str(row["line"]) in map(str, places):
+            kept.append(row)
+        elif len(places) == 1:
+            print(f"update: {row['id']} {row['file']} line {row['line']} moved to {places[0]}")
+            row["line"] = places[0]
+            kept.append(row)
+        else:
+            print(f"update: {row['id']} {row['file']}:{row['line']} leaves the table, its line is gone")
+    write_table(kept)
+    print(f"update: {len(kept)} rows in {TABLE.relative_to(ROOT)}")
+
+
+def draw(args):
+    """Add rows until the table holds TOTAL faults, half of them in control logic.
+
+    With a unit named, add that unit's share of TOTAL instead, for a unit that joined after the first draw.
+    """
     rows = read_table()
     taken = {(r["file"], r["line"]) for r in rows}
     pool = [c for c in candidate_lines() if (c[2], str(c[3])) not in taken]
     want = {"control": TOTAL // 2, "data": TOTAL - TOTAL // 2}
-    for row in rows:
-        want[row["kind"]] -= 1
-    next_id = len(rows) + 1
+    if args.unit:
+        pool = [c for c in pool if c[0] == args.unit]
+        share = max(1, round(TOTAL * len(pool) / max(len(candidate_lines()), 1)))
+        want = {"control": (share + 1) // 2, "data": share // 2}
+    else:
+        for row in rows:
+            want[row["kind"]] -= 1
+    next_id = max([int(r["id"][1:]) for r in rows] + [0]) + 1
     for kind in ("control", "data"):
         picks = shuf([c for c in pool if c[1] == kind], max(want[kind], 0))
         for unit, kind_, path, number, line in picks:
@@ -204,10 +232,12 @@ def run(args):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="cmd", required=True)
-    sub.add_parser("draw")
+    drawer = sub.add_parser("draw")
+    drawer.add_argument("--unit", help="draw the share of a unit that joined later")
+    sub.add_parser("update")
     sub.add_parser("run")
     args = parser.parse_args()
-    return {"draw": draw, "run": run}[args.cmd](args) or 0
+    return {"draw": draw, "update": update, "run": run}[args.cmd](args) or 0
 
 
 if __name__ == "__main__":
