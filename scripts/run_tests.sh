@@ -25,41 +25,66 @@ run_unit() {
   echo $? > "$logs/unit-$unit.status"
 }
 
+# Folder and log name of a build: the default build, or FIT_D0/HIT_DROP_REFIT as two digits
+top_dir() {
+  if [ -n "$1" ]; then echo "$build/top-$1"; else echo "$build/top"; fi
+}
+
+top_log() {
+  if [ -n "$1" ]; then echo "top-$1"; else echo "top"; fi
+}
+
 # Run one top-level case and leave its status
 run_top() {
-  local name=$1 dir=$build/top/$1
-  echo "top $name: running"
+  local name=$1 variant=${2:-} dir log
+  dir=$(top_dir "$variant")/$name
+  log=$(top_log "$variant")-$name
+  echo "$log: running"
   rm -rf "$dir"
   {
+    if [ -n "$variant" ]; then
+      export OTF_FIT_D0=${variant:0:1} HIT_DROP_REFIT=${variant:1:1}
+    fi
     $python dv/model/make_case.py "$name" "$dir" &&
       (cd "$dir" && ../obj/Vtb_top +case=. +verilator+rand+reset+2 +verilator+seed+1 > tb.log 2>&1)
     status=$?
     tail -5 "$dir/tb.log" 2> /dev/null
     [ $status = 0 ] && grep -q "^TEST PASSED" "$dir/tb.log"
-  } > "$logs/top-$name.log" 2>&1
-  echo $? > "$logs/top-$name.status"
+  } > "$logs/$log.log" 2>&1
+  echo $? > "$logs/$log.status"
 }
 
-# Build the top-level testbench once
+# Build the top-level testbench of one build
 build_top() {
-  echo "top: compiling testbench"
-  mkdir -p $build/top
-  verilator "${vflags[@]}" -f rtl/otf.f -f rtl/checks.f -f dv/tb/tb.f --top-module tb_top \
-    -Mdir $build/top/obj > "$logs/top-build.log" 2>&1
-  echo $? > "$logs/top-build.status"
+  local variant=${1:-} dir log params=()
+  dir=$(top_dir "$variant")
+  log=$(top_log "$variant")-build
+  if [ -n "$variant" ]; then
+    params=(-GFIT_D0="${variant:0:1}" -GHIT_DROP_REFIT="${variant:1:1}")
+  fi
+  echo "$log: compiling testbench"
+  mkdir -p "$dir"
+  verilator "${vflags[@]}" "${params[@]}" -f rtl/otf.f -f rtl/checks.f -f dv/tb/tb.f --top-module tb_top \
+    -Mdir "$dir/obj" > "$logs/$log.log" 2>&1
+  echo $? > "$logs/$log.status"
 }
 
 entries() {
   grep -v '^#' "$list" | awk -v kind="$1" '$1 == kind { print $2 }'
 }
 
-export -f run_unit run_top
+# Other shipped builds: build and case per line
+variants() {
+  grep -v '^#' "$list" | awk '$1 == "variant" { print $2, $3 }'
+}
+
+export -f run_unit run_top top_dir top_log
 export build logs python
 
 case $mode in
   case)
-    run_top "$2"
-    exit "$(cat "$logs/top-$2.status")"
+    run_top "$2" "${3:-}"
+    exit "$(cat "$logs/$(top_log "${3:-}")-$2.status")"
     ;;
   unit1)
     run_unit "$2"
@@ -90,6 +115,18 @@ if [ -n "${top_pid:-}" ]; then
       for name in $(entries score); do $python dv/model/score.py "$build/top/$name"; done
     fi
   fi
+fi
+
+# Build each other shipped build once and run its cases
+if [ "$mode" = all ] || [ "$mode" = top ]; then
+  for variant in $(variants | awk '{ print $1 }' | sort -u); do
+    build_top "$variant"
+    names+=("top-$variant-build")
+    if [ "$(cat "$logs/top-$variant-build.status")" = 0 ]; then
+      variants | awk -v v="$variant" '$1 == v { print $2 }' | xargs -P "$jobs" -I{} bash -c "run_top {} $variant"
+      for name in $(variants | awk -v v="$variant" '$1 == v { print $2 }'); do names+=("top-$variant-$name"); done
+    fi
+  done
 fi
 
 # Report every result against the known-issues list
