@@ -56,9 +56,9 @@ module otf_scan_build
   hit_ref_t [HitSlots-1:0] list_q;
   logic [HitSlots-1:0] list_used_q;
   logic [1:0] list_last_beat_q;
-  logic seq_take;
+  logic list_take;
 
-  assign list_ready = !list_valid_q || seq_take;
+  assign list_ready = !list_valid_q || list_take;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -111,101 +111,100 @@ module otf_scan_build
     end
   end
 
-  // Sequencer: a header, then the hit beats in order
-  typedef enum logic {
-    PhaseHeader,
-    PhaseBeat
-  } phase_e;
+  // Split the list into beats, the first one carrying the header
+  logic [1:0] split_beat_q;
+  logic split_take;
+  logic split_last;
+  beat_slot_t split_slot;
 
-  logic seq_valid_q;
-  phase_e phase_q;
-  logic [1:0] beat_q;
-  logic [CandBeatHits-1:0] cur_remain_q;
-  logic [CandBeatHits-1:0] nxt_remain_q;
-  cand_hdr_t seq_hdr_q;
-  logic seq_hbuf_q;
-  hit_ref_t [HitSlots-1:0] seq_list_q;
-  logic [HitSlots-1:0] seq_used_q;
-  logic [1:0] seq_last_beat_q;
-  logic [BeatsMax-1:0][CandBeatHits-1:0][CandBeatHits-1:0] seq_conflict_q;
+  assign split_last = (split_beat_q == list_last_beat_q);
+  assign list_take  = split_take && split_last;
 
-  logic [BeatCountW-1:0] beat_reserved_q;
-  logic seq_fire;
-  logic [1:0] nxt_beat;
-  hit_ref_t [CandBeatHits-1:0] cur_hits;
-  hit_ref_t [CandBeatHits-1:0] nxt_hits;
-  logic [CandBeatHits-1:0] cur_used;
-  logic [CandBeatHits-1:0] issue_cur;
-  logic [CandBeatHits-1:0] issue_nxt;
-  logic [NumHsBanks-1:0] cur_banks;
-  logic part_final;
-  logic cand_final;
-
-  assign seq_fire = seq_valid_q && (beat_reserved_q < BeatCountW'(BeatFifoDepth));
-  assign nxt_beat = (phase_q == PhaseHeader) ? 2'd0 : beat_q + 1'b1;
-  assign cur_hits = seq_list_q[beat_q*CandBeatHits+:CandBeatHits];
-  assign nxt_hits = seq_list_q[(32'(nxt_beat)%BeatsMax)*CandBeatHits+:CandBeatHits];
-  assign cur_used = seq_used_q[beat_q*CandBeatHits+:CandBeatHits];
-
-  // Read each remaining hit of the current beat whose bank no earlier one uses, and fill the
-  // banks left over with hits of the next beat so that a conflict rarely costs a cycle
   always_comb begin
-    cur_banks = '0;
-    for (int unsigned k = 0; k < CandBeatHits; k++) begin
-      issue_cur[k] = (phase_q == PhaseBeat) && cur_remain_q[k] &&
-          ((cur_remain_q & seq_conflict_q[beat_q][k]) == '0);
-      if (issue_cur[k]) cur_banks[cur_hits[k].idx[BankW-1:0]] = 1'b1;
-    end
-    for (int unsigned k = 0; k < CandBeatHits; k++) begin
-      issue_nxt[k] = nxt_remain_q[k] && !cur_banks[nxt_hits[k].idx[BankW-1:0]] &&
-          ((nxt_remain_q & seq_conflict_q[32'(nxt_beat)%BeatsMax][k]) == '0);
-    end
+    split_slot.header = (split_beat_q == '0);
+    split_slot.last = split_last;
+    split_slot.hbuf = list_hbuf_q;
+    split_slot.hdr = list_hdr_q;
+    split_slot.used = list_used_q[32'(split_beat_q)*CandBeatHits+:CandBeatHits];
+    split_slot.hits = list_q[32'(split_beat_q)*CandBeatHits+:CandBeatHits];
+    split_slot.conflict = list_conflict[split_beat_q];
   end
-
-  assign part_final = (phase_q == PhaseHeader) || ((cur_remain_q & ~issue_cur) == '0);
-  assign cand_final = (phase_q == PhaseBeat) && part_final && (beat_q == seq_last_beat_q);
-  assign seq_take   = list_valid_q && (!seq_valid_q || (seq_fire && cand_final));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      seq_valid_q <= 1'b0;
-      phase_q <= PhaseHeader;
-      beat_q <= '0;
-    end else if (seq_take) begin
-      seq_valid_q <= 1'b1;
-      phase_q <= PhaseHeader;
-      beat_q <= '0;
-    end else if (seq_fire) begin
-      if (cand_final) begin
-        seq_valid_q <= 1'b0;
-      end else if (phase_q == PhaseHeader) begin
-        phase_q <= PhaseBeat;
-      end else if (part_final) begin
-        beat_q <= beat_q + 1'b1;
+      split_beat_q <= '0;
+    end else if (split_take) begin
+      split_beat_q <= split_last ? '0 : split_beat_q + 1'b1;
+    end
+  end
+
+  // Current and next beat: reads of the next one fill the banks the current one leaves free
+  logic cur_valid_q;
+  beat_slot_t cur_q;
+  logic [CandBeatHits-1:0] cur_remain_q;
+  logic nxt_valid_q;
+  beat_slot_t nxt_q;
+  logic [CandBeatHits-1:0] nxt_remain_q;
+
+  logic [BeatCountW-1:0] beat_reserved_q;
+  logic fire;
+  logic same_buf;
+  logic [CandBeatHits-1:0] issue_cur;
+  logic [CandBeatHits-1:0] issue_nxt;
+  logic [NumHsBanks-1:0] cur_banks;
+  logic cur_final;
+  logic advance;
+  logic nxt_load;
+
+  assign fire = (beat_reserved_q < BeatCountW'(BeatFifoDepth));
+
+  // The hitstore takes one buffer per cycle, so the next beat waits at an event boundary
+  assign same_buf = !cur_valid_q || (nxt_q.hbuf == cur_q.hbuf);
+
+  always_comb begin
+    cur_banks = '0;
+    for (int unsigned k = 0; k < CandBeatHits; k++) begin
+      issue_cur[k] = fire && cur_valid_q && cur_remain_q[k] &&
+          ((cur_remain_q & cur_q.conflict[k]) == '0);
+      if (issue_cur[k]) cur_banks[cur_q.hits[k].idx[BankW-1:0]] = 1'b1;
+    end
+    for (int unsigned k = 0; k < CandBeatHits; k++) begin
+      issue_nxt[k] = fire && nxt_valid_q && same_buf && nxt_remain_q[k] &&
+          !cur_banks[nxt_q.hits[k].idx[BankW-1:0]] && ((nxt_remain_q & nxt_q.conflict[k]) == '0);
+    end
+  end
+
+  assign cur_final = !cur_valid_q || ((cur_remain_q & ~issue_cur) == '0);
+  assign advance = fire && cur_final;
+  assign nxt_load = advance || !nxt_valid_q;
+  assign split_take = list_valid_q && nxt_load;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cur_valid_q <= 1'b0;
+      nxt_valid_q <= 1'b0;
+    end else begin
+      if (advance) begin
+        cur_valid_q <= nxt_valid_q;
+      end
+      if (nxt_load) begin
+        nxt_valid_q <= list_valid_q;
       end
     end
   end
 
-  // The next beat becomes the current one after each final part
   always_ff @(posedge clk) begin
-    if (seq_take) begin
-      seq_hdr_q <= list_hdr_q;
-      seq_hbuf_q <= list_hbuf_q;
-      seq_list_q <= list_q;
-      seq_used_q <= list_used_q;
-      seq_last_beat_q <= list_last_beat_q;
-      seq_conflict_q <= list_conflict;
-      cur_remain_q <= '0;
-      nxt_remain_q <= list_used_q[CandBeatHits-1:0];
-    end else if (seq_fire) begin
-      if (part_final) begin
-        cur_remain_q <= nxt_remain_q & ~issue_nxt;
-        nxt_remain_q <= (32'(nxt_beat) + 1 > 32'(seq_last_beat_q)) ? '0 :
-            seq_used_q[((32'(nxt_beat)+1)%BeatsMax)*CandBeatHits+:CandBeatHits];
-      end else begin
-        cur_remain_q <= cur_remain_q & ~issue_cur;
-        nxt_remain_q <= nxt_remain_q & ~issue_nxt;
-      end
+    if (advance) begin
+      cur_q <= nxt_q;
+      cur_remain_q <= nxt_remain_q & ~issue_nxt;
+    end else begin
+      cur_remain_q <= cur_remain_q & ~issue_cur;
+    end
+    if (nxt_load) begin
+      nxt_q <= split_slot;
+      nxt_remain_q <= split_slot.used;
+    end else begin
+      nxt_remain_q <= nxt_remain_q & ~issue_nxt;
     end
   end
 
@@ -215,20 +214,18 @@ module otf_scan_build
       hs.en <= '0;
     end else begin
       hs.en <= '0;
-      if (seq_fire) begin
-        for (int unsigned k = 0; k < CandBeatHits; k++) begin
-          if (issue_cur[k]) hs.en[cur_hits[k].idx[BankW-1:0]] <= 1'b1;
-          if (issue_nxt[k]) hs.en[nxt_hits[k].idx[BankW-1:0]] <= 1'b1;
-        end
+      for (int unsigned k = 0; k < CandBeatHits; k++) begin
+        if (issue_cur[k]) hs.en[cur_q.hits[k].idx[BankW-1:0]] <= 1'b1;
+        if (issue_nxt[k]) hs.en[nxt_q.hits[k].idx[BankW-1:0]] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    hs.hbuf <= seq_hbuf_q;
+    hs.hbuf <= cur_valid_q ? cur_q.hbuf : nxt_q.hbuf;
     for (int unsigned k = 0; k < CandBeatHits; k++) begin
-      if (issue_cur[k]) hs.addr[cur_hits[k].idx[BankW-1:0]] <= cur_hits[k].idx[HitIdxW-1:BankW];
-      if (issue_nxt[k]) hs.addr[nxt_hits[k].idx[BankW-1:0]] <= nxt_hits[k].idx[HitIdxW-1:BankW];
+      if (issue_cur[k]) hs.addr[cur_q.hits[k].idx[BankW-1:0]] <= cur_q.hits[k].idx[HitIdxW-1:BankW];
+      if (issue_nxt[k]) hs.addr[nxt_q.hits[k].idx[BankW-1:0]] <= nxt_q.hits[k].idx[HitIdxW-1:BankW];
     end
   end
 
@@ -238,16 +235,17 @@ module otf_scan_build
   beat_part_t part_new;
 
   always_comb begin
-    part_new.header = (phase_q == PhaseHeader);
-    part_new.last = cand_final;
-    part_new.final_part = part_final;
-    part_new.hdr = seq_hdr_q;
-    part_new.hit_valid = (phase_q == PhaseHeader) ? '0 : cur_used;
+    part_new.push = cur_valid_q && cur_final;
+    part_new.shift = cur_final;
+    part_new.header = cur_q.header;
+    part_new.last = cur_q.last;
+    part_new.hdr = cur_q.hdr;
+    part_new.hit_valid = cur_q.used;
     part_new.issued = issue_cur;
-    part_new.hits = cur_hits;
-    part_new.issued_nxt = seq_fire ? issue_nxt : '0;
+    part_new.hits = cur_q.hits;
+    part_new.issued_nxt = issue_nxt;
     for (int unsigned k = 0; k < CandBeatHits; k++) begin
-      part_new.nxt_bank[k] = nxt_hits[k].idx[BankW-1:0];
+      part_new.nxt_bank[k] = nxt_q.hits[k].idx[BankW-1:0];
     end
   end
 
@@ -255,7 +253,7 @@ module otf_scan_build
     if (!rst_n) begin
       part_valid_q <= '0;
     end else begin
-      part_valid_q <= {part_valid_q[HsStages-2:0], seq_fire};
+      part_valid_q <= {part_valid_q[HsStages-2:0], fire && (cur_valid_q || nxt_valid_q)};
     end
   end
 
@@ -288,7 +286,7 @@ module otf_scan_build
 
   always_ff @(posedge clk) begin
     if (part_valid_q[HsStages-1]) begin
-      if (part_out.final_part) begin
+      if (part_out.shift) begin
         cur_pos_q <= nxt_pos;
         nxt_pos_q <= '0;
       end else begin
@@ -299,7 +297,7 @@ module otf_scan_build
   end
 
   always_comb begin
-    beat_push_valid = part_valid_q[HsStages-1] && part_out.final_part;
+    beat_push_valid = part_valid_q[HsStages-1] && part_out.push;
     beat_push.header = part_out.header;
     beat_push.last = part_out.last;
     beat_push.hdr = part_out.hdr;
@@ -334,12 +332,12 @@ module otf_scan_build
     if (!rst_n) begin
       beat_reserved_q <= '0;
     end else begin
-      beat_reserved_q <= beat_reserved_q + BeatCountW'(seq_fire && part_final) -
+      beat_reserved_q <= beat_reserved_q + BeatCountW'(advance && cur_valid_q) -
           BeatCountW'(cand.valid && cand.ready);
     end
   end
 
-  assign build_idle = !prep_valid_q && !list_valid_q && !seq_valid_q && (part_valid_q == '0) &&
+  assign build_idle = !prep_valid_q && !list_valid_q && !cur_valid_q && !nxt_valid_q && (part_valid_q == '0) &&
       (beat_reserved_q == '0) && (beat_count == '0);
 
 endmodule

@@ -68,21 +68,32 @@ module otf_scan_chk
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |=> !release_valid)
   else $error("release longer than one cycle");
 
-  // Beat structure: header, one to three hit beats, last on the final one, ids in order
+  // Beat structure: the header beat holds the first hits, full beats until the last, ids in order
   logic in_cand_q;
-  logic [1:0] hit_beats_q;
+  logic [1:0] beats_q;
+  int unsigned hits_q;
   int unsigned next_cand;
   int unsigned swept_counts[$];
   logic beat_fire;
+  int unsigned beat_hits;
+  int unsigned hdr_hits;
 
   assign beat_fire = cand_valid && cand_ready;
+
+  always_comb begin
+    beat_hits = 0;
+    for (int unsigned k = 0; k < CandBeatHits; k++) beat_hits += 32'(cand_beat.hit_valid[k]);
+    hdr_hits = 0;
+    for (int unsigned l = 0; l < NumLayers; l++) hdr_hits += 32'(cand_beat.hdr.counts[l]);
+  end
 
   // The expected ids live in a queue of the swept events' counts, updated in order within the cycle
   /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
     if (!rst_n) begin
-      in_cand_q   <= 1'b0;
-      hit_beats_q <= '0;
+      in_cand_q <= 1'b0;
+      beats_q   <= '0;
+      hits_q    <= 0;
       next_cand = 0;
       swept_counts.delete();
     end else begin
@@ -90,6 +101,11 @@ module otf_scan_chk
         swept_counts.push_back(32'(sweep_count));
       end
       if (beat_fire) begin
+        assert (cand_beat.hit_valid != '0 &&
+                ((cand_beat.hit_valid & (cand_beat.hit_valid + 1'b1)) == '0))
+        else $error("beat positions not packed from 0");
+        assert (cand_beat.last || cand_beat.hit_valid == '1)
+        else $error("beat before the last one not full");
         if (cand_beat.header) begin
           if (swept_counts.size() != 0 && next_cand == swept_counts[0]) begin
             void'(swept_counts.pop_front());
@@ -97,24 +113,23 @@ module otf_scan_chk
           end
           assert (!in_cand_q)
           else $error("header inside a candidate");
-          assert (cand_beat.hit_valid == '0 && !cand_beat.last)
-          else $error("header beat with hits or last");
           assert (32'(cand_beat.hdr.cand) == next_cand && next_cand < MaxCands)
           else $error("candidate id %0d out of order", cand_beat.hdr.cand);
-          in_cand_q   <= 1'b1;
-          hit_beats_q <= '0;
+          assert (!cand_beat.last || beat_hits == hdr_hits)
+          else $error("one-beat candidate with %0d hits, header counts %0d", beat_hits, hdr_hits);
+          in_cand_q <= !cand_beat.last;
+          beats_q   <= 2'd1;
+          hits_q    <= beat_hits;
           next_cand = next_cand + 1;
         end else begin
           assert (in_cand_q)
-          else $error("hit beat without a header");
-          assert (cand_beat.hit_valid != '0 &&
-                  ((cand_beat.hit_valid & (cand_beat.hit_valid + 1'b1)) == '0))
-          else $error("hit beat positions not packed from 0");
-          assert (hit_beats_q < 2'd3)
-          else $error("more than three hit beats");
-          assert (!(hit_beats_q == 2'd2 && !cand_beat.last))
-          else $error("third hit beat without last");
-          hit_beats_q <= hit_beats_q + 1'b1;
+          else $error("beat without a header");
+          assert (beats_q < 2'd3)
+          else $error("more than three beats");
+          assert (!cand_beat.last || hits_q + beat_hits == hdr_hits)
+          else $error("candidate with %0d hits, header counts %0d", hits_q + beat_hits, hdr_hits);
+          beats_q <= beats_q + 1'b1;
+          hits_q  <= hits_q + beat_hits;
           if (cand_beat.last) in_cand_q <= 1'b0;
         end
       end

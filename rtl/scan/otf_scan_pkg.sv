@@ -41,11 +41,23 @@ package otf_scan_pkg;
     logic [HitIdxW-1:0] idx;
   } hit_ref_t;
 
-  // One cycle of hitstore reads for the current and the next beat
+  // Beat waiting for its hitstore reads
   typedef struct packed {
     logic header;
     logic last;
-    logic final_part;
+    logic hbuf;
+    cand_hdr_t hdr;
+    logic [CandBeatHits-1:0] used;
+    hit_ref_t [CandBeatHits-1:0] hits;
+    logic [CandBeatHits-1:0][CandBeatHits-1:0] conflict;
+  } beat_slot_t;
+
+  // One cycle of hitstore reads for the current and the next beat
+  typedef struct packed {
+    logic push;
+    logic shift;
+    logic header;
+    logic last;
     cand_hdr_t hdr;
     logic [CandBeatHits-1:0] hit_valid;
     logic [CandBeatHits-1:0] issued;

@@ -70,11 +70,10 @@ def scan(ev):
                 continue
             counts = [len(stored) for stored in lists]
             hdr = header_fields(ev, count, col, row, counts)
-            beats.append(beat_word(1, 0, hdr, []))
             hits = [(layer, idx, ev["pos"][idx]) for layer in range(NUM_LAYERS) for idx in lists[layer]]
             for start in range(0, len(hits), BEAT_HITS):
                 part = hits[start:start + BEAT_HITS]
-                beats.append(beat_word(0, int(start + BEAT_HITS >= len(hits)), hdr, part))
+                beats.append(beat_word(int(start == 0), int(start + BEAT_HITS >= len(hits)), hdr, part))
             count += 1
     flags = (int(ev["bin_full"]) << FLAG_BIN_FULL) | (int(cap) << FLAG_CAND_CAP)
     return beats, count, flags, cap
