@@ -82,7 +82,8 @@ def scan(ev):
 def new_event(rng, name, num_hits):
     return {"name": name, "bins": {}, "num_hits": num_hits,
             "pos": [rng.getrandbits(54) for _ in range(MAX_HITS)],
-            "majority": 5, "bank": 0, "drop": 0, "bin_full": 0, "flags": 0, "tag": 0, "slot": 0}
+            "majority": 5, "bank": 0, "drop": 0, "bin_full": 0, "flags": 0, "tag": 0, "slot": 0,
+            "needs": "-"}
 
 
 def add_bin(ev, rng, row, col, layers, per_layer=(1, 2), same_bank=False):
@@ -95,12 +96,12 @@ def add_bin(ev, rng, row, col, layers, per_layer=(1, 2), same_bank=False):
         ev["bins"][(row, col, layer)] = stored
 
 
-def track_event(rng, name, cands, noise):
+def track_event(rng, name, cands, noise, per_layer=(1, 2)):
     ev = new_event(rng, name, 700)
     cells = rng.sample([(r, c) for r in range(NUM_ROWS) for c in range(NUM_COLS)], cands + noise)
     for row, col in cells[:cands]:
         layers = rng.sample(range(NUM_LAYERS), rng.choice([5, 5, 6]))
-        add_bin(ev, rng, row, col, layers)
+        add_bin(ev, rng, row, col, layers, per_layer)
     for row, col in cells[cands:]:
         layers = rng.sample(range(NUM_LAYERS), rng.randint(1, 4))
         add_bin(ev, rng, row, col, layers, (1, 1))
@@ -113,12 +114,22 @@ def main():
     rng = random.Random(7321)
     events = []
 
-    # Typical events of about 100 candidates with noise
+    # Typical events of about 100 candidates with noise, swept back to back within the budget
     for n in range(3):
-        events.append(track_event(rng, f"typical-{n}", 100, 300))
+        ev = track_event(rng, f"typical-{n}", 100, 300)
+        if n > 0:
+            ev["needs"] = "budget"
+        events.append(ev)
 
     # More candidates than the cap
-    events.append(track_event(rng, "cap", 140, 50))
+    ev = track_event(rng, "cap", 140, 50)
+    ev["needs"] = "budget"
+    events.append(ev)
+
+    # Candidates of one beat each, taken back to back
+    ev = track_event(rng, "one-beat", 100, 100, (1, 1))
+    ev["needs"] = "budget,one_beat"
+    events.append(ev)
 
     # Dropped by egress, then a normal event
     ev = track_event(rng, "drop", 40, 40)
@@ -174,7 +185,7 @@ def main():
         lines.append(f"E {ev['name']} {hbuf} {ev.get('reset_after', -1)} {ev['bank']} {ev['majority']} {ev['drop']} "
                      f"{ev['bin_full']} {ev['slot']} {int(ev.get('backpressure', 0))} "
                      f"{rec:x} {start_rec:x} {len(ev['bins'])} {len(hit_words)} {len(beats)} "
-                     f"{count} {flags:x}")
+                     f"{count} {flags:x} {ev['needs']}")
         for (row, col, layer), stored in sorted(ev["bins"].items()):
             lines.append(f"B {row} {col} {layer} {bin_word(stored):x}")
         for idx in hit_words:

@@ -7,6 +7,7 @@ module tb_scan;
   localparam int unsigned MaxEvents = 32;
   localparam int unsigned ResetCycles = 5;
   localparam int unsigned WatchdogCycles = 200000;
+  localparam int unsigned ScanBudget = 240;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -63,6 +64,7 @@ module tb_scan;
     int unsigned num_beats;
     int unsigned count;
     logic [EvFlagW-1:0] flags;
+    string needs;
   } event_t;
 
   typedef struct packed {
@@ -103,7 +105,7 @@ module tb_scan;
         logic [63:0] flags;
         code = $fscanf(
             fd,
-            "%s %d %d %d %d %d %d %d %d %h %h %d %d %d %d %h",
+            "%s %d %d %d %d %d %d %d %d %h %h %d %d %d %d %h %s",
             e.name,
             hbuf,
             e.reset_after,
@@ -119,9 +121,10 @@ module tb_scan;
             e.num_pos,
             e.num_beats,
             e.count,
-            flags
+            flags,
+            e.needs
         );
-        if (code != 16) fail("bad event line");
+        if (code != 17) fail("bad event line");
         e.hbuf = hbuf[0];
         e.bank = bank[0];
         e.drop = drop[0];
@@ -352,7 +355,9 @@ module tb_scan;
 
   // Scheduler model: candidate beats against the expected list
   int unsigned first_beat_cycle[MaxEvents];
-  int unsigned last_beat_cycle [MaxEvents];
+  int unsigned last_beat_cycle[MaxEvents];
+  int unsigned one_beat_pairs[MaxEvents];
+  bit one_beat_before = 1'b0;
 
   function automatic int unsigned beat_event_of(int unsigned index);
     for (int unsigned e = 0; e < num_events; e++) begin
@@ -382,8 +387,12 @@ module tb_scan;
         first_beat_cycle[beat_event_of(beat_index)] = cycle;
       end
       last_beat_cycle[beat_event_of(beat_index)] = cycle;
+      if (cand.beat.header && cand.beat.last && one_beat_before) begin
+        one_beat_pairs[beat_event_of(beat_index)]++;
+      end
       beat_index++;
     end
+    one_beat_before = rst_n && cand.valid && cand.ready && cand.beat.header && cand.beat.last;
     if (stat.cand_cap) stat_cap++;
   end
 
@@ -414,6 +423,48 @@ module tb_scan;
     buf_busy[e.hbuf] = 1'b0;
   endtask
 
+
+  // Whether a comma-separated list names an item
+  function automatic bit listed(string items, string item);
+    int unsigned first = 0;
+    for (int unsigned n = 0; n <= items.len(); n++) begin
+      if (n == items.len() || items[n] == ",") begin
+        if (items.substr(first, n - 1) == item) return 1'b1;
+        first = n + 1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Budget cases follow another event, so the time between releases is the scan period
+  task automatic check_cases();
+    for (int unsigned e = 0; e < num_events; e++) begin
+      event_t ev_now;
+      int unsigned period;
+      ev_now = events[e];
+      if (ev_now.needs == "-") continue;
+      period = 0;
+      if (listed(ev_now.needs, "budget")) begin
+        if (e == 0 || events[e-1].reset_after >= 0) fail({ev_now.name, ": no previous release"});
+        period = release_cycle[e] - release_cycle[e-1];
+        if (period > ScanBudget) begin
+          fail($sformatf(
+               "%s: %0d candidates scanned in %0d cycles, budget %0d",
+               ev_now.name,
+               ev_now.count,
+               period,
+               ScanBudget
+               ));
+        end
+      end
+      if (listed(ev_now.needs, "one_beat") && one_beat_pairs[e] == 0) begin
+        fail({ev_now.name, ": no one-beat candidates back to back"});
+      end
+      $display(
+          "tb_scan: case %s (%s) passed: %0d candidates, %0d beats, %0d cycles since the previous release, %0d one-beat pairs back to back",
+          ev_now.name, ev_now.needs, ev_now.count, ev_now.num_beats, period, one_beat_pairs[e]);
+    end
+  endtask
 
   // Main sequence
   initial begin
@@ -456,6 +507,7 @@ module tb_scan;
           (e == 0 || events[e-1].reset_after >= 0) ? 0 : release_cycle[e] - release_cycle[e-1]);
     end
     if (resets != 1) fail("reset in mid-event not exercised");
+    check_cases();
     if (stat_cap != 1) fail($sformatf("cand_cap pulsed %0d times, expected once", stat_cap));
     $display("TEST PASSED");
     $finish;
