@@ -37,6 +37,8 @@ module otf_kfsched
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(NUM_EVENTS+1)-1:0] events_held;
   logic hit_dropped;
+  logic choose_valid;
+  logic [$clog2(NUM_ENTRIES+1)-1:0] choose_free;
   /* verilator lint_on UNUSEDSIGNAL */
   logic admit_idle;
 
@@ -72,6 +74,8 @@ module otf_kfsched
       .commit_hits  (commit_hits),
       .events_held  (events_held),
       .hit_dropped  (hit_dropped),
+      .choose_valid (choose_valid),
+      .choose_free  (choose_free),
       .idle         (admit_idle)
   );
 

@@ -30,6 +30,8 @@ module otf_kfsched_admit
     output kfs_layer_hits_t [           NumLayers-1:0] commit_hits,
     output logic            [$clog2(NUM_EVENTS+1)-1:0] events_held,
     output logic                                       hit_dropped,
+    output logic                                       choose_valid,
+    output logic            [              TotalW-1:0] choose_free,
     output logic                                       idle
 );
 
@@ -67,6 +69,7 @@ module otf_kfsched_admit
   cand_hdr_t hdr_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NumLayers-1:0][BinCountW-1:0] counts_q;
+  logic [NumLayers-1:0][BinCountW-1:0] counts_base;
   kfs_layer_hits_t [NumLayers-1:0] stage_q;
 
   // Hit placement within a beat
@@ -152,14 +155,16 @@ module otf_kfsched_admit
 
   assign events_held = held_count;
 
-  // Rank each hit of the beat within its layer
+  // Rank each hit of the beat within its layer, counting from zero in a header beat
+  assign counts_base = cand.beat.header ? '0 : counts_q;
+
   always_comb begin
     hit_dropped = 1'b0;
-    counts_next = counts_q;
+    counts_next = counts_base;
     for (int unsigned i = 0; i < CandBeatHits; i++) begin
       logic [RankSumW-1:0] prior;
       beat_hit[i] = cand_hit_t'(cand.beat.hits[i]);
-      beat_valid[i] = accept && !cand.beat.header && cand.beat.hit_valid[i];
+      beat_valid[i] = accept && cand.beat.hit_valid[i];
       prior = '0;
       for (int unsigned j = 0; j < i; j++) begin
         if (beat_valid[j] && (beat_hit[j].layer == beat_hit[i].layer)) prior = prior + RankSumW'(1);
@@ -168,7 +173,7 @@ module otf_kfsched_admit
       beat_place[i] = 1'b0;
       if (beat_valid[i]) begin
         if (beat_hit[i].layer < LayerW'(NumLayers)) begin
-          beat_rank[i]  = prior + RankSumW'(counts_q[beat_hit[i].layer]);
+          beat_rank[i]  = prior + RankSumW'(counts_base[beat_hit[i].layer]);
           beat_place[i] = (beat_rank[i] < RankSumW'(BinHits));
         end
         hit_dropped = hit_dropped || !beat_place[i];
@@ -191,12 +196,8 @@ module otf_kfsched_admit
   end
 
   always_ff @(posedge clk) begin
-    if (header_accept) begin
-      hdr_q <= cand.beat.hdr;
-      counts_q <= '0;
-    end else if (accept) begin
-      counts_q <= counts_next;
-    end
+    if (header_accept) hdr_q <= cand.beat.hdr;
+    if (accept) counts_q <= counts_next;
   end
 
   // Store each placed hit at its layer and rank
@@ -225,11 +226,17 @@ module otf_kfsched_admit
         if (v > w && lane_free_q[v] > lane_free_q[w]) lane_wins[w] = 1'b0;
       end
     end
-    best_lane = '0;
+    best_lane   = '0;
+    choose_free = '0;
     for (int unsigned w = 0; w < NUM_WORKERS; w++) begin
-      if (lane_wins[w]) best_lane = best_lane | LaneW'(w);
+      if (lane_wins[w]) begin
+        best_lane   = best_lane | LaneW'(w);
+        choose_free = choose_free | lane_free_q[w];
+      end
     end
   end
+
+  assign choose_valid = done_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -253,11 +260,13 @@ module otf_kfsched_admit
     end
   end
 
-  // The staged hits stay valid in the commit cycle because the next candidate's first hit beat is stored at
-  // the end of that cycle at the earliest.
-  assign commit_hits = stage_q;
+  // Copy the staged hits in the cycle after the last beat, because the next candidate can store its first
+  // hits at the end of that cycle.
+  always_ff @(posedge clk) begin
+    if (done_q) commit_hits <= stage_q;
+  end
 
-  // Count free entries per lane
+  // Count free entries per lane, taking an entry when its lane is chosen so that the next choice sees it
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int unsigned w = 0; w < NUM_WORKERS; w++) begin
@@ -266,7 +275,7 @@ module otf_kfsched_admit
     end else begin
       for (int unsigned w = 0; w < NUM_WORKERS; w++) begin
         lane_free_q[w] <= lane_free_q[w]
-            - TotalW'(commit_valid && (commit_lane == LaneW'(w)))
+            - TotalW'(done_q && lane_wins[w])
             + TotalW'(release_valid && (release_lane == LaneW'(w)));
       end
     end

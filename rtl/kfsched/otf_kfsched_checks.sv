@@ -2,6 +2,7 @@
 
 module otf_kfsched_checks
   import otf_pkg::*;
+  import otf_kfsched_pkg::*;
 #(
     parameter int unsigned NUM_ENTRIES = 256,
     parameter int unsigned NUM_EVENTS = 4,
@@ -20,10 +21,42 @@ module otf_kfsched_checks
     input logic   track_ready,
     input track_t track,
 
+    input logic       cand_hits_valid,
+    input cand_beat_t cand_beat,
+
+    input logic                                        choose_valid,
+    input logic            [$clog2(NUM_ENTRIES+1)-1:0] choose_free,
+    input logic                                        commit_valid,
+    // Bin and bank fields are left to the track comparison
+    /* verilator lint_off UNUSEDSIGNAL */
+    input kfs_commit_t                                 commit,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input kfs_layer_hits_t [            NumLayers-1:0] commit_hits,
+
     input logic [HeldW-1:0] events_held,
     input logic             hit_dropped,
     input logic             idle
 );
+
+  localparam int unsigned SigW = $bits(cand_hit_t);
+  localparam int unsigned PendDepth = 4;
+  localparam int unsigned CountPendW = $clog2(PendDepth + 1);
+
+  // Candidates between their last beat and their commit, with a signature of their hits
+  typedef struct packed {
+    logic [SlotW-1:0] slot;
+    logic [CandIdW-1:0] cand;
+    logic [SigW-1:0] sig;
+  } pending_t;
+
+  pending_t [PendDepth-1:0] pend_q;
+  logic [CountPendW-1:0] pend_count_q;
+  logic [SlotW-1:0] slot_q;
+  logic [CandIdW-1:0] cand_q;
+  logic [SigW-1:0] sig_q;
+  logic [SigW-1:0] beat_sig;
+  logic [SigW-1:0] commit_sig;
+  pending_t pend_in;
 
   logic in_cand_q;
   logic track_wait_q;
@@ -52,15 +85,79 @@ module otf_kfsched_checks
     track_q <= track;
   end
 
+  // Fold the hits of a beat and of a commit into the same signature
+  always_comb begin
+    beat_sig = cand_beat.header ? '0 : sig_q;
+    for (int unsigned i = 0; i < CandBeatHits; i++) begin
+      if (cand_beat.hit_valid[i]) beat_sig = beat_sig ^ SigW'(cand_beat.hits[i]);
+    end
+    commit_sig = '0;
+    for (int unsigned r = 0; r < NumLayers; r++) begin
+      for (int unsigned k = 0; k < BinHits; k++) begin
+        if ((StepW'(r) < commit.steps) && (BinCountW'(k) < commit.hits[r])) begin
+          commit_sig = commit_sig ^ SigW'({commit.layers[r], commit_hits[commit.layers[r]][k]});
+        end
+      end
+    end
+  end
+
+  assign pend_in = '{
+          slot: cand_beat.header ? cand_beat.hdr.slot : slot_q,
+          cand: cand_beat.header ? cand_beat.hdr.cand : cand_q,
+          sig: beat_sig
+      };
+
+  // Queue finished candidates in arrival order until their commit
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pend_count_q <= '0;
+    end else begin
+      logic [CountPendW-1:0] count;
+      count = pend_count_q;
+      if (commit_valid && (count != '0)) begin
+        pend_q <= pend_q >> $bits(pending_t);
+        count = count - 1'b1;
+      end
+      if (cand_hits_valid && cand_beat.last && (count < CountPendW'(PendDepth))) begin
+        pend_q[count] <= pend_in;
+        count = count + 1'b1;
+      end
+      pend_count_q <= count;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cand_hits_valid) begin
+      slot_q <= pend_in.slot;
+      cand_q <= pend_in.cand;
+      sig_q  <= beat_sig;
+    end
+  end
+
   // Beat order from the scan
   assert property (@(posedge clk) !rst_n || !(cand_valid && cand_ready) || (cand_header != in_cand_q))
   else $error("kfsched: header and hit beats out of order");
 
-  assert property (@(posedge clk) !rst_n || !(header_accept && cand_last))
-  else $error("kfsched: candidate without hit beats");
-
   assert property (@(posedge clk) !rst_n || !hit_dropped)
   else $error("kfsched: fifth hit of a layer or layer number above 5");
+
+  // Back-to-back commits: a free entry in the chosen lane, and the hits of the candidate committed
+  a_choose_free :
+  assert property (@(posedge clk) !rst_n || !choose_valid || (choose_free != '0))
+  else $error("kfsched: candidate sent to a lane without a free entry");
+
+  a_commit_order :
+  assert property (@(posedge clk) !rst_n || !commit_valid || ((pend_count_q != '0) && (commit.slot == pend_q[0].slot)
+      && (commit.cand == pend_q[0].cand)))
+  else $error("kfsched: commit of slot %0d cand %0d out of order", commit.slot, commit.cand);
+
+  a_commit_hits :
+  assert property (@(posedge clk) !rst_n || !commit_valid || (pend_count_q == '0) || (commit_sig == pend_q[0].sig))
+  else $error("kfsched: hits of slot %0d cand %0d changed before the commit", commit.slot, commit.cand);
+
+  a_pending :
+  assert property (@(posedge clk) !rst_n || (pend_count_q < CountPendW'(PendDepth)))
+  else $error("kfsched: more than %0d candidates waiting for their commit", PendDepth - 1);
 
   // Every admitted candidate retires once
   assert property (@(posedge clk) !rst_n || !track_accept || (held_q != '0) || header_accept)
@@ -92,16 +189,23 @@ bind otf_kfsched otf_kfsched_checks #(
     .NUM_ENTRIES(NUM_ENTRIES),
     .NUM_EVENTS (NUM_EVENTS)
 ) u_checks (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .cand_valid (cand.valid),
-    .cand_ready (cand.ready),
-    .cand_header(cand.beat.header),
-    .cand_last  (cand.beat.last),
-    .track_valid(track.valid),
-    .track_ready(track.ready),
-    .track      (track.trk),
-    .events_held(events_held),
-    .hit_dropped(hit_dropped),
-    .idle       (idle)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cand_valid     (cand.valid),
+    .cand_ready     (cand.ready),
+    .cand_header    (cand.beat.header),
+    .cand_last      (cand.beat.last),
+    .cand_hits_valid(cand.valid && cand.ready),
+    .cand_beat      (cand.beat),
+    .choose_valid   (choose_valid),
+    .choose_free    (choose_free),
+    .commit_valid   (commit_valid),
+    .commit         (commit),
+    .commit_hits    (commit_hits),
+    .track_valid    (track.valid),
+    .track_ready    (track.ready),
+    .track          (track.trk),
+    .events_held    (events_held),
+    .hit_dropped    (hit_dropped),
+    .idle           (idle)
 );

@@ -205,14 +205,16 @@ module otf_kfsched_ctx
     end
   end
 
-  // Lowest free entry, registered for the next commit
+  // Lowest free entry for the next commit, leaving out the entry taken by a commit in this cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       first_free_q <= '0;
     end else begin
       first_free_q <= '0;
       for (int i = int'(ENTRIES) - 1; i >= 0; i--) begin
-        if (status_q[i] == EntryFree) first_free_q <= ENTRY_W'(i);
+        if ((status_q[i] == EntryFree) && !(commit_valid && (first_free_q == ENTRY_W'(i)))) begin
+          first_free_q <= ENTRY_W'(i);
+        end
       end
     end
   end

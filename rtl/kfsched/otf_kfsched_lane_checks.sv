@@ -44,6 +44,14 @@ module otf_kfsched_lane_checks
   logic [WORKER_LATENCY-1:0][KfTagW-1:0] expect_tag_q;
   logic [ENTRIES-1:0][AgeW-1:0] age_q;
   logic [FLIGHT_W:0] flight_used;
+  logic commit_valid_q;
+  logic [ENTRY_W-1:0] commit_entry_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) commit_valid_q <= 1'b0;
+    else commit_valid_q <= commit_valid;
+    commit_entry_q <= first_free;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -76,6 +84,10 @@ module otf_kfsched_lane_checks
   a_own_release :
   assert property (@(posedge clk) !rst_n || !release_valid || (status[release_entry] == EntryRetire))
   else $error("kfsched lane: entry %0d released while not retiring", release_entry);
+
+  a_own_next :
+  assert property (@(posedge clk) !rst_n || !commit_valid || !commit_valid_q || (first_free != commit_entry_q))
+  else $error("kfsched lane: entry %0d committed in two consecutive cycles", first_free);
 
   a_own_both :
   assert property (@(posedge clk) !rst_n || !commit_valid || !release_valid || (first_free != release_entry))

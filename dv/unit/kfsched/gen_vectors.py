@@ -23,6 +23,9 @@ NUM_COLS = 32
 NUM_ROWS = 64
 DIAGONAL = (0, 5, 9, 12, 14)
 
+# Header form of each candidate, drawn apart from the contents
+FORM_RNG = random.Random(7)
+
 # Phases of the test
 PHASE_DIRECTED = 0
 PHASE_RANDOM = 1
@@ -114,7 +117,7 @@ def expand(cand):
                 state, d_rphi, d_rz = worker(parent, layer, hit["pos"])
                 updates += 1
                 record = dict(choices)
-                record[layer] = (hit["idx"], min(d_rphi + d_rz, CHI2_MAX))
+                record[layer] = (hit["idx"], min(d_rphi + d_rz, CHI2_MAX), hit["pos"])
                 children.append((state, record))
         children.sort(key=lambda child: child[0].chi2_rphi + child[0].chi2_rz)
         kept = children[:4]
@@ -123,34 +126,42 @@ def expand(cand):
     fields = [(cand["slot"], 3), (cand["cand"], 7), (cand["col"], 5), (cand["row"], 6), (cand["bank"], 1)]
     fields += state.fields()
     fields.append((mask, NUM_LAYERS))
-    fields += [(choices.get(l, (0, 0))[0], 11) for l in reversed(range(NUM_LAYERS))]
-    fields += [(choices.get(l, (0, 0))[1], 16) for l in reversed(range(NUM_LAYERS))]
-    fields.append((0, 1))
+    fields += [(choices.get(l, (0, 0, 0))[0], 11) for l in reversed(range(NUM_LAYERS))]
+    fields += [(choices.get(l, (0, 0, 0))[1], 16) for l in reversed(range(NUM_LAYERS))]
+    for l in reversed(range(NUM_LAYERS)):
+        r, phi, z = choices[l][2] if l in choices else (0, 0, 0)
+        fields += [(r, 16), (phi, 20), (z, 18)]
+    # Lane and entry depend on timing and are masked by the testbench
+    fields += [(0, 3), (0, 6), (0, 1)]
     return pack(fields), updates
 
 
-def beat_word(cand, index):
-    """Header beat for index -1, otherwise hit beat number index."""
+def beat_words(cand):
+    """Beats of a candidate: a header with the first hit beat when joined, otherwise an empty header."""
     counts = cand["header_counts"]
     hdr = pack([(cand["slot"], 3), (cand["cand"], 7), (cand["col"], 5), (cand["row"], 6)]
                + [(counts[l], 3) for l in reversed(range(NUM_LAYERS))] + [(cand["bank"], 1)])
-    if index < 0:
-        return pack([(1, 1), (0, 1), (hdr, 40), (0, 8), (0, 68 * BEAT_HITS)])
-    beat = cand["beats"][index]
-    valid = sum(1 << i for i, hit in enumerate(beat) if hit is not None)
-    hits = []
-    for i in reversed(range(BEAT_HITS)):
-        hit = beat[i]
-        if hit is None:
-            hits.append((0, 68))
-        else:
-            r, phi, z = hit["pos"]
-            hits.append((pack([(hit["layer"], 3), (hit["idx"], 11), (r, 16), (phi, 20), (z, 18)]), 68))
-    last = int(index == len(cand["beats"]) - 1)
-    return pack([(0, 1), (last, 1), (0, 40), (valid, 8)] + hits)
+    beats = list(cand["beats"])
+    if not cand["joined"]:
+        beats.insert(0, [None] * BEAT_HITS)
+    words = []
+    for index, beat in enumerate(beats):
+        valid = sum(1 << i for i, hit in enumerate(beat) if hit is not None)
+        hits = []
+        for i in reversed(range(BEAT_HITS)):
+            hit = beat[i]
+            if hit is None:
+                hits.append((0, 68))
+            else:
+                r, phi, z = hit["pos"]
+                hits.append((pack([(hit["layer"], 3), (hit["idx"], 11), (r, 16), (phi, 20), (z, 18)]), 68))
+        header = int(index == 0)
+        last = int(index == len(beats) - 1)
+        words.append(pack([(header, 1), (last, 1), (hdr if header else 0, 40), (valid, 8)] + hits))
+    return words
 
 
-def make_candidate(rng, slot, cand_id, counts, holes):
+def make_candidate(rng, slot, cand_id, counts, holes, joined=None):
     hits = []
     for layer in range(NUM_LAYERS):
         for _ in range(counts[layer]):
@@ -169,8 +180,10 @@ def make_candidate(rng, slot, cand_id, counts, holes):
             current = []
     if current or not beats:
         beats.append(current + [None] * (BEAT_HITS - len(current)))
+    if joined is None:
+        joined = FORM_RNG.random() < 0.5
     return {"slot": slot, "cand": cand_id, "col": rng.randrange(32), "row": rng.randrange(64),
-            "bank": rng.randrange(2), "beats": beats, "header_counts": list(counts)}
+            "bank": rng.randrange(2), "beats": beats, "header_counts": list(counts), "joined": joined}
 
 
 def generator_counts(rng):
@@ -196,7 +209,8 @@ def main():
         [1, 1, 1, 1, 2, 2],
         [3, 0, 3, 2, 1, 4],
     ]
-    cands = [make_candidate(rng, 0, i, counts, holes=(i % 2 == 1)) for i, counts in enumerate(directed)]
+    cands = [make_candidate(rng, 0, i, counts, holes=(i % 2 == 1), joined=(i % 3 != 0))
+             for i, counts in enumerate(directed)]
     cands[4]["header_counts"] = [4, 0, 4, 0, 4, 0]
     events.append((PHASE_DIRECTED, cands))
 
@@ -234,8 +248,8 @@ def main():
         for event, (phase, cands) in enumerate(events):
             for cand in cands:
                 cand["slot"] = event % NUM_SLOTS
-                for index in range(-1, len(cand["beats"])):
-                    beats_file.write(f"{phase} {event} {beat_word(cand, index):x}\n")
+                for word in beat_words(cand):
+                    beats_file.write(f"{phase} {event} {word:x}\n")
                 track, updates = expand(cand)
                 expect_file.write(f"{event} {cand['cand']} {track:x}\n")
                 total_updates[phase] += updates

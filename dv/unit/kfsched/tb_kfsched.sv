@@ -15,6 +15,9 @@ module tb_kfsched;
   localparam int unsigned BeatW = $bits(cand_beat_t);
   localparam int unsigned TrackW = $bits(track_t);
 
+  // Lane and entry of a track depend on timing and are left out of the comparison
+  localparam logic [TrackW-1:0] TimingMask = ~(TrackW'({WorkerIdW + EntryIdW{1'b1}}) << 1);
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   longint unsigned cycle = 0;
@@ -200,6 +203,9 @@ module tb_kfsched;
   int unsigned min_free = Entries;
   longint unsigned full_cycles = 0;
   longint unsigned full_updates = 0;
+  longint unsigned lane_repeats = 0;
+  logic commit_seen_q = 1'b0;
+  logic [2:0] commit_lane_q = '0;
   int unsigned current_phase = 0;
 
   assign cand_if.valid = source_valid;
@@ -264,6 +270,11 @@ module tb_kfsched;
       phase_beats[phase]++;
       beat_index <= beat_index + 1;
     end
+    if (rst_n && u_dut.u_admit.commit_valid && commit_seen_q && (u_dut.u_admit.commit_lane == commit_lane_q)) begin
+      lane_repeats++;
+    end
+    commit_seen_q <= rst_n && u_dut.u_admit.commit_valid;
+    commit_lane_q <= 3'(u_dut.u_admit.commit_lane);
     if (rst_n && (u_dut.u_admit.avail_q < min_free)) min_free = u_dut.u_admit.avail_q;
     if (rst_n && (u_dut.u_admit.avail_q < 16)) begin
       full_cycles++;
@@ -302,7 +313,7 @@ module tb_kfsched;
       if (!expect_track.exists(event_num) || !expect_track[event_num].exists(32'(got.cand))) begin
         $fatal(1, "TEST FAILED: unexpected track slot %0d cand %0d", got.slot, got.cand);
       end
-      if (expect_track[event_num][32'(got.cand)] !== TrackW'(got)) begin
+      if (((expect_track[event_num][32'(got.cand)] ^ TrackW'(got)) & TimingMask) != '0) begin
         track_t want;
         want = track_t'(expect_track[event_num][32'(got.cand)]);
         $display("  got  mask %b hits %p dchi2 %p chi2 %0d/%0d sat %0d", got.layer_mask, got.hit_idx, got.dchi2,
@@ -418,6 +429,7 @@ module tb_kfsched;
              PhaseLoad), FilterBudget);
     end
     $display("tb_kfsched: fewest free entries %0d of %0d", min_free, Entries);
+    $display("tb_kfsched: %0d commits to the lane of the commit in the previous cycle", lane_repeats);
     $display(
         "tb_kfsched: with fewer than 16 entries free: %0d cycles, %0.3f updates per cycle (%0.1f%% of %0d workers)",
         full_cycles, real'(full_updates) / real'(full_cycles),
