@@ -40,22 +40,25 @@ def pack_hit(hit):
 
 
 def fill(event, num_cols=NUM_COLS):
-    """Bins and the bin-full flag of one event, lane by lane in lane order."""
+    """Bins, the bin-full flag and the mark counts of one event, lane by lane in lane order."""
     bins = {}
-    full = False
+    counts = {"marks": 0, "two_row": 0, "full_marks": 0}
     for layer in range(NUM_LAYERS):
         for cycle in event["cycles"]:
             hit = cycle[layer]
             if hit is None or not hit["win_valid"]:
                 continue
             for col in range(hit["col_lo"], min(hit["col_hi"], num_cols - 1) + 1):
-                for row in rows_marked(hit["phit"], hit["step"], col):
+                rows = rows_marked(hit["phit"], hit["step"], col)
+                counts["two_row"] += len(rows) == 2
+                for row in rows:
+                    counts["marks"] += 1
                     stored = bins.setdefault((row, col, layer), [])
                     if len(stored) < BIN_HITS:
                         stored.append(hit["idx"])
                     else:
-                        full = True
-    return bins, full
+                        counts["full_marks"] += 1
+    return bins, counts["full_marks"] > 0, counts
 
 
 def bin_word(stored):
@@ -133,49 +136,85 @@ def boundary_pair(first_low_row):
     return before, after
 
 
+def two_row_event(rng):
+    """Hits whose edges cross a row boundary in most columns of their window, rows 0 and 63 included."""
+    cycles = []
+    for n in range(12):
+        cycle = []
+        for layer in range(NUM_LAYERS):
+            step = rng.choice([1, -1]) * rng.randint(2000, STEP_MAX)
+            centre = rng.randint(0, NUM_COLS - 1)
+            cycle.append(hit(rng.randint(10 * ONE_ROW, 50 * ONE_ROW) - centre * step, step,
+                             max(0, centre - 3), min(NUM_COLS - 1, centre + 3)))
+        cycles.append(cycle)
+    cycles.append([hit(-ONE_ROW // 2, 3000, 0, 0), hit(63 * ONE_ROW + 3000, 3000, 0, 0),
+                   hit(64 * ONE_ROW + 100, -3000, 0, 0), hit(ONE_ROW // 2, -3000, 0, 0),
+                   hit(63 * ONE_ROW + 3000, -4000, 1, 1), None])
+    return number(cycles)
+
+
+def fifth_hit_event():
+    """Five hits of lane 2 in the bin of row 30, column 12, far enough apart to be read from memory."""
+    col = 12
+    one = hit(30 * ONE_ROW + 1000 - col * 50, 50, col, col)
+    return lane_event(2, [dict(one) for _ in range(5)], gaps={n: 6 for n in range(4)})
+
+
 def main():
     out_dir = Path(sys.argv[1]) if len(sys.argv) > 1 else Path(".")
     out_dir.mkdir(parents=True, exist_ok=True)
     rng = random.Random(20261220)
     events = []
 
-    def add(name, cycles, gap=0, reset_at=-1):
-        events.append({"name": name, "cycles": cycles, "gap": gap, "reset_at": reset_at})
+    # Each case lists the hazards its own buffer must show: two-row marks, forwarding one and
+    # two cycles back, forwarding across an event boundary, lane stall, hold and fifth hits
+    def add(name, cycles, gap=0, reset_at=-1, needs="-"):
+        events.append({"name": name, "cycles": cycles, "gap": gap, "reset_at": reset_at,
+                       "needs": needs})
 
     # Typical events, two of them back to back
     add("random-a", random_event(rng, 100), gap=20)
     add("random-b", random_event(rng, 120), gap=0)
     add("random-c", random_event(rng, 60, 0.5), gap=0)
 
-    # Back-to-back marks of one row, one cycle and two cycles apart, and a fifth hit
+    # Hits marking two rows in a column, at the array edges too
+    add("two-row", two_row_event(rng), gap=30, needs="two_row")
+
+    # Back-to-back marks of one row, one cycle and two cycles apart, and more than four hits
     same = hit(20 * ONE_ROW + 2048, 1500, 3, 9)
-    add("forward", lane_event(1, [dict(same) for _ in range(7)], gaps={2: 1, 4: 2}), gap=30)
+    add("forward", lane_event(1, [dict(same) for _ in range(7)], gaps={2: 1, 4: 2}), gap=30,
+        needs="fwd1,fwd2,full")
 
     # Same row across an event boundary in one column, forwarded from one and two cycles back
     before, after = boundary_pair(16)
     add("boundary-w1-a", before, gap=400)
-    add("boundary-w1-b", after, gap=0)
+    add("boundary-w1-b", after, gap=0, needs="bnd1")
     before, after = boundary_pair(17)
     add("boundary-w2-a", before, gap=400)
-    add("boundary-w2-b", after, gap=0)
+    add("boundary-w2-b", after, gap=0, needs="bnd2")
 
     # Two-row marks in every column of one lane fill the write queues
     stall_hits = [hit(rng.randint(0, 30 * ONE_ROW), STEP_MAX - rng.randint(0, 50)) for _ in range(40)]
-    add("queue-stall", lane_event(3, stall_hits), gap=30)
+    add("queue-stall", lane_event(3, stall_hits), gap=30, needs="two_row,stall")
+
+    # A fifth hit in a bin that already holds four
+    add("fifth-hit", fifth_hit_event(), gap=30, needs="full")
 
     # Every lane dense and wide enough to raise hold
     dense = []
     for _ in range(200):
         dense.append([hit(rng.randint(-30 * ONE_ROW, 60 * ONE_ROW),
                           rng.choice([1, -1]) * rng.randint(3800, STEP_MAX)) for _ in range(NUM_LAYERS)])
-    add("dense-hold", number(dense), gap=30)
+    add("dense-hold", number(dense), gap=30, needs="hold")
+
+    # Reset in mid-event, then the same hits again into the same buffer, which must start clean
+    reset_cycles = random_event(rng, 80)
+    add("reset", reset_cycles, gap=30, reset_at=40)
+    add("after-reset", [[dict(entry) if entry else None for entry in cycle] for cycle in reset_cycles],
+        gap=0, needs="after_reset")
 
     # Empty event
     add("empty", [], gap=0)
-
-    # Reset in mid-event, then a clean event
-    add("reset", random_event(rng, 80), gap=30, reset_at=40)
-    add("after-reset", random_event(rng, 50), gap=0)
     add("random-d", random_event(rng, 100), gap=0)
 
     # Buffers count from 0 after each reset
@@ -188,8 +227,8 @@ def main():
         else:
             ev_buf = buf
             buf ^= 1
-        bins, full = fill(ev)
-        _, full_small = fill(ev, SMALL_COLS)
+        bins, full, counts = fill(ev)
+        _, full_small, _ = fill(ev, SMALL_COLS)
         for cycle in ev["cycles"]:
             for entry in cycle:
                 if entry is not None and entry["win_valid"]:
@@ -197,7 +236,8 @@ def main():
                         two_row += len(rows_marked(entry["phit"], entry["step"], col)) == 2
         nonzero = sorted(bins.items())
         lines.append(f"E {ev['name']} {len(ev['cycles'])} {ev['gap']} {ev['reset_at']} "
-                     f"{ev_buf} {int(full)} {len(nonzero)} {int(full_small)}")
+                     f"{ev_buf} {int(full)} {len(nonzero)} {int(full_small)} {counts['marks']} "
+                     f"{counts['two_row']} {counts['full_marks']} {ev['needs']}")
         for cycle in ev["cycles"]:
             valid = sum(1 << n for n, entry in enumerate(cycle) if entry is not None)
             words = " ".join(f"{pack_hit(entry) if entry else 0:015x}" for entry in cycle)
@@ -207,6 +247,7 @@ def main():
         if ev["reset_at"] >= 0:
             buf = 0
         print(f"gen_vectors: {ev['name']}: {len(ev['cycles'])} cycles, {len(nonzero)} bins, "
+              f"{counts['marks']} marks, {counts['two_row']} two-row, {counts['full_marks']} fifth-hit, "
               f"bin full {int(full)}, buffer {ev_buf}")
     lines.append("END")
     (out_dir / "hough_vectors.txt").write_text("\n".join(lines) + "\n")

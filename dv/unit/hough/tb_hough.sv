@@ -9,6 +9,7 @@ module tb_hough;
   localparam int unsigned MaxCycles = 32768;
   localparam int unsigned ResetCycles = 5;
   localparam int unsigned WatchdogCycles = 400000;
+  localparam int unsigned NamedCases = 8;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -73,6 +74,10 @@ module tb_hough;
     bit hbuf;
     bit bin_full;
     bit bin_full_small;
+    int unsigned marks;
+    int unsigned two_row;
+    int unsigned full_marks;
+    string needs;
   } event_t;
 
   event_t events[MaxEvents];
@@ -109,7 +114,7 @@ module tb_hough;
         int unsigned full_small;
         code = $fscanf(
             fd,
-            "%s %d %d %d %d %d %d %d",
+            "%s %d %d %d %d %d %d %d %d %d %d %s",
             ev.name,
             ev.num_cycles,
             ev.gap,
@@ -117,9 +122,13 @@ module tb_hough;
             hbuf,
             full,
             words,
-            full_small
+            full_small,
+            ev.marks,
+            ev.two_row,
+            ev.full_marks,
+            ev.needs
         );
-        if (code != 8) fail("bad event line");
+        if (code != 12) fail("bad event line");
         ev.hbuf = hbuf[0];
         ev.bin_full = full[0];
         ev.bin_full_small = full_small[0];
@@ -216,6 +225,8 @@ module tb_hough;
       // Wait for the buffer and for ready
       while (!fill.ready || !fill_small.ready || buf_busy[ev.hbuf]) tick(idle_beat);
       buf_busy[ev.hbuf] = 1'b1;
+      clear_counts(ev.hbuf);
+      issue_hbuf = ev.hbuf;
       n = 0;
       while (n < ev.num_cycles && !(ev.reset_at >= 0 && n == ev.reset_at)) begin
         if (!fill.hold && !fill_small.hold) begin
@@ -233,12 +244,18 @@ module tb_hough;
       // Reset once part of the event has reached the cells
       if (ev.reset_at >= 0) begin
         repeat (GeomDelay + 10) tick(idle_beat);
-        $display("tb_hough: %s: reset in mid-event at cycle %0d", ev.name, cycle);
+        $display("tb_hough: %s: reset in mid-event at cycle %0d after %0d marks", ev.name, cycle,
+                 cnt_marks[ev.hbuf]);
+        if (cnt_marks[ev.hbuf] == 0) fail($sformatf("%s: no mark made before the reset", ev.name));
+        reset_marks = cnt_marks[ev.hbuf];
+        reset_hbuf = ev.hbuf;
         rst_n = 1'b0;
         for (int unsigned k = 0; k < GeomDelay; k++) pipe[k] = '0;
         repeat (ResetCycles) @(negedge clk);
         buf_busy[0] = 1'b0;
         buf_busy[1] = 1'b0;
+        clear_counts(0);
+        clear_counts(1);
         rst_n = 1'b1;
         reset_release_cycle = cycle;
         checked_events = e + 1;
@@ -370,6 +387,7 @@ module tb_hough;
       @(negedge clk);
       @(negedge clk);
       if (mismatches != 0) fail($sformatf("%s: %0d bin words differ", ev.name, mismatches));
+      check_case(ev);
       $display("tb_hough: %s checked, buffer %0d, bin full %0d, fill done %0d cycles after eoe",
                ev.name, ev.hbuf, full, at - eoe_cycle[e]);
       buf_busy[ev.hbuf] = 1'b0;
@@ -377,45 +395,157 @@ module tb_hough;
     end
   endtask
 
-  // Coverage of the hazards this test is written for
-  int unsigned forward_w1 = 0;
-  int unsigned forward_w2 = 0;
-  int unsigned boundary_w1 = 0;
-  int unsigned boundary_w2 = 0;
-  int unsigned stall_cycles = 0;
-  int unsigned hold_cycles = 0;
-  int unsigned full_marks = 0;
+  // Hazard counts per buffer, so that each case sees only its own
+  int unsigned cnt_marks[2];
+  int unsigned cnt_two_row[2];
+  int unsigned cnt_full[2];
+  int unsigned cnt_fwd1[2];
+  int unsigned cnt_fwd2[2];
+  int unsigned cnt_bnd1[2];
+  int unsigned cnt_bnd2[2];
+  int unsigned cnt_stall[2];
+  int unsigned cnt_hold[2];
+  bit issue_hbuf = 1'b0;
+  int unsigned reset_marks = 0;
+  bit reset_hbuf = 1'b0;
+  int unsigned total_fwd1 = 0;
+  int unsigned total_fwd2 = 0;
+  int unsigned total_bnd1 = 0;
+  int unsigned total_bnd2 = 0;
+  int unsigned total_stall = 0;
+  int unsigned total_hold = 0;
+  int unsigned total_full = 0;
 
+  task automatic clear_counts(bit hbuf);
+    cnt_marks[hbuf] = 0;
+    cnt_two_row[hbuf] = 0;
+    cnt_full[hbuf] = 0;
+    cnt_fwd1[hbuf] = 0;
+    cnt_fwd2[hbuf] = 0;
+    cnt_bnd1[hbuf] = 0;
+    cnt_bnd2[hbuf] = 0;
+    cnt_stall[hbuf] = 0;
+    cnt_hold[hbuf] = 0;
+  endtask
+
+  // A stall belongs to the event at the head of each nearly full write queue, hold to the event
+  // being issued
   for (genvar l = 0; l < NumLayers; l++) begin : g_probe_lane
     always @(posedge clk) begin
-      if (u_dut.g_lane[l].u_lane.stall_q) stall_cycles++;
+      if (rst_n && u_dut.g_lane[l].u_lane.stall_q) total_stall++;
     end
     for (genvar c = 0; c < Cols; c++) begin : g_probe_col
       always @(posedge clk) begin
-        if (u_dut.g_lane[l].u_lane.g_col[c].u_cell.s2_valid_q) begin
-          if (u_dut.g_lane[l].u_lane.g_col[c].u_cell.w1_hit) forward_w1++;
-          else if (u_dut.g_lane[l].u_lane.g_col[c].u_cell.w2_hit) forward_w2++;
+        if (rst_n && u_dut.g_lane[l].u_lane.stall_q &&
+            u_dut.g_lane[l].u_lane.g_col[c].u_cell.nearly_full) begin
+          cnt_stall[u_dut.g_lane[l].u_lane.g_col[c].u_cell.queue_q[0].hbuf]++;
+        end
+        if (rst_n && u_dut.g_lane[l].u_lane.g_col[c].u_cell.lo_ok &&
+            u_dut.g_lane[l].u_lane.g_col[c].u_cell.hi_ok) begin
+          cnt_two_row[u_dut.g_lane[l].u_lane.g_col[c].u_cell.mark_hbuf_q]++;
+        end
+        if (rst_n && u_dut.g_lane[l].u_lane.g_col[c].u_cell.s2_valid_q) begin
+          automatic bit hbuf = u_dut.g_lane[l].u_lane.g_col[c].u_cell.s2_q.hbuf;
+          cnt_marks[hbuf]++;
+          if (u_dut.g_lane[l].u_lane.g_col[c].u_cell.w1_hit) begin
+            cnt_fwd1[hbuf]++;
+            total_fwd1++;
+          end else if (u_dut.g_lane[l].u_lane.g_col[c].u_cell.w2_hit) begin
+            cnt_fwd2[hbuf]++;
+            total_fwd2++;
+          end
           if (u_dut.g_lane[l].u_lane.g_col[c].u_cell.w1_valid_q &&
               u_dut.g_lane[l].u_lane.g_col[c].u_cell.w1_q.row ==
               u_dut.g_lane[l].u_lane.g_col[c].u_cell.s2_q.row &&
-              u_dut.g_lane[l].u_lane.g_col[c].u_cell.w1_q.hbuf !=
-              u_dut.g_lane[l].u_lane.g_col[c].u_cell.s2_q.hbuf)
-            boundary_w1++;
+              u_dut.g_lane[l].u_lane.g_col[c].u_cell.w1_q.hbuf != hbuf) begin
+            cnt_bnd1[hbuf]++;
+            total_bnd1++;
+          end
           if (u_dut.g_lane[l].u_lane.g_col[c].u_cell.w2_valid_q &&
               u_dut.g_lane[l].u_lane.g_col[c].u_cell.w2_q.row ==
               u_dut.g_lane[l].u_lane.g_col[c].u_cell.s2_q.row &&
-              u_dut.g_lane[l].u_lane.g_col[c].u_cell.w2_q.hbuf !=
-              u_dut.g_lane[l].u_lane.g_col[c].u_cell.s2_q.hbuf)
-            boundary_w2++;
-          if (u_dut.g_lane[l].u_lane.g_col[c].u_cell.word_full) full_marks++;
+              u_dut.g_lane[l].u_lane.g_col[c].u_cell.w2_q.hbuf != hbuf) begin
+            cnt_bnd2[hbuf]++;
+            total_bnd2++;
+          end
+          if (u_dut.g_lane[l].u_lane.g_col[c].u_cell.word_full) begin
+            cnt_full[hbuf]++;
+            total_full++;
+          end
         end
       end
     end
   end
 
   always @(posedge clk) begin
-    if (rst_n && fill.hold && fill.ready) hold_cycles++;
+    if (rst_n && fill.hold && fill.ready) begin
+      cnt_hold[issue_hbuf]++;
+      total_hold++;
+    end
   end
+
+  // Whether a comma-separated list names an item
+  function automatic bit listed(string items, string item);
+    int unsigned first = 0;
+    for (int unsigned n = 0; n <= items.len(); n++) begin
+      if (n == items.len() || items[n] == ",") begin
+        if (items.substr(first, n - 1) == item) return 1'b1;
+        first = n + 1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Compare the counts of a case with the reference and require its hazards
+  int unsigned cases_passed = 0;
+
+  task automatic check_case(event_t ev);
+    bit hbuf;
+    string seen;
+    hbuf = ev.hbuf;
+    if (cnt_marks[hbuf] != ev.marks || cnt_two_row[hbuf] != ev.two_row ||
+        cnt_full[hbuf] != ev.full_marks) begin
+      fail($sformatf(
+           "%s: %0d marks, %0d two-row, %0d fifth-hit, expected %0d %0d %0d",
+           ev.name,
+           cnt_marks[hbuf],
+           cnt_two_row[hbuf],
+           cnt_full[hbuf],
+           ev.marks,
+           ev.two_row,
+           ev.full_marks
+           ));
+    end
+    if (listed(ev.needs, "two_row") && cnt_two_row[hbuf] == 0) fail({ev.name, ": no two-row mark"});
+    if (listed(ev.needs, "fwd1") && cnt_fwd1[hbuf] == 0) fail({ev.name, ": no forward from w1"});
+    if (listed(ev.needs, "fwd2") && cnt_fwd2[hbuf] == 0) fail({ev.name, ": no forward from w2"});
+    if (listed(ev.needs, "bnd1") && cnt_bnd1[hbuf] == 0) fail({ev.name, ": no boundary at w1"});
+    if (listed(ev.needs, "bnd2") && cnt_bnd2[hbuf] == 0) fail({ev.name, ": no boundary at w2"});
+    if (listed(ev.needs, "stall") && cnt_stall[hbuf] == 0) fail({ev.name, ": no lane stall"});
+    if (listed(ev.needs, "hold") && cnt_hold[hbuf] == 0) fail({ev.name, ": hold never raised"});
+    if (listed(ev.needs, "after_reset") && (reset_marks == 0 || reset_hbuf != hbuf)) begin
+      fail({ev.name, ": buffer not marked before the reset"});
+    end
+    if (listed(ev.needs, "full") && (cnt_full[hbuf] == 0 || !ev.bin_full)) begin
+      fail({ev.name, ": no fifth hit"});
+    end
+    seen = $sformatf(
+        "%0d marks, %0d two-row, %0d fifth-hit, forward %0d/%0d, boundary %0d/%0d, stalled queues %0d, hold %0d",
+        cnt_marks[hbuf],
+        cnt_two_row[hbuf],
+        cnt_full[hbuf],
+        cnt_fwd1[hbuf],
+        cnt_fwd2[hbuf],
+        cnt_bnd1[hbuf],
+        cnt_bnd2[hbuf],
+        cnt_stall[hbuf],
+        cnt_hold[hbuf]
+    );
+    if (ev.needs != "-") begin
+      $display("tb_hough: case %s (%s) passed: %s", ev.name, ev.needs, seen);
+      cases_passed++;
+    end
+  endtask
 
   // Main sequence
   initial begin
@@ -442,14 +572,12 @@ module tb_hough;
              fill_latency_sum / (fill_latency_count == 0 ? 1 : fill_latency_count),
              fill_latency_max);
     $display("tb_hough: forwarded from w1 %0d, from w2 %0d, boundary w1 %0d, boundary w2 %0d",
-             forward_w1, forward_w2, boundary_w1, boundary_w2);
-    $display("tb_hough: lane stall cycles %0d, hold cycles %0d, fifth-hit marks %0d", stall_cycles,
-             hold_cycles, full_marks);
-    if (forward_w1 == 0 || forward_w2 == 0) fail("forwarding not exercised");
-    if (boundary_w1 == 0 || boundary_w2 == 0) fail("event boundary in one row not exercised");
-    if (stall_cycles == 0) fail("write queue stall not exercised");
-    if (hold_cycles == 0) fail("hold not exercised");
-    if (full_marks == 0) fail("fifth hit not exercised");
+             total_fwd1, total_fwd2, total_bnd1, total_bnd2);
+    $display("tb_hough: lane stall cycles %0d, hold cycles %0d, fifth-hit marks %0d", total_stall,
+             total_hold, total_full);
+    if (cases_passed != NamedCases) begin
+      fail($sformatf("%0d named cases passed, expected %0d", cases_passed, NamedCases));
+    end
     $display("TEST PASSED");
     $finish;
   end
