@@ -214,8 +214,10 @@ beat of the event has been accepted by the scheduler, the scan pulses
 Candidate beats
 ~~~~~~~~~~~~~~~
 
-A candidate is sent as one header beat followed by ``ceil(n / 8)`` hit beats,
-where n is the sum of the six bin counts. Every beat carries the same ``hdr``.
+A candidate of n hits, where n is the sum of the six bin counts (1 to 24), is
+sent as ``ceil(n / 8)`` beats. The first beat has ``header`` = 1 and the last
+has ``last`` = 1, so a candidate of up to eight hits is a single beat with both
+set. Every beat carries the same ``hdr``.
 
 .. list-table:: Candidate header (``cand_hdr_t``)
    :header-rows: 1
@@ -233,32 +235,41 @@ where n is the sum of the six bin counts. Every beat carries the same ``hdr``.
    * - ``bank``
      - ``rec.bank`` of the event
 
-The header beat has ``header`` = 1, ``last`` = 0, ``hit_valid`` = 0 and zero
-hits. The hit list is layer 0 to 5 and, within a layer, the bin order. Hit k of
-the list goes to hit beat ``k / 8``, position ``k mod 8``. ``hit_valid`` marks
-the positions used, which always start at position 0, and unused positions are
-zero. The last hit beat has ``last`` = 1. Each hit is a ``cand_hit_t`` with the
-layer, the index and ``pos``, bits 53:0 of the hitstore word.
+The hit list is layer 0 to 5 and, within a layer, the bin order. Hit k of the
+list goes to beat ``k / 8``, position ``k mod 8``, so the header beat holds hits
+0 to 7. ``hit_valid`` marks the positions used, which always start at position
+0. Every beat but the last is full, and unused positions of the last beat are
+zero. Each hit is a ``cand_hit_t`` with the layer, the index and ``pos``, bits
+53:0 of the hitstore word.
 
 The scan reads hit coordinates through ``otf_hs_rd_if`` from the event's
 ``hbuf``. Index i is read from bank ``i mod 16`` at address ``i / 16`` and the
-word arrives ``HsRdLatency`` (2) cycles later. Each cycle the builder reads the
-remaining hits of the current beat whose banks no earlier remaining hit of that
-beat uses, and fills the free banks with hits of the next beat of the same
-candidate. The hits of a beat are read during the header or the previous beat
-where banks allow, so a beat is late only when its hits need more than two
-cycles of reads. Beat contents do not depend on this timing.
+word arrives ``HsRdLatency`` (2) cycles later. The builder holds a current and a
+next beat, and the next beat may belong to the next candidate. Each cycle it
+reads every remaining hit of the current beat whose bank no earlier remaining
+hit of that beat uses, and fills the banks left free with hits of the next beat
+chosen by the same rule. A beat is sent once all of its hits have been read.
+Because the hitstore reads one buffer per cycle, the next beat is not read ahead
+while the current beat belongs to an event of the other buffer. Beat contents do
+not depend on this timing.
 
 Throughput
 ~~~~~~~~~~
 
-The output carries one beat per cycle, and the builder reaches that rate
-unless bank conflicts delay the last beat of a candidate. An event therefore
-takes about one cycle per beat plus a fixed overhead, and a candidate of up to
-eight hits takes two cycles. The scan cannot reach 1.5 cycles per candidate,
-because the header beat holds no hits.
+The sweep and the picker share the bin read port, and the picker reads a row
+again for each candidate it takes. An event therefore holds the port for
+64 + C cycles, where C is the number of candidates sent, plus the start
+handshake. The builder sends one beat per cycle unless bank conflicts delay a
+beat, and a typical candidate needs 1.3 to 1.4 beats, so the port sets the
+period and the builder keeps up with it.
 
-.. list-table:: Scan timing (``NUM_COLS`` = 32, measured)
+You can measure the figures below with ``make unit-scan``. An event's period is
+the time from the release of the previous event's buffer to the release of its
+own, with the next record and fill ready before the previous sweep ends. The
+testbench fails when the period of an event of 100 or 128 candidates exceeds the
+240 cycles of one event slot.
+
+.. list-table:: Scan timing (``NUM_COLS`` = 32, measured with ``make unit-scan``)
    :header-rows: 1
 
    * - Case
@@ -267,14 +278,16 @@ because the header beat holds no hits.
      - about 20
    * - Event without candidates, start to release
      - 74
-   * - 100 candidates in 230 to 237 beats, release to release
-     - 241 to 257
+   * - 100 candidates in 130 to 137 beats, period
+     - 175 to 177
+   * - 100 candidates of one beat each, period
+     - 175
    * - 100 candidates, start to release
-     - 265 to 272
-   * - 128 candidates in 301 beats, release to release
-     - 325
-   * - Output beats per cycle within an event, no backpressure
-     - 0.94 to 0.95
+     - 182 to 185
+   * - 128 candidates in 173 beats (140 bins pass), period
+     - 212
+   * - 128 candidates, start to release
+     - 219
 
 Output backpressure stops the builder and, when its queues fill, the picker and
 the sweep.
@@ -359,31 +372,90 @@ modifies equals the last word written to that buffer and row (a shadow copy of
 every memory), that fill accesses never meet a scan access or clear in one
 buffer, that every hit index enters a lane once per event with indices
 0..n-1, valid and ready handshakes that hold their payload, and the candidate
-beat structure.
+beat structure (header first, positions used from 0, every beat but the last
+full, at most three beats, hits equal to the sum of the header counts, and ids
+in sweep order).
 
 Results
 -------
 
 Both unit testbenches compare against an independent Python reference written
-from this page and run with random RAM contents at power-up.
+from this page and run with random RAM contents at power-up. The Hough
+testbench reads out and clears each buffer as the scan does and compares every
+bin word of a 32-column array and columns 0 to 7 of an 8-column array fed with
+the same hits. It also counts, per buffer, the marks, two-row marks and
+fifth-hit marks made by the 32-column array and compares them with the
+reference, so each case sees only its own marks.
+
+.. list-table:: Named cases of ``make unit-hough``
+   :header-rows: 1
+
+   * - Case
+     - Checked against the reference
+     - Also required in the case
+   * - ``two-row``
+     - bin words, mark and two-row counts, including hits at rows 0 and 63
+       whose second row lies outside the array
+     - at least one two-row mark
+   * - ``forward``
+     - bin words and counts for seven hits on the same rows of columns 3 to 9,
+       one and two cycles apart, and ``fill_bin_full``
+     - forwarding from one and from two cycles back, a fifth hit
+   * - ``boundary-w1-b``, ``boundary-w2-b``
+     - bin words of an event whose first mark meets, one or two cycles later,
+       the last mark of the previous event on the same row and column
+     - a pending write of the other buffer on the same row
+   * - ``queue-stall``
+     - bin words and counts for 40 hits marking two rows in every column of
+       one lane
+     - a stalled lane
+   * - ``fifth-hit``
+     - five hits of one lane in one bin read from memory, the word holding the
+       first four, ``fill_bin_full`` and one fifth-hit mark
+     - a fifth hit
+   * - ``dense-hold``
+     - bin words and counts for 200 cycles of wide hits in every lane
+     - ``fill.hold`` raised
+   * - ``after-reset``
+     - bin words of the hits of the ``reset`` case sent again, into the buffer
+       that case had marked before ``rst_n`` fell in mid-event
+     - marks made before the reset
+
+The remaining events (``random-a`` to ``random-d``, ``empty`` and the first
+event of each boundary pair) are compared in the same way.
+
+.. list-table:: Named cases of ``make unit-scan``
+   :header-rows: 1
+
+   * - Case
+     - Checked
+   * - ``typical-1``, ``typical-2``
+     - beats, done and release of 100 candidates with noise bins, and a period
+       of at most 240 cycles
+   * - ``cap``
+     - 140 bins that pass, 128 candidates sent, FlagCandCap, one
+       ``stat.cand_cap`` pulse, every row cleared, and a period of at most 240
+       cycles
+   * - ``one-beat``
+     - 100 candidates of at most eight hits, one beat each, sent back to back,
+       and a period of at most 240 cycles
+
+Every event of ``make unit-scan`` is compared beat by beat with the reference,
+together with its start record, done and release. The other events cover a
+dropped event, full bins, a candidate whose hits share one bank, majority 0 and
+6, an empty event, output backpressure, and a reset in mid-event followed by a
+clean event.
 
 .. list-table:: Unit test results
    :header-rows: 1
 
    * - Test
-     - Cases
      - Result
    * - ``make unit-hough``
-     - typical events, two-row marks, forwarding one and two cycles back, one
-       row marked across an event boundary in one column (from one and two
-       cycles back), write queue stall, hold, fifth hit, empty event, reset in
-       mid-event followed by a clean event
-     - passes, 27,842 bin words compared in a 32-column array and the columns
-       0 to 7 of an 8-column array fed with the same hits
+     - passes with 16 events, 29,744 nonzero bin words and the eight named
+       cases
    * - ``make unit-scan``
-     - typical events, the 128 cap, drop, full bins, bank conflicts, majority
-       0 and 6, empty event, backpressure, reset in mid-event
-     - passes, 1,442 beats compared
+     - passes with 15 events, 1,067 beats and the four named cases
 
 .. list-table:: Hough array timing (``NUM_COLS`` = 32, measured)
    :header-rows: 1
