@@ -165,8 +165,21 @@ def main():
     ev["majority"] = 6
     events.append(ev)
 
-    # Empty event, then a typical one under output backpressure
+    # Empty event
     events.append(new_event(rng, "empty", 0))
+
+    # Two-beat candidates at the end of the sweep, then an event that starts while the output is
+    # held, so that the builder holds beats of both buffers
+    ev = track_event(rng, "tail", 20, 40)
+    for col in range(0, NUM_COLS, 2):
+        add_bin(ev, rng, NUM_ROWS - 1, col, range(NUM_LAYERS), (2, 2))
+    events.append(ev)
+    ev = track_event(rng, "boundary", 40, 40)
+    ev["hold_start"] = 1
+    ev["needs"] = "boundary"
+    events.append(ev)
+
+    # Typical event under output backpressure
     ev = track_event(rng, "backpressure", 100, 100)
     ev["backpressure"] = 1
     events.append(ev)
@@ -184,6 +197,7 @@ def main():
         hit_words = sorted({idx for stored in ev["bins"].values() for idx in stored})
         lines.append(f"E {ev['name']} {hbuf} {ev.get('reset_after', -1)} {ev['bank']} {ev['majority']} {ev['drop']} "
                      f"{ev['bin_full']} {ev['slot']} {int(ev.get('backpressure', 0))} "
+                     f"{int(ev.get('hold_start', 0))} "
                      f"{rec:x} {start_rec:x} {len(ev['bins'])} {len(hit_words)} {len(beats)} "
                      f"{count} {flags:x} {ev['needs']}")
         for (row, col, layer), stored in sorted(ev["bins"].items()):

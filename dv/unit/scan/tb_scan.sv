@@ -54,6 +54,7 @@ module tb_scan;
     bit bin_full;
     int unsigned slot;
     bit backpressure;
+    bit hold_start;
     event_rec_t rec;
     event_rec_t start_rec;
     int unsigned first_bin;
@@ -99,13 +100,13 @@ module tb_scan;
         void'($fgets(tag, fd));
       end else if (tag == "E") begin
         event_t e;
-        int unsigned hbuf, bank, drop, full, bp;
+        int unsigned hbuf, bank, drop, full, bp, hold;
         logic [63:0] rec;
         logic [63:0] start_rec;
         logic [63:0] flags;
         code = $fscanf(
             fd,
-            "%s %d %d %d %d %d %d %d %d %h %h %d %d %d %d %h %s",
+            "%s %d %d %d %d %d %d %d %d %d %h %h %d %d %d %d %h %s",
             e.name,
             hbuf,
             e.reset_after,
@@ -115,6 +116,7 @@ module tb_scan;
             full,
             e.slot,
             bp,
+            hold,
             rec,
             start_rec,
             e.num_bins,
@@ -124,12 +126,13 @@ module tb_scan;
             flags,
             e.needs
         );
-        if (code != 17) fail("bad event line");
+        if (code != 18) fail("bad event line");
         e.hbuf = hbuf[0];
         e.bank = bank[0];
         e.drop = drop[0];
         e.bin_full = full[0];
         e.backpressure = bp[0];
+        e.hold_start = hold[0];
         e.rec = event_rec_t'(rec[$bits(event_rec_t)-1:0]);
         e.start_rec = event_rec_t'(start_rec[$bits(event_rec_t)-1:0]);
         e.flags = flags[EvFlagW-1:0];
@@ -371,8 +374,24 @@ module tb_scan;
   bit bp_on = 0;
   int unsigned stat_cap = 0;
 
+  // Hold the output from the start of a hold_start event so that its first beats queue behind the
+  // previous event's last ones
+  localparam int unsigned HoldCycles = 60;
+  int unsigned hold_until = 0;
+  int unsigned cross_cycles = 0;
+
   always @(negedge clk) begin
-    cand.ready <= rst_n && (!bp_on || ($urandom_range(0, 99) >= 40));
+    cand.ready <= rst_n && (cycle >= hold_until) && (!bp_on || ($urandom_range(0, 99) >= 40));
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && slot.start_valid && slot.start_ready && events[start_index].hold_start) begin
+      hold_until = cycle + HoldCycles;
+    end
+    if (rst_n && u_dut.u_build.fire && u_dut.u_build.cur_valid_q && u_dut.u_build.nxt_valid_q &&
+        u_dut.u_build.cur_q.hbuf != u_dut.u_build.nxt_q.hbuf) begin
+      cross_cycles++;
+    end
   end
 
   always @(posedge clk) begin
@@ -460,9 +479,21 @@ module tb_scan;
       if (listed(ev_now.needs, "one_beat") && one_beat_pairs[e] == 0) begin
         fail({ev_now.name, ": no one-beat candidates back to back"});
       end
-      $display(
-          "tb_scan: case %s (%s) passed: %0d candidates, %0d beats, %0d cycles since the previous release, %0d one-beat pairs back to back",
-          ev_now.name, ev_now.needs, ev_now.count, ev_now.num_beats, period, one_beat_pairs[e]);
+      if (listed(ev_now.needs, "boundary") && cross_cycles == 0) begin
+        fail({ev_now.name, ": no beat of the previous event built alongside its first"});
+      end
+      $display("tb_scan: case %s (%s) passed: %0d candidates, %0d beats", ev_now.name,
+               ev_now.needs, ev_now.count, ev_now.num_beats);
+      if (listed(ev_now.needs, "budget")) begin
+        $display("tb_scan:   %0d cycles since the previous release, budget %0d", period,
+                 ScanBudget);
+      end
+      if (listed(ev_now.needs, "one_beat")) begin
+        $display("tb_scan:   %0d one-beat candidates right after another", one_beat_pairs[e]);
+      end
+      if (listed(ev_now.needs, "boundary")) begin
+        $display("tb_scan:   %0d cycles of reads with beats of both buffers", cross_cycles);
+      end
     end
   endtask
 
