@@ -258,10 +258,13 @@ Throughput
 
 The sweep and the picker share the bin read port, and the picker reads a row
 again for each candidate it takes. An event therefore holds the port for
-64 + C cycles, where C is the number of candidates sent, plus the start
-handshake. The builder sends one beat per cycle unless bank conflicts delay a
-beat, and a typical candidate needs 1.3 to 1.4 beats, so the port sets the
-period and the builder keeps up with it.
+64 + C cycles, where C is the number of candidates sent. About ten more cycles
+per event go to draining the read pipeline at the end of the sweep and to the
+start handshake of the next event. The builder sends one beat per cycle unless
+bank conflicts hold a beat back, which costs one cycle for about one beat in
+seven. A typical candidate needs 1.3 to 1.4 beats, so at 100 candidates the port
+sets the period, and at 128 candidates of mostly two beats the builder and the
+port take about as long.
 
 You can measure the figures below with ``make unit-scan``. An event's period is
 the time from the release of the previous event's buffer to the release of its
