@@ -442,6 +442,10 @@ event of each boundary pair) are compared in the same way.
    * - ``one-beat``
      - 100 candidates of at most eight hits, one beat each, sent back to back,
        and a period of at most 240 cycles
+   * - ``boundary``
+     - beats of an event that starts while the output is held, so that its
+       first beat is read next to the last beat of the previous event
+       (``tail``, other buffer), which it must not read ahead
 
 Every event of ``make unit-scan`` is compared beat by beat with the reference,
 together with its start record, done and release. The other events cover a
@@ -458,7 +462,7 @@ clean event.
      - passes with 16 events, 29,744 nonzero bin words and the eight named
        cases
    * - ``make unit-scan``
-     - passes with 15 events, 1,067 beats and the four named cases
+     - passes with 17 events, 1,184 beats and the five named cases
 
 .. list-table:: Hough array timing (``NUM_COLS`` = 32, measured)
    :header-rows: 1
