@@ -263,14 +263,14 @@ per event go to draining the read pipeline at the end of the sweep and to the
 start handshake of the next event. The builder sends one beat per cycle unless
 bank conflicts hold a beat back, which costs one cycle for about one beat in
 seven. A typical candidate needs 1.3 to 1.4 beats, so at 100 candidates the port
-sets the period, and at 128 candidates of mostly two beats the builder and the
-port take about as long.
+sets the period, and at 128 candidates the builder and the port take about as
+long.
 
 You can measure the figures below with ``make unit-scan``. An event's period is
 the time from the release of the previous event's buffer to the release of its
 own, with the next record and fill ready before the previous sweep ends. The
-testbench fails when the period of an event of 100 or 128 candidates exceeds the
-240 cycles of one event slot.
+testbench fails when the period of an event of 100 or 128 candidates exceeds 240
+cycles, the interval at which events arrive at full rate.
 
 .. list-table:: Scan timing (``NUM_COLS`` = 32, measured with ``make unit-scan``)
    :header-rows: 1
@@ -444,8 +444,8 @@ event of each boundary pair) are compared in the same way.
        and a period of at most 240 cycles
    * - ``boundary``
      - beats of an event that starts while the output is held, so that its
-       first beat is read next to the last beat of the previous event
-       (``tail``, other buffer), which it must not read ahead
+       first beat waits next to the last beat of the previous event
+       (``tail``), which uses the other buffer
 
 Every event of ``make unit-scan`` is compared beat by beat with the reference,
 together with its start record, done and release. The other events cover a
