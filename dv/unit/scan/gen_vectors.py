@@ -70,11 +70,10 @@ def scan(ev):
                 continue
             counts = [len(stored) for stored in lists]
             hdr = header_fields(ev, count, col, row, counts)
-            beats.append(beat_word(1, 0, hdr, []))
             hits = [(layer, idx, ev["pos"][idx]) for layer in range(NUM_LAYERS) for idx in lists[layer]]
             for start in range(0, len(hits), BEAT_HITS):
                 part = hits[start:start + BEAT_HITS]
-                beats.append(beat_word(0, int(start + BEAT_HITS >= len(hits)), hdr, part))
+                beats.append(beat_word(int(start == 0), int(start + BEAT_HITS >= len(hits)), hdr, part))
             count += 1
     flags = (int(ev["bin_full"]) << FLAG_BIN_FULL) | (int(cap) << FLAG_CAND_CAP)
     return beats, count, flags, cap
@@ -83,7 +82,8 @@ def scan(ev):
 def new_event(rng, name, num_hits):
     return {"name": name, "bins": {}, "num_hits": num_hits,
             "pos": [rng.getrandbits(54) for _ in range(MAX_HITS)],
-            "majority": 5, "bank": 0, "drop": 0, "bin_full": 0, "flags": 0, "tag": 0, "slot": 0}
+            "majority": 5, "bank": 0, "drop": 0, "bin_full": 0, "flags": 0, "tag": 0, "slot": 0,
+            "needs": "-"}
 
 
 def add_bin(ev, rng, row, col, layers, per_layer=(1, 2), same_bank=False):
@@ -96,12 +96,12 @@ def add_bin(ev, rng, row, col, layers, per_layer=(1, 2), same_bank=False):
         ev["bins"][(row, col, layer)] = stored
 
 
-def track_event(rng, name, cands, noise):
+def track_event(rng, name, cands, noise, per_layer=(1, 2)):
     ev = new_event(rng, name, 700)
     cells = rng.sample([(r, c) for r in range(NUM_ROWS) for c in range(NUM_COLS)], cands + noise)
     for row, col in cells[:cands]:
         layers = rng.sample(range(NUM_LAYERS), rng.choice([5, 5, 6]))
-        add_bin(ev, rng, row, col, layers)
+        add_bin(ev, rng, row, col, layers, per_layer)
     for row, col in cells[cands:]:
         layers = rng.sample(range(NUM_LAYERS), rng.randint(1, 4))
         add_bin(ev, rng, row, col, layers, (1, 1))
@@ -114,12 +114,22 @@ def main():
     rng = random.Random(7321)
     events = []
 
-    # Typical events of about 100 candidates with noise
+    # Typical events of about 100 candidates with noise, swept back to back within the budget
     for n in range(3):
-        events.append(track_event(rng, f"typical-{n}", 100, 300))
+        ev = track_event(rng, f"typical-{n}", 100, 300)
+        if n > 0:
+            ev["needs"] = "budget"
+        events.append(ev)
 
     # More candidates than the cap
-    events.append(track_event(rng, "cap", 140, 50))
+    ev = track_event(rng, "cap", 140, 50)
+    ev["needs"] = "budget"
+    events.append(ev)
+
+    # Candidates of one beat each, taken back to back
+    ev = track_event(rng, "one-beat", 100, 100, (1, 1))
+    ev["needs"] = "budget,one_beat"
+    events.append(ev)
 
     # Dropped by egress, then a normal event
     ev = track_event(rng, "drop", 40, 40)
@@ -155,8 +165,21 @@ def main():
     ev["majority"] = 6
     events.append(ev)
 
-    # Empty event, then a typical one under output backpressure
+    # Empty event
     events.append(new_event(rng, "empty", 0))
+
+    # Two-beat candidates at the end of the sweep, then an event that starts while the output is
+    # held, so that the builder holds beats of both buffers
+    ev = track_event(rng, "tail", 20, 40)
+    for col in range(0, NUM_COLS, 2):
+        add_bin(ev, rng, NUM_ROWS - 1, col, range(NUM_LAYERS), (2, 2))
+    events.append(ev)
+    ev = track_event(rng, "boundary", 40, 40)
+    ev["hold_start"] = 1
+    ev["needs"] = "boundary"
+    events.append(ev)
+
+    # Typical event under output backpressure
     ev = track_event(rng, "backpressure", 100, 100)
     ev["backpressure"] = 1
     events.append(ev)
@@ -174,8 +197,9 @@ def main():
         hit_words = sorted({idx for stored in ev["bins"].values() for idx in stored})
         lines.append(f"E {ev['name']} {hbuf} {ev.get('reset_after', -1)} {ev['bank']} {ev['majority']} {ev['drop']} "
                      f"{ev['bin_full']} {ev['slot']} {int(ev.get('backpressure', 0))} "
+                     f"{int(ev.get('hold_start', 0))} "
                      f"{rec:x} {start_rec:x} {len(ev['bins'])} {len(hit_words)} {len(beats)} "
-                     f"{count} {flags:x}")
+                     f"{count} {flags:x} {ev['needs']}")
         for (row, col, layer), stored in sorted(ev["bins"].items()):
             lines.append(f"B {row} {col} {layer} {bin_word(stored):x}")
         for idx in hit_words:

@@ -7,6 +7,7 @@ module tb_scan;
   localparam int unsigned MaxEvents = 32;
   localparam int unsigned ResetCycles = 5;
   localparam int unsigned WatchdogCycles = 200000;
+  localparam int unsigned ScanBudget = 240;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -53,6 +54,7 @@ module tb_scan;
     bit bin_full;
     int unsigned slot;
     bit backpressure;
+    bit hold_start;
     event_rec_t rec;
     event_rec_t start_rec;
     int unsigned first_bin;
@@ -63,6 +65,7 @@ module tb_scan;
     int unsigned num_beats;
     int unsigned count;
     logic [EvFlagW-1:0] flags;
+    string needs;
   } event_t;
 
   typedef struct packed {
@@ -97,13 +100,13 @@ module tb_scan;
         void'($fgets(tag, fd));
       end else if (tag == "E") begin
         event_t e;
-        int unsigned hbuf, bank, drop, full, bp;
+        int unsigned hbuf, bank, drop, full, bp, hold;
         logic [63:0] rec;
         logic [63:0] start_rec;
         logic [63:0] flags;
         code = $fscanf(
             fd,
-            "%s %d %d %d %d %d %d %d %d %h %h %d %d %d %d %h",
+            "%s %d %d %d %d %d %d %d %d %d %h %h %d %d %d %d %h %s",
             e.name,
             hbuf,
             e.reset_after,
@@ -113,20 +116,23 @@ module tb_scan;
             full,
             e.slot,
             bp,
+            hold,
             rec,
             start_rec,
             e.num_bins,
             e.num_pos,
             e.num_beats,
             e.count,
-            flags
+            flags,
+            e.needs
         );
-        if (code != 16) fail("bad event line");
+        if (code != 18) fail("bad event line");
         e.hbuf = hbuf[0];
         e.bank = bank[0];
         e.drop = drop[0];
         e.bin_full = full[0];
         e.backpressure = bp[0];
+        e.hold_start = hold[0];
         e.rec = event_rec_t'(rec[$bits(event_rec_t)-1:0]);
         e.start_rec = event_rec_t'(start_rec[$bits(event_rec_t)-1:0]);
         e.flags = flags[EvFlagW-1:0];
@@ -352,7 +358,9 @@ module tb_scan;
 
   // Scheduler model: candidate beats against the expected list
   int unsigned first_beat_cycle[MaxEvents];
-  int unsigned last_beat_cycle [MaxEvents];
+  int unsigned last_beat_cycle[MaxEvents];
+  int unsigned one_beat_pairs[MaxEvents];
+  bit one_beat_before = 1'b0;
 
   function automatic int unsigned beat_event_of(int unsigned index);
     for (int unsigned e = 0; e < num_events; e++) begin
@@ -366,8 +374,24 @@ module tb_scan;
   bit bp_on = 0;
   int unsigned stat_cap = 0;
 
+  // Hold the output from the start of a hold_start event so that its first beats queue behind the
+  // previous event's last ones
+  localparam int unsigned HoldCycles = 60;
+  int unsigned hold_until = 0;
+  int unsigned cross_cycles = 0;
+
   always @(negedge clk) begin
-    cand.ready <= rst_n && (!bp_on || ($urandom_range(0, 99) >= 40));
+    cand.ready <= rst_n && (cycle >= hold_until) && (!bp_on || ($urandom_range(0, 99) >= 40));
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && slot.start_valid && slot.start_ready && events[start_index].hold_start) begin
+      hold_until = cycle + HoldCycles;
+    end
+    if (rst_n && u_dut.u_build.fire && u_dut.u_build.cur_valid_q && u_dut.u_build.nxt_valid_q &&
+        u_dut.u_build.cur_q.hbuf != u_dut.u_build.nxt_q.hbuf) begin
+      cross_cycles++;
+    end
   end
 
   always @(posedge clk) begin
@@ -382,8 +406,12 @@ module tb_scan;
         first_beat_cycle[beat_event_of(beat_index)] = cycle;
       end
       last_beat_cycle[beat_event_of(beat_index)] = cycle;
+      if (cand.beat.header && cand.beat.last && one_beat_before) begin
+        one_beat_pairs[beat_event_of(beat_index)]++;
+      end
       beat_index++;
     end
+    one_beat_before = rst_n && cand.valid && cand.ready && cand.beat.header && cand.beat.last;
     if (stat.cand_cap) stat_cap++;
   end
 
@@ -414,6 +442,60 @@ module tb_scan;
     buf_busy[e.hbuf] = 1'b0;
   endtask
 
+
+  // Whether a comma-separated list names an item
+  function automatic bit listed(string items, string item);
+    int unsigned first = 0;
+    for (int unsigned n = 0; n <= items.len(); n++) begin
+      if (n == items.len() || items[n] == ",") begin
+        if (items.substr(first, n - 1) == item) return 1'b1;
+        first = n + 1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Budget cases follow another event, so the time between releases is the scan period
+  task automatic check_cases();
+    for (int unsigned e = 0; e < num_events; e++) begin
+      event_t ev_now;
+      int unsigned period;
+      ev_now = events[e];
+      if (ev_now.needs == "-") continue;
+      period = 0;
+      if (listed(ev_now.needs, "budget")) begin
+        if (e == 0 || events[e-1].reset_after >= 0) fail({ev_now.name, ": no previous release"});
+        period = release_cycle[e] - release_cycle[e-1];
+        if (period > ScanBudget) begin
+          fail($sformatf(
+               "%s: %0d candidates scanned in %0d cycles, budget %0d",
+               ev_now.name,
+               ev_now.count,
+               period,
+               ScanBudget
+               ));
+        end
+      end
+      if (listed(ev_now.needs, "one_beat") && one_beat_pairs[e] == 0) begin
+        fail({ev_now.name, ": no one-beat candidates back to back"});
+      end
+      if (listed(ev_now.needs, "boundary") && cross_cycles == 0) begin
+        fail({ev_now.name, ": no beat of the previous event built alongside its first"});
+      end
+      $display("tb_scan: case %s (%s) passed: %0d candidates, %0d beats", ev_now.name,
+               ev_now.needs, ev_now.count, ev_now.num_beats);
+      if (listed(ev_now.needs, "budget")) begin
+        $display("tb_scan:   %0d cycles since the previous release, budget %0d", period,
+                 ScanBudget);
+      end
+      if (listed(ev_now.needs, "one_beat")) begin
+        $display("tb_scan:   %0d one-beat candidates right after another", one_beat_pairs[e]);
+      end
+      if (listed(ev_now.needs, "boundary")) begin
+        $display("tb_scan:   %0d cycles of reads with beats of both buffers", cross_cycles);
+      end
+    end
+  endtask
 
   // Main sequence
   initial begin
@@ -456,6 +538,7 @@ module tb_scan;
           (e == 0 || events[e-1].reset_after >= 0) ? 0 : release_cycle[e] - release_cycle[e-1]);
     end
     if (resets != 1) fail("reset in mid-event not exercised");
+    check_cases();
     if (stat_cap != 1) fail($sformatf("cand_cap pulsed %0d times, expected once", stat_cap));
     $display("TEST PASSED");
     $finish;
