@@ -1,0 +1,256 @@
+Refit stage
+===========
+
+The refit stage (``otf_refit``) sits between the Kalman scheduler and select and sees every fitted track. A
+six-layer track that fails either chi-square cut, and has not been refitted before, goes back to its lane
+with one layer marked for removal, and the scheduler fits it again over the five remaining layers. Every
+other track is forwarded to select unchanged. The stage answers each track it takes with exactly one
+command on its ``cmd`` port, which names the track's lane and entry:
+
+* ``refit`` = 0 (release) when the track is forwarded to select. The scheduler can free the entry, because
+  the track is already held in the stage's queue;
+* ``refit`` = 1 with ``drop_layer`` when the track is to be refitted. Such a track is not forwarded.
+
+The hit to drop is the one with the largest contribution to the fit, measured by its residual against the
+final fitted state and normalised by the variance of that residual. The chi-square increments recorded
+while filtering (``dchi2``) are not used. A noise hit accepted on an inner layer under a loose seed pulls
+the early state toward it, so the good hit of the next layer gets a large increment, while the final state
+lies on the good hits and shows the noise hit as the outlier.
+
+The stage takes one track per cycle. Tracks leave toward select in the order in which they arrived.
+
+Ports and parameters
+--------------------
+
+.. list-table:: otf_refit
+   :header-rows: 1
+   :widths: 20 25 55
+
+   * - Port
+     - Type
+     - Use
+   * - ``clk``, ``rst_n``
+     - input
+     - Clock and synchronous active-low data path reset
+   * - ``cfg``
+     - ``otf_cfg_if.unit``
+     - Banks, read for REF_RADIUS, CHI2_CUT_RPHI, CHI2_CUT_RZ, HIT_VAR_* and MS_* of the track's bank
+   * - ``track_in``
+     - ``otf_track_if.dst``
+     - Fitted tracks from the scheduler, valid/ready
+   * - ``track_out``
+     - ``otf_track_if.src``
+     - Forwarded tracks toward select, valid/ready
+   * - ``cmd``
+     - ``otf_refit_if.src``
+     - One command per track taken, never held off
+   * - ``idle``
+     - output
+     - No track held, in the pipeline or waiting for a command
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Constant (``otf_refit_pkg``)
+     - Value
+     - Meaning
+   * - ``RefitLatency``
+     - 34
+     - REFIT_LATENCY, cycles from the handshake of a track on ``track_in`` to its command
+   * - ``RefitSlots``
+     - 64
+     - Tracks held between ``track_in`` and ``track_out``
+
+Decision
+--------
+
+For a track with state ``p``, covariance ``P`` and bank *k*, the fields of ``cfg.bank[k]`` are read. The
+track fails when either of these holds, which is the comparison that select applies to the export of the
+same state:
+
+* min(``chi2_rphi``, 16383) > CHI2_CUT_RPHI;
+* min(``chi2_rz``, 16383) > CHI2_CUT_RZ.
+
+The clamp at 16,383 matters when a cut is set to 16,383, because select then keeps a track with a larger
+chi-square. The track is refitted when ``layer_mask`` is 0x3F, its ``refit`` flag is clear and it fails.
+Its command then carries ``refit`` = 1 and the layer chosen by the ranking below. Every other track is
+forwarded with ``refit`` = 0 and ``drop_layer`` = 0. The ranking is computed for every track, but only a
+refitted track uses it.
+
+Ranking
+-------
+
+The ranking is integer arithmetic in the conventions of the Kalman worker section (``>>``, ``rshr``,
+``shf``, ``place``, ``sat``, ``bitlen``, the constants KR, KBA, G1, G2, D1, D2 and the formats of the state
+and the hit). No clamp here sets a flag, and the state's ``sat`` is ignored. The prediction is written out
+in full below, so this section does not change when the worker's numerics do.
+
+The symbols are ``p[i]`` = ``state.par[i]`` and ``P(i, j)`` = ``state.cov`` at the packed upper-triangle
+index of (i, j), both signed 27-bit, and ``rt`` = REF_RADIUS. Only the parameters 0 to 3 are used. With
+FIT_D0 = 1 the fitted d0 is left out of the prediction, so the phi residual of a displaced track contains
+its d0 term. The steps are carried out for every layer *l* = 0 to 5, with ``r``, ``phi`` and ``z`` taken
+from ``hit_pos[l]``.
+
+Measurement variance
+~~~~~~~~~~~~~~~~~~~~
+
+The multiple-scattering bucket is taken from the final state, so the variance matches the one the last
+updates of the fit used:
+
+   ``b = min(15, |p[0]| >> 20)``
+
+   ``V0 = HIT_VAR_RPHI[l] + MS_RPHI[l][b]``, ``V1 = HIT_VAR_Z[l] + MS_Z[l][b]``
+
+Prediction at the hit
+~~~~~~~~~~~~~~~~~~~~~
+
+The final state is evaluated at the hit's radius with the helix series to fifth order, exactly as in the
+worker section at the time of writing:
+
+1. ``qh = p[0] >> 9``, ``dr = r - rt``
+
+2. ``kr = rshr(r * KR, 16)``, ``krt = rshr(rt * KR, 16)``
+
+3. ``x = sat(rshr(kr * qh, 15), 18)``, ``xt = sat(rshr(krt * qh, 15), 18)``
+
+4. ``x2 = rshr(x * x, 17)``, ``x4 = rshr(x2 * x2, 17)``, and ``xt2``, ``xt4`` from ``xt`` in the same way
+
+5. ``g = rshr(x2 * G1 + x4 * G2, 17)``, ``gp = rshr(x2 * D1 + x4 * D2, 17)``, and ``gt``, ``gpt`` from
+   ``xt2``, ``xt4``
+
+6. ``eg = r * g - rt * gt``, ``ed = r * gp - rt * gpt``
+
+7. ``corr = sat(rshr(eg, 12), 18)``, ``L = sat(rshr(dr * 2^17 + eg, 16), 18)``,
+   ``D = sat(rshr(dr * 2^17 + ed, 16), 18)``
+
+8. ``H0 = sat(rshr(-(D * KBA), 17), 18)``
+
+9. ``M = sat(rshr((p[0] * dr) * 2^5 + p[0] * corr, 21), 27)``
+
+10. ``rp = sat(phi * 2^9 - p[1] + rshr(M * KBA, 15), 27)``, LSB 2^-9 BA
+
+11. ``rz = sat(z * 2^8 - p[3] - rshr(p[2] * L, 15), 27)``, LSB 2^-14 mm
+
+Residual variance
+~~~~~~~~~~~~~~~~~
+
+The measurement rows are H = (H0, 1, 0, 0) for phi and (0, 0, L, 1) for z. HPH' is formed from the final
+covariance in the worker's formats, and its correlation term between phi and z is not used:
+
+   ``U0 = sat(rshr(H0 * P(0, 0) + P(0, 1) * 2^14, 16), 27)``
+
+   ``U1 = sat(rshr(H0 * P(0, 1) + P(1, 1) * 2^14, 16), 27)``
+
+   ``W0 = sat(rshr(L * P(2, 2) + P(2, 3) * 2^14, 16), 27)``
+
+   ``W1 = sat(rshr(L * P(2, 3) + P(3, 3) * 2^14, 16), 27)``
+
+   ``T0 = rshr(H0 * U0 + U1 * 2^14, 12)``, LSB 2^-6 BA^2
+
+   ``T1 = rshr(L * W0 + W1 * 2^14, 12)``, LSB 2^-10 mm^2
+
+The residual variances are V - HPH', floored at one sixteenth of V and at one LSB:
+
+   ``R0 = max(V0 * 2^5 - T0, V0 * 2, 1)``, LSB 2^-6 BA^2
+
+   ``R1 = max(V1 - T1, V1 >> 4, 1)``, LSB 2^-10 mm^2
+
+For a hit that took part in the fit V - HPH' is positive, so the floor acts only on inconsistent states. It
+keeps a small variance from turning a moderate residual into the largest contribution.
+
+Contribution
+~~~~~~~~~~~~
+
+Each view (phi with ``rp`` and ``R0``, z with ``rz`` and ``R1``) gives a contribution res^2 / R in units of
+2^-8 of a chi-square. The quotient is formed from a 12-bit mantissa of the residual, a 9-bit mantissa of the
+variance and a reciprocal table:
+
+1. ``a = |res|``, ``e = bitlen(a)``, ``mr = shf(a, e - 12)``, so ``mr`` is 0 or in [2^11, 2^12)
+
+2. ``n = bitlen(R)``, ``mv = shf(R, n - 9)``, so ``mv`` is in [2^8, 2^9)
+
+3. ``y = min(131071, floor((2^26 + mv) / (2 mv)))``, entry ``mv - 256`` of a 256-entry table
+
+4. ``prod = mr * mr * y``
+
+5. ``c = min(2^24 - 1, place(prod, n + 44 - 2 e))`` for phi and ``min(2^24 - 1, place(prod, n + 50 - 2 e))``
+   for z
+
+``y`` is 2^25 / ``mv`` rounded to the nearest integer, limited to 17 bits, so the first entry is 131071 and
+the last (``mv`` = 511) is 65664. The shifts follow from the formats: a^2 / R is close to
+``prod`` x 2^(2 e - n - 40), and the LSBs of the residual and the variance add 2^-12 for phi and 2^-18 for z.
+``prod`` is below 2^41 and both results are nonnegative.
+
+The total of layer *l* is ``c0 + c1``, the sum of its two views. The dropped layer is the one with the
+largest total, and among equal totals the lowest layer number.
+
+Timing
+------
+
+A track is taken in a cycle in which ``track_in.valid`` and ``track_in.ready`` are both high. Its command
+appears with ``cmd.valid`` exactly ``RefitLatency`` (34) cycles later, whatever the state of ``track_out``,
+so the commands keep the order of the tracks and come at most one per cycle. ``cmd.valid`` is high for one
+cycle and has no ready.
+
+Every track taken is written into one of ``RefitSlots`` slots of a queue RAM. A refitted track's slot is
+freed with its command. A forwarded track waits in its slot until select takes it, and forwarded tracks
+leave in the order in which they were taken. ``track_in.ready`` is high when the next slot in turn is free,
+so the input is held off only when ``track_out`` has been held off long enough for the queue to wrap around
+to a track still waiting. With ``track_out.ready`` high, a forwarded track is offered to select one cycle
+after its command, and the stage takes and forwards one track per cycle.
+
+The bank registers are read in the two cycles after a track is taken. Select reads the chi-square cuts
+again when its export of the track is done, so a change of CHI2_CUT_* of the track's bank while the track is
+between the two units can make them disagree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Step
+     - Cycles
+     - Result
+   * - Track capture, cuts, bucket
+     - 1
+     - State, hits, pass or fail
+   * - Measurement variance
+     - 2
+     - V0, V1 per layer
+   * - Prediction
+     - 2 to 18
+     - ``rz`` in cycle 17, ``rp`` in cycle 18
+   * - Residual variance
+     - 17 to 22
+     - R0, R1
+   * - Contribution
+     - 19 to 28
+     - ``c0``, ``c1``
+   * - Total and ranking
+     - 29 to 33
+     - Dropped layer
+   * - Command
+     - 34
+     - ``cmd.valid``
+
+Reset
+-----
+
+``rst_n`` empties the queue and every pipeline stage. No command follows a track taken before the reset
+ended, and ``track_in.ready`` and ``track_out.valid`` are low while the reset is in effect. The scheduler
+must be reset together with the stage, because its entries would otherwise wait for commands that never
+come. The queue RAM is not cleared, because a slot is written before it is read.
+
+Checks
+------
+
+The bound checker ``otf_refit_checks`` asserts the following:
+
+* every track taken is followed by exactly one command, ``RefitLatency`` cycles later, with the track's lane
+  and entry, and no command comes without a track;
+* a command with ``refit`` = 1 is given only for a track with all six layers, a clear ``refit`` flag and a
+  failing chi-square;
+* ``track_out`` holds its valid and its track until select takes it;
+* the tracks on ``track_out`` are the forwarded tracks in the order taken, each unchanged;
+* no slot is written while it holds a track, and no more tracks are queued than slots;
+* ``idle`` is low while any track is held.
