@@ -1,0 +1,445 @@
+// Ranking total of one layer
+
+module otf_refit_layer
+  import otf_pkg::*;
+  import otf_refit_pkg::*;
+(
+    input  logic                          clk,
+    // Cycle 1
+    input  logic        [    RadiusW-1:0] r,
+    input  logic signed [  RefitJacW-1:0] qh,
+    // Cycle 13
+    input  logic signed [           39:0] rt_g,
+    input  logic signed [           39:0] rt_gp,
+    input  logic signed [    RefitRW-1:0] dr,
+    // Cycle 14
+    input  logic signed [     KfParW-1:0] p0,
+    input  logic signed [     KfParW-1:0] p2,
+    input  logic signed [     KfCovW-1:0] cov22,
+    input  logic signed [     KfCovW-1:0] cov23,
+    input  logic signed [     KfCovW-1:0] cov33,
+    // Cycle 16
+    input  logic signed [     KfParW-1:0] p1,
+    input  logic signed [     KfParW-1:0] p3,
+    input  logic signed [     KfCovW-1:0] cov00,
+    input  logic signed [     KfCovW-1:0] cov01,
+    input  logic signed [     KfCovW-1:0] cov11,
+    input  logic signed [       PhiW-1:0] phi,
+    input  logic signed [         ZW-1:0] z,
+    input  logic        [  RefitVarW-1:0] var_rphi,
+    input  logic        [  RefitVarW-1:0] var_z,
+    // Cycle 31
+    output logic        [RefitTotalW-1:0] total
+);
+
+  localparam int unsigned JW = RefitJacW;
+  localparam int unsigned EgW = 40;
+  localparam int unsigned RvW = RefitRvarW;
+
+  // Clamp a signed value to a narrower signed width
+  function automatic logic signed [63:0] clamp(input logic signed [63:0] x, input int unsigned w);
+    logic signed [63:0] hi;
+    logic signed [63:0] lo;
+    hi = (64'sd1 <<< (w - 1)) - 1;
+    lo = -(64'sd1 <<< (w - 1));
+    if (x > hi) return hi;
+    if (x < lo) return lo;
+    return x;
+  endfunction
+
+  // Series terms at the hit radius
+  logic signed [JW-1:0] g;
+  logic signed [JW-1:0] gp;
+  logic [RadiusW-1:0] r_d10;
+  logic signed [EgW-1:0] rg_p;
+  logic signed [EgW-1:0] rgp_p;
+
+  otf_refit_series u_series (
+      .clk   (clk),
+      .radius(r),
+      .qh    (qh),
+      .g     (g),
+      .gp    (gp)
+  );
+
+  otf_refit_delay #(
+      .W(RadiusW),
+      .N(10)
+  ) u_r_delay (
+      .clk(clk),
+      .d  (r),
+      .q  (r_d10)
+  );
+
+  otf_refit_mul #(
+      .AW(RefitRW),
+      .BW(JW),
+      .PW(EgW)
+  ) u_rg (
+      .clk(clk),
+      .a  ($signed({1'b0, r_d10})),
+      .b  (g),
+      .c  (2'sd0),
+      .d  (2'sd0),
+      .e  (2'sd0),
+      .p  (rg_p)
+  );
+
+  otf_refit_mul #(
+      .AW(RefitRW),
+      .BW(JW),
+      .PW(EgW)
+  ) u_rgp (
+      .clk(clk),
+      .a  ($signed({1'b0, r_d10})),
+      .b  (gp),
+      .c  (2'sd0),
+      .d  (2'sd0),
+      .e  (2'sd0),
+      .p  (rgp_p)
+  );
+
+  // Arc length and its derivative, cycle 13
+  logic signed [EgW-1:0] corr_pre_q;
+  logic signed [EgW-1:0] len_pre_q;
+  logic signed [EgW-1:0] der_pre_q;
+  logic signed [RefitRW-1:0] dr_q;
+
+  always_ff @(posedge clk) begin
+    logic signed [EgW-1:0] eg;
+    logic signed [EgW-1:0] ed;
+    logic signed [EgW-1:0] dr_wide;
+    eg = rg_p - rt_g;
+    ed = rgp_p - rt_gp;
+    dr_wide = EgW'(dr) <<< 17;
+    corr_pre_q <= eg + EgW'(1 << 11);
+    len_pre_q <= dr_wide + eg + EgW'(1 << 15);
+    der_pre_q <= dr_wide + ed + EgW'(1 << 15);
+    dr_q <= dr;
+  end
+
+  // Jacobian, bending and the r-z terms, cycle 14
+  logic signed [JW-1:0] corr;
+  logic signed [JW-1:0] len;
+  logic signed [JW-1:0] der;
+  logic signed [JW-1:0] len_d2;
+  logic signed [  39:0] h0_p;
+  logic signed [  49:0] m_p;
+  logic signed [  45:0] p2l_p;
+  logic signed [  45:0] w0_p;
+  logic signed [  45:0] w1_p;
+
+  assign corr = JW'(clamp(64'(corr_pre_q >>> 12), JW));
+  assign len  = JW'(clamp(64'(len_pre_q >>> 16), JW));
+  assign der  = JW'(clamp(64'(der_pre_q >>> 16), JW));
+
+  otf_refit_mul #(
+      .AW(JW),
+      .BW(18),
+      .EW(18),
+      .PW(40)
+  ) u_h0 (
+      .clk(clk),
+      .a  (der),
+      .b  (-18'(RefitKba)),
+      .c  (2'sd0),
+      .d  (2'sd0),
+      .e  (18'(1 << 16)),
+      .p  (h0_p)
+  );
+
+  otf_refit_mul #(
+      .AW(KfParW),
+      .BW(RefitRW + 5),
+      .CW(KfParW),
+      .DW(JW),
+      .EW(22),
+      .PW(50)
+  ) u_m (
+      .clk(clk),
+      .a  (p0),
+      .b  ({dr_q, 5'b0}),
+      .c  (p0),
+      .d  (corr),
+      .e  (22'(1 << 20)),
+      .p  (m_p)
+  );
+
+  otf_refit_mul #(
+      .AW(KfParW),
+      .BW(JW),
+      .EW(16),
+      .PW(46)
+  ) u_p2l (
+      .clk(clk),
+      .a  (p2),
+      .b  (len),
+      .c  (2'sd0),
+      .d  (2'sd0),
+      .e  (16'(1 << 14)),
+      .p  (p2l_p)
+  );
+
+  otf_refit_mul #(
+      .AW(KfCovW),
+      .BW(JW),
+      .EW(42),
+      .PW(46)
+  ) u_w0 (
+      .clk(clk),
+      .a  (cov22),
+      .b  (len),
+      .c  (2'sd0),
+      .d  (2'sd0),
+      .e  ((42'(cov23) <<< 14) + 42'(1 << 15)),
+      .p  (w0_p)
+  );
+
+  otf_refit_mul #(
+      .AW(KfCovW),
+      .BW(JW),
+      .EW(42),
+      .PW(46)
+  ) u_w1 (
+      .clk(clk),
+      .a  (cov23),
+      .b  (len),
+      .c  (2'sd0),
+      .d  (2'sd0),
+      .e  ((42'(cov33) <<< 14) + 42'(1 << 15)),
+      .p  (w1_p)
+  );
+
+  otf_refit_delay #(
+      .W(JW),
+      .N(2)
+  ) u_len_delay (
+      .clk(clk),
+      .d  (len),
+      .q  (len_d2)
+  );
+
+  // Residual in phi, U and the r-z variance, cycle 16
+  logic signed [JW-1:0] h0;
+  logic signed [JW-1:0] h0_d2;
+  logic signed [KfParW-1:0] bend;
+  logic signed [KfCovW-1:0] w0;
+  logic signed [KfCovW-1:0] w1;
+  logic signed [47:0] rp_p;
+  logic signed [45:0] u0_p;
+  logic signed [45:0] u1_p;
+  logic signed [45:0] t1_p;
+  logic signed [31:0] rz_pre_q;
+  logic [RvW-1:0] floor_z_q[2];
+  logic signed [RvW-1:0] lim_z_q[2];
+  logic signed [RvW-1:0] var_z_q[2];
+  logic [RvW-1:0] floor_rphi_q[4];
+  logic signed [RvW-1:0] lim_rphi_q[4];
+  logic signed [RvW-1:0] var_rphi_q[4];
+
+  assign h0   = JW'(clamp(64'(h0_p >>> 17), JW));
+  assign bend = KfParW'(clamp(64'(m_p >>> 21), KfParW));
+  assign w0   = KfCovW'(clamp(64'(w0_p >>> 16), KfCovW));
+  assign w1   = KfCovW'(clamp(64'(w1_p >>> 16), KfCovW));
+
+  otf_refit_mul #(
+      .AW(KfParW),
+      .BW(18),
+      .EW(46),
+      .PW(48)
+  ) u_rp (
+      .clk(clk),
+      .a  (bend),
+      .b  (18'(RefitKba)),
+      .c  (2'sd0),
+      .d  (2'sd0),
+      .e  ((((46'(phi) <<< 9) - 46'(p1)) <<< 15) + 46'(1 << 14)),
+      .p  (rp_p)
+  );
+
+  otf_refit_mul #(
+      .AW(KfCovW),
+      .BW(JW),
+      .EW(42),
+      .PW(46)
+  ) u_u0 (
+      .clk(clk),
+      .a  (cov00),
+      .b  (h0),
+      .c  (2'sd0),
+      .d  (2'sd0),
+      .e  ((42'(cov01) <<< 14) + 42'(1 << 15)),
+      .p  (u0_p)
+  );
+
+  otf_refit_mul #(
+      .AW(KfCovW),
+      .BW(JW),
+      .EW(42),
+      .PW(46)
+  ) u_u1 (
+      .clk(clk),
+      .a  (cov01),
+      .b  (h0),
+      .c  (2'sd0),
+      .d  (2'sd0),
+      .e  ((42'(cov11) <<< 14) + 42'(1 << 15)),
+      .p  (u1_p)
+  );
+
+  otf_refit_mul #(
+      .AW(KfCovW),
+      .BW(JW),
+      .EW(42),
+      .PW(46)
+  ) u_t1 (
+      .clk(clk),
+      .a  (w0),
+      .b  (len_d2),
+      .c  (2'sd0),
+      .d  (2'sd0),
+      .e  ((42'(w1) <<< 14) + 42'(1 << 11)),
+      .p  (t1_p)
+  );
+
+  otf_refit_delay #(
+      .W(JW),
+      .N(2)
+  ) u_h0_delay (
+      .clk(clk),
+      .d  (h0),
+      .q  (h0_d2)
+  );
+
+  always_ff @(posedge clk) begin
+    rz_pre_q <= (32'(z) <<< 8) - 32'(p3) - 32'(p2l_p >>> 15);
+  end
+
+  // Floors and limits of the residual variances
+  always_ff @(posedge clk) begin
+    logic [RvW-1:0] floor_z;
+    logic [RvW-1:0] floor_rphi;
+    floor_z = (var_z >> 4) == '0 ? RvW'(1) : RvW'(var_z >> 4);
+    floor_rphi = (var_rphi == '0) ? RvW'(1) : RvW'(var_rphi) << 1;
+    floor_z_q[0] <= floor_z;
+    lim_z_q[0] <= $signed(RvW'(var_z)) - $signed(floor_z);
+    var_z_q[0] <= $signed(RvW'(var_z));
+    floor_rphi_q[0] <= floor_rphi;
+    lim_rphi_q[0] <= $signed(RvW'(var_rphi) << 5) - $signed(floor_rphi);
+    var_rphi_q[0] <= $signed(RvW'(var_rphi) << 5);
+    floor_z_q[1] <= floor_z_q[0];
+    lim_z_q[1] <= lim_z_q[0];
+    var_z_q[1] <= var_z_q[0];
+    for (int s = 1; s < 4; s++) begin
+      floor_rphi_q[s] <= floor_rphi_q[s-1];
+      lim_rphi_q[s]   <= lim_rphi_q[s-1];
+      var_rphi_q[s]   <= var_rphi_q[s-1];
+    end
+  end
+
+  // Clamp the z residual, cycle 17
+  logic signed [RefitResW-1:0] rz_q;
+  logic signed [RefitResW-1:0] rz_d;
+
+  always_ff @(posedge clk) begin
+    rz_q <= RefitResW'(clamp(64'(rz_pre_q), RefitResW));
+  end
+
+  otf_refit_delay #(
+      .W(RefitResW),
+      .N(3)
+  ) u_rz_delay (
+      .clk(clk),
+      .d  (rz_q),
+      .q  (rz_d)
+  );
+
+  // HPH' in phi, the z variance and the phi residual, cycle 18
+  logic signed [KfCovW-1:0] u0;
+  logic signed [KfCovW-1:0] u1;
+  logic signed [45:0] t0_p;
+  logic signed [RvW-1:0] t1;
+  logic [RvW-1:0] rvar_z_q;
+  logic [RvW-1:0] rvar_z_d;
+  logic signed [RefitResW-1:0] rp_q;
+  logic signed [RefitResW-1:0] rp_d;
+
+  assign u0 = KfCovW'(clamp(64'(u0_p >>> 16), KfCovW));
+  assign u1 = KfCovW'(clamp(64'(u1_p >>> 16), KfCovW));
+  assign t1 = RvW'(t1_p >>> 12);
+
+  otf_refit_mul #(
+      .AW(KfCovW),
+      .BW(JW),
+      .EW(42),
+      .PW(46)
+  ) u_t0 (
+      .clk(clk),
+      .a  (u0),
+      .b  (h0_d2),
+      .c  (2'sd0),
+      .d  (2'sd0),
+      .e  ((42'(u1) <<< 14) + 42'(1 << 11)),
+      .p  (t0_p)
+  );
+
+  always_ff @(posedge clk) begin
+    rvar_z_q <= (t1 <= lim_z_q[1]) ? RvW'(var_z_q[1] - t1) : floor_z_q[1];
+    rp_q <= RefitResW'(clamp(64'(rp_p >>> 15), RefitResW));
+  end
+
+  otf_refit_delay #(
+      .W(RvW),
+      .N(2)
+  ) u_rvar_z_delay (
+      .clk(clk),
+      .d  (rvar_z_q),
+      .q  (rvar_z_d)
+  );
+
+  otf_refit_delay #(
+      .W(RefitResW),
+      .N(2)
+  ) u_rp_delay (
+      .clk(clk),
+      .d  (rp_q),
+      .q  (rp_d)
+  );
+
+  // Phi variance, cycle 20
+  logic signed [RvW-1:0] t0;
+  logic [RvW-1:0] rvar_rphi_q;
+
+  assign t0 = RvW'(t0_p >>> 12);
+
+  always_ff @(posedge clk) begin
+    rvar_rphi_q <= (t0 <= lim_rphi_q[3]) ? RvW'(var_rphi_q[3] - t0) : floor_rphi_q[3];
+  end
+
+  // Contributions from cycle 21, total in cycle 31
+  logic [RefitScoreW-1:0] score_rphi;
+  logic [RefitScoreW-1:0] score_z;
+
+  otf_refit_contrib #(
+      .SHIFT(RefitShiftPhi)
+  ) u_contrib_rphi (
+      .clk  (clk),
+      .res  (rp_d),
+      .rvar (rvar_rphi_q),
+      .score(score_rphi)
+  );
+
+  otf_refit_contrib #(
+      .SHIFT(RefitShiftZ)
+  ) u_contrib_z (
+      .clk  (clk),
+      .res  (rz_d),
+      .rvar (rvar_z_d),
+      .score(score_z)
+  );
+
+  always_ff @(posedge clk) begin
+    total <= RefitTotalW'(score_rphi) + RefitTotalW'(score_z);
+  end
+
+endmodule

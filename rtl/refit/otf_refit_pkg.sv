@@ -1,0 +1,52 @@
+// Refit stage constants and helpers
+
+package otf_refit_pkg;
+  import otf_pkg::*;
+
+  // Decision latency and queue size
+  localparam int unsigned RefitLatency = 34;
+  localparam int unsigned RefitSlots = 64;
+  localparam int unsigned RefitSlotW = $clog2(RefitSlots);
+
+  // Helix constants of the Kalman formats
+  localparam int unsigned RefitKr = 76451;
+  localparam int unsigned RefitKba = 97341;
+  localparam int unsigned RefitG1 = 21845;
+  localparam int unsigned RefitG2 = 9830;
+  localparam int unsigned RefitD1 = 65536;
+  localparam int unsigned RefitD2 = 49152;
+
+  // Widths of the ranking
+  localparam int unsigned RefitRW = RadiusW + 1;
+  localparam int unsigned RefitJacW = 18;
+  localparam int unsigned RefitResW = KfParW;
+  localparam int unsigned RefitVarW = HitVarW + 1;
+  localparam int unsigned RefitRvarW = 35;
+  localparam int unsigned RefitScoreW = 24;
+  localparam int unsigned RefitTotalW = RefitScoreW + 1;
+  localparam int unsigned RefitRecipW = 17;
+
+  // Shifts of the two views from the residual and variance LSBs
+  localparam int unsigned RefitShiftPhi = 44;
+  localparam int unsigned RefitShiftZ = 50;
+
+  // Magnitude bits of an unsigned value
+  function automatic int unsigned refit_bitlen(input logic [63:0] x);
+    int unsigned len;
+    len = 0;
+    for (int unsigned b = 0; b < 64; b++) begin
+      if (x[b]) len = b + 1;
+    end
+    return len;
+  endfunction
+
+  // Packed upper-triangle index of a covariance element
+  function automatic int unsigned refit_tri(int unsigned i, int unsigned j);
+    int unsigned lo;
+    int unsigned hi;
+    lo = (i < j) ? i : j;
+    hi = (i < j) ? j : i;
+    return lo * KfParMax - (lo * (lo - 1)) / 2 + (hi - lo);
+  endfunction
+
+endpackage

@@ -1,0 +1,10 @@
+rtl/refit/otf_refit_pkg.sv
+rtl/refit/otf_refit_mul.sv
+rtl/refit/otf_refit_delay.sv
+rtl/refit/otf_refit_hold.sv
+rtl/refit/otf_refit_recip.sv
+rtl/refit/otf_refit_series.sv
+rtl/refit/otf_refit_contrib.sv
+rtl/refit/otf_refit_layer.sv
+rtl/refit/otf_refit_queue.sv
+rtl/refit/otf_refit.sv
