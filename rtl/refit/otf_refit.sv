@@ -53,7 +53,6 @@ module otf_refit
     logic [LayerW-1:0] layer;
   } rank_t;
 
-  logic ready_q;
   logic take;
   logic slot_free;
   logic [RefitSlotW-1:0] slot;
@@ -71,13 +70,8 @@ module otf_refit
   logic bank_q;
   logic [RadiusW-1:0] rt_q;
 
-  // Hold from the reset release, so that no track is taken during reset
-  always_ff @(posedge clk) begin
-    if (!rst_n) ready_q <= 1'b0;
-    else ready_q <= 1'b1;
-  end
-
-  assign track_in.ready = ready_q && slot_free;
+  // Take a track from the first cycle after reset, since every slot is free then
+  assign track_in.ready = rst_n && slot_free;
   assign take = track_in.valid && track_in.ready;
 
   // Apply select's chi-square comparison to the track word values

@@ -1,0 +1,3 @@
+rtl/refit/otf_refit_checks.sv
+rtl/refit/otf_refit_queue_checks.sv
+dv/unit/refit/tb_refit.sv

@@ -1,0 +1,270 @@
+// Refit stage testbench
+
+module tb_refit;
+  import otf_pkg::*;
+  import otf_refit_pkg::*;
+
+  localparam int unsigned MaxTracks = 2000;
+  localparam int unsigned MaxOps = 4000;
+  localparam int unsigned HoldOffPercent = 25;
+  localparam int unsigned Watchdog = 100000;
+  localparam int unsigned MaxReport = 20;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  otf_cfg_if cfg_if ();
+  otf_track_if in_if ();
+  otf_track_if out_if ();
+  otf_refit_if cmd_if ();
+  logic idle;
+
+  otf_refit u_dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg      (cfg_if),
+      .track_in (in_if),
+      .track_out(out_if),
+      .refit    (cmd_if),
+      .idle     (idle)
+  );
+
+  // Vectors
+  bank_cfg_t banks[2];
+  track_t tracks[MaxTracks];
+  logic exp_refit[MaxTracks];
+  logic [LayerW-1:0] exp_drop[MaxTracks];
+  string labels[MaxTracks];
+  byte op_kind[MaxOps];
+  int unsigned op_arg[MaxOps];
+  int unsigned op_track[MaxOps];
+  int unsigned num_tracks;
+  int unsigned num_ops;
+  string dir;
+
+  // Scoreboard
+  int unsigned pending_idx[$];
+  longint unsigned pending_cycle[$];
+  int unsigned forward_idx[$];
+  int unsigned errors = 0;
+  int unsigned commands = 0;
+  int unsigned refits = 0;
+  int unsigned forwarded = 0;
+  int unsigned input_stalls = 0;
+  int unsigned output_holds = 0;
+  int unsigned max_held = 0;
+  longint unsigned hold_until = 0;
+  int unsigned current_track = 0;
+  int unsigned reset_cycles = 0;
+
+  task automatic fail(input string reason);
+    $display("TEST FAILED: %s", reason);
+    $fatal(1, reason);
+  endtask
+
+  function automatic void error(input string text);
+    errors++;
+    if (errors <= MaxReport) $display("tb_refit: error at cycle %0d: %s", cycle, text);
+  endfunction
+
+  task automatic load_vectors();
+    int fd;
+    int code;
+    string kind;
+    string line;
+    int unsigned a;
+    int unsigned b;
+    fd = $fopen({dir, "/banks.vec"}, "r");
+    if (fd == 0) fail("banks.vec missing");
+    for (int k = 0; k < 2; k++) begin
+      code = $fscanf(fd, "%h\n", banks[k]);
+      if (code != 1) fail("banks.vec short");
+    end
+    $fclose(fd);
+    fd = $fopen({dir, "/tracks.vec"}, "r");
+    if (fd == 0) fail("tracks.vec missing");
+    num_tracks = 0;
+    while (num_tracks < MaxTracks && $fscanf(fd, "%h\n", tracks[num_tracks]) == 1) num_tracks++;
+    $fclose(fd);
+    fd = $fopen({dir, "/expect.vec"}, "r");
+    if (fd == 0) fail("expect.vec missing");
+    for (int unsigned k = 0; k < num_tracks; k++) begin
+      code = $fscanf(fd, "%d %d\n", a, b);
+      if (code != 2) fail("expect.vec short");
+      exp_refit[k] = a[0];
+      exp_drop[k]  = LayerW'(b);
+    end
+    $fclose(fd);
+    fd = $fopen({dir, "/labels.txt"}, "r");
+    if (fd == 0) fail("labels.txt missing");
+    for (int unsigned k = 0; k < num_tracks; k++) begin
+      int space;
+      code  = $fgets(line, fd);
+      space = 0;
+      while (space < line.len() && line[space] != " ") space++;
+      labels[k] = line.substr(space + 1, line.len() - 2);
+    end
+    $fclose(fd);
+    fd = $fopen({dir, "/ops.vec"}, "r");
+    if (fd == 0) fail("ops.vec missing");
+    num_ops = 0;
+    while (num_ops < MaxOps && $fscanf(
+        fd, "%s %d %d\n", kind, a, b
+    ) == 3) begin
+      op_kind[num_ops]  = kind[0];
+      op_arg[num_ops]   = a;
+      op_track[num_ops] = b;
+      num_ops++;
+    end
+    $fclose(fd);
+    $display("tb_refit: %0d tracks, %0d operations", num_tracks, num_ops);
+  endtask
+
+  // Output ready: random hold-off, forced low during reset and hold periods
+  always @(negedge clk) begin
+    if (!rst_n || cycle < hold_until) out_if.ready <= 1'b0;
+    else out_if.ready <= ($urandom_range(99) >= HoldOffPercent);
+  end
+
+  // Monitor
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pending_idx.delete();
+      pending_cycle.delete();
+      forward_idx.delete();
+      if (in_if.ready) error("track_in.ready high during reset");
+    end else begin
+      if (in_if.valid && !in_if.ready) input_stalls++;
+      if (out_if.valid && !out_if.ready) output_holds++;
+      if (in_if.valid && in_if.ready) begin
+        pending_idx.push_back(current_track);
+        pending_cycle.push_back(cycle);
+      end
+      if (cmd_if.valid) begin
+        if (pending_idx.size() == 0) begin
+          error("command without a track");
+        end else begin
+          int unsigned idx;
+          longint unsigned taken;
+          idx   = pending_idx.pop_front();
+          taken = pending_cycle.pop_front();
+          commands++;
+          if (cycle - taken != RefitLatency)
+            error($sformatf("track %0d: command after %0d cycles", idx, cycle - taken));
+          if (cmd_if.cmd.lane != tracks[idx].lane || cmd_if.cmd.entry != tracks[idx].entry)
+            error(
+                $sformatf(
+                "track %0d: command for lane %0d entry %0d", idx, cmd_if.cmd.lane, cmd_if.cmd.entry
+                ));
+          if (cmd_if.cmd.refit != exp_refit[idx] || cmd_if.cmd.drop_layer != exp_drop[idx])
+            error($sformatf(
+                  "track %0d (%s): refit %0d drop %0d, expected refit %0d drop %0d",
+                  idx,
+                  labels[idx],
+                  cmd_if.cmd.refit,
+                  cmd_if.cmd.drop_layer,
+                  exp_refit[idx],
+                  exp_drop[idx]
+                  ));
+          if (labels[idx] != "realistic" && labels[idx] != "random")
+            $display(
+                "tb_refit: %s: refit %0d drop %0d",
+                labels[idx],
+                cmd_if.cmd.refit,
+                cmd_if.cmd.drop_layer
+            );
+          if (cmd_if.cmd.refit) refits++;
+          else forward_idx.push_back(idx);
+        end
+      end
+      if (out_if.valid && out_if.ready) begin
+        if (forward_idx.size() == 0) begin
+          error("output track without a release");
+        end else begin
+          int unsigned idx;
+          idx = forward_idx.pop_front();
+          forwarded++;
+          if (out_if.trk != tracks[idx]) error($sformatf("track %0d forwarded changed", idx));
+        end
+      end
+      if (pending_idx.size() + forward_idx.size() > max_held)
+        max_held = pending_idx.size() + forward_idx.size();
+    end
+  end
+
+  // Driver
+
+  task automatic send(input int unsigned idx, input int unsigned gap);
+    repeat (gap) @(negedge clk);
+    in_if.valid = 1'b1;
+    in_if.trk = tracks[idx];
+    current_track = idx;
+    if (reset_cycles != 0) begin
+      // Reset with tracks in flight while this track waits, then take it in the first cycle
+      rst_n = 1'b0;
+      repeat (reset_cycles) @(negedge clk);
+      rst_n = 1'b1;
+      reset_cycles = 0;
+      @(posedge clk);
+      if (!in_if.ready) error("track not taken in the first cycle after reset");
+      $display("tb_refit: reset with tracks in flight at cycle %0d", cycle);
+    end else begin
+      do @(posedge clk); while (!in_if.ready);
+    end
+    @(negedge clk);
+    in_if.valid = 1'b0;
+  endtask
+
+  task automatic drain();
+    longint unsigned start;
+    start = cycle;
+    while (pending_idx.size() != 0 || forward_idx.size() != 0 || !idle) begin
+      @(posedge clk);
+      if (cycle - start > Watchdog) fail("refit stage did not drain");
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("dir=%s", dir)) dir = ".";
+    load_vectors();
+    cfg_if.enable = 1'b1;
+    cfg_if.active_bank = 1'b0;
+    cfg_if.blk_layer = '0;
+    cfg_if.bank[0] = banks[0];
+    cfg_if.bank[1] = banks[1];
+    in_if.valid = 1'b0;
+    in_if.trk = '0;
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    for (int unsigned k = 0; k < num_ops; k++) begin
+      case (op_kind[k])
+        "T": send(op_track[k], op_arg[k]);
+        "W": drain();
+        "R": reset_cycles = op_arg[k];
+        "S": begin
+          hold_until = cycle + longint'(op_arg[k]);
+          $display("tb_refit: output held off for %0d cycles from cycle %0d", op_arg[k], cycle);
+        end
+        default: fail("unknown operation");
+      endcase
+    end
+    drain();
+
+    $display("tb_refit: %0d commands, %0d refits, %0d forwarded", commands, refits, forwarded);
+    $display(
+        "tb_refit: %0d input stall cycles, %0d output hold-off cycles, %0d tracks held at most",
+        input_stalls, output_holds, max_held);
+    if (input_stalls == 0) error("the output hold-off never reached the input");
+    if (errors != 0) fail($sformatf("%0d errors", errors));
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
