@@ -5,7 +5,7 @@ The refit stage (``otf_refit``) sits between the Kalman scheduler and select and
 six-layer track that fails either chi-square cut, and has not been refitted before, goes back to its lane
 with one layer marked for removal, and the scheduler fits it again over the five remaining layers. Every
 other track is forwarded to select unchanged. The stage answers each track it takes with exactly one
-command on its ``cmd`` port, which names the track's lane and entry:
+command on its ``refit`` port, which names the track's lane and entry:
 
 * ``refit`` = 0 (release) when the track is forwarded to select. The scheduler can free the entry, because
   the track is already held in the stage's queue;
@@ -41,7 +41,7 @@ Ports and parameters
    * - ``track_out``
      - ``otf_track_if.src``
      - Forwarded tracks toward select, valid/ready
-   * - ``cmd``
+   * - ``refit``
      - ``otf_refit_if.src``
      - One command per track taken, never held off
    * - ``idle``
@@ -189,8 +189,8 @@ Timing
 ------
 
 A track is taken in a cycle in which ``track_in.valid`` and ``track_in.ready`` are both high. Its command
-appears with ``cmd.valid`` exactly ``RefitLatency`` (34) cycles later, whatever the state of ``track_out``,
-so the commands keep the order of the tracks and come at most one per cycle. ``cmd.valid`` is high for one
+appears with ``refit.valid`` exactly ``RefitLatency`` (34) cycles later, whatever the state of ``track_out``,
+so the commands keep the order of the tracks and come at most one per cycle. ``refit.valid`` is high for one
 cycle and has no ready.
 
 Every track taken is written into one of ``RefitSlots`` slots of a queue RAM. A refitted track's slot is
@@ -200,9 +200,13 @@ so the input is held off only when ``track_out`` has been held off long enough f
 to a track still waiting. With ``track_out.ready`` high, a forwarded track is offered to select one cycle
 after its command, and the stage takes and forwards one track per cycle.
 
-The bank registers are read in the two cycles after a track is taken. Select reads the chi-square cuts
-again when its export of the track is done, so a change of CHI2_CUT_* of the track's bank while the track is
-between the two units can make them disagree.
+REF_RADIUS and the chi-square cuts are read in the cycle in which a track is taken, and the hit and
+multiple-scattering variances in the next cycle. Select reads the cuts again when its export of the track is
+done, so a change of CHI2_CUT_* of the track's bank while the track is between the two units can make them
+disagree.
+
+The cycles below count from the handshake (cycle 0). A multiply takes two cycles, and the rounding shift
+and clamp of a product are done at the start of the cycle that uses it.
 
 .. list-table::
    :header-rows: 1
@@ -211,33 +215,41 @@ between the two units can make them disagree.
    * - Step
      - Cycles
      - Result
-   * - Track capture, cuts, bucket
-     - 1
+   * - Track capture, cuts
+     - 0
      - State, hits, pass or fail
-   * - Measurement variance
-     - 2
+   * - Bucket and measurement variance
+     - 1
      - V0, V1 per layer
-   * - Prediction
-     - 2 to 18
-     - ``rz`` in cycle 17, ``rp`` in cycle 18
+   * - Series at the hit and at rT
+     - 1 to 10
+     - ``g``, ``gp``, ``gt``, ``gpt``
+   * - Arc length, Jacobian, bending
+     - 11 to 15
+     - ``L``, ``H0``, ``M``
+   * - Residuals
+     - 14 to 18
+     - ``rz`` and ``rp``
    * - Residual variance
-     - 17 to 22
+     - 14 to 20
      - R0, R1
    * - Contribution
-     - 19 to 28
+     - 21 to 29
      - ``c0``, ``c1``
    * - Total and ranking
-     - 29 to 33
+     - 30 to 33
      - Dropped layer
    * - Command
      - 34
-     - ``cmd.valid``
+     - ``refit.valid``
 
 Reset
 -----
 
 ``rst_n`` empties the queue and every pipeline stage. No command follows a track taken before the reset
-ended, and ``track_in.ready`` and ``track_out.valid`` are low while the reset is in effect. The scheduler
+ended. ``track_in.ready`` is low while ``rst_n`` is low, and ``track_out.valid`` and ``refit.valid`` are low
+from the first clock edge at which it is sampled low. A track can be taken in the first cycle after the
+reset, because every slot is free then. The scheduler
 must be reset together with the stage, because its entries would otherwise wait for commands that never
 come. The queue RAM is not cleared, because a slot is written before it is read.
 
