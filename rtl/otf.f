@@ -6,6 +6,7 @@
 -f rtl/scan/scan.f
 -f rtl/kfupd/kfupd.f
 -f rtl/kfsched/kfsched.f
+-f rtl/refit/refit.f
 -f rtl/select/select.f
 -f rtl/egress/egress.f
 -f rtl/cfg/cfg.f

@@ -67,6 +67,8 @@ module otf_top #(
   otf_slot_if slot_if ();
   otf_cand_if cand_if ();
   otf_kf_if kf_if[NUM_WORKERS] ();
+  otf_track_if sched_track_if ();
+  otf_refit_if refit_if ();
   otf_track_if track_if ();
   otf_retire_if retire_if ();
 
@@ -81,6 +83,7 @@ module otf_top #(
   logic hough_idle;
   logic scan_idle;
   logic sched_idle;
+  logic refit_idle;
   logic egress_idle;
 
   logic [127:0] egress_tdata;
@@ -138,7 +141,8 @@ module otf_top #(
   assign cfg_if.stat = ingress_stat | hough_stat | scan_stat | select_stat | egress_stat;
   assign cfg_if.late_valid = event_if.valid && event_if.ready;
   assign cfg_if.late_links = event_if.rec.late_links;
-  assign cfg_if.dp_idle = ingress_idle && geom_idle && hough_idle && scan_idle && sched_idle && egress_idle;
+  assign cfg_if.dp_idle = ingress_idle && geom_idle && hough_idle && scan_idle && sched_idle &&
+      refit_idle && egress_idle;
 
   // Front end
   otf_ingress #(
@@ -218,7 +222,7 @@ module otf_top #(
       .cfg  (cfg_if),
       .cand (cand_if),
       .kf   (kf_if),
-      .track(track_if),
+      .track(sched_track_if),
       .idle (sched_idle)
   );
 
@@ -238,9 +242,24 @@ module otf_top #(
     $fatal(1, "otf_top: NUM_ROWS must be %0d", NumRows);
   end
 
-  // Refit stage
+  // Refit stage, reset with the scheduler whose entries wait for its commands
   if (HIT_DROP_REFIT) begin : g_refit
-    $fatal(1, "otf_top: HIT_DROP_REFIT = 1 is not built in this release");
+    otf_refit u_refit (
+        .clk      (clk),
+        .rst_n    (dp_rst_n[LeafSched]),
+        .cfg      (cfg_if),
+        .track_in (sched_track_if),
+        .track_out(track_if),
+        .refit    (refit_if),
+        .idle     (refit_idle)
+    );
+  end else begin : g_no_refit
+    assign refit_if.valid = 1'b0;
+    assign refit_if.cmd = '0;
+    assign track_if.valid = sched_track_if.valid;
+    assign track_if.trk = sched_track_if.trk;
+    assign sched_track_if.ready = track_if.ready;
+    assign refit_idle = 1'b1;
   end
 
   // Select and egress
