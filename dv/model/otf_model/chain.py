@@ -6,6 +6,7 @@ from . import geom
 from . import hough
 from . import ingress as ingress_unit
 from . import kfsched
+from . import refit as refit_unit
 from . import regs
 from . import scan
 from . import select as select_unit
@@ -23,13 +24,19 @@ class EventResult:
         self.cand_cap = False
         self.tracks = []
         self.retirements = []
+        self.refits = 0
+        self.refit_fails = 0
         self.dropped = False
 
 
 class Chain:
-    def __init__(self, table=None, blk_layer=None, num_cols=fmt.NUM_COLS, keep_results=False):
+    def __init__(self, table=None, blk_layer=None, num_cols=fmt.NUM_COLS, keep_results=False,
+                 hit_drop_refit=None):
         self.table = dict(table or {})
         self.num_cols = num_cols
+        if hit_drop_refit is None:
+            hit_drop_refit = refit_unit.build_enabled()
+        self.hit_drop_refit = hit_drop_refit
         self.keep_results = keep_results
         self.results = []
         self.power_on()
@@ -180,10 +187,15 @@ class Chain:
             retirements = []
             for candidate in candidates:
                 track = kfsched.fit(candidate, bank, num_cols=self.num_cols)
+                track, decision = self.refit(record, candidate, track, bank)
                 # spec: SAT_TRACKS follows the final state's flag, not the export clamps
                 if track.state.sat:
                     self.sat_tracks += 1
                 retirement = select_unit.select(track, bank, self.num_cols)
+                if decision is not None:
+                    decision.accept = retirement.accept
+                    result.refits += 1
+                    result.refit_fails += 1 - retirement.accept
                 retirements.append(retirement)
                 if self.keep_results:
                     result.tracks.append(track)
@@ -196,6 +208,17 @@ class Chain:
             result.array = array
             self.results.append(result)
         return result
+
+    def refit(self, record, candidate, track, bank):
+        """Refit a failing six-layer track once without its worst hit."""
+        if not self.hit_drop_refit or not refit_unit.wanted(track, bank):
+            return track, None
+        drop = refit_unit.drop_layer(track.state, track.hit_pos, bank)
+        refitted = kfsched.refit(candidate, bank, track, drop, num_cols=self.num_cols)
+        decision = refit_unit.Decision(record.tag, track, drop, refitted)
+        if refit_unit.journal is not None:
+            refit_unit.journal.append(decision)
+        return refitted, decision
 
     def run_events(self, streams, dropped=(), actions=None, late=None, lost=()):
         """Feed link beat streams; return the expected output words of the complete events.

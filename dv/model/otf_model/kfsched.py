@@ -32,13 +32,18 @@ class Track:
         self.layer_mask = 0
         self.hit_idx = [0] * fmt.NUM_LAYERS
         self.dchi2 = [0] * fmt.NUM_LAYERS
+        self.hit_pos = [0] * fmt.NUM_LAYERS
+        self.order = layer_order(hit_lists)
         self.refit = 0
         for layer in range(fmt.NUM_LAYERS):
             if hit_lists[layer]:
                 self.layer_mask |= 1 << layer
                 k = record.chosen[layer]
-                self.hit_idx[layer] = hit_lists[layer][k][0]
+                self.hit_idx[layer], self.hit_pos[layer] = hit_lists[layer][k]
                 self.dchi2[layer] = record.dchi2[layer]
+
+    def layers(self):
+        return bin(self.layer_mask).count("1")
 
 
 def hit_lists(candidate):
@@ -75,3 +80,28 @@ def fit(candidate, bank, requests=None, num_cols=fmt.NUM_COLS):
         children.sort(key=Record.total)
         kept = children[:KEPT]
     return Track(candidate, kept[0], lists)
+
+
+def refit(candidate, bank, track, drop, requests=None, num_cols=fmt.NUM_COLS):
+    """Refit a track from its bin seed without layer drop, on the hits of its first fit."""
+    # Keep the chosen hit of every other layer, so each step has exactly one child
+    lists = [[] for _ in range(fmt.NUM_LAYERS)]
+    for layer in range(fmt.NUM_LAYERS):
+        if layer != drop and track.layer_mask >> layer & 1:
+            lists[layer] = [(track.hit_idx[layer], track.hit_pos[layer])]
+    record = Record(kfupd.seed(candidate.col, candidate.row, bank, num_cols))
+    for layer in track.order:
+        if layer == drop:
+            continue
+        request = kfupd.Request(tag=0, layer=layer, bank=candidate.bank, state=record.state,
+                                hit=track.hit_pos[layer])
+        if requests is not None:
+            requests.append(request)
+        result = kfupd.update(request, bank)
+        record = Record(result.state, record.chosen, record.dchi2)
+        record.chosen[layer] = 0
+        record.dchi2[layer] = min(result.dchi2_rphi + result.dchi2_rz, DCHI2_MAX)
+    refitted = Track(candidate, record, lists)
+    refitted.order = [layer for layer in track.order if layer != drop]
+    refitted.refit = 1
+    return refitted
