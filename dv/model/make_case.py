@@ -10,6 +10,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 
 import otf_gen as gen  # noqa: E402
+from otf_model import refit  # noqa: E402
 from otf_model import regs  # noqa: E402
 from otf_model import vectors as vec  # noqa: E402
 
@@ -17,6 +18,9 @@ CASE_DIR = os.path.join(HERE, "..", "tests", "cases")
 COUNTER_LOW = 0x100
 COUNTER_HIGH = 0x1C0
 TRAILER_TAG_MASK = (1 << 127) | (0xFF << 119)
+TRACK_REFIT_BIT = 118
+TRACK_MASK_BIT = 110
+BUILD_HIT_DROP_REFIT_BIT = 1
 
 
 def load_case(name):
@@ -132,6 +136,7 @@ def build_scenario(name, case):
         phase_seed = seed * 1000 + number
         if kind == "events":
             events = make_events(geometry, phase, phase_seed, tag)
+            events = offset_hits(name, geometry, events, phase)
             check_expectations(name, events, phase)
             all_events += events
             if events:
@@ -397,6 +402,116 @@ def apply_tweaks(folder, case, injected):
         extend_end(folder, last + 20000)
 
 
+# Refit cases
+
+
+def offset_hits(name, geometry, events, phase):
+    """Replace hits of a forced track by noise hits moved along the module from the true ones."""
+    specs = phase.get("offset_hits", [])
+    if not specs:
+        return events
+    out = []
+    for event in events:
+        hits = list(event.hits)
+        for spec in specs:
+            track_id = spec.get("track", 0)
+            matches = [k for k, hit in enumerate(hits)
+                       if hit.track_id == track_id and hit.layer == spec["layer"]]
+            if len(matches) != 1:
+                raise SystemExit("make_case: {} event tag {} has {} hits of track {} on layer {}".format(
+                    name, event.tag, len(matches), track_id, spec["layer"]))
+            hit = hits[matches[0]]
+            module = geometry.modules[hit.module_id]
+            u = hit.u_code * gen.U_LSB + 1e-3 * spec.get("dphi_mrad", 0.0) * hit.r
+            v = hit.v_code * gen.V_LSB + spec.get("dz_mm", 0.0)
+            if abs(u) > 0.5 * module.width or abs(v) > 0.5 * module.length:
+                raise SystemExit("make_case: {} offset hit leaves module {:03x}".format(name, hit.module_id))
+            noise = gen._make_hit(geometry, module, -1, u, v, hit.bend, module.to_global(u, v))
+            noise.position = hit.position
+            noise.order = hit.order
+            hits[matches[0]] = noise
+
+        # Rebuild the beats of every link from the edited hits
+        links = []
+        for link in range(gen.NUM_LINKS):
+            beats = [(0, gen.hit_beat(h.module_id, h.u_code, h.v_code, h.bend))
+                     for h in hits if h.link == link]
+            beats.append((1, gen.marker_beat(event.tag)))
+            links.append(beats)
+        out.append(gen.Event(event.tag, links, event.tracks, hits, event.options))
+    return out
+
+
+def expect_build(folder):
+    """Expect BUILD.HIT_DROP_REFIT of the build the model runs for."""
+    path = os.path.join(folder, "apb.vec")
+    build = format(regs.BUILD, "04x")
+    bit = 1 << BUILD_HIT_DROP_REFIT_BIT
+    out = []
+    for line in read_lines(path):
+        parts = line.split()
+        if len(parts) == 5 and parts[1] == "R" and parts[2] == build:
+            value = int(parts[3], 16) & ~bit
+            parts[3] = format(value | (bit if refit.build_enabled() else 0), "08x")
+            line = " ".join(parts)
+        out.append(line)
+    write_lines(path, out)
+
+
+def expected_tracks(folder):
+    _, items = split_items(read_lines(os.path.join(folder, "expect.vec")))
+    return [int(item[1], 16) for item in items if item[0] == "K"]
+
+
+def largest_increment(track):
+    return max(range(gen.NUM_LAYERS), key=lambda layer: (track.dchi2[layer], -layer))
+
+
+def check_refits(name, folder, case, decisions):
+    """Fail the case unless the model made the refits the case was built for."""
+    rules = case.get("refit_require", [])
+    if rules and not refit.build_enabled():
+        raise SystemExit("make_case: {} needs HIT_DROP_REFIT = 1".format(name))
+    words = expected_tracks(folder)
+    flagged = [w for w in words if w >> TRACK_REFIT_BIT & 1]
+    print("make_case: {} refits, {} kept with the refit flag, {} discarded".format(
+        len(decisions), len(flagged), len([d for d in decisions if not d.accept])))
+    for rule in rules:
+        found = [d for d in decisions
+                 if ("drop" not in rule or d.drop == rule["drop"])
+                 and ("accept" not in rule or d.accept == rule["accept"])
+                 and ("fails_cut" not in rule or d.fails_cut == rule["fails_cut"])
+                 and not (rule.get("dchi2_elsewhere") and largest_increment(d.first) == d.drop)]
+        if "drop" in rule and rule.get("accept"):
+            mask = ((1 << gen.NUM_LAYERS) - 1) & ~(1 << rule["drop"])
+            kept = [w for w in flagged if (w >> TRACK_MASK_BIT) & 0x3F == mask]
+            if len(kept) < rule.get("min", 1):
+                raise SystemExit("make_case: {} keeps no refitted track without layer {}".format(
+                    name, rule["drop"]))
+        if "min_per_event" in rule:
+            per_event = {}
+            for d in found:
+                per_event[d.tag] = per_event.get(d.tag, 0) + 1
+            busiest = max(per_event.values()) if per_event else 0
+            if busiest < rule["min_per_event"]:
+                raise SystemExit("make_case: {} has at most {} refits in one event, {} needed".format(
+                    name, busiest, rule["min_per_event"]))
+        if len(found) < rule.get("min", 1):
+            raise SystemExit("make_case: {} has {} refits matching {}".format(name, len(found), rule))
+
+
+def expect_latency(folder, case):
+    """Ask the testbench to check the output latency of every event."""
+    limit = case.get("latency_limit")
+    if limit is None:
+        return
+    path = os.path.join(folder, "ctrl.vec")
+    lines = read_lines(path)
+    header = [line for line in lines if line.startswith("#")]
+    rest = [line for line in lines if not line.startswith("#")]
+    write_lines(path, header + ["0 LATENCY {}".format(int(limit))] + rest)
+
+
 def write_truth(folder, geometry, events):
     """Generated tracks and hits, and the table entries they use, for the scoring script."""
     keep = used_modules(events)
@@ -429,6 +544,7 @@ def main():
             os.path.join(CASE_DIR, name + ".json")):
         print("make_case: writing scenario {}".format(name))
         expected = vec.write_case(scenarios.SCENARIOS[name](gen), folder)
+        expect_build(folder)
         print("make_case: {} expected words written to {}".format(len(expected), folder))
         return
     case = load_case(sys.argv[1])
@@ -437,8 +553,12 @@ def main():
     events = [e for p in scenario.phases if isinstance(p, vec.Events) for e in p.events]
     print("make_case: {} events, {} hits, {} table entries".format(
         len(events), sum(len(e.hits) for e in events), len(scenario.geometry.table)))
+    refit.journal = []
     expected = vec.write_case(scenario, folder)
     apply_tweaks(folder, case, injected)
+    expect_build(folder)
+    check_refits(name, folder, case, refit.journal)
+    expect_latency(folder, case)
     write_truth(folder, scenario.geometry, events)
     print("make_case: {} expected words written to {}".format(len(expected), folder))
 

@@ -216,6 +216,7 @@ class Chain:
         drop = refit_unit.drop_layer(track.state, track.hit_pos, bank)
         refitted = kfsched.refit(candidate, bank, track, drop, num_cols=self.num_cols)
         decision = refit_unit.Decision(record.tag, track, drop, refitted)
+        decision.fails_cut = refit_unit.fails_cut(refitted.state, bank)
         if refit_unit.journal is not None:
             refit_unit.journal.append(decision)
         return refitted, decision

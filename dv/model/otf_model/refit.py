@@ -178,4 +178,5 @@ class Decision:
         self.first = first
         self.drop = drop
         self.refitted = refitted
+        self.fails_cut = None
         self.accept = None
