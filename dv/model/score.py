@@ -136,6 +136,21 @@ def last_hit_edges(out_events, markers):
     return edges
 
 
+def refit_report(words):
+    """Print the tracks kept after a refit, per event."""
+    counts = []
+    kept = 0
+    for _, kind, word in words:
+        if kind == "K":
+            kept += (word >> 118) & 1
+        else:
+            counts.append(kept)
+            kept = 0
+    if counts:
+        print("score: refitted tracks kept per event, mean {:.2f}, maximum {}, total {}".format(
+            sum(counts) / len(counts), max(counts), sum(counts)))
+
+
 # Hit choice and matching
 
 
@@ -267,6 +282,7 @@ def main():
     sector_phi = truth["sector_phi"]
     out_events = split_events(words)
     pairs, missing = align_events(out_events, truth["events"])
+    refit_report(words)
     print("score: {} output events, {} generated, {} without a trailer".format(
         len(out_events), len(truth["events"]), missing))
 
