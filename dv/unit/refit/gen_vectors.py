@@ -21,8 +21,8 @@ from otf_model import regs  # noqa: E402
 from otf_model.scan import Candidate  # noqa: E402
 
 SEED = 20261221
-NUM_REALISTIC = 300
-NUM_RANDOM = 150
+NUM_REALISTIC = 600
+NUM_RANDOM = 600
 
 BA = 2.0 * math.pi / (1 << 20)
 K_CURV = 0.5 * 0.299792458e-3 * 3.8
@@ -183,7 +183,7 @@ def loose_seed_noise(rng, banks):
         layers = [[h] for h in good]
         layers[1] = [shifted(good[1], offset, 0.0)]
         track = fit_track("loose seed noise on layer 1", banks, 0, col, row, layers)
-        refit, drop = rf.decide(track, banks[0])
+        refit, drop = rf.command(track, banks[0])
         if refit and worst_increment(track) == 2 and drop == 1:
             print("gen_vectors: loose-seed case after {} attempts, offset {:.2f} mm".format(
                 attempt + 1, offset), flush=True)
@@ -198,7 +198,7 @@ def outer_noise(rng, banks):
         layers = [[h] for h in good]
         layers[5] = [shifted(good[5], 0.5, 6.0)]
         track = fit_track("worst hit on layer 5", banks, 0, col, row, layers)
-        refit, drop = rf.decide(track, banks[0])
+        refit, drop = rf.command(track, banks[0])
         if refit and drop == 5:
             return track
     raise SystemExit("gen_vectors: no outer-layer case found")
@@ -368,7 +368,7 @@ def main():
             handle.write(hexw(track.pack(), TRACK_W) + "\n")
     with open(out_dir / "expect.vec", "w", encoding="ascii") as handle:
         for track in tracks:
-            refit, drop = rf.decide(track, banks[track.bank])
+            refit, drop = rf.command(track, banks[track.bank])
             refits += refit
             if refit and track.label == "realistic" and drop != worst_increment(track):
                 differ += 1
