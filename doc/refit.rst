@@ -266,3 +266,45 @@ The bound checker ``otf_refit_checks`` asserts the following:
 * the tracks on ``track_out`` are the forwarded tracks in the order taken, each unchanged;
 * no slot is written while it holds a track, and no more tracks are queued than slots;
 * ``idle`` is low while any track is held.
+
+Verification
+------------
+
+The unit testbench (``make unit-refit``) runs the stage against the bit-exact refit model. The fitted
+tracks come from the scheduler and worker models, and the expected command of every track from the model
+of this section. Every command is checked for its cycle, lane, entry, ``refit`` and ``drop_layer``, and
+every forwarded track is compared in full and in order. ``track_out`` is held off in 25% of the cycles at
+random.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Case
+     - Expected command
+   * - Noise hit on layer 1 accepted under the loose seed, with the largest increment on layer 2
+     - Refit, layer 1
+   * - Six good hits and a displaced hit on layer 5
+     - Refit, layer 5
+   * - Equal totals on layers 2 and 4, on layers 0, 3 and 5, and on all six layers (zero residuals)
+     - Refit, layers 2, 0 and 0
+   * - Six-layer track that passes
+     - Release
+   * - Five-layer track that fails, and a refitted six-layer track that fails
+     - Release
+   * - Each chi-square equal to its cut, one above it, and both at 65,535
+     - Release, refit, refit
+   * - ``chi2_rz`` of 40,000 with CHI2_CUT_RZ = 16,383
+     - Release
+   * - 600 generator tracks fitted through the scheduler model, 60% with a displaced hit, some with a
+       second hit or a missing layer, on both banks
+     - From the model
+   * - 600 random bit patterns in the state, the hits, ``layer_mask`` and ``refit``
+     - From the model
+   * - Reset with 20 tracks in flight, the next track presented during the reset
+     - No command for the 20, the next track taken in the first cycle after the reset
+   * - ``track_out`` held off for 200 cycles in a stream of back-to-back tracks
+     - The input is held off once the queue wraps, no track is lost
+
+All 1,194 commands and 575 forwarded tracks agree with the model. In 158 of the generator tracks that are
+refitted, the layer with the largest recorded increment differs from the layer the ranking drops.
