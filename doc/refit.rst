@@ -306,5 +306,6 @@ random.
    * - ``track_out`` held off for 200 cycles in a stream of back-to-back tracks
      - The input is held off once the queue wraps, no track is lost
 
-All 1,194 commands and 575 forwarded tracks agree with the model. In 158 of the generator tracks that are
-refitted, the layer with the largest recorded increment differs from the layer the ranking drops.
+All 1,194 commands and 575 forwarded tracks agree with the model. Of the 127 refitted generator tracks with
+exactly one displaced hit, the ranking drops the displaced layer in 123, while the largest recorded
+increment is on the displaced layer in only 20.

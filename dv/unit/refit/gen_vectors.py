@@ -286,15 +286,21 @@ def realistic(rng, banks, count):
         qopt, phi0, cot, z0, (col, row) = random_helix(rng, banks[bank_id])
         good = helix_hits(rng, qopt, phi0, cot, z0)
         layers = [[h] for h in good]
+        displaced = None
         if rng.random() < 0.6:
-            layer = int(rng.integers(0, fmt.NUM_LAYERS))
-            layers[layer] = [shifted(good[layer], rng.normal(0.0, 0.6), rng.normal(0.0, 3.0))]
+            displaced = int(rng.integers(0, fmt.NUM_LAYERS))
+            layers[displaced] = [shifted(good[displaced], rng.normal(0.0, 0.6),
+                                         rng.normal(0.0, 3.0))]
         if rng.random() < 0.2:
             layer = int(rng.integers(0, fmt.NUM_LAYERS))
             layers[layer].append(shifted(good[layer], rng.normal(0.0, 2.0), 0.0))
+            displaced = None
         if rng.random() < 0.1:
             layers[int(rng.integers(0, fmt.NUM_LAYERS))] = []
-        tracks.append(fit_track("realistic", banks, bank_id, col, row, layers))
+            displaced = None
+        track = fit_track("realistic", banks, bank_id, col, row, layers)
+        track.displaced = displaced
+        tracks.append(track)
     return tracks
 
 
@@ -360,6 +366,7 @@ def main():
 
     refits = 0
     differ = 0
+    displaced = [0, 0, 0]
     with open(out_dir / "banks.vec", "w", encoding="ascii") as handle:
         for bank in banks:
             handle.write(hexw(pack_bank(bank), BANK_W) + "\n")
@@ -372,6 +379,10 @@ def main():
             refits += refit
             if refit and track.label == "realistic" and drop != worst_increment(track):
                 differ += 1
+            if refit and getattr(track, "displaced", None) is not None:
+                displaced[0] += 1
+                displaced[1] += int(drop == track.displaced)
+                displaced[2] += int(worst_increment(track) == track.displaced)
             handle.write("{} {}\n".format(refit, drop))
     with open(out_dir / "ops.vec", "w", encoding="ascii") as handle:
         handle.write("\n".join(ops) + "\n")
@@ -382,6 +393,8 @@ def main():
     print("gen_vectors: {} tracks, {} directed, {} refits expected, {} realistic refits where the "
           "largest increment names another layer".format(len(tracks), len(cases), refits, differ),
           flush=True)
+    print("gen_vectors: {} refitted tracks with one displaced hit, the ranking names it in {}, the "
+          "largest increment in {}".format(*displaced), flush=True)
 
 
 if __name__ == "__main__":
