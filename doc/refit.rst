@@ -309,3 +309,13 @@ random.
 All 1,194 commands and 575 forwarded tracks agree with the model. Of the 127 refitted generator tracks with
 exactly one displaced hit, the ranking drops the displaced layer in 123, while the largest recorded
 increment is on the displaced layer in only 20.
+
+Yosys elaborates the top level built with HIT_DROP_REFIT = 1 with no latch, combinational loop, undriven or
+multiply driven net.
+
+Timing was estimated for one ranking layer (``otf_refit_layer``, which holds the series, the prediction,
+the variances and both contributions) and not for the whole stage. The module was synthesised by Yosys with
+the flow's ABC speed script for the ASAP7 RVT slow corner and timed by OpenSTA at 2,083 ps with an ideal
+clock, without repair or placement. Its inputs come from registers of the parent and were timed as register
+outputs (60 ps). The worst setup slack is +223 ps, on the clamp of H0 in front of the partial products of
+U. The layer takes 7,903 um2, 18% of it in flops, and the stage holds six of them.
