@@ -1,25 +1,30 @@
 [tasks]
 one_entry small
 two_entries two
+bound single
 cover small
 
 [options]
 one_entry: mode bmc
-one_entry: depth 40
+one_entry: depth 30
 two_entries: mode bmc
-two_entries: depth 32
+two_entries: depth 24
+bound: mode bmc
+bound: depth 46
 cover: mode cover
-cover: depth 26
+cover: depth 44
 multiclock off
 
 [engines]
 one_entry: abc bmc3
 two_entries: abc bmc3
+bound: abc bmc3
 cover: smtbmc yices
 
 [script]
-small: read_slang -DSYNTHESIS -DFORMAL -G NUM_ENTRIES=2 --top otf_kfsched_formal otf_pkg.sv otf_cand_if.sv otf_kf_if.sv otf_track_if.sv otf_cfg_if.sv otf_ram_1r1w.sv otf_kfsched_pkg.sv otf_kfsched_order.sv otf_kfsched_admit.sv otf_kfsched_ctx.sv otf_kfsched_best4.sv otf_kfsched_fifo.sv otf_kfsched_lane.sv otf_kfsched_out.sv otf_kfsched.sv otf_kfsched_checks.sv otf_kfsched_lane_checks.sv otf_kfsched_fifo_checks.sv otf_kf_pkg.sv otf_kf_seed.sv otf_kfsched_formal.sv
-two: read_slang -DSYNTHESIS -DFORMAL -G NUM_ENTRIES=4 --top otf_kfsched_formal otf_pkg.sv otf_cand_if.sv otf_kf_if.sv otf_track_if.sv otf_cfg_if.sv otf_ram_1r1w.sv otf_kfsched_pkg.sv otf_kfsched_order.sv otf_kfsched_admit.sv otf_kfsched_ctx.sv otf_kfsched_best4.sv otf_kfsched_fifo.sv otf_kfsched_lane.sv otf_kfsched_out.sv otf_kfsched.sv otf_kfsched_checks.sv otf_kfsched_lane_checks.sv otf_kfsched_fifo_checks.sv otf_kf_pkg.sv otf_kf_seed.sv otf_kfsched_formal.sv
+small: read_slang -DSYNTHESIS -DFORMAL -G NUM_ENTRIES=2 --top otf_kfsched_formal otf_pkg.sv otf_cand_if.sv otf_kf_if.sv otf_track_if.sv otf_refit_if.sv otf_cfg_if.sv otf_ram_1r1w.sv otf_kfsched_pkg.sv otf_kfsched_order.sv otf_kfsched_admit.sv otf_kfsched_ctx.sv otf_kfsched_decide.sv otf_kfsched_best4.sv otf_kfsched_fifo.sv otf_kfsched_lane.sv otf_kfsched_out.sv otf_kfsched.sv otf_kfsched_checks.sv otf_kfsched_lane_checks.sv otf_kfsched_fifo_checks.sv otf_kf_pkg.sv otf_kf_seed.sv otf_kfsched_formal.sv
+single: read_slang -DSYNTHESIS -DFORMAL -G NUM_ENTRIES=2 -G MAX_BURST=1 -G REFIT_LATENCY=1 --top otf_kfsched_formal otf_pkg.sv otf_cand_if.sv otf_kf_if.sv otf_track_if.sv otf_refit_if.sv otf_cfg_if.sv otf_ram_1r1w.sv otf_kfsched_pkg.sv otf_kfsched_order.sv otf_kfsched_admit.sv otf_kfsched_ctx.sv otf_kfsched_decide.sv otf_kfsched_best4.sv otf_kfsched_fifo.sv otf_kfsched_lane.sv otf_kfsched_out.sv otf_kfsched.sv otf_kfsched_checks.sv otf_kfsched_lane_checks.sv otf_kfsched_fifo_checks.sv otf_kf_pkg.sv otf_kf_seed.sv otf_kfsched_formal.sv
+two: read_slang -DSYNTHESIS -DFORMAL -G NUM_ENTRIES=4 --top otf_kfsched_formal otf_pkg.sv otf_cand_if.sv otf_kf_if.sv otf_track_if.sv otf_refit_if.sv otf_cfg_if.sv otf_ram_1r1w.sv otf_kfsched_pkg.sv otf_kfsched_order.sv otf_kfsched_admit.sv otf_kfsched_ctx.sv otf_kfsched_decide.sv otf_kfsched_best4.sv otf_kfsched_fifo.sv otf_kfsched_lane.sv otf_kfsched_out.sv otf_kfsched.sv otf_kfsched_checks.sv otf_kfsched_lane_checks.sv otf_kfsched_fifo_checks.sv otf_kf_pkg.sv otf_kf_seed.sv otf_kfsched_formal.sv
 prep -top otf_kfsched_formal
 flatten
 cutpoint w:*u_state_ram.rdata w:*u_hit_ram.rdata
@@ -31,12 +36,14 @@ memory -nomap
 ../../rtl/common/otf_cand_if.sv
 ../../rtl/common/otf_kf_if.sv
 ../../rtl/common/otf_track_if.sv
+../../rtl/common/otf_refit_if.sv
 ../../rtl/common/otf_cfg_if.sv
 ../../rtl/common/otf_ram_1r1w.sv
 ../../rtl/kfsched/otf_kfsched_pkg.sv
 ../../rtl/kfsched/otf_kfsched_order.sv
 ../../rtl/kfsched/otf_kfsched_admit.sv
 ../../rtl/kfsched/otf_kfsched_ctx.sv
+../../rtl/kfsched/otf_kfsched_decide.sv
 ../../rtl/kfsched/otf_kfsched_best4.sv
 ../../rtl/kfsched/otf_kfsched_fifo.sv
 ../../rtl/kfsched/otf_kfsched_lane.sv

@@ -7,7 +7,8 @@ module otf_kfsched_formal
     parameter int unsigned NUM_ENTRIES = 4,
     parameter int unsigned NUM_EVENTS = 2,
     parameter int unsigned MAX_BURST = 2,
-    parameter int unsigned WORKER_LATENCY = 3
+    parameter int unsigned WORKER_LATENCY = 3,
+    parameter int unsigned REFIT_LATENCY = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,13 +18,24 @@ module otf_kfsched_formal
     input logic       track_ready,
 
     input logic [NUM_WORKERS-1:0][Chi2W-1:0] res_chi2_rphi,
-    input logic [NUM_WORKERS-1:0][Chi2W-1:0] res_chi2_rz
+    input logic [NUM_WORKERS-1:0][Chi2W-1:0] res_chi2_rz,
+
+    // Refit stage choices
+    input logic              decide_fire,
+    input logic              decide_lane,
+    input logic              decide_entry,
+    input logic              decide_refit,
+    input logic [LayerW-1:0] decide_drop
 );
+
+  localparam int unsigned LaneEntries = NUM_ENTRIES / NUM_WORKERS;
+  localparam int unsigned AgeW = $clog2(REFIT_LATENCY + 1);
 
   otf_cfg_if cfg_if ();
   otf_cand_if cand_if ();
   otf_kf_if kf_if[NUM_WORKERS] ();
   otf_track_if track_if ();
+  otf_refit_if refit_if ();
   logic idle;
   logic in_cand_q;
   logic started_q;
@@ -42,7 +54,9 @@ module otf_kfsched_formal
       .NUM_ENTRIES   (NUM_ENTRIES),
       .NUM_EVENTS    (NUM_EVENTS),
       .WORKER_LATENCY(WORKER_LATENCY),
-      .MAX_BURST     (MAX_BURST)
+      .MAX_BURST     (MAX_BURST),
+      .HIT_DROP_REFIT(1'b1),
+      .REFIT_LATENCY (REFIT_LATENCY)
   ) u_dut (
       .clk  (clk),
       .rst_n(rst_n),
@@ -50,8 +64,63 @@ module otf_kfsched_formal
       .cand (cand_if),
       .kf   (kf_if),
       .track(track_if),
+      .refit(refit_if),
       .idle (idle)
   );
+
+  // Refit stage: one decision per track after 1 to REFIT_LATENCY cycles, in any order, at most one per cycle.
+  // A refitted track is always released.
+  logic [NUM_WORKERS-1:0][LaneEntries-1:0] waiting_q;
+  logic [NUM_WORKERS-1:0][LaneEntries-1:0] again_q;
+  logic [NUM_WORKERS-1:0][LaneEntries-1:0][AgeW-1:0] wait_age_q;
+  logic due_valid;
+  logic due_lane;
+  logic due_entry;
+  logic pick_lane;
+  logic pick_entry;
+
+  always_comb begin
+    due_valid = 1'b0;
+    due_lane  = 1'b0;
+    due_entry = 1'b0;
+    for (int unsigned w = 0; w < NUM_WORKERS; w++) begin
+      for (int unsigned e = 0; e < LaneEntries; e++) begin
+        if (waiting_q[w][e] && (wait_age_q[w][e] == AgeW'(REFIT_LATENCY))) begin
+          due_valid = 1'b1;
+          due_lane  = 1'(w);
+          due_entry = 1'(e);
+        end
+      end
+    end
+    pick_lane = due_valid ? due_lane : decide_lane;
+    pick_entry = due_valid ? due_entry : ((LaneEntries > 1) ? decide_entry : 1'b0);
+    refit_if.valid = waiting_q[pick_lane][pick_entry] && (due_valid || decide_fire);
+    refit_if.cmd = '0;
+    refit_if.cmd.lane = WorkerIdW'(pick_lane);
+    refit_if.cmd.entry = EntryIdW'(pick_entry);
+    refit_if.cmd.refit = decide_refit && !again_q[pick_lane][pick_entry];
+    refit_if.cmd.drop_layer = decide_drop;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waiting_q  <= '0;
+      again_q    <= '0;
+      wait_age_q <= '0;
+    end else begin
+      for (int unsigned w = 0; w < NUM_WORKERS; w++) begin
+        for (int unsigned e = 0; e < LaneEntries; e++) begin
+          if (waiting_q[w][e]) wait_age_q[w][e] <= wait_age_q[w][e] + 1'b1;
+        end
+      end
+      if (refit_if.valid) waiting_q[pick_lane][pick_entry] <= 1'b0;
+      if (track_if.valid && track_if.ready) begin
+        waiting_q[track_if.trk.lane[0]][track_if.trk.entry[0]] <= 1'b1;
+        again_q[track_if.trk.lane[0]][track_if.trk.entry[0]] <= track_if.trk.refit;
+        wait_age_q[track_if.trk.lane[0]][track_if.trk.entry[0]] <= AgeW'(1);
+      end
+    end
+  end
 
   // Stub workers: fixed latency, free chi-squares
   for (genvar w = 0; w < NUM_WORKERS; w++) begin : g_worker
@@ -85,14 +154,20 @@ module otf_kfsched_formal
   assume property (@(posedge clk) started_q || !rst_n);
   assume property (@(posedge clk) !started_q || rst_n);
 
-  // Scan protocol: a header, then one hit beat with at most two hits of layers 0 to 5, so that no burst is
-  // longer than MAX_BURST
+  // Scan protocol: a header with its hits and the last flag, or an empty header and one hit beat. At most two
+  // hits of layers 0 to 5 per candidate, so that no burst is longer than MAX_BURST.
   assume property (@(posedge clk) !cand_valid || (cand_beat.header == !in_cand_q));
-  assume property (@(posedge clk) !cand_valid || !cand_beat.header || !cand_beat.last);
+  assume property (@(posedge clk) !cand_valid || !cand_beat.header || cand_beat.last || (cand_beat.hit_valid == '0));
   assume property (@(posedge clk) !cand_valid || cand_beat.header || cand_beat.last);
-  assume property (@(posedge clk) !cand_valid || cand_beat.header || (cand_beat.hit_valid[7:2] == '0));
-  assume property (@(posedge clk) !cand_valid || cand_beat.header || (cand_beat.hits[0][67:65] < 3'd6));
-  assume property (@(posedge clk) !cand_valid || cand_beat.header || (cand_beat.hits[1][67:65] < 3'd6));
+  assume property (@(posedge clk) !cand_valid || (cand_beat.hit_valid[7:2] == '0));
+  assume property (@(posedge clk) !cand_valid || (cand_beat.hits[0][67:65] < 3'd6));
+  assume property (@(posedge clk) !cand_valid || (cand_beat.hits[1][67:65] < 3'd6));
+
+  // Both hits on one layer, so that a candidate takes one layer step and its refit at most one, and a single
+  // hit when the longest burst is one update
+  assume property (@(posedge clk) !cand_valid || !cand_beat.hit_valid[1] || (cand_beat.hit_valid[0]
+      && (cand_beat.hits[0][67:65] == cand_beat.hits[1][67:65])));
+  assume property (@(posedge clk) !cand_valid || (MAX_BURST > 1) || !cand_beat.hit_valid[1]);
 
   // Small chi-squares so that ties and reordering are frequent
   for (genvar w = 0; w < NUM_WORKERS; w++) begin : g_chi2
@@ -102,29 +177,31 @@ module otf_kfsched_formal
   // The output is never held off, so that retirement is bounded
   assume property (@(posedge clk) track_ready);
 
-  // The free-entry counters of admission agree with the entry status
+  // The free-entry counters of admission agree with the entry status, less a commit on its way to the lane
   for (genvar w = 0; w < NUM_WORKERS; w++) begin : g_lemma
     logic [2:0] free_entries;
+    logic commit_here;
 
     always_comb begin
       free_entries = '0;
       for (int unsigned e = 0; e < NUM_ENTRIES / NUM_WORKERS; e++) begin
         free_entries = free_entries + 3'(u_dut.g_lane[w].u_lane.status[e] == otf_kfsched_pkg::EntryFree);
       end
+      commit_here = u_dut.u_admit.commit_valid && (u_dut.u_admit.commit_lane == 1'(w));
     end
 
     a_lemma_lane_free :
-    assert property (@(posedge clk) !rst_n || (u_dut.u_admit.lane_free_q[w] == 4'(free_entries)));
+    assert property (@(posedge clk) !rst_n || (u_dut.u_admit.lane_free_q[w] + 4'(commit_here) == 4'(free_entries)));
   end
 
-  // Entries not promised to a candidate plus the candidates still to commit are the free entries
+  // Entries not promised to a candidate plus the candidates still to reach a lane are the free entries
   logic [3:0] free_total;
   logic [3:0] promised;
 
   always_comb begin
     free_total = '0;
     for (int unsigned w = 0; w < NUM_WORKERS; w++) free_total = free_total + 4'(u_dut.u_admit.lane_free_q[w]);
-    promised = 4'(u_dut.u_admit.in_cand_q) + 4'(u_dut.u_admit.done_q) + 4'(u_dut.u_admit.commit_valid);
+    promised = 4'(u_dut.u_admit.in_cand_q) + 4'(u_dut.u_admit.done_q);
   end
 
   a_lemma_avail :
@@ -155,24 +232,36 @@ module otf_kfsched_formal
 
   cover property (@(posedge clk) rst_n && track_if.valid && track_if.ready && (results_q != '0));
   cover property (@(posedge clk) rst_n && header_accept && (headers_q == 2'd2) && (results_q >= 3'd3));
+  cover property (@(posedge clk) rst_n && track_if.valid && track_if.ready && track_if.trk.refit);
+  cover property (@(posedge clk) rst_n && u_dut.release_valid && (results_q >= 3'd3) && (headers_q == 2'd1));
 
 endmodule
 
-// Tighter retirement bound for the harness's candidates: one layer step or two, one track read
+// Tighter retirement bound for the harness's candidates. The first fit and the refit each take one layer step of
+// L + n + 7 cycles, a track read and a decision (R + 9 cycles) and one cycle at the output arbiter. A second
+// entry in the lane adds its own burst, track reads and refit burst ahead of each.
 bind otf_kfsched_lane otf_kfsched_lane_checks #(
     .ENTRIES       (ENTRIES),
     .ENTRY_W       (ENTRY_W),
     .WORKER_LATENCY(WORKER_LATENCY),
     .FLIGHT_W      (FlightAddrW),
-    .RETIRE_BOUND  (2 * (WORKER_LATENCY + 10) + 4 * ENTRIES)
+    .HIT_DROP_REFIT(HIT_DROP_REFIT),
+    .REFIT_LATENCY (REFIT_LATENCY),
+    .RETIRE_BOUND  (2 * (WORKER_LATENCY + MAX_BURST + REFIT_LATENCY + 17) + 12 * (ENTRIES - 1))
 ) u_formal_checks (
     .clk           (clk),
     .rst_n         (rst_n),
     .status        (status),
     .commit_valid  (commit_valid),
     .first_free    (first_free),
+    .leave_valid   (leave_valid),
+    .leave_entry   (hold_entry_q),
     .release_valid (release_valid),
-    .release_entry (hold_entry_q),
+    .release_entry (decide_entry),
+    .cmd_valid     (cmd_valid),
+    .cmd_entry     (cmd_entry),
+    .decide_valid  (decide_valid),
+    .decide_entry  (decide_entry),
     .op_valid      (op_valid_q),
     .op_retire     (op_retire_q),
     .op_entry      (op_entry_q),

@@ -11,7 +11,9 @@ module otf_kfsched
     parameter int unsigned MAX_BURST = MaxBurst,
     parameter int unsigned NUM_COLS = 32,
     parameter int unsigned NUM_ROWS = 64,
-    parameter bit FIT_D0 = 1'b0
+    parameter bit FIT_D0 = 1'b0,
+    parameter bit HIT_DROP_REFIT = 1'b1,
+    parameter int unsigned REFIT_LATENCY = 12
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,6 +22,7 @@ module otf_kfsched
     otf_cand_if.dst  cand,
     otf_kf_if.sched  kf   [NUM_WORKERS],
     otf_track_if.src track,
+    otf_refit_if.dst refit,
 
     output logic idle
 );
@@ -47,9 +50,18 @@ module otf_kfsched
   logic [NUM_WORKERS-1:0] lane_ready;
   track_t [NUM_WORKERS-1:0] lane_track;
   logic [NUM_WORKERS-1:0] lane_idle;
+  logic [NUM_WORKERS-1:0] lane_release;
+  logic [NUM_WORKERS-1:0][SlotW-1:0] lane_release_slot;
   logic release_valid;
   logic [LaneW-1:0] release_lane;
+  logic [SlotW-1:0] release_slot;
+  logic leave_valid;
+  logic [SlotW-1:0] leave_slot;
   logic out_idle;
+
+  // Refit decisions
+  logic cmd_valid_q;
+  refit_cmd_t cmd_q;
 
   logic [1:0][KfParMax-1:0][KfCovW-1:0] seed_cov;
 
@@ -66,8 +78,8 @@ module otf_kfsched
       .cand         (cand),
       .release_valid(release_valid),
       .release_lane (release_lane),
-      .leave_valid  (track.valid && track.ready),
-      .leave_slot   (track.trk.slot),
+      .leave_valid  (leave_valid),
+      .leave_slot   (leave_slot),
       .commit_valid (commit_valid),
       .commit_lane  (commit_lane),
       .commit       (commit),
@@ -79,6 +91,19 @@ module otf_kfsched
       .idle         (admit_idle)
   );
 
+  // Register each decision once before it fans out to the lanes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_valid_q <= 1'b0;
+    end else begin
+      cmd_valid_q <= HIT_DROP_REFIT && refit.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cmd_q <= refit.cmd;
+  end
+
   for (genvar w = 0; w < NUM_WORKERS; w++) begin : g_lane
     otf_kfsched_lane #(
         .ENTRIES       (lane_entries(NUM_ENTRIES, NUM_WORKERS, w)),
@@ -88,35 +113,59 @@ module otf_kfsched
         .NUM_COLS      (NUM_COLS),
         .NUM_ROWS      (NUM_ROWS),
         .FIT_D0        (FIT_D0),
+        .HIT_DROP_REFIT(HIT_DROP_REFIT),
+        .REFIT_LATENCY (REFIT_LATENCY),
         .LANE_ID       (w)
     ) u_lane (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .seed_cov    (seed_cov),
-        .commit_valid(commit_valid && (commit_lane == LaneW'(w))),
-        .commit      (commit),
-        .commit_hits (commit_hits),
-        .kf          (kf[w]),
-        .out_valid   (lane_valid[w]),
-        .out_ready   (lane_ready[w]),
-        .out_track   (lane_track[w]),
-        .idle        (lane_idle[w])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .seed_cov     (seed_cov),
+        .commit_valid (commit_valid && (commit_lane == LaneW'(w))),
+        .commit       (commit),
+        .commit_hits  (commit_hits),
+        .kf           (kf[w]),
+        .out_valid    (lane_valid[w]),
+        .out_ready    (lane_ready[w]),
+        .out_track    (lane_track[w]),
+        .cmd_valid    (cmd_valid_q && (cmd_q.lane == WorkerIdW'(w))),
+        .cmd_entry    (EntryW'(cmd_q.entry)),
+        .cmd_refit    (cmd_q.refit),
+        .cmd_drop     (cmd_q.drop_layer),
+        .release_valid(lane_release[w]),
+        .release_slot (lane_release_slot[w]),
+        .idle         (lane_idle[w])
     );
   end
 
   otf_kfsched_out #(
       .NUM_WORKERS(NUM_WORKERS)
   ) u_out (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .lane_valid   (lane_valid),
-      .lane_track   (lane_track),
-      .lane_ready   (lane_ready),
-      .track        (track),
-      .release_valid(release_valid),
-      .release_lane (release_lane),
-      .idle         (out_idle)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .lane_valid(lane_valid),
+      .lane_track(lane_track),
+      .lane_ready(lane_ready),
+      .track     (track),
+      .idle      (out_idle)
   );
+
+  // Entry freed in some lane, at most one per cycle
+  always_comb begin
+    release_lane = '0;
+    release_slot = '0;
+    for (int unsigned w = 0; w < NUM_WORKERS; w++) begin
+      if (lane_release[w]) begin
+        release_lane = release_lane | LaneW'(w);
+        release_slot = release_slot | lane_release_slot[w];
+      end
+    end
+  end
+
+  assign release_valid = |lane_release;
+
+  // An event leaves with its last track, or with its last release when tracks come back for a refit
+  assign leave_valid = HIT_DROP_REFIT ? release_valid : (track.valid && track.ready);
+  assign leave_slot = HIT_DROP_REFIT ? release_slot : track.trk.slot;
 
   assign idle = admit_idle && (&lane_idle) && out_idle;
 

@@ -6,6 +6,7 @@ module otf_kfsched_checks
 #(
     parameter int unsigned NUM_ENTRIES = 256,
     parameter int unsigned NUM_EVENTS = 4,
+    parameter bit HIT_DROP_REFIT = 1'b1,
     localparam int unsigned HeldW = $clog2(NUM_EVENTS + 1),
     localparam int unsigned CountW = $clog2(NUM_ENTRIES + 1) + 1
 ) (
@@ -32,6 +33,10 @@ module otf_kfsched_checks
     input kfs_commit_t                                 commit,
     /* verilator lint_on UNUSEDSIGNAL */
     input kfs_layer_hits_t [            NumLayers-1:0] commit_hits,
+
+    input logic release_valid,
+    input logic cmd_valid,
+    input logic cmd_refit,
 
     input logic [HeldW-1:0] events_held,
     input logic             hit_dropped,
@@ -62,22 +67,30 @@ module otf_kfsched_checks
   logic track_wait_q;
   track_t track_q;
   logic [CountW-1:0] held_q;
+  logic [CountW-1:0] owed_q;
+  logic [CountW-1:0] undecided_q;
   logic header_accept;
   logic track_accept;
+  logic refit_start;
 
   assign header_accept = cand_valid && cand_ready && cand_header;
   assign track_accept  = track_valid && track_ready;
+  assign refit_start   = HIT_DROP_REFIT && cmd_valid && cmd_refit;
 
-  // Candidates held: admitted and not yet retired
+  // Candidates held until their entry is released, tracks owed, and tracks waiting for their refit decision
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_cand_q <= 1'b0;
       track_wait_q <= 1'b0;
       held_q <= '0;
+      owed_q <= '0;
+      undecided_q <= '0;
     end else begin
       if (cand_valid && cand_ready) in_cand_q <= !cand_last;
       track_wait_q <= track_valid && !track_ready;
-      held_q <= held_q + CountW'(header_accept) - CountW'(track_accept);
+      held_q <= held_q + CountW'(header_accept) - CountW'(release_valid);
+      owed_q <= owed_q + CountW'(header_accept) + CountW'(refit_start) - CountW'(track_accept);
+      if (HIT_DROP_REFIT) undecided_q <= undecided_q + CountW'(track_accept) - CountW'(cmd_valid);
     end
   end
 
@@ -151,22 +164,36 @@ module otf_kfsched_checks
       && (commit.cand == pend_q[0].cand)))
   else $error("kfsched: commit of slot %0d cand %0d out of order", commit.slot, commit.cand);
 
+  // The formal harness leaves hit contents out of the proof, which would otherwise hold every staged hit
+`ifndef FORMAL
   a_commit_hits :
   assert property (@(posedge clk) !rst_n || !commit_valid || (pend_count_q == '0) || (commit_sig == pend_q[0].sig))
   else $error("kfsched: hits of slot %0d cand %0d changed before the commit", commit.slot, commit.cand);
+`endif
 
   a_pending :
   assert property (@(posedge clk) !rst_n || (pend_count_q < CountPendW'(PendDepth)))
   else $error("kfsched: more than %0d candidates waiting for their commit", PendDepth - 1);
 
-  // Every admitted candidate retires once
-  assert property (@(posedge clk) !rst_n || !track_accept || (held_q != '0) || header_accept)
-  else $error("kfsched: track without an admitted candidate");
+  // Every admitted candidate leaves one track, one more after a refit, and is released once
+  a_track_owed :
+  assert property (@(posedge clk) !rst_n || !track_accept || (owed_q != '0) || header_accept)
+  else $error("kfsched: track without an admitted candidate or a refit");
 
+  a_release_held :
+  assert property (@(posedge clk) !rst_n || !release_valid || (held_q != '0))
+  else $error("kfsched: entry released without a held candidate");
+
+  a_decision_owed :
+  assert property (@(posedge clk) !rst_n || !HIT_DROP_REFIT || !cmd_valid || (undecided_q != '0))
+  else $error("kfsched: refit decision without a track waiting for it");
+
+  a_held :
   assert property (@(posedge clk) !rst_n || (held_q <= CountW'(NUM_ENTRIES)))
   else $error("kfsched: more candidates held than entries");
 
-  assert property (@(posedge clk) !rst_n || !idle || (held_q == '0))
+  a_idle :
+  assert property (@(posedge clk) !rst_n || !idle || ((held_q == '0) && (owed_q == '0)))
   else $error("kfsched: idle with candidates held");
 
   // Events held
@@ -186,8 +213,9 @@ module otf_kfsched_checks
 endmodule
 
 bind otf_kfsched otf_kfsched_checks #(
-    .NUM_ENTRIES(NUM_ENTRIES),
-    .NUM_EVENTS (NUM_EVENTS)
+    .NUM_ENTRIES   (NUM_ENTRIES),
+    .NUM_EVENTS    (NUM_EVENTS),
+    .HIT_DROP_REFIT(HIT_DROP_REFIT)
 ) u_checks (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -205,6 +233,9 @@ bind otf_kfsched otf_kfsched_checks #(
     .track_valid    (track.valid),
     .track_ready    (track.ready),
     .track          (track.trk),
+    .release_valid  (release_valid),
+    .cmd_valid      (refit.valid),
+    .cmd_refit      (refit.cmd.refit),
     .events_held    (events_held),
     .hit_dropped    (hit_dropped),
     .idle           (idle)

@@ -5,7 +5,8 @@ module otf_kfsched_ctx
   import otf_kfsched_pkg::*;
 #(
     parameter int unsigned ENTRIES = 43,
-    parameter int unsigned ENTRY_W = 6
+    parameter int unsigned ENTRY_W = 6,
+    parameter bit HIT_DROP_REFIT = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,6 +21,7 @@ module otf_kfsched_ctx
     input  logic                           retire_credit,
     output logic                           grant_valid,
     output logic                           grant_retire,
+    output logic                           grant_refit,
     output logic [  ENTRY_W-1:0]           grant_entry,
     output logic                           grant_seed,
     output logic [   LayerW-1:0]           grant_layer,
@@ -39,8 +41,15 @@ module otf_kfsched_ctx
     input logic [KeptMax-1:0][LocW-1:0] advance_locs,
 
     // Track taken from the lane
-    input logic               release_valid,
-    input logic [ENTRY_W-1:0] release_entry,
+    input logic               leave_valid,
+    input logic [ENTRY_W-1:0] leave_entry,
+
+    // Refit decision for an entry whose track has left
+    input logic                             decide_valid,
+    input logic [  ENTRY_W-1:0]             decide_entry,
+    input logic                             decide_refit,
+    input logic [    StepW-1:0]             decide_steps,
+    input logic [NumLayers-1:0][LayerW-1:0] decide_layers,
 
     output kfs_status_e [ENTRIES-1:0] status,
     output logic                      busy
@@ -58,10 +67,14 @@ module otf_kfsched_ctx
     logic [NumLayers-1:0][BinCountW-1:0] hits;
     logic [KeptW-1:0] kept;
     logic [KeptMax-1:0][LocW-1:0] locs;
+    logic refit;
   } entry_t;
 
   kfs_status_e [ENTRIES-1:0] status_q;
   entry_t [ENTRIES-1:0] entry_q;
+  logic [ENTRIES-1:0] refit_q;
+  logic refit_start;
+  logic release_valid;
 
   // Age order: older_q[i][j] (i < j) is set when entry i was admitted before entry j
   logic [ENTRIES-1:0][ENTRIES-1:0] older_q;
@@ -135,16 +148,21 @@ module otf_kfsched_ctx
     end
   end
 
-  assign grant_seed  = granted.seed;
+  assign grant_refit = granted.refit;
+  assign grant_seed = granted.seed;
   assign grant_layer = granted.layers[0];
-  assign grant_hits  = granted.hits[0];
-  assign grant_kept  = granted.kept;
-  assign grant_locs  = granted.locs;
-  assign grant_slot  = granted.slot;
-  assign grant_cand  = granted.cand;
-  assign grant_col   = granted.col;
-  assign grant_row   = granted.row;
-  assign grant_bank  = granted.bank;
+  assign grant_hits = granted.hits[0];
+  assign grant_kept = granted.kept;
+  assign grant_locs = granted.locs;
+  assign grant_slot = granted.slot;
+  assign grant_cand = granted.cand;
+  assign grant_col = granted.col;
+  assign grant_row = granted.row;
+  assign grant_bank = granted.bank;
+
+  // Without the refit an entry is freed as its track leaves, with it the entry waits for its decision
+  assign refit_start = HIT_DROP_REFIT && decide_valid && decide_refit;
+  assign release_valid = HIT_DROP_REFIT && decide_valid && !decide_refit;
 
   // Status of each entry
   always_ff @(posedge clk) begin
@@ -158,9 +176,25 @@ module otf_kfsched_ctx
           status_q[i] <= grant_retire ? EntryRetire : EntryBusy;
         end else if (advance_valid && (advance_entry == ENTRY_W'(i))) begin
           status_q[i] <= (entry_q[i].steps == StepW'(1)) ? EntryDone : EntryReady;
-        end else if (release_valid && (release_entry == ENTRY_W'(i))) begin
+        end else if (leave_valid && (leave_entry == ENTRY_W'(i))) begin
+          status_q[i] <= HIT_DROP_REFIT ? EntryWait : EntryFree;
+        end else if (refit_start && (decide_entry == ENTRY_W'(i))) begin
+          status_q[i] <= (decide_steps == '0) ? EntryDone : EntryReady;
+        end else if (release_valid && (decide_entry == ENTRY_W'(i))) begin
           status_q[i] <= EntryFree;
         end
+      end
+    end
+  end
+
+  // Refit flags, cleared when the entry takes a new candidate
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refit_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < ENTRIES; i++) begin
+        if (commit_valid && (first_free_q == ENTRY_W'(i))) refit_q[i] <= 1'b0;
+        else if (refit_start && (decide_entry == ENTRY_W'(i))) refit_q[i] <= 1'b1;
       end
     end
   end
@@ -180,6 +214,15 @@ module otf_kfsched_ctx
         entry_q[i].hits <= commit.hits;
         entry_q[i].kept <= KeptW'(1);
         entry_q[i].locs <= '0;
+        entry_q[i].refit <= 1'b0;
+      end else if (refit_start && (decide_entry == ENTRY_W'(i))) begin
+        // Restart from the seed with the best record of the first fit kept at locs[0] for its hit numbers
+        entry_q[i].seed   <= 1'b1;
+        entry_q[i].steps  <= decide_steps;
+        entry_q[i].layers <= decide_layers;
+        entry_q[i].hits   <= {NumLayers{BinCountW'(1)}};
+        entry_q[i].kept   <= KeptW'(1);
+        entry_q[i].refit  <= 1'b1;
       end else if (advance_valid && (advance_entry == ENTRY_W'(i))) begin
         entry_q[i].seed   <= 1'b0;
         entry_q[i].steps  <= entry_q[i].steps - StepW'(1);
@@ -191,15 +234,19 @@ module otf_kfsched_ctx
     end
   end
 
-  // Admission order, a new entry is younger than every held entry
+  // Admission order. A new entry is younger than every held entry. An entry that starts its refit is placed
+  // behind the entries already refitting and ahead of all others, so the pick serves refits first without a
+  // separate priority level.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       older_q <= '0;
-    end else if (commit_valid) begin
+    end else begin
       for (int unsigned i = 0; i < ENTRIES; i++) begin
         for (int unsigned j = i + 1; j < ENTRIES; j++) begin
-          if (first_free_q == ENTRY_W'(j)) older_q[i][j] <= 1'b1;
-          else if (first_free_q == ENTRY_W'(i)) older_q[i][j] <= 1'b0;
+          if (commit_valid && (first_free_q == ENTRY_W'(j))) older_q[i][j] <= 1'b1;
+          else if (commit_valid && (first_free_q == ENTRY_W'(i))) older_q[i][j] <= 1'b0;
+          else if (refit_start && (decide_entry == ENTRY_W'(i))) older_q[i][j] <= !refit_q[j];
+          else if (refit_start && (decide_entry == ENTRY_W'(j))) older_q[i][j] <= refit_q[i];
         end
       end
     end

@@ -11,6 +11,11 @@ module otf_kfsched_lane
     parameter int unsigned NUM_COLS = 32,
     parameter int unsigned NUM_ROWS = 64,
     parameter bit FIT_D0 = 1'b0,
+    parameter bit HIT_DROP_REFIT = 1'b1,
+    // Used by the bound checker only
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int unsigned REFIT_LATENCY = 12,
+    /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned LANE_ID = 0
 ) (
     input logic clk,
@@ -29,6 +34,16 @@ module otf_kfsched_lane
     output logic   out_valid,
     input  logic   out_ready,
     output track_t out_track,
+
+    // Refit decision for an entry of this lane
+    input logic               cmd_valid,
+    input logic [ENTRY_W-1:0] cmd_entry,
+    input logic               cmd_refit,
+    input logic [ LayerW-1:0] cmd_drop,
+
+    // Entry freed, with the slot of its candidate
+    output logic             release_valid,
+    output logic [SlotW-1:0] release_slot,
 
     output logic idle
 );
@@ -54,6 +69,7 @@ module otf_kfsched_lane
   logic retire_credit;
   logic grant_valid;
   logic grant_retire;
+  logic grant_refit;
   logic [ENTRY_W-1:0] grant_entry;
   logic grant_seed;
   logic [LayerW-1:0] grant_layer;
@@ -74,6 +90,7 @@ module otf_kfsched_lane
   // Operation register: one burst or one track read
   logic op_valid_q;
   logic op_retire_q;
+  logic op_refit_q;
   logic [ENTRY_W-1:0] op_entry_q;
   logic op_seed_q;
   logic [LayerW-1:0] op_layer_q;
@@ -95,6 +112,7 @@ module otf_kfsched_lane
   // Address stage, one cycle behind the operation so that the seed is ready with the memory data
   logic fetch_valid_q;
   logic fetch_retire_q;
+  logic fetch_refit_q;
   logic fetch_seed_q;
   logic fetch_last_q;
   logic [ENTRY_W-1:0] fetch_entry_q;
@@ -111,6 +129,8 @@ module otf_kfsched_lane
   // Memory data stage
   logic rd_valid_q;
   logic rd_retire_q;
+  logic rd_refit_q;
+  logic [HitRankW-1:0] rd_pick;
   logic rd_seed_q;
   logic rd_last_q;
   logic [ENTRY_W-1:0] rd_entry_q;
@@ -163,11 +183,20 @@ module otf_kfsched_lane
   logic hold_valid_q;
   logic [ENTRY_W-1:0] hold_entry_q;
   track_t hold_q;
-  logic release_valid;
+  logic leave_valid;
+
+  // Refit decisions
+  logic decide_valid;
+  logic [ENTRY_W-1:0] decide_entry;
+  logic decide_refit;
+  logic [StepW-1:0] decide_steps;
+  logic [NumLayers-1:0][LayerW-1:0] decide_layers;
+  logic decide_idle;
 
   otf_kfsched_ctx #(
-      .ENTRIES(ENTRIES),
-      .ENTRY_W(ENTRY_W)
+      .ENTRIES       (ENTRIES),
+      .ENTRY_W       (ENTRY_W),
+      .HIT_DROP_REFIT(HIT_DROP_REFIT)
   ) u_ctx (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -178,6 +207,7 @@ module otf_kfsched_lane
       .retire_credit(retire_credit),
       .grant_valid  (grant_valid),
       .grant_retire (grant_retire),
+      .grant_refit  (grant_refit),
       .grant_entry  (grant_entry),
       .grant_seed   (grant_seed),
       .grant_layer  (grant_layer),
@@ -193,8 +223,13 @@ module otf_kfsched_lane
       .advance_entry(advance_entry_q),
       .advance_kept (advance_kept_q),
       .advance_locs (advance_locs_q),
-      .release_valid(release_valid),
-      .release_entry(hold_entry_q),
+      .leave_valid  (leave_valid),
+      .leave_entry  (hold_entry_q),
+      .decide_valid (decide_valid),
+      .decide_entry (decide_entry),
+      .decide_refit (decide_refit),
+      .decide_steps (decide_steps),
+      .decide_layers(decide_layers),
       .status       (status),
       .busy         (table_busy)
   );
@@ -220,6 +255,7 @@ module otf_kfsched_lane
   always_ff @(posedge clk) begin
     if (grant_valid) begin
       op_retire_q <= grant_retire;
+      op_refit_q <= grant_refit;
       op_entry_q <= grant_entry;
       op_seed_q <= grant_seed;
       op_layer_q <= grant_layer;
@@ -254,7 +290,7 @@ module otf_kfsched_lane
       .we   (wr_valid_q),
       .waddr(wr_addr_q),
       .wdata(wr_rec_q),
-      .re   (fetch_valid_q && !fetch_seed_q),
+      .re   (fetch_valid_q && (!fetch_seed_q || fetch_refit_q)),
       .raddr(StateAddrW'({fetch_entry_q, fetch_loc_q})),
       .rdata(state_rdata)
   );
@@ -303,6 +339,7 @@ module otf_kfsched_lane
 
   always_ff @(posedge clk) begin
     fetch_retire_q <= op_retire_q;
+    fetch_refit_q <= op_refit_q;
     fetch_seed_q <= op_seed_q;
     fetch_last_q <= op_last;
     fetch_entry_q <= op_entry_q;
@@ -319,6 +356,7 @@ module otf_kfsched_lane
 
   always_ff @(posedge clk) begin
     rd_retire_q <= fetch_retire_q;
+    rd_refit_q <= fetch_refit_q;
     rd_seed_q <= fetch_seed_q;
     rd_last_q <= fetch_last_q;
     rd_entry_q <= fetch_entry_q;
@@ -332,17 +370,23 @@ module otf_kfsched_lane
     rd_bank_q <= fetch_bank_q;
   end
 
-  // Parent record, the seed before the first layer
+  // Parent record, the seed before the first layer. A refit starts from the seed with the hit numbers of the
+  // first fit's best record and no layer chosen.
   always_comb begin
     parent = kfs_rec_t'(state_rdata);
     if (rd_seed_q) begin
       parent.state = seed_state;
-      parent.hist  = '0;
+      parent.hist.chosen = '0;
+      parent.hist.dchi2 = '0;
+      if (!rd_refit_q) parent.hist.rank = '0;
     end
     for (int unsigned l = 0; l < NumLayers; l++) begin
       rd_hits[l] = kfs_layer_hits_t'(hit_rdata[l]);
     end
   end
+
+  // A refit update takes the hit chosen on the layer by the first fit
+  assign rd_pick = rd_refit_q ? parent.hist.rank[rd_layer_q] : rd_rank_q;
 
   // Request to the worker
   always_ff @(posedge clk) begin
@@ -358,11 +402,11 @@ module otf_kfsched_lane
     kf.req.layer <= rd_layer_q;
     kf.req.bank  <= rd_bank_q;
     kf.req.state <= parent.state;
-    kf.req.hit   <= rd_hits[rd_layer_q][rd_rank_q].pos;
+    kf.req.hit   <= rd_hits[rd_layer_q][rd_pick].pos;
   end
 
   // Keep the parent's layer choices until the child returns
-  assign flight_in = '{last: rd_last_q, layer: rd_layer_q, rank: rd_rank_q, hist: parent.hist};
+  assign flight_in = '{last: rd_last_q, layer: rd_layer_q, rank: rd_pick, hist: parent.hist};
 
   otf_ram_1r1w #(
       .Depth(FlightDepth),
@@ -484,7 +528,7 @@ module otf_kfsched_lane
       hold_q.bank <= rd_bank_q;
       hold_q.state <= parent.state;
       hold_q.layer_mask <= parent.hist.chosen;
-      hold_q.refit <= 1'b0;
+      hold_q.refit <= rd_refit_q;
       hold_q.lane <= WorkerIdW'(LANE_ID);
       hold_q.entry <= EntryIdW'(rd_entry_q);
       for (int unsigned l = 0; l < NumLayers; l++) begin
@@ -495,11 +539,52 @@ module otf_kfsched_lane
     end
   end
 
-  assign out_valid = hold_valid_q;
-  assign out_track = hold_q;
-  assign release_valid = hold_valid_q && out_ready;
+  assign out_valid   = hold_valid_q;
+  assign out_track   = hold_q;
+  assign leave_valid = hold_valid_q && out_ready;
 
-  assign idle = !table_busy && !op_valid_q && !fetch_valid_q && !rd_valid_q && !kf.req_valid && (flight_wr_q == flight_rd_q)
+  // Refit decisions
+  if (HIT_DROP_REFIT) begin : g_refit
+    otf_kfsched_decide #(
+        .ENTRIES(ENTRIES),
+        .ENTRY_W(ENTRY_W)
+    ) u_decide (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .commit_valid (commit_valid),
+        .commit_entry (first_free),
+        .commit_order (kfs_order_t'{slot: commit.slot, steps: commit.steps, layers: commit.layers}),
+        .cmd_valid    (cmd_valid),
+        .cmd_entry    (cmd_entry),
+        .cmd_refit    (cmd_refit),
+        .cmd_drop     (cmd_drop),
+        .decide_valid (decide_valid),
+        .decide_entry (decide_entry),
+        .decide_refit (decide_refit),
+        .decide_steps (decide_steps),
+        .decide_layers(decide_layers),
+        .release_valid(release_valid),
+        .release_slot (release_slot),
+        .idle         (decide_idle)
+    );
+  end else begin : g_no_refit
+    // Tie off the decision port, which only the refit uses
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_cmd;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused_cmd = ^{cmd_valid, cmd_entry, cmd_refit, cmd_drop};
+    assign decide_valid = 1'b0;
+    assign decide_entry = '0;
+    assign decide_refit = 1'b0;
+    assign decide_steps = '0;
+    assign decide_layers = '0;
+    assign release_valid = leave_valid;
+    assign release_slot = hold_q.slot;
+    assign decide_idle = 1'b1;
+  end
+
+  assign idle = decide_idle && !table_busy && !op_valid_q && !fetch_valid_q && !rd_valid_q && !kf.req_valid && (flight_wr_q == flight_rd_q)
       && !res_valid_q && !ins_valid_q && !wr_valid_q && !advance_q && !hold_valid_q;
 
 endmodule

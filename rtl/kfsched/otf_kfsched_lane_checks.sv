@@ -8,8 +8,13 @@ module otf_kfsched_lane_checks
     parameter int unsigned ENTRY_W = 6,
     parameter int unsigned WORKER_LATENCY = 40,
     parameter int unsigned FLIGHT_W = 7,
-    parameter int unsigned RETIRE_BOUND = (ENTRIES - 1) * (NumLayers * MaxBurst + 1)
-        + NumLayers * (2 * MaxBurst + ENTRIES + WORKER_LATENCY + 8) + 8
+    parameter bit HIT_DROP_REFIT = 1'b1,
+    parameter int unsigned REFIT_LATENCY = 12,
+    parameter int unsigned RETIRE_BOUND = HIT_DROP_REFIT ? refit_bound(
+        ENTRIES, WORKER_LATENCY, REFIT_LATENCY
+    ) : fit_bound(
+        ENTRIES, WORKER_LATENCY
+    )
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,8 +22,14 @@ module otf_kfsched_lane_checks
     input kfs_status_e [ENTRIES-1:0] status,
     input logic                      commit_valid,
     input logic        [ENTRY_W-1:0] first_free,
+    input logic                      leave_valid,
+    input logic        [ENTRY_W-1:0] leave_entry,
     input logic                      release_valid,
     input logic        [ENTRY_W-1:0] release_entry,
+    input logic                      cmd_valid,
+    input logic        [ENTRY_W-1:0] cmd_entry,
+    input logic                      decide_valid,
+    input logic        [ENTRY_W-1:0] decide_entry,
 
     input logic               op_valid,
     input logic               op_retire,
@@ -46,6 +57,19 @@ module otf_kfsched_lane_checks
   logic [FLIGHT_W:0] flight_used;
   logic commit_valid_q;
   logic [ENTRY_W-1:0] commit_entry_q;
+  logic [ENTRIES-1:0] decision_q;
+
+  // Decisions between their arrival and their effect on the entry
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decision_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        if (cmd_valid && (cmd_entry == ENTRY_W'(e))) decision_q[e] <= 1'b1;
+        else if (decide_valid && (decide_entry == ENTRY_W'(e))) decision_q[e] <= 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) commit_valid_q <= 1'b0;
@@ -81,9 +105,24 @@ module otf_kfsched_lane_checks
   assert property (@(posedge clk) !rst_n || !commit_valid || (status[first_free] == EntryFree))
   else $error("kfsched lane: entry %0d committed while owned", first_free);
 
+  a_own_leave :
+  assert property (@(posedge clk) !rst_n || !leave_valid || (status[leave_entry] == EntryRetire))
+  else $error("kfsched lane: track of entry %0d taken while not retiring", leave_entry);
+
   a_own_release :
-  assert property (@(posedge clk) !rst_n || !release_valid || (status[release_entry] == EntryRetire))
-  else $error("kfsched lane: entry %0d released while not retiring", release_entry);
+  assert property (@(posedge clk) !rst_n || !release_valid
+      || (status[release_entry] == (HIT_DROP_REFIT ? EntryWait : EntryRetire)))
+  else $error("kfsched lane: entry %0d released while not waiting for it", release_entry);
+
+  // Refit decisions: one per track, for an entry whose track has left
+  a_cmd_wait :
+  assert property (@(posedge clk) !rst_n || !cmd_valid || ((status[cmd_entry] == EntryWait) && !decision_q[cmd_entry]))
+  else $error("kfsched lane: decision for entry %0d, which has no track waiting for one", cmd_entry);
+
+  a_decide_wait :
+  assert property (@(posedge clk) !rst_n || !decide_valid || ((status[decide_entry] == EntryWait)
+      && decision_q[decide_entry]))
+  else $error("kfsched lane: entry %0d changed while its decision was in flight", decide_entry);
 
   a_own_next :
   assert property (@(posedge clk) !rst_n || !commit_valid || !commit_valid_q || (first_free != commit_entry_q))
@@ -122,15 +161,23 @@ bind otf_kfsched_lane otf_kfsched_lane_checks #(
     .ENTRIES       (ENTRIES),
     .ENTRY_W       (ENTRY_W),
     .WORKER_LATENCY(WORKER_LATENCY),
-    .FLIGHT_W      (FlightAddrW)
+    .FLIGHT_W      (FlightAddrW),
+    .HIT_DROP_REFIT(HIT_DROP_REFIT),
+    .REFIT_LATENCY (REFIT_LATENCY)
 ) u_checks (
     .clk           (clk),
     .rst_n         (rst_n),
     .status        (status),
     .commit_valid  (commit_valid),
     .first_free    (first_free),
+    .leave_valid   (leave_valid),
+    .leave_entry   (hold_entry_q),
     .release_valid (release_valid),
-    .release_entry (hold_entry_q),
+    .release_entry (HIT_DROP_REFIT ? decide_entry : hold_entry_q),
+    .cmd_valid     (cmd_valid),
+    .cmd_entry     (cmd_entry),
+    .decide_valid  (decide_valid),
+    .decide_entry  (decide_entry),
     .op_valid      (op_valid_q),
     .op_retire     (op_retire_q),
     .op_entry      (op_entry_q),

@@ -16,10 +16,6 @@ module otf_kfsched_out
 
     otf_track_if.src track,
 
-    // Entry freed in a lane
-    output logic             release_valid,
-    output logic [LaneW-1:0] release_lane,
-
     output logic idle
 );
 
@@ -28,31 +24,31 @@ module otf_kfsched_out
   logic fifo_full;
   logic fifo_valid;
   logic take;
+  logic [LaneW-1:0] grant_lane;
 
   // Round robin from the lane after the last one served
   always_comb begin
     grant = '0;
-    release_lane = '0;
+    grant_lane = '0;
     for (int unsigned n = 0; n < NUM_WORKERS; n++) begin
       int unsigned w;
       w = int'(next_q) + n;
       if (w >= NUM_WORKERS) w = w - NUM_WORKERS;
       if (lane_valid[w] && (grant == '0)) begin
-        grant[w] = 1'b1;
-        release_lane = LaneW'(w);
+        grant[w]   = 1'b1;
+        grant_lane = LaneW'(w);
       end
     end
   end
 
   assign take = (grant != '0) && !fifo_full;
   assign lane_ready = take ? grant : '0;
-  assign release_valid = take;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       next_q <= '0;
     end else if (take) begin
-      next_q <= (release_lane == LaneW'(NUM_WORKERS - 1)) ? '0 : release_lane + LaneW'(1);
+      next_q <= (grant_lane == LaneW'(NUM_WORKERS - 1)) ? '0 : grant_lane + LaneW'(1);
     end
   end
 
@@ -63,7 +59,7 @@ module otf_kfsched_out
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (take),
-      .push_data(lane_track[release_lane]),
+      .push_data(lane_track[grant_lane]),
       .full     (fifo_full),
       .valid    (fifo_valid),
       .data     (track.trk),

@@ -53,14 +53,42 @@ package otf_kfsched_pkg;
     logic [NumLayers-1:0][BinCountW-1:0] hits;
   } kfs_commit_t;
 
+  // Layer order of a candidate, kept for its refit
+  typedef struct packed {
+    logic [SlotW-1:0] slot;
+    logic [StepW-1:0] steps;
+    logic [NumLayers-1:0][LayerW-1:0] layers;
+  } kfs_order_t;
+
   // Entry status
   typedef enum logic [2:0] {
     EntryFree   = 3'd0,
     EntryReady  = 3'd1,
     EntryBusy   = 3'd2,
     EntryDone   = 3'd3,
-    EntryRetire = 3'd4
+    EntryRetire = 3'd4,
+    EntryWait   = 3'd5
   } kfs_status_e;
+
+  // Cycles from a commit to the track leaving the lane, without the refit
+  function automatic int unsigned fit_bound(int unsigned entries, int unsigned latency);
+    return (entries - 1) * (NumLayers * MaxBurst + 1) + NumLayers * (2 * MaxBurst + entries + latency + 8) + 8;
+  endfunction
+
+  // Cycles from a commit to the release of the entry, with a refit
+  function automatic int unsigned refit_bound(int unsigned entries, int unsigned latency, int unsigned refit_latency);
+    int unsigned step;
+    int unsigned later;
+    int unsigned first;
+    int unsigned again;
+    step = latency + MaxBurst + 7;
+    later = NumLayers * step + NumLayers + 8;
+    first = NumLayers * step + 2 * later + (entries - 1) * (NumLayers * MaxBurst + 3 * NumLayers - 2)
+        + NumLayers * MaxBurst + 2 * NumLayers + 9;
+    again = (NumLayers - 1) * (latency + 8) + 2 * (NumLayers - 1) * (entries - 1) + (NumLayers - 1) * MaxBurst
+        + 2 * (NumLayers - 1) + 9;
+    return first + again + 2 * (refit_latency + 8);
+  endfunction
 
   // Entries of lane w when entries are split as evenly as possible
   function automatic int unsigned lane_entries(int unsigned entries, int unsigned lanes, int unsigned w);

@@ -31,6 +31,7 @@ PHASE_DIRECTED = 0
 PHASE_RANDOM = 1
 PHASE_LOAD = 2
 PHASE_STRESS = 3
+PHASE_LANE = 4
 
 
 def pack(fields):
@@ -100,8 +101,39 @@ def worker(parent, layer, hit):
     return child, d_rphi, d_rz
 
 
+def track_word(cand, state, choices, refit):
+    """Packed track_t with the lane and entry left at zero, because they depend on timing."""
+    mask = sum(1 << l for l in choices)
+    fields = [(cand["slot"], 3), (cand["cand"], 7), (cand["col"], 5), (cand["row"], 6), (cand["bank"], 1)]
+    fields += state.fields()
+    fields.append((mask, NUM_LAYERS))
+    fields += [(choices[l]["idx"] if l in choices else 0, 11) for l in reversed(range(NUM_LAYERS))]
+    fields += [(choices[l]["dchi2"] if l in choices else 0, 16) for l in reversed(range(NUM_LAYERS))]
+    for l in reversed(range(NUM_LAYERS)):
+        r, phi, z = choices[l]["pos"] if l in choices else (0, 0, 0)
+        fields += [(r, 16), (phi, 20), (z, 18)]
+    fields += [(0, 3), (0, 6), (refit, 1)]
+    return pack(fields)
+
+
+def refit_hash(state, cand_id):
+    """Hash of a track that the refit stub uses for its decision and its odd drop layers."""
+    x = 0x5EED1234
+    for value in (state.chi2_rphi, state.chi2_rz, cand_id):
+        x = mix(x, value)
+    return x
+
+
+def drop_layer(state, choices, cand_id):
+    """Layer the refit stub drops: the largest increment, lowest layer on a tie, or now and then any number."""
+    x = refit_hash(state, cand_id)
+    if ((x >> 8) & 7) == 0 or not choices:
+        return (x >> 12) & 7
+    return max(sorted(choices), key=lambda l: (choices[l]["dchi2"], -l))
+
+
 def expand(cand):
-    """Track of one candidate, following the filtering rules of the specification."""
+    """First track and refitted track of one candidate, following the filtering and refit rules."""
     lists = [[] for _ in range(NUM_LAYERS)]
     for beat in cand["beats"]:
         for hit in beat:
@@ -113,27 +145,28 @@ def expand(cand):
     for layer in order:
         children = []
         for parent, choices in kept:
-            for rank, hit in enumerate(lists[layer]):
+            for hit in lists[layer]:
                 state, d_rphi, d_rz = worker(parent, layer, hit["pos"])
                 updates += 1
                 record = dict(choices)
-                record[layer] = (hit["idx"], min(d_rphi + d_rz, CHI2_MAX), hit["pos"])
+                record[layer] = {"idx": hit["idx"], "pos": hit["pos"], "dchi2": min(d_rphi + d_rz, CHI2_MAX)}
                 children.append((state, record))
         children.sort(key=lambda child: child[0].chi2_rphi + child[0].chi2_rz)
         kept = children[:4]
     state, choices = kept[0]
-    mask = sum(1 << l for l in choices)
-    fields = [(cand["slot"], 3), (cand["cand"], 7), (cand["col"], 5), (cand["row"], 6), (cand["bank"], 1)]
-    fields += state.fields()
-    fields.append((mask, NUM_LAYERS))
-    fields += [(choices.get(l, (0, 0, 0))[0], 11) for l in reversed(range(NUM_LAYERS))]
-    fields += [(choices.get(l, (0, 0, 0))[1], 16) for l in reversed(range(NUM_LAYERS))]
-    for l in reversed(range(NUM_LAYERS)):
-        r, phi, z = choices[l][2] if l in choices else (0, 0, 0)
-        fields += [(r, 16), (phi, 20), (z, 18)]
-    # Lane and entry depend on timing and are masked by the testbench
-    fields += [(0, 3), (0, 6), (0, 1)]
-    return pack(fields), updates
+    first = track_word(cand, state, choices, 0)
+
+    # Refit from the seed with the chosen hits, in the same order without the dropped layer
+    drop = drop_layer(state, choices, cand["cand"])
+    state = seed(cand["col"], cand["row"], cand["bank"])
+    again = {}
+    for layer in order:
+        if layer == drop:
+            continue
+        hit = choices[layer]
+        state, d_rphi, d_rz = worker(state, layer, hit["pos"])
+        again[layer] = {"idx": hit["idx"], "pos": hit["pos"], "dchi2": min(d_rphi + d_rz, CHI2_MAX)}
+    return first, track_word(cand, state, again, 1), updates
 
 
 def beat_words(cand):
@@ -238,20 +271,26 @@ def main():
             cands.append(make_candidate(rng, 0, cand_id, counts, holes=False))
         events.append((PHASE_STRESS, cands))
 
+    # One-beat candidates that fill the table, then a burst of them while only one lane has free entries
+    for number in (128, 128, 16):
+        cands = [make_candidate(rng, 0, cand_id, [1] * NUM_LAYERS, holes=False, joined=True)
+                 for cand_id in range(number)]
+        events.append((PHASE_LANE, cands))
+
     phases = ((PHASE_DIRECTED, "directed"), (PHASE_RANDOM, "random"), (PHASE_LOAD, "load"),
-              (PHASE_STRESS, "stress"))
+              (PHASE_STRESS, "stress"), (PHASE_LANE, "one lane"))
     total_updates = {phase: 0 for phase, _ in phases}
     total_cands = {phase: 0 for phase, _ in phases}
     with open(out / "cands.vec", "w") as beats_file, open(out / "expect.vec", "w") as expect_file:
         beats_file.write("# phase event hex beat\n")
-        expect_file.write("# event cand hex track\n")
+        expect_file.write("# event cand hex track, hex refitted track\n")
         for event, (phase, cands) in enumerate(events):
             for cand in cands:
                 cand["slot"] = event % NUM_SLOTS
                 for word in beat_words(cand):
                     beats_file.write(f"{phase} {event} {word:x}\n")
-                track, updates = expand(cand)
-                expect_file.write(f"{event} {cand['cand']} {track:x}\n")
+                track, refit, updates = expand(cand)
+                expect_file.write(f"{event} {cand['cand']} {track:x} {refit:x}\n")
                 total_updates[phase] += updates
                 total_cands[phase] += 1
     for phase, name in phases:

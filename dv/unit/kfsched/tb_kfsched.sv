@@ -7,10 +7,14 @@ module tb_kfsched;
   localparam int unsigned Entries = 256;
   localparam int unsigned Events = 4;
   localparam int unsigned Latency = 48;
+  localparam int unsigned RefitLatency = 12;
   localparam int unsigned MaxBeats = 20000;
   localparam int unsigned MaxTracks = 4000;
   localparam int unsigned PhaseLoad = 2;
   localparam int unsigned PhaseStress = 3;
+  localparam int unsigned PhaseLane = 4;
+  localparam int unsigned OnlyLane = 3;
+  localparam int unsigned BurstCands = 16;
   localparam int unsigned Watchdog = 400000;
   localparam int unsigned BeatW = $bits(cand_beat_t);
   localparam int unsigned TrackW = $bits(track_t);
@@ -30,13 +34,16 @@ module tb_kfsched;
   otf_cand_if cand_if ();
   otf_kf_if kf_if[Workers] ();
   otf_track_if track_if ();
+  otf_refit_if refit_if ();
   logic idle;
 
   otf_kfsched #(
       .NUM_WORKERS   (Workers),
       .NUM_ENTRIES   (Entries),
       .NUM_EVENTS    (Events),
-      .WORKER_LATENCY(Latency)
+      .WORKER_LATENCY(Latency),
+      .HIT_DROP_REFIT(1'b1),
+      .REFIT_LATENCY (RefitLatency)
   ) u_dut (
       .clk  (clk),
       .rst_n(rst_n),
@@ -44,6 +51,7 @@ module tb_kfsched;
       .cand (cand_if),
       .kf   (kf_if),
       .track(track_if),
+      .refit(refit_if),
       .idle (idle)
   );
 
@@ -128,11 +136,18 @@ module tb_kfsched;
   int unsigned beat_event[MaxBeats];
   logic [BeatW-1:0] beat_word[MaxBeats];
   int unsigned num_beats = 0;
+  int unsigned num_events = 0;
   logic [TrackW-1:0] expect_track[int unsigned][int unsigned];
+  logic [TrackW-1:0] expect_refit[int unsigned][int unsigned];
+  bit refit_sent[int unsigned][int unsigned];
   int unsigned expect_count[int unsigned];
   int unsigned got_count[int unsigned];
+  int unsigned released_count[int unsigned];
   int unsigned num_expected = 0;
   int unsigned num_got = 0;
+  int unsigned num_refits = 0;
+  int unsigned num_refits_got = 0;
+  int unsigned num_released = 0;
   int unsigned slot_event[NumSlots];
   int unsigned load_cands = 0;
 
@@ -145,6 +160,7 @@ module tb_kfsched;
     int unsigned cand;
     logic [BeatW-1:0] word;
     logic [TrackW-1:0] track;
+    logic [TrackW-1:0] refit;
     fd = $fopen("cands.vec", "r");
     if (fd == 0) $fatal(1, "TEST FAILED: cands.vec not found");
     while (!$feof(
@@ -167,9 +183,11 @@ module tb_kfsched;
     )) begin
       code = $fgets(line, fd);
       if (code <= 0 || line.len() < 3 || line[0] == "#") continue;
-      code = $sscanf(line, "%d %d %h", event_num, cand, track);
-      if (code != 3) $fatal(1, "TEST FAILED: bad line in expect.vec: %s", line);
+      code = $sscanf(line, "%d %d %h %h", event_num, cand, track, refit);
+      if (code != 4) $fatal(1, "TEST FAILED: bad line in expect.vec: %s", line);
       expect_track[event_num][cand] = track;
+      expect_refit[event_num][cand] = refit;
+      if (event_num >= num_events) num_events = event_num + 1;
       if (!expect_count.exists(event_num)) expect_count[event_num] = 0;
       expect_count[event_num]++;
       num_expected++;
@@ -179,7 +197,7 @@ module tb_kfsched;
   endtask
 
   // Candidate source
-  localparam int unsigned NumPhases = 4;
+  localparam int unsigned NumPhases = 5;
   localparam int unsigned EventPeriod = 240;
   localparam int unsigned FilterBudget = 600;
 
@@ -196,6 +214,8 @@ module tb_kfsched;
   longint unsigned phase_cands[NumPhases];
   longint unsigned phase_beats[NumPhases];
   longint unsigned phase_stalls[NumPhases];
+  longint unsigned phase_full_stalls[NumPhases];
+  longint unsigned phase_refits[NumPhases];
   longint unsigned phase_latency_sum[NumPhases];
   longint unsigned phase_latency_max[NumPhases];
   int unsigned phase_first_event[NumPhases];
@@ -211,8 +231,17 @@ module tb_kfsched;
   assign cand_if.valid = source_valid;
   assign cand_if.beat  = cand_beat_t'(beat_word[beat_index]);
 
+  // An event is done when every entry of its candidates has been released
   function automatic bit event_done(int unsigned event_num);
-    return got_count.exists(event_num) && (got_count[event_num] == expect_count[event_num]);
+    return released_count.exists(event_num) && (released_count[event_num] == expect_count[event_num]);
+  endfunction
+
+  // The burst of the one-lane phase waits until only that lane has free entries
+  function automatic bit one_lane_free();
+    for (int unsigned w = 0; w < Workers; w++) begin
+      if ((w == OnlyLane) != (u_dut.u_admit.lane_free_q[w] >= ((w == OnlyLane) ? BurstCands : 1))) return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
   function automatic bit all_done_before(int unsigned event_num);
@@ -236,6 +265,9 @@ module tb_kfsched;
     phase = beat_phase[index];
     if (event_num >= NumSlots && !event_done(event_num - NumSlots)) return 1'b0;
     if (phase != current_phase) return all_done_before(event_num);
+    if (phase == PhaseLane && event_num == num_events - 1 && !event_first_admit.exists(event_num)) begin
+      return one_lane_free();
+    end
     if (phase == PhaseLoad && !event_first_admit.exists(event_num)) begin
       return cycle >= phase_start[phase] + longint'(EventPeriod) * (event_num - phase_first_event[phase]);
     end
@@ -243,7 +275,10 @@ module tb_kfsched;
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n && cand_if.valid && !cand_if.ready) phase_stalls[current_phase]++;
+    if (rst_n && cand_if.valid && !cand_if.ready) begin
+      phase_stalls[current_phase]++;
+      if (u_dut.u_admit.avail_q == 0) phase_full_stalls[current_phase]++;
+    end
     if (rst_n && cand_if.valid && cand_if.ready) begin
       cand_beat_t  beat;
       int unsigned event_num;
@@ -275,8 +310,10 @@ module tb_kfsched;
     end
     commit_seen_q <= rst_n && u_dut.u_admit.commit_valid;
     commit_lane_q <= 3'(u_dut.u_admit.commit_lane);
-    if (rst_n && (u_dut.u_admit.avail_q < min_free)) min_free = u_dut.u_admit.avail_q;
-    if (rst_n && (u_dut.u_admit.avail_q < 16)) begin
+    if (rst_n && (current_phase == PhaseStress) && (u_dut.u_admit.avail_q < min_free)) begin
+      min_free = u_dut.u_admit.avail_q;
+    end
+    if (rst_n && (current_phase == PhaseStress) && (u_dut.u_admit.avail_q < 16)) begin
       full_cycles++;
       full_updates += longint'($countones(req_valid_vec));
     end
@@ -302,38 +339,175 @@ module tb_kfsched;
     track_if.ready = !rst_n ? 1'b0 : (!source_random || ($urandom_range(99) < 80));
   end
 
+  // Refit stub: one decision per track, each after 1 to RefitLatency cycles, at most one per cycle
+  typedef struct {
+    logic [WorkerIdW-1:0] lane;
+    logic [EntryIdW-1:0] entry;
+    bit refit;
+    logic [LayerW-1:0] drop;
+    longint unsigned ready_at;
+    longint unsigned deadline;
+    int unsigned event_num;
+  } decision_t;
+
+  decision_t decisions[$];
+  int unsigned load_refit_eighths = 1;
+
+  function automatic logic [31:0] refit_hash(track_t trk);
+    logic [31:0] x;
+    x = 32'h5EED1234;
+    x = mix(x, 32'(trk.state.chi2_rphi));
+    x = mix(x, 32'(trk.state.chi2_rz));
+    x = mix(x, 32'(trk.cand));
+    return x;
+  endfunction
+
+  // Drop the largest increment, lowest layer on a tie, or now and then any layer number
+  function automatic logic [LayerW-1:0] stub_drop(track_t trk);
+    logic [31:0] x;
+    logic [LayerW-1:0] drop;
+    bit found;
+    x = refit_hash(trk);
+    if (((x >> 8) & 32'h7) == 0 || trk.layer_mask == '0) return LayerW'(x >> 12);
+    drop  = '0;
+    found = 1'b0;
+    for (int unsigned l = 0; l < NumLayers; l++) begin
+      if (trk.layer_mask[l] && (!found || trk.dchi2[l] > trk.dchi2[drop])) begin
+        drop  = LayerW'(l);
+        found = 1'b1;
+      end
+    end
+    return drop;
+  endfunction
+
+  // Refit half of the tracks, an eighth of the six-layer tracks at load, and every track but those of one lane
+  // in the one-lane phase
+  function automatic bit stub_refit(track_t trk, int unsigned phase);
+    logic [31:0] x;
+    x = refit_hash(trk);
+    if (phase == PhaseLane) return trk.lane != WorkerIdW'(OnlyLane);
+    if (phase == PhaseLoad) return (trk.layer_mask == '1) && (((x >> 4) & 32'h7) < load_refit_eighths);
+    return ((x >> 4) & 32'h1) == 1;
+  endfunction
+
+  task automatic check_track(logic [TrackW-1:0] want_word, track_t got, int unsigned event_num, string what);
+    track_t want;
+    if (((want_word ^ TrackW'(got)) & TimingMask) == '0) return;
+    want = track_t'(want_word);
+    $display("  got  mask %b hits %p dchi2 %p chi2 %0d/%0d sat %0d", got.layer_mask, got.hit_idx, got.dchi2,
+             got.state.chi2_rphi, got.state.chi2_rz, got.state.sat);
+    $display("  want mask %b hits %p dchi2 %p chi2 %0d/%0d sat %0d", want.layer_mask, want.hit_idx, want.dchi2,
+             want.state.chi2_rphi, want.state.chi2_rz, want.state.sat);
+    $fatal(1, "TEST FAILED: %s of event %0d cand %0d differs", what, event_num, got.cand);
+  endtask
+
   always @(posedge clk) begin
     if (rst_n && track_if.valid && track_if.ready) begin
       int unsigned event_num;
       int unsigned phase;
-      longint unsigned latency;
+      int unsigned cand;
+      decision_t decision;
       track_t got;
       got = track_if.trk;
       event_num = slot_event[got.slot];
-      if (!expect_track.exists(event_num) || !expect_track[event_num].exists(32'(got.cand))) begin
+      cand = 32'(got.cand);
+      phase = event_phase[event_num];
+      if (!expect_track.exists(event_num) || !expect_refit[event_num].exists(cand)) begin
         $fatal(1, "TEST FAILED: unexpected track slot %0d cand %0d", got.slot, got.cand);
       end
-      if (((expect_track[event_num][32'(got.cand)] ^ TrackW'(got)) & TimingMask) != '0) begin
-        track_t want;
-        want = track_t'(expect_track[event_num][32'(got.cand)]);
-        $display("  got  mask %b hits %p dchi2 %p chi2 %0d/%0d sat %0d", got.layer_mask, got.hit_idx, got.dchi2,
-                 got.state.chi2_rphi, got.state.chi2_rz, got.state.sat);
-        $display("  want mask %b hits %p dchi2 %p chi2 %0d/%0d sat %0d", want.layer_mask, want.hit_idx, want.dchi2,
-                 want.state.chi2_rphi, want.state.chi2_rz, want.state.sat);
-        $fatal(1, "TEST FAILED: track of event %0d cand %0d differs", event_num, got.cand);
+      decision.lane = got.lane;
+      decision.entry = got.entry;
+      decision.drop = '0;
+      decision.ready_at = cycle + longint'($urandom_range(RefitLatency, 1));
+      decision.deadline = cycle + RefitLatency;
+      decision.event_num = event_num;
+      if (!got.refit) begin
+        if (!expect_track[event_num].exists(cand)) begin
+          $fatal(1, "TEST FAILED: second track of event %0d cand %0d", event_num, cand);
+        end
+        check_track(expect_track[event_num][cand], got, event_num, "track");
+        expect_track[event_num].delete(cand);
+        if (!got_count.exists(event_num)) got_count[event_num] = 0;
+        got_count[event_num]++;
+        num_got++;
+        decision.refit = stub_refit(got, phase);
+        if (decision.refit) begin
+          decision.drop = stub_drop(got);
+          refit_sent[event_num][cand] = 1'b1;
+          num_refits++;
+          phase_refits[phase]++;
+        end
+      end else begin
+        if (!refit_sent.exists(event_num) || !refit_sent[event_num].exists(cand)) begin
+          $fatal(1, "TEST FAILED: refitted track of event %0d cand %0d without a refit", event_num, cand);
+        end
+        check_track(expect_refit[event_num][cand], got, event_num, "refitted track");
+        expect_refit[event_num].delete(cand);
+        refit_sent[event_num].delete(cand);
+        num_refits_got++;
+        decision.refit = 1'b0;
       end
-      expect_track[event_num].delete(32'(got.cand));
-      if (!got_count.exists(event_num)) got_count[event_num] = 0;
-      got_count[event_num]++;
-      num_got++;
-      phase   = event_phase[event_num];
-      latency = cycle - admit_cycle[event_num][32'(got.cand)];
-      phase_cands[phase]++;
-      phase_latency_sum[phase] += latency;
-      if (latency > phase_latency_max[phase]) phase_latency_max[phase] = latency;
-      phase_end[phase] = cycle;
-      event_last_track[event_num] = cycle;
-      if (num_got % 500 == 0) $display("tb_kfsched: %0d tracks checked at cycle %0d", num_got, cycle);
+      decisions.push_back(decision);
+
+      // Candidate latency runs to the candidate's last track
+      if (!decision.refit) begin
+        longint unsigned latency;
+        latency = cycle - admit_cycle[event_num][cand];
+        phase_cands[phase]++;
+        phase_latency_sum[phase] += latency;
+        if (latency > phase_latency_max[phase]) phase_latency_max[phase] = latency;
+        phase_end[phase] = cycle;
+        event_last_track[event_num] = cycle;
+      end
+      if ((num_got + num_refits_got) % 500 == 0) begin
+        $display("tb_kfsched: %0d tracks checked at cycle %0d", num_got + num_refits_got, cycle);
+      end
+    end
+  end
+
+  // Send the oldest decision that is due, which meets every deadline because tracks leave one per cycle
+  always @(negedge clk) begin
+    refit_if.valid = 1'b0;
+    refit_if.cmd   = '0;
+    if (rst_n) begin
+      foreach (decisions[i]) begin
+        if (decisions[i].deadline < cycle) $fatal(1, "TEST FAILED: refit stub missed a deadline");
+      end
+      foreach (decisions[i]) begin
+        if (decisions[i].ready_at <= cycle) begin
+          refit_if.valid = 1'b1;
+          refit_if.cmd.lane = decisions[i].lane;
+          refit_if.cmd.entry = decisions[i].entry;
+          refit_if.cmd.refit = decisions[i].refit;
+          refit_if.cmd.drop_layer = decisions[i].drop;
+          if (!decisions[i].refit) begin
+            if (!released_count.exists(decisions[i].event_num)) released_count[decisions[i].event_num] = 0;
+            released_count[decisions[i].event_num]++;
+            num_released++;
+          end
+          decisions.delete(i);
+          break;
+        end
+      end
+    end
+  end
+
+  // Commits of the one-lane burst
+  longint unsigned burst_first = 0;
+  longint unsigned burst_last = 0;
+  int unsigned burst_commits = 0;
+  int unsigned burst_lane_commits = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_admit.commit_valid && (num_events > 0)
+        && (u_dut.u_admit.commit.slot == SlotW'((num_events - 1) % NumSlots))
+        && event_first_admit.exists(
+            num_events - 1
+        )) begin
+      if (burst_commits == 0) burst_first = cycle;
+      burst_last = cycle;
+      burst_commits++;
+      if (u_dut.u_admit.commit_lane == 3'(OnlyLane)) burst_lane_commits++;
     end
   end
 
@@ -351,8 +525,10 @@ module tb_kfsched;
   task automatic report_phase(int unsigned phase, string name, longint unsigned updates);
     longint unsigned cycles;
     cycles = phase_end[phase] - phase_start[phase];
-    $display("tb_kfsched: %s: %0d candidates of %0d events in %0d cycles, %0d beats, %0d cycles held off", name,
-             phase_cands[phase], phase_events[phase], cycles, phase_beats[phase], phase_stalls[phase]);
+    $display("tb_kfsched: %s: %0d candidates of %0d events in %0d cycles, %0d beats, %0d refits", name,
+             phase_cands[phase], phase_events[phase], cycles, phase_beats[phase], phase_refits[phase]);
+    $display("tb_kfsched: %s: %0d cycles held off, %0d of them with every entry taken", name, phase_stalls[phase],
+             phase_full_stalls[phase]);
     $display("tb_kfsched: %s: %0d updates, %0.2f per candidate, %0.3f per cycle (%0.1f%% of %0d workers)", name,
              updates, real'(updates) / real'(phase_cands[phase]), real'(updates) / real'(cycles),
              100.0 * real'(updates) / real'(cycles * Workers), Workers);
@@ -371,6 +547,8 @@ module tb_kfsched;
       phase_cands[p] = 0;
       phase_beats[p] = 0;
       phase_stalls[p] = 0;
+      phase_full_stalls[p] = 0;
+      phase_refits[p] = 0;
       phase_latency_sum[p] = 0;
       phase_latency_max[p] = 0;
       phase_events[p] = 0;
@@ -382,6 +560,10 @@ module tb_kfsched;
     longint unsigned updates_mark;
     longint unsigned load_updates;
     longint unsigned stress_updates;
+    bit load_failed;
+    load_failed = 1'b0;
+    if (!$value$plusargs("load_refit_eighths=%d", load_refit_eighths)) load_refit_eighths = 1;
+    $display("tb_kfsched: %0d in 8 six-layer tracks refitted at load", load_refit_eighths);
     clear_stats();
     read_vectors();
     repeat (4) @(negedge clk);
@@ -398,6 +580,7 @@ module tb_kfsched;
       if (cand_if.ready || track_if.valid) $fatal(1, "TEST FAILED: handshake enabled during reset");
     end
     beat_index = 0;
+    decisions.delete();
     event_first_admit.delete();
     event_last_admit.delete();
     admit_cycle.delete();
@@ -410,24 +593,25 @@ module tb_kfsched;
     while (current_phase != PhaseStress && cycle < Watchdog) @(posedge clk);
     load_updates = total_updates() - updates_mark;
     updates_mark = total_updates();
-    while (num_got < num_expected && cycle < Watchdog) @(posedge clk);
+    while (current_phase != PhaseLane && cycle < Watchdog) @(posedge clk);
     stress_updates = total_updates() - updates_mark;
-    if (num_got != num_expected) begin
-      $fatal(1, "TEST FAILED: %0d of %0d tracks after %0d cycles", num_got, num_expected, cycle);
+    while ((num_released < num_expected || decisions.size() != 0) && cycle < Watchdog) @(posedge clk);
+    if (num_got != num_expected || num_refits_got != num_refits || num_released != num_expected) begin
+      $fatal(1, "TEST FAILED: %0d of %0d tracks, %0d of %0d refitted tracks, %0d releases after %0d cycles", num_got,
+             num_expected, num_refits_got, num_refits, num_released, cycle);
     end
     repeat (20) @(posedge clk);
-    if (!idle) $fatal(1, "TEST FAILED: scheduler not idle after the last track");
-    $display("tb_kfsched: all %0d tracks match the model", num_got);
+    if (!idle) $fatal(1, "TEST FAILED: scheduler not idle after the last release");
+    $display("tb_kfsched: all %0d tracks and %0d refitted tracks match the model", num_got, num_refits_got);
+    if (burst_commits != BurstCands || burst_lane_commits != BurstCands || burst_last - burst_first != BurstCands - 1)
+    begin
+      $fatal(1, "TEST FAILED: one-lane burst of %0d candidates took %0d commits in lane %0d over %0d cycles",
+             BurstCands, burst_lane_commits, OnlyLane, burst_last - burst_first + 1);
+    end
+    $display("tb_kfsched: one-lane burst: %0d one-beat candidates committed to lane %0d in %0d consecutive cycles",
+             burst_commits, OnlyLane, burst_last - burst_first + 1);
     report_phase(PhaseLoad, "load", load_updates);
     report_phase(PhaseStress, "stress", stress_updates);
-    if (phase_stalls[PhaseLoad] != 0) begin
-      $fatal(1, "TEST FAILED: the scan was held off %0d cycles at one event every %0d cycles", phase_stalls[PhaseLoad],
-             EventPeriod);
-    end
-    if (drain_max(PhaseLoad) > FilterBudget) begin
-      $fatal(1, "TEST FAILED: last track %0d cycles after the last candidate of its event, budget %0d", drain_max(
-             PhaseLoad), FilterBudget);
-    end
     $display("tb_kfsched: fewest free entries %0d of %0d", min_free, Entries);
     $display("tb_kfsched: %0d commits to the lane of the commit in the previous cycle", lane_repeats);
     $display(
@@ -437,6 +621,19 @@ module tb_kfsched;
     for (int unsigned w = 0; w < Workers; w++) begin
       $display("tb_kfsched: worker %0d made %0d updates", w, lane_updates[w]);
     end
+
+    // Check the load figures last, so that every figure is reported
+    if (phase_stalls[PhaseLoad] != 0) begin
+      $display("tb_kfsched: the scan was held off %0d cycles at one event every %0d cycles", phase_stalls[PhaseLoad],
+               EventPeriod);
+      load_failed = 1'b1;
+    end
+    if (drain_max(PhaseLoad) > FilterBudget) begin
+      $display("tb_kfsched: last track %0d cycles after the last candidate of its event, budget %0d", drain_max(
+               PhaseLoad), FilterBudget);
+      load_failed = 1'b1;
+    end
+    if (load_failed) $fatal(1, "TEST FAILED: load figures out of budget");
     $display("TEST PASSED");
     $finish;
   end
