@@ -68,6 +68,7 @@ module otf_top #(
   otf_cand_if cand_if ();
   otf_kf_if kf_if[NUM_WORKERS] ();
   otf_track_if track_if ();
+  otf_refit_if refit_if ();
   otf_retire_if retire_if ();
 
   stat_t ingress_stat;
@@ -211,7 +212,8 @@ module otf_top #(
       .WORKER_LATENCY(otf_kf_pkg::KfLatency),
       .NUM_COLS      (NUM_COLS),
       .NUM_ROWS      (NUM_ROWS),
-      .FIT_D0        (FIT_D0)
+      .FIT_D0        (FIT_D0),
+      .HIT_DROP_REFIT(HIT_DROP_REFIT)
   ) u_kfsched (
       .clk  (clk),
       .rst_n(dp_rst_n[LeafSched]),
@@ -219,8 +221,13 @@ module otf_top #(
       .cand (cand_if),
       .kf   (kf_if),
       .track(track_if),
+      .refit(refit_if),
       .idle (sched_idle)
   );
+
+  // No refit stage in this build
+  assign refit_if.valid = 1'b0;
+  assign refit_if.cmd   = '0;
 
   for (genvar worker = 0; worker < NUM_WORKERS; worker++) begin : g_worker
     otf_kfupd #(
