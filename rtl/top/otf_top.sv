@@ -215,7 +215,8 @@ module otf_top #(
       .WORKER_LATENCY(otf_kf_pkg::KfLatency),
       .NUM_COLS      (NUM_COLS),
       .NUM_ROWS      (NUM_ROWS),
-      .FIT_D0        (FIT_D0)
+      .FIT_D0        (FIT_D0),
+      .HIT_DROP_REFIT(HIT_DROP_REFIT)
   ) u_kfsched (
       .clk  (clk),
       .rst_n(dp_rst_n[LeafSched]),
@@ -223,6 +224,7 @@ module otf_top #(
       .cand (cand_if),
       .kf   (kf_if),
       .track(sched_track_if),
+      .refit(refit_if),
       .idle (sched_idle)
   );
 
