@@ -216,7 +216,8 @@ module otf_top #(
       .NUM_COLS      (NUM_COLS),
       .NUM_ROWS      (NUM_ROWS),
       .FIT_D0        (FIT_D0),
-      .HIT_DROP_REFIT(HIT_DROP_REFIT)
+      .HIT_DROP_REFIT(HIT_DROP_REFIT),
+      .REFIT_LATENCY (otf_refit_pkg::RefitLatency)
   ) u_kfsched (
       .clk  (clk),
       .rst_n(dp_rst_n[LeafSched]),
