@@ -84,7 +84,8 @@ Ranking
 The ranking is integer arithmetic in the conventions of the Kalman worker section (``>>``, ``rshr``,
 ``shf``, ``place``, ``sat``, ``bitlen``, the constants KR, KBA, G1, G2, D1, D2 and the formats of the state
 and the hit). No clamp here sets a flag, and the state's ``sat`` is ignored. The prediction is written out
-in full below, so this section does not change when the worker's numerics do.
+in full below, so this section does not change when the worker's numerics do, and you can write a bit-exact
+model of the ranking from this section alone.
 
 The symbols are ``p[i]`` = ``state.par[i]`` and ``P(i, j)`` = ``state.cov`` at the packed upper-triangle
 index of (i, j), both signed 27-bit, and ``rt`` = REF_RADIUS. Only the parameters 0 to 3 are used. With
@@ -196,8 +197,8 @@ cycle and has no ready.
 Every track taken is written into one of ``RefitSlots`` slots of a queue RAM. A refitted track's slot is
 freed with its command. A forwarded track waits in its slot until select takes it, and forwarded tracks
 leave in the order in which they were taken. ``track_in.ready`` is high when the next slot in turn is free,
-so the input is held off only when ``track_out`` has been held off long enough for the queue to wrap around
-to a track still waiting. With ``track_out.ready`` high, a forwarded track is offered to select one cycle
+so the input is held off only when you hold off ``track_out`` long enough for the queue to wrap around to a
+track still waiting. With ``track_out.ready`` high, a forwarded track is offered to select one cycle
 after its command, and the stage takes and forwards one track per cycle.
 
 REF_RADIUS and the chi-square cuts are read in the cycle in which a track is taken, and the hit and
