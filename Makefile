@@ -10,7 +10,7 @@ YOSYS ?= yosys
 export TMPDIR ?= /tmp
 
 # Shipped builds as FIT_D0/HIT_DROP_REFIT pairs
-BUILDS := 0/0
+BUILDS := 1/1 1/0 0/1 0/0
 
 VFLAGS := --binary --assert --timing -j $(NPROC) -Wno-fatal \
 	--x-assign unique --x-initial unique lint/verilator.vlt \
@@ -39,7 +39,12 @@ lint:
 # Yosys reads the whole design and checks its structure
 elab:
 	@mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	@for b in $(BUILDS); do \
+		d0=$${b%/*}; rf=$${b#*/}; \
+		echo "elab: yosys FIT_D0=$$d0 HIT_DROP_REFIT=$$rf"; \
+		$(YOSYS) -q -l $(BUILD)/elab/yosys-$$d0$$rf.log -p "read_slang -f rtl/otf.f --top otf_top -D SYNTHESIS \
+			-G FIT_D0=$$d0 -G HIT_DROP_REFIT=$$rf; script syn/elab.ys" || exit 1; \
+	done
 	@echo "elab: clean"
 
 # Unit testbench: dv/unit/NAME/tb_NAME.sv with tb.f, RTL from rtl/NAME/NAME.f

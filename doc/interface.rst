@@ -103,11 +103,12 @@ Build parameters
      - Default
      - Meaning
    * - ``FIT_D0``
-     - 0
-     - Five-parameter fit with d0. Only 0 is built in this release, and the d0 field reads zero.
+     - 1
+     - Five-parameter fit with d0. With 0 the state has four parameters and the d0 field reads zero.
    * - ``HIT_DROP_REFIT``
-     - 0
-     - Refit of six-layer tracks that fail the chi-square cut. Only 0 is built in this release.
+     - 1
+     - Refit of six-layer tracks that fail a chi-square cut. With 0 the refit stage is not instantiated and
+       tracks go from the scheduler straight to select.
    * - ``NUM_LINKS``
      - 12
      - Hit links, two per layer
@@ -127,8 +128,7 @@ Build parameters
      - 4
      - Events whose candidates the scheduler holds at once
 
-The requirements name FIT_D0 = 1 and HIT_DROP_REFIT = 1 as the default build. Those features are listed in
-the README's known issues until they are built.
+All four combinations of FIT_D0 and HIT_DROP_REFIT are shipped builds. BUILD reads the two values.
 
 Hit links
 ---------
@@ -213,7 +213,7 @@ set. Events leave in the order in which they arrived, which is tag order.
      - 0
    * - 118
      - refit
-     - The track was refitted (0 in this release)
+     - The track was refitted without one layer, which is absent from its layer mask
    * - 117
      - overlap
      - phiT lies in the sector-overlap band
@@ -504,11 +504,12 @@ checks the trailer flags and counts under a mask and checks every other event wo
 Refit
 -----
 
-The refit is not built in this release. When HIT_DROP_REFIT is 1, a six-layer track that fails the
-chi-square cut is refitted once without one hit. The hit to drop is the one whose residual against the final
-fitted state, normalised by its variance V - HPH', is largest. The increment recorded while the track was
-filtered is not used, because a noise hit accepted early under a loose seed can give a good later hit the
-largest increment.
+With HIT_DROP_REFIT = 1, a six-layer track that fails either chi-square cut is refitted once without one
+hit, and the refitted track replaces it. The hit to drop is the one whose residual against the final fitted
+state, normalised by its variance V - HPH', is largest. The increment recorded while the track was filtered
+is not used, because a noise hit accepted early under a loose seed can give a good later hit the largest
+increment. A refitted track carries the refit flag, and select applies its cuts to it like any other track.
+The refit stage section gives the exact ranking.
 
 Unit specifications
 -------------------
@@ -526,6 +527,9 @@ Unit specifications
    :start-line: 2
 
 .. include:: kalman.rst
+   :start-line: 2
+
+.. include:: refit.rst
    :start-line: 2
 
 .. include:: backend.rst

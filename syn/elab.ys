@@ -1,5 +1,4 @@
-# Structural checks of the whole design
-read_slang -f rtl/otf.f --top otf_top -D SYNTHESIS
+# Structural checks of the whole design, after read_slang of one build
 hierarchy -check -top otf_top
 proc
 flatten

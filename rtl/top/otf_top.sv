@@ -1,8 +1,8 @@
 // Otoro-TF track finder and fitter
 
 module otf_top #(
-    parameter bit          FIT_D0         = 1'b0,
-    parameter bit          HIT_DROP_REFIT = 1'b0,
+    parameter bit          FIT_D0         = 1'b1,
+    parameter bit          HIT_DROP_REFIT = 1'b1,
     parameter int unsigned NUM_LINKS      = 12,
     parameter int unsigned NUM_COLS       = 32,
     parameter int unsigned NUM_ROWS       = 64,
