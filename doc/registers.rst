@@ -372,6 +372,12 @@ a per-link pulse vector advances by the number of links that pulse in one cycle.
    * - 0x134
      - STALE_MARKER
      - Markers with an older tag discarded during resynchronisation, summed over the links
+   * - 0x138
+     - REFITS
+     - Tracks that the refit stage sends back to be fitted again, one per command with ``refit`` = 1
+   * - 0x13C
+     - REFIT_REJECTED
+     - Refitted tracks (``refit`` flag set) that select rejects, whichever of its conditions fails
    * - 0x140 + 4i
      - LINK_FULL[i]
      - Hits of link *i* = 0 to 11 discarded because its FIFO was full

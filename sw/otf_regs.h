@@ -47,6 +47,8 @@
 #define OTF_SAT_TRACKS 0x12Cu
 #define OTF_BAD_HIT 0x130u
 #define OTF_STALE_MARKER 0x134u
+#define OTF_REFITS 0x138u
+#define OTF_REFIT_REJECTED 0x13Cu
 #define OTF_LINK_FULL(i) (0x140u + 4u * (uint32_t)(i))
 #define OTF_BAD_MARKER(i) (0x180u + 4u * (uint32_t)(i))
 #define OTF_NUM_LINKS 12u

@@ -52,6 +52,8 @@ module otf_cfg_counters (
     increment[CntCandCap] = IncW'(stat_q.cand_cap);
     increment[CntTrailerLost] = IncW'(stat_q.trailer_lost);
     increment[CntSatTracks] = IncW'(stat_q.sat_track);
+    increment[CntRefits] = IncW'(stat_q.refit);
+    increment[CntRefitRejected] = IncW'(stat_q.refit_reject);
     increment[CntBadHit] = popcount(stat_q.bad_hit);
     increment[CntStaleMarker] = popcount(stat_q.stale_marker);
     for (int i = 0; i < NumLinks; i++) begin

@@ -40,7 +40,7 @@ package otf_cfg_pkg;
   } shadow_e;
 
   localparam int unsigned RegIndexW = 7;
-  localparam int unsigned NumEventCounters = 14;
+  localparam int unsigned NumEventCounters = 16;
   localparam int unsigned NumCounters = NumEventCounters + 2 * NumLinks;
   localparam int unsigned CounterW = 32;
   localparam int unsigned CounterIdW = $clog2(NumCounters);
@@ -62,6 +62,8 @@ package otf_cfg_pkg;
     CntSatTracks,
     CntBadHit,
     CntStaleMarker,
+    CntRefits,
+    CntRefitRejected,
     CntLinkFull,
     CntBadMarker = CntLinkFull + NumLinks
   } counter_e;

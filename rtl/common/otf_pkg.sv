@@ -312,6 +312,8 @@ package otf_pkg;
     logic event_drop;
     logic trailer_lost;
     logic sat_track;
+    logic refit;
+    logic refit_reject;
   } stat_t;
 
 endpackage

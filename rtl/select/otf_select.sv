@@ -84,6 +84,7 @@ module otf_select #(
   logic valid_b_q;
   retire_t ret_b_q;
   logic sat_b_q;
+  logic refit_b_q;
   logic keep_b;
   logic overlap_b;
   track_word_t word_b;
@@ -217,6 +218,7 @@ module otf_select #(
     ret_b_q.accept <= keep_b;
     ret_b_q.word <= word_b;
     sat_b_q <= state_sat_a_q;
+    refit_b_q <= word_a_q.flag_refit;
   end
 
   // Retirement FIFO
@@ -243,10 +245,11 @@ module otf_select #(
   assign ret.valid = (count_q != '0);
   assign ret.ret   = fifo_q[rd_ptr_q];
 
-  // Count fits whose final state saturated, kept or not
+  // Count saturated fits and rejected refits
   always_comb begin
     stat = '0;
     stat.sat_track = valid_b_q && sat_b_q;
+    stat.refit_reject = valid_b_q && refit_b_q && !ret_b_q.accept;
   end
 
 endmodule

@@ -1,6 +1,7 @@
 // Commit, counter and reset tests
 
-int exp_count[otf_cfg_pkg::NumCounters];
+// Expected counts by counter address
+int exp_count[int];
 
 function automatic logic [31:0] reset_value(input logic [15:0] addr);
   return reg_reset[reg_index[int'(addr)]];
@@ -73,7 +74,17 @@ endtask
 // Pulse every counter source and read the counters back
 task automatic check_counters();
   stat_t s;
-  for (int c = 0; c < otf_cfg_pkg::NumCounters; c++) exp_count[c] = 0;
+  int count_regs = 0;
+  for (int r = 0; r < reg_count; r++) begin
+    if (reg_addr[r] >= int'(AddrEventsIn) && reg_addr[r] < int'(AddrCounterEnd)) begin
+      exp_count[reg_addr[r]] = 0;
+      count_regs++;
+    end
+  end
+  if (count_regs != otf_cfg_pkg::NumCounters) begin
+    fail($sformatf("%0d counters in the register document, %0d in the design", count_regs,
+                   otf_cfg_pkg::NumCounters));
+  end
   write_reg(AddrCtrl, 32'h4, 1'b0);
   for (int n = 0; n < 6; n++) begin
     s = '0;
@@ -88,55 +99,74 @@ task automatic check_counters();
     s.cand_cap = (n < 2);
     s.trailer_lost = (n < 3);
     s.sat_track = (n < 4);
+    s.refit = (n < 5);
+    s.refit_reject = (n % 2 == 1);
     s.bad_hit = NumLinks'($urandom);
     s.stale_marker = NumLinks'($urandom);
     s.link_full = NumLinks'($urandom);
     s.bad_marker = NumLinks'($urandom);
     pulse_stat(s);
-    exp_count[0]++;
-    exp_count[3] += int'(s.wrong_layer);
-    exp_count[4] += int'(s.hit_cap);
-    exp_count[5] += int'(s.marker_timeout);
-    exp_count[6] += int'(s.tag_mismatch);
-    exp_count[7] += int'(s.tag_jump);
-    exp_count[8] += int'(s.bin_full);
-    exp_count[9] += int'(s.cand_cap);
-    exp_count[10] += int'(s.trailer_lost);
-    exp_count[11] += int'(s.sat_track);
-    exp_count[12] += $countones(s.bad_hit);
-    exp_count[13] += $countones(s.stale_marker);
+    exp_count[16'h0100]++;
+    exp_count[16'h010C] += int'(s.wrong_layer);
+    exp_count[16'h0110] += int'(s.hit_cap);
+    exp_count[16'h0114] += int'(s.marker_timeout);
+    exp_count[16'h0118] += int'(s.tag_mismatch);
+    exp_count[16'h011C] += int'(s.tag_jump);
+    exp_count[16'h0120] += int'(s.bin_full);
+    exp_count[16'h0124] += int'(s.cand_cap);
+    exp_count[16'h0128] += int'(s.trailer_lost);
+    exp_count[16'h012C] += int'(s.sat_track);
+    exp_count[16'h0130] += $countones(s.bad_hit);
+    exp_count[16'h0134] += $countones(s.stale_marker);
+    exp_count[AddrRefits] += int'(s.refit);
+    exp_count[AddrRefitRejected] += int'(s.refit_reject);
     for (int i = 0; i < NumLinks; i++) begin
-      exp_count[14+i] += int'(s.link_full[i]);
-      exp_count[26+i] += int'(s.bad_marker[i]);
+      exp_count[16'h0140+4*i] += int'(s.link_full[i]);
+      exp_count[16'h0180+4*i] += int'(s.bad_marker[i]);
     end
+  end
+
+  // Refit pulses alone, then together
+  for (int n = 0; n < 3; n++) begin
+    s = '0;
+    s.refit = (n != 1);
+    s.refit_reject = (n != 0);
+    pulse_stat(s);
+    exp_count[AddrRefits] += int'(s.refit);
+    exp_count[AddrRefitRejected] += int'(s.refit_reject);
   end
   repeat (4) event_out(1'b1, 1'b0);
   repeat (2) event_out(1'b1, 1'b1);
-  exp_count[1] = 4;
-  exp_count[2] = 2;
+  exp_count[16'h0104] = 4;
+  exp_count[16'h0108] = 2;
   repeat (2) @(posedge clk);
-  for (int c = 0; c < otf_cfg_pkg::NumCounters; c++) begin
-    logic [15:0] addr = (c < 14) ? 16'h0100 + 16'(4 * c) : (c < 26) ? 16'h0140 + 16'(4 * (c - 14)) :
-        16'h0180 + 16'(4 * (c - 26));
-    check_reg(addr, 32'(exp_count[c]), 32'hFFFF_FFFF);
-  end
+  foreach (exp_count[addr]) check_reg(16'(addr), 32'(exp_count[addr]), 32'hFFFF_FFFF);
+  $display("counters: REFITS = %0d and REFIT_REJECTED = %0d after their pulses", exp_count[AddrRefits],
+           exp_count[AddrRefitRejected]);
 
   // Saturation from just below the top
-  force dut.u_counters.count_q[12] = 32'hFFFF_FFF8;
+  force dut.u_counters.count_q[otf_cfg_pkg::CntBadHit] = 32'hFFFF_FFF8;
+  force dut.u_counters.count_q[otf_cfg_pkg::CntRefits] = 32'hFFFF_FFFE;
+  force dut.u_counters.count_q[otf_cfg_pkg::CntRefitRejected] = 32'hFFFF_FFFD;
   @(posedge clk);
-  release dut.u_counters.count_q[12];
+  release dut.u_counters.count_q[otf_cfg_pkg::CntBadHit];
+  release dut.u_counters.count_q[otf_cfg_pkg::CntRefits];
+  release dut.u_counters.count_q[otf_cfg_pkg::CntRefitRejected];
   s = '0;
   s.bad_hit = '1;
-  pulse_stat(s);
-  pulse_stat(s);
+  s.refit = 1'b1;
+  s.refit_reject = 1'b1;
+  repeat (4) pulse_stat(s);
   repeat (2) @(posedge clk);
   check_reg(16'h0130, 32'hFFFF_FFFF, 32'hFFFF_FFFF);
+  check_reg(AddrRefits, 32'hFFFF_FFFF, 32'hFFFF_FFFF);
+  check_reg(AddrRefitRejected, 32'hFFFF_FFFF, 32'hFFFF_FFFF);
 
   // Clear
   write_reg(AddrCtrl, 32'h4, 1'b0);
-  for (int c = 0; c < 14; c++) check_reg(16'h0100 + 16'(4 * c), 32'h0, 32'hFFFF_FFFF);
-  $display("counters: %0d counters count their pulses, BAD_HIT saturates, CLEAR_COUNTERS clears",
-           otf_cfg_pkg::NumCounters);
+  foreach (exp_count[addr]) check_reg(16'(addr), 32'h0, 32'hFFFF_FFFF);
+  $display("counters: %0d counters count their pulses, three saturate, CLEAR_COUNTERS clears them all",
+           count_regs);
 endtask
 
 // Every register except the ones that survive presetn holds its reset value
@@ -159,6 +189,15 @@ task automatic check_presetn_alone();
   write_reg(AddrCtrl, 32'h3, 1'b0);
   check_reg(AddrStatus, 32'h3, 32'h7);
   write_reg(AddrGeoAddr, 32'h123, 1'b0);
+  begin
+    stat_t s = '0;
+    s.refit = 1'b1;
+    s.refit_reject = 1'b1;
+    pulse_stat(s);
+  end
+  repeat (2) @(posedge clk);
+  check_reg(AddrRefits, 32'h1, 32'hFFFF_FFFF);
+  check_reg(AddrRefitRejected, 32'h1, 32'hFFFF_FFFF);
   pulse_resets(1'b1, 1'b0, 3);
 
   // First access in the first cycle after the reset ends
@@ -187,6 +226,8 @@ task automatic check_rst_n_alone();
   begin
     stat_t s = '0;
     s.hit_cap = 1'b1;
+    s.refit = 1'b1;
+    s.refit_reject = 1'b1;
     pulse_stat(s);
   end
   event_in(1'b1);
@@ -200,6 +241,8 @@ task automatic check_rst_n_alone();
   write_reg(AddrBlockLayer, 32'h1, 1'b1);
   check_reg(AddrQoptCut, 32'h4444, 32'hFFFF_FFFF);
   check_reg(16'h0110, 32'h1, 32'hFFFF_FFFF);
+  check_reg(AddrRefits, 32'h1, 32'hFFFF_FFFF);
+  check_reg(AddrRefitRejected, 32'h1, 32'hFFFF_FFFF);
   if (cfg_if.active_bank !== 1'b1 || cfg_if.bank[1].qopt_cut !== 16'h4444) begin
     fail("pending commit did not complete during the data path reset");
   end
