@@ -14,6 +14,8 @@ module tb_top;
   localparam longint ApbTimeout = 20000;
   localparam longint ProgressEvery = 20000;
   localparam int unsigned MaxErrors = 20;
+  // A marker tag seen again after this many cycles starts a new event
+  localparam longint StaleCycles = 50000;
   // Register stages from a reset pin to the leaves of its tree
   localparam int unsigned ResetTreeDepth = 2;
 
@@ -21,6 +23,23 @@ module tb_top;
   // phase is driven at ProbeStart, and the access completes after its one wait state at ProbeDone
   localparam longint ProbeStart = 3;
   localparam longint ProbeDone = 6;
+
+  // Trailer fields and flags
+  localparam int unsigned TrailerMaxCands = 128;
+  localparam int unsigned TrailerMaxHits = 2048;
+  localparam int unsigned BitLinkFull = 0;
+  localparam int unsigned BitMarkerTimeout = 2;
+  localparam int unsigned BitLinkResync = 3;
+  localparam int unsigned BitBadMarker = 4;
+  localparam int unsigned BitTagMismatch = 5;
+  localparam int unsigned BitTagJump = 6;
+  localparam int unsigned BitDropped = 10;
+  localparam int unsigned BitTrailerLost = 12;
+  // Flags by which a load event may leave the expected output
+  localparam logic [15:0] LoadFlags = 16'((1 << BitLinkFull) | (1 << BitLinkResync) |
+      (1 << BitTagMismatch) | (1 << BitTagJump) | (1 << BitDropped) | (1 << BitTrailerLost));
+  // Flags that a load event keeps whatever it lost
+  localparam logic [15:0] StableFlags = 16'((1 << BitMarkerTimeout) | (1 << BitBadMarker));
 
   // Ports
   logic clk;
@@ -99,6 +118,37 @@ module tb_top;
   // Per-link marker bookkeeping for latency
   longint last_hit_edge[Links];
 
+  // Per-event latency from the last hit to the trailer, keyed by tag
+  longint event_open[bit [7:0]];
+  longint event_hit[bit [7:0]];
+  longint event_marker[bit [7:0]];
+  longint latency_limit;
+  longint latency_worst;
+  longint latency_sum;
+  longint latency_count;
+  longint latency_checked;
+  logic [7:0] latency_worst_tag;
+  longint first_trailer_edge;
+  longint last_trailer_edge;
+
+  // Events that may leave the expected output under load
+  logic [127:0] load_tracks[$];
+  bit load_open;
+  longint load_exact;
+  longint load_link_full;
+  longint load_dropped;
+  longint load_lost;
+  longint load_taken;
+  bit load_kept_marker;
+  longint min_dropped;
+  longint tally[tally_e];
+
+  // Link handshake while out of reset
+  longint tready_low;
+  bit first_beat_required;
+  longint first_beat_resets;
+  longint first_beat_edge;
+
   // Output handshake state
   int bp_percent;
   bit ready_forced_low;
@@ -168,6 +218,14 @@ module tb_top;
         op.mask = 32'(parse_hex(tok[4]));
       end else if (tok[1] == "RE") begin
         op.kind = OpReadErr;
+      end else if (tok[1] == "RT") begin
+        op.kind = OpReadTally;
+        if (tok[3] == "events_in") op.tally = TallyEventsIn;
+        else if (tok[3] == "events_out") op.tally = TallyEventsOut;
+        else if (tok[3] == "events_dropped") op.tally = TallyEventsDropped;
+        else status.error({"apb.vec: unknown counter tally ", tok[3]});
+      end else if (tok[1] == "WAIT") begin
+        op.kind = OpWaitOutput;
       end else begin
         status.error({"apb.vec: unknown access ", tok[1]});
       end
@@ -188,6 +246,9 @@ module tb_top;
       else if (tok[1] == "PRESETN") op.kind = CtrlPresetN;
       else if (tok[1] == "READY") op.kind = CtrlReady;
       else if (tok[1] == "BP") op.kind = CtrlBackpressure;
+      else if (tok[1] == "LATENCY_LIMIT") op.kind = CtrlLatencyLimit;
+      else if (tok[1] == "FIRST_BEAT") op.kind = CtrlFirstBeat;
+      else if (tok[1] == "MIN_DROPPED") op.kind = CtrlMinDropped;
       else if (tok[1] == "END") begin
         op.kind   = CtrlEnd;
         end_cycle = op.cycle;
@@ -206,6 +267,9 @@ module tb_top;
       if (tok.size() > 1) e.word = parse_hex(tok[1]);
       if (tok[0] == "S") begin
         e.kind = ExpSkip;
+        e.word = '0;
+      end else if (tok[0] == "V") begin
+        e.kind = ExpLoad;
         e.word = '0;
       end else if (tok[0] == "K") e.kind = ExpTrack;
       else if (tok[0] == "T") e.kind = ExpTrailer;
@@ -243,20 +307,230 @@ module tb_top;
           bp_percent = op.value;
           $display("[%0d] output backpressure %0d%%", cycle, op.value);
         end
+        CtrlLatencyLimit: begin
+          latency_limit = longint'(op.value);
+          $display("[%0d] latency limit %0d cycles from the last hit to the trailer", cycle,
+                   op.value);
+        end
+        CtrlFirstBeat: begin
+          first_beat_required = op.value != 0;
+          $display("[%0d] link beats required in the first cycle after each rst_n", cycle);
+        end
+        CtrlMinDropped: begin
+          min_dropped = longint'(op.value);
+          $display("[%0d] at least %0d load events must be dropped", cycle, op.value);
+        end
         default: ;
       endcase
     end
   endtask
 
-  // Check one output word against the next expected one
+  // Record one output word and check it
   task automatic check_word(logic [127:0] data, logic last);
+    $fdisplay(out_fd, "%0d %s %032h", cycle, last ? "T" : "K", data);
+    words_seen++;
+    if (last) begin
+      trailers_seen++;
+      note_trailer(data, load_open || (expect_q.size() > 0 && expect_q[0].kind == ExpLoad));
+    end
+
+    // Hold the words of a load event until its trailer decides how to check them
+    if (!load_open && expect_q.size() > 0 && expect_q[0].kind == ExpLoad) begin
+      void'(expect_q.pop_front());
+      load_open = 1'b1;
+    end
+    if (load_open) begin
+      if (!last) begin
+        load_tracks.push_back(data);
+        return;
+      end
+      resolve_load(data);
+      load_tracks.delete();
+      load_open = 1'b0;
+    end else begin
+      compare_word(data, last);
+    end
+    if (last && (trailers_seen <= 10 || trailers_seen % 100 == 0)) begin
+      $display("[%0d] trailer %0d: %s", cycle, trailers_seen, describe_word(data));
+    end
+  endtask
+
+  // Latency, cycles per event and counter tallies at each trailer
+  task automatic note_trailer(logic [127:0] data, bit load);
+    logic [7:0] tag;
+    longint latency;
+    tag = trailer_tag(data);
+    if (first_trailer_edge < 0) first_trailer_edge = cycle;
+    last_trailer_edge = cycle;
+    tally[TallyEventsIn]++;
+    if (has_flag(data, BitDropped)) tally[TallyEventsDropped]++;
+    else tally[TallyEventsOut]++;
+    if (!event_open.exists(tag)) return;
+
+    latency = cycle - ((event_hit[tag] >= 0) ? event_hit[tag] : event_marker[tag]);
+    event_open.delete(tag);
+    latency_sum += latency;
+    latency_count++;
+    if (latency > latency_worst) begin
+      latency_worst = latency;
+      latency_worst_tag = tag;
+    end
+    // Load events may exceed the budget by design, so the limit holds for the other events
+    if (!load && latency > latency_checked) latency_checked = latency;
+    if (!load && latency_limit > 0 && latency > latency_limit)
+      status.error($sformatf(
+                   "[%0d] tag %02h: %0d cycles from the last hit to the trailer, limit %0d",
+                   cycle,
+                   tag,
+                   latency,
+                   latency_limit
+                   ));
+  endtask
+
+  // Index of the trailer that closes the expected group at the head
+  function automatic int group_end();
+    for (int k = 0; k < expect_q.size(); k++) begin
+      if (expect_q[k].kind == ExpTrailer || expect_q[k].kind == ExpMasked) return k;
+    end
+    return -1;
+  endfunction
+
+  // Check a load event exactly, or under the rules for a degraded event when its flags show a loss
+  task automatic resolve_load(logic [127:0] data);
+    int last_index;
+    logic [127:0] expected;
+    logic [15:0] lost_flags;
+    logic [7:0] seen_tag;
+    logic [7:0] want_tag;
+    bit skip;
+    bit taken;
+
+    seen_tag = trailer_tag(data);
+    forever begin
+      last_index = group_end();
+      if (last_index < 0) begin
+        status.error($sformatf(
+                     "[%0d] load trailer beyond the expected events: %s", cycle, describe_word(data)
+                     ));
+        return;
+      end
+      expected = expect_q[last_index].word;
+      want_tag = trailer_tag(expected);
+      lost_flags = trailer_flags(data) & LoadFlags & ~trailer_flags(expected);
+
+      // An event whose markers were all lost leaves no trailer, and the next one carries the loss
+      skip = seen_tag != want_tag && has_flag(data, BitLinkFull) && tag_newer(seen_tag, want_tag);
+      skip = skip && expect_q.size() > last_index + 1 && expect_q[last_index+1].kind == ExpLoad;
+      if (!skip) break;
+      $display("[%0d] load event tag %02h lost on the links", cycle, want_tag);
+      load_lost++;
+      for (int k = 0; k <= last_index + 1; k++) void'(expect_q.pop_front());
+    end
+
+    if (seen_tag != want_tag) begin
+      status.error(
+          $sformatf(
+          "[%0d] load event: expected tag %02h, seen %s", cycle, want_tag, describe_word(data)));
+      for (int k = 0; k <= last_index; k++) void'(expect_q.pop_front());
+      return;
+    end
+
+    // A link that kept a newer marker gave the hits before it to earlier events, so the event that
+    // removes the marker can miss them without a flag of its own
+    taken = lost_flags == 0 && load_kept_marker && !group_matches(data, last_index);
+    load_kept_marker = has_flag(data, BitTagMismatch);
+
+    // Compare word for word when nothing was lost
+    if (lost_flags == 0 && !taken) begin
+      load_exact++;
+      foreach (load_tracks[k]) compare_word(load_tracks[k], 1'b0);
+      compare_word(data, 1'b1);
+      return;
+    end
+
+    for (int k = 0; k <= last_index; k++) void'(expect_q.pop_front());
+    if (taken) begin
+      load_taken++;
+      if (data[102:91] > expected[102:91])
+        status.error($sformatf(
+                     "[%0d] load event tag %02h: %0d hits, the model has %0d",
+                     cycle,
+                     seen_tag,
+                     data[102:91],
+                     expected[102:91]
+                     ));
+    end
+    check_degraded(data, expected, taken);
+  endtask
+
+  // The held words and the trailer equal the expected group
+  function automatic bit group_matches(logic [127:0] data, int last_index);
+    if (last_index != load_tracks.size()) return 1'b0;
+    foreach (load_tracks[k]) begin
+      if (expect_q[k].kind != ExpTrack) return 1'b0;
+      if (load_tracks[k] != expect_q[k].word) return 1'b0;
+    end
+    return (data & expect_q[last_index].mask) == (expect_q[last_index].word & expect_q[last_index].mask);
+  endfunction
+
+  // Check an event that lost hits or was dropped, from its own words
+  task automatic check_degraded(logic [127:0] data, logic [127:0] expected, bit taken);
+    int tracks;
+    int cands;
+    int hits;
+    int previous;
+    string what;
+    tracks = int'(data[118:111]);
+    cands  = int'(data[110:103]);
+    hits   = int'(data[102:91]);
+    what   = $sformatf("[%0d] load event tag %02h", cycle, trailer_tag(data));
+
+    if (data[90] != expected[90]) status.error({what, ": bank differs from the expected event"});
+    if (data[73:62] != expected[73:62]) status.error({what, ": late_links differ"});
+    if ((trailer_flags(data) & StableFlags) != (trailer_flags(expected) & StableFlags))
+      status.error({what, ": link flags differ from the expected event"});
+    if (data[61:0] != '0) status.error({what, ": reserved trailer bits set"});
+
+    if (has_flag(data, BitDropped)) begin
+      load_dropped++;
+      if (load_tracks.size() != 0 || tracks != 0 || cands != 0 || hits != 0)
+        status.error($sformatf(
+                     "%s: dropped with %0d track words, counts %0d/%0d/%0d",
+                     what,
+                     load_tracks.size(),
+                     tracks,
+                     cands,
+                     hits
+                     ));
+      return;
+    end
+
+    if (!taken) load_link_full++;
+    if (tracks != load_tracks.size())
+      status.error($sformatf(
+                   "%s: track_count %0d with %0d track words", what, tracks, load_tracks.size()));
+    if (cands > TrailerMaxCands || hits > TrailerMaxHits)
+      status.error($sformatf("%s: %0d candidates, %0d hits", what, cands, hits));
+    previous = -1;
+    foreach (load_tracks[k]) begin
+      int cand;
+      cand = int'(load_tracks[k][126:120]);
+      if (cand <= previous || cand >= cands)
+        status.error(
+            $sformatf(
+            "%s: track of candidate %0d after %0d, %0d candidates", what, cand, previous, cands));
+      previous = cand;
+    end
+    if (taken) $display("%s without hits taken earlier: %s", what, describe_word(data));
+    else $display("%s lost hits: %s", what, describe_word(data));
+  endtask
+
+  // Compare one output word with the next expected one
+  task automatic compare_word(logic [127:0] data, logic last);
     expect_t e;
     logic [127:0] mask;
     bit want_last;
 
-    $fdisplay(out_fd, "%0d %s %032h", cycle, last ? "T" : "K", data);
-    words_seen++;
-    if (last) trailers_seen++;
     if (expect_q.size() == 0) begin
       status.error($sformatf(
                    "unexpected output word %0d at cycle %0d: %032h", words_seen - 1, cycle, data));
@@ -293,9 +567,6 @@ module tb_top;
                    )
                    ));
     end
-    if (last && (trailers_seen <= 10 || trailers_seen % 100 == 0)) begin
-      $display("[%0d] trailer %0d: %s", cycle, trailers_seen, describe_word(data));
-    end
   endtask
 
   // Check the result of a completed APB access
@@ -320,6 +591,13 @@ module tb_top;
       end
       OpReadErr:
       if (!err) status.error($sformatf("[%0d] APB %s ended without PSLVERR", cycle, what));
+      OpReadTally: begin
+        if (err) status.error($sformatf("[%0d] APB %s ended with PSLVERR", cycle, what));
+        else if (longint'(rdata) != tally[op.tally])
+          status.error(
+              $sformatf(
+              "[%0d] APB %s read %0d, %0d trailers counted", cycle, what, rdata, tally[op.tally]));
+      end
       default: ;
     endcase
   endtask
@@ -379,6 +657,13 @@ module tb_top;
         op.mask   = '1;
         apb_probe = 1'b1;
         apb_setup(op);
+      end else if (apb_q.size() > 0 && apb_q[0].kind == OpWaitOutput) begin
+        // Hold later accesses until every expected word has been seen
+        if (expect_q.size() == 0 && !load_open) begin
+          void'(apb_q.pop_front());
+          apb_done++;
+          $display("[%0d] output complete, APB accesses continue", cycle);
+        end
       end else if (apb_q.size() > 0 && apb_q[0].cycle <= cycle) begin
         apb_setup(apb_q.pop_front());
       end
@@ -405,6 +690,12 @@ module tb_top;
     if (dp_low_edge > 0 && since_dp == 4 && link_tready != '1)
       status.error($sformatf(
                    "[%0d] link_tready %03h in the first cycle after rst_n", cycle, link_tready));
+    if (dp_low_edge > 0 && since_dp > 4 && link_tready != '1) begin
+      tready_low++;
+      status.error($sformatf(
+                   "[%0d] link_tready %03h while the data path is out of reset", cycle, link_tready
+                   ));
+    end
 
     if (apb_low_edge > 0 && since_apb >= 1 && since_apb <= 3 && pready)
       status.error($sformatf("[%0d] pready while the APB side is in reset", cycle));
@@ -419,6 +710,17 @@ module tb_top;
     end
   endtask
 
+  // Keep the last hit and last marker of each event
+  task automatic note_marker(logic [7:0] tag, longint hit_edge);
+    if (!event_open.exists(tag) || cycle - event_open[tag] > StaleCycles) begin
+      event_open[tag]   = cycle;
+      event_hit[tag]    = -1;
+      event_marker[tag] = cycle;
+    end
+    if (hit_edge > event_hit[tag]) event_hit[tag] = hit_edge;
+    event_marker[tag] = cycle;
+  endtask
+
   // Accept link transfers and present the next beats
   task automatic step_links();
     for (int i = 0; i < Links; i++) begin
@@ -426,8 +728,14 @@ module tb_top;
         beat_t b;
         b = link_q[i].pop_front();
         beats_sent++;
+        if (dp_resets > 1 && cycle - dp_low_edge == 4 && first_beat_edge != cycle) begin
+          first_beat_edge = cycle;
+          first_beat_resets++;
+          $display("[%0d] link beat taken in the first cycle after rst_n", cycle);
+        end
         if (b.last) begin
           $fdisplay(out_fd, "%0d E %0d %02h %0d", cycle, i, b.data[7:0], last_hit_edge[i]);
+          note_marker(b.data[7:0], last_hit_edge[i]);
           last_hit_edge[i] = -1;
         end else begin
           last_hit_edge[i] = cycle;
@@ -508,6 +816,32 @@ module tb_top;
 
   task automatic finish_run();
     $fclose(out_fd);
+    if (trailers_seen > 1) begin
+      $display("[%0d] %0d trailers, %0.1f cycles per event from the first trailer to the last",
+               cycle, trailers_seen,
+               real'(last_trailer_edge - first_trailer_edge) / real'(trailers_seen - 1));
+    end
+    if (latency_count > 0) begin
+      $display("[%0d] latency from the last hit to the trailer: worst %0d (tag %02h), mean %0.1f",
+               cycle, latency_worst, latency_worst_tag, real'(latency_sum) / real'(latency_count));
+      $display("[%0d] worst latency outside load events %0d, limit %0d", cycle, latency_checked,
+               latency_limit);
+    end
+    if (load_exact + load_link_full + load_taken + load_dropped + load_lost > 0) begin
+      $display("[%0d] load events: %0d exact, %0d with lost hits, %0d without hits taken earlier",
+               cycle, load_exact, load_link_full, load_taken);
+      $display("[%0d] load events: %0d dropped, %0d lost on the links", cycle, load_dropped,
+               load_lost);
+    end
+    if (load_dropped < min_dropped)
+      status.error($sformatf(
+                   "%0d load events dropped, at least %0d expected", load_dropped, min_dropped));
+    if (first_beat_required && first_beat_resets < dp_resets - 1)
+      status.error($sformatf(
+                   "%0d of %0d resets had no link beat in the first cycle after rst_n",
+                   dp_resets - 1 - first_beat_resets,
+                   dp_resets - 1
+                   ));
     $display(
         "[%0d] beats %0d, APB accesses %0d, words %0d (%0d not compared), trailers %0d, resets %0d/%0d",
         cycle, beats_sent, apb_done, words_seen, skipped, trailers_seen, dp_resets, apb_resets);
@@ -542,6 +876,29 @@ module tb_top;
     apb_state = ApbIdle;
     apb_probe = 1'b0;
     foreach (last_hit_edge[i]) last_hit_edge[i] = -1;
+    latency_limit = 0;
+    latency_worst = 0;
+    latency_sum = 0;
+    latency_count = 0;
+    latency_checked = 0;
+    latency_worst_tag = '0;
+    first_trailer_edge = -1;
+    last_trailer_edge = -1;
+    load_open = 1'b0;
+    load_exact = 0;
+    load_link_full = 0;
+    load_dropped = 0;
+    load_lost = 0;
+    load_taken = 0;
+    load_kept_marker = 1'b0;
+    min_dropped = 0;
+    tally[TallyEventsIn] = 0;
+    tally[TallyEventsOut] = 0;
+    tally[TallyEventsDropped] = 0;
+    tready_low = 0;
+    first_beat_required = 1'b0;
+    first_beat_resets = 0;
+    first_beat_edge = -1;
 
     // Hold the design's checkers off until both resets have reached every leaf
     $assertoff;

@@ -12,8 +12,17 @@ package tb_top_pkg;
     OpWrite,
     OpWriteErr,
     OpRead,
-    OpReadErr
+    OpReadErr,
+    OpReadTally,
+    OpWaitOutput
   } apb_kind_e;
+
+  // Counters that a load case compares with the trailers seen
+  typedef enum int unsigned {
+    TallyEventsIn,
+    TallyEventsOut,
+    TallyEventsDropped
+  } tally_e;
 
   typedef struct packed {
     longint cycle;
@@ -21,6 +30,7 @@ package tb_top_pkg;
     logic [15:0] addr;
     logic [31:0] data;
     logic [31:0] mask;
+    tally_e tally;
   } apb_op_t;
 
   typedef enum int unsigned {
@@ -28,6 +38,9 @@ package tb_top_pkg;
     CtrlPresetN,
     CtrlReady,
     CtrlBackpressure,
+    CtrlLatencyLimit,
+    CtrlFirstBeat,
+    CtrlMinDropped,
     CtrlEnd
   } ctrl_kind_e;
 
@@ -41,7 +54,8 @@ package tb_top_pkg;
     ExpTrack,
     ExpTrailer,
     ExpMasked,
-    ExpSkip
+    ExpSkip,
+    ExpLoad
   } exp_kind_e;
 
   typedef struct packed {
@@ -55,6 +69,8 @@ package tb_top_pkg;
       OpWrite: return "write";
       OpWriteErr: return "write (error expected)";
       OpRead: return "read";
+      OpReadTally: return "counter read";
+      OpWaitOutput: return "wait for the output";
       default: return "read (error expected)";
     endcase
   endfunction
@@ -72,6 +88,28 @@ package tb_top_pkg;
       else if (c == 120 || c == 88) value = '0;
     end
     return value;
+  endfunction
+
+  // Trailer fields
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [7:0] trailer_tag(logic [127:0] word);
+    return word[126:119];
+  endfunction
+
+  function automatic logic [15:0] trailer_flags(logic [127:0] word);
+    return word[89:74];
+  endfunction
+
+  function automatic bit has_flag(logic [127:0] word, int unsigned flag);
+    return word[74+flag];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Tag t is newer than tag r when (t - r) mod 256 lies in 1 to 127
+  function automatic bit tag_newer(logic [7:0] tag, logic [7:0] reference);
+    logic [7:0] distance;
+    distance = tag - reference;
+    return distance != 0 && !distance[7];
   endfunction
 
   // Short text of a track or trailer word for messages
