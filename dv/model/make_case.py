@@ -6,6 +6,8 @@ import math
 import os
 import sys
 
+import numpy as np
+
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 
@@ -81,6 +83,7 @@ def make_events(geometry, phase, seed, first_tag):
             value["forced"] = [resolve_forced(geometry, f) for f in value["forced"]]
         per_event[int(key)] = value
     count = phase["events"]
+    add_whole_tracks(geometry, options, per_event, count, seed)
     tags = phase.get("tags")
     if tags is None:
         tags = [(first_tag + k) & 0xFF for k in range(count)]
@@ -292,6 +295,8 @@ TRAILER_FIELDS = {
     "flag_hit_cap": 1 << 75,
     "flag_marker_timeout": 1 << 76,
     "flag_dropped": 1 << 84,
+    "flag_cand_cap": 1 << 83,
+    "flag_bin_full": 1 << 82,
 }
 
 
@@ -380,7 +385,9 @@ def apply_tweaks(folder, case, injected):
         count_injected(folder, len(events))
     for tweak in case.get("tweaks", []):
         kind = tweak["kind"]
-        if kind == "delay_link":
+        if kind in LOAD_TWEAKS:
+            LOAD_TWEAKS[kind](folder, tweak)
+        elif kind == "delay_link":
             last = max(last, delay_link(folder, tweak["link"], tweak["tag"], tweak["cycles"]))
             timeout = case.get("registers", {}).get("MARKER_TIMEOUT", regs.SHADOWS[regs.MARKER_TIMEOUT][2])
             if timeout and tweak["cycles"] > timeout:
@@ -418,6 +425,184 @@ def write_truth(folder, geometry, events):
         json.dump(out, handle)
 
 
+# Load, cap and reset cases
+
+
+def pick_whole_tracks(geometry, spec, seed):
+    """Tracks that leave exactly one hit in every layer, so that no module overlap adds a hit."""
+    rng = np.random.default_rng(seed)
+    tracks = []
+    while len(tracks) < spec["count"]:
+        phi = math.radians(float(rng.uniform(-spec["phi_deg"], spec["phi_deg"])))
+        track = dict(qopt=float(rng.uniform(-spec["qopt_max"], spec["qopt_max"])),
+                     phi0=geometry.sector_phi + phi,
+                     cot_theta=float(rng.uniform(-spec["cot_max"], spec["cot_max"])),
+                     z0=float(rng.normal(0.0, spec["z0_sigma"])))
+        hits = gen.propagate(geometry, gen.make_track(0, **track), rng, smear=False, scatter=False)
+        if sorted(hit.layer for hit in hits) == list(range(gen.NUM_LAYERS)):
+            tracks.append(track)
+    return tracks
+
+
+def add_whole_tracks(geometry, options, per_event, count, seed):
+    """Give each event its forced tracks from one of a few picked sets."""
+    spec = options.pop("whole_tracks", None)
+    if spec is None:
+        return
+    variants = spec.get("variants", count)
+    sets = [pick_whole_tracks(geometry, spec, seed * 100 + k) for k in range(min(variants, count))]
+    for number in range(count):
+        per_event.setdefault(number, {}).setdefault("forced", sets[number % len(sets)])
+
+
+def set_ctrl_option(folder, keyword, value):
+    path = os.path.join(folder, "ctrl.vec")
+    lines = read_lines(path)
+    lines.insert(1, "0 {} {}".format(keyword, value))
+    write_lines(path, lines)
+
+
+def mark_load_events(folder, tags=None):
+    """Let events leave the expected output only through the flagged load mechanisms."""
+    header, groups, rest = expect_groups(folder)
+    wanted = None if tags is None else {t & 0xFF for t in tags}
+    out = list(header)
+    for group in groups:
+        tag = (int(group[-1][1], 16) >> 119) & 0xFF
+        if wanted is None or tag in wanted:
+            out.append("V")
+        out += [" ".join(item) for item in group]
+    out += [" ".join(item) for item in rest]
+    write_lines(os.path.join(folder, "expect.vec"), out)
+
+
+def tally_counters(folder):
+    """Compare the event counters with the trailers seen and leave the others unchecked."""
+    mask_counters(folder)
+    names = {regs.COUNTERS[name]: name.lower() for name in ("EVENTS_IN", "EVENTS_OUT", "EVENTS_DROPPED")}
+    path = os.path.join(folder, "apb.vec")
+    out = []
+    for line in read_lines(path):
+        parts = line.split()
+        if len(parts) == 5 and parts[1] == "R" and int(parts[2], 16) in names:
+            line = "{} RT {} {}".format(parts[0], parts[2], names[int(parts[2], 16)])
+        out.append(line)
+    write_lines(path, out)
+
+
+def wait_for_output(folder):
+    """Hold the closing register reads until the last expected word has left."""
+    path = os.path.join(folder, "apb.vec")
+    lines = read_lines(path)
+    build = format(regs.BUILD, "04x")
+    reads = [k for k, line in enumerate(lines) if line.split()[1:3] == ["R", build]]
+    if not reads:
+        raise SystemExit("make_case: no closing reads to hold")
+    start = reads[-1] - 1
+    lines.insert(start, "{} WAIT 0000".format(lines[start].split()[0]))
+    write_lines(path, lines)
+
+
+def load_events(folder, tweak):
+    mark_load_events(folder, tweak.get("tags"))
+    tally_counters(folder)
+    wait_for_output(folder)
+    if "min_dropped" in tweak:
+        set_ctrl_option(folder, "MIN_DROPPED", tweak["min_dropped"])
+    if "watchdog" in tweak:
+        _, per_link = link_beats(folder)
+        last = max(beats[-1][0] for beats in per_link if beats)
+        extend_end(folder, last + tweak["watchdog"])
+
+
+def first_cycle_beats(folder, tweak):
+    """Offer the first beat of every link in the first cycle after each later rst_n."""
+    header, per_link = link_beats(folder)
+    # A release at cycle X is first sampled at edge X + 1, and the first transfer is at X + 4
+    for release in ctrl_cycles(folder, "RST_N", 1)[1:]:
+        for beats in per_link:
+            later = [k for k, beat in enumerate(beats) if beat[0] >= release]
+            if not later:
+                raise SystemExit("make_case: a link has no beat after the reset at {}".format(release))
+            beats[later[0]][0] = min(beats[later[0]][0], release + 3)
+    write_link_beats(folder, header, per_link)
+    set_ctrl_option(folder, "FIRST_BEAT", 1)
+
+
+def hold_output_over_reset(folder, tweak):
+    """Hold the output off from before each later rst_n until the first cycle after it."""
+    path = os.path.join(folder, "ctrl.vec")
+    lines = read_lines(path)
+    lows = ctrl_cycles(folder, "RST_N", 0)[1:]
+    releases = ctrl_cycles(folder, "RST_N", 1)[1:]
+    # READY applied at edge X drives trk_tready from edge X + 2, the first transfer edge after a release at X - 2
+    for low, release in zip(lows, releases):
+        lines.append("{} READY 0".format(low - tweak["before"]))
+        lines.append("{} READY 1".format(release + 2))
+    write_lines(path, lines)
+
+
+def shift_lines(path, after, cycles):
+    out = []
+    for line in read_lines(path):
+        parts = line.split()
+        if parts and not line.startswith("#") and int(parts[0]) > after:
+            parts[0] = str(int(parts[0]) + cycles)
+            line = " ".join(parts)
+        out.append(line)
+    write_lines(path, out)
+
+
+def pause_after(folder, tweak):
+    """Delay every link beat, access and control step after an event's last marker."""
+    header, per_link = link_beats(folder)
+    markers = [beat[0] for beats in per_link for beat in beats
+               if beat[1] and marker_tag(beat[2]) == tweak["tag"] & 0xFF]
+    if not markers:
+        raise SystemExit("make_case: no marker with tag {}".format(tweak["tag"]))
+    after = max(markers)
+    for beats in per_link:
+        for beat in beats:
+            if beat[0] > after:
+                beat[0] += tweak["cycles"]
+    write_link_beats(folder, header, per_link)
+    shift_lines(os.path.join(folder, "apb.vec"), after, tweak["cycles"])
+    shift_lines(os.path.join(folder, "ctrl.vec"), after, tweak["cycles"])
+
+
+LOAD_TWEAKS = {"load_events": load_events, "first_cycle_beats": first_cycle_beats,
+               "hold_output_over_reset": hold_output_over_reset, "pause_after": pause_after}
+
+
+def trailer_field(word, name):
+    mask = TRAILER_FIELDS[name]
+    return (word & mask) >> ((mask & -mask).bit_length() - 1)
+
+
+def check_trailers(folder, spec):
+    """Check that the model gives the listed events the counts and flags the case is built for."""
+    _, groups, _ = expect_groups(folder)
+    trailers = {}
+    for group in groups:
+        word = int(group[-1][1], 16)
+        trailers[(word >> 119) & 0xFF] = word
+    for tag, fields in spec.items():
+        word = trailers.get(int(tag) & 0xFF)
+        if word is None:
+            raise SystemExit("make_case: the model sends no trailer for tag {}".format(tag))
+        for name, value in fields.items():
+            if trailer_field(word, name) != value:
+                raise SystemExit("make_case: tag {} has {} = {}, the case needs {}".format(
+                    tag, name, trailer_field(word, name), value))
+
+
+def apply_checks(folder, case):
+    if "latency_limit" in case:
+        set_ctrl_option(folder, "LATENCY_LIMIT", case["latency_limit"])
+    if "trailers" in case:
+        check_trailers(folder, case["trailers"])
+
+
 def main():
     if len(sys.argv) != 3:
         raise SystemExit("usage: make_case.py <case name> <out dir>")
@@ -439,6 +624,7 @@ def main():
         len(events), sum(len(e.hits) for e in events), len(scenario.geometry.table)))
     expected = vec.write_case(scenario, folder)
     apply_tweaks(folder, case, injected)
+    apply_checks(folder, case)
     write_truth(folder, scenario.geometry, events)
     print("make_case: {} expected words written to {}".format(len(expected), folder))
 

@@ -1,7 +1,7 @@
 # Event generator for one barrel sector
 
 import math
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import numpy as np
 
@@ -477,6 +477,7 @@ DEFAULTS = dict(
     scatter=True,
     shuffle_links=False,
     forced_edge=None,
+    copies=1,
     first_tag=0,
     tags=None,
 )
@@ -507,6 +508,10 @@ def generate_event(geometry, rng, tag, **options):
         hits += _noise_hits(geometry, rng, opts["noise"])
         for link, count in opts["link_noise"].items():
             hits += _noise_hits(geometry, rng, count, link=int(link))
+
+        # Send every hit several times over, to fill each bin layer it marks
+        if opts["copies"] > 1:
+            hits = [replace(hit) for hit in hits for _ in range(opts["copies"])]
 
         # Top up with noise to reach a fixed hit count
         if opts["fill_hits"] is not None:
