@@ -41,25 +41,31 @@ unevenly over the layers (one to five blocks each and one unowned block).
      - The same bins marked by the last hits of one event and the first hits of the next
    * - ``hit_cap``
      - An event at the 2,048-hit cap followed by an empty event
-   * - ``link_overflow``
-     - A link FIFO overflow in mid-stream and realignment by tag (first review, finding 1)
+   * - ``fifo_overflow``
+     - A link FIFO overflow in mid-stream, with markers lost while the other link of the lane is held back.
+       The ten events around it are load events, and every later event must match the model, flags
+       included (first review, finding 1)
    * - ``tag_resync``
      - A skipped tag upstream and the expected tag reloaded from the vote (first review, finding 2)
    * - ``late_link``
      - A link whose marker misses the timeout and its resynchronisation (first review, finding 4)
-   * - ``rst_n_mid``
-     - ``rst_n`` alone in mid-traffic, then a link beat, an output transfer and an APB access in the first
-       cycle after it ends (first review, finding 5)
-   * - ``presetn_mid``
-     - ``presetn`` alone in mid-traffic, then first-cycle accesses
+   * - ``reset_dp``
+     - ``rst_n`` alone in mid-traffic, with three events cut by it and the output held off across it. The
+       source goes on at tag 64 and later skips three tags. Every link offers a marker in the first cycle
+       after the reset, the output is released in that cycle, and no word of a lost event may appear
+       (first review, findings 2 and 5)
+   * - ``reset_apb``
+     - ``presetn`` alone while six events are in flight and the output drains a backlog. The events must
+       complete unchanged, and the testbench reads ID in the first cycle after the reset (first review,
+       finding 5)
    * - ``reset_mid_event``
      - ``rst_n`` in the middle of an event from random RAM contents, the post-reset flush, and a clean event
        after it (first review, finding 8, second review, case 4)
    * - ``commit_mid``
      - A shadow-register write and COMMIT in mid-event
-   * - ``output_stall_drop``
-     - An output stall long enough to force whole-event drops, every tag in exactly one trailer (first
-       review, finding 3)
+   * - ``stall_drop``
+     - An output stall of 6,300 cycles over 20 load events. At least one event must be dropped, and every
+       tag must appear in exactly one trailer, in order (first review, finding 3)
    * - ``link_errors``
      - Malformed, missing and skipped markers, bad and foreign-layer hits, an older tag, a late link
    * - ``bank_changes``
@@ -71,13 +77,108 @@ unevenly over the layers (one to five blocks each and one unowned block).
      - Start-up after each reset with older, malformed and newer first markers on some links
    * - ``enable_changes``
      - ENABLE cleared and set again, a link leaving and rejoining, counters cleared
+   * - ``cand_cap``
+     - An event with exactly 128 candidates, one with more (CAND_CAP set, the rest dropped), and two clean
+       events after it, which use both Hough buffers once the sweep has cleared them
+   * - ``full_load``
+     - Twenty load events at the 240-cycle period. Every event holds 84 tracks that cross each layer once,
+       with every hit sent four times, and MAJORITY is 6, so every candidate bin has four hits in every layer
+       and the scan reaches the 128-candidate cap. After a pause of 20,000 cycles the default MAJORITY and
+       BEND_TOL are committed and six generator events follow, which must match the model and leave within
+       the 1,440-cycle latency limit
    * - ``random_long``
      - 200 generator events with 10 % backpressure (``make random``)
    * - ``score``
      - 2,000 generator events scored against the requirements' targets (``make score``)
 
 Every case ends by reading STATUS, BUILD, the written shadows, BLOCK_LAYER and the counters, and by making
-ten accesses that must end with PSLVERR.
+ten accesses that must end with PSLVERR. In every case the testbench also fails when ``link_tready`` is low in
+any cycle in which the data path is out of reset, and it reports the cycles per event between the first and
+the last trailer and the worst latency from the last hit of an event to its trailer. The last hit is the
+latest hit beat, over all links, before the markers that carry the event's tag, or the latest such marker
+when the event has no hits. A run ends with a watchdog error when the expected words have not all been seen
+by the END cycle of the case.
+
+Load events
+~~~~~~~~~~~
+
+Under overload the block may leave the model's output only through the mechanisms of the specification: a
+hit or marker discarded by a full link FIFO and an event dropped for want of a slot. Which events they hit
+depends on timing, so a case marks the events they can reach as load events. The testbench holds the words
+of a load event until its trailer and then checks it as follows.
+
+* If the trailer carries none of LINK_FULL, LINK_RESYNC, TAG_MISMATCH, TAG_JUMP, DROPPED and TRAILER_LOST
+  beyond the model's flags, the event is compared word for word.
+* If it carries one of them, the tag, bank, late_links, MARKER_TIMEOUT and BAD_MARKER must equal the model's.
+  A dropped event must have no track words and zero counts. Any other event must have track_count equal to
+  its track words, candidate ids that rise strictly and stay below cand_count, at most 128 candidates and at
+  most 2,048 hits.
+* A link that kept a newer marker at a close has given the hits in front of it to earlier events. The first
+  event after a trailer with TAG_MISMATCH may therefore miss hits without a flag. It is compared word for
+  word when it matches, and otherwise checked as above with no more hits than the model's.
+* An event whose markers were all discarded leaves no trailer. This is accepted only when the next trailer
+  carries LINK_FULL and a newer tag.
+
+The counters EVENTS_IN, EVENTS_OUT and EVENTS_DROPPED are then compared with the trailers seen, the other
+counters are not checked, and the closing register reads wait until the last expected word has left.
+
+Full load
+~~~~~~~~~
+
+A capped event of ``full_load`` holds 128 candidates of four hits per layer. Each needs about 84 updates,
+because every layer after the first expands four kept states by four hits, so the event needs about 10,750
+updates over six workers and cannot be filtered in 240 cycles, nor alone within the 1,440-cycle latency. The
+case therefore checks only that the overload is handled by the specified mechanisms. The figures below are
+from the last run of the case and are measurements, not targets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Result
+     - Value
+   * - Latency of the first capped event, alone in the block
+     - 2,752 cycles
+   * - Cycles per load event, first to last trailer
+     - 357
+   * - Load events compared word for word, with lost hits, dropped
+     - 2, 11, 7
+   * - Worst latency of a load event
+     - 7,826 cycles
+   * - Worst latency of the six generator events after the pause
+     - 781 cycles
+   * - Hangs, lost or duplicated tracks, cycles with ``link_tready`` low
+     - 0
+
+Case options
+~~~~~~~~~~~~
+
+A case file can set these fields beside its phases and tweaks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Field
+     - Effect
+   * - ``latency_limit``
+     - A number of cycles (``"latency_limit": 1440``). Every event other than a load event fails when its
+       trailer leaves more than this many cycles after its last hit
+   * - ``trailers``
+     - Trailer fields that the model must give the listed tags (for example ``cand_count``), so that a case
+       that no longer builds its situation stops in ``make_case.py``
+   * - tweak ``load_events``
+     - Marks the listed tags, or all events, as load events. ``min_dropped`` sets the fewest dropped events
+       and ``watchdog`` the cycles from the last link beat to END
+   * - tweak ``first_cycle_beats``
+     - Moves the first beat of every link after each later ``rst_n`` into the first cycle in which it can be
+       taken, and fails the run if a reset had no beat taken in that cycle
+   * - tweak ``hold_output_over_reset``
+     - Holds ``trk_tready`` low from ``before`` cycles ahead of each later ``rst_n`` until the first cycle after
+       it
+   * - tweak ``pause_after``
+     - Delays every link beat, register access and control step after the last marker of ``tag`` by
+       ``cycles``, so that a backlog drains before the next phase
 
 Unit testbenches
 ----------------
