@@ -50,10 +50,10 @@ unevenly over the layers (one to five blocks each and one unowned block).
    * - ``late_link``
      - A link whose marker misses the timeout and its resynchronisation (first review, finding 4)
    * - ``reset_dp``
-     - ``rst_n`` alone in mid-traffic, with three events cut by it and the output held off across it. The
-       source goes on at tag 64 and later skips three tags. Every link offers a marker in the first cycle
-       after the reset, the output is released in that cycle, and no word of a lost event may appear
-       (first review, findings 2 and 5)
+     - ``rst_n`` alone in mid-traffic, with three events in flight lost to it and the output held off
+       across it. The source goes on at tag 64 and later skips three tags. Every link offers a marker in the
+       first cycle after the reset, the output is released in that cycle, and no word of a lost event may
+       appear (first review, findings 2 and 5)
    * - ``reset_apb``
      - ``presetn`` alone while six events are in flight and the output drains a backlog. The events must
        complete unchanged, and the testbench reads ID in the first cycle after the reset (first review,

@@ -130,6 +130,9 @@ module tb_top;
   logic [7:0] latency_worst_tag;
   longint first_trailer_edge;
   longint last_trailer_edge;
+  longint first_load_edge;
+  longint last_load_edge;
+  longint load_trailers;
 
   // Events that may leave the expected output under load
   logic [127:0] load_tracks[$];
@@ -362,6 +365,11 @@ module tb_top;
     tag = trailer_tag(data);
     if (first_trailer_edge < 0) first_trailer_edge = cycle;
     last_trailer_edge = cycle;
+    if (load) begin
+      if (load_trailers == 0) first_load_edge = cycle;
+      last_load_edge = cycle;
+      load_trailers++;
+    end
     tally[TallyEventsIn]++;
     if (has_flag(data, BitDropped)) tally[TallyEventsDropped]++;
     else tally[TallyEventsOut]++;
@@ -821,6 +829,10 @@ module tb_top;
                cycle, trailers_seen,
                real'(last_trailer_edge - first_trailer_edge) / real'(trailers_seen - 1));
     end
+    if (load_trailers > 1) begin
+      $display("[%0d] %0d load trailers, %0.1f cycles per load event", cycle, load_trailers,
+               real'(last_load_edge - first_load_edge) / real'(load_trailers - 1));
+    end
     if (latency_count > 0) begin
       $display("[%0d] latency from the last hit to the trailer: worst %0d (tag %02h), mean %0.1f",
                cycle, latency_worst, latency_worst_tag, real'(latency_sum) / real'(latency_count));
@@ -884,6 +896,9 @@ module tb_top;
     latency_worst_tag = '0;
     first_trailer_edge = -1;
     last_trailer_edge = -1;
+    first_load_edge = -1;
+    last_load_edge = -1;
+    load_trailers = 0;
     load_open = 1'b0;
     load_exact = 0;
     load_link_full = 0;
