@@ -10,6 +10,7 @@ module otf_refit
            otf_track_if.dst track_in,
            otf_track_if.src track_out,
            otf_refit_if.src refit,
+    output otf_pkg::stat_t  stat,
     output logic            idle
 );
 
@@ -357,6 +358,12 @@ module otf_refit
 
   assign refit.valid = cmd_valid_q;
   assign refit.cmd   = cmd_q;
+
+  // Count refit requests
+  always_comb begin
+    stat = '0;
+    stat.refit = cmd_valid_q && cmd_q.refit;
+  end
 
   logic queue_empty;
 

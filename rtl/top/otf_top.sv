@@ -75,6 +75,7 @@ module otf_top #(
   stat_t ingress_stat;
   stat_t hough_stat;
   stat_t scan_stat;
+  stat_t refit_stat;
   stat_t select_stat;
   stat_t egress_stat;
 
@@ -138,7 +139,7 @@ module otf_top #(
       .geotab      (geotab_if)
   );
 
-  assign cfg_if.stat = ingress_stat | hough_stat | scan_stat | select_stat | egress_stat;
+  assign cfg_if.stat = ingress_stat | hough_stat | scan_stat | refit_stat | select_stat | egress_stat;
   assign cfg_if.late_valid = event_if.valid && event_if.ready;
   assign cfg_if.late_links = event_if.rec.late_links;
   assign cfg_if.dp_idle = ingress_idle && geom_idle && hough_idle && scan_idle && sched_idle &&
@@ -254,6 +255,7 @@ module otf_top #(
         .track_in (sched_track_if),
         .track_out(track_if),
         .refit    (refit_if),
+        .stat     (refit_stat),
         .idle     (refit_idle)
     );
   end else begin : g_no_refit
@@ -262,6 +264,7 @@ module otf_top #(
     assign track_if.valid = sched_track_if.valid;
     assign track_if.trk = sched_track_if.trk;
     assign sched_track_if.ready = track_if.ready;
+    assign refit_stat = '0;
     assign refit_idle = 1'b1;
   end
 

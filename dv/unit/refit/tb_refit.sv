@@ -23,6 +23,7 @@ module tb_refit;
   otf_track_if out_if ();
   otf_refit_if cmd_if ();
   logic idle;
+  stat_t stat;
 
   otf_refit u_dut (
       .clk      (clk),
@@ -31,8 +32,19 @@ module tb_refit;
       .track_in (in_if),
       .track_out(out_if),
       .refit    (cmd_if),
+      .stat     (stat),
       .idle     (idle)
   );
+
+  // Check the refit counter pulse against the commands
+  stat_t stat_expected;
+
+  always_comb begin
+    stat_expected = '0;
+    stat_expected.refit = cmd_if.valid && cmd_if.cmd.refit;
+  end
+
+  a_stat : assert property (@(posedge clk) disable iff (!rst_n) stat == stat_expected);
 
   // Vectors
   bank_cfg_t banks[2];
