@@ -3,9 +3,13 @@
 // Vector records are read field by field and the resets are driven from two processes by design
 // verilator lint_off UNUSEDSIGNAL
 // verilator lint_off MULTIDRIVEN
-module tb_top;
+module tb_top
   import otf_pkg::*;
   import tb_top_pkg::*;
+#(
+    parameter bit FIT_D0 = 1'b1,
+    parameter bit HIT_DROP_REFIT = 1'b1
+);
 
   localparam int unsigned Links = 12;
   localparam logic [31:0] IdValue = 32'h4F54_4601;
@@ -64,7 +68,10 @@ module tb_top;
   logic [31:0] prdata;
   logic pslverr;
 
-  otf_top u_dut (
+  otf_top #(
+      .FIT_D0        (FIT_D0),
+      .HIT_DROP_REFIT(HIT_DROP_REFIT)
+  ) u_dut (
       .clk        (clk),
       .rst_n      (rst_n),
       .presetn    (presetn),
