@@ -39,12 +39,14 @@ lint:
 # Yosys reads the whole design and checks its structure
 elab:
 	@mkdir -p $(BUILD)/elab
-	@for b in $(BUILDS); do \
+	@pids=""; for b in $(BUILDS); do \
 		d0=$${b%/*}; rf=$${b#*/}; \
 		echo "elab: yosys FIT_D0=$$d0 HIT_DROP_REFIT=$$rf"; \
 		$(YOSYS) -q -l $(BUILD)/elab/yosys-$$d0$$rf.log -p "read_slang -f rtl/otf.f --top otf_top -D SYNTHESIS \
-			-G FIT_D0=$$d0 -G HIT_DROP_REFIT=$$rf; script syn/elab.ys" || exit 1; \
-	done
+			-G FIT_D0=$$d0 -G HIT_DROP_REFIT=$$rf; script syn/elab.ys" > /dev/null 2>&1 & pids="$$pids $$!"; \
+	done; \
+	status=0; for p in $$pids; do wait $$p || status=1; done; \
+	if [ $$status != 0 ]; then grep -h -i "error\|assert" $(BUILD)/elab/yosys-*.log | head -20; exit 1; fi
 	@echo "elab: clean"
 
 # Unit testbench: dv/unit/NAME/tb_NAME.sv with tb.f, RTL from rtl/NAME/NAME.f
