@@ -26,14 +26,17 @@ help:
 
 # Verilator -Wall and slang on every shipped build
 lint:
-	@for b in $(BUILDS); do \
+	@mkdir -p $(BUILD)/lint
+	@pids=""; for b in $(BUILDS); do \
 		d0=$${b%/*}; rf=$${b#*/}; \
-		echo "lint: verilator FIT_D0=$$d0 HIT_DROP_REFIT=$$rf"; \
-		$(VERILATOR) --lint-only -Wall lint/verilator.vlt -f rtl/otf.f -f rtl/checks.f --top-module otf_top \
-			-GFIT_D0=$$d0 -GHIT_DROP_REFIT=$$rf || exit 1; \
-		echo "lint: slang FIT_D0=$$d0 HIT_DROP_REFIT=$$rf"; \
-		slang -q -f rtl/otf.f --top otf_top -G FIT_D0=$$d0 -G HIT_DROP_REFIT=$$rf || exit 1; \
-	done
+		echo "lint: verilator and slang FIT_D0=$$d0 HIT_DROP_REFIT=$$rf"; \
+		{ $(VERILATOR) --lint-only -Wall lint/verilator.vlt -f rtl/otf.f -f rtl/checks.f --top-module otf_top \
+			-GFIT_D0=$$d0 -GHIT_DROP_REFIT=$$rf && \
+		  slang -q -f rtl/otf.f --top otf_top -G FIT_D0=$$d0 -G HIT_DROP_REFIT=$$rf; } \
+			> $(BUILD)/lint/lint-$$d0$$rf.log 2>&1 & pids="$$pids $$!"; \
+	done; \
+	status=0; for p in $$pids; do wait $$p || status=1; done; \
+	if [ $$status != 0 ]; then grep -h -v "^- V" $(BUILD)/lint/lint-*.log | head -40; exit 1; fi
 	@echo "lint: clean"
 
 # Yosys reads the whole design and checks its structure
