@@ -507,9 +507,10 @@ def expect_latency(folder, case):
         return
     path = os.path.join(folder, "ctrl.vec")
     lines = read_lines(path)
-    header = [line for line in lines if line.startswith("#")]
-    rest = [line for line in lines if not line.startswith("#")]
-    write_lines(path, header + ["0 LATENCY {}".format(int(limit))] + rest)
+    if any(line.split()[1:2] == ["LATENCY_LIMIT"] for line in lines):
+        return
+    lines.insert(1, "0 LATENCY_LIMIT {}".format(int(limit)))
+    write_lines(path, lines)
 
 
 def write_truth(folder, geometry, events):
