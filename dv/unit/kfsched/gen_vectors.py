@@ -23,11 +23,15 @@ NUM_COLS = 32
 NUM_ROWS = 64
 DIAGONAL = (0, 5, 9, 12, 14)
 
+# Header form of each candidate, drawn apart from the contents
+FORM_RNG = random.Random(7)
+
 # Phases of the test
 PHASE_DIRECTED = 0
 PHASE_RANDOM = 1
 PHASE_LOAD = 2
 PHASE_STRESS = 3
+PHASE_LANE = 4
 
 
 def pack(fields):
@@ -97,8 +101,39 @@ def worker(parent, layer, hit):
     return child, d_rphi, d_rz
 
 
+def track_word(cand, state, choices, refit):
+    """Packed track_t with the lane and entry left at zero, because they depend on timing."""
+    mask = sum(1 << l for l in choices)
+    fields = [(cand["slot"], 3), (cand["cand"], 7), (cand["col"], 5), (cand["row"], 6), (cand["bank"], 1)]
+    fields += state.fields()
+    fields.append((mask, NUM_LAYERS))
+    fields += [(choices[l]["idx"] if l in choices else 0, 11) for l in reversed(range(NUM_LAYERS))]
+    fields += [(choices[l]["dchi2"] if l in choices else 0, 16) for l in reversed(range(NUM_LAYERS))]
+    for l in reversed(range(NUM_LAYERS)):
+        r, phi, z = choices[l]["pos"] if l in choices else (0, 0, 0)
+        fields += [(r, 16), (phi, 20), (z, 18)]
+    fields += [(0, 3), (0, 6), (refit, 1)]
+    return pack(fields)
+
+
+def refit_hash(state, cand_id):
+    """Hash of a track that the refit stub uses for its decision and its odd drop layers."""
+    x = 0x5EED1234
+    for value in (state.chi2_rphi, state.chi2_rz, cand_id):
+        x = mix(x, value)
+    return x
+
+
+def drop_layer(state, choices, cand_id):
+    """Layer the refit stub drops: the largest increment, lowest layer on a tie, or now and then any number."""
+    x = refit_hash(state, cand_id)
+    if ((x >> 8) & 7) == 0 or not choices:
+        return (x >> 12) & 7
+    return max(sorted(choices), key=lambda l: (choices[l]["dchi2"], -l))
+
+
 def expand(cand):
-    """Track of one candidate, following the filtering rules of the specification."""
+    """First track and refitted track of one candidate, following the filtering and refit rules."""
     lists = [[] for _ in range(NUM_LAYERS)]
     for beat in cand["beats"]:
         for hit in beat:
@@ -110,47 +145,56 @@ def expand(cand):
     for layer in order:
         children = []
         for parent, choices in kept:
-            for rank, hit in enumerate(lists[layer]):
+            for hit in lists[layer]:
                 state, d_rphi, d_rz = worker(parent, layer, hit["pos"])
                 updates += 1
                 record = dict(choices)
-                record[layer] = (hit["idx"], min(d_rphi + d_rz, CHI2_MAX))
+                record[layer] = {"idx": hit["idx"], "pos": hit["pos"], "dchi2": min(d_rphi + d_rz, CHI2_MAX)}
                 children.append((state, record))
         children.sort(key=lambda child: child[0].chi2_rphi + child[0].chi2_rz)
         kept = children[:4]
     state, choices = kept[0]
-    mask = sum(1 << l for l in choices)
-    fields = [(cand["slot"], 3), (cand["cand"], 7), (cand["col"], 5), (cand["row"], 6), (cand["bank"], 1)]
-    fields += state.fields()
-    fields.append((mask, NUM_LAYERS))
-    fields += [(choices.get(l, (0, 0))[0], 11) for l in reversed(range(NUM_LAYERS))]
-    fields += [(choices.get(l, (0, 0))[1], 16) for l in reversed(range(NUM_LAYERS))]
-    fields.append((0, 1))
-    return pack(fields), updates
+    first = track_word(cand, state, choices, 0)
+
+    # Refit from the seed with the chosen hits, in the same order without the dropped layer
+    drop = drop_layer(state, choices, cand["cand"])
+    state = seed(cand["col"], cand["row"], cand["bank"])
+    again = {}
+    for layer in order:
+        if layer == drop:
+            continue
+        hit = choices[layer]
+        state, d_rphi, d_rz = worker(state, layer, hit["pos"])
+        again[layer] = {"idx": hit["idx"], "pos": hit["pos"], "dchi2": min(d_rphi + d_rz, CHI2_MAX)}
+    return first, track_word(cand, state, again, 1), updates
 
 
-def beat_word(cand, index):
-    """Header beat for index -1, otherwise hit beat number index."""
+def beat_words(cand):
+    """Beats of a candidate: a header with the first hit beat when joined, otherwise an empty header."""
     counts = cand["header_counts"]
     hdr = pack([(cand["slot"], 3), (cand["cand"], 7), (cand["col"], 5), (cand["row"], 6)]
                + [(counts[l], 3) for l in reversed(range(NUM_LAYERS))] + [(cand["bank"], 1)])
-    if index < 0:
-        return pack([(1, 1), (0, 1), (hdr, 40), (0, 8), (0, 68 * BEAT_HITS)])
-    beat = cand["beats"][index]
-    valid = sum(1 << i for i, hit in enumerate(beat) if hit is not None)
-    hits = []
-    for i in reversed(range(BEAT_HITS)):
-        hit = beat[i]
-        if hit is None:
-            hits.append((0, 68))
-        else:
-            r, phi, z = hit["pos"]
-            hits.append((pack([(hit["layer"], 3), (hit["idx"], 11), (r, 16), (phi, 20), (z, 18)]), 68))
-    last = int(index == len(cand["beats"]) - 1)
-    return pack([(0, 1), (last, 1), (0, 40), (valid, 8)] + hits)
+    beats = list(cand["beats"])
+    if not cand["joined"]:
+        beats.insert(0, [None] * BEAT_HITS)
+    words = []
+    for index, beat in enumerate(beats):
+        valid = sum(1 << i for i, hit in enumerate(beat) if hit is not None)
+        hits = []
+        for i in reversed(range(BEAT_HITS)):
+            hit = beat[i]
+            if hit is None:
+                hits.append((0, 68))
+            else:
+                r, phi, z = hit["pos"]
+                hits.append((pack([(hit["layer"], 3), (hit["idx"], 11), (r, 16), (phi, 20), (z, 18)]), 68))
+        header = int(index == 0)
+        last = int(index == len(beats) - 1)
+        words.append(pack([(header, 1), (last, 1), (hdr if header else 0, 40), (valid, 8)] + hits))
+    return words
 
 
-def make_candidate(rng, slot, cand_id, counts, holes):
+def make_candidate(rng, slot, cand_id, counts, holes, joined=None):
     hits = []
     for layer in range(NUM_LAYERS):
         for _ in range(counts[layer]):
@@ -169,8 +213,10 @@ def make_candidate(rng, slot, cand_id, counts, holes):
             current = []
     if current or not beats:
         beats.append(current + [None] * (BEAT_HITS - len(current)))
+    if joined is None:
+        joined = FORM_RNG.random() < 0.5
     return {"slot": slot, "cand": cand_id, "col": rng.randrange(32), "row": rng.randrange(64),
-            "bank": rng.randrange(2), "beats": beats, "header_counts": list(counts)}
+            "bank": rng.randrange(2), "beats": beats, "header_counts": list(counts), "joined": joined}
 
 
 def generator_counts(rng):
@@ -196,7 +242,8 @@ def main():
         [1, 1, 1, 1, 2, 2],
         [3, 0, 3, 2, 1, 4],
     ]
-    cands = [make_candidate(rng, 0, i, counts, holes=(i % 2 == 1)) for i, counts in enumerate(directed)]
+    cands = [make_candidate(rng, 0, i, counts, holes=(i % 2 == 1), joined=(i % 3 != 0))
+             for i, counts in enumerate(directed)]
     cands[4]["header_counts"] = [4, 0, 4, 0, 4, 0]
     events.append((PHASE_DIRECTED, cands))
 
@@ -224,20 +271,26 @@ def main():
             cands.append(make_candidate(rng, 0, cand_id, counts, holes=False))
         events.append((PHASE_STRESS, cands))
 
+    # One-beat candidates that fill the table, then a burst of them while only one lane has free entries
+    for number in (128, 128, 16):
+        cands = [make_candidate(rng, 0, cand_id, [1] * NUM_LAYERS, holes=False, joined=True)
+                 for cand_id in range(number)]
+        events.append((PHASE_LANE, cands))
+
     phases = ((PHASE_DIRECTED, "directed"), (PHASE_RANDOM, "random"), (PHASE_LOAD, "load"),
-              (PHASE_STRESS, "stress"))
+              (PHASE_STRESS, "stress"), (PHASE_LANE, "one lane"))
     total_updates = {phase: 0 for phase, _ in phases}
     total_cands = {phase: 0 for phase, _ in phases}
     with open(out / "cands.vec", "w") as beats_file, open(out / "expect.vec", "w") as expect_file:
         beats_file.write("# phase event hex beat\n")
-        expect_file.write("# event cand hex track\n")
+        expect_file.write("# event cand hex track, hex refitted track\n")
         for event, (phase, cands) in enumerate(events):
             for cand in cands:
                 cand["slot"] = event % NUM_SLOTS
-                for index in range(-1, len(cand["beats"])):
-                    beats_file.write(f"{phase} {event} {beat_word(cand, index):x}\n")
-                track, updates = expand(cand)
-                expect_file.write(f"{event} {cand['cand']} {track:x}\n")
+                for word in beat_words(cand):
+                    beats_file.write(f"{phase} {event} {word:x}\n")
+                track, refit, updates = expand(cand)
+                expect_file.write(f"{event} {cand['cand']} {track:x} {refit:x}\n")
                 total_updates[phase] += updates
                 total_cands[phase] += 1
     for phase, name in phases:
