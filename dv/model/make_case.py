@@ -500,6 +500,12 @@ def check_refits(name, folder, case, decisions):
             raise SystemExit("make_case: {} has {} refits matching {}".format(name, len(found), rule))
 
 
+def write_refit_counts(folder, counts):
+    """Refits of every event in the model, for the score."""
+    with open(os.path.join(folder, "refits.json"), "w") as handle:
+        json.dump({"hit_drop_refit": int(refit.build_enabled()), "events": counts}, handle)
+
+
 def expect_latency(folder, case):
     """Ask the testbench to check the output latency of every event."""
     limit = case.get("latency_limit")
@@ -555,10 +561,12 @@ def main():
     print("make_case: {} events, {} hits, {} table entries".format(
         len(events), sum(len(e.hits) for e in events), len(scenario.geometry.table)))
     refit.journal = []
+    refit.event_counts = []
     expected = vec.write_case(scenario, folder)
     apply_tweaks(folder, case, injected)
     expect_build(folder)
     check_refits(name, folder, case, refit.journal)
+    write_refit_counts(folder, refit.event_counts)
     expect_latency(folder, case)
     write_truth(folder, scenario.geometry, events)
     print("make_case: {} expected words written to {}".format(len(expected), folder))

@@ -136,19 +136,32 @@ def last_hit_edges(out_events, markers):
     return edges
 
 
-def refit_report(words):
-    """Print the tracks kept after a refit, per event."""
-    counts = []
-    kept = 0
+def refit_report(folder, words):
+    """Print the refits per event from the model and the refitted tracks kept in the output."""
+    kept = []
+    count = 0
     for _, kind, word in words:
         if kind == "K":
-            kept += (word >> 118) & 1
+            count += (word >> 118) & 1
         else:
-            counts.append(kept)
-            kept = 0
-    if counts:
-        print("score: refitted tracks kept per event, mean {:.2f}, maximum {}, total {}".format(
-            sum(counts) / len(counts), max(counts), sum(counts)))
+            kept.append(count)
+            count = 0
+    path = os.path.join(folder, "refits.json")
+    if not os.path.exists(path):
+        print("score: no refits.json, refits per event not reported")
+        return
+    with open(path) as handle:
+        model = json.load(handle)
+    if not model["hit_drop_refit"]:
+        print("score: built without the refit")
+        return
+    refits = [item[1] for item in model["events"]]
+    if not refits or not kept:
+        return
+    print("score: refits per event {:.2f} (maximum {}), discarded again {:.2f}, kept in the output "
+          "{:.2f} (maximum {})".format(sum(refits) / len(refits), max(refits),
+                                       sum(item[2] for item in model["events"]) / len(refits),
+                                       sum(kept) / len(kept), max(kept)))
 
 
 # Hit choice and matching
@@ -282,7 +295,7 @@ def main():
     sector_phi = truth["sector_phi"]
     out_events = split_events(words)
     pairs, missing = align_events(out_events, truth["events"])
-    refit_report(words)
+    refit_report(folder, words)
     print("score: {} output events, {} generated, {} without a trailer".format(
         len(out_events), len(truth["events"]), missing))
 

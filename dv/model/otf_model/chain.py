@@ -200,6 +200,8 @@ class Chain:
                 if self.keep_results:
                     result.tracks.append(track)
             self.egress.sent(record, flags, len(candidates), retirements)
+            if refit_unit.event_counts is not None:
+                refit_unit.event_counts.append((record.tag, result.refits, result.refit_fails))
             result.candidates = candidates
             result.cand_cap = capped
             result.retirements = retirements

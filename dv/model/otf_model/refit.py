@@ -19,6 +19,9 @@ FULL_MASK = (1 << fmt.NUM_LAYERS) - 1
 # Every refit decision of every chain is appended here when it holds a list
 journal = None
 
+# Tag, refits and refits discarded of every event, in order, when it holds a list
+event_counts = None
+
 
 def build_enabled():
     """HIT_DROP_REFIT of the build under test, from the environment (default 1)."""
