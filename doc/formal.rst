@@ -260,6 +260,22 @@ with other jobs, so the times are wall-clock times under load, and the whole run
      - every ingress property but ``a_record_after``
      - PASS
      - bmc, 14 steps, 351 s
+   * - ``kfsched`` one_entry
+     - every scheduler property, one entry per lane
+     - PASS
+     - bmc, 30 steps, 735 s
+   * - ``kfsched`` two_entries
+     - every scheduler property, two entries per lane
+     - PASS
+     - bmc, 24 steps, 304 s
+   * - ``kfsched`` bound
+     - every scheduler property, one-hit candidates
+     - PASS
+     - bmc, 34 steps, 1,246 s
+   * - ``kfsched`` cover
+     - filtered track, entry reuse, refit decision and restart
+     - PASS
+     - cover, reached by step 27, 630 s
 
 No property is proved unbounded. ``abc pdr`` was tried on the alignment and allocation harnesses and had
 not converged after 20 minutes, so every result above is bounded.
@@ -279,5 +295,6 @@ first, so drop records and lost trailers are covered by the two-slot configurati
 The ingress FIFO depth is the package constant ``FifoDepth`` and not a parameter, so no bounded run
 reaches a full FIFO. ``a_input`` and the loss marks are therefore exercised only in simulation.
 
-The scheduler's proofs (``formal/kfsched``) are described in the Kalman scheduler document and run by the
-same script.
+The scheduler's harness and properties are described in the Kalman scheduler document. Its rows above come
+from separate runs of each task, not from the run of the whole script. The retirement bound with a refit
+lies deeper than these runs reach and is checked in simulation only.

@@ -2,14 +2,18 @@ Kalman scheduler
 ================
 
 The Kalman scheduler (``otf_kfsched``) takes candidates from the scan, fits each one layer by layer on the
-Kalman workers, and hands one fitted track per candidate to select. It owns a table of ``NUM_ENTRIES``
-candidate entries split over ``NUM_WORKERS`` lanes, one lane per worker. A candidate is admitted into one
-lane and stays there until its track leaves. While a candidate waits for the results of one layer, other
-candidates of the same lane issue their updates, so the worker stays busy.
+Kalman workers, and hands one fitted track per candidate to the refit stage. It owns a table of
+``NUM_ENTRIES`` candidate entries split over ``NUM_WORKERS`` lanes, one lane per worker. A candidate is
+admitted into one lane and stays there until its entry is released. While a candidate waits for the results
+of one layer, other candidates of the same lane issue their updates, so the worker stays busy.
 
-The track of a candidate depends only on the contents of its beats and on the configuration bank named in
-its header. The lane it lands in, the other candidates in flight and any backpressure change when the track
-leaves, never what it contains.
+The refit stage returns a decision for every track. It either releases the entry or asks for a refit without
+one layer, which the lane runs in the same entry before the refitted track leaves. Built without the refit
+(``HIT_DROP_REFIT`` = 0), the scheduler frees an entry as its track leaves and the tracks go to select.
+
+The track of a candidate depends only on the contents of its beats, on the configuration bank named in its
+header and on its refit decision. The lane it lands in, the other candidates in flight and any backpressure
+change when the track leaves and the ``lane`` and ``entry`` fields that name its entry, never the fit.
 
 Parameters and ports
 --------------------
@@ -39,6 +43,13 @@ Parameters and ports
    * - ``NUM_COLS``, ``NUM_ROWS``, ``FIT_D0``
      - 32, 64, 0
      - Passed to ``otf_kf_seed``
+   * - ``HIT_DROP_REFIT``
+     - 1
+     - Entries wait for a decision on ``refit`` and can be refitted. With 0 the ``refit`` port is unused
+   * - ``REFIT_LATENCY``
+     - 12
+     - Longest time in cycles from a track leaving on ``track`` to its decision on ``refit`` while select
+       takes every track, used only by the retirement bound of the checker
 
 .. list-table::
    :header-rows: 1
@@ -61,7 +72,10 @@ Parameters and ports
      - One worker per lane
    * - ``track``
      - ``otf_track_if.src``
-     - Fitted tracks toward select
+     - Fitted tracks toward the refit stage, or toward select without the refit
+   * - ``refit``
+     - ``otf_refit_if.dst``
+     - Decisions of the refit stage, one per track
    * - ``idle``
      - output
      - High when no candidate is held, staged or in a pipeline
@@ -77,11 +91,14 @@ This section is the model of the scheduler. Every track field follows from it.
 Candidate hits
 ~~~~~~~~~~~~~~
 
-A candidate arrives as a header beat and one to three hit beats. Each layer *l* has a hit list, empty at the
-header. The hit beats are taken in order, and within a beat the positions *i* = 0 to 7 with ``hit_valid[i]``
-set are taken in increasing *i*. Each such hit (``cand_hit_t``: layer, idx, pos) is appended to the list of
-its layer. The list of layer *l* has *n*\ :sub:`l` hits, and hit *k* of the list is numbered *k* = 0 to
-*n*\ :sub:`l` - 1. The ``counts`` field of the header is not used.
+A candidate arrives as a header beat followed by up to three hit beats, and the beat with ``last`` set ends
+it. The header beat can carry hits like a hit beat, so a candidate of at most eight hits can be a single beat
+with ``header`` and ``last`` both set. A header without hits followed by hit beats is also accepted. Each
+layer *l* has a hit list, empty before the header. The beats are taken in order, header first, and within a
+beat the positions *i* = 0 to 7 with ``hit_valid[i]`` set are taken in increasing *i*. Each such hit
+(``cand_hit_t``: layer, idx, pos) is appended to the list of its layer. The list of layer *l* has
+*n*\ :sub:`l` hits, and hit *k* of the list is numbered *k* = 0 to *n*\ :sub:`l` - 1. The ``counts`` field
+of the header is not used. The header carries at most eight hits and a candidate at most 24.
 
 The scan never sends more than four hits of one layer or a layer number above 5. Such a hit is not stored,
 and a checker flags it.
@@ -140,8 +157,28 @@ seed as its track.
      - ``idx`` of the chosen hit of layer *l*, zero for a layer without hits
    * - ``dchi2[l]``
      - Increment of the chosen update of layer *l*, zero for a layer without hits
+   * - ``hit_pos[l]``
+     - ``pos`` of the chosen hit of layer *l*, zero for a layer without hits
+   * - ``lane``, ``entry``
+     - Lane and lane-local entry that hold the candidate, to be named by the decision
    * - ``refit``
      - Zero
+
+Refit
+~~~~~
+
+A decision with ``refit`` = 1 and ``drop_layer`` = *D* refits the candidate. The refit starts again from the
+seed of the first fit and runs one update per layer, in the layer order of the first fit with layer *D* left
+out. The update of layer *L* takes the hit that the best record of the first fit chose on layer *L*. The
+refitted track has the fields of the table above with these changes:
+
+* ``state`` is the state after the last update of the refit;
+* layer *D* is cleared in ``layer_mask``, and its ``hit_idx``, ``hit_pos`` and ``dchi2`` are zero;
+* ``dchi2`` of every other layer is the increment of its refit update;
+* ``refit`` is one.
+
+A ``drop_layer`` that is not among the candidate's layers drops nothing, and all layers are refitted. A
+refitted track is always released by its decision, so a candidate is refitted at most once.
 
 Order and timing
 ~~~~~~~~~~~~~~~~
@@ -163,39 +200,78 @@ Hit beats are always accepted. A header beat is accepted when both of these hold
 * the scheduler holds candidates of fewer than ``NUM_EVENTS`` events, or the header's ``slot`` is one of them.
 
 Otherwise ``cand.ready`` stays low until an entry is freed or an event leaves. An event leaves the scheduler
-when its last held candidate leaves on ``track``. ``cand.ready`` is low during reset.
+when the entry of its last held candidate is freed. Without the refit this happens as the candidate's track
+leaves on ``track``. ``cand.ready`` is low during reset.
 
 Two cycles after the last beat of a candidate, the candidate is committed to the lane with the most free
-entries (the lowest lane number on a tie) and to the lowest free entry of that lane.
+entries (the lowest lane number on a tie) and to the lowest free entry of that lane. One-beat candidates can
+be accepted in consecutive cycles, and their commits then follow in consecutive cycles, into the same lane if
+only that lane has free entries. The lane is chosen one cycle before the commit and its free count is taken
+down at once, so the next choice sees it.
+
+A candidate's refit budget is its own entry, which stays reserved until the refit stage releases it. A new
+candidate is therefore admitted only when that candidate's worst-case refit budget is free, and admission
+needs no further check for refits.
 
 Issue
 ~~~~~
 
-Each lane issues one burst at a time, one request per cycle on its worker, and a new burst can follow in
-the next cycle. The candidates whose next burst is waiting are served in the order in which they were
-admitted, which is oldest event first and then lowest candidate id because the scan sends events in order
-and candidates in id order. Each result returns with the tag of its request (lane-local entry and child
-number), and the children overwrite the candidate's records in place. This is safe because the worker
-latency exceeds the longest burst, so every parent has been read before the first child is written. A
-candidate can issue its next burst once the last child of the current one has been inserted.
+Each lane issues one burst at a time, one request per cycle on its worker, and a new burst can follow in the
+next cycle. The candidates whose next burst is waiting are served in the order in which they were admitted,
+which is oldest event first and then lowest candidate id because the scan sends events in order and candidates
+in id order. Refits come first: an entry that starts a refit is placed in the age order behind the entries
+already refitting and ahead of every other entry, so refit bursts are served before new seeds and every other
+waiting burst, and among themselves in the order of their decisions. Each result returns with the tag of its
+request (lane-local entry and child number), and the children overwrite the candidate's records in place. This
+is safe because the worker latency exceeds the longest burst, so every parent has been read before the first
+child is written. A candidate can issue its next burst once the last child of the current one has been
+inserted.
 
 Retirement
 ~~~~~~~~~~
 
 After its last layer a candidate's best record is read and sent to a holding register of its lane. Reading
 a track takes one cycle of the lane's state memory and is done between bursts, ahead of any waiting burst.
-The lanes share the ``track`` output through a round-robin arbiter and a two-entry FIFO. The entry is freed
-when the track leaves its holding register. Every admitted candidate produces exactly one track.
+The lanes share the ``track`` output through a round-robin arbiter and a two-entry FIFO. Without the refit
+the entry is freed when the track leaves its holding register, and every admitted candidate produces exactly
+one track. With the refit the entry then waits for its decision, and a refitted candidate produces a second
+track.
 
-With the ``track`` output never held off, a candidate leaves within *B* cycles of its commit, where *E* is
-the number of entries of its lane and *L* the worker latency:
+Refit decisions
+~~~~~~~~~~~~~~~
+
+The refit stage sends exactly one decision for every track, naming ``track.lane`` and ``track.entry``, at
+any time after the track has left on ``track``. Decisions arrive at most one per cycle over all lanes, never
+two for one entry, and cannot be held off. A decision is registered once, and then its lane reads the layer
+order of the candidate from a small memory and closes the gap of the dropped layer. The entry is freed
+(``refit`` = 0) or restarted for its refit (``refit`` = 1) three cycles after the decision arrives.
+
+Retirement bound
+~~~~~~~~~~~~~~~~
+
+*E* is the number of entries of the lane, *L* the worker latency and *R* the ``REFIT_LATENCY``. Cycles in
+which a track waits at the output of the lane are not counted, and the ``track`` output is never held off.
+
+Without the refit, a candidate's entry is freed within *B* cycles of its commit:
 
    *B* = (*E* - 1)(6 x 16 + 1) + 6(2 x 16 + *E* + *L* + 8) + 8
 
 The first term covers the bursts of every candidate admitted earlier, which are served first, and the
 second covers six layer steps of the candidate itself, each waiting for one burst in progress and one track
-read per held entry. For 43 entries and a latency of 48 the bound is 4,868 cycles. Cycles in which a track
-waits at the output of the lane are not counted.
+read per held entry. For 43 entries the bound is 4,868 cycles at a latency of 48 and 4,820 at 40.
+
+With the refit, an entry is released within *B*\ :sub:`R` cycles of its commit, a refit included:
+
+   *B*\ :sub:`R` = 122(*E* - 1) + 23 *L* + 2 *R* + 714
+
+The first fit waits for the bursts and track reads of every candidate admitted earlier, first fit and refit
+(112 cycles per entry). Refits of candidates admitted later also go first, but such a candidate issues no
+more refit bursts than the first-fit bursts it issued while this candidate waited for its own results, which
+limits them to 6(*L* + 23) + 14, counted once for the bursts and once for the track reads between them. Six
+layer steps of its own and one burst in progress per step complete the first fit. The refit waits only for
+refits decided earlier (10 cycles per entry), and takes five steps of *L* + 8 cycles and a burst in progress
+per step. Each of the two decisions adds *R* + 8 cycles from the lane's output to the entry. For 43 entries
+and *R* = 12 the bound is 6,966 cycles at a latency of 48 and 6,782 at 40.
 
 Lane pipeline
 -------------
@@ -211,7 +287,8 @@ previous one ends, so bursts follow each other without a gap.
      - Work
    * - Pick
      - The oldest entry waiting for its next burst, or the oldest entry waiting for its track read, is chosen
-       from an age matrix over the lane's entries and loaded into the operation register.
+       from an age matrix over the lane's entries and loaded into the operation register. Refitting entries
+       are the oldest in the matrix.
    * - Operation
      - The operation register steps through the (kept record, hit) pairs, one per cycle, and starts the
        seed, which takes two cycles.
@@ -221,7 +298,9 @@ previous one ends, so bursts follow each other without a gap.
    * - Data
      - The parent is taken from the state memory, or from the seed before the first layer. The request is
        registered and its parent's layer choices are written to the flight memory, which keeps them until the
-       result returns.
+       result returns. The first refit burst reads the best record of the first fit for its hit numbers and
+       takes the seed state with no layer chosen, and every refit burst takes the hit of the parent's hit
+       number on the layer.
    * - Result
      - The result is registered and its flight record is read. The child's total and its increment are formed.
    * - Insert
@@ -253,8 +332,13 @@ Memories
    * - Flight
      - 64 x 120
      - Per request in flight, the parent's layer choices, the layer, the hit number and a last-child flag
+   * - Order
+     - *E* x 24
+     - Per entry, the slot, the number of layers and the layer order, read by a refit decision (refit only)
 
-The entry table (status, header fields, remaining layers, kept list) and the age matrix are held in flops.
+The entry table (status, header fields, remaining layers, kept list, refit flag) and the age matrix are held
+in flops. The first refit burst reads the hit numbers from the first fit's best record, and every refit
+child carries them forward, so the refit needs no storage beyond the order memory.
 
 Checks
 ------
@@ -267,9 +351,12 @@ Bound checker modules hold these properties as concurrent assertions.
 
    * - Property
      - Checker
-   * - An entry is committed only while free, and released only after its track read
+   * - An entry is committed only while free and not in two consecutive cycles, its track is taken only after
+       its track read, and it is released only while waiting for its decision
      - ``otf_kfsched_lane_checks``
-   * - Every entry leaves within the bound *B*
+   * - A decision names an entry whose track has left and that has no decision in flight
+     - ``otf_kfsched_lane_checks``
+   * - Every entry is released within the bound *B*, or *B*\ :sub:`R` with the refit
      - ``otf_kfsched_lane_checks``
    * - Results return exactly ``WORKER_LATENCY`` cycles after their request, with its tag
      - ``otf_kfsched_lane_checks``
@@ -279,7 +366,11 @@ Bound checker modules hold these properties as concurrent assertions.
      - ``otf_kfsched_lane_checks``
    * - At most ``NUM_EVENTS`` events are held
      - ``otf_kfsched_checks``
-   * - Every track belongs to an admitted candidate, and no more candidates are held than entries
+   * - Every track belongs to an admitted candidate or a refit, every release and every decision to a held
+       candidate, and no more candidates are held than entries
+     - ``otf_kfsched_checks``
+   * - A lane is chosen only with a free entry, candidates are committed in arrival order, and the hits
+       committed are those received for the candidate (simulation only)
      - ``otf_kfsched_checks``
    * - Beats arrive as a header and then hit beats, never more than four hits of a layer
      - ``otf_kfsched_checks``
@@ -291,13 +382,23 @@ Bound checker modules hold these properties as concurrent assertions.
 Verification
 ------------
 
-The unit testbench (``make unit-kfsched``) runs the scheduler at full size with six stub workers of latency
-48 and the seed module of the worker. The stub worker derives each child and both increments from a hash of
-the parent state and the hit, so equal totals are frequent and the tie rule is exercised. A Python model of
-the filtering rules above, with the same stub worker, gives the expected track of every candidate, and every
-track is compared in full. The test starts with a reset while the first candidates are in the filter, checks
-that ``cand.ready`` and ``track.valid`` stay low during it, presents the first beat again in the first cycle
-after it, and then runs four phases.
+The unit testbench (``make unit-kfsched``) runs the scheduler at full size with the refit, six stub workers
+of latency 48 and the seed module of the worker. The stub worker derives each child and both increments from
+a hash of the parent state and the hit, so equal totals are frequent and the tie rule is exercised. A Python
+model of the filtering and refit rules above, with the same stub worker, gives the expected track and the
+expected refitted track of every candidate, and every track is compared in full except ``lane`` and
+``entry``. Half of the candidates carry their first hits in the header beat, which makes a single beat of a
+candidate of up to eight hits, and the rest are sent with an empty header.
+
+The testbench plays the refit stage. It takes every track, waits a random 1 to 12 cycles, and sends the
+oldest decision that is due, so at most one per cycle and never later than 12 cycles. It refits a track when
+a hash of its chi-squares and candidate id says so, and drops the layer with the largest increment (the lowest
+layer on a tie) or, one time in eight, any layer number from 0 to 7. The model computes the drop layer with
+the same rule from its own track.
+
+The test starts with a reset while the first candidates are in the filter, checks that ``cand.ready`` and
+``track.valid`` stay low during it, presents the first beat again in the first cycle after it, and then runs
+five phases.
 
 .. list-table::
    :header-rows: 1
@@ -309,85 +410,119 @@ after it, and then runs four phases.
      - Six candidates: the layer order example above, full bursts of 16, a single hit, 24 hits, holes in
        ``hit_valid`` and header counts that disagree with the beats
    * - Random
-     - 401 candidates over ten events with random hit counts, random gaps on ``cand`` and the ``track`` output
-       held off 20% of the time
+     - 401 candidates over ten events with random hit counts, random gaps on ``cand``, the ``track`` output
+       held off 20% of the time and half of the tracks refitted
    * - Load
      - Twelve events of 100 candidates at the mix of a five-of-six majority (11.7 updates per candidate), one
-       event every 240 cycles
+       event every 240 cycles, one in eight six-layer tracks refitted
    * - Stress
-     - Six events of 100 candidates of 6 to 18 hits (32.9 updates per candidate), sent as fast as admitted
+     - Six events of 100 candidates of 6 to 18 hits (32.9 updates per candidate), sent as fast as admitted,
+       half of the tracks refitted
+   * - One lane
+     - Two events of 128 one-beat candidates fill the table. Tracks of lane 3 are released and all others
+       refitted, and once lane 3 alone has 16 free entries, 16 one-beat candidates are sent back to back
+
+The one-lane phase fails unless its 16 candidates are committed to lane 3 in 16 consecutive cycles. The test
+also fails if the scan is held off in the load phase, or if the last track of a load event leaves more than
+600 cycles after the event's last candidate, which is the filter's share of the 1,440-cycle output latency.
+The plusarg ``+load_refit_eighths=N`` sets how many six-layer tracks in eight are refitted at load.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 40 20 20 20
 
    * - Result
      - Load
+     - Load, no refit
      - Stress
+   * - Candidates refitted
+     - 100 of 1,200
+     - 0
+     - 312 of 600
    * - Cycles held off at ``cand``
+     - 531
      - 0
-     - 534
+     - 1,142
    * - Updates per cycle over six workers
-     - 4.14
-     - 5.11
-   * - Candidate latency, mean and maximum (cycles)
-     - 429, 617
-     - 1,074, 1,659
+     - 3.97
+     - 4.19
+     - 4.83
+   * - Candidate latency to its last track, mean and maximum (cycles)
+     - 470, 930
+     - 437, 581
+     - 1,300, 1,932
    * - Last candidate of an event to its last track, maximum (cycles)
-     - 521
-     - 1,592
-   * - Fewest free entries
-     -
-     - 0
-   * - Updates per cycle while fewer than 16 entries are free
-     -
-     - 5.83 (97%)
+     - 921
+     - 581
+     - 1,805
 
-The test fails if the scan is held off in the load phase, or if the last track of a load event leaves more
-than 600 cycles after the event's last candidate, which is the filter's share of the 1,440-cycle output
-latency. In the load phase the scheduler keeps up with one event every 240 cycles and never holds off the
-scan. Its
-workers are busy 69% of the time, with the idle time at the start and the end of the phase. The stress
-phase fills the table. While the table is nearly full the workers are busy 97% of the cycles, and the rest
-are the one-cycle track reads between bursts. The stress candidates need almost three times the updates of
-the generator mix, so their latencies are not held to the output latency requirement.
+The test fails today. All 2,479 tracks and 832 refitted tracks match the model, and the one-lane burst is
+committed in 16 consecutive cycles, but the load phase misses both of its limits once refits are made. A
+refit adds five layer steps of about 56 cycles and two decisions to a candidate, so the events of the load
+phase stay in the scheduler longer than four event periods. The cycles held off at load all fall on the
+limit of four events, never on a full table. Without refits at load the phase keeps up with one event every
+240 cycles.
 
-The formal harness (``formal/kfsched``) runs the scheduler with two lanes, two events and stub workers of
-latency three, with one or two entries per lane. Candidates have at most two hits, so no burst is longer than
-two updates, and the output is never held off. The contents of the state and hit memories and of the tracks
-are left free, because no control decision depends on them, and the workers return free chi-squares below
-four so that ties are frequent. The lane checks are bound once more with a retirement bound of 2(*L* + 10) +
-4 *E* cycles for these candidates, 30 cycles with one entry per lane and 34 with two. The properties are
-those of the checker modules, written in the one-expression form that both Verilator and SymbiYosys accept.
-The harness adds two invariants of admission: the free-entry counter of each lane equals the number of its
-free entries, and the entries not yet promised plus the candidates still to commit equal the free entries.
+In the stress phase the table is full for 1,142 cycles and the workers are busy 96% of the cycles in which
+fewer than 16 entries are free.
+
+The formal harness (``formal/kfsched``) runs the scheduler with the refit, two lanes, two events and stub
+workers of latency three, with one or two entries per lane. Candidates have at most two hits, both on one
+layer, so a candidate takes one layer step and its refit at most one, and the output is never held off. The
+contents of the state and hit memories and of the tracks are left free, because no control decision depends
+on them, and the workers return free chi-squares below four so that ties are frequent. The harness plays the
+refit stage freely within its protocol: every track gets one decision 1 to *R* cycles after it leaves, in any
+order, at most one per cycle, with a free choice of refit and drop layer, and a refitted track is always
+released.
+
+The properties are those of the checker modules, written in the one-expression form that both Verilator and
+SymbiYosys accept. The lane checks are bound once more with a retirement bound for the harness's candidates
+of 2(*L* + *n* + *R* + 17) + 12(*E* - 1) cycles, where *n* is the longest burst: each of the two fits takes
+one layer step of *L* + *n* + 7 cycles, a track read and a decision of *R* + 9 cycles and one cycle at the
+output arbiter. Because this bound is deeper than the runs reach, the harness also bounds the part before a
+refit: every entry reaches the effect of its first decision within *L* + *n* + *R* + 17 + 12(*E* - 1)
+cycles. The harness adds two invariants of admission: the free-entry counter of each lane plus a commit on
+its way to that lane equals the number of its free entries, and the entries not yet promised plus the
+candidates not yet given a lane equal the free entries.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 25 45
+   :widths: 30 30 40
 
    * - Task
-     - Depth
+     - Harness
      - Result
    * - ``one_entry`` (bounded check)
-     - 40
-     - No failure
+     - One entry per lane, *n* = 2, *R* = 2
+     - No failure in 30 steps
    * - ``two_entries`` (bounded check)
-     - 32
-     - No failure
+     - Two entries per lane, *n* = 2, *R* = 2
+     - No failure in 24 steps
+   * - ``bound`` (bounded check)
+     - One entry per lane, one hit per candidate (*n* = 1), *R* = 1
+     - No failure in 34 steps
    * - ``cover``
-     - 26
-     - A track after a filtered candidate at step 15, and an entry reused by a third candidate at step 23
+     - As ``one_entry``
+     - A refit decision at step 12, a track after a filtered candidate at step 14, an entry restarted for
+       its refit at step 15, and an entry reused by a third candidate at step 27
 
-These are bounded proofs. An induction proof was tried with the PDR engine and did not converge within 40
+These are bounded proofs, and the depths are limited by solver time, which grows by about a third with
+every step past 25 (the ``bound`` task took 21 minutes). They prove the ownership, decision and accounting
+properties for every input sequence of that length. The retirement bound with a refit is 44 cycles in the
+``bound`` task and 48 in ``one_entry``, deeper than the runs reach, so the formal runs do not prove it. The
+part before a refit is proved in both tasks: an entry committed in the first 12 cycles (6 in
+``one_entry``) reaches the effect of its first decision within 22 cycles (24). In ``two_entries`` neither
+bound is reached. The bound with a refit is checked at full size in simulation, where every entry of the
+unit test retired within *B*\ :sub:`R`.
+
+An induction proof was tried before the refit path with the PDR engine and did not converge within 40
 minutes, because the retirement bound needs invariants that tie each entry's age to its pipeline state.
-A k-induction of the ownership checks, with the two counter invariants of the harness as lemmas, fails at
-depth 14 from a state in which a result in flight names a free entry, so invariants over the result pipeline
-are still needed.
 
 Reset
 -----
 
 A reset empties the table, the staging of a partly received candidate and every pipeline. The workers must be
 reset together with the scheduler, because a result of a request issued before the reset would be taken for
-a new one. The state and hit memories are not cleared, because an entry is written before it is read.
+a new one. The refit stage must be reset with it as well, because a decision for a track from before the
+reset would name the entry of a new candidate. The state, hit and order memories are not cleared, because an
+entry is written before it is read.

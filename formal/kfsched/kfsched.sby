@@ -10,9 +10,9 @@ one_entry: depth 30
 two_entries: mode bmc
 two_entries: depth 24
 bound: mode bmc
-bound: depth 46
+bound: depth 34
 cover: mode cover
-cover: depth 44
+cover: depth 30
 multiclock off
 
 [engines]

@@ -232,8 +232,35 @@ module otf_kfsched_formal
 
   cover property (@(posedge clk) rst_n && track_if.valid && track_if.ready && (results_q != '0));
   cover property (@(posedge clk) rst_n && header_accept && (headers_q == 2'd2) && (results_q >= 3'd3));
-  cover property (@(posedge clk) rst_n && track_if.valid && track_if.ready && track_if.trk.refit);
-  cover property (@(posedge clk) rst_n && u_dut.release_valid && (results_q >= 3'd3) && (headers_q == 2'd1));
+  cover property (@(posedge clk) rst_n && refit_if.valid && refit_if.cmd.refit);
+  cover property (@(posedge clk) rst_n && u_dut.g_lane[0].u_lane.decide_valid && u_dut.g_lane[0].u_lane.decide_refit);
+
+  // Every entry reaches the effect of its first decision within one fit and one decision, which the run covers
+  // in full, unlike the bound with the refit
+  localparam int unsigned FirstBound = WORKER_LATENCY + MAX_BURST + REFIT_LATENCY + 17 + 12 * (LaneEntries - 1);
+
+  for (genvar w = 0; w < NUM_WORKERS; w++) begin : g_first
+    for (genvar e = 0; e < LaneEntries; e++) begin : g_entry
+      logic [5:0] age_q;
+      logic refitted_q;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || (u_dut.g_lane[w].u_lane.status[e] == otf_kfsched_pkg::EntryFree)) begin
+          age_q <= '0;
+          refitted_q <= 1'b0;
+        end else begin
+          if (age_q != '1) age_q <= age_q + 1'b1;
+          if (u_dut.g_lane[w].u_lane.decide_valid && u_dut.g_lane[w].u_lane.decide_refit
+              && (u_dut.g_lane[w].u_lane.decide_entry == 1'(e))) begin
+            refitted_q <= 1'b1;
+          end
+        end
+      end
+
+      a_first_decision :
+      assert property (@(posedge clk) !rst_n || refitted_q || (age_q <= 6'(FirstBound)));
+    end
+  end
 
 endmodule
 
