@@ -507,16 +507,10 @@ def check_refits(name, folder, case, decisions):
             raise SystemExit("make_case: {} has {} refits matching {}".format(name, len(found), rule))
 
 
-def expect_latency(folder, case):
-    """Ask the testbench to check the output latency of every event."""
-    limit = case.get("latency_limit")
-    if limit is None:
-        return
-    path = os.path.join(folder, "ctrl.vec")
-    lines = read_lines(path)
-    header = [line for line in lines if line.startswith("#")]
-    rest = [line for line in lines if not line.startswith("#")]
-    write_lines(path, header + ["0 LATENCY {}".format(int(limit))] + rest)
+def write_refit_counts(folder, counts):
+    """Refits of every event in the model, for the score."""
+    with open(os.path.join(folder, "refits.json"), "w") as handle:
+        json.dump({"hit_drop_refit": int(refit.build_enabled()), "events": counts}, handle)
 
 
 def write_truth(folder, geometry, events):
@@ -739,10 +733,12 @@ def main():
     print("make_case: {} events, {} hits, {} table entries".format(
         len(events), sum(len(e.hits) for e in events), len(scenario.geometry.table)))
     refit.journal = []
+    refit.event_counts = []
     expected = vec.write_case(scenario, folder)
     apply_tweaks(folder, case, injected)
     expect_build(folder)
     check_refits(name, folder, case, refit.journal)
+    write_refit_counts(folder, refit.event_counts)
     apply_checks(folder, case)
     write_truth(folder, scenario.geometry, events)
     print("make_case: {} expected words written to {}".format(len(expected), folder))
