@@ -65,6 +65,8 @@ class Chain:
         self.bin_full = 0
         self.cand_cap = 0
         self.sat_tracks = 0
+        self.refits = 0
+        self.refit_rejected = 0
         self.trailer_lost = 0
 
     def reset_datapath(self):
@@ -135,6 +137,8 @@ class Chain:
             "CAND_CAP": self.cand_cap,
             "TRAILER_LOST": self.trailer_lost,
             "SAT_TRACKS": self.sat_tracks,
+            "REFITS": self.refits,
+            "REFIT_REJECTED": self.refit_rejected,
             "BAD_HIT": c.bad_hit,
             "STALE_MARKER": c.stale_marker,
         }
@@ -170,7 +174,7 @@ class Chain:
         flags = record.flags
         if record.timing_dependent:
             # The cut hits decide these counts
-            self.uncertain.update(("BIN_FULL", "CAND_CAP", "SAT_TRACKS"))
+            self.uncertain.update(("BIN_FULL", "CAND_CAP", "SAT_TRACKS", "REFITS", "REFIT_REJECTED"))
         if array.bin_full:
             flags |= 1 << Flag.BIN_FULL
             # spec: BIN_FULL counts events, as the array pulses stat.bin_full once per event
@@ -196,6 +200,9 @@ class Chain:
                     decision.accept = retirement.accept
                     result.refits += 1
                     result.refit_fails += 1 - retirement.accept
+                    # spec: REFITS counts refit requests, REFIT_REJECTED the refitted tracks select drops
+                    self.refits += 1
+                    self.refit_rejected += 1 - retirement.accept
                 retirements.append(retirement)
                 if self.keep_results:
                     result.tracks.append(track)
