@@ -269,11 +269,16 @@ def test_hough():
                                [(0, 1, 11), (0, 2, 12), (1, 3, 13)] + [(3, i, i) for i in range(4)]
                                + [(4, i, i) for i in range(4)])
     beats = scan.beats(candidate)
-    check(len(beats) == 3, "eleven hits give a header and two hit beats")
+    check(len(beats) == 2, "eleven hits give two beats")
     last = scan.CAND_BEAT.unpack(beats[-1])
-    check(last["last"] == 1 and last["hit_valid"] == 0x07, "last beat holds three hits")
+    check(last["last"] == 1 and last["header"] == 0 and last["hit_valid"] == 0x07, "last beat holds three hits")
     header = scan.CAND_BEAT.unpack(beats[0])
-    check(header["header"] == 1 and header["hit_valid"] == 0, "header beat carries no hits")
+    check(header["header"] == 1 and header["last"] == 0 and header["hit_valid"] == 0xFF,
+          "header beat carries the first eight hits")
+    single = scan.beats(scan.Candidate(0, 1, 2, [1, 1, 1, 1, 1, 0], 0, 0, [(l, l, l) for l in range(5)]))
+    first = scan.CAND_BEAT.unpack(single[0])
+    check(len(single) == 1 and first["header"] == 1 and first["last"] == 1 and first["hit_valid"] == 0x1F,
+          "five hits give one beat")
 
 
 # Kalman worker

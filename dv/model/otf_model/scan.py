@@ -62,18 +62,18 @@ CAND_BEAT = fmt.Packed("cand_beat_t", [
 
 
 def beats(candidate):
-    """Candidate beats as packed cand_beat_t integers: header, then ceil(n/8) hit beats."""
+    """Candidate beats as packed cand_beat_t integers: ceil(n/8) beats, at least one, the first one the header."""
     hdr = cand_hdr(candidate)
-    out = [CAND_BEAT.pack(header=1, last=0, hdr=hdr)]
     hits = candidate.hits
-    count = (len(hits) + fmt.CAND_BEAT_HITS - 1) // fmt.CAND_BEAT_HITS
+    count = max(1, (len(hits) + fmt.CAND_BEAT_HITS - 1) // fmt.CAND_BEAT_HITS)
+    out = []
     for number in range(count):
-        chunk = hits[number * 8:(number + 1) * 8]
+        chunk = hits[number * fmt.CAND_BEAT_HITS:(number + 1) * fmt.CAND_BEAT_HITS]
         valid = 0
         packed = 0
         for position, (layer, idx, pos) in enumerate(chunk):
             valid |= 1 << position
             packed |= CAND_HIT.pack(layer=layer, idx=idx, pos=pos) << (CAND_HIT.width * position)
-        out.append(CAND_BEAT.pack(header=0, last=1 if number == count - 1 else 0, hdr=hdr,
-                                  hit_valid=valid, hits=packed))
+        out.append(CAND_BEAT.pack(header=1 if number == 0 else 0, last=1 if number == count - 1 else 0,
+                                  hdr=hdr, hit_valid=valid, hits=packed))
     return out
