@@ -263,19 +263,19 @@ with other jobs, so the times are wall-clock times under load, and the whole run
    * - ``kfsched`` one_entry
      - every scheduler property, one entry per lane
      - PASS
-     - bmc, 30 steps, 735 s
+     - bmc, 30 steps, 359 s
    * - ``kfsched`` two_entries
      - every scheduler property, two entries per lane
      - PASS
-     - bmc, 24 steps, 304 s
+     - bmc, 24 steps, 172 s
    * - ``kfsched`` bound
      - every scheduler property, one-hit candidates
      - PASS
-     - bmc, 34 steps, 1,246 s
+     - bmc, 34 steps, 668 s
    * - ``kfsched`` cover
      - filtered track, entry reuse, refit decision and restart
      - PASS
-     - cover, reached by step 27, 630 s
+     - cover, reached by step 27, 359 s
 
 No property is proved unbounded. ``abc pdr`` was tried on the alignment and allocation harnesses and had
 not converged after 20 minutes, so every result above is bounded.

@@ -273,6 +273,12 @@ refits decided earlier (10 cycles per entry), and takes five steps of *L* + 8 cy
 per step. Each of the two decisions adds *R* + 8 cycles from the lane's output to the entry. For 43 entries
 and *R* = 12 the bound is 6,966 cycles at a latency of 48 and 6,782 at 40.
 
+The part up to the effect of the first decision, the first fit and one decision, is bounded on its own:
+
+   *B*\ :sub:`D` = 112(*E* - 1) + 18 *L* + *R* + 567
+
+For 43 entries and *R* = 12 it is 6,147 cycles at a latency of 48 and 6,003 at 40.
+
 Lane pipeline
 -------------
 
@@ -356,7 +362,8 @@ Bound checker modules hold these properties as concurrent assertions.
      - ``otf_kfsched_lane_checks``
    * - A decision names an entry whose track has left and that has no decision in flight
      - ``otf_kfsched_lane_checks``
-   * - Every entry is released within the bound *B*, or *B*\ :sub:`R` with the refit
+   * - Every entry is released within the bound *B*, or *B*\ :sub:`R` with the refit, and reaches the effect
+       of its first decision within *B*\ :sub:`D`
      - ``otf_kfsched_lane_checks``
    * - Results return exactly ``WORKER_LATENCY`` cycles after their request, with its tag
      - ``otf_kfsched_lane_checks``
@@ -461,7 +468,9 @@ committed in 16 consecutive cycles, but the load phase misses both of its limits
 refit adds five layer steps of about 56 cycles and two decisions to a candidate, so the events of the load
 phase stay in the scheduler longer than four event periods. The cycles held off at load all fall on the
 limit of four events, never on a full table. Without refits at load the phase keeps up with one event every
-240 cycles.
+240 cycles. A run with the stub latency changed to 40 held the scan off for 114 cycles at load, with the last
+track of an event up to 832 cycles after its last candidate, and for no cycle and up to 523 cycles without
+refits.
 
 In the stress phase the table is full for 1,142 cycles and the workers are busy 96% of the cycles in which
 fewer than 16 entries are free.
@@ -479,9 +488,8 @@ The properties are those of the checker modules, written in the one-expression f
 SymbiYosys accept. The lane checks are bound once more with a retirement bound for the harness's candidates
 of 2(*L* + *n* + *R* + 17) + 12(*E* - 1) cycles, where *n* is the longest burst: each of the two fits takes
 one layer step of *L* + *n* + 7 cycles, a track read and a decision of *R* + 9 cycles and one cycle at the
-output arbiter. Because this bound is deeper than the runs reach, the harness also bounds the part before a
-refit: every entry reaches the effect of its first decision within *L* + *n* + *R* + 17 + 12(*E* - 1)
-cycles. The harness adds two invariants of admission: the free-entry counter of each lane plus a commit on
+output arbiter. Because this bound is deeper than the runs reach, the part before a refit is bound as well:
+every entry reaches the effect of its first decision within *L* + *n* + *R* + 17 + 12(*E* - 1) cycles. The harness adds two invariants of admission: the free-entry counter of each lane plus a commit on
 its way to that lane equals the number of its free entries, and the entries not yet promised plus the
 candidates not yet given a lane equal the free entries.
 
@@ -507,7 +515,7 @@ candidates not yet given a lane equal the free entries.
        its refit at step 15, and an entry reused by a third candidate at step 27
 
 These are bounded proofs, and the depths are limited by solver time, which grows by about a third with
-every step past 25 (the ``bound`` task took 21 minutes). They prove the ownership, decision and accounting
+every step past 25 (the ``bound`` task took 11 minutes). They prove the ownership, decision and accounting
 properties for every input sequence of that length. The retirement bound with a refit is 44 cycles in the
 ``bound`` task and 48 in ``one_entry``, deeper than the runs reach, so the formal runs do not prove it. The
 part before a refit is proved in both tasks: an entry committed in the first 12 cycles (6 in

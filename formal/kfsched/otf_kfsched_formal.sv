@@ -235,36 +235,9 @@ module otf_kfsched_formal
   cover property (@(posedge clk) rst_n && refit_if.valid && refit_if.cmd.refit);
   cover property (@(posedge clk) rst_n && u_dut.g_lane[0].u_lane.decide_valid && u_dut.g_lane[0].u_lane.decide_refit);
 
-  // Every entry reaches the effect of its first decision within one fit and one decision, which the run covers
-  // in full, unlike the bound with the refit
-  localparam int unsigned FirstBound = WORKER_LATENCY + MAX_BURST + REFIT_LATENCY + 17 + 12 * (LaneEntries - 1);
-
-  for (genvar w = 0; w < NUM_WORKERS; w++) begin : g_first
-    for (genvar e = 0; e < LaneEntries; e++) begin : g_entry
-      logic [5:0] age_q;
-      logic refitted_q;
-
-      always_ff @(posedge clk) begin
-        if (!rst_n || (u_dut.g_lane[w].u_lane.status[e] == otf_kfsched_pkg::EntryFree)) begin
-          age_q <= '0;
-          refitted_q <= 1'b0;
-        end else begin
-          if (age_q != '1) age_q <= age_q + 1'b1;
-          if (u_dut.g_lane[w].u_lane.decide_valid && u_dut.g_lane[w].u_lane.decide_refit
-              && (u_dut.g_lane[w].u_lane.decide_entry == 1'(e))) begin
-            refitted_q <= 1'b1;
-          end
-        end
-      end
-
-      a_first_decision :
-      assert property (@(posedge clk) !rst_n || refitted_q || (age_q <= 6'(FirstBound)));
-    end
-  end
-
 endmodule
 
-// Tighter retirement bound for the harness's candidates. The first fit and the refit each take one layer step of
+// Tighter bounds for the harness's candidates. The first fit and the refit each take one layer step of
 // L + n + 7 cycles, a track read and a decision (R + 9 cycles) and one cycle at the output arbiter. A second
 // entry in the lane adds its own burst, track reads and refit burst ahead of each.
 bind otf_kfsched_lane otf_kfsched_lane_checks #(
@@ -274,7 +247,8 @@ bind otf_kfsched_lane otf_kfsched_lane_checks #(
     .FLIGHT_W      (FlightAddrW),
     .HIT_DROP_REFIT(HIT_DROP_REFIT),
     .REFIT_LATENCY (REFIT_LATENCY),
-    .RETIRE_BOUND  (2 * (WORKER_LATENCY + MAX_BURST + REFIT_LATENCY + 17) + 12 * (ENTRIES - 1))
+    .RETIRE_BOUND  (2 * (WORKER_LATENCY + MAX_BURST + REFIT_LATENCY + 17) + 12 * (ENTRIES - 1)),
+    .DECISION_BOUND(WORKER_LATENCY + MAX_BURST + REFIT_LATENCY + 17 + 12 * (ENTRIES - 1))
 ) u_formal_checks (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -289,6 +263,7 @@ bind otf_kfsched_lane otf_kfsched_lane_checks #(
     .cmd_entry     (cmd_entry),
     .decide_valid  (decide_valid),
     .decide_entry  (decide_entry),
+    .decide_refit  (decide_refit),
     .op_valid      (op_valid_q),
     .op_retire     (op_retire_q),
     .op_entry      (op_entry_q),

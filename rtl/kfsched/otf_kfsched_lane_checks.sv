@@ -10,11 +10,8 @@ module otf_kfsched_lane_checks
     parameter int unsigned FLIGHT_W = 7,
     parameter bit HIT_DROP_REFIT = 1'b1,
     parameter int unsigned REFIT_LATENCY = 12,
-    parameter int unsigned RETIRE_BOUND = HIT_DROP_REFIT ? refit_bound(
-        ENTRIES, WORKER_LATENCY, REFIT_LATENCY
-    ) : fit_bound(
-        ENTRIES, WORKER_LATENCY
-    )
+    parameter int unsigned RETIRE_BOUND = retire_bound(HIT_DROP_REFIT, ENTRIES, WORKER_LATENCY, REFIT_LATENCY),
+    parameter int unsigned DECISION_BOUND = first_bound(HIT_DROP_REFIT, ENTRIES, WORKER_LATENCY, REFIT_LATENCY)
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,6 +27,7 @@ module otf_kfsched_lane_checks
     input logic        [ENTRY_W-1:0] cmd_entry,
     input logic                      decide_valid,
     input logic        [ENTRY_W-1:0] decide_entry,
+    input logic                      decide_refit,
 
     input logic               op_valid,
     input logic               op_retire,
@@ -58,15 +56,19 @@ module otf_kfsched_lane_checks
   logic commit_valid_q;
   logic [ENTRY_W-1:0] commit_entry_q;
   logic [ENTRIES-1:0] decision_q;
+  logic [ENTRIES-1:0] refitted_q;
 
-  // Decisions between their arrival and their effect on the entry
+  // Decisions between their arrival and their effect on the entry, and entries restarted for a refit
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       decision_q <= '0;
+      refitted_q <= '0;
     end else begin
       for (int unsigned e = 0; e < ENTRIES; e++) begin
         if (cmd_valid && (cmd_entry == ENTRY_W'(e))) decision_q[e] <= 1'b1;
         else if (decide_valid && (decide_entry == ENTRY_W'(e))) decision_q[e] <= 1'b0;
+        if (status[e] == EntryFree) refitted_q[e] <= 1'b0;
+        else if (decide_valid && decide_refit && (decide_entry == ENTRY_W'(e))) refitted_q[e] <= 1'b1;
       end
     end
   end
@@ -133,8 +135,13 @@ module otf_kfsched_lane_checks
   else $error("kfsched lane: entry %0d committed and released in one cycle", first_free);
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
+    a_retire :
     assert property (@(posedge clk) !rst_n || (age_q[e] <= AgeW'(RETIRE_BOUND)))
     else $error("kfsched lane: entry %0d held past %0d cycles", e, RETIRE_BOUND);
+
+    a_decision :
+    assert property (@(posedge clk) !rst_n || refitted_q[e] || (age_q[e] <= AgeW'(DECISION_BOUND)))
+    else $error("kfsched lane: entry %0d held past %0d cycles before a refit", e, DECISION_BOUND);
   end
 
   // Results return after the worker latency with their tag
@@ -178,6 +185,7 @@ bind otf_kfsched_lane otf_kfsched_lane_checks #(
     .cmd_entry     (cmd_entry),
     .decide_valid  (decide_valid),
     .decide_entry  (decide_entry),
+    .decide_refit  (decide_refit),
     .op_valid      (op_valid_q),
     .op_retire     (op_retire_q),
     .op_entry      (op_entry_q),

@@ -75,19 +75,32 @@ package otf_kfsched_pkg;
     return (entries - 1) * (NumLayers * MaxBurst + 1) + NumLayers * (2 * MaxBurst + entries + latency + 8) + 8;
   endfunction
 
-  // Cycles from a commit to the release of the entry, with a refit
-  function automatic int unsigned refit_bound(int unsigned entries, int unsigned latency, int unsigned refit_latency);
+  // Cycles from a commit to the effect of the first refit decision
+  function automatic int unsigned decision_bound(int unsigned entries, int unsigned latency,
+                                                 int unsigned refit_latency);
     int unsigned step;
     int unsigned later;
-    int unsigned first;
-    int unsigned again;
-    step = latency + MaxBurst + 7;
+    step  = latency + MaxBurst + 7;
     later = NumLayers * step + NumLayers + 8;
-    first = NumLayers * step + 2 * later + (entries - 1) * (NumLayers * MaxBurst + 3 * NumLayers - 2)
-        + NumLayers * MaxBurst + 2 * NumLayers + 9;
-    again = (NumLayers - 1) * (latency + 8) + 2 * (NumLayers - 1) * (entries - 1) + (NumLayers - 1) * MaxBurst
-        + 2 * (NumLayers - 1) + 9;
-    return first + again + 2 * (refit_latency + 8);
+    return NumLayers * step + 2 * later + (entries - 1) * (NumLayers * MaxBurst + 3 * NumLayers - 2)
+        + NumLayers * MaxBurst + 2 * NumLayers + 9 + refit_latency + 8;
+  endfunction
+
+  // Cycles from a commit to the release of the entry, with a refit
+  function automatic int unsigned refit_bound(int unsigned entries, int unsigned latency, int unsigned refit_latency);
+    return decision_bound(entries, latency, refit_latency) + (NumLayers - 1) * (latency + 8) +
+        2 * (NumLayers - 1) * (entries - 1) + (NumLayers - 1) * MaxBurst + 2 * (NumLayers - 1) + 9 + refit_latency + 8;
+  endfunction
+
+  // Retirement bound of the lane checker, and its part up to the effect of the first decision
+  function automatic int unsigned retire_bound(bit refit, int unsigned entries, int unsigned latency,
+                                               int unsigned refit_latency);
+    return refit ? refit_bound(entries, latency, refit_latency) : fit_bound(entries, latency);
+  endfunction
+
+  function automatic int unsigned first_bound(bit refit, int unsigned entries, int unsigned latency,
+                                              int unsigned refit_latency);
+    return refit ? decision_bound(entries, latency, refit_latency) : fit_bound(entries, latency);
   endfunction
 
   // Entries of lane w when entries are split as evenly as possible
