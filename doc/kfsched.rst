@@ -485,13 +485,14 @@ order, at most one per cycle, with a free choice of refit and drop layer, and a 
 released.
 
 The properties are those of the checker modules, written in the one-expression form that both Verilator and
-SymbiYosys accept. The lane checks are bound once more with a retirement bound for the harness's candidates
-of 2(*L* + *n* + *R* + 17) + 12(*E* - 1) cycles, where *n* is the longest burst: each of the two fits takes
-one layer step of *L* + *n* + 7 cycles, a track read and a decision of *R* + 9 cycles and one cycle at the
-output arbiter. Because this bound is deeper than the runs reach, the part before a refit is bound as well:
-every entry reaches the effect of its first decision within *L* + *n* + *R* + 17 + 12(*E* - 1) cycles. The harness adds two invariants of admission: the free-entry counter of each lane plus a commit on
-its way to that lane equals the number of its free entries, and the entries not yet promised plus the
-candidates not yet given a lane equal the free entries.
+SymbiYosys accept. The lane checks are bound once more with a retirement bound for the harness's candidates of
+2(*L* + *n* + *R* + 17) + 12(*E* - 1) cycles, where *n* is the longest burst: each of the two fits takes one
+layer step of *L* + *n* + 7 cycles, a track read and a decision of *R* + 9 cycles and one cycle at the output
+arbiter. Because this bound is deeper than the runs reach, the part before a refit is bound as well: every
+entry reaches the effect of its first decision within *L* + *n* + *R* + 17 + 12(*E* - 1) cycles. The harness
+adds two invariants of admission: the free-entry counter of each lane plus a commit on its way to that lane
+equals the number of its free entries, and the entries not yet promised plus the candidates not yet given a
+lane equal the free entries.
 
 .. list-table::
    :header-rows: 1
