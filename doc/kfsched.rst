@@ -169,7 +169,7 @@ Refit
 
 A decision with ``refit`` = 1 and ``drop_layer`` = *D* refits the candidate. The refit starts again from the
 seed of the first fit and runs one update per layer, in the layer order of the first fit with layer *D* left
-out. The update of layer *L* takes the hit that the best record of the first fit chose on layer *L*. The
+out. The update of layer *l* takes the hit that the best record of the first fit chose on layer *l*. The
 refitted track has the fields of the table above with these changes:
 
 * ``state`` is the state after the last update of the refit;
