@@ -61,8 +61,12 @@ unit-%:
 	@$(VERILATOR) $(VFLAGS) -f rtl/common/common.f $(foreach f,$(wildcard rtl/$*/$*.f),-f $(f)) \
 		-f dv/unit/$*/tb.f --top-module tb_$* -Mdir $(BUILD)/unit-$*/obj > $(BUILD)/unit-$*/build.log 2>&1 \
 		|| { tail -40 $(BUILD)/unit-$*/build.log; exit 1; }
-	@cd $(BUILD)/unit-$* && ./obj/Vtb_$* +verilator+rand+reset+2 +verilator+seed+1 | tee run.log
+	@cd $(BUILD)/unit-$* && ./obj/Vtb_$* +verilator+rand+reset+2 +verilator+seed+1 $(UNIT_ARGS) | tee run.log
 	@grep -q "^TEST PASSED" $(BUILD)/unit-$*/run.log
+
+# Scheduler load phase with one in eight six-layer tracks refitted, twice the share of make test
+unit-kfsched-refitload:
+	@$(MAKE) --no-print-directory unit-kfsched BUILD=$(BUILD)/refitload UNIT_ARGS=+load_refit_per64=8
 
 unit-tests:
 	@bash scripts/run_tests.sh units

@@ -47,7 +47,7 @@ Parameters and ports
      - 1
      - Entries wait for a decision on ``refit`` and can be refitted. With 0 the ``refit`` port is unused
    * - ``REFIT_LATENCY``
-     - 12
+     - 34
      - Longest time in cycles from a track leaving on ``track`` to its decision on ``refit`` while select
        takes every track, used only by the retirement bound of the checker
 
@@ -258,7 +258,7 @@ Without the refit, a candidate's entry is freed within *B* cycles of its commit:
 
 The first term covers the bursts of every candidate admitted earlier, which are served first, and the
 second covers six layer steps of the candidate itself, each waiting for one burst in progress and one track
-read per held entry. For 43 entries the bound is 4,868 cycles at a latency of 48 and 4,820 at 40.
+read per held entry. For 43 entries and the worker latency of 42 the bound is 4,832 cycles.
 
 With the refit, an entry is released within *B*\ :sub:`R` cycles of its commit, a refit included:
 
@@ -270,14 +270,14 @@ more refit bursts than the first-fit bursts it issued while this candidate waite
 limits them to 6(*L* + 23) + 14, counted once for the bursts and once for the track reads between them. Six
 layer steps of its own and one burst in progress per step complete the first fit. The refit waits only for
 refits decided earlier (10 cycles per entry), and takes five steps of *L* + 8 cycles and a burst in progress
-per step. Each of the two decisions adds *R* + 8 cycles from the lane's output to the entry. For 43 entries
-and *R* = 12 the bound is 6,966 cycles at a latency of 48 and 6,782 at 40.
+per step. Each of the two decisions adds *R* + 8 cycles from the lane's output to the entry. For 43 entries,
+*L* = 42 and the refit stage's *R* = 34 the bound is 6,872 cycles.
 
 The part up to the effect of the first decision, the first fit and one decision, is bounded on its own:
 
    *B*\ :sub:`D` = 112(*E* - 1) + 18 *L* + *R* + 567
 
-For 43 entries and *R* = 12 it is 6,147 cycles at a latency of 48 and 6,003 at 40.
+For 43 entries, *L* = 42 and *R* = 34 it is 6,061 cycles.
 
 Lane pipeline
 -------------

@@ -13,7 +13,7 @@ module otf_kfsched
     parameter int unsigned NUM_ROWS = 64,
     parameter bit FIT_D0 = 1'b0,
     parameter bit HIT_DROP_REFIT = 1'b1,
-    parameter int unsigned REFIT_LATENCY = 12
+    parameter int unsigned REFIT_LATENCY = 34
 ) (
     input logic clk,
     input logic rst_n,

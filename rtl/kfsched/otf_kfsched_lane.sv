@@ -14,7 +14,7 @@ module otf_kfsched_lane
     parameter bit HIT_DROP_REFIT = 1'b1,
     // Used by the bound checker only
     /* verilator lint_off UNUSEDPARAM */
-    parameter int unsigned REFIT_LATENCY = 12,
+    parameter int unsigned REFIT_LATENCY = 34,
     /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned LANE_ID = 0
 ) (

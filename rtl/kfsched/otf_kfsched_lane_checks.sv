@@ -9,7 +9,7 @@ module otf_kfsched_lane_checks
     parameter int unsigned WORKER_LATENCY = 40,
     parameter int unsigned FLIGHT_W = 7,
     parameter bit HIT_DROP_REFIT = 1'b1,
-    parameter int unsigned REFIT_LATENCY = 12,
+    parameter int unsigned REFIT_LATENCY = 34,
     parameter int unsigned RETIRE_BOUND = retire_bound(HIT_DROP_REFIT, ENTRIES, WORKER_LATENCY, REFIT_LATENCY),
     parameter int unsigned DECISION_BOUND = first_bound(HIT_DROP_REFIT, ENTRIES, WORKER_LATENCY, REFIT_LATENCY)
 ) (

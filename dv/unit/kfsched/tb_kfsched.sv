@@ -351,7 +351,7 @@ module tb_kfsched;
   } decision_t;
 
   decision_t decisions[$];
-  int unsigned load_refit_eighths = 1;
+  int unsigned load_refit_per64 = 4;
 
   function automatic logic [31:0] refit_hash(track_t trk);
     logic [31:0] x;
@@ -380,13 +380,13 @@ module tb_kfsched;
     return drop;
   endfunction
 
-  // Refit half of the tracks, an eighth of the six-layer tracks at load, and every track but those of one lane
+  // Refit half of the tracks, a share of the six-layer tracks at load, and every track but those of one lane
   // in the one-lane phase
   function automatic bit stub_refit(track_t trk, int unsigned phase);
     logic [31:0] x;
     x = refit_hash(trk);
     if (phase == PhaseLane) return trk.lane != WorkerIdW'(OnlyLane);
-    if (phase == PhaseLoad) return (trk.layer_mask == '1) && (((x >> 4) & 32'h7) < load_refit_eighths);
+    if (phase == PhaseLoad) return (trk.layer_mask == '1) && (((x >> 4) & 32'h3F) < load_refit_per64);
     return ((x >> 4) & 32'h1) == 1;
   endfunction
 
@@ -562,8 +562,8 @@ module tb_kfsched;
     longint unsigned stress_updates;
     bit load_failed;
     load_failed = 1'b0;
-    if (!$value$plusargs("load_refit_eighths=%d", load_refit_eighths)) load_refit_eighths = 1;
-    $display("tb_kfsched: %0d in 8 six-layer tracks refitted at load", load_refit_eighths);
+    if (!$value$plusargs("load_refit_per64=%d", load_refit_per64)) load_refit_per64 = 4;
+    $display("tb_kfsched: %0d in 64 six-layer tracks refitted at load", load_refit_per64);
     clear_stats();
     read_vectors();
     repeat (4) @(negedge clk);
