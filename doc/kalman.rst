@@ -8,12 +8,13 @@ an r-phi and an r-z part. Two small companions use the same formats: ``otf_kf_se
 a candidate from its Hough bin, and ``otf_kf_export`` converts a final state to the fields of the track word.
 
 The state describes the helix at the reference radius rT (REF_RADIUS, 650 mm by default). Its parameters are
-q/pT, phiT (the azimuth at rT), cot(theta) and zT (z at rT). A fifth parameter, d0, is reserved for the
-five-parameter fit. With ``FIT_D0`` = 0 every d0 element of the state is zero on every output, and the update
-loops run over four parameters. The measurement of a hit is its (phi, z) at the hit's radius r.
+q/pT, phiT (the azimuth at rT), cot(theta), zT (z at rT) and the transverse impact parameter d0. The default
+build (``FIT_D0`` = 1) fits all five. With ``FIT_D0`` = 0 the fit has four parameters, every d0 element of the
+state is zero on every output, and the d0 field of the track word reads zero. The measurement of a hit is its
+(phi, z) at the hit's radius r.
 
 Every step below is integer arithmetic on two's complement numbers. You can write a bit-exact model from this
-page alone. The only table is the reciprocal ROM, whose contents are given as a formula.
+page alone. The two tables, the reciprocal ROM and the polar-angle factors, are given as formulas.
 
 Arithmetic conventions
 ----------------------
@@ -69,6 +70,9 @@ from them are fixed in the design:
    * - ``PIC``
      - 205887
      - round(pi x 2^16), BA to radians in the export
+   * - ``KI``
+     - 83443
+     - round(2^20 / (2 pi) / 2), one radian in BA, halved
 
 Formats
 -------
@@ -111,13 +115,14 @@ bits of headroom. For a covariance element (i, j) the LSB is 2^(c_i + c_j).
      - -5
      - +-4096 mm
    * - 4
-     - d0 (reserved)
+     - d0
      - s27
      - 2^-18 mm
      - -14
      - +-256 mm
 
-The covariance elements are s27, so the diagonal ranges are 2^-10 (c/GeV)^2, 2^20 BA^2, 1 and 2^16 mm^2.
+The covariance elements are s27, so the diagonal ranges are 2^-10 (c/GeV)^2, 2^20 BA^2, 1, 2^16 mm^2 and
+2^-2 mm^2.
 A Kalman update never increases a variance, so these ranges hold when the seed diagonal is at most a quarter
 of them, which is the case for the defaults of SEED_COV. The chi-squares ``chi2_rphi`` and ``chi2_rz`` are
 u16 with LSB 2^-6, so they saturate at 1023.98.
@@ -156,6 +161,12 @@ The intermediate quantities have these formats. The measurement units carry the 
    * - ``L`` = d z / d cot(theta)
      - s18
      - 2^-6 mm
+   * - ``W`` = d phi / d d0
+     - s18
+     - 2^-6 BA per mm
+   * - ``A``, ``At`` (one radian over r, rT)
+     - s18
+     - 2^-6 BA per mm
    * - ``U[i][0]``, ``U[i][1]`` (P H')
      - s27
      - 2^(c_i - 1), 2^(c_i - 3)
@@ -163,7 +174,7 @@ The intermediate quantities have these formats. The measurement units carry the 
      - s34
      - 2^-6 BA^2, 2^-8 BA mm, 2^-10 mm^2
    * - ``V0``, ``V1``
-     - u17
+     - u20
      - 2^-1 BA^2, 2^-10 mm^2
 
 Registers
@@ -189,10 +200,11 @@ The Kalman registers belong to the banked configuration, and each update uses th
      - Variance of the hit z on layer *l*, LSB 2^-10 mm^2
    * - MS_RPHI[l][b]
      - u16
-     - Multiple-scattering variance of the hit phi on layer *l* in \|q/pT\| bucket *b*, LSB 2^-1 BA^2
+     - Multiple-scattering variance of the hit phi on layer *l* in \|q/pT\| bucket *b* at eta = 0,
+       LSB 2^-1 BA^2
    * - MS_Z[l][b]
      - u16
-     - Multiple-scattering variance of the hit z, LSB 2^-10 mm^2
+     - Multiple-scattering variance of the hit z at eta = 0, LSB 2^-10 mm^2
 
 Defaults
 ~~~~~~~~
@@ -241,7 +253,8 @@ layer *l*, for a track at eta = 0 with \|q/pT\| at the centre of bucket *b*, q =
 
    var_z(l) = sum over i < l of (theta_i (R_l - R_i))^2 (mm^2), stored as min(65535, round(1024 var_z))
 
-Layer 0 has no material inside it, so its tables are zero.
+Layer 0 has no material inside it, so its tables are zero. The worker scales both tables by fixed factors of
+the polar angle, given below, so the registers hold the values at eta = 0.
 
 .. list-table:: MS_RPHI[l][b], b = 0 to 15
    :header-rows: 1
@@ -287,18 +300,43 @@ One update
 In this section ``p[i]`` is the parent parameter *i*, ``P(i, j)`` the parent covariance element (i, j) read
 from the packed upper triangle for i <= j and by symmetry otherwise, and ``r``, ``phi``, ``z`` the hit.
 ``rt`` is REF_RADIUS, ``l`` the request's layer (values 6 and 7 select layer 5) and ``NP`` the number of
-fitted parameters (4). Every flagged clamp sets the child's ``sat``, which is also set when the parent's is.
+fitted parameters (5 with ``FIT_D0`` = 1, 4 with ``FIT_D0`` = 0). With NP = 4 the worker reads ``p[4]`` and
+every ``P(i, 4)`` as zero, whatever the request holds. Every flagged clamp sets the child's ``sat``, which is
+also set when the parent's is.
 
 Measurement variance
 ~~~~~~~~~~~~~~~~~~~~
 
-The bucket is taken from the parent's \|q/pT\|, with buckets of 1/32 c/GeV:
+The q/pT bucket is taken from the parent's \|q/pT\| with buckets of 1/32 c/GeV, and the polar-angle bucket
+from the parent's \|cot(theta)\| with buckets of 1/8:
 
-   b = min(15, \|p[0]\| >> 20)
+   b = min(15, \|p[0]\| >> 20), bc = min(15, \|p[2]\| >> 20)
 
-   V0 = HIT_VAR_RPHI[l] + MS_RPHI[l][b]
+   V0 = min(2^20 - 1, HIT_VAR_RPHI[l] + rshr(MS_RPHI[l][b] * FR[bc], 8))
 
-   V1 = HIT_VAR_Z[l] + MS_Z[l][b]
+   V1 = min(2^20 - 1, HIT_VAR_Z[l] + rshr(MS_Z[l][b] * FZ[bc], 8))
+
+The two clamps do not set the flag. FR and FZ are u12 factors with LSB 2^-8. A track at polar angle theta
+crosses 1/sin(theta) times the material, and its momentum is pT/sin(theta). The azimuthal kick then grows as
+1/sin(theta) in variance and the z displacement as 1/sin(theta)^3, each times the change of the logarithmic
+term of the scattering formula. With c = (bc + 0.5) / 8, s = 1 / sqrt(1 + c^2) and
+lg = (1 + 0.038 ln(0.015 / s)) / (1 + 0.038 ln 0.015):
+
+   FR[bc] = round(256 lg^2 / s), FZ[bc] = round(256 lg^2 / s^3)
+
+.. list-table:: Polar-angle factors, bc = 0 to 15
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Table
+     - Values
+   * - FR
+     - 257 261 269 282 297 316 337 361 386 413 442 471 502 533 565 598
+   * - FZ
+     - 258 270 296 336 391 466 560 678 823 996 1203 1445 1727 2052 2423 2844
+
+The first z update of a candidate sees the seed's cot(theta) of zero, so it takes bucket 0. The script
+``scripts/gen_kf_tables.py`` writes both factor tables and the reciprocal ROM below from these formulas.
 
 Prediction and Jacobian
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -306,9 +344,14 @@ Prediction and Jacobian
 The predicted phi and z use the helix to fifth order in x = k r q/pT, through the series
 asin(x) = x (1 + x^2/6 + 3 x^4/40) and its derivative 1 + x^2/2 + 3 x^4/8. The model error of the series is
 below 1 um at 1,080 mm for 3 GeV. With L the arc length difference between r and rT and D its derivative with
-respect to k q/pT, the prediction is phi = phiT - k L q/pT and z = zT + L cot(theta), and the Jacobian has
-d phi / d q/pT = -k D, d phi / d phiT = 1, d z / d cot(theta) = L and d z / d zT = 1. The small dependence of z
-on q/pT through L is left out of the Jacobian.
+respect to k q/pT, the prediction is phi = phiT - k L q/pT + W d0 and z = zT + L cot(theta), and the Jacobian
+has d phi / d q/pT = -k D, d phi / d phiT = 1, d phi / d d0 = W, d z / d cot(theta) = L and d z / d zT = 1.
+The small dependences of z on q/pT through L and of W on q/pT are left out of the Jacobian.
+
+The d0 term is first order in d0 and carries the same series. A circle with impact parameter d0 reaches
+radius r at the azimuth phi0 - asin(x) + (d0 / r) (1 - 3 x^2/2 - 5 x^4/8), so
+W = (1 - 3 x^2/2 - 5 x^4/8) / r - (1 - 3 xt^2/2 - 5 xt^4/8) / rT, in BA per mm. A positive d0 places the
+point of closest approach to the left of the track direction phi0.
 
 1. ``qh = p[0] >> 9``, ``dr = r - rt``
 
@@ -333,28 +376,44 @@ on q/pT through L is left out of the Jacobian.
 
 9. ``M = sat(rshr((p[0] * dr) * 2^5 + p[0] * corr, 21), 27)`` (flag), q/pT times L with LSB 2^-14 mm c/GeV
 
-10. ``rp = sat(phi * 2^9 - p[1] + rshr(M * KBA, 15), 27)`` (flag)
+10. ``rp = sat(phi * 2^9 - p[1] + rshr(M * KBA, 15) - rshr(p[4] * W, 15), 27)`` (flag)
 
 11. ``rz = sat(z * 2^8 - p[3] - rshr(p[2] * L, 15), 27)`` (flag)
+
+The lever W of step 10 comes from the reciprocal of each radius, taken from the reciprocal ROM without a
+Newton step. For a radius v (r or rt), with ``nv = bitlen(v)``:
+
+12. ``mv = v * 2^(26 - nv)``, so that 2^25 <= ``mv`` < 2^26, and ``yv`` is the interpolated seed of ``mv``
+    (inverse step 6 below)
+
+13. ``A = sat(rshr(yv * KI, 3 + nv), 18)`` (flag when NP = 5), the value for v = r, and ``At`` for v = rt.
+    A radius of zero gives 0 without a flag.
+
+14. ``m = rshr(12 x2 + 5 x4, 3)``, ``mt = rshr(12 xt2 + 5 xt4, 3)``
+
+15. ``W = sat(rshr(A * (2^17 - m) - At * (2^17 - mt), 17), 18)`` (flag when NP = 5)
+
+``A`` is one radian in BA over the radius, 2^20 / (2 pi v) per mm. Radii below 81.5 mm saturate it.
 
 Innovation covariance
 ~~~~~~~~~~~~~~~~~~~~~
 
 For every parameter i < NP:
 
-   ``U[i][0] = sat(rshr(H0 * P(i, 0) + P(i, 1) * 2^14, 16), 27)`` (flag)
+   ``U[i][0] = sat(rshr(8 H0 * P(i, 0) + P(i, 1) * 2^17 + W * P(i, 4), 19), 27)`` (flag)
 
    ``U[i][1] = sat(rshr(L * P(i, 2) + P(i, 3) * 2^14, 16), 27)`` (flag)
 
 Then
 
-   ``S00 = rshr(H0 * U[0][0] + U[1][0] * 2^14 + V0 * 2^17, 12)``
+   ``S00 = rshr(8 H0 * U[0][0] + U[1][0] * 2^17 + W * U[4][0] + V0 * 2^20, 15)``
 
-   ``S01 = rshr(H0 * U[0][1] + U[1][1] * 2^14, 12)``
+   ``S01 = rshr(8 H0 * U[0][1] + U[1][1] * 2^17 + W * U[4][1], 15)``
 
    ``S11 = rshr(L * U[2][1] + U[3][1] * 2^14 + V1 * 2^12, 12)``
 
-If ``S00`` < 1 it becomes 1 (flag), and the same holds for ``S11``.
+With NP = 4 the terms in W are zero, because ``P(i, 4)`` reads as zero and ``U[4]`` does not exist. If
+``S00`` < 1 it becomes 1 (flag), and the same holds for ``S11``.
 
 Inverse
 ~~~~~~~
@@ -370,27 +429,31 @@ reciprocal of that determinant, and the scale is carried in the exponents h0, h1
 
 4. ``n = bitlen(det)``, ``md = shf(det, n - 26)``, so that 2^25 <= ``md`` < 2^26
 
-5. ``idx = (md >> 18) & 127``, and ``y0``, ``q0`` are entry ``idx`` of the reciprocal ROM
+5. ``idx = (md >> 18) & 127``, ``fr = (md >> 7) & 2047``, and ``Y``, ``DY`` are entry ``idx`` of the
+   reciprocal ROM
 
-6. ``y1 = 2 * y0 - rshr((md >> 8) * q0, 16)``
+6. ``y = Y - rshr(DY * fr, 11)``, the interpolated seed, about 2^41 / ``md``
 
-7. ``t = rshr(2^44 - md * y1, 17)``, ``y2 = min(rshr(y1 * t, 18), 2^26 - 1)``
+7. ``em = rshr(2^41 - md * y, 9)``, the scaled error of the seed (between -2^17 and 2^17)
 
-8. ``s00 = rshr(b * y2, 26)``, ``s11 = rshr(a * y2, 26)``, ``s01 = rshr(-(c * y2), 26)``, and s10 = s01
+8. ``ya = rshr(a * y, 16)``, ``yb = rshr(b * y, 16)``, ``yc = rshr(-(c * y), 16)``
 
-Step 6 is the Newton step that the table seeds. Step 7 is a second Newton step at full width, because the
-first z update of a candidate starts from a prior about 2^18 times wider than the hit, and the covariance
-update must then hold about 22 significant bits to keep the r-z block positive definite.
+9. ``s00 = sat(yb + rshr(yb * em, 32), 27)``, ``s11 = sat(ya + rshr(ya * em, 32), 27)`` and
+   ``s01 = sat(yc + rshr(yc * em, 32), 27)`` (flag), and s10 = s01
 
-The reciprocal ROM has 128 entries. With Q = 2^17 + 2^10 idx + 2^9 (the centre of the mantissa interval):
+Steps 7 to 9 are one Newton step, applied to the adjugate rather than to the reciprocal so that it adds only
+one multiply to the chain. The seed of step 6 is within 2^-15 of 2^41 / ``md``, so after the step the inverse
+is exact to about 2^-30 before the rounding of step 8. s00 approximates ``b`` 2^25 / ``md``.
 
-   y0 = floor((2^36 + Q) / (2 Q))
+The reciprocal ROM has 128 entries, each the value at the start of its interval and the drop across it. With
+Q = 2^25 + 2^18 idx + 2^6 and Q' = Q + 2^18:
 
-   q0 = (y0 * y0 + 2^18) >> 19
+   Y = floor((2^42 + Q) / (2 Q)), the value round(2^41 / Q)
 
-so y0 is round(2^35 / Q), between 2^17 and 2^18, and q0 is y0^2 / 2^19 rounded. Entry 0 is
-y0 = 261124, q0 = 130054, and entry 127 is y0 = 131329, q0 = 32897. The script ``scripts/gen_kf_recip.py``
-writes the ROM from these formulas.
+   DY = Y - floor((2^42 + Q') / (2 Q'))
+
+Entry 0 is Y = 65536, DY = 508, and entry 127 is Y = 32896, DY = 128. Over every ``md`` the seed error
+2^41 - ``md`` ``y`` lies between -66,793,096 and 66,716,672.
 
 Gain
 ~~~~
@@ -427,7 +490,7 @@ With the residual vector (``rp``, ``rz``) as res[0], res[1] and the constants
    * - 3 (zT)
      - -2
      - 1
-   * - 4 (d0, reserved)
+   * - 4 (d0)
      - 3
      - 6
 
@@ -473,8 +536,8 @@ Saturation flag
 ~~~~~~~~~~~~~~~
 
 The child's ``sat`` is the parent's ``sat`` ORed with every clamp marked *flag* above: x and xt, corr, L, D,
-H0, M, rp, rz, any U, S00 or S11 below 1, c, det below 1, any state or covariance term t_k or u_k, any
-parameter, any covariance element, and a variance below 1.
+H0, M, rp, rz, A, At and W (only when NP = 5), any U, S00 or S11 below 1, c, det below 1, s00, s01 or s11,
+any state or covariance term t_k or u_k, any parameter, any covariance element, and a variance below 1.
 
 Seed
 ----
@@ -495,9 +558,11 @@ The covariance diagonal is SEED_COV[p] for p < NP and every other element is zer
 Export
 ------
 
-``otf_kf_export`` evaluates the helix at r = 0 with the prediction steps 1 to 11 above, using a hit with
+``otf_kf_export`` evaluates the helix at r = 0 with the prediction steps 1 to 15 above, using a hit with
 r = 0, phi = 0 and z = 0 and the state's own REF_RADIUS. Then ``phi0f = -rp`` (LSB 2^-9 BA) and
-``z0f = -rz`` (LSB 2^-14 mm), both as 28-bit values, and the track word fields are:
+``z0f = -rz`` (LSB 2^-14 mm), both as 28-bit values. Because A is zero for r = 0, phi0f is the direction of
+the track at its point of closest approach, phiT + asin(xt) - d0 (1 - 3 xt^2/2 - 5 xt^4/8) / rT. The track
+word fields are:
 
 .. list-table::
    :header-rows: 1
@@ -519,7 +584,7 @@ r = 0, phi = 0 and z = 0 and the state's own REF_RADIUS. Then ``phi0f = -rp`` (L
      - ``sat(rshr(z0f, 8), 16)`` (flag)
      - s16, 2^-6 mm
    * - ``d0``
-     - 0 (the d0 fit is not built)
+     - ``sat(rshr(p[4], 8), 16)`` (flag), 0 with ``FIT_D0`` = 0
      - s16, 2^-10 mm
    * - ``chi2_rphi``, ``chi2_rz``
      - ``min(chi2, 16383)`` (no flag)
@@ -651,9 +716,9 @@ Float reference
 ---------------
 
 Accuracy is measured against the same filter in float64: the prediction and Jacobian of the series above
-with exact real arithmetic, V0 / 2 BA^2 and V1 / 1024 mm^2 from the same registers, S = H P H' + V, the
-inverse of S, K = P H' S^-1, x' = x + K r, P' = P - K H P and the chi-square split as above. Seed and hits
-are the same as for the integer filter.
+with exact real arithmetic (W included when d0 is fitted), V0 / 2 BA^2 and V1 / 1024 mm^2 from the same
+registers, buckets and factor tables, S = H P H' + V, the inverse of S, K = P H' S^-1, x' = x + K r,
+P' = P - K H P and the chi-square split as above. Seed and hits are the same as for the integer filter.
 
 Checks
 ------
