@@ -436,7 +436,7 @@ reciprocal of that determinant, and the scale is carried in the exponents h0, h1
 
 7. ``em = rshr(2^41 - md * y, 9)``, the scaled error of the seed (between -2^17 and 2^17)
 
-8. ``ya = rshr(a * y, 16)``, ``yb = rshr(b * y, 16)``, ``yc = rshr(-(c * y), 16)``
+8. ``ya = rshr(a * y, 16)``, ``yb = rshr(b * y, 16)``, ``yc = sat(rshr(-(c * y), 16), 27)`` (flag)
 
 9. ``s00 = sat(yb + rshr(yb * em, 32), 27)``, ``s11 = sat(ya + rshr(ya * em, 32), 27)`` and
    ``s01 = sat(yc + rshr(yc * em, 32), 27)`` (flag), and s10 = s01
@@ -536,7 +536,7 @@ Saturation flag
 ~~~~~~~~~~~~~~~
 
 The child's ``sat`` is the parent's ``sat`` ORed with every clamp marked *flag* above: x and xt, corr, L, D,
-H0, M, rp, rz, A, At and W (only when NP = 5), any U, S00 or S11 below 1, c, det below 1, s00, s01 or s11,
+H0, M, rp, rz, A, At and W (only when NP = 5), any U, S00 or S11 below 1, c, det below 1, yc, s00, s01 or s11,
 any state or covariance term t_k or u_k, any parameter, any covariance element, and a variance below 1.
 
 Seed
@@ -559,7 +559,8 @@ Export
 ------
 
 ``otf_kf_export`` evaluates the helix at r = 0 with the prediction steps 1 to 15 above, using a hit with
-r = 0, phi = 0 and z = 0 and the state's own REF_RADIUS. Then ``phi0f = -rp`` (LSB 2^-9 BA) and
+r = 0, phi = 0 and z = 0 and the state's own REF_RADIUS. With ``FIT_D0`` = 0 it reads ``p[4]`` as zero and the
+clamps of A, At and W do not set the flag, as in the worker. Then ``phi0f = -rp`` (LSB 2^-9 BA) and
 ``z0f = -rz`` (LSB 2^-14 mm), both as 28-bit values. Because A is zero for r = 0, phi0f is the direction of
 the track at its point of closest approach, phiT + asin(xt) - d0 (1 - 3 xt^2/2 - 5 xt^4/8) / rT. The track
 word fields are:
@@ -620,7 +621,7 @@ Ports and latency
      - Requests in, results out
 
 A request with ``req_valid`` in cycle t gives its result with ``res_valid`` in cycle t + ``KfLatency``
-(48, in ``otf_kf_pkg``), one result per request and in request order. The tag travels unchanged. There is no
+(45, in ``otf_kf_pkg``), one result per request and in request order. The tag travels unchanged. There is no
 backpressure. A reset drops every update in flight, and no ``res_valid`` follows a request made before the
 reset ended. The bank registers are read in the first two cycles of an update, so a bank may change while
 updates that use the other bank are in flight.

@@ -6,10 +6,7 @@ module otf_kf_export
 #(
     parameter int unsigned NUM_COLS = NumCols,
     parameter int unsigned NUM_ROWS = NumRows,
-    // The d0 field stays zero until the five-parameter fit is built
-    // verilator lint_off UNUSEDPARAM
     parameter bit          FIT_D0   = 1'b0
-    // verilator lint_on UNUSEDPARAM
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
@@ -60,14 +57,14 @@ module otf_kf_export
   assign out_valid = valid_q[KfExportLatency];
 
   // Register the parts of the state in use
-  kf_par_t [KfParBase-1:0] par_q;
+  kf_par_t [KfParMax-1:0] par_q;
   logic [Chi2W-1:0] chi2_rphi_q;
   logic [Chi2W-1:0] chi2_rz_q;
   logic sat_q;
   logic [RadiusW-1:0] rt_q;
 
   always_ff @(posedge clk) begin
-    for (int p = 0; p < KfParBase; p++) par_q[p] <= state.par[p];
+    for (int p = 0; p < KfParMax; p++) par_q[p] <= state.par[p];
     chi2_rphi_q <= state.chi2_rphi;
     chi2_rz_q <= state.chi2_rz;
     sat_q <= state.sat;
@@ -77,22 +74,26 @@ module otf_kf_export
   // Evaluate the helix at the beam line
   logic signed [KfJacW-1:0] h0_unused;
   logic signed [KfJacW-1:0] len_unused;
+  logic signed [KfJacW-1:0] lever_unused;
   logic signed [KfResW-1:0] rp;
   logic signed [KfResW-1:0] rz;
   logic pred_sat;
 
-  otf_kf_predict u_predict (
-      .clk(clk),
-      .par(par_q),
-      .r  ('0),
-      .rt (rt_q),
-      .phi('0),
-      .z  ('0),
-      .h0 (h0_unused),
-      .len(len_unused),
-      .rp (rp),
-      .rz (rz),
-      .sat(pred_sat)
+  otf_kf_predict #(
+      .FIT_D0(FIT_D0)
+  ) u_predict (
+      .clk  (clk),
+      .par  (par_q),
+      .r    ('0),
+      .rt   (rt_q),
+      .phi  ('0),
+      .z    ('0),
+      .h0   (h0_unused),
+      .len  (len_unused),
+      .lever(lever_unused),
+      .rp   (rp),
+      .rz   (rz),
+      .sat  (pred_sat)
   );
 
   // Convert phi0 to radians
@@ -129,6 +130,7 @@ module otf_kf_export
     kf_par_t qopt;
     kf_par_t phit;
     kf_par_t cot;
+    kf_par_t d0;
     logic [Chi2W-1:0] chi2_rphi;
     logic [Chi2W-1:0] chi2_rz;
     logic sat;
@@ -140,6 +142,7 @@ module otf_kf_export
   logic signed [KfGainW-1:0] phi0_raw;
   logic signed [KfGainW-1:0] cot_raw;
   logic signed [KfGainW-1:0] z0_raw;
+  logic signed [KfGainW-1:0] d0_raw;
   logic signed [GridW-1:0] col_raw;
   logic signed [GridW-1:0] row_raw;
 
@@ -147,6 +150,7 @@ module otf_kf_export
           qopt: par_q[0],
           phit: par_q[1],
           cot: par_q[2],
+          d0: FIT_D0 ? par_q[KfParMax-1] : '0,
           chi2_rphi: chi2_rphi_q,
           chi2_rz: chi2_rz_q,
           sat: sat_q
@@ -165,6 +169,7 @@ module otf_kf_export
   assign phi0_raw = KfGainW'(phi0_p >>> 27);
   assign cot_raw  = kf_rshr(KfGainW'(state_d.cot), 9);
   assign z0_raw   = kf_rshr(KfGainW'(z0f_d2), 8);
+  assign d0_raw   = kf_rshr(KfGainW'(state_d.d0), 8);
   assign col_raw  = (GridW'(state_d.qopt) * ColScale + (GridW'(1) <<< 24) * NUM_COLS) >>> 25;
   assign row_raw  = (GridW'(state_d.phit) * RowScale + (GridW'(1) <<< 28) * NUM_ROWS) >>> 29;
 
@@ -173,7 +178,7 @@ module otf_kf_export
     phi0 <= 18'(kf_clamp(phi0_raw, 18));
     cot_theta <= 16'(kf_clamp(cot_raw, 16));
     z0 <= 16'(kf_clamp(z0_raw, 16));
-    d0 <= '0;
+    d0 <= 16'(kf_clamp(d0_raw, 16));
     chi2_rphi <= (state_d.chi2_rphi > Chi2W'(Chi2WordMax)) ? 14'(Chi2WordMax) : state_d.chi2_rphi[13:0];
     chi2_rz <= (state_d.chi2_rz > Chi2W'(Chi2WordMax)) ? 14'(Chi2WordMax) : state_d.chi2_rz[13:0];
     sat <= state_d.sat || pred_sat_d2 || kf_over(
@@ -184,6 +189,8 @@ module otf_kf_export
         cot_raw, 16
     ) || kf_over(
         z0_raw, 16
+    ) || kf_over(
+        d0_raw, 16
     );
     col <= ColW'(col_raw);
     row <= RowW'(row_raw);

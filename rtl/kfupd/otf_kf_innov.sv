@@ -9,10 +9,11 @@ module otf_kf_innov
     input  logic                       clk,
     input  logic signed [  KfJacW-1:0] h0,
     input  logic signed [  KfJacW-1:0] len,
+    input  logic signed [  KfJacW-1:0] lever,
     input  kf_cov_t     [KfCovMax-1:0] cov,
     input  logic        [  KfVarW-1:0] v0,
     input  logic        [  KfVarW-1:0] v1,
-    output logic signed [    KfUW-1:0] u  [NP][KfMeasW],
+    output logic signed [    KfUW-1:0] u    [NP][KfMeasW],
     output logic signed [    KfSW-1:0] s00,
     output logic signed [    KfSW-1:0] s01,
     output logic signed [    KfSW-1:0] s11,
@@ -21,27 +22,39 @@ module otf_kf_innov
     output logic                       sat
 );
 
-  localparam int unsigned UCW = KfCovW + 15;
-  localparam int unsigned UPW = KfCovW + KfJacW + 1;
-  localparam int unsigned SCW = KfUW + 16;
-  localparam int unsigned SPW = KfUW + KfJacW + 1;
+  localparam int unsigned UCW = KfCovW + 18;
+  localparam int unsigned UPW = KfCovW + KfJacW + 5;
+  localparam int unsigned UZPW = KfCovW + KfJacW + 1;
+  localparam int unsigned SCW = KfUW + 19;
+  localparam int unsigned SPW = KfUW + KfJacW + 5;
+  localparam int unsigned SZPW = SCW + 1;
+  localparam int unsigned D0 = KfParMax - 1;
+
+  // The d0 terms drop out of the four-parameter fit
+  logic signed [KfJacW-1:0] lever_used;
+
+  assign lever_used = (NP > D0) ? lever : '0;
 
   // Form U = P H' for every parameter
-  logic signed [UPW-1:0] u_p[NP][KfMeasW];
+  logic signed [UPW-1:0] u_phi_p[NP];
+  logic signed [UZPW-1:0] u_z_p[NP];
   logic signed [KfGainW-1:0] u_raw[NP][KfMeasW];
   logic [NP-1:0] u_over;
 
   for (genvar i = 0; i < NP; i++) begin : g_u
-    otf_kf_mul #(
+    otf_kf_mul2 #(
         .AW(KfCovW),
         .BW(KfJacW),
-        .CW(UCW)
+        .CW(UCW),
+        .ShiftA(3)
     ) u_phi (
         .clk(clk),
-        .a  (cov[kf_tri(i, 0)]),
-        .b  (h0),
-        .c  ((UCW'(cov[kf_tri(i, 1)]) <<< 14) + UCW'(1 << 15)),
-        .p  (u_p[i][0])
+        .a0 (cov[kf_tri(i, 0)]),
+        .b0 (h0),
+        .a1 (cov[kf_tri(i, D0)]),
+        .b1 (lever_used),
+        .c  ((UCW'(cov[kf_tri(i, 1)]) <<< 17) + UCW'(1 << 18)),
+        .p  (u_phi_p[i])
     );
 
     otf_kf_mul #(
@@ -53,11 +66,13 @@ module otf_kf_innov
         .a  (cov[kf_tri(i, 2)]),
         .b  (len),
         .c  ((UCW'(cov[kf_tri(i, 3)]) <<< 14) + UCW'(1 << 15)),
-        .p  (u_p[i][1])
+        .p  (u_z_p[i])
     );
 
+    assign u_raw[i][0] = KfGainW'(u_phi_p[i] >>> 19);
+    assign u_raw[i][1] = KfGainW'(u_z_p[i] >>> 16);
+
     for (genvar k = 0; k < KfMeasW; k++) begin : g_meas
-      assign u_raw[i][k] = KfGainW'(u_p[i][k] >>> 16);
       assign u[i][k] = KfUW'(kf_clamp(u_raw[i][k], KfUW));
     end
 
@@ -67,44 +82,60 @@ module otf_kf_innov
   // Align the Jacobian and the variances with U
   logic signed [KfJacW-1:0] h0_d2;
   logic signed [KfJacW-1:0] len_d2;
+  logic signed [KfJacW-1:0] lever_d2;
   logic [KfVarW-1:0] v0_d2;
   logic [KfVarW-1:0] v1_d2;
+  logic signed [KfUW-1:0] u_d0[KfMeasW];
 
   otf_kf_delay #(
-      .W(2 * KfJacW + 2 * KfVarW),
+      .W(3 * KfJacW + 2 * KfVarW),
       .N(2)
   ) u_jac_d (
       .clk(clk),
-      .d  ({h0, len, v0, v1}),
-      .q  ({h0_d2, len_d2, v0_d2, v1_d2})
+      .d  ({h0, len, lever_used, v0, v1}),
+      .q  ({h0_d2, len_d2, lever_d2, v0_d2, v1_d2})
   );
 
-  // Form S = H U + V on the upper triangle
-  logic signed [SPW-1:0] s00_p;
-  logic signed [SPW-1:0] s01_p;
-  logic signed [SPW-1:0] s11_p;
+  for (genvar k = 0; k < KfMeasW; k++) begin : g_u_d0
+    if (NP > D0) begin : g_fit
+      assign u_d0[k] = u[D0][k];
+    end else begin : g_none
+      assign u_d0[k] = '0;
+    end
+  end
 
-  otf_kf_mul #(
+  // Form S = H U + V on the upper triangle
+  logic signed [ SPW-1:0] s00_p;
+  logic signed [ SPW-1:0] s01_p;
+  logic signed [SZPW-1:0] s11_p;
+
+  otf_kf_mul2 #(
       .AW(KfUW),
       .BW(KfJacW),
-      .CW(SCW)
+      .CW(SCW),
+      .ShiftA(3)
   ) u_s00 (
       .clk(clk),
-      .a  (u[0][0]),
-      .b  (h0_d2),
-      .c  ((SCW'(u[1][0]) <<< 14) + (SCW'(v0_d2) <<< 17) + SCW'(1 << 11)),
+      .a0 (u[0][0]),
+      .b0 (h0_d2),
+      .a1 (u_d0[0]),
+      .b1 (lever_d2),
+      .c  ((SCW'(u[1][0]) <<< 17) + (SCW'(v0_d2) <<< 20) + SCW'(1 << 14)),
       .p  (s00_p)
   );
 
-  otf_kf_mul #(
+  otf_kf_mul2 #(
       .AW(KfUW),
       .BW(KfJacW),
-      .CW(SCW)
+      .CW(SCW),
+      .ShiftA(3)
   ) u_s01 (
       .clk(clk),
-      .a  (u[0][1]),
-      .b  (h0_d2),
-      .c  ((SCW'(u[1][1]) <<< 14) + SCW'(1 << 11)),
+      .a0 (u[0][1]),
+      .b0 (h0_d2),
+      .a1 (u_d0[1]),
+      .b1 (lever_d2),
+      .c  ((SCW'(u[1][1]) <<< 17) + SCW'(1 << 14)),
       .p  (s01_p)
   );
 
@@ -135,8 +166,8 @@ module otf_kf_innov
       .q  (u_flag_d4)
   );
 
-  assign s00_raw = KfSW'(s00_p >>> 12);
-  assign s01_raw = KfSW'(s01_p >>> 12);
+  assign s00_raw = KfSW'(s00_p >>> 15);
+  assign s01_raw = KfSW'(s01_p >>> 15);
   assign s11_raw = KfSW'(s11_p >>> 12);
 
   // Find the scaling exponents of the diagonal alongside its clamp

@@ -20,8 +20,6 @@ module otf_kf_inverse
 );
 
   localparam int unsigned MW = KfMantW;
-  localparam int unsigned YW = 20;
-  localparam int unsigned TW = 28;
 
   // Variable shift right (or left for a negative amount)
   function automatic logic signed [KfGainW-1:0] shf(input logic signed [KfGainW-1:0] x,
@@ -99,212 +97,215 @@ module otf_kf_inverse
 
   // Normalise the determinant to a 26-bit mantissa
   logic [KfExpW-1:0] n_q5;
-  logic signed [KfDetW-1:0] det_q5;
-  logic signed [MW-1:0] md_q6;
-  logic [KfExpW-1:0] n_q6;
+  logic [ KfMdW-1:0] md_q5;
 
   always_ff @(posedge clk) begin
-    n_q5   <= KfExpW'(kf_bitlen(KfGainW'(det_q)));
-    det_q5 <= det_q;
+    n_q5  <= KfExpW'(kf_bitlen(KfGainW'(det_q)));
+    md_q5 <= KfMdW'(shf(KfGainW'(det_q), int'(kf_bitlen(KfGainW'(det_q))) - KfMdW));
   end
 
-  always_ff @(posedge clk) begin
-    md_q6 <= MW'(shf(KfGainW'(det_q5), int'(n_q5) - 26));
-    n_q6  <= n_q5;
-  end
+  // Seed the reciprocal from the table
+  logic signed [KfSeedW-1:0] y;
+  logic [KfMdW-1:0] md_d8;
+  logic signed [MW-1:0] a_d8;
+  logic signed [MW-1:0] b_d8;
+  logic signed [MW-1:0] c_d8;
 
-  // Look up the seed of the reciprocal
-  logic [17:0] y0_rom;
-  logic [17:0] q0_rom;
-  logic [17:0] y0_q7;
-  logic [17:0] q0_q7;
-  logic signed [MW-1:0] md_q7;
-
-  otf_kf_recip_rom u_rom (
-      .idx(md_q6[24:18]),
-      .y0 (y0_rom),
-      .q0 (q0_rom)
-  );
-
-  always_ff @(posedge clk) begin
-    y0_q7 <= y0_rom;
-    q0_q7 <= q0_rom;
-    md_q7 <= md_q6;
-  end
-
-  // Take the first Newton step from the table
-  logic signed [38:0] nq_p;
-  logic [17:0] y0_d9;
-  logic signed [MW-1:0] md_d9;
-  logic signed [YW-1:0] y1;
-
-  otf_kf_mul #(
-      .AW(19),
-      .BW(19),
-      .CW(17)
-  ) u_newton1 (
-      .clk(clk),
-      .a  ($signed({1'b0, md_q7[25:8]})),
-      .b  ($signed({1'b0, q0_q7})),
-      .c  (17'(1 << 15)),
-      .p  (nq_p)
+  otf_kf_recip u_recip (
+      .clk (clk),
+      .frac(md_q5[KfMdW-2-:KfFracW]),
+      .y   (y)
   );
 
   otf_kf_delay #(
-      .W(18 + MW),
-      .N(2)
-  ) u_newton1_d (
+      .W(KfMdW),
+      .N(3)
+  ) u_md_d (
       .clk(clk),
-      .d  ({y0_q7, md_q7}),
-      .q  ({y0_d9, md_d9})
+      .d  (md_q5),
+      .q  (md_d8)
   );
-
-  assign y1 = (YW'(y0_d9) <<< 1) - YW'(nq_p >>> 16);
-
-  // Take the second Newton step at full width
-  logic signed [MW+YW:0] my_p;
-  logic signed [ YW-1:0] y1_d11;
-  logic signed [ TW-1:0] t;
-
-  otf_kf_mul #(
-      .AW(MW),
-      .BW(YW),
-      .CW(2)
-  ) u_newton2 (
-      .clk(clk),
-      .a  (md_d9),
-      .b  (y1),
-      .c  (2'sd0),
-      .p  (my_p)
-  );
-
-  otf_kf_delay #(
-      .W(YW),
-      .N(2)
-  ) u_y1_d (
-      .clk(clk),
-      .d  (y1),
-      .q  (y1_d11)
-  );
-
-  assign t = TW'(((KfGainW'(1) <<< 44) + (KfGainW'(1) <<< 16) - KfGainW'(my_p)) >>> 17);
-
-  logic signed [TW+YW:0] y2_p;
-  logic signed [KfGainW-1:0] y2_raw;
-  logic signed [MW-1:0] y2;
-
-  otf_kf_mul #(
-      .AW(TW),
-      .BW(YW),
-      .CW(19)
-  ) u_y2 (
-      .clk(clk),
-      .a  (t),
-      .b  (y1_d11),
-      .c  (19'(1 << 17)),
-      .p  (y2_p)
-  );
-
-  assign y2_raw = KfGainW'(y2_p >>> 18);
-  assign y2 = (y2_raw > KfGainW'((1 << 26) - 1)) ? MW'((1 << 26) - 1) : MW'(y2_raw);
-
-  // Scale the adjugate by the reciprocal
-  logic signed [MW-1:0] a_d13;
-  logic signed [MW-1:0] b_d13;
-  logic signed [MW-1:0] c_d13;
-  logic signed [MW:0] c_neg;
-  logic signed [2*MW:0] inv00_p;
-  logic signed [2*MW:0] inv11_p;
-  logic signed [2*MW+1:0] inv01_p;
 
   otf_kf_delay #(
       .W(3 * MW),
-      .N(12)
+      .N(7)
   ) u_adj_d (
       .clk(clk),
       .d  ({a_q, b_q, c_q}),
-      .q  ({a_d13, b_d13, c_d13})
+      .q  ({a_d8, b_d8, c_d8})
   );
 
-  assign c_neg = -(MW + 1)'(c_d13);
+  // Scale the adjugate by the seed and find the error of the seed
+  logic signed [KfMdW+KfSeedW+1:0] err_p;
+  logic signed [MW+KfSeedW:0] ya_p;
+  logic signed [MW+KfSeedW:0] yb_p;
+  logic signed [MW+KfSeedW:0] yc_p;
+  logic signed [KfSeedW-1:0] em;
+  logic signed [MW-1:0] ya;
+  logic signed [MW-1:0] yb;
+  logic signed [MW-1:0] yc;
+  logic signed [KfGainW-1:0] yc_raw;
+
+  otf_kf_mul #(
+      .AW(KfMdW + 1),
+      .BW(KfSeedW),
+      .CW(43)
+  ) u_err (
+      .clk(clk),
+      .a  ($signed({1'b0, md_d8})),
+      .b  (-y),
+      .c  (43'((64'd1 << 41) + 256)),
+      .p  (err_p)
+  );
 
   otf_kf_mul #(
       .AW(MW),
-      .BW(MW),
-      .CW(27)
-  ) u_inv00 (
+      .BW(KfSeedW),
+      .CW(17)
+  ) u_ya (
       .clk(clk),
-      .a  (b_d13),
-      .b  (y2),
-      .c  (27'(1 << 25)),
-      .p  (inv00_p)
+      .a  (a_d8),
+      .b  (y),
+      .c  (17'(1 << 15)),
+      .p  (ya_p)
   );
 
   otf_kf_mul #(
       .AW(MW),
-      .BW(MW),
-      .CW(27)
-  ) u_inv11 (
+      .BW(KfSeedW),
+      .CW(17)
+  ) u_yb (
       .clk(clk),
-      .a  (a_d13),
-      .b  (y2),
-      .c  (27'(1 << 25)),
-      .p  (inv11_p)
+      .a  (b_d8),
+      .b  (y),
+      .c  (17'(1 << 15)),
+      .p  (yb_p)
   );
 
   otf_kf_mul #(
-      .AW(MW + 1),
-      .BW(MW),
-      .CW(27)
-  ) u_inv01 (
+      .AW(MW),
+      .BW(KfSeedW),
+      .CW(17)
+  ) u_yc (
       .clk(clk),
-      .a  (c_neg),
-      .b  (y2),
-      .c  (27'(1 << 25)),
-      .p  (inv01_p)
+      .a  (c_d8),
+      .b  (-y),
+      .c  (17'(1 << 15)),
+      .p  (yc_p)
+  );
+
+  assign em     = KfSeedW'(err_p >>> 9);
+  assign ya     = MW'(ya_p >>> 16);
+  assign yb     = MW'(yb_p >>> 16);
+  assign yc_raw = KfGainW'(yc_p >>> 16);
+  assign yc     = MW'(kf_clamp(yc_raw, MW));
+
+  // Apply the Newton step to the scaled adjugate
+  localparam int unsigned CorrCW = MW + 33;
+  logic signed [CorrCW:0] s00_p;
+  logic signed [CorrCW:0] s11_p;
+  logic signed [CorrCW:0] s01_p;
+
+  otf_kf_mul #(
+      .AW(MW),
+      .BW(KfSeedW),
+      .CW(CorrCW)
+  ) u_s00 (
+      .clk(clk),
+      .a  (yb),
+      .b  (em),
+      .c  ((CorrCW'(yb) <<< 32) + (CorrCW'(1) <<< 31)),
+      .p  (s00_p)
+  );
+
+  otf_kf_mul #(
+      .AW(MW),
+      .BW(KfSeedW),
+      .CW(CorrCW)
+  ) u_s11 (
+      .clk(clk),
+      .a  (ya),
+      .b  (em),
+      .c  ((CorrCW'(ya) <<< 32) + (CorrCW'(1) <<< 31)),
+      .p  (s11_p)
+  );
+
+  otf_kf_mul #(
+      .AW(MW),
+      .BW(KfSeedW),
+      .CW(CorrCW)
+  ) u_s01 (
+      .clk(clk),
+      .a  (yc),
+      .b  (em),
+      .c  ((CorrCW'(yc) <<< 32) + (CorrCW'(1) <<< 31)),
+      .p  (s01_p)
   );
 
   // Register the inverse with its exponents
-  logic [KfExpW-1:0] n_d15;
-  logic signed [KfExpW-1:0] h0_d15;
-  logic signed [KfExpW-1:0] h1_d15;
-  logic flag_d15;
+  logic [KfExpW-1:0] n_d12;
+  logic signed [KfExpW-1:0] h0_d12;
+  logic signed [KfExpW-1:0] h1_d12;
+  logic flag_d12;
+  logic yc_flag_d12;
+  logic signed [KfGainW-1:0] s00_raw;
+  logic signed [KfGainW-1:0] s11_raw;
+  logic signed [KfGainW-1:0] s01_raw;
 
   otf_kf_delay #(
       .W(KfExpW),
-      .N(9)
+      .N(7)
   ) u_n_d (
       .clk(clk),
-      .d  (n_q6),
-      .q  (n_d15)
+      .d  (n_q5),
+      .q  (n_d12)
   );
 
   otf_kf_delay #(
       .W(2 * KfExpW),
-      .N(14)
+      .N(11)
   ) u_h_d (
       .clk(clk),
       .d  ({h0_q, h1_q}),
-      .q  ({h0_d15, h1_d15})
+      .q  ({h0_d12, h1_d12})
   );
 
   otf_kf_delay #(
       .W(1),
-      .N(11)
+      .N(8)
   ) u_flag_d (
       .clk(clk),
       .d  (flag_q4),
-      .q  (flag_d15)
+      .q  (flag_d12)
   );
 
+  otf_kf_delay #(
+      .W(1),
+      .N(2)
+  ) u_yc_flag_d (
+      .clk(clk),
+      .d  (kf_over(yc_raw, MW)),
+      .q  (yc_flag_d12)
+  );
+
+  assign s00_raw = KfGainW'(s00_p >>> 32);
+  assign s11_raw = KfGainW'(s11_p >>> 32);
+  assign s01_raw = KfGainW'(s01_p >>> 32);
+
   always_ff @(posedge clk) begin
-    inv00 <= MW'(inv00_p >>> 26);
-    inv11 <= MW'(inv11_p >>> 26);
-    inv01 <= MW'(inv01_p >>> 26);
-    e0 <= h0_d15;
-    e1 <= h1_d15;
-    n <= n_d15;
-    sat <= flag_d15;
+    inv00 <= MW'(kf_clamp(s00_raw, MW));
+    inv11 <= MW'(kf_clamp(s11_raw, MW));
+    inv01 <= MW'(kf_clamp(s01_raw, MW));
+    e0 <= h0_d12;
+    e1 <= h1_d12;
+    n <= n_d12;
+    sat <= flag_d12 || yc_flag_d12 || kf_over(
+        s00_raw, MW
+    ) || kf_over(
+        s11_raw, MW
+    ) || kf_over(
+        s01_raw, MW
+    );
   end
 
 endmodule

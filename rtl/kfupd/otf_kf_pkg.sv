@@ -10,7 +10,7 @@ package otf_kf_pkg;
   localparam int unsigned KfMeasW = 2;
 
   // Latencies seen at the ports
-  localparam int unsigned KfLatency = 48;
+  localparam int unsigned KfLatency = 45;
   localparam int unsigned KfSeedLatency = 2;
   localparam int unsigned KfExportLatency = 23;
 
@@ -19,7 +19,7 @@ package otf_kf_pkg;
   localparam int unsigned KfPredResLat = 19;
   localparam int unsigned KfInnovULat = 2;
   localparam int unsigned KfInnovSLat = 5;
-  localparam int unsigned KfInvLat = 16;
+  localparam int unsigned KfInvLat = 13;
   localparam int unsigned KfGainLat = 6;
   localparam int unsigned KfApplyLat = 5;
   localparam int unsigned KfChi2Lat = 10;
@@ -29,7 +29,7 @@ package otf_kf_pkg;
   localparam int unsigned KfJacW = 18;
   localparam int unsigned KfUW = 27;
   localparam int unsigned KfSW = 34;
-  localparam int unsigned KfVarW = 17;
+  localparam int unsigned KfVarW = 20;
   localparam int unsigned KfExpW = 6;
   localparam int unsigned KfMantW = 27;
   localparam int unsigned KfDetW = 55;
@@ -37,6 +37,10 @@ package otf_kf_pkg;
   localparam int unsigned KfTermW = 40;
   localparam int unsigned KfPullW = 18;
   localparam int unsigned KfShiftW = 8;
+  localparam int unsigned KfMdW = 26;
+  localparam int unsigned KfSeedW = 18;
+  localparam int unsigned KfFracW = 18;
+  localparam int unsigned KfFactorW = 12;
 
   // Physics constants in the integer formats
   localparam int KfKr = 76451;
@@ -46,6 +50,7 @@ package otf_kf_pkg;
   localparam int KfD1 = 65536;
   localparam int KfD2 = 49152;
   localparam int KfPic = 205887;
+  localparam int KfKi = 83443;
 
   // State update exponent offsets per parameter and measurement
   localparam int KfGainShift[KfParMax][KfMeasW] = '{'{0, 3}, '{1, 4}, '{-3, 0}, '{-2, 1}, '{3, 6}};
@@ -93,6 +98,12 @@ package otf_kf_pkg;
   // Round half up by a constant shift of at least one bit
   function automatic logic signed [KfGainW-1:0] kf_rshr(input logic signed [KfGainW-1:0] x,
                                                         input int unsigned n);
+    return (x + (KfGainW'(1) <<< (n - 1))) >>> n;
+  endfunction
+
+  // Round half up by a variable shift of at least one bit
+  function automatic logic signed [KfGainW-1:0] kf_rshr_var(input logic signed [KfGainW-1:0] x,
+                                                            input int n);
     return (x + (KfGainW'(1) <<< (n - 1))) >>> n;
   endfunction
 

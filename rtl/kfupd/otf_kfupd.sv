@@ -24,7 +24,7 @@ module otf_kfupd
   localparam int unsigned StApply = StGain + KfGainLat;
   localparam int unsigned StChi2 = StGain;
   localparam int unsigned StOut = StApply + KfApplyLat;
-  localparam int unsigned StVar = 2;
+  localparam int unsigned StVar = 5;
 
   if (StOut != KfLatency) begin : g_latency_check
     $error("otf_kfupd: stage plan gives %0d cycles, KfLatency is %0d", StOut, KfLatency);
@@ -51,17 +51,22 @@ module otf_kfupd
   // Capture the request and the bank values it needs
   logic [LayerW-1:0] layer_c;
   logic [3:0] bucket_c;
+  logic [3:0] polar_c;
   logic [KfParW-1:0] qopt_mag;
+  logic [KfParW-1:0] cot_mag;
   kf_state_t state_q;
   gpos_t hit_q;
   logic [RadiusW-1:0] rt_q;
   logic bank_q;
   logic [LayerW-1:0] layer_q;
   logic [3:0] bucket_q;
+  logic [3:0] polar_q;
 
   assign layer_c  = (kf.req.layer > LayerW'(NumLayers - 1)) ? LayerW'(NumLayers - 1) : kf.req.layer;
   assign qopt_mag = kf.req.state.par[0][KfParW-1] ? -kf.req.state.par[0] : kf.req.state.par[0];
   assign bucket_c = ((qopt_mag >> 20) > 15) ? 4'd15 : 4'(qopt_mag >> 20);
+  assign cot_mag  = kf.req.state.par[2][KfParW-1] ? -kf.req.state.par[2] : kf.req.state.par[2];
+  assign polar_c  = ((cot_mag >> 20) > 15) ? 4'd15 : 4'(cot_mag >> 20);
 
   always_ff @(posedge clk) begin
     state_q  <= kf.req.state;
@@ -70,43 +75,112 @@ module otf_kfupd
     bank_q   <= kf.req.bank;
     layer_q  <= layer_c;
     bucket_q <= bucket_c;
+    polar_q  <= polar_c;
   end
 
-  // Look up the measurement variance
-  logic [KfVarW-1:0] v0_q;
-  logic [KfVarW-1:0] v1_q;
+  // Look up the measurement variance and scale the scattering by the polar angle
+  localparam int unsigned MsPW = MsW + KfFactorW + 3;
+  localparam int unsigned VarMax = (1 << KfVarW) - 1;
+
+  logic [KfFactorW-1:0] factor_rphi;
+  logic [KfFactorW-1:0] factor_z;
+  logic [MsW-1:0] hit_rphi_q;
+  logic [MsW-1:0] hit_z_q;
+  logic [MsW-1:0] ms_rphi_q;
+  logic [MsW-1:0] ms_z_q;
+  logic [KfFactorW-1:0] factor_rphi_q;
+  logic [KfFactorW-1:0] factor_z_q;
+
+  otf_kf_theta_rom u_theta_rom (
+      .bucket(polar_q),
+      .rphi  (factor_rphi),
+      .z     (factor_z)
+  );
 
   always_ff @(posedge clk) begin
-    v0_q <= KfVarW'(cfg.bank[bank_q].hit_var_rphi[layer_q])
-        + KfVarW'(cfg.bank[bank_q].ms_rphi[layer_q][bucket_q]);
-    v1_q <= KfVarW'(cfg.bank[bank_q].hit_var_z[layer_q])
-        + KfVarW'(cfg.bank[bank_q].ms_z[layer_q][bucket_q]);
+    hit_rphi_q    <= cfg.bank[bank_q].hit_var_rphi[layer_q];
+    hit_z_q       <= cfg.bank[bank_q].hit_var_z[layer_q];
+    ms_rphi_q     <= cfg.bank[bank_q].ms_rphi[layer_q][bucket_q];
+    ms_z_q        <= cfg.bank[bank_q].ms_z[layer_q][bucket_q];
+    factor_rphi_q <= factor_rphi;
+    factor_z_q    <= factor_z;
+  end
+
+  logic signed [MsPW-1:0] ms_rphi_p;
+  logic signed [MsPW-1:0] ms_z_p;
+  logic [MsW-1:0] hit_rphi_d4;
+  logic [MsW-1:0] hit_z_d4;
+
+  otf_kf_mul #(
+      .AW(MsW + 1),
+      .BW(KfFactorW + 1),
+      .CW(9)
+  ) u_ms_rphi (
+      .clk(clk),
+      .a  ($signed({1'b0, ms_rphi_q})),
+      .b  ($signed({1'b0, factor_rphi_q})),
+      .c  (9'(1 << 7)),
+      .p  (ms_rphi_p)
+  );
+
+  otf_kf_mul #(
+      .AW(MsW + 1),
+      .BW(KfFactorW + 1),
+      .CW(9)
+  ) u_ms_z (
+      .clk(clk),
+      .a  ($signed({1'b0, ms_z_q})),
+      .b  ($signed({1'b0, factor_z_q})),
+      .c  (9'(1 << 7)),
+      .p  (ms_z_p)
+  );
+
+  otf_kf_delay #(
+      .W(2 * MsW),
+      .N(2)
+  ) u_hit_var_d (
+      .clk(clk),
+      .d  ({hit_rphi_q, hit_z_q}),
+      .q  ({hit_rphi_d4, hit_z_d4})
+  );
+
+  // Add the hit variance and clamp to the variance width
+  logic [KfVarW-1:0] v0_q;
+  logic [KfVarW-1:0] v1_q;
+  logic [  MsPW-1:0] v0_sum;
+  logic [  MsPW-1:0] v1_sum;
+
+  assign v0_sum = MsPW'(hit_rphi_d4) + MsPW'(ms_rphi_p >>> 8);
+  assign v1_sum = MsPW'(hit_z_d4) + MsPW'(ms_z_p >>> 8);
+
+  always_ff @(posedge clk) begin
+    v0_q <= (v0_sum > MsPW'(VarMax)) ? KfVarW'(VarMax) : KfVarW'(v0_sum);
+    v1_q <= (v1_sum > MsPW'(VarMax)) ? KfVarW'(VarMax) : KfVarW'(v1_sum);
   end
 
   // Predict the hit
-  kf_par_t [KfParBase-1:0] pred_par;
   logic signed [KfJacW-1:0] h0;
   logic signed [KfJacW-1:0] len;
+  logic signed [KfJacW-1:0] lever;
   logic signed [KfResW-1:0] rp;
   logic signed [KfResW-1:0] rz;
   logic pred_sat;
 
-  for (genvar p = 0; p < KfParBase; p++) begin : g_pred_par
-    assign pred_par[p] = state_q.par[p];
-  end
-
-  otf_kf_predict u_predict (
-      .clk(clk),
-      .par(pred_par),
-      .r  (hit_q.r),
-      .rt (rt_q),
-      .phi(hit_q.phi),
-      .z  (hit_q.z),
-      .h0 (h0),
-      .len(len),
-      .rp (rp),
-      .rz (rz),
-      .sat(pred_sat)
+  otf_kf_predict #(
+      .FIT_D0(FIT_D0)
+  ) u_predict (
+      .clk  (clk),
+      .par  (state_q.par),
+      .r    (hit_q.r),
+      .rt   (rt_q),
+      .phi  (hit_q.phi),
+      .z    (hit_q.z),
+      .h0   (h0),
+      .len  (len),
+      .lever(lever),
+      .rp   (rp),
+      .rz   (rz),
+      .sat  (pred_sat)
   );
 
   // Form U and S
@@ -144,9 +218,10 @@ module otf_kfupd
       .NP(NP)
   ) u_innov (
       .clk(clk),
-      .h0 (h0),
-      .len(len),
-      .cov(cov_innov),
+      .h0   (h0),
+      .len  (len),
+      .lever(lever),
+      .cov  (cov_innov),
       .v0 (v0_innov),
       .v1 (v1_innov),
       .u  (u),
