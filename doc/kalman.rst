@@ -167,6 +167,9 @@ The intermediate quantities have these formats. The measurement units carry the 
    * - ``A``, ``At`` (one radian over r, rT)
      - s18
      - 2^-6 BA per mm
+   * - ``H1`` = d z / d q/pT
+     - s18
+     - 2^-7 mm per c/GeV
    * - ``U[i][0]``, ``U[i][1]`` (P H')
      - s27
      - 2^(c_i - 1), 2^(c_i - 3)
@@ -308,13 +311,23 @@ Measurement variance
 ~~~~~~~~~~~~~~~~~~~~
 
 The q/pT bucket is taken from the parent's \|q/pT\| with buckets of 1/32 c/GeV, and the polar-angle bucket
-from the parent's \|cot(theta)\| with buckets of 1/8:
+from the parent's \|cot(theta)\| with buckets of 1/8. The table entry holds the variance at the centre of its
+bucket, and the worker scales it by the square of the ratio of \|q/pT\| to that centre, because the
+scattering angle is proportional to q/pT. This keeps the variance continuous in q/pT, which matters on the
+outer layers, where scattering dominates the hit variance below about 20 GeV.
 
    b = min(15, \|p[0]\| >> 20), bc = min(15, \|p[2]\| >> 20)
 
-   V0 = min(2^20 - 1, HIT_VAR_RPHI[l] + rshr(MS_RPHI[l][b] * FR[bc], 8))
+   qs = min(2^17 - 1, \|p[0]\| >> 9), ``qr = rshr(qs * QI[b], 12)``, with QI[b] = floor((2^17 + 2b + 1) / (4b + 2)),
+   the value round(2^15 / (b + 0.5))
 
-   V1 = min(2^20 - 1, HIT_VAR_Z[l] + rshr(MS_Z[l][b] * FZ[bc], 8))
+   ``qq = rshr(qr * qr, 18)``, the squared ratio with LSB 2^-10
+
+   ``fr = rshr(qq * FR[bc], 10)``, ``fz = rshr(qq * FZ[bc], 10)``, both with LSB 2^-8
+
+   V0 = min(2^20 - 1, HIT_VAR_RPHI[l] + rshr(MS_RPHI[l][b] * fr, 8))
+
+   V1 = min(2^20 - 1, HIT_VAR_Z[l] + rshr(MS_Z[l][b] * fz, 8))
 
 The two clamps do not set the flag. FR and FZ are u12 factors with LSB 2^-8. A track at polar angle theta
 crosses 1/sin(theta) times the material, and its momentum is pT/sin(theta). The azimuthal kick then grows as
@@ -345,8 +358,9 @@ The predicted phi and z use the helix to fifth order in x = k r q/pT, through th
 asin(x) = x (1 + x^2/6 + 3 x^4/40) and its derivative 1 + x^2/2 + 3 x^4/8. The model error of the series is
 below 1 um at 1,080 mm for 3 GeV. With L the arc length difference between r and rT and D its derivative with
 respect to k q/pT, the prediction is phi = phiT - k L q/pT + W d0 and z = zT + L cot(theta), and the Jacobian
-has d phi / d q/pT = -k D, d phi / d phiT = 1, d phi / d d0 = W, d z / d cot(theta) = L and d z / d zT = 1.
-The small dependences of z on q/pT through L and of W on q/pT are left out of the Jacobian.
+has d phi / d q/pT = -k D, d phi / d phiT = 1, d phi / d d0 = W, d z / d q/pT = cot(theta) dL / d q/pT
+(called H1 below), d z / d cot(theta) = L and d z / d zT = 1. The small dependences of W on q/pT and of z on d0
+are left out of the Jacobian.
 
 The d0 term is first order in d0 and carries the same series. A circle with impact parameter d0 reaches
 radius r at the azimuth phi0 - asin(x) + (d0 / r) (1 - 3 x^2/2 - 5 x^4/8), so
@@ -395,6 +409,18 @@ Newton step. For a radius v (r or rt), with ``nv = bitlen(v)``:
 
 ``A`` is one radian in BA over the radius, 2^20 / (2 pi v) per mm. Radii below 81.5 mm saturate it.
 
+The z Jacobian in q/pT uses dL / d q/pT = k r^2 g'(x) - k rT^2 g'(xt), with g'(x) = x/3 + 3 x^3/10 the
+derivative of the series term of L:
+
+16. ``rk = rshr(r * kr, 16)``, ``rtk = rshr(rt * krt, 16)``, k times the squared radius with LSB 2^-5 mm
+
+17. ``gd = rshr(x * (E1 + rshr(x2 * E2, 17)), 17)``, and ``gdt`` from ``xt``, ``xt2`` in the same way, with
+    E1 = 43691 (round(2^17 / 3)) and E2 = 39322 (round(2^17 x 3 / 10))
+
+18. ``LQ = sat(rshr(rk * gd - rtk * gdt, 16), 18)`` (flag), dL / d q/pT with LSB 2^-6 mm per c/GeV
+
+19. ``H1 = sat(rshr(p[2] * LQ, 22), 18)`` (flag), LSB 2^-7 mm per c/GeV
+
 Innovation covariance
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -402,7 +428,7 @@ For every parameter i < NP:
 
    ``U[i][0] = sat(rshr(8 H0 * P(i, 0) + P(i, 1) * 2^17 + W * P(i, 4), 19), 27)`` (flag)
 
-   ``U[i][1] = sat(rshr(L * P(i, 2) + P(i, 3) * 2^14, 16), 27)`` (flag)
+   ``U[i][1] = sat(rshr(64 L * P(i, 2) + H1 * P(i, 0) + P(i, 3) * 2^20, 22), 27)`` (flag)
 
 Then
 
@@ -410,7 +436,7 @@ Then
 
    ``S01 = rshr(8 H0 * U[0][1] + U[1][1] * 2^17 + W * U[4][1], 15)``
 
-   ``S11 = rshr(L * U[2][1] + U[3][1] * 2^14 + V1 * 2^12, 12)``
+   ``S11 = rshr(64 L * U[2][1] + H1 * U[0][1] + U[3][1] * 2^20 + V1 * 2^18, 18)``
 
 With NP = 4 the terms in W are zero, because ``P(i, 4)`` reads as zero and ``U[4]`` does not exist. If
 ``S00`` < 1 it becomes 1 (flag), and the same holds for ``S11``.
@@ -536,7 +562,7 @@ Saturation flag
 ~~~~~~~~~~~~~~~
 
 The child's ``sat`` is the parent's ``sat`` ORed with every clamp marked *flag* above: x and xt, corr, L, D,
-H0, M, rp, rz, A, At and W (only when NP = 5), any U, S00 or S11 below 1, c, det below 1, yc, s00, s01 or s11,
+H0, M, rp, rz, LQ, H1, A, At and W (only when NP = 5), any U, S00 or S11 below 1, c, det below 1, yc, s00, s01 or s11,
 any state or covariance term t_k or u_k, any parameter, any covariance element, and a variance below 1.
 
 Seed
@@ -718,7 +744,7 @@ Float reference
 
 Accuracy is measured against the same filter in float64: the prediction and Jacobian of the series above
 with exact real arithmetic (W included when d0 is fitted), V0 / 2 BA^2 and V1 / 1024 mm^2 from the same
-registers, buckets and factor tables, S = H P H' + V, the inverse of S, K = P H' S^-1, x' = x + K r,
+registers, buckets, q/pT scaling and factor tables, S = H P H' + V, the inverse of S, K = P H' S^-1, x' = x + K r,
 P' = P - K H P and the chi-square split as above. Seed and hits are the same as for the integer filter.
 
 Checks
