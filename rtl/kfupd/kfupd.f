@@ -6,6 +6,8 @@ rtl/kfupd/otf_kf_hold.sv
 rtl/kfupd/otf_kf_recip_rom.sv
 rtl/kfupd/otf_kf_theta_rom.sv
 rtl/kfupd/otf_kf_recip.sv
+rtl/kfupd/otf_kf_lever.sv
+rtl/kfupd/otf_kf_slope.sv
 rtl/kfupd/otf_kf_predict.sv
 rtl/kfupd/otf_kf_innov.sv
 rtl/kfupd/otf_kf_inverse.sv

@@ -75,6 +75,7 @@ module otf_kf_export
   logic signed [KfJacW-1:0] h0_unused;
   logic signed [KfJacW-1:0] len_unused;
   logic signed [KfJacW-1:0] lever_unused;
+  logic signed [KfJacW-1:0] h1_unused;
   logic signed [KfResW-1:0] rp;
   logic signed [KfResW-1:0] rz;
   logic pred_sat;
@@ -91,6 +92,7 @@ module otf_kf_export
       .h0   (h0_unused),
       .len  (len_unused),
       .lever(lever_unused),
+      .h1   (h1_unused),
       .rp   (rp),
       .rz   (rz),
       .sat  (pred_sat)

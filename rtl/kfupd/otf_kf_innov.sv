@@ -10,6 +10,7 @@ module otf_kf_innov
     input  logic signed [  KfJacW-1:0] h0,
     input  logic signed [  KfJacW-1:0] len,
     input  logic signed [  KfJacW-1:0] lever,
+    input  logic signed [  KfJacW-1:0] h1,
     input  kf_cov_t     [KfCovMax-1:0] cov,
     input  logic        [  KfVarW-1:0] v0,
     input  logic        [  KfVarW-1:0] v1,
@@ -24,10 +25,12 @@ module otf_kf_innov
 
   localparam int unsigned UCW = KfCovW + 18;
   localparam int unsigned UPW = KfCovW + KfJacW + 5;
-  localparam int unsigned UZPW = KfCovW + KfJacW + 1;
+  localparam int unsigned UZCW = KfCovW + 22;
+  localparam int unsigned UZPW = KfCovW + KfJacW + 8;
   localparam int unsigned SCW = KfUW + 19;
   localparam int unsigned SPW = KfUW + KfJacW + 5;
-  localparam int unsigned SZPW = SCW + 1;
+  localparam int unsigned SZCW = KfUW + 22;
+  localparam int unsigned SZPW = KfUW + KfJacW + 8;
   localparam int unsigned D0 = KfParMax - 1;
 
   // The d0 terms drop out of the four-parameter fit
@@ -57,20 +60,23 @@ module otf_kf_innov
         .p  (u_phi_p[i])
     );
 
-    otf_kf_mul #(
+    otf_kf_mul2 #(
         .AW(KfCovW),
         .BW(KfJacW),
-        .CW(UCW)
+        .CW(UZCW),
+        .ShiftA(6)
     ) u_z (
         .clk(clk),
-        .a  (cov[kf_tri(i, 2)]),
-        .b  (len),
-        .c  ((UCW'(cov[kf_tri(i, 3)]) <<< 14) + UCW'(1 << 15)),
+        .a0 (cov[kf_tri(i, 2)]),
+        .b0 (len),
+        .a1 (cov[kf_tri(i, 0)]),
+        .b1 (h1),
+        .c  ((UZCW'(cov[kf_tri(i, 3)]) <<< 20) + UZCW'(1 << 21)),
         .p  (u_z_p[i])
     );
 
     assign u_raw[i][0] = KfGainW'(u_phi_p[i] >>> 19);
-    assign u_raw[i][1] = KfGainW'(u_z_p[i] >>> 16);
+    assign u_raw[i][1] = KfGainW'(u_z_p[i] >>> 22);
 
     for (genvar k = 0; k < KfMeasW; k++) begin : g_meas
       assign u[i][k] = KfUW'(kf_clamp(u_raw[i][k], KfUW));
@@ -83,17 +89,18 @@ module otf_kf_innov
   logic signed [KfJacW-1:0] h0_d2;
   logic signed [KfJacW-1:0] len_d2;
   logic signed [KfJacW-1:0] lever_d2;
+  logic signed [KfJacW-1:0] h1_d2;
   logic [KfVarW-1:0] v0_d2;
   logic [KfVarW-1:0] v1_d2;
   logic signed [KfUW-1:0] u_d0[KfMeasW];
 
   otf_kf_delay #(
-      .W(3 * KfJacW + 2 * KfVarW),
+      .W(4 * KfJacW + 2 * KfVarW),
       .N(2)
   ) u_jac_d (
       .clk(clk),
-      .d  ({h0, len, lever_used, v0, v1}),
-      .q  ({h0_d2, len_d2, lever_d2, v0_d2, v1_d2})
+      .d  ({h0, len, lever_used, h1, v0, v1}),
+      .q  ({h0_d2, len_d2, lever_d2, h1_d2, v0_d2, v1_d2})
   );
 
   for (genvar k = 0; k < KfMeasW; k++) begin : g_u_d0
@@ -139,15 +146,18 @@ module otf_kf_innov
       .p  (s01_p)
   );
 
-  otf_kf_mul #(
+  otf_kf_mul2 #(
       .AW(KfUW),
       .BW(KfJacW),
-      .CW(SCW)
+      .CW(SZCW),
+      .ShiftA(6)
   ) u_s11 (
       .clk(clk),
-      .a  (u[2][1]),
-      .b  (len_d2),
-      .c  ((SCW'(u[3][1]) <<< 14) + (SCW'(v1_d2) <<< 12) + SCW'(1 << 11)),
+      .a0 (u[2][1]),
+      .b0 (len_d2),
+      .a1 (u[0][1]),
+      .b1 (h1_d2),
+      .c  ((SZCW'(u[3][1]) <<< 20) + (SZCW'(v1_d2) <<< 18) + SZCW'(1 << 17)),
       .p  (s11_p)
   );
 
@@ -168,7 +178,7 @@ module otf_kf_innov
 
   assign s00_raw = KfSW'(s00_p >>> 15);
   assign s01_raw = KfSW'(s01_p >>> 15);
-  assign s11_raw = KfSW'(s11_p >>> 12);
+  assign s11_raw = KfSW'(s11_p >>> 18);
 
   // Find the scaling exponents of the diagonal alongside its clamp
   function automatic logic signed [KfExpW-1:0] scale_exp(input logic signed [KfSW-1:0] x);

@@ -101,6 +101,11 @@ package otf_kf_pkg;
     return (x + (KfGainW'(1) <<< (n - 1))) >>> n;
   endfunction
 
+  // Scattering scale of a q/pT bucket, round(2^15 / (b + 0.5))
+  function automatic int unsigned kf_bucket_scale(input logic [3:0] bucket);
+    return ((1 << 17) + 2 * int'(bucket) + 1) / (4 * int'(bucket) + 2);
+  endfunction
+
   // Round half up by a variable shift of at least one bit
   function automatic logic signed [KfGainW-1:0] kf_rshr_var(input logic signed [KfGainW-1:0] x,
                                                             input int n);

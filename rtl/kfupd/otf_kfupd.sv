@@ -24,7 +24,7 @@ module otf_kfupd
   localparam int unsigned StApply = StGain + KfGainLat;
   localparam int unsigned StChi2 = StGain;
   localparam int unsigned StOut = StApply + KfApplyLat;
-  localparam int unsigned StVar = 5;
+  localparam int unsigned StVar = 10;
 
   if (StOut != KfLatency) begin : g_latency_check
     $error("otf_kfupd: stage plan gives %0d cycles, KfLatency is %0d", StOut, KfLatency);
@@ -78,70 +78,171 @@ module otf_kfupd
     polar_q  <= polar_c;
   end
 
-  // Look up the measurement variance and scale the scattering by the polar angle
-  localparam int unsigned MsPW = MsW + KfFactorW + 3;
+  // Scale the scattering by q/pT within its bucket and by the polar angle
+  localparam int unsigned QsW = 17;
+  localparam int unsigned ScaleW = 18;
+  localparam int unsigned MsPW = MsW + ScaleW + 2;
   localparam int unsigned VarMax = (1 << KfVarW) - 1;
 
+  logic [QsW-1:0] qs_c;
+  logic [QsW-1:0] qs_q;
+  logic [ScaleW-1:0] bucket_scales[16];
+  logic [ScaleW-1:0] bucket_scale;
+
+  for (genvar b = 0; b < 16; b++) begin : g_bucket_scale
+    assign bucket_scales[b] = ScaleW'(kf_bucket_scale(4'(b)));
+  end
+
+  assign qs_c = ((qopt_mag >> 9) > KfParW'((1 << QsW) - 1)) ? QsW'((1 << QsW) - 1) : QsW'(qopt_mag >> 9);
+  assign bucket_scale = bucket_scales[bucket_q];
+
+  always_ff @(posedge clk) begin
+    qs_q <= qs_c;
+  end
+
+  logic signed [QsW+ScaleW+1:0] ratio_p;
+  logic signed [ScaleW-1:0] ratio;
+  logic signed [2*ScaleW:0] square_p;
+  logic signed [ScaleW-1:0] square;
+
+  otf_kf_mul #(
+      .AW(QsW + 1),
+      .BW(ScaleW),
+      .CW(13)
+  ) u_ratio (
+      .clk(clk),
+      .a  ($signed({1'b0, qs_q})),
+      .b  (bucket_scale),
+      .c  (13'(1 << 11)),
+      .p  (ratio_p)
+  );
+
+  assign ratio = ScaleW'(ratio_p >>> 12);
+
+  otf_kf_mul #(
+      .AW(ScaleW),
+      .BW(ScaleW),
+      .CW(19)
+  ) u_square (
+      .clk(clk),
+      .a  (ratio),
+      .b  (ratio),
+      .c  (19'(1 << 17)),
+      .p  (square_p)
+  );
+
+  assign square = ScaleW'(square_p >>> 18);
+
+  logic [3:0] polar_d4;
   logic [KfFactorW-1:0] factor_rphi;
   logic [KfFactorW-1:0] factor_z;
-  logic [MsW-1:0] hit_rphi_q;
-  logic [MsW-1:0] hit_z_q;
-  logic [MsW-1:0] ms_rphi_q;
-  logic [MsW-1:0] ms_z_q;
-  logic [KfFactorW-1:0] factor_rphi_q;
-  logic [KfFactorW-1:0] factor_z_q;
+  logic signed [ScaleW+KfFactorW+1:0] scale_rphi_p;
+  logic signed [ScaleW+KfFactorW+1:0] scale_z_p;
+  logic signed [ScaleW-1:0] scale_rphi;
+  logic signed [ScaleW-1:0] scale_z;
+
+  otf_kf_delay #(
+      .W(4),
+      .N(4)
+  ) u_polar_d (
+      .clk(clk),
+      .d  (polar_q),
+      .q  (polar_d4)
+  );
 
   otf_kf_theta_rom u_theta_rom (
-      .bucket(polar_q),
+      .bucket(polar_d4),
       .rphi  (factor_rphi),
       .z     (factor_z)
   );
 
+  otf_kf_mul #(
+      .AW(ScaleW),
+      .BW(KfFactorW + 1),
+      .CW(11)
+  ) u_scale_rphi (
+      .clk(clk),
+      .a  (square),
+      .b  ($signed({1'b0, factor_rphi})),
+      .c  (11'(1 << 9)),
+      .p  (scale_rphi_p)
+  );
+
+  otf_kf_mul #(
+      .AW(ScaleW),
+      .BW(KfFactorW + 1),
+      .CW(11)
+  ) u_scale_z (
+      .clk(clk),
+      .a  (square),
+      .b  ($signed({1'b0, factor_z})),
+      .c  (11'(1 << 9)),
+      .p  (scale_z_p)
+  );
+
+  assign scale_rphi = ScaleW'(scale_rphi_p >>> 10);
+  assign scale_z    = ScaleW'(scale_z_p >>> 10);
+
+  // Look up the variances of the layer
+  logic [MsW-1:0] hit_rphi_q;
+  logic [MsW-1:0] hit_z_q;
+  logic [MsW-1:0] ms_rphi_q;
+  logic [MsW-1:0] ms_z_q;
+  logic [MsW-1:0] ms_rphi_d7;
+  logic [MsW-1:0] ms_z_d7;
+  logic [MsW-1:0] hit_rphi_d9;
+  logic [MsW-1:0] hit_z_d9;
+
   always_ff @(posedge clk) begin
-    hit_rphi_q    <= cfg.bank[bank_q].hit_var_rphi[layer_q];
-    hit_z_q       <= cfg.bank[bank_q].hit_var_z[layer_q];
-    ms_rphi_q     <= cfg.bank[bank_q].ms_rphi[layer_q][bucket_q];
-    ms_z_q        <= cfg.bank[bank_q].ms_z[layer_q][bucket_q];
-    factor_rphi_q <= factor_rphi;
-    factor_z_q    <= factor_z;
+    hit_rphi_q <= cfg.bank[bank_q].hit_var_rphi[layer_q];
+    hit_z_q    <= cfg.bank[bank_q].hit_var_z[layer_q];
+    ms_rphi_q  <= cfg.bank[bank_q].ms_rphi[layer_q][bucket_q];
+    ms_z_q     <= cfg.bank[bank_q].ms_z[layer_q][bucket_q];
   end
+
+  otf_kf_delay #(
+      .W(2 * MsW),
+      .N(5)
+  ) u_ms_d (
+      .clk(clk),
+      .d  ({ms_rphi_q, ms_z_q}),
+      .q  ({ms_rphi_d7, ms_z_d7})
+  );
+
+  otf_kf_delay #(
+      .W(2 * MsW),
+      .N(7)
+  ) u_hit_var_d (
+      .clk(clk),
+      .d  ({hit_rphi_q, hit_z_q}),
+      .q  ({hit_rphi_d9, hit_z_d9})
+  );
 
   logic signed [MsPW-1:0] ms_rphi_p;
   logic signed [MsPW-1:0] ms_z_p;
-  logic [MsW-1:0] hit_rphi_d4;
-  logic [MsW-1:0] hit_z_d4;
 
   otf_kf_mul #(
       .AW(MsW + 1),
-      .BW(KfFactorW + 1),
+      .BW(ScaleW),
       .CW(9)
   ) u_ms_rphi (
       .clk(clk),
-      .a  ($signed({1'b0, ms_rphi_q})),
-      .b  ($signed({1'b0, factor_rphi_q})),
+      .a  ($signed({1'b0, ms_rphi_d7})),
+      .b  (scale_rphi),
       .c  (9'(1 << 7)),
       .p  (ms_rphi_p)
   );
 
   otf_kf_mul #(
       .AW(MsW + 1),
-      .BW(KfFactorW + 1),
+      .BW(ScaleW),
       .CW(9)
   ) u_ms_z (
       .clk(clk),
-      .a  ($signed({1'b0, ms_z_q})),
-      .b  ($signed({1'b0, factor_z_q})),
+      .a  ($signed({1'b0, ms_z_d7})),
+      .b  (scale_z),
       .c  (9'(1 << 7)),
       .p  (ms_z_p)
-  );
-
-  otf_kf_delay #(
-      .W(2 * MsW),
-      .N(2)
-  ) u_hit_var_d (
-      .clk(clk),
-      .d  ({hit_rphi_q, hit_z_q}),
-      .q  ({hit_rphi_d4, hit_z_d4})
   );
 
   // Add the hit variance and clamp to the variance width
@@ -150,8 +251,8 @@ module otf_kfupd
   logic [  MsPW-1:0] v0_sum;
   logic [  MsPW-1:0] v1_sum;
 
-  assign v0_sum = MsPW'(hit_rphi_d4) + MsPW'(ms_rphi_p >>> 8);
-  assign v1_sum = MsPW'(hit_z_d4) + MsPW'(ms_z_p >>> 8);
+  assign v0_sum = MsPW'(hit_rphi_d9) + MsPW'(ms_rphi_p >>> 8);
+  assign v1_sum = MsPW'(hit_z_d9) + MsPW'(ms_z_p >>> 8);
 
   always_ff @(posedge clk) begin
     v0_q <= (v0_sum > MsPW'(VarMax)) ? KfVarW'(VarMax) : KfVarW'(v0_sum);
@@ -162,6 +263,7 @@ module otf_kfupd
   logic signed [KfJacW-1:0] h0;
   logic signed [KfJacW-1:0] len;
   logic signed [KfJacW-1:0] lever;
+  logic signed [KfJacW-1:0] h1;
   logic signed [KfResW-1:0] rp;
   logic signed [KfResW-1:0] rz;
   logic pred_sat;
@@ -178,6 +280,7 @@ module otf_kfupd
       .h0   (h0),
       .len  (len),
       .lever(lever),
+      .h1   (h1),
       .rp   (rp),
       .rz   (rz),
       .sat  (pred_sat)
@@ -221,6 +324,7 @@ module otf_kfupd
       .h0   (h0),
       .len  (len),
       .lever(lever),
+      .h1   (h1),
       .cov  (cov_innov),
       .v0 (v0_innov),
       .v1 (v1_innov),
