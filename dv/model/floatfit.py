@@ -16,7 +16,7 @@ BIN_HITS = 4
 QH = 349525
 PH = 233017
 SEED_COV = 1 << 24
-COV_EXP = (-18, -3, -13, -5)
+COV_EXP = (-18, -3, -13, -5, -14)
 
 # Register defaults of the geometry and Kalman sections
 REF_RADIUS = 0x5140
@@ -30,29 +30,6 @@ MATERIAL_X0 = (0.015, 0.015, 0.015, 0.020, 0.020, 0.020)
 CORDIC_ANGLES = (2097152, 1238021, 654136, 332050, 166669, 83416, 41718, 20860, 10430, 5215,
                  2608, 1304, 652, 326, 163, 81, 41, 20, 10, 5)
 CORDIC_GAIN = 39797
-
-
-def _ms_tables():
-    """Scattering variance per layer and q/pT bucket, from the material of the inner layers."""
-    rphi = [[0] * 16 for _ in range(NUM_LAYERS)]
-    z = [[0] * 16 for _ in range(NUM_LAYERS)]
-    for layer in range(NUM_LAYERS):
-        for bucket in range(16):
-            q = (bucket + 0.5) / 32.0
-            var_rphi = 0.0
-            var_z = 0.0
-            for inner in range(layer):
-                x = MATERIAL_X0[inner]
-                theta = 0.0136 * q * math.sqrt(x) * (1.0 + 0.038 * math.log(x))
-                lever = LAYER_RADII[layer] - LAYER_RADII[inner]
-                var_rphi += (theta * lever) ** 2 / LAYER_RADII[layer] ** 2
-                var_z += (theta * lever) ** 2
-            rphi[layer][bucket] = min(65535, round(2.0 * var_rphi / BA ** 2))
-            z[layer][bucket] = min(65535, round(1024.0 * var_z))
-    return rphi, z
-
-
-MS_RPHI, MS_Z = _ms_tables()
 
 
 # Integer conversion of one hit, as the geometry unit does it
@@ -152,7 +129,92 @@ def fitted_bin(qopt, phit_ba):
     return col, row
 
 
-# Filter in float64, units c/GeV, BA, 1 and mm
+# Filter in float64, units c/GeV, BA, 1, mm and mm
+#
+# The filter follows the generator's physics rather than the integer worker: the exact helix with
+# impact parameter, its exact Jacobian, and scattering from the material of the inner layers at
+# the parent's q/pT and cot(theta).
+
+
+def _asin_ratio(x):
+    """asin(x) / x and its derivative."""
+    if abs(x) < 1e-4:
+        x2 = x * x
+        return 1.0 + x2 / 6.0 + 3.0 * x2 * x2 / 40.0, x / 3.0 + 3.0 * x2 * x / 10.0
+    x = max(-1.0 + 1e-12, min(1.0 - 1e-12, x))
+    ratio = math.asin(x) / x
+    return ratio, (1.0 / math.sqrt(1.0 - x * x) - ratio) / x
+
+
+def helix(radius, qopt, d0=0.0):
+    """Azimuth turned and transverse arc length from the point of closest approach to radius.
+
+    Returns (angle, angle_q, angle_d0, arc, arc_q, arc_d0), the angle in rad with
+    phi(radius) = phi0 - angle, and the derivatives by q/pT and d0.
+    """
+    u = K_CURV * qopt
+    scale = 1.0 - 2.0 * u * d0
+    numerator = u * (radius * radius + d0 * d0) - d0
+    sine = numerator / (radius * scale)
+    sine = max(-1.0 + 1e-12, min(1.0 - 1e-12, sine))
+    slope = 1.0 / math.sqrt(1.0 - sine * sine)
+    sine_u = (radius * radius - d0 * d0) / (radius * scale * scale)
+    sine_d = (2.0 * u * numerator - scale * scale) / (radius * scale * scale)
+
+    chord2 = max(0.0, (radius * radius - d0 * d0) / scale)
+    chord = math.sqrt(chord2)
+    chord_u = chord * d0 / scale
+    chord_d = ((u * (radius * radius - d0 * d0) - d0 * scale) / (scale * scale) / chord
+               if chord > 0.0 else 0.0)
+    ratio, ratio_slope = _asin_ratio(u * chord)
+    arc = chord * ratio
+    arc_u = chord_u * ratio + chord * ratio_slope * (chord + u * chord_u)
+    arc_d = chord_d * (ratio + chord * ratio_slope * u)
+    return (math.asin(sine), K_CURV * slope * sine_u, slope * sine_d,
+            arc, K_CURV * arc_u, arc_d)
+
+
+def reference_radius():
+    return REF_RADIUS / 32.0
+
+
+def predict(par, radius, rt=None):
+    """Predicted phi (BA) and z (mm) at radius, and the Jacobian H over the fitted parameters."""
+    rt = reference_radius() if rt is None else rt
+    qopt, phit, cot, zt = par[:4]
+    d0 = par[4] if len(par) > 4 else 0.0
+    at = helix(radius, qopt, d0)
+    ref = helix(rt, qopt, d0)
+    length = at[3] - ref[3]
+    h = np.zeros((2, len(par)))
+    h[0, 0] = (ref[1] - at[1]) / BA
+    h[0, 1] = 1.0
+    h[1, 0] = cot * (at[4] - ref[4])
+    h[1, 2] = length
+    h[1, 3] = 1.0
+    if len(par) > 4:
+        h[0, 4] = (ref[2] - at[2]) / BA
+        h[1, 4] = cot * (at[5] - ref[5])
+    return phit + (ref[0] - at[0]) / BA, zt + cot * length, h
+
+
+def scattering(layer, qopt, cot):
+    """Variance that the material inside layer adds to its hit, in BA^2 and mm^2.
+
+    The generator scatters a track of momentum pT / sin(theta) through a path of x / sin(theta)
+    radiation lengths, and a polar kick moves cot(theta) by (1 + cot^2) times the angle.
+    """
+    stretch = 1.0 + cot * cot
+    path = math.sqrt(stretch)
+    var_phi = 0.0
+    var_z = 0.0
+    for inner in range(layer):
+        x = MATERIAL_X0[inner] * path
+        theta = 0.0136 * abs(qopt) / path * math.sqrt(x) * (1.0 + 0.038 * math.log(x))
+        lever = LAYER_RADII[layer] - LAYER_RADII[inner]
+        var_phi += stretch * (theta * lever / LAYER_RADII[layer]) ** 2
+        var_z += stretch * stretch * (theta * lever) ** 2
+    return var_phi / (BA * BA), var_z
 
 
 @dataclass
@@ -163,53 +225,42 @@ class FitResult:
     chi2_rz: float
 
     def export(self):
-        """Track parameters at r = 0 as in the track word, phi0 in rad."""
-        qopt, phit, cot, zt = self.par
-        length = _arc(0.0, qopt)
+        """Track parameters at the point of closest approach as in the track word, phi0 in rad."""
+        qopt, phit, cot, zt = self.par[:4]
+        d0 = self.par[4] if len(self.par) > 4 else 0.0
+        ref = helix(reference_radius(), qopt, d0)
         return {
             "qopt": qopt,
-            "phi0": (phit - K_BA * length * qopt) * BA,
+            "phi0": phit * BA + ref[0],
             "cot_theta": cot,
-            "z0": zt + length * cot,
+            "z0": zt - cot * ref[3],
+            "d0": d0,
         }
 
 
-def seed(col, row):
-    par = np.array([(2 * col + 1 - NUM_COLS) * QH * 2.0 ** -25,
-                    (2 * row + 1 - NUM_ROWS) * PH * 2.0 ** -9, 0.0, 0.0])
-    cov = np.diag([SEED_COV * 2.0 ** (2 * c) for c in COV_EXP])
+def state_at_reference(qopt, phi0, cot, z0, d0=0.0, fit_d0=True):
+    """State vector at rT of a helix given at its point of closest approach."""
+    ref = helix(reference_radius(), qopt, d0)
+    par = [qopt, (phi0 - ref[0]) / BA, cot, z0 + cot * ref[3]]
+    if fit_d0:
+        par.append(d0)
+    return np.array(par)
+
+
+def seed(col, row, fit_d0=True):
+    size = 5 if fit_d0 else 4
+    par = np.zeros(size)
+    par[0] = (2 * col + 1 - NUM_COLS) * QH * 2.0 ** -25
+    par[1] = (2 * row + 1 - NUM_ROWS) * PH * 2.0 ** -9
+    cov = np.diag([SEED_COV * 2.0 ** (2 * c) for c in COV_EXP[:size]])
     return par, cov
-
-
-def _series(x):
-    x2 = x * x
-    return x2 / 6.0 + 3.0 * x2 * x2 / 40.0, x2 / 2.0 + 3.0 * x2 * x2 / 8.0
-
-
-def _arc(radius, qopt):
-    rt = REF_RADIUS / 32.0
-    g, _ = _series(K_CURV * radius * qopt)
-    gt, _ = _series(K_CURV * rt * qopt)
-    return radius * (1.0 + g) - rt * (1.0 + gt)
-
-
-def predict(par, radius):
-    qopt, phit, cot, zt = par
-    rt = REF_RADIUS / 32.0
-    g, gp = _series(K_CURV * radius * qopt)
-    gt, gpt = _series(K_CURV * rt * qopt)
-    length = radius * (1.0 + g) - rt * (1.0 + gt)
-    deriv = radius * (1.0 + gp) - rt * (1.0 + gpt)
-    h = np.array([[-K_BA * deriv, 1.0, 0.0, 0.0], [0.0, 0.0, length, 1.0]])
-    return phit - K_BA * length * qopt, zt + length * cot, h
 
 
 def update(par, cov, hit):
     radius = hit.r / 32.0
     phi_pred, z_pred, h = predict(par, radius)
-    bucket = min(15, int(abs(par[0]) * 32.0))
-    v = np.diag([(HIT_VAR_RPHI[hit.layer] + MS_RPHI[hit.layer][bucket]) / 2.0,
-                 (HIT_VAR_Z[hit.layer] + MS_Z[hit.layer][bucket]) / 1024.0])
+    ms_phi, ms_z = scattering(hit.layer, par[0], par[2])
+    v = np.diag([HIT_VAR_RPHI[hit.layer] / 2.0 + ms_phi, HIT_VAR_Z[hit.layer] / 1024.0 + ms_z])
     res = np.array([hit.phi - phi_pred, hit.z / 64.0 - z_pred])
     s = h @ cov @ h.T + v
     s_inv = np.linalg.inv(s)
@@ -221,9 +272,9 @@ def update(par, cov, hit):
     return par, cov, weighted[0] * res[0], weighted[1] * res[1]
 
 
-def fit(col, row, hits, order):
+def fit(col, row, hits, order, fit_d0=True):
     """Fit one hit per layer in the given layer order from the seed of bin (col, row)."""
-    par, cov = seed(col, row)
+    par, cov = seed(col, row, fit_d0)
     chi2_rphi = 0.0
     chi2_rz = 0.0
     by_layer = {hit.layer: hit for hit in hits}
@@ -234,10 +285,10 @@ def fit(col, row, hits, order):
     return FitResult(par, cov, chi2_rphi, chi2_rz)
 
 
-def fit_candidate(col, row, lists):
+def fit_candidate(col, row, lists, fit_d0=True):
     """Best-four expansion over the bin's hit lists, the best record's fit and its hits."""
     counts = [len(items) for items in lists]
-    par, cov = seed(col, row)
+    par, cov = seed(col, row, fit_d0)
     kept = [(0.0, par, cov, 0.0, 0.0, [])]
     for layer in layer_order(counts):
         children = []

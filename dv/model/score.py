@@ -13,11 +13,13 @@ sys.path.insert(0, HERE)
 
 import floatfit  # noqa: E402
 import otf_gen as gen  # noqa: E402
+from otf_model import kfupd  # noqa: E402
 
 QOPT_LSB = 2.0 ** -16
 PHI_LSB = 2.0 ** -17
 COT_LSB = 2.0 ** -14
 Z0_LSB = 2.0 ** -6
+D0_LSB = 2.0 ** -10
 CHI2_LSB = 2.0 ** -6
 FLAG_LINK_FULL = 0
 FLAG_HIT_CAP = 1
@@ -33,6 +35,9 @@ FAKE_MAX = 0.05
 EVENT_PERIOD = 240
 LATENCY_MAX = 1440
 
+# Calibration report
+ETA_BINS = (0.0, 0.25, 0.5, 0.75, 1.0)
+
 
 def signed(value, width):
     value &= (1 << width) - 1
@@ -47,6 +52,7 @@ def decode_track(word):
         "layer_mask": (word >> 110) & 0x3F,
         "chi2_rz": ((word >> 96) & 0x3FFF) * CHI2_LSB,
         "chi2_rphi": ((word >> 82) & 0x3FFF) * CHI2_LSB,
+        "d0": signed(word >> 66, 16) * D0_LSB,
         "z0": signed(word >> 50, 16) * Z0_LSB,
         "cot_theta": signed(word >> 34, 16) * COT_LSB,
         "phi0": signed(word >> 16, 18) * PHI_LSB,
@@ -169,13 +175,10 @@ class EventHits:
         return [[k for k, p in enumerate(self.points) if p.layer == layer]]
 
 
-def state_from_word(params):
-    """Parameters at rT from the track word fields at r = 0."""
-    qopt = params["qopt"]
-    length = floatfit._arc(0.0, qopt)
-    phit = params["phi0"] / floatfit.BA + floatfit.K_BA * length * qopt
-    zt = params["z0"] - length * params["cot_theta"]
-    return np.array([qopt, phit, params["cot_theta"], zt])
+def state_from_word(params, fit_d0):
+    """Parameters at rT from the track word fields at the point of closest approach."""
+    return floatfit.state_at_reference(params["qopt"], params["phi0"], params["cot_theta"],
+                                       params["z0"], params["d0"], fit_d0)
 
 
 def choose_hits(hits, lists, state):
@@ -196,9 +199,9 @@ def choose_hits(hits, lists, state):
     return chosen
 
 
-def reference_fit(hits, params):
+def reference_fit(hits, params, fit_d0):
     """Float fit of the track's candidate bin, or None when the bin does not give the track's layers."""
-    state = state_from_word(params)
+    state = state_from_word(params, fit_d0)
     col, row = floatfit.fitted_bin(state[0], state[1])
     best = None
     for dc in (0, -1, 1):
@@ -209,12 +212,13 @@ def reference_fit(hits, params):
             if mask != params["layer_mask"]:
                 continue
             result, picks = floatfit.fit_candidate(col + dc, row + dr,
-                                                   [[hits.points[k] for k in items] for items in lists])
+                                                   [[hits.points[k] for k in items] for items in lists],
+                                                   fit_d0)
             chosen = [lists[layer][k] for layer, k in picks]
             exported = result.export()
             distance = sum(((exported[n] - params[n]) / scale) ** 2
                            for n, scale in (("qopt", 1e-3), ("phi0", 1e-4), ("cot_theta", 1e-3),
-                                            ("z0", 0.5)))
+                                            ("z0", 0.5), ("d0", 0.05)))
             if best is None or distance < best[0]:
                 best = (distance, result, chosen)
         if best is not None and dc == 0:
@@ -248,6 +252,8 @@ def reconstructable(truth_event, sector_phi):
 
 
 def verdict(ok):
+    if ok is None:
+        return "REPORT"
     return "PASS" if ok else "FAIL"
 
 
@@ -258,11 +264,37 @@ def print_table(rows):
         print("{:<{w}}  {:<34}  {:<30}  {}".format(name, requirement, measured, verdict(ok), w=width))
 
 
+def print_calibration(records, fit_d0):
+    """Mean chi-square per degree of freedom of matched tracks in bins of true |eta|."""
+    fitted_rphi = 3 if fit_d0 else 2
+    print("score: chi-square per degree of freedom of matched tracks, {} r-phi and 2 r-z parameters"
+          .format(fitted_rphi))
+    print("{:<12}  {:>6}  {:>10}  {:>10}  {:>10}  {:>10}".format(
+        "|eta|", "tracks", "r-phi RTL", "r-phi float", "r-z RTL", "r-z float"))
+    for low, high in zip(ETA_BINS[:-1], ETA_BINS[1:]):
+        rows = [r for r in records if low <= r["eta"] < high or (high == ETA_BINS[-1] and r["eta"] >= high)]
+        sums = [0.0] * 4
+        count = 0
+        for r in rows:
+            ndf_rphi = r["layers"] - fitted_rphi
+            ndf_rz = r["layers"] - 2
+            if ndf_rphi < 1:
+                continue
+            count += 1
+            sums[0] += r["chi2_rphi"] / ndf_rphi
+            sums[1] += r["float_rphi"] / ndf_rphi
+            sums[2] += r["chi2_rz"] / ndf_rz
+            sums[3] += r["float_rz"] / ndf_rz
+        means = ["{:>10.3f}".format(v / count) if count else "{:>10}".format("-") for v in sums]
+        print("{:<12}  {:>6}  {}".format("{:.2f} - {:.2f}".format(low, high), count, "  ".join(means)))
+
+
 def main():
     if len(sys.argv) != 2:
         raise SystemExit("usage: score.py <run dir>")
     folder = sys.argv[1]
-    print("score: reading {}".format(folder))
+    fit_d0 = kfupd.build_fit_d0()
+    print("score: reading {}, FIT_D0 = {}".format(folder, int(fit_d0)))
     words, markers, truth = read_run(folder)
     sector_phi = truth["sector_phi"]
     out_events = split_events(words)
@@ -274,8 +306,9 @@ def main():
     table = {int(k): int(v, 16) for k, v in truth["table"].items()}
     generated = found = 0
     tracks_out = fakes = duplicates = unfitted = 0
-    names = ("qopt", "phi0", "cot_theta", "z0")
-    truth_index = {"qopt": 1, "phi0": 2, "cot_theta": 3, "z0": 4}
+    names = ("qopt", "phi0", "cot_theta", "z0") + (("d0",) if fit_d0 else ())
+    truth_index = {"qopt": 1, "phi0": 2, "cot_theta": 3, "z0": 4, "d0": 5}
+    calibration = []
     rtl = {n: [] for n in names}
     flt = {n: [] for n in names}
     tru = {n: [] for n in names}
@@ -287,12 +320,12 @@ def main():
         seen = set()
         for _, params in event["tracks"]:
             tracks_out += 1
-            reference = reference_fit(hits, params)
+            reference = reference_fit(hits, params, fit_d0)
             if reference is None:
                 unfitted += 1
                 lists = [[k for k, p in enumerate(hits.points) if p.layer == layer]
                          if (params["layer_mask"] >> layer) & 1 else [] for layer in range(gen.NUM_LAYERS)]
-                chosen = choose_hits(hits, lists, state_from_word(params))
+                chosen = choose_hits(hits, lists, state_from_word(params, fit_d0))
             else:
                 _, result, chosen = reference
             track_id = match_track(hits, chosen)
@@ -318,6 +351,12 @@ def main():
                 if n == "phi0":
                     value = gen.wrap(value - sector_phi)
                 tru[n].append(value)
+            calibration.append({
+                "eta": abs(math.asinh(true_track[3])),
+                "layers": bin(params["layer_mask"]).count("1"),
+                "chi2_rphi": params["chi2_rphi"], "chi2_rz": params["chi2_rz"],
+                "float_rphi": result.chi2_rphi, "float_rz": result.chi2_rz,
+            })
             ok = True
             for part, value in (("chi2_rphi", result.chi2_rphi), ("chi2_rz", result.chi2_rz)):
                 limit = max(CHI2_RELATIVE * abs(value), CHI2_FLOOR_LSB * CHI2_LSB)
@@ -345,8 +384,13 @@ def main():
         finite = np.isfinite(f)
         resolution = float(np.sqrt(np.mean(diff_ft[finite] ** 2))) if finite.any() else 0.0
         close = np.abs(r - f) < ACCURACY_OF_RMS * resolution
-        close_all &= close
         fraction = float(np.mean(close)) if len(close) else 0.0
+        # Report d0 by the same rule, outside the targets
+        if n == "d0":
+            rows.append(("accuracy d0", "no target, same rule reported",
+                         "{:.2%} (RMS {:.3g})".format(fraction, resolution), None))
+            continue
+        close_all &= close
         rows.append(("accuracy " + n, ">= 99% within 10% of RMS",
                      "{:.2%} (RMS {:.3g})".format(fraction, resolution),
                      fraction >= ACCURACY_FRACTION and len(close) > 0))
@@ -389,8 +433,9 @@ def main():
     if duplicates:
         print("score: {} output tracks duplicate an earlier match".format(duplicates))
 
+    print_calibration(calibration, fit_d0)
     print_table(rows)
-    failed = [r[0] for r in rows if not r[3]]
+    failed = [r[0] for r in rows if r[3] is not None and not r[3]]
     if failed:
         print("SCORE FAILED: {}".format(", ".join(failed)))
         sys.exit(1)
