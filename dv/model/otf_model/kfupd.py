@@ -1,8 +1,10 @@
 # Kalman worker numerics, seed and export
 
+import math
+import os
+
 from . import formats as fmt
 
-NP = 4
 KR = 76451
 KBA = 97341
 G1 = 21845
@@ -10,15 +12,33 @@ G2 = 9830
 D1 = 65536
 D2 = 49152
 PIC = 205887
+KI = 83443
 
 STATE_W = 27
 CHI2_MAX = 65535
 EXPORT_CHI2_MAX = 16383
+VAR_MAX = (1 << 20) - 1
 
 # Exponent offsets of the state update per parameter and residual
 GAIN_SHIFT = [(0, 3), (1, 4), (-3, 0), (-2, 1), (3, 6)]
 
 COV = fmt.COV_INDEX
+
+
+def build_fit_d0():
+    """FIT_D0 of the build under test, taken from OTF_FIT_D0 and 1 when it is not set."""
+    return os.environ.get("OTF_FIT_D0", "1").strip() not in ("0", "")
+
+
+# Build of the model when a call names none
+FIT_D0 = build_fit_d0()
+NP = 5 if FIT_D0 else 4
+
+
+def num_params(fit_d0=None):
+    if fit_d0 is None:
+        fit_d0 = FIT_D0
+    return 5 if fit_d0 else 4
 
 
 def bitlen(x):
@@ -42,13 +62,35 @@ def place(x, n):
 
 
 def _recip_entry(index):
-    q = (1 << 17) + (index << 10) + (1 << 9)
-    y0 = ((1 << 36) + q) // (2 * q)
-    q0 = (y0 * y0 + (1 << 18)) >> 19
-    return y0, q0
+    start = (1 << 25) + (index << 18) + (1 << 6)
+    end = start + (1 << 18)
+    value = ((1 << 42) + start) // (2 * start)
+    return value, value - ((1 << 42) + end) // (2 * end)
 
 
 RECIP_ROM = [_recip_entry(index) for index in range(128)]
+
+
+def _polar_factors():
+    """FR and FZ, the scattering variance at cot(theta) bucket bc relative to eta = 0."""
+    rphi = []
+    z = []
+    for bucket in range(16):
+        cot = (bucket + 0.5) / 8.0
+        sine = 1.0 / math.sqrt(1.0 + cot * cot)
+        lg = (1.0 + 0.038 * math.log(0.015 / sine)) / (1.0 + 0.038 * math.log(0.015))
+        rphi.append(int(math.floor(256.0 * lg * lg / sine + 0.5)))
+        z.append(int(math.floor(256.0 * lg * lg / sine ** 3 + 0.5)))
+    return rphi, z
+
+
+FR, FZ = _polar_factors()
+
+
+def recip_seed(mantissa):
+    """Interpolated seed of the reciprocal ROM, about 2^41 / mantissa for 2^25 <= mantissa < 2^26."""
+    value, drop = RECIP_ROM[(mantissa >> 18) & 127]
+    return value - rshr(drop * ((mantissa >> 7) & 2047), 11)
 
 
 class Sat:
@@ -142,8 +184,18 @@ class Result:
                         dchi2_rz=self.dchi2_rz)
 
 
-def predict(par, r, phi, z, rt, clamp):
-    """Prediction steps 1 to 11: the Jacobian terms H0 and L and the residuals."""
+def _radian_over(radius, clamp, flagged):
+    """A for one radius: one radian in BA over the radius, LSB 2^-6 BA per mm."""
+    if radius == 0:
+        return 0
+    size = bitlen(radius)
+    return clamp(rshr(recip_seed(radius << (26 - size)) * KI, 3 + size), 18, flagged)
+
+
+def predict(par, r, phi, z, rt, clamp, fit_d0=None):
+    """Prediction steps 1 to 15: H0, L and W, and the residuals rp and rz."""
+    five = num_params(fit_d0) == 5
+    d0 = par[4] if five else 0
     qh = par[0] >> 9
     dr = r - rt
 
@@ -174,22 +226,34 @@ def predict(par, r, phi, z, rt, clamp):
 
     bend = clamp(rshr((par[0] * dr) * (1 << 5) + par[0] * corr, 21), 27)
 
-    rp = clamp(phi * (1 << 9) - par[1] + rshr(bend * KBA, 15), 27)
+    # Lever of d0 from the reciprocal radii
+    radian = _radian_over(r, clamp, five)
+    radian_t = _radian_over(rt, clamp, five)
+    m = rshr(12 * x2 + 5 * x4, 3)
+    mt = rshr(12 * xt2 + 5 * xt4, 3)
+    lever = clamp(rshr(radian * ((1 << 17) - m) - radian_t * ((1 << 17) - mt), 17), 18, five)
+
+    rp = clamp(phi * (1 << 9) - par[1] + rshr(bend * KBA, 15) - rshr(d0 * lever, 15), 27)
     rz = clamp(z * (1 << 8) - par[3] - rshr(par[2] * length, 15), 27)
-    return h0, length, rp, rz
+    return h0, length, lever, rp, rz
 
 
 def _cov(cov, i, j):
     return cov[COV[(i, j)]]
 
 
-def update(req, bank):
+def update(req, bank, fit_d0=None):
     """One worker update; req is a Request or a packed kf_req_t, bank a configuration bank."""
     if isinstance(req, int):
         req = Request.unpack(req)
+    nump = num_params(fit_d0)
     parent = req.state
-    par = parent.par
-    cov = parent.cov
+    par = list(parent.par)
+    cov = list(parent.cov)
+    if nump == 4:
+        par[4] = 0
+        for i in range(5):
+            cov[COV[(i, 4)]] = 0
     hit = fmt.GPOS.unpack(req.hit) if isinstance(req.hit, int) else req.hit
     r, phi, z = hit["r"], hit["phi"], hit["z"]
     layer = min(req.layer, 5)
@@ -198,21 +262,26 @@ def update(req, bank):
 
     # Measurement variance
     bucket = min(15, abs(par[0]) >> 20)
-    v0 = bank.hit_var_rphi[layer] + bank.ms_rphi[layer][bucket]
-    v1 = bank.hit_var_z[layer] + bank.ms_z[layer][bucket]
+    polar = min(15, abs(par[2]) >> 20)
+    v0 = min(VAR_MAX, bank.hit_var_rphi[layer] + rshr(bank.ms_rphi[layer][bucket] * FR[polar], 8))
+    v1 = min(VAR_MAX, bank.hit_var_z[layer] + rshr(bank.ms_z[layer][bucket] * FZ[polar], 8))
 
     # Prediction and Jacobian
-    h0, length, rp, rz = predict(par, r, phi, z, rt, clamp)
+    h0, length, lever, rp, rz = predict(par, r, phi, z, rt, clamp, nump == 5)
+    if nump == 4:
+        lever = 0
 
     # Innovation covariance
     u = []
-    for i in range(NP):
-        u0 = clamp(rshr(h0 * _cov(cov, i, 0) + _cov(cov, i, 1) * (1 << 14), 16), 27)
+    for i in range(nump):
+        u0 = clamp(rshr(8 * h0 * _cov(cov, i, 0) + _cov(cov, i, 1) * (1 << 17)
+                        + lever * _cov(cov, i, 4), 19), 27)
         u1 = clamp(rshr(length * _cov(cov, i, 2) + _cov(cov, i, 3) * (1 << 14), 16), 27)
         u.append((u0, u1))
+    u_d0 = u[4] if nump == 5 else (0, 0)
 
-    s00 = rshr(h0 * u[0][0] + u[1][0] * (1 << 14) + v0 * (1 << 17), 12)
-    s01 = rshr(h0 * u[0][1] + u[1][1] * (1 << 14), 12)
+    s00 = rshr(8 * h0 * u[0][0] + u[1][0] * (1 << 17) + lever * u_d0[0] + v0 * (1 << 20), 15)
+    s01 = rshr(8 * h0 * u[0][1] + u[1][1] * (1 << 17) + lever * u_d0[1], 15)
     s11 = rshr(length * u[2][1] + u[3][1] * (1 << 14) + v1 * (1 << 12), 12)
     if s00 < 1:
         s00 = 1
@@ -221,7 +290,7 @@ def update(req, bank):
         s11 = 1
         clamp.flag = True
 
-    # Inverse
+    # Inverse through the adjugate and one Newton step
     e0 = (bitlen(s00) - 25) >> 1
     e1 = (bitlen(s11) - 25) >> 1
     a = shf(s00, 2 * e0)
@@ -233,20 +302,21 @@ def update(req, bank):
         clamp.flag = True
     n = bitlen(det)
     md = shf(det, n - 26)
-    y0, q0 = RECIP_ROM[(md >> 18) & 127]
-    y1 = 2 * y0 - rshr((md >> 8) * q0, 16)
-    t = rshr((1 << 44) - md * y1, 17)
-    y2 = min(rshr(y1 * t, 18), (1 << 26) - 1)
-    inv00 = rshr(b * y2, 26)
-    inv11 = rshr(a * y2, 26)
-    inv01 = rshr(-(c * y2), 26)
+    y = recip_seed(md)
+    error = rshr((1 << 41) - md * y, 9)
+    ya = rshr(a * y, 16)
+    yb = rshr(b * y, 16)
+    yc = rshr(-(c * y), 16)
+    inv00 = clamp(yb + rshr(yb * error, 32), 27)
+    inv11 = clamp(ya + rshr(ya * error, 32), 27)
+    inv01 = clamp(yc + rshr(yc * error, 32), 27)
     sinv = ((inv00, inv01), (inv01, inv11))
     h = (e0, e1)
 
     # Gain mantissas and exponents
     kap = []
     shift = []
-    for i in range(NP):
+    for i in range(nump):
         row_kap = []
         row_shift = []
         for k in range(2):
@@ -260,15 +330,15 @@ def update(req, bank):
     # State update
     res = (rp, rz)
     new_par = [0] * fmt.KF_PAR_MAX
-    for i in range(NP):
+    for i in range(nump):
         terms = [clamp(place(kap[i][k] * res[k], GAIN_SHIFT[i][k] + n + h[k] - shift[i][k]), 40)
                  for k in range(2)]
         new_par[i] = clamp(par[i] + terms[0] + terms[1], STATE_W)
 
     # Covariance update on the upper triangle
     new_cov = [0] * fmt.KF_COV_MAX
-    for i in range(NP):
-        for j in range(i, NP):
+    for i in range(nump):
+        for j in range(i, nump):
             terms = [clamp(place(kap[i][k] * u[j][k], n + h[k] - shift[i][k] - 1), 40)
                      for k in range(2)]
             value = clamp(_cov(cov, i, j) - terms[0] - terms[1], STATE_W)
@@ -292,14 +362,14 @@ def update(req, bank):
     return Result(req.tag, child, increments[0], increments[1])
 
 
-def seed(col, row, bank, num_cols=fmt.NUM_COLS, num_rows=fmt.NUM_ROWS):
+def seed(col, row, bank, num_cols=fmt.NUM_COLS, num_rows=fmt.NUM_ROWS, fit_d0=None):
     """Seed state at the centre of bin (col, row)."""
     qh = int(round((1 << 25) / (3 * num_cols)))
     ph = int(round((1 << 29) / (36 * num_rows)))
     state = State()
     state.par[0] = (2 * col + 1 - num_cols) * qh
     state.par[1] = (2 * row + 1 - num_rows) * ph
-    for p in range(NP):
+    for p in range(num_params(fit_d0)):
         state.cov[COV[(p, p)]] = bank.seed_cov[p]
     return state
 
@@ -309,11 +379,14 @@ class Export:
                  "col", "row", "on_grid", "phit")
 
 
-def export(state, bank, num_cols=fmt.NUM_COLS, num_rows=fmt.NUM_ROWS):
+def export(state, bank, num_cols=fmt.NUM_COLS, num_rows=fmt.NUM_ROWS, fit_d0=None):
     """Track word fields, fitted bin and phiT of a final state."""
-    par = state.par
+    five = num_params(fit_d0) == 5
+    par = list(state.par)
+    if not five:
+        par[4] = 0
     clamp = Sat(bool(state.sat))
-    _, _, rp, rz = predict(par, 0, 0, 0, bank.ref_radius, clamp)
+    _, _, _, rp, rz = predict(par, 0, 0, 0, bank.ref_radius, clamp, five)
     phi0f = -rp
     z0f = -rz
 
@@ -322,7 +395,7 @@ def export(state, bank, num_cols=fmt.NUM_COLS, num_rows=fmt.NUM_ROWS):
     out.phi0 = clamp(rshr(phi0f * PIC, 27), 18)
     out.cot_theta = clamp(rshr(par[2], 9), 16)
     out.z0 = clamp(rshr(z0f, 8), 16)
-    out.d0 = 0
+    out.d0 = clamp(rshr(par[4], 8), 16) if five else 0
     out.chi2_rphi = min(state.chi2_rphi, EXPORT_CHI2_MAX)
     out.chi2_rz = min(state.chi2_rz, EXPORT_CHI2_MAX)
     out.sat = 1 if clamp.flag else 0
