@@ -20,8 +20,8 @@ from otf_model.formats import Flag  # noqa: E402
 FAILURES = []
 BA = 2.0 * math.pi / (1 << 20)
 K_CURV = 0.5 * 0.299792458e-3 * 3.8
-PAR_EXP = (-25, -9, -23, -14)
-COV_EXP = (-18, -3, -13, -5)
+PAR_EXP = (-25, -9, -23, -14, -18)
+COV_EXP = (-18, -3, -13, -5, -14)
 
 
 def check(condition, message):
@@ -82,22 +82,23 @@ def tracks(words):
     return [fmt.TRACK_WORD.unpack(item[1]) for item in words if item[0] == "K"]
 
 
-def float_state(state):
-    x = np.array([state.par[i] * 2.0 ** PAR_EXP[i] for i in range(4)])
-    cov = np.zeros((4, 4))
-    for i in range(4):
-        for j in range(4):
+def float_state(state, nump=4):
+    x = np.array([state.par[i] * 2.0 ** PAR_EXP[i] for i in range(nump)])
+    cov = np.zeros((nump, nump))
+    for i in range(nump):
+        for j in range(nump):
             cov[i, j] = state.cov[fmt.COV_INDEX[(i, j)]] * 2.0 ** (COV_EXP[i] + COV_EXP[j])
     return x, cov
 
 
 def float_update(x, cov, r, phi, z, layer, bank):
-    """Float64 update of the Kalman section's float reference."""
+    """Float64 update of the Kalman section's float reference, with d0 when x has five entries."""
     rt = bank.ref_radius / 32.0
     q = x[0]
-    bucket = min(15, abs(int(round(q * 2 ** 25))) >> 20)
-    var = np.diag([(bank.hit_var_rphi[layer] + bank.ms_rphi[layer][bucket]) / 2.0,
-                   (bank.hit_var_z[layer] + bank.ms_z[layer][bucket]) / 1024.0])
+    bucket = min(15, int(abs(q) * 32.0))
+    polar = min(15, int(abs(x[2]) * 8.0))
+    var = np.diag([(bank.hit_var_rphi[layer] + bank.ms_rphi[layer][bucket] * kfupd.FR[polar] / 256.0) / 2.0,
+                   (bank.hit_var_z[layer] + bank.ms_z[layer][bucket] * kfupd.FZ[polar] / 256.0) / 1024.0])
 
     def series(a):
         return 1 + a * a / 6 + 3 * a ** 4 / 40
@@ -105,19 +106,40 @@ def float_update(x, cov, r, phi, z, layer, bank):
     def slope(a):
         return 1 + a * a / 2 + 3 * a ** 4 / 8
 
+    def lever(a):
+        return 1 - 1.5 * a * a - 0.625 * a ** 4
+
     length = r * series(K_CURV * r * q) - rt * series(K_CURV * rt * q)
     deriv = r * slope(K_CURV * r * q) - rt * slope(K_CURV * rt * q)
-    jac = np.zeros((2, 4))
+    jac = np.zeros((2, len(x)))
     jac[0, 0] = -K_CURV * deriv / BA
     jac[0, 1] = 1.0
     jac[1, 2] = length
     jac[1, 3] = 1.0
-    res = np.array([phi - (x[1] - K_CURV * length * q / BA), z - (x[3] + length * x[2])])
+    phi_pred = x[1] - K_CURV * length * q / BA
+    if len(x) == 5:
+        jac[0, 4] = (lever(K_CURV * r * q) / r - lever(K_CURV * rt * q) / rt) / BA
+        phi_pred += jac[0, 4] * x[4]
+    res = np.array([phi - phi_pred, z - (x[3] + length * x[2])])
     s = jac @ cov @ jac.T + var
     s_inv = np.linalg.inv(s)
     gain = cov @ jac.T @ s_inv
     weighted = res @ s_inv
     return x + gain @ res, cov - gain @ jac @ cov, weighted[0] * res[0], weighted[1] * res[1]
+
+
+class ModelBuild:
+    """Run the model as the FIT_D0 build given, for code that takes the module default."""
+
+    def __init__(self, fit_d0):
+        self.fit_d0 = fit_d0
+
+    def __enter__(self):
+        self.saved = kfupd.FIT_D0
+        kfupd.FIT_D0 = self.fit_d0
+
+    def __exit__(self, *args):
+        kfupd.FIT_D0 = self.saved
 
 
 # Formats
@@ -278,75 +300,139 @@ def test_hough():
 
 # Kalman worker
 
+def straight_track(bank, fit_d0):
+    """Fit a straight track through the sector centre with perfect hits; return the state and checks."""
+    state = kfupd.seed(16, 32, bank, fit_d0=fit_d0)
+    positive = True
+    nump = kfupd.num_params(fit_d0)
+    for layer, radius in enumerate(gen.LAYER_RADII):
+        hit = fmt.GPOS.pack(r=int(radius * 32), phi=0, z=int(radius * 0.1 * 64))
+        result = kfupd.update(kfupd.Request(layer=layer, state=state, hit=hit), bank, fit_d0)
+        state = result.state
+        for i in range(nump):
+            positive &= state.cov[fmt.COV_INDEX[(i, i)]] > 0
+            for j in range(i + 1, nump):
+                minor = (state.cov[fmt.COV_INDEX[(i, i)]] * state.cov[fmt.COV_INDEX[(j, j)]]
+                         - state.cov[fmt.COV_INDEX[(i, j)]] ** 2)
+                positive &= minor >= 0
+    return state, positive
+
+
+def seed_error_range():
+    """Extremes of 2^41 - md y over every normalised determinant md."""
+    low = high = 0
+    step = 1 << 20
+    for start in range(1 << 25, 1 << 26, step):
+        md = np.arange(start, start + step, dtype=np.int64)
+        rom = np.array(kfupd.RECIP_ROM, dtype=np.int64)[(md >> 18) & 127]
+        y = rom[:, 0] - (((rom[:, 1] * ((md >> 7) & 2047)) + (1 << 10)) >> 11)
+        error = (1 << 41) - md * y
+        low = min(low, int(error.min()))
+        high = max(high, int(error.max()))
+    return low, high
+
+
 def test_kfupd():
     section("kfupd")
-    check(kfupd.RECIP_ROM[0][0] == 261124 and kfupd.RECIP_ROM[127][0] == 131329,
-          "reciprocal ROM follows round(2^35 / Q)")
+    check(kfupd.RECIP_ROM[0] == (65536, 508) and kfupd.RECIP_ROM[127] == (32896, 128),
+          "reciprocal ROM entries 0 and 127")
+    check(seed_error_range() == (-66793096, 66716672), "reciprocal seed error within the stated range")
+    check(kfupd.FR == [257, 261, 269, 282, 297, 316, 337, 361, 386, 413, 442, 471, 502, 533, 565, 598]
+          and kfupd.FZ == [258, 270, 296, 336, 391, 466, 560, 678, 823, 996, 1203, 1445, 1727, 2052,
+                           2423, 2844], "polar-angle factors follow their formula")
     check(kfupd.bitlen(0) == 0 and kfupd.bitlen(-1) == 0 and kfupd.bitlen(5) == 3
           and kfupd.bitlen(-6) == 3, "bitlen of the examples")
     check(kfupd.rshr(-3, 1) == -1 and kfupd.rshr(3, 1) == 2 and kfupd.place(3, -2) == 12,
           "rshr rounds half up, place shifts left for negative n")
+    clamp = kfupd.Sat()
+    radian = kfupd._radian_over(650 * 32, clamp, True)
+    check(abs(radian / 64.0 - (1 << 20) / (2 * math.pi * 650)) < 0.05 and not clamp.flag,
+          "A at 650 mm is one radian over the radius ({})".format(radian))
+    kfupd._radian_over(80 * 32, clamp, False)
+    check(not clamp.flag, "A saturates without a flag in the four-parameter build")
+    kfupd._radian_over(80 * 32, clamp, True)
+    check(clamp.flag, "A saturates with a flag in the five-parameter build")
 
     bank = regs.Bank()
-    seed = kfupd.seed(0, 63, bank)
-    check(seed.par[0] == -31 * 349525 and seed.par[1] == 63 * 233017, "seed at the bin centre")
-    check(seed.cov[0] == 1 << 24 and seed.cov[14] == 0, "seed covariance without d0")
+    for fit_d0 in (False, True):
+        name = "FIT_D0={}".format(int(fit_d0))
+        seed = kfupd.seed(0, 63, bank, fit_d0=fit_d0)
+        check(seed.par[0] == -31 * 349525 and seed.par[1] == 63 * 233017, name + ": seed at the bin centre")
+        check(seed.cov[0] == 1 << 24 and seed.cov[14] == ((1 << 24) if fit_d0 else 0),
+              name + ": seed variance of d0")
 
-    # Straight track through the sector centre with perfect hits
-    state = kfupd.seed(16, 32, bank)
-    positive = True
+        state, positive = straight_track(bank, fit_d0)
+        out = kfupd.export(state, bank, fit_d0=fit_d0)
+        check(positive, name + ": variances positive and 2x2 minors nonnegative after every update")
+        check(abs(out.cot_theta - int(0.1 * 16384)) <= 3 and abs(out.z0) <= 4,
+              name + ": straight track gives cot 0.1 and z0 0 (cot {}, z0 {})".format(out.cot_theta, out.z0))
+        check(abs(out.qopt) <= 4 and abs(out.phi0) <= 8 and abs(out.d0) <= 8 and state.sat == 0,
+              name + ": straight track gives q/pT 0, phi0 0 and d0 0")
+        check(out.on_grid and (out.col, out.row) == (16, 32), name + ": fitted bin of a straight track")
+
+    # A request's d0 elements do not reach the four-parameter result
+    state = kfupd.seed(10, 20, bank, fit_d0=True)
+    hit = fmt.GPOS.pack(r=int(500 * 32), phi=300, z=64 * 30)
+    plain = kfupd.update(kfupd.Request(layer=2, state=state, hit=hit), bank, False)
+    state.par[4] = 12345
+    state.cov[fmt.COV_INDEX[(0, 4)]] = 999
+    other = kfupd.update(kfupd.Request(layer=2, state=state, hit=hit), bank, False)
+    check(plain.state == other.state and plain.state.par[4] == 0 and plain.state.cov[14] == 0,
+          "FIT_D0=0 reads d0 and its covariance as zero")
+
+    # d0 of a track displaced by 0.5 mm, with perfect hits, against the float filter
+    import floatfit
+    state = kfupd.seed(16, 32, bank, fit_d0=True)
+    x, cov = float_state(state, 5)
     for layer, radius in enumerate(gen.LAYER_RADII):
-        hit = fmt.GPOS.pack(r=int(radius * 32), phi=0, z=int(radius * 0.1 * 64))
-        result = kfupd.update(kfupd.Request(layer=layer, state=state, hit=hit), bank)
-        state = result.state
-        for i in range(4):
-            positive &= state.cov[fmt.COV_INDEX[(i, i)]] > 0
-            for j in range(i + 1, 4):
-                minor = (state.cov[fmt.COV_INDEX[(i, i)]] * state.cov[fmt.COV_INDEX[(j, j)]]
-                         - state.cov[fmt.COV_INDEX[(i, j)]] ** 2)
-                positive &= minor >= 0
-    out = kfupd.export(state, bank)
-    check(positive, "variances positive and 2x2 minors nonnegative after every update")
-    check(abs(out.cot_theta - int(0.1 * 16384)) <= 3 and abs(out.z0) <= 4,
-          "straight track gives cot 0.1 and z0 0 (cot {}, z0 {})".format(out.cot_theta, out.z0))
-    check(abs(out.qopt) <= 4 and abs(out.phi0) <= 8 and state.sat == 0,
-          "straight track gives q/pT 0 and phi0 0")
-    check(out.on_grid and (out.col, out.row) == (16, 32), "fitted bin of a straight track")
+        phi = int(round(-floatfit.helix(radius, 0.0, 0.5)[0] / BA))
+        hit = fmt.GPOS.pack(r=int(radius * 32), phi=phi, z=0)
+        state = kfupd.update(kfupd.Request(layer=layer, state=state, hit=hit), bank, True).state
+        x, cov, _, _ = float_update(x, cov, radius, phi, 0.0, layer, bank)
+    out = kfupd.export(state, bank, fit_d0=True)
+    pull = abs(state.par[4] * 2.0 ** -18 - x[4]) / math.sqrt(cov[4, 4])
+    check(abs(x[4] - 0.5) < 3 * math.sqrt(cov[4, 4]) and pull < 0.02 and abs(out.d0 - x[4] * 1024) < 2,
+          "displaced straight track gives the float filter's d0 (d0 {}, float {:.4f} mm +- {:.4f})".format(
+              out.d0, x[4], math.sqrt(cov[4, 4])))
 
-    # Agreement with the float reference on generated tracks
+    # Agreement with the float reference on generated tracks, both builds
     geometry = gen.build_geometry(2)
     events = gen.generate_events(geometry, 4, 2)
-    model = new_chain(geometry.table, geometry.blk_layer, {regs.SECTOR_PHI: geometry.sector_phi_code})
-    model.run_events(streams_of([e.links for e in events], events[0].tag))
-    pulls = []
-    chi2_errors = []
-    for result in model.results:
-        for candidate, retirement, track in zip(result.candidates, result.retirements,
-                                                result.tracks):
-            if not retirement.accept:
-                continue
-            lists = kfsched.hit_lists(candidate)
-            state = kfupd.seed(candidate.col, candidate.row, bank)
-            x, cov = float_state(state)
-            chi2 = 0.0
-            for layer in kfsched.layer_order(lists):
-                idx = track.hit_idx[layer]
-                pos = fmt.GPOS.unpack(next(p for i, p in lists[layer] if i == idx))
-                x, cov, part0, part1 = float_update(x, cov, pos["r"] / 32.0, pos["phi"],
-                                                    pos["z"] / 64.0, layer, bank)
-                chi2 += part0 + part1
-            fitted, _ = float_state(track.state)
-            pulls.append([abs(fitted[i] - x[i]) / math.sqrt(cov[i, i]) for i in range(4)])
-            total = (track.state.chi2_rphi + track.state.chi2_rz) / 64.0
-            chi2_errors.append(abs(total - chi2) / max(chi2, 1.0))
-    pulls = np.array(pulls)
-    worst = np.percentile(pulls, 99, axis=0)
-    check(len(pulls) > 20, "{} accepted tracks compared with the float filter".format(len(pulls)))
-    check(all(worst < 0.1), "99% of parameters within 0.1 sigma of the float filter ({})".format(
-        ", ".join("{:.3f}".format(w) for w in worst)))
-    check(np.percentile(chi2_errors, 99) < 0.05,
-          "99% of chi-squares within 5% of the float filter ({:.4f})".format(
-              np.percentile(chi2_errors, 99)))
+    for fit_d0 in (False, True):
+        name = "FIT_D0={}".format(int(fit_d0))
+        nump = kfupd.num_params(fit_d0)
+        with ModelBuild(fit_d0):
+            model = new_chain(geometry.table, geometry.blk_layer, {regs.SECTOR_PHI: geometry.sector_phi_code})
+            model.run_events(streams_of([e.links for e in events], events[0].tag))
+        pulls = []
+        chi2_errors = []
+        for result in model.results:
+            for candidate, retirement, track in zip(result.candidates, result.retirements,
+                                                    result.tracks):
+                if not retirement.accept:
+                    continue
+                lists = kfsched.hit_lists(candidate)
+                state = kfupd.seed(candidate.col, candidate.row, bank, fit_d0=fit_d0)
+                x, cov = float_state(state, nump)
+                chi2 = 0.0
+                for layer in kfsched.layer_order(lists):
+                    idx = track.hit_idx[layer]
+                    pos = fmt.GPOS.unpack(next(p for i, p in lists[layer] if i == idx))
+                    x, cov, part0, part1 = float_update(x, cov, pos["r"] / 32.0, pos["phi"],
+                                                        pos["z"] / 64.0, layer, bank)
+                    chi2 += part0 + part1
+                fitted, _ = float_state(track.state, nump)
+                pulls.append([abs(fitted[i] - x[i]) / math.sqrt(cov[i, i]) for i in range(nump)])
+                total = (track.state.chi2_rphi + track.state.chi2_rz) / 64.0
+                chi2_errors.append(abs(total - chi2) / max(chi2, 1.0))
+        pulls = np.array(pulls)
+        worst = np.percentile(pulls, 99, axis=0)
+        check(len(pulls) > 20, "{}: {} accepted tracks compared with the float filter".format(name, len(pulls)))
+        check(all(worst < 0.1), "{}: 99% of parameters within 0.1 sigma of the float filter ({})".format(
+            name, ", ".join("{:.3f}".format(w) for w in worst)))
+        check(np.percentile(chi2_errors, 99) < 0.05,
+              "{}: 99% of chi-squares within 5% of the float filter ({:.4f})".format(
+                  name, np.percentile(chi2_errors, 99)))
 
 
 # Scheduler
