@@ -1,12 +1,12 @@
 #!/usr/bin/env python3
 """Requests and expected results for the Kalman worker testbench.
 
-Expected values come from the bit-exact model of the Kalman specification. The script also fits the
-realistic tracks in float64 and reports the worst difference of the integer fit from it.
+Expected values come from the bit-exact model of the Kalman specification, once for the four-parameter
+build and once for the five-parameter build. The script also fits the realistic tracks with the float
+reference of the specification and reports the worst difference of the integer fit from it.
 """
 
 import math
-import random
 import sys
 from pathlib import Path
 
@@ -14,6 +14,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
+import floatfit  # noqa: E402
 from otf_model import formats as fmt  # noqa: E402
 from otf_model import kfupd as kf  # noqa: E402
 from otf_model import regs  # noqa: E402
@@ -23,15 +24,17 @@ NUM_TRACKS = 1000
 NUM_RANDOM_PSD = 1500
 NUM_RANDOM_RAW = 600
 NUM_SEEDS = 300
+D0_SIGMA = 0.3
 
 BA = 2.0 * math.pi / (1 << 20)
 K_CURV = 0.5 * 0.299792458e-3 * 3.8
+K_BA = K_CURV / BA
 RADII = (250.0, 350.0, 500.0, 680.0, 880.0, 1080.0)
 SIGMA_U = (0.025, 0.025, 0.025, 0.030, 0.030, 0.030)
 SIGMA_V = (0.40, 0.40, 0.40, 1.20, 1.20, 1.20)
 PAR_LSB = (-25, -9, -23, -14, -18)
 COV_EXP = (-18, -3, -13, -5, -14)
-NP = kf.NP
+NAMES = ("q/pT", "phiT", "cot", "zT", "d0")
 
 # Fields of bank_cfg_t, most significant first
 BANK_FIELDS = (
@@ -59,31 +62,55 @@ def pack_bank(bank):
     return word
 
 
+def bank_width():
+    return sum(width * (1 if dims is None else int(np.prod(dims))) for _, width, dims in BANK_FIELDS)
+
+
 def hexw(value, width):
     return format(value & fmt.mask(width), "0{}x".format((width + 3) // 4))
 
 
-# Float64 filter with the same prediction, Jacobian and variances
-def float_state(state):
-    x = np.array([state.par[i] * 2.0 ** PAR_LSB[i] for i in range(NP)])
-    cov = np.zeros((NP, NP))
-    for i in range(NP):
-        for j in range(NP):
+# Float reference of the specification: series helix, registers, buckets and factor tables
+
+
+def float_state(state, nump):
+    x = np.array([state.par[i] * 2.0 ** PAR_LSB[i] for i in range(nump)])
+    cov = np.zeros((nump, nump))
+    for i in range(nump):
+        for j in range(nump):
             cov[i, j] = state.cov[fmt.COV_INDEX[(i, j)]] * 2.0 ** (COV_EXP[i] + COV_EXP[j])
     return x, cov
 
 
-def float_update(x, cov, chi2, r, rt, phi, z, v0, v1):
-    g = lambda u: u * u / 6.0 + 3.0 * u ** 4 / 40.0
-    gp = lambda u: u * u / 2.0 + 3.0 * u ** 4 / 8.0
-    kba = K_CURV / BA
+def float_update(x, cov, chi2, hit, layer, bank):
+    nump = len(x)
+    r = hit["r"] / 32.0
+    rt = bank.ref_radius / 32.0
+    bucket = min(15, int(abs(x[0]) * 32.0))
+    polar = min(15, int(abs(x[2]) * 8.0))
+    v0 = bank.hit_var_rphi[layer] + bank.ms_rphi[layer][bucket] * kf.FR[polar] / 256.0
+    v1 = bank.hit_var_z[layer] + bank.ms_z[layer][bucket] * kf.FZ[polar] / 256.0
+
+    def series(u):
+        return u * u / 6.0 + 3.0 * u ** 4 / 40.0
+
+    def slope(u):
+        return u * u / 2.0 + 3.0 * u ** 4 / 8.0
+
+    def lever(u):
+        return 1.0 - 1.5 * u * u - 0.625 * u ** 4
+
     xr, xt = K_CURV * r * x[0], K_CURV * rt * x[0]
-    length = (r - rt) + r * g(xr) - rt * g(xt)
-    deriv = (r - rt) + r * gp(xr) - rt * gp(xt)
-    h = np.zeros((2, NP))
-    h[0, 0], h[0, 1], h[1, 2], h[1, 3] = -kba * deriv, 1.0, length, 1.0
-    res = np.array([phi - (x[1] - kba * x[0] * length), z - (x[3] + x[2] * length)])
-    s = h @ cov @ h.T + np.diag([v0, v1])
+    length = (r - rt) + r * series(xr) - rt * series(xt)
+    deriv = (r - rt) + r * slope(xr) - rt * slope(xt)
+    h = np.zeros((2, nump))
+    h[0, 0], h[0, 1], h[1, 2], h[1, 3] = -K_BA * deriv, 1.0, length, 1.0
+    phi_pred = x[1] - K_BA * x[0] * length
+    if nump == 5:
+        h[0, 4] = (lever(xr) / r - lever(xt) / rt) / BA
+        phi_pred += h[0, 4] * x[4]
+    res = np.array([hit["phi"] - phi_pred, hit["z"] / 64.0 - (x[3] + x[2] * length)])
+    s = h @ cov @ h.T + np.diag([v0 / 2.0, v1 / 1024.0])
     sinv = np.linalg.inv(s)
     gain = cov @ h.T @ sinv
     w = sinv @ res
@@ -91,8 +118,12 @@ def float_update(x, cov, chi2, r, rt, phi, z, v0, v1):
 
 
 class Vectors:
-    def __init__(self, banks):
+    """Requests of one build and the model's results."""
+
+    def __init__(self, banks, fit_d0):
         self.banks = banks
+        self.fit_d0 = fit_d0
+        self.nump = 5 if fit_d0 else 4
         self.requests = []
         self.results = []
         self.tag = 0
@@ -101,71 +132,123 @@ class Vectors:
         req = kf.Request(self.tag & 0xFFFF, layer, bank, state, fmt.GPOS.pack(**hit))
         req = kf.Request.unpack(req.pack())
         self.tag += 1
-        result = kf.update(req, self.banks[bank])
+        result = kf.update(req, self.banks[bank], self.fit_d0)
         self.requests.append((gap, req))
         self.results.append(result)
         return result
 
 
-def track_hits(rng, qopt, phi0, cot, z0):
-    curv = K_CURV * qopt
+def track_hits(rng, qopt, phi0, cot, z0, d0, radii=RADII, smear=True):
     hits = []
-    for layer, radius in enumerate(RADII):
-        r = radius + rng.uniform(-6.0, 6.0)
-        arc = math.asin(curv * r) / curv if curv != 0 else r
-        phi = phi0 - math.asin(curv * r) + rng.normal(0.0, SIGMA_U[layer] / r)
-        z = z0 + cot * arc + rng.normal(0.0, SIGMA_V[layer])
+    for layer, radius in enumerate(radii):
+        r = radius + (rng.uniform(-6.0, 6.0) if smear else 0.0)
+        angle, _, _, arc, _, _ = floatfit.helix(r, qopt, d0)
+        phi = phi0 - angle + (rng.normal(0.0, SIGMA_U[layer] / r) if smear else 0.0)
+        z = z0 + cot * arc + (rng.normal(0.0, SIGMA_V[layer]) if smear else 0.0)
         hits.append(dict(r=int(round(r * 32)), phi=int(round(phi / BA)), z=int(round(z * 64))))
     return hits
 
 
+def seed_bin(qopt, phi0, d0, bank):
+    phit = phi0 - floatfit.helix(bank.ref_radius / 32.0, qopt, d0)[0]
+    col = min(31, max(0, int(math.floor((qopt + 1.0 / 3.0) * 48.0))))
+    row = min(63, max(0, int(math.floor(phit / BA * 1152.0 / (1 << 20) + 32.0))))
+    return col, row
+
+
+def fit_track(vec, rng, bank_id, qopt, phi0, cot, z0, d0, gaps=False, errors=None):
+    """Seed a candidate from its bin, fit six layers through the model and the float reference."""
+    bank = vec.banks[bank_id]
+    col, row = seed_bin(qopt, phi0, d0, bank)
+    state = kf.seed(col, row, bank, fit_d0=vec.fit_d0)
+    x, cov = float_state(state, vec.nump)
+    chi2 = (0.0, 0.0)
+    for layer, hit in enumerate(track_hits(rng, qopt, phi0, cot, z0, d0)):
+        gap = int(rng.integers(0, 3)) if gaps else 0
+        state = vec.add(state, hit, layer, bank_id, gap).state
+        x, cov, chi2 = float_update(x, cov, chi2, hit, layer, bank)
+    if errors is not None and bank_id == 0 and not state.sat \
+            and max(state.chi2_rphi, state.chi2_rz) < kf.CHI2_MAX:
+        xi, _ = float_state(state, vec.nump)
+        err = list(np.abs(xi - x) / np.sqrt(np.diag(cov)))
+        for j, value in enumerate((state.chi2_rphi, state.chi2_rz)):
+            err.append(abs(value / 64.0 - chi2[j]) / max(1.0, chi2[j]))
+        errors.append(err)
+    return state
+
+
 def realistic(vec, rng, count):
-    """Seeded candidates fitted layer by layer, chained through the model."""
+    """Generator-like candidates, one in five on bank 1."""
     errors = []
     sat_count = 0
     for t in range(count):
         bank_id = 1 if t % 5 == 4 else 0
-        bank = vec.banks[bank_id]
         inv_pt = rng.uniform(1.0 / 100.0, 1.0 / 3.0)
         qopt = inv_pt * rng.choice((-1.0, 1.0))
         phi0 = rng.uniform(-0.17, 0.17)
         cot = math.sinh(rng.uniform(-1.0, 1.0))
         z0 = rng.normal(0.0, 50.0)
-        phit = phi0 - math.asin(K_CURV * qopt * bank.ref_radius / 32.0)
-        col = min(31, max(0, int(math.floor((qopt + 1.0 / 3.0) * 48.0))))
-        row = min(63, max(0, int(math.floor(phit / BA * 1152.0 / (1 << 20) + 32.0))))
-        state = kf.seed(col, row, bank)
-        x, cov = float_state(state)
-        chi2 = (0.0, 0.0)
-        for layer, hit in enumerate(track_hits(rng, qopt, phi0, cot, z0)):
-            bucket = min(15, abs(state.par[0]) >> 20)
-            v0 = bank.hit_var_rphi[layer] + bank.ms_rphi[layer][bucket]
-            v1 = bank.hit_var_z[layer] + bank.ms_z[layer][bucket]
-            state = vec.add(state, hit, layer, bank_id, gap=rng.integers(0, 3) if t % 7 == 0 else 0).state
-            x, cov, chi2 = float_update(x, cov, chi2, hit["r"] / 32.0, bank.ref_radius / 32.0,
-                                        hit["phi"], hit["z"] / 64.0, v0 / 2.0, v1 / 1024.0)
-        if state.sat:
-            sat_count += 1
-        if bank_id != 0 or state.sat or max(state.chi2_rphi, state.chi2_rz) == kf.CHI2_MAX:
-            continue
-        xi, _ = float_state(state)
-        err = list(np.abs(xi - x) / np.sqrt(np.diag(cov)))
-        for j, value in enumerate((state.chi2_rphi, state.chi2_rz)):
-            err.append(abs(value / 64.0 - chi2[j]) / max(1.0, chi2[j]))
-        errors.append(err)
-    return np.array(errors), sat_count
+        d0 = rng.normal(0.0, D0_SIGMA) if vec.fit_d0 else 0.0
+        state = fit_track(vec, rng, bank_id, qopt, phi0, cot, z0, d0, gaps=t % 7 == 0, errors=errors)
+        sat_count += state.sat
+    return errors, sat_count
 
 
-def random_psd_state(rng):
+def directed(vec, rng):
+    """Steep and 3 GeV tracks, the first r-z update from the seed, and saturating updates."""
+    bank = vec.banks[0]
+    errors = []
+    first = len(vec.requests)
+
+    # Steep tracks near |eta| = 1, both signs and both charges
+    for eta in (0.98, 1.0, -1.0, 1.02):
+        for qopt in (0.2, -0.05):
+            fit_track(vec, rng, 0, qopt, 0.05, math.sinh(eta), rng.normal(0.0, 50.0),
+                      0.2 if vec.fit_d0 else 0.0, errors=errors)
+
+    # 3 GeV tracks, central and steep
+    for qopt, eta in ((1.0 / 3.0, 0.0), (-1.0 / 3.0, 0.3), (0.333, -0.95), (-0.333, 1.0)):
+        fit_track(vec, rng, 0, qopt, -0.08, math.sinh(eta), 10.0, -0.15 if vec.fit_d0 else 0.0,
+                  errors=errors)
+
+    # First r-z update from the seed prior, on every layer and with a steep track
+    for layer, radius in enumerate(RADII):
+        state = kf.seed(int(rng.integers(0, 32)), int(rng.integers(0, 64)), bank, fit_d0=vec.fit_d0)
+        z = radius * math.sinh(1.0) + 100.0
+        vec.add(state, dict(r=int(radius * 32), phi=int(rng.integers(-20000, 20000)), z=int(z * 64)),
+                layer, 0)
+
+    # Residual beyond the range of rp
+    state = kf.seed(16, 32, bank, fit_d0=vec.fit_d0)
+    vec.add(state, dict(r=int(RADII[3] * 32), phi=(1 << 19) - 1, z=0), 3, 0)
+
+    # q/pT at the end of its range, so x saturates on the outer layer
+    state = kf.seed(16, 32, bank, fit_d0=vec.fit_d0)
+    state.par[0] = (1 << 26) - 1
+    vec.add(state, dict(r=int(RADII[5] * 32), phi=0, z=0), 5, 0)
+
+    # Radius below 81.5 mm, where A saturates and flags only the five-parameter build
+    state = kf.seed(16, 32, bank, fit_d0=vec.fit_d0)
+    vec.add(state, dict(r=50 * 32, phi=100, z=64), 0, 0)
+    vec.add(state, dict(r=0, phi=0, z=0), 0, 0)
+
+    # d0 at the end of its range on a small radius, beyond the range of rp
+    state = kf.seed(20, 40, bank, fit_d0=vec.fit_d0)
+    state.par[4] = -(1 << 26)
+    vec.add(state, dict(r=90 * 32, phi=0, z=0), 0, 0)
+    return len(vec.requests) - first, errors
+
+
+def random_psd_state(rng, nump):
     """A state with a positive definite covariance spread over the formats."""
     state = kf.State()
-    for i in range(NP):
+    for i in range(nump):
         state.par[i] = int(rng.integers(-(1 << 26), 1 << 26) >> int(rng.integers(0, 8)))
-    factor = rng.normal(size=(NP, NP))
-    cov = factor @ factor.T + np.diag(rng.uniform(0.01, 1.0, NP))
-    scale = 2.0 ** rng.uniform(2.0, 12.9, NP)
-    for i in range(NP):
-        for j in range(i, NP):
+    factor = rng.normal(size=(nump, nump))
+    cov = factor @ factor.T + np.diag(rng.uniform(0.01, 1.0, nump))
+    scale = 2.0 ** rng.uniform(2.0, 12.9, nump)
+    for i in range(nump):
+        for j in range(i, nump):
             value = cov[i, j] * scale[i] * scale[j] / math.sqrt(cov[i, i] * cov[j, j]) * 0.999
             state.cov[fmt.COV_INDEX[(i, j)]] = int(value)
     state.chi2_rphi = int(rng.integers(0, 1 << 16))
@@ -189,6 +272,20 @@ def raw_state(rng):
     return state
 
 
+def random_states(vec, rng):
+    for k in range(NUM_RANDOM_PSD):
+        state = random_psd_state(rng, vec.nump)
+        if k % 3 == 0:
+            hit = random_hit(rng)
+        else:
+            hit = dict(r=int(RADII[k % 6] * 32), phi=int(rng.integers(-40000, 40000)),
+                       z=int(rng.integers(-70000, 70000)))
+        vec.add(state, hit, int(rng.integers(0, 8)), int(rng.integers(0, 2)),
+                gap=int(rng.integers(0, 4)) if k % 5 == 0 else 0)
+    for _ in range(NUM_RANDOM_RAW):
+        vec.add(raw_state(rng), random_hit(rng), int(rng.integers(0, 8)), int(rng.integers(0, 2)))
+
+
 def make_banks(rng):
     default = regs.Bank()
     other = regs.Bank()
@@ -201,12 +298,45 @@ def make_banks(rng):
     return [default, other]
 
 
-def export_line(state, bank, num_cols, num_rows):
-    out = kf.export(state, bank, num_cols, num_rows)
+def export_line(state, bank, fit_d0):
+    out = kf.export(state, bank, 32, 64, fit_d0)
     fields = (out.qopt, 16), (out.phi0, 18), (out.cot_theta, 16), (out.z0, 16), (out.d0, 16), \
         (out.chi2_rphi, 14), (out.chi2_rz, 14), (out.sat, 1), (out.col, 5), (out.row, 6), \
         (int(out.on_grid), 1), (out.phit, 20)
     return " ".join(hexw(v, w) for v, w in fields)
+
+
+def write_build(out_dir, suffix, vec, rng):
+    """Write the request, result, seed and export vectors of one build."""
+    with open(out_dir / "req{}.vec".format(suffix), "w", encoding="ascii") as handle:
+        for gap, req in vec.requests:
+            handle.write("{} {}\n".format(gap, hexw(req.pack(), kf.REQ.width)))
+    with open(out_dir / "res{}.vec".format(suffix), "w", encoding="ascii") as handle:
+        for result in vec.results:
+            handle.write(hexw(result.pack(), kf.RES.width) + "\n")
+    with open(out_dir / "seed{}.vec".format(suffix), "w", encoding="ascii") as handle:
+        for _ in range(NUM_SEEDS):
+            col, row, bank = int(rng.integers(0, 32)), int(rng.integers(0, 64)), int(rng.integers(0, 2))
+            state = kf.seed(col, row, vec.banks[bank], fit_d0=vec.fit_d0)
+            handle.write("{:x} {:x} {:x} {}\n".format(col, row, bank, hexw(state.pack(), fmt.KF_STATE_W)))
+    with open(out_dir / "export{}.vec".format(suffix), "w", encoding="ascii") as handle:
+        for k, result in enumerate(vec.results):
+            bank = k & 1
+            handle.write("{:x} {} {}\n".format(bank, hexw(result.state.pack(), fmt.KF_STATE_W),
+                                               export_line(result.state, vec.banks[bank], vec.fit_d0)))
+
+
+def report(name, vec, realistic_count, directed_count, errors, sat_tracks):
+    sat_results = sum(1 for r in vec.results if r.state.sat)
+    print("gen_vectors: {} build, {} requests ({} realistic, {} directed), {} results with sat set, "
+          "{} realistic tracks with sat set".format(name, len(vec.requests), realistic_count,
+                                                    directed_count, sat_results, sat_tracks))
+    errors = np.array(errors)
+    labels = ["{} {{:.4f}}".format(NAMES[i]) for i in range(vec.nump)] + ["chi2 r-phi {:.4f}", "chi2 r-z {:.4f}"]
+    print("gen_vectors: {} build, {} tracks on the default bank compared with float64".format(name, len(errors)))
+    for title, values in (("worst", errors.max(axis=0)), ("99th percentile", np.percentile(errors, 99, axis=0))):
+        print("gen_vectors: {} |integer - float64| / sigma, chi-squares relative: {}".format(
+            title, ", ".join(label.format(v) for label, v in zip(labels, values))))
 
 
 def main():
@@ -214,61 +344,22 @@ def main():
     out_dir.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(SEED)
     banks = make_banks(rng)
-    vec = Vectors(banks)
-
-    print("gen_vectors: realistic tracks", flush=True)
-    errors, sat_tracks = realistic(vec, rng, NUM_TRACKS)
-    worst = errors.max(axis=0)
-    p99 = np.percentile(errors, 99, axis=0)
-    realistic_count = len(vec.requests)
-
-    print("gen_vectors: random states with positive definite covariance", flush=True)
-    for k in range(NUM_RANDOM_PSD):
-        state = random_psd_state(rng)
-        if k % 3 == 0:
-            hit = random_hit(rng)
-        else:
-            hit = dict(r=int(RADII[k % 6] * 32), phi=int(rng.integers(-40000, 40000)),
-                       z=int(rng.integers(-70000, 70000)))
-        vec.add(state, hit, int(rng.integers(0, 8)), int(rng.integers(0, 2)),
-                gap=int(rng.integers(0, 4)) if k % 5 == 0 else 0)
-
-    print("gen_vectors: raw random states", flush=True)
-    for _ in range(NUM_RANDOM_RAW):
-        vec.add(raw_state(rng), random_hit(rng), int(rng.integers(0, 8)), int(rng.integers(0, 2)))
-
-    sat_results = sum(1 for r in vec.results if r.state.sat)
     with open(out_dir / "banks.vec", "w", encoding="ascii") as handle:
         for bank in banks:
-            handle.write(hexw(pack_bank(bank), 3565) + "\n")
-    with open(out_dir / "req.vec", "w", encoding="ascii") as handle:
-        for gap, req in vec.requests:
-            handle.write("{} {}\n".format(gap, hexw(req.pack(), kf.REQ.width)))
-    with open(out_dir / "res.vec", "w", encoding="ascii") as handle:
-        for result in vec.results:
-            handle.write(hexw(result.pack(), kf.RES.width) + "\n")
+            handle.write(hexw(pack_bank(bank), bank_width()) + "\n")
 
-    print("gen_vectors: seeds and exports", flush=True)
-    with open(out_dir / "seed.vec", "w", encoding="ascii") as handle:
-        for _ in range(NUM_SEEDS):
-            col, row, bank = int(rng.integers(0, 32)), int(rng.integers(0, 64)), int(rng.integers(0, 2))
-            state = kf.seed(col, row, banks[bank])
-            handle.write("{:x} {:x} {:x} {}\n".format(col, row, bank,
-                                                       hexw(state.pack(), fmt.KF_STATE_W)))
-    with open(out_dir / "export.vec", "w", encoding="ascii") as handle:
-        states = [r.state for r in vec.results]
-        for k, state in enumerate(states):
-            bank = k & 1
-            handle.write("{:x} {} {}\n".format(bank, hexw(state.pack(), fmt.KF_STATE_W),
-                                               export_line(state, banks[bank], 32, 64)))
-
-    print("gen_vectors: {} requests ({} from {} realistic tracks), {} results with sat set".format(
-        len(vec.requests), realistic_count, NUM_TRACKS, sat_results))
-    print("gen_vectors: realistic tracks with sat set: {}".format(sat_tracks))
-    print("gen_vectors: {} tracks on the default bank compared with float64".format(len(errors)))
-    for name, values in (("worst", worst), ("99th percentile", p99)):
-        print("gen_vectors: {} |integer - float64| / sigma: q/pT {:.4f} phiT {:.4f} cot {:.4f} "
-              "zT {:.4f}, relative chi-square r-phi {:.4f} r-z {:.4f}".format(name, *values))
+    for fit_d0, suffix, name in ((False, "", "four-parameter"), (True, "_d0", "five-parameter")):
+        vec = Vectors(banks, fit_d0)
+        print("gen_vectors: {} build, realistic tracks".format(name), flush=True)
+        errors, sat_tracks = realistic(vec, rng, NUM_TRACKS)
+        realistic_count = len(vec.requests)
+        print("gen_vectors: {} build, directed updates".format(name), flush=True)
+        directed_count, directed_errors = directed(vec, rng)
+        print("gen_vectors: {} build, random states".format(name), flush=True)
+        random_states(vec, rng)
+        print("gen_vectors: {} build, seeds and exports".format(name), flush=True)
+        write_build(out_dir, suffix, vec, rng)
+        report(name, vec, realistic_count, directed_count, errors + directed_errors, sat_tracks)
 
 
 if __name__ == "__main__":
