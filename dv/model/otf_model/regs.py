@@ -1,6 +1,7 @@
 # Register map and configuration banks
 
 from . import formats as fmt
+from . import kfupd
 
 ID_VALUE = 0x4F544601
 
@@ -9,7 +10,7 @@ CTRL = 0x004
 STATUS = 0x008
 BUILD = 0x00C
 
-BUILD_VALUE = (fmt.NUM_WORKERS << 16) | (fmt.NUM_COLS << 8)
+BUILD_VALUE = (fmt.NUM_WORKERS << 16) | (fmt.NUM_COLS << 8) | int(kfupd.FIT_D0)
 
 STATUS_ENABLED = 1 << 0
 STATUS_COMMIT_PENDING = 1 << 1
