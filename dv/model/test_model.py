@@ -97,8 +97,9 @@ def float_update(x, cov, r, phi, z, layer, bank):
     q = x[0]
     bucket = min(15, int(abs(q) * 32.0))
     polar = min(15, int(abs(x[2]) * 8.0))
-    var = np.diag([(bank.hit_var_rphi[layer] + bank.ms_rphi[layer][bucket] * kfupd.FR[polar] / 256.0) / 2.0,
-                   (bank.hit_var_z[layer] + bank.ms_z[layer][bucket] * kfupd.FZ[polar] / 256.0) / 1024.0])
+    ratio2 = (abs(q) * 32.0 / (bucket + 0.5)) ** 2
+    var = np.diag([(bank.hit_var_rphi[layer] + bank.ms_rphi[layer][bucket] * ratio2 * kfupd.FR[polar] / 256.0) / 2.0,
+                   (bank.hit_var_z[layer] + bank.ms_z[layer][bucket] * ratio2 * kfupd.FZ[polar] / 256.0) / 1024.0])
 
     def series(a):
         return 1 + a * a / 6 + 3 * a ** 4 / 40
@@ -109,11 +110,15 @@ def float_update(x, cov, r, phi, z, layer, bank):
     def lever(a):
         return 1 - 1.5 * a * a - 0.625 * a ** 4
 
+    def series_slope(a):
+        return a / 3 + 0.3 * a ** 3
+
     length = r * series(K_CURV * r * q) - rt * series(K_CURV * rt * q)
     deriv = r * slope(K_CURV * r * q) - rt * slope(K_CURV * rt * q)
     jac = np.zeros((2, len(x)))
     jac[0, 0] = -K_CURV * deriv / BA
     jac[0, 1] = 1.0
+    jac[1, 0] = x[2] * K_CURV * (r * r * series_slope(K_CURV * r * q) - rt * rt * series_slope(K_CURV * rt * q))
     jac[1, 2] = length
     jac[1, 3] = 1.0
     phi_pred = x[1] - K_CURV * length * q / BA

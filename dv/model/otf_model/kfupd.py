@@ -13,6 +13,8 @@ D1 = 65536
 D2 = 49152
 PIC = 205887
 KI = 83443
+E1 = 43691
+E2 = 39322
 
 STATE_W = 27
 CHI2_MAX = 65535
@@ -85,6 +87,9 @@ def _polar_factors():
 
 
 FR, FZ = _polar_factors()
+
+# Reciprocal of each q/pT bucket centre, round(2^15 / (b + 0.5))
+QI = [((1 << 17) + 2 * bucket + 1) // (4 * bucket + 2) for bucket in range(16)]
 
 
 def recip_seed(mantissa):
@@ -192,8 +197,11 @@ def _radian_over(radius, clamp, flagged):
     return clamp(rshr(recip_seed(radius << (26 - size)) * KI, 3 + size), 18, flagged)
 
 
-def predict(par, r, phi, z, rt, clamp, fit_d0=None):
-    """Prediction steps 1 to 15: H0, L and W, and the residuals rp and rz."""
+def predict(par, r, phi, z, rt, clamp, fit_d0=None, with_slope=False):
+    """Prediction steps 1 to 15: H0, L and W, and the residuals rp and rz.
+
+    With with_slope, steps 16 to 19 follow and H1 is returned after W.
+    """
     five = num_params(fit_d0) == 5
     d0 = par[4] if five else 0
     qh = par[0] >> 9
@@ -235,7 +243,17 @@ def predict(par, r, phi, z, rt, clamp, fit_d0=None):
 
     rp = clamp(phi * (1 << 9) - par[1] + rshr(bend * KBA, 15) - rshr(d0 * lever, 15), 27)
     rz = clamp(z * (1 << 8) - par[3] - rshr(par[2] * length, 15), 27)
-    return h0, length, lever, rp, rz
+    if not with_slope:
+        return h0, length, lever, rp, rz
+
+    # Slope of z in q/pT
+    rk = rshr(r * kr, 16)
+    rtk = rshr(rt * krt, 16)
+    gd = rshr(x * (E1 + rshr(x2 * E2, 17)), 17)
+    gdt = rshr(xt * (E1 + rshr(xt2 * E2, 17)), 17)
+    length_q = clamp(rshr(rk * gd - rtk * gdt, 16), 18)
+    h1 = clamp(rshr(par[2] * length_q, 22), 18)
+    return h0, length, lever, h1, rp, rz
 
 
 def _cov(cov, i, j):
@@ -263,11 +281,15 @@ def update(req, bank, fit_d0=None):
     # Measurement variance
     bucket = min(15, abs(par[0]) >> 20)
     polar = min(15, abs(par[2]) >> 20)
-    v0 = min(VAR_MAX, bank.hit_var_rphi[layer] + rshr(bank.ms_rphi[layer][bucket] * FR[polar], 8))
-    v1 = min(VAR_MAX, bank.hit_var_z[layer] + rshr(bank.ms_z[layer][bucket] * FZ[polar], 8))
+    ratio = rshr(min((1 << 17) - 1, abs(par[0]) >> 9) * QI[bucket], 12)
+    ratio2 = rshr(ratio * ratio, 18)
+    factor_rphi = rshr(ratio2 * FR[polar], 10)
+    factor_z = rshr(ratio2 * FZ[polar], 10)
+    v0 = min(VAR_MAX, bank.hit_var_rphi[layer] + rshr(bank.ms_rphi[layer][bucket] * factor_rphi, 8))
+    v1 = min(VAR_MAX, bank.hit_var_z[layer] + rshr(bank.ms_z[layer][bucket] * factor_z, 8))
 
     # Prediction and Jacobian
-    h0, length, lever, rp, rz = predict(par, r, phi, z, rt, clamp, nump == 5)
+    h0, length, lever, h1, rp, rz = predict(par, r, phi, z, rt, clamp, nump == 5, with_slope=True)
     if nump == 4:
         lever = 0
 
@@ -276,13 +298,14 @@ def update(req, bank, fit_d0=None):
     for i in range(nump):
         u0 = clamp(rshr(8 * h0 * _cov(cov, i, 0) + _cov(cov, i, 1) * (1 << 17)
                         + lever * _cov(cov, i, 4), 19), 27)
-        u1 = clamp(rshr(length * _cov(cov, i, 2) + _cov(cov, i, 3) * (1 << 14), 16), 27)
+        u1 = clamp(rshr(64 * length * _cov(cov, i, 2) + h1 * _cov(cov, i, 0)
+                        + _cov(cov, i, 3) * (1 << 20), 22), 27)
         u.append((u0, u1))
     u_d0 = u[4] if nump == 5 else (0, 0)
 
     s00 = rshr(8 * h0 * u[0][0] + u[1][0] * (1 << 17) + lever * u_d0[0] + v0 * (1 << 20), 15)
     s01 = rshr(8 * h0 * u[0][1] + u[1][1] * (1 << 17) + lever * u_d0[1], 15)
-    s11 = rshr(length * u[2][1] + u[3][1] * (1 << 14) + v1 * (1 << 12), 12)
+    s11 = rshr(64 * length * u[2][1] + h1 * u[0][1] + u[3][1] * (1 << 20) + v1 * (1 << 18), 18)
     if s00 < 1:
         s00 = 1
         clamp.flag = True
@@ -306,7 +329,7 @@ def update(req, bank, fit_d0=None):
     error = rshr((1 << 41) - md * y, 9)
     ya = rshr(a * y, 16)
     yb = rshr(b * y, 16)
-    yc = rshr(-(c * y), 16)
+    yc = clamp(rshr(-(c * y), 16), 27)
     inv00 = clamp(yb + rshr(yb * error, 32), 27)
     inv11 = clamp(ya + rshr(ya * error, 32), 27)
     inv01 = clamp(yc + rshr(yc * error, 32), 27)

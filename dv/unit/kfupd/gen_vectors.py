@@ -88,8 +88,9 @@ def float_update(x, cov, chi2, hit, layer, bank):
     rt = bank.ref_radius / 32.0
     bucket = min(15, int(abs(x[0]) * 32.0))
     polar = min(15, int(abs(x[2]) * 8.0))
-    v0 = bank.hit_var_rphi[layer] + bank.ms_rphi[layer][bucket] * kf.FR[polar] / 256.0
-    v1 = bank.hit_var_z[layer] + bank.ms_z[layer][bucket] * kf.FZ[polar] / 256.0
+    ratio2 = (abs(x[0]) * 32.0 / (bucket + 0.5)) ** 2
+    v0 = bank.hit_var_rphi[layer] + bank.ms_rphi[layer][bucket] * ratio2 * kf.FR[polar] / 256.0
+    v1 = bank.hit_var_z[layer] + bank.ms_z[layer][bucket] * ratio2 * kf.FZ[polar] / 256.0
 
     def series(u):
         return u * u / 6.0 + 3.0 * u ** 4 / 40.0
@@ -100,11 +101,15 @@ def float_update(x, cov, chi2, hit, layer, bank):
     def lever(u):
         return 1.0 - 1.5 * u * u - 0.625 * u ** 4
 
+    def series_slope(u):
+        return u / 3.0 + 0.3 * u ** 3
+
     xr, xt = K_CURV * r * x[0], K_CURV * rt * x[0]
     length = (r - rt) + r * series(xr) - rt * series(xt)
     deriv = (r - rt) + r * slope(xr) - rt * slope(xt)
     h = np.zeros((2, nump))
     h[0, 0], h[0, 1], h[1, 2], h[1, 3] = -K_BA * deriv, 1.0, length, 1.0
+    h[1, 0] = x[2] * K_CURV * (r * r * series_slope(xr) - rt * rt * series_slope(xt))
     phi_pred = x[1] - K_BA * x[0] * length
     if nump == 5:
         h[0, 4] = (lever(xr) / r - lever(xt) / rt) / BA
