@@ -345,6 +345,7 @@ def test_kfupd():
     check(kfupd.FR == [257, 261, 269, 282, 297, 316, 337, 361, 386, 413, 442, 471, 502, 533, 565, 598]
           and kfupd.FZ == [258, 270, 296, 336, 391, 466, 560, 678, 823, 996, 1203, 1445, 1727, 2052,
                            2423, 2844], "polar-angle factors follow their formula")
+    check(kfupd.QI[0] == 65536 and kfupd.QI[15] == round(2 ** 15 / 15.5), "bucket centre reciprocals")
     check(kfupd.bitlen(0) == 0 and kfupd.bitlen(-1) == 0 and kfupd.bitlen(5) == 3
           and kfupd.bitlen(-6) == 3, "bitlen of the examples")
     check(kfupd.rshr(-3, 1) == -1 and kfupd.rshr(3, 1) == 2 and kfupd.place(3, -2) == 12,
