@@ -1,10 +1,5 @@
 #!/usr/bin/env python3
-"""Requests and expected results for the Kalman worker testbench.
-
-Expected values come from the bit-exact model of the Kalman specification, once for the four-parameter
-build and once for the five-parameter build. The script also fits the realistic tracks with the float
-reference of the specification and reports the worst difference of the integer fit from it.
-"""
+# Kalman worker unit vectors
 
 import math
 import sys
