@@ -3,7 +3,7 @@
 module otf_syn_kfupd
   import otf_pkg::*;
 #(
-    parameter bit FIT_D0 = 1'b0
+    parameter bit FIT_D0 = 1'b1
 ) (
     input  logic                                                 clk,
     input  logic                                                 rst_n,
