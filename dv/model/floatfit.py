@@ -18,6 +18,10 @@ PH = 233017
 SEED_COV = 1 << 24
 COV_EXP = (-18, -3, -13, -5, -14)
 
+# An r-z increment counts once cot(theta) is known better than this, because before that it only
+# measures the track against the seed prior
+PRIOR_COT_VAR = 1.0 / 64.0
+
 # Register defaults of the geometry and Kalman sections
 REF_RADIUS = 0x5140
 PHI_ROW_SCALE = 0x4800
@@ -266,10 +270,11 @@ def update(par, cov, hit):
     s_inv = np.linalg.inv(s)
     pht = cov @ h.T
     gain = pht @ s_inv
+    weighted = res @ s_inv
+    part_rz = weighted[1] * res[1] if cov[2, 2] < PRIOR_COT_VAR else 0.0
     par = par + gain @ res
     cov = cov - gain @ pht.T
-    weighted = res @ s_inv
-    return par, cov, weighted[0] * res[0], weighted[1] * res[1]
+    return par, cov, weighted[0] * res[0], part_rz
 
 
 def fit(col, row, hits, order, fit_d0=True):

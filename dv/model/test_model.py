@@ -130,7 +130,8 @@ def float_update(x, cov, r, phi, z, layer, bank):
     s_inv = np.linalg.inv(s)
     gain = cov @ jac.T @ s_inv
     weighted = res @ s_inv
-    return x + gain @ res, cov - gain @ jac @ cov, weighted[0] * res[0], weighted[1] * res[1]
+    part_rz = weighted[1] * res[1] if cov[2, 2] < 1.0 / 64.0 else 0.0
+    return x + gain @ res, cov - gain @ jac @ cov, weighted[0] * res[0], part_rz
 
 
 class ModelBuild:
@@ -375,6 +376,17 @@ def test_kfupd():
         check(abs(out.qopt) <= 4 and abs(out.phi0) <= 8 and abs(out.d0) <= 8 and state.sat == 0,
               name + ": straight track gives q/pT 0, phi0 0 and d0 0")
         check(out.on_grid and (out.col, out.row) == (16, 32), name + ": fitted bin of a straight track")
+
+    # The first two r-z increments only measure the seed prior and are left out
+    state = kfupd.seed(16, 32, bank)
+    increments = []
+    for layer, radius in enumerate(gen.LAYER_RADII[:3]):
+        hit = fmt.GPOS.pack(r=int(radius * 32), phi=0, z=int((700 + radius * 1.2 + 2 * layer) * 64))
+        result = kfupd.update(kfupd.Request(layer=layer, state=state, hit=hit), bank)
+        state = result.state
+        increments.append(result.dchi2_rz)
+    check(increments[0] == increments[1] == 0 and increments[2] > 0,
+          "r-z increments counted from the third r-z hit ({})".format(increments))
 
     # A request's d0 elements do not reach the four-parameter result
     state = kfupd.seed(10, 20, bank, fit_d0=True)

@@ -11,7 +11,7 @@ G1 = 21845
 G2 = 9830
 D1 = 65536
 D2 = 49152
-PIC = 205887
+PIC = 102944
 KI = 83443
 E1 = 43691
 E2 = 39322
@@ -20,6 +20,7 @@ STATE_W = 27
 CHI2_MAX = 65535
 EXPORT_CHI2_MAX = 16383
 VAR_MAX = (1 << 20) - 1
+PRIOR_COT_VAR = 1 << 20
 
 # Exponent offsets of the state update per parameter and residual
 GAIN_SHIFT = [(0, 3), (1, 4), (-3, 0), (-2, 1), (3, 6)]
@@ -106,9 +107,9 @@ class Sat:
     def __init__(self, flag=False):
         self.flag = flag
 
-    def __call__(self, x, width, flagged=True):
+    def __call__(self, x, width, flagged=True, symmetric=False):
         high = (1 << (width - 1)) - 1
-        low = -(1 << (width - 1))
+        low = -high if symmetric else -(1 << (width - 1))
         if x > high:
             if flagged:
                 self.flag = True
@@ -210,8 +211,8 @@ def predict(par, r, phi, z, rt, clamp, fit_d0=None, with_slope=False):
     kr = rshr(r * KR, 16)
     krt = rshr(rt * KR, 16)
 
-    x = clamp(rshr(kr * qh, 15), 18)
-    xt = clamp(rshr(krt * qh, 15), 18)
+    x = clamp(rshr(kr * qh, 15), 18, symmetric=True)
+    xt = clamp(rshr(krt * qh, 15), 18, symmetric=True)
 
     x2 = rshr(x * x, 17)
     x4 = rshr(x2 * x2, 17)
@@ -374,9 +375,13 @@ def update(req, bank, fit_d0=None):
     w = (clamp(place(rp, 9 + e0), 18, flagged=False), clamp(place(rz, 12 + e1), 18, flagged=False))
     increments = []
     for j in range(2):
-        v = rshr(sinv[j][0] * w[0] + sinv[j][1] * w[1], 17)
+        v = clamp(rshr(sinv[j][0] * w[0] + sinv[j][1] * w[1], 17), 27, flagged=False)
         e = place(w[j] * v, n - 30)
         increments.append(min(max(e, 0), CHI2_MAX))
+
+    # Leave out r-z increments that only measure the seed prior
+    if _cov(cov, 2, 2) >= PRIOR_COT_VAR:
+        increments[1] = 0
 
     child = State(new_par, new_cov,
                   min(CHI2_MAX, parent.chi2_rphi + increments[0]),
@@ -410,12 +415,12 @@ def export(state, bank, num_cols=fmt.NUM_COLS, num_rows=fmt.NUM_ROWS, fit_d0=Non
         par[4] = 0
     clamp = Sat(bool(state.sat))
     _, _, _, rp, rz = predict(par, 0, 0, 0, bank.ref_radius, clamp, five)
-    phi0f = -rp
+    phi0f = clamp(-rp, 27)
     z0f = -rz
 
     out = Export()
     out.qopt = clamp(rshr(par[0], 9), 16)
-    out.phi0 = clamp(rshr(phi0f * PIC, 27), 18)
+    out.phi0 = clamp(rshr(phi0f * PIC, 26), 18)
     out.cot_theta = clamp(rshr(par[2], 9), 16)
     out.z0 = clamp(rshr(z0f, 8), 16)
     out.d0 = clamp(rshr(par[4], 8), 16) if five else 0

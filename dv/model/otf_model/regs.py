@@ -70,8 +70,8 @@ SHADOWS = {
     COL_STEP_SCALE: ("col_step_scale", 16, 0x474B),
     BEND_TOL: ("bend_tol", 3, 2),
     MAJORITY: ("majority", 3, 5),
-    CHI2_CUT_RPHI: ("chi2_cut_rphi", 14, 0x0800),
-    CHI2_CUT_RZ: ("chi2_cut_rz", 14, 0x1000),
+    CHI2_CUT_RPHI: ("chi2_cut_rphi", 14, 0x0547),
+    CHI2_CUT_RZ: ("chi2_cut_rz", 14, 0x05E1),
     QOPT_CUT: ("qopt_cut", 16, 0x5555),
     OVERLAP_BAND: ("overlap_band", 20, 0x00B61),
 }

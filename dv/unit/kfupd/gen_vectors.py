@@ -30,6 +30,7 @@ SIGMA_V = (0.40, 0.40, 0.40, 1.20, 1.20, 1.20)
 PAR_LSB = (-25, -9, -23, -14, -18)
 COV_EXP = (-18, -3, -13, -5, -14)
 NAMES = ("q/pT", "phiT", "cot", "zT", "d0")
+PRIOR_COT_VAR = 1.0 / 64.0
 
 # Fields of bank_cfg_t, most significant first
 BANK_FIELDS = (
@@ -114,7 +115,8 @@ def float_update(x, cov, chi2, hit, layer, bank):
     sinv = np.linalg.inv(s)
     gain = cov @ h.T @ sinv
     w = sinv @ res
-    return x + gain @ res, cov - gain @ h @ cov, (chi2[0] + res[0] * w[0], chi2[1] + res[1] * w[1])
+    part_rz = res[1] * w[1] if cov[2, 2] < PRIOR_COT_VAR else 0.0
+    return x + gain @ res, cov - gain @ h @ cov, (chi2[0] + res[0] * w[0], chi2[1] + part_rz)
 
 
 class Vectors:
@@ -222,10 +224,18 @@ def directed(vec, rng):
     state = kf.seed(16, 32, bank, fit_d0=vec.fit_d0)
     vec.add(state, dict(r=int(RADII[3] * 32), phi=(1 << 19) - 1, z=0), 3, 0)
 
-    # q/pT at the end of its range, so x saturates on the outer layer
-    state = kf.seed(16, 32, bank, fit_d0=vec.fit_d0)
-    state.par[0] = (1 << 26) - 1
-    vec.add(state, dict(r=int(RADII[5] * 32), phi=0, z=0), 5, 0)
+    # q/pT at both ends of its range, so x saturates on the outer layer
+    for qopt in ((1 << 26) - 1, -(1 << 26)):
+        state = kf.seed(16, 32, bank, fit_d0=vec.fit_d0)
+        state.par[0] = qopt
+        vec.add(state, dict(r=int(RADII[5] * 32), phi=0, z=0), 5, 0)
+
+    # cot(theta) variance on both sides of the bound of the r-z increment
+    for variance in (kf.PRIOR_COT_VAR - 1, kf.PRIOR_COT_VAR):
+        state = kf.seed(16, 32, bank, fit_d0=vec.fit_d0)
+        state.cov[fmt.COV_INDEX[(2, 2)]] = variance
+        state.cov[fmt.COV_INDEX[(3, 3)]] = 1 << 14
+        vec.add(state, dict(r=int(RADII[4] * 32), phi=0, z=64 * 200), 4, 0)
 
     # Radius below 81.5 mm, where A saturates and flags only the five-parameter build
     state = kf.seed(16, 32, bank, fit_d0=vec.fit_d0)
