@@ -647,7 +647,7 @@ Ports and latency
      - Requests in, results out
 
 A request with ``req_valid`` in cycle t gives its result with ``res_valid`` in cycle t + ``KfLatency``
-(45, in ``otf_kf_pkg``), one result per request and in request order. The tag travels unchanged. There is no
+(42, in ``otf_kf_pkg``), one result per request and in request order. The tag travels unchanged. There is no
 backpressure. A reset drops every update in flight, and no ``res_valid`` follows a request made before the
 reset ended. The bank registers are read in the first two cycles of an update, so a bank may change while
 updates that use the other bank are in flight.
@@ -699,10 +699,11 @@ Pipeline
 --------
 
 Every multiply takes two stages. Its second operand is split into slices of at most nine bits, the partial
-products are registered, and the second stage adds them with the addend of the step (a rounding constant or
-another term). Rounding shifts and clamps of a product are done at the start of the following stage. The parent
-state and U wait in two-port RAMs used as circular buffers (``otf_kf_hold``), because they are needed 42 and
-25 cycles after they are formed.
+products are registered, and the second stage adds them with the addend of the step (a rounding constant,
+another term or a second product). Rounding shifts and clamps of a product are done at the start of the
+following stage. The parent state and U wait in two-port RAMs used as circular buffers (``otf_kf_hold``),
+because they are needed 37 and 15 cycles after they are formed. The pulls of the chi-square are formed two
+cycles before the inverse is ready, so the increments finish one cycle ahead of the state.
 
 .. list-table::
    :header-rows: 1
@@ -715,11 +716,11 @@ state and U wait in two-port RAMs used as circular buffers (``otf_kf_hold``), be
      - 1
      - State, hit, layer, bank, REF_RADIUS
    * - Measurement variance
-     - 2
-     - V0, V1
+     - 2 to 10
+     - V0, V1 in cycle 10
    * - Prediction and Jacobian
      - 2 to 16
-     - H0 and L in cycle 16
+     - H0, L, W and H1 in cycle 16
    * - Residuals
      - 17 to 20
      - ``rp``, ``rz`` in cycle 20
@@ -727,17 +728,17 @@ state and U wait in two-port RAMs used as circular buffers (``otf_kf_hold``), be
      - 17 to 21
      - S in cycle 21
    * - Inverse
-     - 22 to 37
+     - 22 to 33
      - ``s00``, ``s01``, ``s11``, h0, h1, n
    * - Gain
-     - 38 to 43
+     - 34 to 38
      - ``kap``, ``f``
    * - Chi-square
-     - 38 to 47
+     - 32 to 41
      - Increments and new chi-squares
    * - State and covariance update
-     - 44 to 48
-     - Result in cycle 48
+     - 39 to 42
+     - Result in cycle 42
 
 Float reference
 ---------------

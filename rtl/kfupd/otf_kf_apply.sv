@@ -26,29 +26,22 @@ module otf_kf_apply
   localparam int unsigned NumCov = NP * (NP + 1) / 2;
   localparam int unsigned NumTerms = KfMeasW * (NP + NumCov);
 
-  // Shift a product right by all but the last bit of its rounding shift
-  function automatic logic signed [PW-1:0] shift_first(input logic signed [PW-1:0] p,
-                                                       input logic signed [KfShiftW-1:0] sh);
-    if (sh >= 1) return p >>> (sh - 1);
-    return p;
-  endfunction
-
-  // Finish the rounding or shift left, and saturate to the term width with its flag
-  function automatic logic [KfTermW:0] place_second(input logic signed [PW-1:0] q,
-                                                    input logic signed [KfShiftW-1:0] sh);
+  // Place a product with its rounding shift, or shift it left, and saturate to the term width
+  function automatic logic [KfTermW:0] place(input logic signed [PW-1:0] p,
+                                             input logic signed [KfShiftW-1:0] sh);
     logic signed [KfGainW-1:0] value;
     int unsigned left;
     logic over;
     over = 1'b0;
     if (sh >= 1) begin
-      value = (KfGainW'(q) + 1) >>> 1;
+      value = kf_rshr_var(KfGainW'(p), int'(sh));
     end else begin
       left = unsigned'(-int'(sh));
-      if (q != 0 && kf_bitlen(KfGainW'(q)) + left > KfTermW - 1) begin
+      if (p != 0 && kf_bitlen(KfGainW'(p)) + left > KfTermW - 1) begin
         over  = 1'b1;
-        value = q[PW-1] ? -(KfGainW'(1) <<< (KfTermW - 1)) : (KfGainW'(1) <<< (KfTermW - 1));
+        value = p[PW-1] ? -(KfGainW'(1) <<< (KfTermW - 1)) : (KfGainW'(1) <<< (KfTermW - 1));
       end else begin
-        value = KfGainW'(q) <<< left;
+        value = KfGainW'(p) <<< left;
       end
     end
     over = over || kf_over(value, KfTermW);
@@ -118,26 +111,9 @@ module otf_kf_apply
   end
 
   // Place every term in its destination format
-  logic signed [PW-1:0] state_q[NP][KfMeasW];
-  logic signed [PW-1:0] cov_q[NP][NP][KfMeasW];
-  logic signed [KfShiftW-1:0] sh_state_q[NP][KfMeasW];
-  logic signed [KfShiftW-1:0] sh_cov_q[NP][KfMeasW];
   logic signed [KfTermW-1:0] state_t[NP][KfMeasW];
   logic signed [KfTermW-1:0] cov_t[NP][NP][KfMeasW];
   logic [NumTerms-1:0] term_over;
-
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < NP; i++) begin
-      for (int k = 0; k < KfMeasW; k++) begin
-        state_q[i][k] <= shift_first(state_p[i][k], sh_state_d2[i][k]);
-        sh_state_q[i][k] <= sh_state_d2[i][k];
-        sh_cov_q[i][k] <= sh_cov_d2[i][k];
-        for (int j = i; j < NP; j++) begin
-          cov_q[i][j][k] <= shift_first(cov_p[i][j][k], sh_cov_d2[i][k]);
-        end
-      end
-    end
-  end
 
   always_ff @(posedge clk) begin
     int unsigned t;
@@ -145,12 +121,12 @@ module otf_kf_apply
     t = 0;
     for (int i = 0; i < NP; i++) begin
       for (int k = 0; k < KfMeasW; k++) begin
-        placed = place_second(state_q[i][k], sh_state_q[i][k]);
+        placed = place(state_p[i][k], sh_state_d2[i][k]);
         state_t[i][k] <= placed[KfTermW-1:0];
         term_over[t]  <= placed[KfTermW];
         t++;
         for (int j = i; j < NP; j++) begin
-          placed = place_second(cov_q[i][j][k], sh_cov_q[i][k]);
+          placed = place(cov_p[i][j][k], sh_cov_d2[i][k]);
           cov_t[i][j][k] <= placed[KfTermW-1:0];
           term_over[t]   <= placed[KfTermW];
           t++;
@@ -160,16 +136,16 @@ module otf_kf_apply
   end
 
   // Add the terms to the parent and saturate
-  kf_par_t [KfParMax-1:0] par_d4;
-  kf_cov_t [KfCovMax-1:0] cov_d4;
+  kf_par_t [KfParMax-1:0] par_d3;
+  kf_cov_t [KfCovMax-1:0] cov_d3;
 
   otf_kf_delay #(
       .W($bits(par) + $bits(cov)),
-      .N(4)
+      .N(3)
   ) u_state_d (
       .clk(clk),
       .d  ({par, cov}),
-      .q  ({par_d4, cov_d4})
+      .q  ({par_d3, cov_d3})
   );
 
   always_ff @(posedge clk) begin
@@ -179,11 +155,11 @@ module otf_kf_apply
     par_out <= '0;
     cov_out <= '0;
     for (int i = 0; i < NP; i++) begin
-      sum  = KfGainW'(par_d4[i]) + KfGainW'(state_t[i][0]) + KfGainW'(state_t[i][1]);
+      sum  = KfGainW'(par_d3[i]) + KfGainW'(state_t[i][0]) + KfGainW'(state_t[i][1]);
       over = over || kf_over(sum, KfParW);
       par_out[i] <= KfParW'(kf_clamp(sum, KfParW));
       for (int j = i; j < NP; j++) begin
-        sum  = KfGainW'(cov_d4[kf_tri(i, j)]) - KfGainW'(cov_t[i][j][0]) - KfGainW'(cov_t[i][j][1]);
+        sum  = KfGainW'(cov_d3[kf_tri(i, j)]) - KfGainW'(cov_t[i][j][0]) - KfGainW'(cov_t[i][j][1]);
         over = over || kf_over(sum, KfCovW);
         sum  = kf_clamp(sum, KfCovW);
         if (i == j && sum < 1) begin

@@ -47,27 +47,15 @@ module otf_kf_chi2
   end
 
   // Weight the pulls by the inverse
-  logic signed [KfMantW-1:0] inv_d2[KfMeasW][KfMeasW];
-  logic signed [KfMantW-1:0] inv00_d2;
-  logic signed [KfMantW-1:0] inv01_d2;
-  logic signed [KfMantW-1:0] inv11_d2;
+  logic signed [KfMantW-1:0] inv[KfMeasW][KfMeasW];
   logic signed [KfMantW+KfPullW:0] vp_p[KfMeasW][KfMeasW];
   logic signed [VW-1:0] v_q[KfMeasW];
-  logic signed [KfPullW-1:0] w_d5[KfMeasW];
+  logic signed [KfPullW-1:0] w_d3[KfMeasW];
 
-  otf_kf_delay #(
-      .W(3 * KfMantW),
-      .N(2)
-  ) u_inv_d (
-      .clk(clk),
-      .d  ({inv00, inv01, inv11}),
-      .q  ({inv00_d2, inv01_d2, inv11_d2})
-  );
-
-  assign inv_d2[0][0] = inv00_d2;
-  assign inv_d2[0][1] = inv01_d2;
-  assign inv_d2[1][0] = inv01_d2;
-  assign inv_d2[1][1] = inv11_d2;
+  assign inv[0][0] = inv00;
+  assign inv[0][1] = inv01;
+  assign inv[1][0] = inv01;
+  assign inv[1][1] = inv11;
 
   for (genvar j = 0; j < KfMeasW; j++) begin : g_row
     for (genvar k = 0; k < KfMeasW; k++) begin : g_col
@@ -77,7 +65,7 @@ module otf_kf_chi2
           .CW(2)
       ) u_vp (
           .clk(clk),
-          .a  (inv_d2[j][k]),
+          .a  (inv[j][k]),
           .b  (w_q[k]),
           .c  (2'sd0),
           .p  (vp_p[j][k])
@@ -97,17 +85,17 @@ module otf_kf_chi2
   ) u_w_d (
       .clk(clk),
       .d  ({w_q[0], w_q[1]}),
-      .q  ({w_d5[0], w_d5[1]})
+      .q  ({w_d3[0], w_d3[1]})
   );
 
   // Multiply each pull by its weighted sum
   logic signed [VW+KfPullW:0] e_p[KfMeasW];
-  logic [KfExpW-1:0] n_d7;
+  logic [KfExpW-1:0] n_d5;
   logic signed [KfShiftW-1:0] e_sh;
   logic signed [KfGainW-1:0] e_first[KfMeasW];
   logic signed [KfShiftW-1:0] e_sh_q;
   logic [Chi2W-1:0] inc_q[KfMeasW];
-  logic [Chi2W-1:0] chi2_d8[KfMeasW];
+  logic [Chi2W-1:0] chi2_d7[KfMeasW];
 
   for (genvar j = 0; j < KfMeasW; j++) begin : g_inc
     otf_kf_mul #(
@@ -117,7 +105,7 @@ module otf_kf_chi2
     ) u_e (
         .clk(clk),
         .a  (v_q[j]),
-        .b  (w_d5[j]),
+        .b  (w_d3[j]),
         .c  (2'sd0),
         .p  (e_p[j])
     );
@@ -125,23 +113,23 @@ module otf_kf_chi2
 
   otf_kf_delay #(
       .W(KfExpW),
-      .N(7)
+      .N(5)
   ) u_n_d (
       .clk(clk),
       .d  (n),
-      .q  (n_d7)
+      .q  (n_d5)
   );
 
   otf_kf_delay #(
       .W(2 * Chi2W),
-      .N(9)
+      .N(7)
   ) u_chi2_d (
       .clk(clk),
       .d  ({chi2_rphi, chi2_rz}),
-      .q  ({chi2_d8[0], chi2_d8[1]})
+      .q  ({chi2_d7[0], chi2_d7[1]})
   );
 
-  assign e_sh = KfShiftW'(int'(n_d7) - 30);
+  assign e_sh = KfShiftW'(int'(n_d5) - 30);
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < KfMeasW; j++) begin
@@ -173,9 +161,9 @@ module otf_kf_chi2
     logic [Chi2W:0] total;
     dchi2_rphi <= inc_q[0];
     dchi2_rz   <= inc_q[1];
-    total = {1'b0, chi2_d8[0]} + {1'b0, inc_q[0]};
+    total = {1'b0, chi2_d7[0]} + {1'b0, inc_q[0]};
     chi2_rphi_out <= total[Chi2W] ? Chi2W'(Chi2Max) : total[Chi2W-1:0];
-    total = {1'b0, chi2_d8[1]} + {1'b0, inc_q[1]};
+    total = {1'b0, chi2_d7[1]} + {1'b0, inc_q[1]};
     chi2_rz_out <= total[Chi2W] ? Chi2W'(Chi2Max) : total[Chi2W-1:0];
   end
 

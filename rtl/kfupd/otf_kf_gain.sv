@@ -42,8 +42,6 @@ module otf_kf_gain
       logic signed [PW-1:0] prod_p[KfMeasW];
       logic signed [KfGainW-1:0] term_q[KfMeasW];
       logic signed [KfGainW-1:0] gain_q;
-      logic signed [KfGainW-1:0] gain_q5;
-      logic [KfExpW-1:0] f_q5;
 
       // Multiply U by the columns of the inverse
       for (genvar j = 0; j < KfMeasW; j++) begin : g_term
@@ -72,13 +70,10 @@ module otf_kf_gain
 
       // Normalise to a 27-bit mantissa
       always_ff @(posedge clk) begin
-        f_q5 <= (kf_bitlen(gain_q) > 26) ? KfExpW'(kf_bitlen(gain_q) - 26) : '0;
-        gain_q5 <= gain_q;
-      end
-
-      always_ff @(posedge clk) begin
-        kap[i][k] <= KfMantW'(gain_q5 >>> f_q5);
-        f[i][k]   <= f_q5;
+        logic [KfExpW-1:0] shift;
+        shift = (kf_bitlen(gain_q) > 26) ? KfExpW'(kf_bitlen(gain_q) - 26) : '0;
+        kap[i][k] <= KfMantW'(gain_q >>> shift);
+        f[i][k]   <= shift;
       end
     end
   end

@@ -48,35 +48,25 @@ module otf_kf_inverse
   end
 
   // Form the determinant of the scaled matrix
-  logic signed [2*MW:0] ab_p;
-  logic signed [2*MW:0] cc_p;
+  // The determinant of the scaled matrix fits KfDetW bits
+  // verilator lint_off UNUSEDSIGNAL
+  logic signed [2*MW+2:0] det_p;
+  // verilator lint_on UNUSEDSIGNAL
   logic signed [KfDetW-1:0] det_raw;
-  logic signed [KfDetW-1:0] det_q;
   logic flag_d3;
-  logic flag_q4;
 
-  otf_kf_mul #(
-      .AW(MW),
+  otf_kf_mul2 #(
+      .AW(MW + 1),
       .BW(MW),
       .CW(2)
-  ) u_ab (
+  ) u_det (
       .clk(clk),
-      .a  (a_q),
-      .b  (b_q),
+      .a0 ((MW + 1)'(a_q)),
+      .b0 (b_q),
+      .a1 (-(MW + 1)'(c_q)),
+      .b1 (c_q),
       .c  (2'sd0),
-      .p  (ab_p)
-  );
-
-  otf_kf_mul #(
-      .AW(MW),
-      .BW(MW),
-      .CW(2)
-  ) u_cc (
-      .clk(clk),
-      .a  (c_q),
-      .b  (c_q),
-      .c  (2'sd0),
-      .p  (cc_p)
+      .p  (det_p)
   );
 
   otf_kf_delay #(
@@ -88,32 +78,34 @@ module otf_kf_inverse
       .q  (flag_d3)
   );
 
-  assign det_raw = KfDetW'(ab_p) - KfDetW'(cc_p);
+  assign det_raw = KfDetW'(det_p);
+
+  // Clamp the determinant and normalise it to a 26-bit mantissa
+  logic [KfExpW-1:0] n_q4;
+  logic [KfMdW-1:0] md_q4;
+  logic flag_q4;
 
   always_ff @(posedge clk) begin
-    det_q   <= (det_raw < 1) ? KfDetW'(1) : det_raw;
+    if (det_raw < 1) begin
+      n_q4  <= KfExpW'(1);
+      md_q4 <= KfMdW'(1) << (KfMdW - 1);
+    end else begin
+      n_q4  <= KfExpW'(kf_bitlen(KfGainW'(det_raw)));
+      md_q4 <= KfMdW'(shf(KfGainW'(det_raw), int'(kf_bitlen(KfGainW'(det_raw))) - KfMdW));
+    end
     flag_q4 <= flag_d3 || (det_raw < 1);
-  end
-
-  // Normalise the determinant to a 26-bit mantissa
-  logic [KfExpW-1:0] n_q5;
-  logic [ KfMdW-1:0] md_q5;
-
-  always_ff @(posedge clk) begin
-    n_q5  <= KfExpW'(kf_bitlen(KfGainW'(det_q)));
-    md_q5 <= KfMdW'(shf(KfGainW'(det_q), int'(kf_bitlen(KfGainW'(det_q))) - KfMdW));
   end
 
   // Seed the reciprocal from the table
   logic signed [KfSeedW-1:0] y;
-  logic [KfMdW-1:0] md_d8;
-  logic signed [MW-1:0] a_d8;
-  logic signed [MW-1:0] b_d8;
-  logic signed [MW-1:0] c_d8;
+  logic [KfMdW-1:0] md_d7;
+  logic signed [MW-1:0] a_d7;
+  logic signed [MW-1:0] b_d7;
+  logic signed [MW-1:0] c_d7;
 
   otf_kf_recip u_recip (
       .clk (clk),
-      .frac(md_q5[KfMdW-2-:KfFracW]),
+      .frac(md_q4[KfMdW-2-:KfFracW]),
       .y   (y)
   );
 
@@ -122,17 +114,17 @@ module otf_kf_inverse
       .N(3)
   ) u_md_d (
       .clk(clk),
-      .d  (md_q5),
-      .q  (md_d8)
+      .d  (md_q4),
+      .q  (md_d7)
   );
 
   otf_kf_delay #(
       .W(3 * MW),
-      .N(7)
+      .N(6)
   ) u_adj_d (
       .clk(clk),
       .d  ({a_q, b_q, c_q}),
-      .q  ({a_d8, b_d8, c_d8})
+      .q  ({a_d7, b_d7, c_d7})
   );
 
   // Scale the adjugate by the seed and find the error of the seed
@@ -152,7 +144,7 @@ module otf_kf_inverse
       .CW(43)
   ) u_err (
       .clk(clk),
-      .a  ($signed({1'b0, md_d8})),
+      .a  ($signed({1'b0, md_d7})),
       .b  (-y),
       .c  (43'((64'd1 << 41) + 256)),
       .p  (err_p)
@@ -164,7 +156,7 @@ module otf_kf_inverse
       .CW(17)
   ) u_ya (
       .clk(clk),
-      .a  (a_d8),
+      .a  (a_d7),
       .b  (y),
       .c  (17'(1 << 15)),
       .p  (ya_p)
@@ -176,7 +168,7 @@ module otf_kf_inverse
       .CW(17)
   ) u_yb (
       .clk(clk),
-      .a  (b_d8),
+      .a  (b_d7),
       .b  (y),
       .c  (17'(1 << 15)),
       .p  (yb_p)
@@ -188,7 +180,7 @@ module otf_kf_inverse
       .CW(17)
   ) u_yc (
       .clk(clk),
-      .a  (c_d8),
+      .a  (c_d7),
       .b  (-y),
       .c  (17'(1 << 15)),
       .p  (yc_p)
@@ -243,11 +235,11 @@ module otf_kf_inverse
   );
 
   // Register the inverse with its exponents
-  logic [KfExpW-1:0] n_d12;
-  logic signed [KfExpW-1:0] h0_d12;
-  logic signed [KfExpW-1:0] h1_d12;
-  logic flag_d12;
-  logic yc_flag_d12;
+  logic [KfExpW-1:0] n_d11;
+  logic signed [KfExpW-1:0] h0_d11;
+  logic signed [KfExpW-1:0] h1_d11;
+  logic flag_d11;
+  logic yc_flag_d11;
   logic signed [KfGainW-1:0] s00_raw;
   logic signed [KfGainW-1:0] s11_raw;
   logic signed [KfGainW-1:0] s01_raw;
@@ -257,26 +249,26 @@ module otf_kf_inverse
       .N(7)
   ) u_n_d (
       .clk(clk),
-      .d  (n_q5),
-      .q  (n_d12)
+      .d  (n_q4),
+      .q  (n_d11)
   );
 
   otf_kf_delay #(
       .W(2 * KfExpW),
-      .N(11)
+      .N(10)
   ) u_h_d (
       .clk(clk),
       .d  ({h0_q, h1_q}),
-      .q  ({h0_d12, h1_d12})
+      .q  ({h0_d11, h1_d11})
   );
 
   otf_kf_delay #(
       .W(1),
-      .N(8)
+      .N(7)
   ) u_flag_d (
       .clk(clk),
       .d  (flag_q4),
-      .q  (flag_d12)
+      .q  (flag_d11)
   );
 
   otf_kf_delay #(
@@ -285,7 +277,7 @@ module otf_kf_inverse
   ) u_yc_flag_d (
       .clk(clk),
       .d  (kf_over(yc_raw, MW)),
-      .q  (yc_flag_d12)
+      .q  (yc_flag_d11)
   );
 
   assign s00_raw = KfGainW'(s00_p >>> 32);
@@ -296,10 +288,10 @@ module otf_kf_inverse
     inv00 <= MW'(kf_clamp(s00_raw, MW));
     inv11 <= MW'(kf_clamp(s11_raw, MW));
     inv01 <= MW'(kf_clamp(s01_raw, MW));
-    e0 <= h0_d12;
-    e1 <= h1_d12;
-    n <= n_d12;
-    sat <= flag_d12 || yc_flag_d12 || kf_over(
+    e0 <= h0_d11;
+    e1 <= h1_d11;
+    n <= n_d11;
+    sat <= flag_d11 || yc_flag_d11 || kf_over(
         s00_raw, MW
     ) || kf_over(
         s11_raw, MW

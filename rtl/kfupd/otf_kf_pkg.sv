@@ -10,7 +10,7 @@ package otf_kf_pkg;
   localparam int unsigned KfMeasW = 2;
 
   // Latencies seen at the ports
-  localparam int unsigned KfLatency = 45;
+  localparam int unsigned KfLatency = 42;
   localparam int unsigned KfSeedLatency = 2;
   localparam int unsigned KfExportLatency = 23;
 
@@ -19,10 +19,11 @@ package otf_kf_pkg;
   localparam int unsigned KfPredResLat = 19;
   localparam int unsigned KfInnovULat = 2;
   localparam int unsigned KfInnovSLat = 5;
-  localparam int unsigned KfInvLat = 13;
-  localparam int unsigned KfGainLat = 6;
-  localparam int unsigned KfApplyLat = 5;
-  localparam int unsigned KfChi2Lat = 10;
+  localparam int unsigned KfInvLat = 12;
+  localparam int unsigned KfGainLat = 5;
+  localparam int unsigned KfApplyLat = 4;
+  localparam int unsigned KfChi2Lat = 8;
+  localparam int unsigned KfPullLead = 2;
 
   // Element widths
   localparam int unsigned KfResW = 27;

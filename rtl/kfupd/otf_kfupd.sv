@@ -506,12 +506,36 @@ module otf_kfupd
       .q  ({chi2_rphi_chi2, chi2_rz_chi2})
   );
 
+  // The pulls are formed ahead of the inverse, so the residuals and exponents come early
+  logic signed [KfResW-1:0] rp_pull;
+  logic signed [KfResW-1:0] rz_pull;
+  logic signed [KfExpW-1:0] e0_pull;
+  logic signed [KfExpW-1:0] e1_pull;
+
+  otf_kf_delay #(
+      .W(2 * KfResW),
+      .N(StChi2 - KfPullLead - StRes)
+  ) u_res_pull_d (
+      .clk(clk),
+      .d  ({rp, rz}),
+      .q  ({rp_pull, rz_pull})
+  );
+
+  otf_kf_delay #(
+      .W(2 * KfExpW),
+      .N(StChi2 - KfPullLead - StInv)
+  ) u_exp_pull_d (
+      .clk(clk),
+      .d  ({s_e0, s_e1}),
+      .q  ({e0_pull, e1_pull})
+  );
+
   otf_kf_chi2 u_chi2 (
       .clk          (clk),
-      .rp           (rp_gain),
-      .rz           (rz_gain),
-      .e0           (e0),
-      .e1           (e1),
+      .rp           (rp_pull),
+      .rz           (rz_pull),
+      .e0           (e0_pull),
+      .e1           (e1_pull),
       .n            (n),
       .inv00        (inv00),
       .inv01        (inv01),
