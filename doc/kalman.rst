@@ -214,7 +214,8 @@ Defaults
 
 Every SEED_COV[p] defaults to 2^24 (0x1000000). That is a seed sigma of 2^-6 c/GeV for q/pT (about
 three quarters of a Hough column), 512 BA for phiT (0.56 row), 0.5 for cot(theta), 128 mm for zT and 0.25 mm
-for d0. The prior pulls the fitted cot(theta) and zT by less than 2% of their resolution.
+for d0. The prior pulls the fitted cot(theta) and zT by less than 2% of their resolution, and the chi-square leaves
+out its share (see "Chi-square" below).
 
 The hit variances follow from the generator's resolution (25 um in r-phi on layers 0 to 2 and 30 um on layers
 3 to 5, 0.4 mm and 1.2 mm in z) at the nominal radii 250, 350, 500, 680, 880 and 1,080 mm.
@@ -553,6 +554,13 @@ Then for j in {0, 1}:
    ``v_j = rshr(s_j0 * w0 + s_j1 * w1, 17)``
 
    ``e_j = place(w_j * v_j, n - 30)``, clamped to [0, 65535] (no flag)
+
+An r-z increment counts only once the parent's cot(theta) is measured: e_1 is replaced by 0 when the
+parent's ``P(2, 2)`` is 2^20 or more (a cot(theta) sigma of 1/8 or more). The first two r-z hits of a
+candidate only place the track against the seed prior, so their increment measures the distance of the
+track from the prior (about 40 for \|eta\| = 1, because zT reaches 900 mm against a prior sigma of 128 mm)
+and not the quality of the hits. After two r-z hits the variance is below 2^12 for every pair of layers, and
+after one it is above 2^21. The r-z chi-square of a track with m r-z hits then has m - 2 degrees of freedom.
 
 ``dchi2_rphi`` = e_0 and ``dchi2_rz`` = e_1 go out on the result, and the state's chi-squares become
 ``min(65535, chi2_rphi + e_0)`` and ``min(65535, chi2_rz + e_1)``. A chi-square clamp does not set the
