@@ -559,8 +559,8 @@ An r-z increment counts only once the parent's cot(theta) is measured: e_1 is re
 parent's ``P(2, 2)`` is 2^20 or more (a cot(theta) sigma of 1/8 or more). The first two r-z hits of a
 candidate only place the track against the seed prior, so their increment measures the distance of the
 track from the prior (about 40 for \|eta\| = 1, because zT reaches 900 mm against a prior sigma of 128 mm)
-and not the quality of the hits. After two r-z hits the variance is below 2^12 for every pair of layers, and
-after one it is above 2^21. The r-z chi-square of a track with m r-z hits then has m - 2 degrees of freedom.
+and not the quality of the hits. With the default registers the variance is below 2^13 after two r-z hits on
+any pair of layers, and above 2^22 after one. The r-z chi-square of a track with m r-z hits then has m - 2 degrees of freedom.
 
 ``dchi2_rphi`` = e_0 and ``dchi2_rz`` = e_1 go out on the result, and the state's chi-squares become
 ``min(65535, chi2_rphi + e_0)`` and ``min(65535, chi2_rz + e_1)``. A chi-square clamp does not set the
