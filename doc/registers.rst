@@ -236,15 +236,16 @@ value loaded into both banks at power-on.
      - CHI2_CUT_RPHI
      - 13:0
      - SH
-     - 0x0800
-     - Largest r-phi chi-square kept, LSB 2^-6 (32.0)
+     - 0x0547
+     - Largest r-phi chi-square kept, LSB 2^-6 (21.11). Both defaults are the chi-square that a six-layer
+       track of the default build exceeds with probability 10^-4: 3 degrees of freedom in r-phi (six hits,
+       q/pT, phiT and d0) and 4 in r-z (six hits, cot(theta) and zT)
    * - 0x224
      - CHI2_CUT_RZ
      - 13:0
      - SH
-     - 0x1000
-     - Largest r-z chi-square kept, LSB 2^-6 (64.0). The default is looser than the r-phi cut because
-       the MS_Z tables are computed at eta = 0 and the zT seed prior adds to the chi-square of steep tracks.
+     - 0x05E1
+     - Largest r-z chi-square kept, LSB 2^-6 (23.51)
    * - 0x228
      - QOPT_CUT
      - 15:0

@@ -15,6 +15,7 @@ module otf_kf_chi2
     input  logic signed [KfMantW-1:0] inv11,
     input  logic        [  Chi2W-1:0] chi2_rphi,
     input  logic        [  Chi2W-1:0] chi2_rz,
+    input  logic                      rz_prior,
     output logic        [  Chi2W-1:0] dchi2_rphi,
     output logic        [  Chi2W-1:0] dchi2_rz,
     output logic        [  Chi2W-1:0] chi2_rphi_out,
@@ -96,6 +97,7 @@ module otf_kf_chi2
   logic signed [KfShiftW-1:0] e_sh_q;
   logic [Chi2W-1:0] inc_q[KfMeasW];
   logic [Chi2W-1:0] chi2_d7[KfMeasW];
+  logic rz_prior_d7;
 
   for (genvar j = 0; j < KfMeasW; j++) begin : g_inc
     otf_kf_mul #(
@@ -129,6 +131,15 @@ module otf_kf_chi2
       .q  ({chi2_d7[0], chi2_d7[1]})
   );
 
+  otf_kf_delay #(
+      .W(1),
+      .N(7)
+  ) u_prior_d (
+      .clk(clk),
+      .d  (rz_prior),
+      .q  (rz_prior_d7)
+  );
+
   assign e_sh = KfShiftW'(int'(n_d5) - 30);
 
   always_ff @(posedge clk) begin
@@ -157,13 +168,18 @@ module otf_kf_chi2
     end
   end
 
+  // Drop the r-z increment while cot(theta) still rests on the seed prior
+  logic [Chi2W-1:0] inc_rz;
+
+  assign inc_rz = rz_prior_d7 ? '0 : inc_q[1];
+
   always_ff @(posedge clk) begin
     logic [Chi2W:0] total;
     dchi2_rphi <= inc_q[0];
-    dchi2_rz   <= inc_q[1];
+    dchi2_rz   <= inc_rz;
     total = {1'b0, chi2_d7[0]} + {1'b0, inc_q[0]};
     chi2_rphi_out <= total[Chi2W] ? Chi2W'(Chi2Max) : total[Chi2W-1:0];
-    total = {1'b0, chi2_d7[1]} + {1'b0, inc_q[1]};
+    total = {1'b0, chi2_d7[1]} + {1'b0, inc_rz};
     chi2_rz_out <= total[Chi2W] ? Chi2W'(Chi2Max) : total[Chi2W-1:0];
   end
 

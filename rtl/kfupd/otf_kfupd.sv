@@ -497,13 +497,16 @@ module otf_kfupd
   logic [Chi2W-1:0] chi2_rphi_out;
   logic [Chi2W-1:0] chi2_rz_out;
 
+  localparam logic signed [KfCovW-1:0] CotPriorVar = KfCovW'(1 << 20);
+  logic rz_prior_chi2;
+
   otf_kf_delay #(
-      .W(2 * Chi2W),
+      .W(2 * Chi2W + 1),
       .N(StChi2 - 1)
   ) u_chi2_in_d (
       .clk(clk),
-      .d  ({state_q.chi2_rphi, state_q.chi2_rz}),
-      .q  ({chi2_rphi_chi2, chi2_rz_chi2})
+      .d  ({state_q.chi2_rphi, state_q.chi2_rz, $signed(state_q.cov[kf_tri(2, 2)]) >= CotPriorVar}),
+      .q  ({chi2_rphi_chi2, chi2_rz_chi2, rz_prior_chi2})
   );
 
   // The pulls are formed ahead of the inverse, so the residuals and exponents come early
@@ -542,6 +545,7 @@ module otf_kfupd
       .inv11        (inv11),
       .chi2_rphi    (chi2_rphi_chi2),
       .chi2_rz      (chi2_rz_chi2),
+      .rz_prior     (rz_prior_chi2),
       .dchi2_rphi   (dchi2_rphi),
       .dchi2_rz     (dchi2_rz),
       .chi2_rphi_out(chi2_rphi_new),
