@@ -40,6 +40,8 @@ unbounded integers.
      - ``rshr(x, n)`` when *n* >= 1, ``x`` when *n* = 0, ``x << -n`` when *n* < 0
    * - ``sat(x, w)``
      - Clamp to [-2^(w-1), 2^(w-1) - 1]. Where the text says *flag*, a clamp sets the saturation flag
+   * - ``ssat(x, w)``
+     - Clamp to the symmetric range [-(2^(w-1) - 1), 2^(w-1) - 1], so that squares stay below 2^(2w-2)
    * - ``bitlen(x)``
      - Number of bits of x without its sign: the bit length of x for x >= 0 and of -x - 1 for x < 0
        (``bitlen(0)`` = 0, ``bitlen(-1)`` = 0, ``bitlen(5)`` = 3)
@@ -68,8 +70,8 @@ from them are fixed in the design:
      - 65536, 49152
      - 2^17 / 2, 2^17 x 3 / 8
    * - ``PIC``
-     - 205887
-     - round(pi x 2^16), BA to radians in the export
+     - 102944
+     - round(pi x 2^15), BA to radians in the export
    * - ``KI``
      - 83443
      - round(2^20 / (2 pi) / 2), one radian in BA, halved
@@ -372,7 +374,7 @@ point of closest approach to the left of the track direction phi0.
 
 2. ``kr = rshr(r * KR, 16)``, ``krt = rshr(rt * KR, 16)``
 
-3. ``x = sat(rshr(kr * qh, 15), 18)``, ``xt = sat(rshr(krt * qh, 15), 18)`` (flag)
+3. ``x = ssat(rshr(kr * qh, 15), 18)``, ``xt = ssat(rshr(krt * qh, 15), 18)`` (flag)
 
 4. ``x2 = rshr(x * x, 17)``, ``x4 = rshr(x2 * x2, 17)``, and ``xt2``, ``xt4`` from ``xt`` in the same way
 
@@ -551,7 +553,7 @@ are first scaled to about 2^9 to 2^10 per standard deviation:
 
 Then for j in {0, 1}:
 
-   ``v_j = rshr(s_j0 * w0 + s_j1 * w1, 17)``
+   ``v_j = sat(rshr(s_j0 * w0 + s_j1 * w1, 17), 27)`` (no flag)
 
    ``e_j = place(w_j * v_j, n - 30)``, clamped to [0, 65535] (no flag)
 
@@ -594,8 +596,8 @@ Export
 
 ``otf_kf_export`` evaluates the helix at r = 0 with the prediction steps 1 to 15 above, using a hit with
 r = 0, phi = 0 and z = 0 and the state's own REF_RADIUS. With ``FIT_D0`` = 0 it reads ``p[4]`` as zero and the
-clamps of A, At and W do not set the flag, as in the worker. Then ``phi0f = -rp`` (LSB 2^-9 BA) and
-``z0f = -rz`` (LSB 2^-14 mm), both as 28-bit values. Because A is zero for r = 0, phi0f is the direction of
+clamps of A, At and W do not set the flag, as in the worker. Then ``phi0f = sat(-rp, 27)`` (flag), LSB
+2^-9 BA, and ``z0f = -rz`` (LSB 2^-14 mm). Because A is zero for r = 0, phi0f is the direction of
 the track at its point of closest approach, phiT + asin(xt) - d0 (1 - 3 xt^2/2 - 5 xt^4/8) / rT. The track
 word fields are:
 
@@ -610,7 +612,7 @@ word fields are:
      - ``sat(rshr(p[0], 9), 16)`` (flag)
      - s16, 2^-16 c/GeV
    * - ``phi0``
-     - ``sat(rshr(phi0f * PIC, 27), 18)`` (flag)
+     - ``sat(rshr(phi0f * PIC, 26), 18)`` (flag)
      - s18, 2^-17 rad
    * - ``cot_theta``
      - ``sat(rshr(p[2], 9), 16)`` (flag)
@@ -712,6 +714,13 @@ another term or a second product). Rounding shifts and clamps of a product are d
 following stage. The parent state and U wait in two-port RAMs used as circular buffers (``otf_kf_hold``),
 because they are needed 37 and 15 cycles after they are formed. The pulls of the chi-square are formed two
 cycles before the inverse is ready, so the increments finish one cycle ahead of the state.
+
+Every multiply has one operand of at most 27 bits and the other of at most 18, except four groups. The
+determinant (a 28 x 27 and a 27 x 27 product in one sum), the gain (27 x 27) and the state and covariance
+update (27 x 27) keep full-width operands, because the first r-z update of a candidate cancels up to 17 bits
+of the zT and cot(theta) variances, and the gain must be exact to about 2^-25 to keep that block positive
+definite. With the inverse rounded to 18 bits, a quarter of the realistic candidates end with a negative
+r-z minor and cot(theta) moves by up to 2.6 standard deviations from the float fit.
 
 .. list-table::
    :header-rows: 1
