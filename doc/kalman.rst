@@ -596,8 +596,8 @@ Export
 
 ``otf_kf_export`` evaluates the helix at r = 0 with the prediction steps 1 to 15 above, using a hit with
 r = 0, phi = 0 and z = 0 and the state's own REF_RADIUS. With ``FIT_D0`` = 0 it reads ``p[4]`` as zero and the
-clamps of A, At and W do not set the flag, as in the worker. Then ``phi0f = sat(-rp, 27)`` (flag), LSB
-2^-9 BA, and ``z0f = -rz`` (LSB 2^-14 mm). Because A is zero for r = 0, phi0f is the direction of
+clamps of A, At and W do not set the flag, as in the worker. Then ``phi0f = -rp`` (LSB 2^-9 BA) and
+``z0f = -rz`` (LSB 2^-14 mm), both as 28-bit values. Because A is zero for r = 0, phi0f is the direction of
 the track at its point of closest approach, phiT + asin(xt) - d0 (1 - 3 xt^2/2 - 5 xt^4/8) / rT. The track
 word fields are:
 

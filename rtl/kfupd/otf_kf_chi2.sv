@@ -22,7 +22,7 @@ module otf_kf_chi2
     output logic        [  Chi2W-1:0] chi2_rz_out
 );
 
-  localparam int unsigned VW = KfMantW + 1;
+  localparam int unsigned VW = KfMantW;
   localparam int unsigned Chi2Max = (1 << Chi2W) - 1;
 
   // Scale the residuals to pulls
@@ -76,7 +76,7 @@ module otf_kf_chi2
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < KfMeasW; j++) begin
-      v_q[j] <= VW'(kf_rshr(KfGainW'(vp_p[j][0]) + KfGainW'(vp_p[j][1]), 17));
+      v_q[j] <= VW'(kf_clamp(kf_rshr(KfGainW'(vp_p[j][0]) + KfGainW'(vp_p[j][1]), 17), VW));
     end
   end
 

@@ -81,7 +81,8 @@ module otf_kf_export
   logic pred_sat;
 
   otf_kf_predict #(
-      .FIT_D0(FIT_D0)
+      .FIT_D0(FIT_D0),
+      .SLOPE (1'b0)
   ) u_predict (
       .clk  (clk),
       .par  (par_q),
@@ -98,23 +99,20 @@ module otf_kf_export
       .sat  (pred_sat)
   );
 
-  // Convert phi0 to radians
-  logic signed [KfResW:0] phi0f;
-  logic signed [KfResW+20:0] phi0_p;
+  // Convert phi0 to radians, multiplying rp by -PIC rather than negating it
+  logic signed [KfResW+18:0] phi0_p;
   logic signed [KfResW:0] z0f_d2;
   logic pred_sat_d2;
 
-  assign phi0f = -(KfResW + 1)'(rp);
-
   otf_kf_mul #(
-      .AW(KfResW + 1),
-      .BW(19),
-      .CW(28)
+      .AW(KfResW),
+      .BW(18),
+      .CW(27)
   ) u_phi0 (
       .clk(clk),
-      .a  (phi0f),
-      .b  (19'(KfPic)),
-      .c  (28'(1 << 26)),
+      .a  (rp),
+      .b  (-18'(KfPic)),
+      .c  (27'(1 << 25)),
       .p  (phi0_p)
   );
 
@@ -168,7 +166,7 @@ module otf_kf_export
   );
 
   assign qopt_raw = kf_rshr(KfGainW'(state_d.qopt), 9);
-  assign phi0_raw = KfGainW'(phi0_p >>> 27);
+  assign phi0_raw = KfGainW'(phi0_p >>> 26);
   assign cot_raw  = kf_rshr(KfGainW'(state_d.cot), 9);
   assign z0_raw   = kf_rshr(KfGainW'(z0f_d2), 8);
   assign d0_raw   = kf_rshr(KfGainW'(state_d.d0), 8);

@@ -5,7 +5,7 @@ module otf_kf_lever
   import otf_kf_pkg::*;
 #(
     parameter bit FIT_D0 = 1'b0,
-    parameter int unsigned XW = 19,
+    parameter int unsigned XW = 18,
     localparam int unsigned D0TermW = KfParW + 3
 ) (
     input  logic                      clk,

@@ -50,7 +50,7 @@ package otf_kf_pkg;
   localparam int KfG2 = 9830;
   localparam int KfD1 = 65536;
   localparam int KfD2 = 49152;
-  localparam int KfPic = 205887;
+  localparam int KfPic = 102944;
   localparam int KfKi = 83443;
 
   // State update exponent offsets per parameter and measurement
@@ -89,6 +89,14 @@ package otf_kf_pkg;
     lo = -(KfGainW'(1) <<< (w - 1));
     if (x > hi) return hi;
     if (x < lo) return lo;
+    return x;
+  endfunction
+
+  // Clamp to a symmetric range
+  function automatic logic signed [KfGainW-1:0] kf_ssat(input logic signed [KfGainW-1:0] x,
+                                                        input int max);
+    if (x > KfGainW'(max)) return KfGainW'(max);
+    if (x < -KfGainW'(max)) return -KfGainW'(max);
     return x;
   endfunction
 

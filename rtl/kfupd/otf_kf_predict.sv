@@ -4,7 +4,8 @@ module otf_kf_predict
   import otf_pkg::*;
   import otf_kf_pkg::*;
 #(
-    parameter bit FIT_D0 = 1'b0
+    parameter bit FIT_D0 = 1'b0,
+    parameter bit SLOPE  = 1'b1
 ) (
     input  logic                       clk,
     input  kf_par_t     [KfParMax-1:0] par,
@@ -23,7 +24,8 @@ module otf_kf_predict
 
   localparam int unsigned RW = RadiusW + 1;
   localparam int unsigned QW = 18;
-  localparam int unsigned XW = 19;
+  localparam int unsigned XW = 18;
+  localparam int XMax = (1 << (XW - 1)) - 1;
   localparam int unsigned BendCW = KfParW + RW + 7;
   localparam int unsigned D0TermW = KfParW + 3;
 
@@ -129,9 +131,9 @@ module otf_kf_predict
 
   assign x_raw  = KfGainW'(x_p >>> 15);
   assign xt_raw = KfGainW'(xt_p >>> 15);
-  assign x      = XW'(kf_clamp(x_raw, 18));
-  assign xt     = XW'(kf_clamp(xt_raw, 18));
-  assign x_flag = kf_over(x_raw, 18) || kf_over(xt_raw, 18);
+  assign x      = XW'(kf_ssat(x_raw, XMax));
+  assign xt     = XW'(kf_ssat(xt_raw, XMax));
+  assign x_flag = (kf_ssat(x_raw, XMax) != x_raw) || (kf_ssat(xt_raw, XMax) != xt_raw);
 
   // Square x twice
   logic signed [2*XW:0] x2_p;
@@ -452,26 +454,31 @@ module otf_kf_predict
 
   assign lever = lever_d15;
 
-  // Form the z slope in q/pT
+  // Form the z slope in q/pT, which the export does not need
   logic slope_flag;
 
-  otf_kf_slope #(
-      .XW(XW),
-      .QW(QW)
-  ) u_slope (
-      .clk(clk),
-      .r  (r),
-      .rt (rt),
-      .cot(par[2]),
-      .kr (kr),
-      .krt(krt),
-      .x  (x),
-      .xt (xt),
-      .x2 (x2),
-      .xt2(xt2),
-      .h1 (h1),
-      .sat(slope_flag)
-  );
+  if (SLOPE) begin : g_slope
+    otf_kf_slope #(
+        .XW(XW),
+        .QW(QW)
+    ) u_slope (
+        .clk(clk),
+        .r  (r),
+        .rt (rt),
+        .cot(par[2]),
+        .kr (kr),
+        .krt(krt),
+        .x  (x),
+        .xt (xt),
+        .x2 (x2),
+        .xt2(xt2),
+        .h1 (h1),
+        .sat(slope_flag)
+    );
+  end else begin : g_no_slope
+    assign h1 = '0;
+    assign slope_flag = 1'b0;
+  end
 
   // Turn D into the phi Jacobian and form q/pT times L and cot(theta) times L
   kf_par_t par0_d13;

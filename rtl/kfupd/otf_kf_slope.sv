@@ -4,7 +4,7 @@ module otf_kf_slope
   import otf_pkg::*;
   import otf_kf_pkg::*;
 #(
-    parameter int unsigned XW = 19,
+    parameter int unsigned XW = 18,
     parameter int unsigned QW = 18
 ) (
     input  logic                      clk,
