@@ -40,6 +40,8 @@ unbounded integers.
      - ``rshr(x, n)`` when *n* >= 1, ``x`` when *n* = 0, ``x << -n`` when *n* < 0
    * - ``sat(x, w)``
      - Clamp to [-2^(w-1), 2^(w-1) - 1]. Where the text says *flag*, a clamp sets the saturation flag
+   * - ``ssat(x, w)``
+     - Clamp to the symmetric range [-(2^(w-1) - 1), 2^(w-1) - 1], so that squares stay below 2^(2w-2)
    * - ``bitlen(x)``
      - Number of bits of x without its sign: the bit length of x for x >= 0 and of -x - 1 for x < 0
        (``bitlen(0)`` = 0, ``bitlen(-1)`` = 0, ``bitlen(5)`` = 3)
@@ -68,8 +70,8 @@ from them are fixed in the design:
      - 65536, 49152
      - 2^17 / 2, 2^17 x 3 / 8
    * - ``PIC``
-     - 205887
-     - round(pi x 2^16), BA to radians in the export
+     - 102944
+     - round(pi x 2^15), BA to radians in the export
    * - ``KI``
      - 83443
      - round(2^20 / (2 pi) / 2), one radian in BA, halved
@@ -214,7 +216,8 @@ Defaults
 
 Every SEED_COV[p] defaults to 2^24 (0x1000000). That is a seed sigma of 2^-6 c/GeV for q/pT (about
 three quarters of a Hough column), 512 BA for phiT (0.56 row), 0.5 for cot(theta), 128 mm for zT and 0.25 mm
-for d0. The prior pulls the fitted cot(theta) and zT by less than 2% of their resolution.
+for d0. The prior pulls the fitted cot(theta) and zT by less than 2% of their resolution, and the chi-square leaves
+out its share (see "Chi-square" below).
 
 The hit variances follow from the generator's resolution (25 um in r-phi on layers 0 to 2 and 30 um on layers
 3 to 5, 0.4 mm and 1.2 mm in z) at the nominal radii 250, 350, 500, 680, 880 and 1,080 mm.
@@ -371,7 +374,7 @@ point of closest approach to the left of the track direction phi0.
 
 2. ``kr = rshr(r * KR, 16)``, ``krt = rshr(rt * KR, 16)``
 
-3. ``x = sat(rshr(kr * qh, 15), 18)``, ``xt = sat(rshr(krt * qh, 15), 18)`` (flag)
+3. ``x = ssat(rshr(kr * qh, 15), 18)``, ``xt = ssat(rshr(krt * qh, 15), 18)`` (flag)
 
 4. ``x2 = rshr(x * x, 17)``, ``x4 = rshr(x2 * x2, 17)``, and ``xt2``, ``xt4`` from ``xt`` in the same way
 
@@ -550,9 +553,16 @@ are first scaled to about 2^9 to 2^10 per standard deviation:
 
 Then for j in {0, 1}:
 
-   ``v_j = rshr(s_j0 * w0 + s_j1 * w1, 17)``
+   ``v_j = sat(rshr(s_j0 * w0 + s_j1 * w1, 17), 27)`` (no flag)
 
    ``e_j = place(w_j * v_j, n - 30)``, clamped to [0, 65535] (no flag)
+
+An r-z increment counts only once the parent's cot(theta) is measured: e_1 is replaced by 0 when the
+parent's ``P(2, 2)`` is 2^20 or more (a cot(theta) sigma of 1/8 or more). The first two r-z hits of a
+candidate only place the track against the seed prior, so their increment measures the distance of the
+track from the prior (about 40 for \|eta\| = 1, because zT reaches 900 mm against a prior sigma of 128 mm)
+and not the quality of the hits. With the default registers the variance is below 2^13 after two r-z hits on
+any pair of layers, and above 2^22 after one. The r-z chi-square of a track with m r-z hits then has m - 2 degrees of freedom.
 
 ``dchi2_rphi`` = e_0 and ``dchi2_rz`` = e_1 go out on the result, and the state's chi-squares become
 ``min(65535, chi2_rphi + e_0)`` and ``min(65535, chi2_rz + e_1)``. A chi-square clamp does not set the
@@ -602,7 +612,7 @@ word fields are:
      - ``sat(rshr(p[0], 9), 16)`` (flag)
      - s16, 2^-16 c/GeV
    * - ``phi0``
-     - ``sat(rshr(phi0f * PIC, 27), 18)`` (flag)
+     - ``sat(rshr(phi0f * PIC, 26), 18)`` (flag)
      - s18, 2^-17 rad
    * - ``cot_theta``
      - ``sat(rshr(p[2], 9), 16)`` (flag)
@@ -647,7 +657,7 @@ Ports and latency
      - Requests in, results out
 
 A request with ``req_valid`` in cycle t gives its result with ``res_valid`` in cycle t + ``KfLatency``
-(45, in ``otf_kf_pkg``), one result per request and in request order. The tag travels unchanged. There is no
+(42, in ``otf_kf_pkg``), one result per request and in request order. The tag travels unchanged. There is no
 backpressure. A reset drops every update in flight, and no ``res_valid`` follows a request made before the
 reset ended. The bank registers are read in the first two cycles of an update, so a bank may change while
 updates that use the other bank are in flight.
@@ -699,10 +709,18 @@ Pipeline
 --------
 
 Every multiply takes two stages. Its second operand is split into slices of at most nine bits, the partial
-products are registered, and the second stage adds them with the addend of the step (a rounding constant or
-another term). Rounding shifts and clamps of a product are done at the start of the following stage. The parent
-state and U wait in two-port RAMs used as circular buffers (``otf_kf_hold``), because they are needed 42 and
-25 cycles after they are formed.
+products are registered, and the second stage adds them with the addend of the step (a rounding constant,
+another term or a second product). Rounding shifts and clamps of a product are done at the start of the
+following stage. The parent state and U wait in two-port RAMs used as circular buffers (``otf_kf_hold``),
+because they are needed 37 and 15 cycles after they are formed. The pulls of the chi-square are formed two
+cycles before the inverse is ready, so the increments finish one cycle ahead of the state.
+
+Every multiply has one operand of at most 27 bits and the other of at most 18, except four groups. The
+determinant (a 28 x 27 and a 27 x 27 product in one sum), the gain (27 x 27) and the state and covariance
+update (27 x 27) keep full-width operands, because the first r-z update of a candidate cancels up to 17 bits
+of the zT and cot(theta) variances, and the gain must be exact to about 2^-25 to keep that block positive
+definite. With the inverse rounded to 18 bits, a quarter of the realistic candidates end with a negative
+r-z minor and cot(theta) moves by up to 2.6 standard deviations from the float fit.
 
 .. list-table::
    :header-rows: 1
@@ -715,11 +733,11 @@ state and U wait in two-port RAMs used as circular buffers (``otf_kf_hold``), be
      - 1
      - State, hit, layer, bank, REF_RADIUS
    * - Measurement variance
-     - 2
-     - V0, V1
+     - 2 to 10
+     - V0, V1 in cycle 10
    * - Prediction and Jacobian
      - 2 to 16
-     - H0 and L in cycle 16
+     - H0, L, W and H1 in cycle 16
    * - Residuals
      - 17 to 20
      - ``rp``, ``rz`` in cycle 20
@@ -727,17 +745,17 @@ state and U wait in two-port RAMs used as circular buffers (``otf_kf_hold``), be
      - 17 to 21
      - S in cycle 21
    * - Inverse
-     - 22 to 37
+     - 22 to 33
      - ``s00``, ``s01``, ``s11``, h0, h1, n
    * - Gain
-     - 38 to 43
+     - 34 to 38
      - ``kap``, ``f``
    * - Chi-square
-     - 38 to 47
+     - 32 to 41
      - Increments and new chi-squares
    * - State and covariance update
-     - 44 to 48
-     - Result in cycle 48
+     - 39 to 42
+     - Result in cycle 42
 
 Float reference
 ---------------

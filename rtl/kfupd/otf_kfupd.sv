@@ -497,27 +497,55 @@ module otf_kfupd
   logic [Chi2W-1:0] chi2_rphi_out;
   logic [Chi2W-1:0] chi2_rz_out;
 
+  localparam logic signed [KfCovW-1:0] CotPriorVar = KfCovW'(1 << 20);
+  logic rz_prior_chi2;
+
   otf_kf_delay #(
-      .W(2 * Chi2W),
+      .W(2 * Chi2W + 1),
       .N(StChi2 - 1)
   ) u_chi2_in_d (
       .clk(clk),
-      .d  ({state_q.chi2_rphi, state_q.chi2_rz}),
-      .q  ({chi2_rphi_chi2, chi2_rz_chi2})
+      .d  ({state_q.chi2_rphi, state_q.chi2_rz, $signed(state_q.cov[kf_tri(2, 2)]) >= CotPriorVar}),
+      .q  ({chi2_rphi_chi2, chi2_rz_chi2, rz_prior_chi2})
+  );
+
+  // The pulls are formed ahead of the inverse, so the residuals and exponents come early
+  logic signed [KfResW-1:0] rp_pull;
+  logic signed [KfResW-1:0] rz_pull;
+  logic signed [KfExpW-1:0] e0_pull;
+  logic signed [KfExpW-1:0] e1_pull;
+
+  otf_kf_delay #(
+      .W(2 * KfResW),
+      .N(StChi2 - KfPullLead - StRes)
+  ) u_res_pull_d (
+      .clk(clk),
+      .d  ({rp, rz}),
+      .q  ({rp_pull, rz_pull})
+  );
+
+  otf_kf_delay #(
+      .W(2 * KfExpW),
+      .N(StChi2 - KfPullLead - StInv)
+  ) u_exp_pull_d (
+      .clk(clk),
+      .d  ({s_e0, s_e1}),
+      .q  ({e0_pull, e1_pull})
   );
 
   otf_kf_chi2 u_chi2 (
       .clk          (clk),
-      .rp           (rp_gain),
-      .rz           (rz_gain),
-      .e0           (e0),
-      .e1           (e1),
+      .rp           (rp_pull),
+      .rz           (rz_pull),
+      .e0           (e0_pull),
+      .e1           (e1_pull),
       .n            (n),
       .inv00        (inv00),
       .inv01        (inv01),
       .inv11        (inv11),
       .chi2_rphi    (chi2_rphi_chi2),
       .chi2_rz      (chi2_rz_chi2),
+      .rz_prior     (rz_prior_chi2),
       .dchi2_rphi   (dchi2_rphi),
       .dchi2_rz     (dchi2_rz),
       .chi2_rphi_out(chi2_rphi_new),
