@@ -415,7 +415,7 @@ def export(state, bank, num_cols=fmt.NUM_COLS, num_rows=fmt.NUM_ROWS, fit_d0=Non
         par[4] = 0
     clamp = Sat(bool(state.sat))
     _, _, _, rp, rz = predict(par, 0, 0, 0, bank.ref_radius, clamp, five)
-    phi0f = clamp(-rp, 27)
+    phi0f = -rp
     z0f = -rz
 
     out = Export()
