@@ -780,10 +780,11 @@ The bound checker ``otf_kfupd_checks`` asserts the following on every result:
 Verification
 ------------
 
-The unit testbench (``make unit-kfupd``) runs the worker, a second worker built with ``FIT_D0`` = 1, the seed
-and the export against the bit-exact model of this page. The requests come back to back with occasional
-gaps, from both banks. Bank 0 holds the defaults and bank 1 random values of every Kalman register and a
-different REF_RADIUS.
+The unit testbench (``make unit-kfupd``) runs two workers side by side, one built with ``FIT_D0`` = 0 and
+one with ``FIT_D0`` = 1, each on its own vectors from the bit-exact model of this page, and the seed and the
+export of each build. The requests come back to back with occasional gaps, from both banks. Bank 0 holds
+the defaults and bank 1 random values of every Kalman register and a different REF_RADIUS. The cases below
+are run for each build.
 
 .. list-table::
    :header-rows: 1
@@ -792,57 +793,63 @@ different REF_RADIUS.
    * - Case
      - Count
      - Result
-   * - Realistic candidates, seeded from their bin and fitted over six layers
+   * - Realistic candidates, seeded from their bin and fitted over six layers, with d0 ~ N(0, 0.3 mm) in
+       the five-parameter build
      - 6,000 updates
      - Bit-exact, no saturation
+   * - Directed updates: steep tracks at \|eta\| about 1, 3 GeV tracks, the first r-z update from the seed on
+       every layer, x saturated at both signs, P(2, 2) on both sides of 2^20, A saturated at r = 50 mm,
+       r = 0, d0 = -256 mm
+     - 86 updates
+     - Bit-exact
    * - Random states with a positive definite covariance, random and on-layer hits
      - 1,500 updates
      - Bit-exact, covariance checks hold
    * - Random bit patterns in every state field
      - 600 updates
      - Bit-exact, saturation and clamps exercised
-   * - Five-parameter build on the same requests with an uncorrelated d0
-     - 8,100 updates
-     - Bit-exact in the first four parameters, d0 untouched
    * - Reset with 20 updates in flight
      - 1
      - No result after the reset
    * - Seeds and exports
-     - 300 and 8,100
+     - 300 and 8,186
      - Bit-exact
 
-The realistic candidates on the default bank (795 of them, the others use bank 1 or reach the chi-square
-ceiling) are also fitted in float64 as described above. The difference of the integer fit, in units of the
-float fit's standard deviation, is:
+The realistic candidates on the default bank (about 800 of them, the others use bank 1) are also fitted in
+float64 as described above. The difference of the five-parameter integer fit, in units of the float fit's
+standard deviation, is:
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 12 12 12 12 12 12
+   :widths: 22 11 11 11 11 11 11 11
 
    * - Difference
      - q/pT
      - phiT
      - cot(theta)
      - zT
+     - d0
      - chi2_rphi
      - chi2_rz
    * - Worst case
-     - 0.005
-     - 0.009
-     - 0.051
-     - 0.031
-     - 3.1%
-     - 2.0%
-   * - 99th percentile
-     - 0.004
-     - 0.004
-     - 0.033
+     - 0.013
+     - 0.012
+     - 0.045
+     - 0.026
      - 0.016
-     - 2.3%
-     - 1.3%
+     - 3.2%
+     - 5.3%
+   * - 99th percentile
+     - 0.005
+     - 0.005
+     - 0.031
+     - 0.016
+     - 0.006
+     - 2.4%
+     - 3.1%
 
-The chi-square differences are relative, with a floor of one unit, and come mostly from the 2^-6 LSB of
-the increments. The hits of these candidates carry smearing but no scattering.
+The chi-square differences are relative, with a floor of one unit. The r-z chi-square of a track holds
+only the increments after its second r-z hit, so it is small and its relative difference is the largest.
 
 Yosys elaborates the worker with no latch, combinational loop, undriven or multiply driven net.
 
