@@ -853,37 +853,25 @@ only the increments after its second r-z hit, so it is small and its relative di
 
 Yosys elaborates the worker with no latch, combinational loop, undriven or multiply driven net.
 
-Timing was estimated module by module, not for the whole worker and not after placement. Each module, with
-registered inputs, was synthesised by Yosys with the flow's ABC speed script for the ASAP7 RVT slow corner,
-buffered and resized by OpenROAD (``repair_design``, ``repair_timing``) without placement, and timed by
-OpenSTA at 2,083 ps with an ideal clock. Before the repair, the registers that drive the multiplier operands
-of the gain and the update carry loads up to 320 fF, which the repair splits.
+The whole worker is synthesized with ``FIT_D0`` = 1 by ``scripts/syn.sh synth otf_kfupd``, and its result is
+listed with the other units in the implementation notes. Before that run, the single-cycle steps that the
+42-stage plan merges were checked alone, each between registers. They were synthesized by Yosys with the
+flow's ABC speed script on the ASAP7 RVT slow-corner library and timed by OpenSTA at 2,083 ps with an ideal
+clock and no wires.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 60 40
 
-   * - Module
-     - Slack before repair
-     - Slack after repair
-   * - ``otf_kf_mul`` (27 x 27 with addend)
-     - +394 ps
-     - not run
-   * - ``otf_kf_predict``
-     - +120 ps
-     - not run
-   * - ``otf_kf_inverse``
-     - +223 ps
-     - not run
-   * - ``otf_kf_chi2``
-     - +341 ps
-     - not run
-   * - ``otf_kf_gain``
-     - -370 ps
-     - +8 ps
-   * - ``otf_kf_apply``
-     - -126 ps
-     - +5 ps
-
-The gain and the update therefore have almost no margin left for wires, and layout may need the operand
-registers duplicated or a further pipeline stage.
+   * - Step
+     - Slack
+   * - Gain normalisation (leading bit of 72 bits and shift)
+     - +1,170 ps
+   * - Placing of one update term (rounding shift or left shift, clamp to 40 bits)
+     - +759 ps
+   * - Clamp and normalisation of the determinant
+     - +1,257 ps
+   * - Determinant, second stage (sum of the partial products of two 27 x 27 products)
+     - +192 ps
+   * - One 27 x 27 multiply (``otf_kf_mul``)
+     - +723 ps
