@@ -290,8 +290,11 @@ def fit(col, row, hits, order, fit_d0=True):
     return FitResult(par, cov, chi2_rphi, chi2_rz)
 
 
-def fit_candidate(col, row, lists, fit_d0=True):
-    """Best-four expansion over the bin's hit lists, the best record's fit and its hits."""
+def fit_candidate(col, row, lists, fit_d0=True, every_kept=False):
+    """Best-four expansion over the bin's hit lists, the best record's fit and its hits.
+
+    With every_kept, the fits and hits of all kept records are returned, best first.
+    """
     counts = [len(items) for items in lists]
     par, cov = seed(col, row, fit_d0)
     kept = [(0.0, par, cov, 0.0, 0.0, [])]
@@ -305,5 +308,6 @@ def fit_candidate(col, row, lists, fit_d0=True):
                                  chosen + [(layer, k)]))
         children.sort(key=lambda item: item[0])
         kept = children[:4]
-    _, par, cov, chi2_rphi, chi2_rz, chosen = kept[0]
-    return FitResult(par, cov, chi2_rphi, chi2_rz), chosen
+    records = [(FitResult(par, cov, chi2_rphi, chi2_rz), chosen)
+               for _, par, cov, chi2_rphi, chi2_rz, chosen in kept]
+    return records if every_kept else records[0]

@@ -200,7 +200,13 @@ def choose_hits(hits, lists, state):
 
 
 def reference_fit(hits, params, fit_d0):
-    """Float fit of the track's candidate bin, or None when the bin does not give the track's layers."""
+    """Float fit of the track's own hits, or None when no bin gives the track's layers.
+
+    The track word does not name its hits, so the hits are taken from the record of the float
+    expansion, over the bin and its neighbours, that lies nearest to the word. A near tie in chi-square
+    between two hit choices can put a different record first in float than in the RTL.
+    Returns (distance, fit, hits, rank), where rank is the record's place in its bin's best four.
+    """
     state = state_from_word(params, fit_d0)
     col, row = floatfit.fitted_bin(state[0], state[1])
     best = None
@@ -211,16 +217,19 @@ def reference_fit(hits, params, fit_d0):
             mask = sum(1 << l for l in range(gen.NUM_LAYERS) if counts[l])
             if mask != params["layer_mask"]:
                 continue
-            result, picks = floatfit.fit_candidate(col + dc, row + dr,
-                                                   [[hits.points[k] for k in items] for items in lists],
-                                                   fit_d0)
-            chosen = [lists[layer][k] for layer, k in picks]
-            exported = result.export()
-            distance = sum(((exported[n] - params[n]) / scale) ** 2
-                           for n, scale in (("qopt", 1e-3), ("phi0", 1e-4), ("cot_theta", 1e-3),
-                                            ("z0", 0.5), ("d0", 0.05)))
-            if best is None or distance < best[0]:
-                best = (distance, result, chosen)
+            records = floatfit.fit_candidate(col + dc, row + dr,
+                                             [[hits.points[k] for k in items] for items in lists],
+                                             fit_d0, every_kept=True)
+            for rank, (result, picks) in enumerate(records):
+                chosen = [lists[layer][k] for layer, k in picks]
+                exported = result.export()
+                distance = sum(((exported[n] - params[n]) / scale) ** 2
+                               for n, scale in (("qopt", 1e-3), ("phi0", 1e-4), ("cot_theta", 1e-3),
+                                                ("z0", 0.5), ("d0", 0.05)))
+                distance += (result.chi2_rphi - params["chi2_rphi"]) ** 2
+                distance += (result.chi2_rz - params["chi2_rz"]) ** 2
+                if best is None or distance < best[0]:
+                    best = (distance, result, chosen, rank)
         if best is not None and dc == 0:
             break
     return best
@@ -309,6 +318,7 @@ def main():
     names = ("qopt", "phi0", "cot_theta", "z0") + (("d0",) if fit_d0 else ())
     truth_index = {"qopt": 1, "phi0": 2, "cot_theta": 3, "z0": 4, "d0": 5}
     calibration = []
+    reordered = 0
     rtl = {n: [] for n in names}
     flt = {n: [] for n in names}
     tru = {n: [] for n in names}
@@ -327,7 +337,8 @@ def main():
                          if (params["layer_mask"] >> layer) & 1 else [] for layer in range(gen.NUM_LAYERS)]
                 chosen = choose_hits(hits, lists, state_from_word(params, fit_d0))
             else:
-                _, result, chosen = reference
+                _, result, chosen, rank = reference
+                reordered += rank > 0
             track_id = match_track(hits, chosen)
             if track_id < 0:
                 fakes += 1
@@ -371,6 +382,9 @@ def main():
     efficiency = found / generated if generated else 0.0
     fake_rate = fakes / tracks_out if tracks_out else 0.0
     matched = chi2_ok
+    if reordered:
+        print("score: {} output tracks use a float record other than the first of its bin's best four".format(
+            reordered))
     if unfitted:
         print("score: {} output tracks whose layers match no candidate bin of the float model".format(unfitted))
 
