@@ -851,6 +851,38 @@ standard deviation, is:
 The chi-square differences are relative, with a floor of one unit. The r-z chi-square of a track holds
 only the increments after its second r-z hit, so it is small and its relative difference is the largest.
 
+The whole chain was also run with ``FIT_D0`` = 1 on the 200 events of the ``random_long`` case, and the
+output was scored by ``dv/model/score.py`` against the float64 fit of the generator hits. The 2,000-event
+``make score`` was not run with this worker.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Target
+     - Requirement
+     - Measured
+   * - q/pT, phi0, cot(theta), z0 within 10% of the float RMS
+     - 99% of matched tracks
+     - 99.85%, 99.80%, 99.78%, 99.76%
+   * - Chi-square within 5%
+     - 99%
+     - 99.32%
+   * - All of the above together
+     - 99%
+     - 99.17%
+   * - Efficiency at pT >= 3 GeV, five or more layers
+     - 97%
+     - 98.42% (5,362 of 5,448)
+   * - Fakes
+     - at most 5%
+     - 0.00% (0 of 5,424)
+
+The chi-square per degree of freedom of matched tracks is 0.45 to 0.47 in r-phi and 0.87 to 0.90 in r-z,
+flat in \|eta\|. The r-phi value is low because the scattering variance of each layer is added as if it
+were independent of the other layers, while most of the displacement of a real track is absorbed by q/pT
+and phiT.
+
 Yosys elaborates the worker with no latch, combinational loop, undriven or multiply driven net.
 
 The whole worker is synthesized with ``FIT_D0`` = 1 by ``scripts/syn.sh synth otf_kfupd``, and its result is
