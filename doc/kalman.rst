@@ -8,12 +8,13 @@ an r-phi and an r-z part. Two small companions use the same formats: ``otf_kf_se
 a candidate from its Hough bin, and ``otf_kf_export`` converts a final state to the fields of the track word.
 
 The state describes the helix at the reference radius rT (REF_RADIUS, 650 mm by default). Its parameters are
-q/pT, phiT (the azimuth at rT), cot(theta) and zT (z at rT). A fifth parameter, d0, is reserved for the
-five-parameter fit. With ``FIT_D0`` = 0 every d0 element of the state is zero on every output, and the update
-loops run over four parameters. The measurement of a hit is its (phi, z) at the hit's radius r.
+q/pT, phiT (the azimuth at rT), cot(theta), zT (z at rT) and the transverse impact parameter d0. The default
+build (``FIT_D0`` = 1) fits all five. With ``FIT_D0`` = 0 the fit has four parameters, every d0 element of the
+state is zero on every output, and the d0 field of the track word reads zero. The measurement of a hit is its
+(phi, z) at the hit's radius r.
 
 Every step below is integer arithmetic on two's complement numbers. You can write a bit-exact model from this
-page alone. The only table is the reciprocal ROM, whose contents are given as a formula.
+page alone. The two tables, the reciprocal ROM and the polar-angle factors, are given as formulas.
 
 Arithmetic conventions
 ----------------------
@@ -39,6 +40,8 @@ unbounded integers.
      - ``rshr(x, n)`` when *n* >= 1, ``x`` when *n* = 0, ``x << -n`` when *n* < 0
    * - ``sat(x, w)``
      - Clamp to [-2^(w-1), 2^(w-1) - 1]. Where the text says *flag*, a clamp sets the saturation flag
+   * - ``ssat(x, w)``
+     - Clamp to the symmetric range [-(2^(w-1) - 1), 2^(w-1) - 1], so that squares stay below 2^(2w-2)
    * - ``bitlen(x)``
      - Number of bits of x without its sign: the bit length of x for x >= 0 and of -x - 1 for x < 0
        (``bitlen(0)`` = 0, ``bitlen(-1)`` = 0, ``bitlen(5)`` = 3)
@@ -67,8 +70,11 @@ from them are fixed in the design:
      - 65536, 49152
      - 2^17 / 2, 2^17 x 3 / 8
    * - ``PIC``
-     - 205887
-     - round(pi x 2^16), BA to radians in the export
+     - 102944
+     - round(pi x 2^15), BA to radians in the export
+   * - ``KI``
+     - 83443
+     - round(2^20 / (2 pi) / 2), one radian in BA, halved
 
 Formats
 -------
@@ -111,13 +117,14 @@ bits of headroom. For a covariance element (i, j) the LSB is 2^(c_i + c_j).
      - -5
      - +-4096 mm
    * - 4
-     - d0 (reserved)
+     - d0
      - s27
      - 2^-18 mm
      - -14
      - +-256 mm
 
-The covariance elements are s27, so the diagonal ranges are 2^-10 (c/GeV)^2, 2^20 BA^2, 1 and 2^16 mm^2.
+The covariance elements are s27, so the diagonal ranges are 2^-10 (c/GeV)^2, 2^20 BA^2, 1, 2^16 mm^2 and
+2^-2 mm^2.
 A Kalman update never increases a variance, so these ranges hold when the seed diagonal is at most a quarter
 of them, which is the case for the defaults of SEED_COV. The chi-squares ``chi2_rphi`` and ``chi2_rz`` are
 u16 with LSB 2^-6, so they saturate at 1023.98.
@@ -156,6 +163,15 @@ The intermediate quantities have these formats. The measurement units carry the 
    * - ``L`` = d z / d cot(theta)
      - s18
      - 2^-6 mm
+   * - ``W`` = d phi / d d0
+     - s18
+     - 2^-6 BA per mm
+   * - ``A``, ``At`` (one radian over r, rT)
+     - s18
+     - 2^-6 BA per mm
+   * - ``H1`` = d z / d q/pT
+     - s18
+     - 2^-7 mm per c/GeV
    * - ``U[i][0]``, ``U[i][1]`` (P H')
      - s27
      - 2^(c_i - 1), 2^(c_i - 3)
@@ -163,7 +179,7 @@ The intermediate quantities have these formats. The measurement units carry the 
      - s34
      - 2^-6 BA^2, 2^-8 BA mm, 2^-10 mm^2
    * - ``V0``, ``V1``
-     - u17
+     - u20
      - 2^-1 BA^2, 2^-10 mm^2
 
 Registers
@@ -189,17 +205,19 @@ The Kalman registers belong to the banked configuration, and each update uses th
      - Variance of the hit z on layer *l*, LSB 2^-10 mm^2
    * - MS_RPHI[l][b]
      - u16
-     - Multiple-scattering variance of the hit phi on layer *l* in \|q/pT\| bucket *b*, LSB 2^-1 BA^2
+     - Multiple-scattering variance of the hit phi on layer *l* in \|q/pT\| bucket *b* at eta = 0,
+       LSB 2^-1 BA^2
    * - MS_Z[l][b]
      - u16
-     - Multiple-scattering variance of the hit z, LSB 2^-10 mm^2
+     - Multiple-scattering variance of the hit z at eta = 0, LSB 2^-10 mm^2
 
 Defaults
 ~~~~~~~~
 
 Every SEED_COV[p] defaults to 2^24 (0x1000000). That is a seed sigma of 2^-6 c/GeV for q/pT (about
 three quarters of a Hough column), 512 BA for phiT (0.56 row), 0.5 for cot(theta), 128 mm for zT and 0.25 mm
-for d0. The prior pulls the fitted cot(theta) and zT by less than 2% of their resolution.
+for d0. The prior pulls the fitted cot(theta) and zT by less than 2% of their resolution, and the chi-square leaves
+out its share (see "Chi-square" below).
 
 The hit variances follow from the generator's resolution (25 um in r-phi on layers 0 to 2 and 30 um on layers
 3 to 5, 0.4 mm and 1.2 mm in z) at the nominal radii 250, 350, 500, 680, 880 and 1,080 mm.
@@ -241,7 +259,8 @@ layer *l*, for a track at eta = 0 with \|q/pT\| at the centre of bucket *b*, q =
 
    var_z(l) = sum over i < l of (theta_i (R_l - R_i))^2 (mm^2), stored as min(65535, round(1024 var_z))
 
-Layer 0 has no material inside it, so its tables are zero.
+Layer 0 has no material inside it, so its tables are zero. The worker scales both tables by fixed factors of
+the polar angle, given below, so the registers hold the values at eta = 0.
 
 .. list-table:: MS_RPHI[l][b], b = 0 to 15
    :header-rows: 1
@@ -287,18 +306,53 @@ One update
 In this section ``p[i]`` is the parent parameter *i*, ``P(i, j)`` the parent covariance element (i, j) read
 from the packed upper triangle for i <= j and by symmetry otherwise, and ``r``, ``phi``, ``z`` the hit.
 ``rt`` is REF_RADIUS, ``l`` the request's layer (values 6 and 7 select layer 5) and ``NP`` the number of
-fitted parameters (4). Every flagged clamp sets the child's ``sat``, which is also set when the parent's is.
+fitted parameters (5 with ``FIT_D0`` = 1, 4 with ``FIT_D0`` = 0). With NP = 4 the worker reads ``p[4]`` and
+every ``P(i, 4)`` as zero, whatever the request holds. Every flagged clamp sets the child's ``sat``, which is
+also set when the parent's is.
 
 Measurement variance
 ~~~~~~~~~~~~~~~~~~~~
 
-The bucket is taken from the parent's \|q/pT\|, with buckets of 1/32 c/GeV:
+The q/pT bucket is taken from the parent's \|q/pT\| with buckets of 1/32 c/GeV, and the polar-angle bucket
+from the parent's \|cot(theta)\| with buckets of 1/8. The table entry holds the variance at the centre of its
+bucket, and the worker scales it by the square of the ratio of \|q/pT\| to that centre, because the
+scattering angle is proportional to q/pT. This keeps the variance continuous in q/pT, which matters on the
+outer layers, where scattering dominates the hit variance below about 20 GeV.
 
-   b = min(15, \|p[0]\| >> 20)
+   b = min(15, \|p[0]\| >> 20), bc = min(15, \|p[2]\| >> 20)
 
-   V0 = HIT_VAR_RPHI[l] + MS_RPHI[l][b]
+   qs = min(2^17 - 1, \|p[0]\| >> 9), ``qr = rshr(qs * QI[b], 12)``, with QI[b] = floor((2^17 + 2b + 1) / (4b + 2)),
+   the value round(2^15 / (b + 0.5))
 
-   V1 = HIT_VAR_Z[l] + MS_Z[l][b]
+   ``qq = rshr(qr * qr, 18)``, the squared ratio with LSB 2^-10
+
+   ``fr = rshr(qq * FR[bc], 10)``, ``fz = rshr(qq * FZ[bc], 10)``, both with LSB 2^-8
+
+   V0 = min(2^20 - 1, HIT_VAR_RPHI[l] + rshr(MS_RPHI[l][b] * fr, 8))
+
+   V1 = min(2^20 - 1, HIT_VAR_Z[l] + rshr(MS_Z[l][b] * fz, 8))
+
+The two clamps do not set the flag. FR and FZ are u12 factors with LSB 2^-8. A track at polar angle theta
+crosses 1/sin(theta) times the material, and its momentum is pT/sin(theta). The azimuthal kick then grows as
+1/sin(theta) in variance and the z displacement as 1/sin(theta)^3, each times the change of the logarithmic
+term of the scattering formula. With c = (bc + 0.5) / 8, s = 1 / sqrt(1 + c^2) and
+lg = (1 + 0.038 ln(0.015 / s)) / (1 + 0.038 ln 0.015):
+
+   FR[bc] = round(256 lg^2 / s), FZ[bc] = round(256 lg^2 / s^3)
+
+.. list-table:: Polar-angle factors, bc = 0 to 15
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Table
+     - Values
+   * - FR
+     - 257 261 269 282 297 316 337 361 386 413 442 471 502 533 565 598
+   * - FZ
+     - 258 270 296 336 391 466 560 678 823 996 1203 1445 1727 2052 2423 2844
+
+The first z update of a candidate sees the seed's cot(theta) of zero, so it takes bucket 0. The script
+``scripts/gen_kf_tables.py`` writes both factor tables and the reciprocal ROM below from these formulas.
 
 Prediction and Jacobian
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -306,15 +360,21 @@ Prediction and Jacobian
 The predicted phi and z use the helix to fifth order in x = k r q/pT, through the series
 asin(x) = x (1 + x^2/6 + 3 x^4/40) and its derivative 1 + x^2/2 + 3 x^4/8. The model error of the series is
 below 1 um at 1,080 mm for 3 GeV. With L the arc length difference between r and rT and D its derivative with
-respect to k q/pT, the prediction is phi = phiT - k L q/pT and z = zT + L cot(theta), and the Jacobian has
-d phi / d q/pT = -k D, d phi / d phiT = 1, d z / d cot(theta) = L and d z / d zT = 1. The small dependence of z
-on q/pT through L is left out of the Jacobian.
+respect to k q/pT, the prediction is phi = phiT - k L q/pT + W d0 and z = zT + L cot(theta), and the Jacobian
+has d phi / d q/pT = -k D, d phi / d phiT = 1, d phi / d d0 = W, d z / d q/pT = cot(theta) dL / d q/pT
+(called H1 below), d z / d cot(theta) = L and d z / d zT = 1. The small dependences of W on q/pT and of z on d0
+are left out of the Jacobian.
+
+The d0 term is first order in d0 and carries the same series. A circle with impact parameter d0 reaches
+radius r at the azimuth phi0 - asin(x) + (d0 / r) (1 - 3 x^2/2 - 5 x^4/8), so
+W = (1 - 3 x^2/2 - 5 x^4/8) / r - (1 - 3 xt^2/2 - 5 xt^4/8) / rT, in BA per mm. A positive d0 places the
+point of closest approach to the left of the track direction phi0.
 
 1. ``qh = p[0] >> 9``, ``dr = r - rt``
 
 2. ``kr = rshr(r * KR, 16)``, ``krt = rshr(rt * KR, 16)``
 
-3. ``x = sat(rshr(kr * qh, 15), 18)``, ``xt = sat(rshr(krt * qh, 15), 18)`` (flag)
+3. ``x = ssat(rshr(kr * qh, 15), 18)``, ``xt = ssat(rshr(krt * qh, 15), 18)`` (flag)
 
 4. ``x2 = rshr(x * x, 17)``, ``x4 = rshr(x2 * x2, 17)``, and ``xt2``, ``xt4`` from ``xt`` in the same way
 
@@ -333,28 +393,56 @@ on q/pT through L is left out of the Jacobian.
 
 9. ``M = sat(rshr((p[0] * dr) * 2^5 + p[0] * corr, 21), 27)`` (flag), q/pT times L with LSB 2^-14 mm c/GeV
 
-10. ``rp = sat(phi * 2^9 - p[1] + rshr(M * KBA, 15), 27)`` (flag)
+10. ``rp = sat(phi * 2^9 - p[1] + rshr(M * KBA, 15) - rshr(p[4] * W, 15), 27)`` (flag)
 
 11. ``rz = sat(z * 2^8 - p[3] - rshr(p[2] * L, 15), 27)`` (flag)
+
+The lever W of step 10 comes from the reciprocal of each radius, taken from the reciprocal ROM without a
+Newton step. For a radius v (r or rt), with ``nv = bitlen(v)``:
+
+12. ``mv = v * 2^(26 - nv)``, so that 2^25 <= ``mv`` < 2^26, and ``yv`` is the interpolated seed of ``mv``
+    (inverse step 6 below)
+
+13. ``A = sat(rshr(yv * KI, 3 + nv), 18)`` (flag when NP = 5), the value for v = r, and ``At`` for v = rt.
+    A radius of zero gives 0 without a flag.
+
+14. ``m = rshr(12 x2 + 5 x4, 3)``, ``mt = rshr(12 xt2 + 5 xt4, 3)``
+
+15. ``W = sat(rshr(A * (2^17 - m) - At * (2^17 - mt), 17), 18)`` (flag when NP = 5)
+
+``A`` is one radian in BA over the radius, 2^20 / (2 pi v) per mm. Radii below 81.5 mm saturate it.
+
+The z Jacobian in q/pT uses dL / d q/pT = k r^2 g'(x) - k rT^2 g'(xt), with g'(x) = x/3 + 3 x^3/10 the
+derivative of the series term of L:
+
+16. ``rk = rshr(r * kr, 16)``, ``rtk = rshr(rt * krt, 16)``, k times the squared radius with LSB 2^-5 mm
+
+17. ``gd = rshr(x * (E1 + rshr(x2 * E2, 17)), 17)``, and ``gdt`` from ``xt``, ``xt2`` in the same way, with
+    E1 = 43691 (round(2^17 / 3)) and E2 = 39322 (round(2^17 x 3 / 10))
+
+18. ``LQ = sat(rshr(rk * gd - rtk * gdt, 16), 18)`` (flag), dL / d q/pT with LSB 2^-6 mm per c/GeV
+
+19. ``H1 = sat(rshr(p[2] * LQ, 22), 18)`` (flag), LSB 2^-7 mm per c/GeV
 
 Innovation covariance
 ~~~~~~~~~~~~~~~~~~~~~
 
 For every parameter i < NP:
 
-   ``U[i][0] = sat(rshr(H0 * P(i, 0) + P(i, 1) * 2^14, 16), 27)`` (flag)
+   ``U[i][0] = sat(rshr(8 H0 * P(i, 0) + P(i, 1) * 2^17 + W * P(i, 4), 19), 27)`` (flag)
 
-   ``U[i][1] = sat(rshr(L * P(i, 2) + P(i, 3) * 2^14, 16), 27)`` (flag)
+   ``U[i][1] = sat(rshr(64 L * P(i, 2) + H1 * P(i, 0) + P(i, 3) * 2^20, 22), 27)`` (flag)
 
 Then
 
-   ``S00 = rshr(H0 * U[0][0] + U[1][0] * 2^14 + V0 * 2^17, 12)``
+   ``S00 = rshr(8 H0 * U[0][0] + U[1][0] * 2^17 + W * U[4][0] + V0 * 2^20, 15)``
 
-   ``S01 = rshr(H0 * U[0][1] + U[1][1] * 2^14, 12)``
+   ``S01 = rshr(8 H0 * U[0][1] + U[1][1] * 2^17 + W * U[4][1], 15)``
 
-   ``S11 = rshr(L * U[2][1] + U[3][1] * 2^14 + V1 * 2^12, 12)``
+   ``S11 = rshr(64 L * U[2][1] + H1 * U[0][1] + U[3][1] * 2^20 + V1 * 2^18, 18)``
 
-If ``S00`` < 1 it becomes 1 (flag), and the same holds for ``S11``.
+With NP = 4 the terms in W are zero, because ``P(i, 4)`` reads as zero and ``U[4]`` does not exist. If
+``S00`` < 1 it becomes 1 (flag), and the same holds for ``S11``.
 
 Inverse
 ~~~~~~~
@@ -370,27 +458,31 @@ reciprocal of that determinant, and the scale is carried in the exponents h0, h1
 
 4. ``n = bitlen(det)``, ``md = shf(det, n - 26)``, so that 2^25 <= ``md`` < 2^26
 
-5. ``idx = (md >> 18) & 127``, and ``y0``, ``q0`` are entry ``idx`` of the reciprocal ROM
+5. ``idx = (md >> 18) & 127``, ``fr = (md >> 7) & 2047``, and ``Y``, ``DY`` are entry ``idx`` of the
+   reciprocal ROM
 
-6. ``y1 = 2 * y0 - rshr((md >> 8) * q0, 16)``
+6. ``y = Y - rshr(DY * fr, 11)``, the interpolated seed, about 2^41 / ``md``
 
-7. ``t = rshr(2^44 - md * y1, 17)``, ``y2 = min(rshr(y1 * t, 18), 2^26 - 1)``
+7. ``em = rshr(2^41 - md * y, 9)``, the scaled error of the seed (between -2^17 and 2^17)
 
-8. ``s00 = rshr(b * y2, 26)``, ``s11 = rshr(a * y2, 26)``, ``s01 = rshr(-(c * y2), 26)``, and s10 = s01
+8. ``ya = rshr(a * y, 16)``, ``yb = rshr(b * y, 16)``, ``yc = sat(rshr(-(c * y), 16), 27)`` (flag)
 
-Step 6 is the Newton step that the table seeds. Step 7 is a second Newton step at full width, because the
-first z update of a candidate starts from a prior about 2^18 times wider than the hit, and the covariance
-update must then hold about 22 significant bits to keep the r-z block positive definite.
+9. ``s00 = sat(yb + rshr(yb * em, 32), 27)``, ``s11 = sat(ya + rshr(ya * em, 32), 27)`` and
+   ``s01 = sat(yc + rshr(yc * em, 32), 27)`` (flag), and s10 = s01
 
-The reciprocal ROM has 128 entries. With Q = 2^17 + 2^10 idx + 2^9 (the centre of the mantissa interval):
+Steps 7 to 9 are one Newton step, applied to the adjugate rather than to the reciprocal so that it adds only
+one multiply to the chain. The seed of step 6 is within 2^-15 of 2^41 / ``md``, so after the step the inverse
+is exact to about 2^-30 before the rounding of step 8. s00 approximates ``b`` 2^25 / ``md``.
 
-   y0 = floor((2^36 + Q) / (2 Q))
+The reciprocal ROM has 128 entries, each the value at the start of its interval and the drop across it. With
+Q = 2^25 + 2^18 idx + 2^6 and Q' = Q + 2^18:
 
-   q0 = (y0 * y0 + 2^18) >> 19
+   Y = floor((2^42 + Q) / (2 Q)), the value round(2^41 / Q)
 
-so y0 is round(2^35 / Q), between 2^17 and 2^18, and q0 is y0^2 / 2^19 rounded. Entry 0 is
-y0 = 261124, q0 = 130054, and entry 127 is y0 = 131329, q0 = 32897. The script ``scripts/gen_kf_recip.py``
-writes the ROM from these formulas.
+   DY = Y - floor((2^42 + Q') / (2 Q'))
+
+Entry 0 is Y = 65536, DY = 508, and entry 127 is Y = 32896, DY = 128. Over every ``md`` the seed error
+2^41 - ``md`` ``y`` lies between -66,793,096 and 66,716,672.
 
 Gain
 ~~~~
@@ -427,7 +519,7 @@ With the residual vector (``rp``, ``rz``) as res[0], res[1] and the constants
    * - 3 (zT)
      - -2
      - 1
-   * - 4 (d0, reserved)
+   * - 4 (d0)
      - 3
      - 6
 
@@ -461,9 +553,16 @@ are first scaled to about 2^9 to 2^10 per standard deviation:
 
 Then for j in {0, 1}:
 
-   ``v_j = rshr(s_j0 * w0 + s_j1 * w1, 17)``
+   ``v_j = sat(rshr(s_j0 * w0 + s_j1 * w1, 17), 27)`` (no flag)
 
    ``e_j = place(w_j * v_j, n - 30)``, clamped to [0, 65535] (no flag)
+
+An r-z increment counts only once the parent's cot(theta) is measured: e_1 is replaced by 0 when the
+parent's ``P(2, 2)`` is 2^20 or more (a cot(theta) sigma of 1/8 or more). The first two r-z hits of a
+candidate only place the track against the seed prior, so their increment measures the distance of the
+track from the prior (about 40 for \|eta\| = 1, because zT reaches 900 mm against a prior sigma of 128 mm)
+and not the quality of the hits. With the default registers the variance is below 2^13 after two r-z hits on
+any pair of layers, and above 2^22 after one. The r-z chi-square of a track with m r-z hits then has m - 2 degrees of freedom.
 
 ``dchi2_rphi`` = e_0 and ``dchi2_rz`` = e_1 go out on the result, and the state's chi-squares become
 ``min(65535, chi2_rphi + e_0)`` and ``min(65535, chi2_rz + e_1)``. A chi-square clamp does not set the
@@ -473,8 +572,8 @@ Saturation flag
 ~~~~~~~~~~~~~~~
 
 The child's ``sat`` is the parent's ``sat`` ORed with every clamp marked *flag* above: x and xt, corr, L, D,
-H0, M, rp, rz, any U, S00 or S11 below 1, c, det below 1, any state or covariance term t_k or u_k, any
-parameter, any covariance element, and a variance below 1.
+H0, M, rp, rz, LQ, H1, A, At and W (only when NP = 5), any U, S00 or S11 below 1, c, det below 1, yc, s00, s01 or s11,
+any state or covariance term t_k or u_k, any parameter, any covariance element, and a variance below 1.
 
 Seed
 ----
@@ -495,9 +594,12 @@ The covariance diagonal is SEED_COV[p] for p < NP and every other element is zer
 Export
 ------
 
-``otf_kf_export`` evaluates the helix at r = 0 with the prediction steps 1 to 11 above, using a hit with
-r = 0, phi = 0 and z = 0 and the state's own REF_RADIUS. Then ``phi0f = -rp`` (LSB 2^-9 BA) and
-``z0f = -rz`` (LSB 2^-14 mm), both as 28-bit values, and the track word fields are:
+``otf_kf_export`` evaluates the helix at r = 0 with the prediction steps 1 to 15 above, using a hit with
+r = 0, phi = 0 and z = 0 and the state's own REF_RADIUS. With ``FIT_D0`` = 0 it reads ``p[4]`` as zero and the
+clamps of A, At and W do not set the flag, as in the worker. Then ``phi0f = -rp`` (LSB 2^-9 BA) and
+``z0f = -rz`` (LSB 2^-14 mm), both as 28-bit values. Because A is zero for r = 0, phi0f is the direction of
+the track at its point of closest approach, phiT + asin(xt) - d0 (1 - 3 xt^2/2 - 5 xt^4/8) / rT. The track
+word fields are:
 
 .. list-table::
    :header-rows: 1
@@ -510,7 +612,7 @@ r = 0, phi = 0 and z = 0 and the state's own REF_RADIUS. Then ``phi0f = -rp`` (L
      - ``sat(rshr(p[0], 9), 16)`` (flag)
      - s16, 2^-16 c/GeV
    * - ``phi0``
-     - ``sat(rshr(phi0f * PIC, 27), 18)`` (flag)
+     - ``sat(rshr(phi0f * PIC, 26), 18)`` (flag)
      - s18, 2^-17 rad
    * - ``cot_theta``
      - ``sat(rshr(p[2], 9), 16)`` (flag)
@@ -519,7 +621,7 @@ r = 0, phi = 0 and z = 0 and the state's own REF_RADIUS. Then ``phi0f = -rp`` (L
      - ``sat(rshr(z0f, 8), 16)`` (flag)
      - s16, 2^-6 mm
    * - ``d0``
-     - 0 (the d0 fit is not built)
+     - ``sat(rshr(p[4], 8), 16)`` (flag), 0 with ``FIT_D0`` = 0
      - s16, 2^-10 mm
    * - ``chi2_rphi``, ``chi2_rz``
      - ``min(chi2, 16383)`` (no flag)
@@ -555,7 +657,7 @@ Ports and latency
      - Requests in, results out
 
 A request with ``req_valid`` in cycle t gives its result with ``res_valid`` in cycle t + ``KfLatency``
-(48, in ``otf_kf_pkg``), one result per request and in request order. The tag travels unchanged. There is no
+(42, in ``otf_kf_pkg``), one result per request and in request order. The tag travels unchanged. There is no
 backpressure. A reset drops every update in flight, and no ``res_valid`` follows a request made before the
 reset ended. The bank registers are read in the first two cycles of an update, so a bank may change while
 updates that use the other bank are in flight.
@@ -607,10 +709,18 @@ Pipeline
 --------
 
 Every multiply takes two stages. Its second operand is split into slices of at most nine bits, the partial
-products are registered, and the second stage adds them with the addend of the step (a rounding constant or
-another term). Rounding shifts and clamps of a product are done at the start of the following stage. The parent
-state and U wait in two-port RAMs used as circular buffers (``otf_kf_hold``), because they are needed 42 and
-25 cycles after they are formed.
+products are registered, and the second stage adds them with the addend of the step (a rounding constant,
+another term or a second product). Rounding shifts and clamps of a product are done at the start of the
+following stage. The parent state and U wait in two-port RAMs used as circular buffers (``otf_kf_hold``),
+because they are needed 37 and 15 cycles after they are formed. The pulls of the chi-square are formed two
+cycles before the inverse is ready, so the increments finish one cycle ahead of the state.
+
+Every multiply has one operand of at most 27 bits and the other of at most 18, except four groups. The
+determinant (a 28 x 27 and a 27 x 27 product in one sum), the gain (27 x 27) and the state and covariance
+update (27 x 27) keep full-width operands, because the first r-z update of a candidate cancels up to 17 bits
+of the zT and cot(theta) variances, and the gain must be exact to about 2^-25 to keep that block positive
+definite. With the inverse rounded to 18 bits, a quarter of the realistic candidates end with a negative
+r-z minor and cot(theta) moves by up to 2.6 standard deviations from the float fit.
 
 .. list-table::
    :header-rows: 1
@@ -623,11 +733,11 @@ state and U wait in two-port RAMs used as circular buffers (``otf_kf_hold``), be
      - 1
      - State, hit, layer, bank, REF_RADIUS
    * - Measurement variance
-     - 2
-     - V0, V1
+     - 2 to 10
+     - V0, V1 in cycle 10
    * - Prediction and Jacobian
      - 2 to 16
-     - H0 and L in cycle 16
+     - H0, L, W and H1 in cycle 16
    * - Residuals
      - 17 to 20
      - ``rp``, ``rz`` in cycle 20
@@ -635,25 +745,25 @@ state and U wait in two-port RAMs used as circular buffers (``otf_kf_hold``), be
      - 17 to 21
      - S in cycle 21
    * - Inverse
-     - 22 to 37
+     - 22 to 33
      - ``s00``, ``s01``, ``s11``, h0, h1, n
    * - Gain
-     - 38 to 43
+     - 34 to 38
      - ``kap``, ``f``
    * - Chi-square
-     - 38 to 47
+     - 32 to 41
      - Increments and new chi-squares
    * - State and covariance update
-     - 44 to 48
-     - Result in cycle 48
+     - 39 to 42
+     - Result in cycle 42
 
 Float reference
 ---------------
 
 Accuracy is measured against the same filter in float64: the prediction and Jacobian of the series above
-with exact real arithmetic, V0 / 2 BA^2 and V1 / 1024 mm^2 from the same registers, S = H P H' + V, the
-inverse of S, K = P H' S^-1, x' = x + K r, P' = P - K H P and the chi-square split as above. Seed and hits
-are the same as for the integer filter.
+with exact real arithmetic (W included when d0 is fitted), V0 / 2 BA^2 and V1 / 1024 mm^2 from the same
+registers, buckets, q/pT scaling and factor tables, S = H P H' + V, the inverse of S, K = P H' S^-1, x' = x + K r,
+P' = P - K H P and the chi-square split as above. Seed and hits are the same as for the integer filter.
 
 Checks
 ------
@@ -670,10 +780,11 @@ The bound checker ``otf_kfupd_checks`` asserts the following on every result:
 Verification
 ------------
 
-The unit testbench (``make unit-kfupd``) runs the worker, a second worker built with ``FIT_D0`` = 1, the seed
-and the export against the bit-exact model of this page. The requests come back to back with occasional
-gaps, from both banks. Bank 0 holds the defaults and bank 1 random values of every Kalman register and a
-different REF_RADIUS.
+The unit testbench (``make unit-kfupd``) runs two workers side by side, one built with ``FIT_D0`` = 0 and
+one with ``FIT_D0`` = 1, each on its own vectors from the bit-exact model of this page, and the seed and the
+export of each build. The requests come back to back with occasional gaps, from both banks. Bank 0 holds
+the defaults and bank 1 random values of every Kalman register and a different REF_RADIUS. The cases below
+are run for each build.
 
 .. list-table::
    :header-rows: 1
@@ -682,91 +793,117 @@ different REF_RADIUS.
    * - Case
      - Count
      - Result
-   * - Realistic candidates, seeded from their bin and fitted over six layers
+   * - Realistic candidates, seeded from their bin and fitted over six layers, with d0 ~ N(0, 0.3 mm) in
+       the five-parameter build
      - 6,000 updates
      - Bit-exact, no saturation
+   * - Directed updates: steep tracks at \|eta\| about 1, 3 GeV tracks, the first r-z update from the seed on
+       every layer, x saturated at both signs, P(2, 2) on both sides of 2^20, A saturated at r = 50 mm,
+       r = 0, d0 = -256 mm
+     - 86 updates
+     - Bit-exact
    * - Random states with a positive definite covariance, random and on-layer hits
      - 1,500 updates
      - Bit-exact, covariance checks hold
    * - Random bit patterns in every state field
      - 600 updates
      - Bit-exact, saturation and clamps exercised
-   * - Five-parameter build on the same requests with an uncorrelated d0
-     - 8,100 updates
-     - Bit-exact in the first four parameters, d0 untouched
    * - Reset with 20 updates in flight
      - 1
      - No result after the reset
    * - Seeds and exports
-     - 300 and 8,100
+     - 300 and 8,186
      - Bit-exact
 
-The realistic candidates on the default bank (795 of them, the others use bank 1 or reach the chi-square
-ceiling) are also fitted in float64 as described above. The difference of the integer fit, in units of the
-float fit's standard deviation, is:
+The realistic candidates on the default bank (about 800 of them, the others use bank 1) are also fitted in
+float64 as described above. The difference of the five-parameter integer fit, in units of the float fit's
+standard deviation, is:
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 12 12 12 12 12 12
+   :widths: 22 11 11 11 11 11 11 11
 
    * - Difference
      - q/pT
      - phiT
      - cot(theta)
      - zT
+     - d0
      - chi2_rphi
      - chi2_rz
    * - Worst case
-     - 0.005
-     - 0.009
-     - 0.051
-     - 0.031
-     - 3.1%
-     - 2.0%
-   * - 99th percentile
-     - 0.004
-     - 0.004
-     - 0.033
+     - 0.013
+     - 0.012
+     - 0.045
+     - 0.026
      - 0.016
-     - 2.3%
-     - 1.3%
+     - 3.2%
+     - 5.3%
+   * - 99th percentile
+     - 0.005
+     - 0.005
+     - 0.031
+     - 0.016
+     - 0.006
+     - 2.4%
+     - 3.1%
 
-The chi-square differences are relative, with a floor of one unit, and come mostly from the 2^-6 LSB of
-the increments. The hits of these candidates carry smearing but no scattering.
+The chi-square differences are relative, with a floor of one unit. The r-z chi-square of a track holds
+only the increments after its second r-z hit, so it is small and its relative difference is the largest.
 
-Yosys elaborates the worker with no latch, combinational loop, undriven or multiply driven net.
-
-Timing was estimated module by module, not for the whole worker and not after placement. Each module, with
-registered inputs, was synthesised by Yosys with the flow's ABC speed script for the ASAP7 RVT slow corner,
-buffered and resized by OpenROAD (``repair_design``, ``repair_timing``) without placement, and timed by
-OpenSTA at 2,083 ps with an ideal clock. Before the repair, the registers that drive the multiplier operands
-of the gain and the update carry loads up to 320 fF, which the repair splits.
+The whole chain was also run with ``FIT_D0`` = 1 on the 200 events of the ``random_long`` case, and the
+output was scored by ``dv/model/score.py`` against the float64 fit of the generator hits. The 2,000-event
+``make score`` was not run with this worker.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 50 25 25
 
-   * - Module
-     - Slack before repair
-     - Slack after repair
-   * - ``otf_kf_mul`` (27 x 27 with addend)
-     - +394 ps
-     - not run
-   * - ``otf_kf_predict``
-     - +120 ps
-     - not run
-   * - ``otf_kf_inverse``
-     - +223 ps
-     - not run
-   * - ``otf_kf_chi2``
-     - +341 ps
-     - not run
-   * - ``otf_kf_gain``
-     - -370 ps
-     - +8 ps
-   * - ``otf_kf_apply``
-     - -126 ps
-     - +5 ps
+   * - Target
+     - Requirement
+     - Measured
+   * - q/pT, phi0, cot(theta), z0 within 10% of the float RMS
+     - 99% of matched tracks
+     - 99.85%, 99.80%, 99.78%, 99.76%
+   * - Chi-square within 5%
+     - 99%
+     - 99.32%
+   * - All of the above together
+     - 99%
+     - 99.17%
+   * - Efficiency at pT >= 3 GeV, five or more layers
+     - 97%
+     - 98.42% (5,362 of 5,448)
+   * - Fakes
+     - at most 5%
+     - 0.00% (0 of 5,424)
 
-The gain and the update therefore have almost no margin left for wires, and layout may need the operand
-registers duplicated or a further pipeline stage.
+The chi-square per degree of freedom of matched tracks is 0.45 to 0.47 in r-phi and 0.87 to 0.90 in r-z,
+flat in \|eta\|. The r-phi value is low because the scattering variance of each layer is added as if it
+were independent of the other layers, while most of the displacement of a real track is absorbed by q/pT
+and phiT.
+
+Yosys elaborates the worker with no latch, combinational loop, undriven or multiply driven net.
+
+The whole worker is synthesized with ``FIT_D0`` = 1 by ``scripts/syn.sh synth otf_kfupd``, and its result is
+listed with the other units in the implementation notes. Before that run, the single-cycle steps that the
+42-stage plan merges were checked alone, each between registers. They were synthesized by Yosys with the
+flow's ABC speed script on the ASAP7 RVT slow-corner library and timed by OpenSTA at 2,083 ps with an ideal
+clock and no wires.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Step
+     - Slack
+   * - Gain normalisation (leading bit of 72 bits and shift)
+     - +1,170 ps
+   * - Placing of one update term (rounding shift or left shift, clamp to 40 bits)
+     - +759 ps
+   * - Clamp and normalisation of the determinant
+     - +1,257 ps
+   * - Determinant, second stage (sum of the partial products of two 27 x 27 products)
+     - +192 ps
+   * - One 27 x 27 multiply (``otf_kf_mul``)
+     - +723 ps

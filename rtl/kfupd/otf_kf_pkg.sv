@@ -10,7 +10,7 @@ package otf_kf_pkg;
   localparam int unsigned KfMeasW = 2;
 
   // Latencies seen at the ports
-  localparam int unsigned KfLatency = 48;
+  localparam int unsigned KfLatency = 42;
   localparam int unsigned KfSeedLatency = 2;
   localparam int unsigned KfExportLatency = 23;
 
@@ -19,17 +19,18 @@ package otf_kf_pkg;
   localparam int unsigned KfPredResLat = 19;
   localparam int unsigned KfInnovULat = 2;
   localparam int unsigned KfInnovSLat = 5;
-  localparam int unsigned KfInvLat = 16;
-  localparam int unsigned KfGainLat = 6;
-  localparam int unsigned KfApplyLat = 5;
-  localparam int unsigned KfChi2Lat = 10;
+  localparam int unsigned KfInvLat = 12;
+  localparam int unsigned KfGainLat = 5;
+  localparam int unsigned KfApplyLat = 4;
+  localparam int unsigned KfChi2Lat = 8;
+  localparam int unsigned KfPullLead = 2;
 
   // Element widths
   localparam int unsigned KfResW = 27;
   localparam int unsigned KfJacW = 18;
   localparam int unsigned KfUW = 27;
   localparam int unsigned KfSW = 34;
-  localparam int unsigned KfVarW = 17;
+  localparam int unsigned KfVarW = 20;
   localparam int unsigned KfExpW = 6;
   localparam int unsigned KfMantW = 27;
   localparam int unsigned KfDetW = 55;
@@ -37,6 +38,10 @@ package otf_kf_pkg;
   localparam int unsigned KfTermW = 40;
   localparam int unsigned KfPullW = 18;
   localparam int unsigned KfShiftW = 8;
+  localparam int unsigned KfMdW = 26;
+  localparam int unsigned KfSeedW = 18;
+  localparam int unsigned KfFracW = 18;
+  localparam int unsigned KfFactorW = 12;
 
   // Physics constants in the integer formats
   localparam int KfKr = 76451;
@@ -45,7 +50,8 @@ package otf_kf_pkg;
   localparam int KfG2 = 9830;
   localparam int KfD1 = 65536;
   localparam int KfD2 = 49152;
-  localparam int KfPic = 205887;
+  localparam int KfPic = 102944;
+  localparam int KfKi = 83443;
 
   // State update exponent offsets per parameter and measurement
   localparam int KfGainShift[KfParMax][KfMeasW] = '{'{0, 3}, '{1, 4}, '{-3, 0}, '{-2, 1}, '{3, 6}};
@@ -86,6 +92,14 @@ package otf_kf_pkg;
     return x;
   endfunction
 
+  // Clamp to a symmetric range
+  function automatic logic signed [KfGainW-1:0] kf_ssat(input logic signed [KfGainW-1:0] x,
+                                                        input int max);
+    if (x > KfGainW'(max)) return KfGainW'(max);
+    if (x < -KfGainW'(max)) return -KfGainW'(max);
+    return x;
+  endfunction
+
   function automatic logic kf_over(input logic signed [KfGainW-1:0] x, input int unsigned w);
     return kf_clamp(x, w) != x;
   endfunction
@@ -93,6 +107,17 @@ package otf_kf_pkg;
   // Round half up by a constant shift of at least one bit
   function automatic logic signed [KfGainW-1:0] kf_rshr(input logic signed [KfGainW-1:0] x,
                                                         input int unsigned n);
+    return (x + (KfGainW'(1) <<< (n - 1))) >>> n;
+  endfunction
+
+  // Scattering scale of a q/pT bucket, round(2^15 / (b + 0.5))
+  function automatic int unsigned kf_bucket_scale(input logic [3:0] bucket);
+    return ((1 << 17) + 2 * int'(bucket) + 1) / (4 * int'(bucket) + 2);
+  endfunction
+
+  // Round half up by a variable shift of at least one bit
+  function automatic logic signed [KfGainW-1:0] kf_rshr_var(input logic signed [KfGainW-1:0] x,
+                                                            input int n);
     return (x + (KfGainW'(1) <<< (n - 1))) >>> n;
   endfunction
 

@@ -3,24 +3,31 @@
 module otf_kf_predict
   import otf_pkg::*;
   import otf_kf_pkg::*;
-(
-    input  logic                        clk,
-    input  kf_par_t     [KfParBase-1:0] par,
-    input  logic        [  RadiusW-1:0] r,
-    input  logic        [  RadiusW-1:0] rt,
-    input  logic signed [     PhiW-1:0] phi,
-    input  logic signed [       ZW-1:0] z,
-    output logic signed [   KfJacW-1:0] h0,
-    output logic signed [   KfJacW-1:0] len,
-    output logic signed [   KfResW-1:0] rp,
-    output logic signed [   KfResW-1:0] rz,
-    output logic                        sat
+#(
+    parameter bit FIT_D0 = 1'b0,
+    parameter bit SLOPE  = 1'b1
+) (
+    input  logic                       clk,
+    input  kf_par_t     [KfParMax-1:0] par,
+    input  logic        [ RadiusW-1:0] r,
+    input  logic        [ RadiusW-1:0] rt,
+    input  logic signed [    PhiW-1:0] phi,
+    input  logic signed [      ZW-1:0] z,
+    output logic signed [  KfJacW-1:0] h0,
+    output logic signed [  KfJacW-1:0] len,
+    output logic signed [  KfJacW-1:0] lever,
+    output logic signed [  KfJacW-1:0] h1,
+    output logic signed [  KfResW-1:0] rp,
+    output logic signed [  KfResW-1:0] rz,
+    output logic                       sat
 );
 
   localparam int unsigned RW = RadiusW + 1;
   localparam int unsigned QW = 18;
-  localparam int unsigned XW = 19;
+  localparam int unsigned XW = 18;
+  localparam int XMax = (1 << (XW - 1)) - 1;
   localparam int unsigned BendCW = KfParW + RW + 7;
+  localparam int unsigned D0TermW = KfParW + 3;
 
   // Hit radius, reference radius and their difference as signed values
   logic signed [RW-1:0] r_s;
@@ -124,9 +131,9 @@ module otf_kf_predict
 
   assign x_raw  = KfGainW'(x_p >>> 15);
   assign xt_raw = KfGainW'(xt_p >>> 15);
-  assign x      = XW'(kf_clamp(x_raw, 18));
-  assign xt     = XW'(kf_clamp(xt_raw, 18));
-  assign x_flag = kf_over(x_raw, 18) || kf_over(xt_raw, 18);
+  assign x      = XW'(kf_ssat(x_raw, XMax));
+  assign xt     = XW'(kf_ssat(xt_raw, XMax));
+  assign x_flag = (kf_ssat(x_raw, XMax) != x_raw) || (kf_ssat(xt_raw, XMax) != xt_raw);
 
   // Square x twice
   logic signed [2*XW:0] x2_p;
@@ -423,6 +430,56 @@ module otf_kf_predict
     );
   end
 
+  // Form the d0 lever and the d0 bend
+  logic signed [KfJacW-1:0] lever_d15;
+  logic signed [D0TermW-1:0] d0_term_d18;
+  logic lever_flag_d18;
+
+  otf_kf_lever #(
+      .FIT_D0(FIT_D0),
+      .XW    (XW)
+  ) u_lever (
+      .clk    (clk),
+      .r      (r),
+      .rt     (rt),
+      .d0     (par[KfParMax-1]),
+      .x2     (x2),
+      .xt2    (xt2),
+      .x4     (x4),
+      .xt4    (xt4),
+      .lever  (lever_d15),
+      .d0_term(d0_term_d18),
+      .sat    (lever_flag_d18)
+  );
+
+  assign lever = lever_d15;
+
+  // Form the z slope in q/pT, which the export does not need
+  logic slope_flag;
+
+  if (SLOPE) begin : g_slope
+    otf_kf_slope #(
+        .XW(XW),
+        .QW(QW)
+    ) u_slope (
+        .clk(clk),
+        .r  (r),
+        .rt (rt),
+        .cot(par[2]),
+        .kr (kr),
+        .krt(krt),
+        .x  (x),
+        .xt (xt),
+        .x2 (x2),
+        .xt2(xt2),
+        .h1 (h1),
+        .sat(slope_flag)
+    );
+  end else begin : g_no_slope
+    assign h1 = '0;
+    assign slope_flag = 1'b0;
+  end
+
   // Turn D into the phi Jacobian and form q/pT times L and cot(theta) times L
   kf_par_t par0_d13;
   kf_par_t par1_d18;
@@ -535,7 +592,7 @@ module otf_kf_predict
   always_ff @(posedge clk) begin
     bend_q <= KfParW'(kf_clamp(bend_raw, KfParW));
     rz_q <= KfResW'(kf_clamp(rz_raw, KfResW));
-    flag_q16 <= arc_flag_d15 || kf_over(
+    flag_q16 <= arc_flag_d15 || slope_flag || kf_over(
         h0_raw, KfJacW
     ) || kf_over(
         bend_raw, KfParW
@@ -580,11 +637,12 @@ module otf_kf_predict
       .q  (flag_d18)
   );
 
-  assign rp_raw = (KfGainW'(phi_d18) <<< 9) - KfGainW'(par1_d18) + KfGainW'(pt_p >>> 15);
+  assign rp_raw = (KfGainW'(phi_d18) <<< 9) - KfGainW'(par1_d18) + KfGainW'(pt_p >>> 15)
+      - KfGainW'(d0_term_d18);
 
   always_ff @(posedge clk) begin
     rp  <= KfResW'(kf_clamp(rp_raw, KfResW));
-    sat <= flag_d18 || kf_over(rp_raw, KfResW);
+    sat <= flag_d18 || lever_flag_d18 || kf_over(rp_raw, KfResW);
   end
 
   assign rz = rz_d19;

@@ -24,7 +24,7 @@ module otf_kfupd
   localparam int unsigned StApply = StGain + KfGainLat;
   localparam int unsigned StChi2 = StGain;
   localparam int unsigned StOut = StApply + KfApplyLat;
-  localparam int unsigned StVar = 2;
+  localparam int unsigned StVar = 10;
 
   if (StOut != KfLatency) begin : g_latency_check
     $error("otf_kfupd: stage plan gives %0d cycles, KfLatency is %0d", StOut, KfLatency);
@@ -51,17 +51,22 @@ module otf_kfupd
   // Capture the request and the bank values it needs
   logic [LayerW-1:0] layer_c;
   logic [3:0] bucket_c;
+  logic [3:0] polar_c;
   logic [KfParW-1:0] qopt_mag;
+  logic [KfParW-1:0] cot_mag;
   kf_state_t state_q;
   gpos_t hit_q;
   logic [RadiusW-1:0] rt_q;
   logic bank_q;
   logic [LayerW-1:0] layer_q;
   logic [3:0] bucket_q;
+  logic [3:0] polar_q;
 
   assign layer_c  = (kf.req.layer > LayerW'(NumLayers - 1)) ? LayerW'(NumLayers - 1) : kf.req.layer;
   assign qopt_mag = kf.req.state.par[0][KfParW-1] ? -kf.req.state.par[0] : kf.req.state.par[0];
   assign bucket_c = ((qopt_mag >> 20) > 15) ? 4'd15 : 4'(qopt_mag >> 20);
+  assign cot_mag  = kf.req.state.par[2][KfParW-1] ? -kf.req.state.par[2] : kf.req.state.par[2];
+  assign polar_c  = ((cot_mag >> 20) > 15) ? 4'd15 : 4'(cot_mag >> 20);
 
   always_ff @(posedge clk) begin
     state_q  <= kf.req.state;
@@ -70,43 +75,215 @@ module otf_kfupd
     bank_q   <= kf.req.bank;
     layer_q  <= layer_c;
     bucket_q <= bucket_c;
+    polar_q  <= polar_c;
   end
 
-  // Look up the measurement variance
-  logic [KfVarW-1:0] v0_q;
-  logic [KfVarW-1:0] v1_q;
+  // Scale the scattering by q/pT within its bucket and by the polar angle
+  localparam int unsigned QsW = 17;
+  localparam int unsigned ScaleW = 18;
+  localparam int unsigned MsPW = MsW + ScaleW + 2;
+  localparam int unsigned VarMax = (1 << KfVarW) - 1;
+
+  logic [QsW-1:0] qs_c;
+  logic [QsW-1:0] qs_q;
+  logic [ScaleW-1:0] bucket_scales[16];
+  logic [ScaleW-1:0] bucket_scale;
+
+  for (genvar b = 0; b < 16; b++) begin : g_bucket_scale
+    assign bucket_scales[b] = ScaleW'(kf_bucket_scale(4'(b)));
+  end
+
+  assign qs_c = ((qopt_mag >> 9) > KfParW'((1 << QsW) - 1)) ? QsW'((1 << QsW) - 1) : QsW'(qopt_mag >> 9);
+  assign bucket_scale = bucket_scales[bucket_q];
 
   always_ff @(posedge clk) begin
-    v0_q <= KfVarW'(cfg.bank[bank_q].hit_var_rphi[layer_q])
-        + KfVarW'(cfg.bank[bank_q].ms_rphi[layer_q][bucket_q]);
-    v1_q <= KfVarW'(cfg.bank[bank_q].hit_var_z[layer_q])
-        + KfVarW'(cfg.bank[bank_q].ms_z[layer_q][bucket_q]);
+    qs_q <= qs_c;
+  end
+
+  logic signed [QsW+ScaleW+1:0] ratio_p;
+  logic signed [ScaleW-1:0] ratio;
+  logic signed [2*ScaleW:0] square_p;
+  logic signed [ScaleW-1:0] square;
+
+  otf_kf_mul #(
+      .AW(QsW + 1),
+      .BW(ScaleW),
+      .CW(13)
+  ) u_ratio (
+      .clk(clk),
+      .a  ($signed({1'b0, qs_q})),
+      .b  (bucket_scale),
+      .c  (13'(1 << 11)),
+      .p  (ratio_p)
+  );
+
+  assign ratio = ScaleW'(ratio_p >>> 12);
+
+  otf_kf_mul #(
+      .AW(ScaleW),
+      .BW(ScaleW),
+      .CW(19)
+  ) u_square (
+      .clk(clk),
+      .a  (ratio),
+      .b  (ratio),
+      .c  (19'(1 << 17)),
+      .p  (square_p)
+  );
+
+  assign square = ScaleW'(square_p >>> 18);
+
+  logic [3:0] polar_d4;
+  logic [KfFactorW-1:0] factor_rphi;
+  logic [KfFactorW-1:0] factor_z;
+  logic signed [ScaleW+KfFactorW+1:0] scale_rphi_p;
+  logic signed [ScaleW+KfFactorW+1:0] scale_z_p;
+  logic signed [ScaleW-1:0] scale_rphi;
+  logic signed [ScaleW-1:0] scale_z;
+
+  otf_kf_delay #(
+      .W(4),
+      .N(4)
+  ) u_polar_d (
+      .clk(clk),
+      .d  (polar_q),
+      .q  (polar_d4)
+  );
+
+  otf_kf_theta_rom u_theta_rom (
+      .bucket(polar_d4),
+      .rphi  (factor_rphi),
+      .z     (factor_z)
+  );
+
+  otf_kf_mul #(
+      .AW(ScaleW),
+      .BW(KfFactorW + 1),
+      .CW(11)
+  ) u_scale_rphi (
+      .clk(clk),
+      .a  (square),
+      .b  ($signed({1'b0, factor_rphi})),
+      .c  (11'(1 << 9)),
+      .p  (scale_rphi_p)
+  );
+
+  otf_kf_mul #(
+      .AW(ScaleW),
+      .BW(KfFactorW + 1),
+      .CW(11)
+  ) u_scale_z (
+      .clk(clk),
+      .a  (square),
+      .b  ($signed({1'b0, factor_z})),
+      .c  (11'(1 << 9)),
+      .p  (scale_z_p)
+  );
+
+  assign scale_rphi = ScaleW'(scale_rphi_p >>> 10);
+  assign scale_z    = ScaleW'(scale_z_p >>> 10);
+
+  // Look up the variances of the layer
+  logic [MsW-1:0] hit_rphi_q;
+  logic [MsW-1:0] hit_z_q;
+  logic [MsW-1:0] ms_rphi_q;
+  logic [MsW-1:0] ms_z_q;
+  logic [MsW-1:0] ms_rphi_d7;
+  logic [MsW-1:0] ms_z_d7;
+  logic [MsW-1:0] hit_rphi_d9;
+  logic [MsW-1:0] hit_z_d9;
+
+  always_ff @(posedge clk) begin
+    hit_rphi_q <= cfg.bank[bank_q].hit_var_rphi[layer_q];
+    hit_z_q    <= cfg.bank[bank_q].hit_var_z[layer_q];
+    ms_rphi_q  <= cfg.bank[bank_q].ms_rphi[layer_q][bucket_q];
+    ms_z_q     <= cfg.bank[bank_q].ms_z[layer_q][bucket_q];
+  end
+
+  otf_kf_delay #(
+      .W(2 * MsW),
+      .N(5)
+  ) u_ms_d (
+      .clk(clk),
+      .d  ({ms_rphi_q, ms_z_q}),
+      .q  ({ms_rphi_d7, ms_z_d7})
+  );
+
+  otf_kf_delay #(
+      .W(2 * MsW),
+      .N(7)
+  ) u_hit_var_d (
+      .clk(clk),
+      .d  ({hit_rphi_q, hit_z_q}),
+      .q  ({hit_rphi_d9, hit_z_d9})
+  );
+
+  logic signed [MsPW-1:0] ms_rphi_p;
+  logic signed [MsPW-1:0] ms_z_p;
+
+  otf_kf_mul #(
+      .AW(MsW + 1),
+      .BW(ScaleW),
+      .CW(9)
+  ) u_ms_rphi (
+      .clk(clk),
+      .a  ($signed({1'b0, ms_rphi_d7})),
+      .b  (scale_rphi),
+      .c  (9'(1 << 7)),
+      .p  (ms_rphi_p)
+  );
+
+  otf_kf_mul #(
+      .AW(MsW + 1),
+      .BW(ScaleW),
+      .CW(9)
+  ) u_ms_z (
+      .clk(clk),
+      .a  ($signed({1'b0, ms_z_d7})),
+      .b  (scale_z),
+      .c  (9'(1 << 7)),
+      .p  (ms_z_p)
+  );
+
+  // Add the hit variance and clamp to the variance width
+  logic [KfVarW-1:0] v0_q;
+  logic [KfVarW-1:0] v1_q;
+  logic [  MsPW-1:0] v0_sum;
+  logic [  MsPW-1:0] v1_sum;
+
+  assign v0_sum = MsPW'(hit_rphi_d9) + MsPW'(ms_rphi_p >>> 8);
+  assign v1_sum = MsPW'(hit_z_d9) + MsPW'(ms_z_p >>> 8);
+
+  always_ff @(posedge clk) begin
+    v0_q <= (v0_sum > MsPW'(VarMax)) ? KfVarW'(VarMax) : KfVarW'(v0_sum);
+    v1_q <= (v1_sum > MsPW'(VarMax)) ? KfVarW'(VarMax) : KfVarW'(v1_sum);
   end
 
   // Predict the hit
-  kf_par_t [KfParBase-1:0] pred_par;
   logic signed [KfJacW-1:0] h0;
   logic signed [KfJacW-1:0] len;
+  logic signed [KfJacW-1:0] lever;
+  logic signed [KfJacW-1:0] h1;
   logic signed [KfResW-1:0] rp;
   logic signed [KfResW-1:0] rz;
   logic pred_sat;
 
-  for (genvar p = 0; p < KfParBase; p++) begin : g_pred_par
-    assign pred_par[p] = state_q.par[p];
-  end
-
-  otf_kf_predict u_predict (
-      .clk(clk),
-      .par(pred_par),
-      .r  (hit_q.r),
-      .rt (rt_q),
-      .phi(hit_q.phi),
-      .z  (hit_q.z),
-      .h0 (h0),
-      .len(len),
-      .rp (rp),
-      .rz (rz),
-      .sat(pred_sat)
+  otf_kf_predict #(
+      .FIT_D0(FIT_D0)
+  ) u_predict (
+      .clk  (clk),
+      .par  (state_q.par),
+      .r    (hit_q.r),
+      .rt   (rt_q),
+      .phi  (hit_q.phi),
+      .z    (hit_q.z),
+      .h0   (h0),
+      .len  (len),
+      .lever(lever),
+      .h1   (h1),
+      .rp   (rp),
+      .rz   (rz),
+      .sat  (pred_sat)
   );
 
   // Form U and S
@@ -144,9 +321,11 @@ module otf_kfupd
       .NP(NP)
   ) u_innov (
       .clk(clk),
-      .h0 (h0),
-      .len(len),
-      .cov(cov_innov),
+      .h0   (h0),
+      .len  (len),
+      .lever(lever),
+      .h1   (h1),
+      .cov  (cov_innov),
       .v0 (v0_innov),
       .v1 (v1_innov),
       .u  (u),
@@ -318,27 +497,55 @@ module otf_kfupd
   logic [Chi2W-1:0] chi2_rphi_out;
   logic [Chi2W-1:0] chi2_rz_out;
 
+  localparam logic signed [KfCovW-1:0] CotPriorVar = KfCovW'(1 << 20);
+  logic rz_prior_chi2;
+
   otf_kf_delay #(
-      .W(2 * Chi2W),
+      .W(2 * Chi2W + 1),
       .N(StChi2 - 1)
   ) u_chi2_in_d (
       .clk(clk),
-      .d  ({state_q.chi2_rphi, state_q.chi2_rz}),
-      .q  ({chi2_rphi_chi2, chi2_rz_chi2})
+      .d  ({state_q.chi2_rphi, state_q.chi2_rz, $signed(state_q.cov[kf_tri(2, 2)]) >= CotPriorVar}),
+      .q  ({chi2_rphi_chi2, chi2_rz_chi2, rz_prior_chi2})
+  );
+
+  // The pulls are formed ahead of the inverse, so the residuals and exponents come early
+  logic signed [KfResW-1:0] rp_pull;
+  logic signed [KfResW-1:0] rz_pull;
+  logic signed [KfExpW-1:0] e0_pull;
+  logic signed [KfExpW-1:0] e1_pull;
+
+  otf_kf_delay #(
+      .W(2 * KfResW),
+      .N(StChi2 - KfPullLead - StRes)
+  ) u_res_pull_d (
+      .clk(clk),
+      .d  ({rp, rz}),
+      .q  ({rp_pull, rz_pull})
+  );
+
+  otf_kf_delay #(
+      .W(2 * KfExpW),
+      .N(StChi2 - KfPullLead - StInv)
+  ) u_exp_pull_d (
+      .clk(clk),
+      .d  ({s_e0, s_e1}),
+      .q  ({e0_pull, e1_pull})
   );
 
   otf_kf_chi2 u_chi2 (
       .clk          (clk),
-      .rp           (rp_gain),
-      .rz           (rz_gain),
-      .e0           (e0),
-      .e1           (e1),
+      .rp           (rp_pull),
+      .rz           (rz_pull),
+      .e0           (e0_pull),
+      .e1           (e1_pull),
       .n            (n),
       .inv00        (inv00),
       .inv01        (inv01),
       .inv11        (inv11),
       .chi2_rphi    (chi2_rphi_chi2),
       .chi2_rz      (chi2_rz_chi2),
+      .rz_prior     (rz_prior_chi2),
       .dchi2_rphi   (dchi2_rphi),
       .dchi2_rz     (dchi2_rz),
       .chi2_rphi_out(chi2_rphi_new),

@@ -1,6 +1,7 @@
 # Register map and configuration banks
 
 from . import formats as fmt
+from . import kfupd
 
 ID_VALUE = 0x4F544601
 
@@ -9,7 +10,7 @@ CTRL = 0x004
 STATUS = 0x008
 BUILD = 0x00C
 
-BUILD_VALUE = (fmt.NUM_WORKERS << 16) | (fmt.NUM_COLS << 8)
+BUILD_VALUE = (fmt.NUM_WORKERS << 16) | (fmt.NUM_COLS << 8) | int(kfupd.FIT_D0)
 
 STATUS_ENABLED = 1 << 0
 STATUS_COMMIT_PENDING = 1 << 1
@@ -69,8 +70,8 @@ SHADOWS = {
     COL_STEP_SCALE: ("col_step_scale", 16, 0x474B),
     BEND_TOL: ("bend_tol", 3, 2),
     MAJORITY: ("majority", 3, 5),
-    CHI2_CUT_RPHI: ("chi2_cut_rphi", 14, 0x0800),
-    CHI2_CUT_RZ: ("chi2_cut_rz", 14, 0x1000),
+    CHI2_CUT_RPHI: ("chi2_cut_rphi", 14, 0x0547),
+    CHI2_CUT_RZ: ("chi2_cut_rz", 14, 0x05E1),
     QOPT_CUT: ("qopt_cut", 16, 0x5555),
     OVERLAP_BAND: ("overlap_band", 20, 0x00B61),
 }
