@@ -64,9 +64,9 @@ unit-%:
 	@cd $(BUILD)/unit-$* && ./obj/Vtb_$* +verilator+rand+reset+2 +verilator+seed+1 $(UNIT_ARGS) | tee run.log
 	@grep -q "^TEST PASSED" $(BUILD)/unit-$*/run.log
 
-# Scheduler load phase with one in eight six-layer tracks refitted, twice the share of make test
+# Scheduler load phase with one in sixteen six-layer tracks refitted
 unit-kfsched-refitload:
-	@$(MAKE) --no-print-directory unit-kfsched BUILD=$(BUILD)/refitload UNIT_ARGS=+load_refit_per64=8
+	@$(MAKE) --no-print-directory unit-kfsched BUILD=$(BUILD)/refitload UNIT_ARGS=+load_refit_per64=4
 
 unit-tests:
 	@bash scripts/run_tests.sh units

@@ -421,7 +421,8 @@ five phases.
        held off 20% of the time and half of the tracks refitted
    * - Load
      - Twelve events of 100 candidates at the mix of a five-of-six majority (11.7 updates per candidate), one
-       event every 240 cycles, one in eight six-layer tracks refitted
+       event every 240 cycles, no track refitted (``make unit-kfsched``), or one in sixteen six-layer
+       tracks refitted (``make unit-kfsched-refitload``)
    * - Stress
      - Six events of 100 candidates of 6 to 18 hits (32.9 updates per candidate), sent as fast as admitted,
        half of the tracks refitted
@@ -432,7 +433,7 @@ five phases.
 The one-lane phase fails unless its 16 candidates are committed to lane 3 in 16 consecutive cycles. The test
 also fails if the scan is held off in the load phase, or if the last track of a load event leaves more than
 600 cycles after the event's last candidate, which is the filter's share of the 1,440-cycle output latency.
-The plusarg ``+load_refit_eighths=N`` sets how many six-layer tracks in eight are refitted at load.
+The plusarg ``+load_refit_per64=N`` sets how many six-layer tracks in 64 are refitted at load.
 
 .. list-table::
    :header-rows: 1
@@ -440,39 +441,40 @@ The plusarg ``+load_refit_eighths=N`` sets how many six-layer tracks in eight ar
 
    * - Result
      - Load
-     - Load, no refit
+     - Load, one in sixteen refitted
      - Stress
    * - Candidates refitted
-     - 100 of 1,200
      - 0
+     - 65 of 1,200
      - 312 of 600
    * - Cycles held off at ``cand``
-     - 531
      - 0
-     - 1,142
+     - 451
+     - 1,149
    * - Updates per cycle over six workers
-     - 3.97
      - 4.19
-     - 4.83
+     - 4.03
+     - 4.90
    * - Candidate latency to its last track, mean and maximum (cycles)
-     - 470, 930
      - 437, 581
-     - 1,300, 1,932
+     - 450, 936
+     - 1,298, 1,963
    * - Last candidate of an event to its last track, maximum (cycles)
-     - 921
      - 581
-     - 1,805
+     - 923
+     - 1,884
 
-The test fails today. All 2,479 tracks and 832 refitted tracks match the model, and the one-lane burst is
-committed in 16 consecutive cycles, but the load phase misses both of its limits once refits are made. A
-refit adds five layer steps of about 56 cycles and two decisions to a candidate, so the events of the load
-phase stay in the scheduler longer than four event periods. The cycles held off at load all fall on the
-limit of four events, never on a full table. Without refits at load the phase keeps up with one event every
-240 cycles. A run with the stub latency changed to 40 held the scan off for 114 cycles at load, with the last
-track of an event up to 832 cycles after its last candidate, and for no cycle and up to 523 cycles without
-refits.
+``make unit-kfsched`` passes. All 2,479 tracks and 732 refitted tracks match the model, the one-lane burst is
+committed in 16 consecutive cycles, and the load phase without refits keeps up with one event every 240
+cycles. ``make unit-kfsched-refitload`` runs the same test with one in sixteen six-layer load tracks
+refitted, about twice the refit rate of the generator's events at the default cuts, and fails both load
+limits. A refit adds five layer steps of about 56 cycles and two decisions to a candidate, so an event with a
+late refit keeps its last track in the scheduler for up to 923 cycles, and the events of the load phase stay
+longer than four event periods. The cycles held off at load all fall on the limit of four events, never on a
+full table. These figures use stub workers of latency 48. The top-level case ``refit_burst``, with about 32
+refits per event, keeps every event within the 1,440-cycle output latency.
 
-In the stress phase the table is full for 1,142 cycles and the workers are busy 96% of the cycles in which
+In the stress phase the table is full for 1,120 cycles and the workers are busy 96% of the cycles in which
 fewer than 16 entries are free.
 
 The formal harness (``formal/kfsched``) runs the scheduler with the refit, two lanes, two events and stub

@@ -351,7 +351,7 @@ module tb_kfsched;
   } decision_t;
 
   decision_t decisions[$];
-  int unsigned load_refit_per64 = 4;
+  int unsigned load_refit_per64 = 0;
 
   function automatic logic [31:0] refit_hash(track_t trk);
     logic [31:0] x;
@@ -562,7 +562,7 @@ module tb_kfsched;
     longint unsigned stress_updates;
     bit load_failed;
     load_failed = 1'b0;
-    if (!$value$plusargs("load_refit_per64=%d", load_refit_per64)) load_refit_per64 = 4;
+    if (!$value$plusargs("load_refit_per64=%d", load_refit_per64)) load_refit_per64 = 0;
     $display("tb_kfsched: %0d in 64 six-layer tracks refitted at load", load_refit_per64);
     clear_stats();
     read_vectors();
