@@ -86,6 +86,18 @@ unevenly over the layers (one to five blocks each and one unowned block).
        and the scan reaches the 128-candidate cap. After a pause of 20,000 cycles the default MAJORITY and
        BEND_TOL are committed and six generator events follow, which must match the model and leave within
        the 1,440-cycle latency limit
+   * - ``refit_noise_l1``
+     - The refit case of the second review: a track with five good hits and a noise hit on layer 1, 2 mrad
+       off in phi but inside the bin, with a seed covariance of one bin width and 0.2 mrad hit errors. Layer 1
+       must be dropped and the refitted track kept, while the largest recorded increment is on layer 2
+   * - ``refit_fail_again``
+     - A second bad hit on layer 4, so the refitted track fails the chi-square cut again and is discarded
+       and counted in REFIT_REJECTED
+   * - ``refit_burst``
+     - Tight cuts give about 32 refits per event over eight events at the 240-cycle period, within the
+       1,440-cycle latency limit
+   * - ``refit_burst_stall``
+     - The refit burst with a 1,500-cycle output stall and 40 % backpressure
    * - ``random_long``
      - 200 generator events with 10 % backpressure (``make random``)
    * - ``score``
@@ -205,8 +217,15 @@ Unit testbenches
      - 8,100 updates, seeds and exports against the model, saturation, the five-parameter build, the
        covariance invariants and a reset with updates in flight
    * - ``unit-kfsched``
-     - Expansion and best-four order against an independent model, one 100-candidate event every 240
-       cycles, and a nearly full state table (second review, cases 1 and 3)
+     - Expansion and best-four order against an independent model, refits decided by a stub refit stage,
+       one-beat candidates back to back into one lane, one 100-candidate event every 240 cycles, and a nearly
+       full state table (second review, cases 1 and 3)
+   * - ``unit-kfsched-refitload``
+     - The same test with one in sixteen six-layer tracks refitted in the load phase
+   * - ``unit-refit``
+     - Ranking and decisions of the refit stage against the model: the noise hit on layer 1, the worst hit
+       on layer 5, ties, passing, five-layer and refitted tracks, output held off, and a reset in mid-traffic
+       with a transfer in the first cycle after it
    * - ``unit-egress``
      - Out-of-order retirements, backpressure with stable data, long stalls with tag jumps and bank changes,
        a full drop record queue
@@ -222,15 +241,21 @@ testbench adds two more in ``dv/checkers/``. One checks after every worker updat
 diagonal is positive and every 2x2 principal minor is nonnegative, in exact integer arithmetic. The other
 checks that every hit index of an event enters the Hough array exactly once.
 
-Planned for features not yet built
-----------------------------------
+Other builds
+------------
 
-The refit is not part of this release. When it is built, its test must include the case of the second
-review: a track with five good hits and a noise hit in layer 1, 2 mrad off in phi but inside the bin, with a
-seed covariance of one bin width and 0.2 mrad hit errors. The refit must drop layer 1, because the hit to drop
-is ranked by its residual against the final state normalised by V - HPH', not by the increment recorded
-during filtering. The five-parameter fit needs the same accuracy run as the four-parameter one, with d0 in
-the comparison.
+``make test`` runs every case above on the default build (FIT_D0 = 1, HIT_DROP_REFIT = 1). The other three
+shipped builds are built once each and run the cases listed for them in ``dv/tests/ci.txt`` as ``variant``
+lines. The model follows the build through the environment variables ``OTF_FIT_D0`` and ``HIT_DROP_REFIT``,
+which the runner sets.
+
+Cover points
+------------
+
+``dv/checkers/otf_cover_points.sv`` is bound into the top and holds the plan's cover points: every error case
+of the event reaches its status pulse, both configuration banks are used in and out, tracks leave with the
+refit, overlap and saturation flags and with five and six layers, and the output is held off with a word
+waiting. ``make coverage`` fails when any cover point is not hit.
 
 Mutation runs
 -------------
@@ -241,5 +266,7 @@ text, its new text and the test that must catch it. ``scripts/mutants.py draw`` 
 operators. ``make mutants`` applies every fault to a copy of the tree under ``build/mutants/`` and runs its
 test there. The design itself is never changed. A fault is killed when its test fails, through a check or the
 testbench's cycle watchdog. A fault whose copy does not build, or whose line has changed, fails the run and
-its row must leave the table. Later draws only add rows. A unit's faults run in CI once its own tests pass,
-as listed in ``dv/mutants/enabled.txt``.
+its row must leave the table. ``scripts/mutants.py update`` follows a line that moved and removes a row whose
+line is gone. Later draws only add rows: ``draw`` refills the table to thirty, and ``draw --unit NAME`` adds
+the share of a unit built after the first draw. A unit's faults run in CI once its own tests pass, as listed
+in ``dv/mutants/enabled.txt``.
