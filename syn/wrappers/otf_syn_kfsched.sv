@@ -4,12 +4,13 @@ module otf_syn_kfsched
   import otf_pkg::*;
   import otf_kfsched_pkg::*;
 #(
-    parameter int unsigned NUM_WORKERS = NumWorkers,
-    parameter int unsigned NUM_ENTRIES = NumEntries,
-    parameter int unsigned NUM_EVENTS  = NumEventsInFlight,
-    parameter int unsigned NUM_COLS    = NumCols,
-    parameter int unsigned NUM_ROWS    = NumRows,
-    parameter bit          FIT_D0      = 1'b0
+    parameter int unsigned NUM_WORKERS    = NumWorkers,
+    parameter int unsigned NUM_ENTRIES    = NumEntries,
+    parameter int unsigned NUM_EVENTS     = NumEventsInFlight,
+    parameter int unsigned WORKER_LATENCY = otf_kf_pkg::KfLatency,
+    parameter int unsigned NUM_COLS       = NumCols,
+    parameter int unsigned NUM_ROWS       = NumRows,
+    parameter bit          FIT_D0         = 1'b0
 ) (
     input  logic                                                   clk,
     input  logic                                                   rst_n,
@@ -24,7 +25,6 @@ module otf_syn_kfsched
     output logic                                                   track_valid,
     input  logic                                                   track_ready,
     output track_t                                                 track_trk,
-    output stat_t                                                  stat,
     output logic                                                   idle
 );
 
@@ -63,12 +63,13 @@ module otf_syn_kfsched
   assign track_if.ready = track_ready;
 
   otf_kfsched #(
-      .NUM_WORKERS(NUM_WORKERS),
-      .NUM_ENTRIES(NUM_ENTRIES),
-      .NUM_EVENTS (NUM_EVENTS),
-      .NUM_COLS   (NUM_COLS),
-      .NUM_ROWS   (NUM_ROWS),
-      .FIT_D0     (FIT_D0)
+      .NUM_WORKERS   (NUM_WORKERS),
+      .NUM_ENTRIES   (NUM_ENTRIES),
+      .NUM_EVENTS    (NUM_EVENTS),
+      .WORKER_LATENCY(WORKER_LATENCY),
+      .NUM_COLS      (NUM_COLS),
+      .NUM_ROWS      (NUM_ROWS),
+      .FIT_D0        (FIT_D0)
   ) u_kfsched (
       .clk  (clk),
       .rst_n(rst_n),
@@ -76,7 +77,6 @@ module otf_syn_kfsched
       .cand (cand_if),
       .kf   (kf_if),
       .track(track_if),
-      .stat (stat),
       .idle (idle)
   );
 
