@@ -135,7 +135,8 @@ Hit links
 
 The links are AXI4-Stream slaves that are never stalled. ``link_tready`` is high in every cycle in which the
 data path is out of reset, so every beat offered outside reset is taken in the cycle it is offered. Every
-loss after that is a defined drop that is counted and flagged in a trailer.
+loss after that is a defined drop that is counted and flagged in a trailer. The beats are registered at the
+ports, so ingress sees each beat one cycle after its transfer.
 
 A beat with ``link_tlast`` low is a hit beat. A beat with ``link_tlast`` high is the end-of-event marker of its
 link. Bits are numbered from 63 (most significant).

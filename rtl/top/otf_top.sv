@@ -17,19 +17,19 @@ module otf_top #(
     input  logic [NUM_LINKS-1:0]       link_tvalid,
     input  logic [NUM_LINKS-1:0]       link_tlast,
     output logic [NUM_LINKS-1:0]       link_tready,
-    output logic [          127:0]     trk_tdata,
+    output logic [        127:0]       trk_tdata,
     output logic                       trk_tvalid,
     output logic                       trk_tlast,
     input  logic                       trk_tready,
     input  logic                       psel,
     input  logic                       penable,
     input  logic                       pwrite,
-    input  logic [           15:0]     paddr,
-    input  logic [           31:0]     pwdata,
-    input  logic [            3:0]     pstrb,
-    input  logic [            2:0]     pprot,
+    input  logic [         15:0]       paddr,
+    input  logic [         31:0]       pwdata,
+    input  logic [          3:0]       pstrb,
+    input  logic [          2:0]       pprot,
     output logic                       pready,
-    output logic [           31:0]     prdata,
+    output logic [         31:0]       prdata,
     output logic                       pslverr
 );
   import otf_pkg::*;
@@ -83,6 +83,10 @@ module otf_top #(
   logic sched_idle;
   logic egress_idle;
 
+  logic [NUM_LINKS-1:0][63:0] link_data_q;
+  logic [NUM_LINKS-1:0] link_valid_q;
+  logic [NUM_LINKS-1:0] link_last_q;
+
   logic [127:0] egress_tdata;
   logic egress_tvalid;
   logic egress_tlast;
@@ -108,6 +112,24 @@ module otf_top #(
 
   // Link handshake follows reset-done
   assign link_tready = {NUM_LINKS{dp_rst_done}};
+
+  // Register the link beats before ingress
+  always_ff @(posedge clk) begin
+    if (!dp_rst_n[LeafIngress]) begin
+      link_valid_q <= '0;
+    end else begin
+      link_valid_q <= link_tvalid & link_tready;
+    end
+  end
+
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link_reg
+    always_ff @(posedge clk) begin
+      if (link_tvalid[link] && link_tready[link]) begin
+        link_data_q[link] <= link_tdata[link];
+        link_last_q[link] <= link_tlast[link];
+      end
+    end
+  end
 
   // Configuration
   otf_cfg #(
@@ -144,17 +166,17 @@ module otf_top #(
   otf_ingress #(
       .NUM_LINKS(NUM_LINKS)
   ) u_ingress (
-      .clk        (clk),
-      .rst_n      (dp_rst_n[LeafIngress]),
-      .link_tdata (link_tdata),
-      .link_valid (link_tvalid & link_tready),
-      .link_tlast (link_tlast),
-      .cfg        (cfg_if),
-      .lane       (lane_if),
-      .ev         (event_if),
-      .fill       (fill_if),
-      .stat       (ingress_stat),
-      .idle       (ingress_idle)
+      .clk       (clk),
+      .rst_n     (dp_rst_n[LeafIngress]),
+      .link_tdata(link_data_q),
+      .link_valid(link_valid_q),
+      .link_tlast(link_last_q),
+      .cfg       (cfg_if),
+      .lane      (lane_if),
+      .ev        (event_if),
+      .fill      (fill_if),
+      .stat      (ingress_stat),
+      .idle      (ingress_idle)
   );
 
   otf_geom u_geom (
