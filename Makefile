@@ -17,10 +17,10 @@ VFLAGS := --binary --assert --timing -j $(NPROC) -Wno-fatal \
 
 UNITS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: help lint elab test unit-tests top-tests mutants mutants-draw score random model formal synth pnr
+.PHONY: help lint elab test unit-tests top-tests mutants mutants-draw score random model formal synth synth-top pnr
 
 help:
-	@echo "targets: lint elab test unit-tests top-tests mutants mutants-draw score random model formal synth pnr unit-<name>"
+	@echo "targets: lint elab test unit-tests top-tests mutants mutants-draw score random model formal synth synth-top pnr unit-<name>"
 	@echo "units: $(UNITS)"
 
 # Verilator -Wall and slang on every shipped build
@@ -87,6 +87,10 @@ formal:
 # Unit synthesis and slow-corner timing on ASAP7, outside CI
 synth:
 	@bash scripts/syn.sh synth all
+
+# The whole block at full size, timed across every unit boundary
+synth-top:
+	@bash scripts/syn.sh synth otf_top
 
 # Unit layout on ASAP7 with the sign-off checks, outside CI
 PNR_UNITS := otf_select otf_cfg otf_egress otf_hitstore otf_ingress otf_scan otf_hough otf_geom otf_kfsched otf_kfupd

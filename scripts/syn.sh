@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Unit synthesis, timing and place-and-route on ASAP7
 #
-# Usage: scripts/syn.sh synth <unit>|all
+# Usage: scripts/syn.sh synth <unit>|otf_top|all
 #        scripts/syn.sh pnr <unit>
 # Runs go to build/syn/<unit>. FLOW_HOME must point to the OpenROAD flow scripts.
 
@@ -100,7 +100,7 @@ case "${1:-}" in
     pnr_unit "$2"
     ;;
   *)
-    echo "usage: $0 synth <unit>|all"
+    echo "usage: $0 synth <unit>|otf_top|all"
     echo "       $0 pnr <unit>"
     exit 2
     ;;

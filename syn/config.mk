@@ -9,13 +9,20 @@ UNIT ?= otf_select
 UNIT_NAME := $(patsubst otf_%,%,$(UNIT))
 
 export PLATFORM = asap7
-export DESIGN_NAME = otf_syn_$(UNIT_NAME)
 export DESIGN_NICKNAME = $(UNIT)
 
 # Sources from the design file lists
 OTF_FILE_LISTS := $(addprefix $(OTF_ROOT)/,$(filter-out -f,$(shell cat $(OTF_ROOT)/rtl/otf.f)))
-export VERILOG_FILES = $(addprefix $(OTF_ROOT)/,$(filter-out -f,$(shell cat $(OTF_FILE_LISTS)))) \
-	$(OTF_ROOT)/syn/wrappers/$(DESIGN_NAME).sv
+OTF_SOURCES := $(addprefix $(OTF_ROOT)/,$(filter-out -f,$(shell cat $(OTF_FILE_LISTS))))
+
+# The whole block has flat ports and needs no wrapper
+ifeq ($(UNIT_NAME),top)
+export DESIGN_NAME = otf_top
+export VERILOG_FILES = $(OTF_SOURCES)
+else
+export DESIGN_NAME = otf_syn_$(UNIT_NAME)
+export VERILOG_FILES = $(OTF_SOURCES) $(OTF_ROOT)/syn/wrappers/$(DESIGN_NAME).sv
+endif
 export SDC_FILE = $(OTF_ROOT)/syn/constraints.sdc
 
 export SYNTH_HDL_FRONTEND = slang
@@ -29,8 +36,16 @@ endif
 
 # The two configuration banks are read whole every cycle, so they stay flops.
 # The flow's memory guard counts them as one 2 x 3565 array.
-ifeq ($(UNIT_NAME),cfg)
+ifneq ($(filter cfg top,$(UNIT_NAME)),)
 export SYNTH_MEMORY_MAX_BITS = 8192
+endif
+
+# Synthesize the whole block with its large modules kept, so that the six
+# workers are mapped once and memory stays within one machine's share.
+# Timing still runs across every module boundary.
+ifeq ($(UNIT_NAME),top)
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE ?= 20000
 endif
 
 # RAM macros behind otf_ram_1r1w and otf_ram_sp
