@@ -66,6 +66,7 @@ module otf_geom_lane
 
   logic bank_s3;
   logic bank_s5;
+  logic bank_s24;
   logic bank_s25;
   logic bank_s27;
   logic bank_s28;
@@ -160,10 +161,19 @@ module otf_geom_lane
 
   otf_geom_delay #(
       .Width(1),
-      .Depth(CordicIters)
-  ) u_bank_delay25 (
+      .Depth(CordicIters - 1)
+  ) u_bank_delay24 (
       .clk(clk),
       .in (bank_s5),
+      .out(bank_s24)
+  );
+
+  otf_geom_delay #(
+      .Width(1),
+      .Depth(1)
+  ) u_bank_delay25 (
+      .clk(clk),
+      .in (bank_s24),
       .out(bank_s25)
   );
 
@@ -187,9 +197,13 @@ module otf_geom_lane
 
   assign sector_phi_s3 = bank_cfg[bank_s3].sector_phi;
   assign bend_tol_s5 = bank_cfg[bank_s5].bend_tol;
-  assign phi_row_scale_s25 = bank_cfg[bank_s25].phi_row_scale;
   assign ref_radius_s27 = bank_cfg[bank_s27].ref_radius;
   assign col_step_scale_s28 = bank_cfg[bank_s28].col_step_scale;
+
+  // Select the row scale a stage early, so the bank multiplexer stays out of the multiplier stage
+  always_ff @(posedge clk) begin
+    phi_row_scale_s25 <= bank_cfg[bank_s24].phi_row_scale;
+  end
 
   // Place the hit in the quadrant frame, centre plus the offset along u
   assign x_addend = (LocalProdW'(entry.xc) <<< (LocalShift + CentreShift))
