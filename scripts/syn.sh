@@ -58,14 +58,18 @@ synth_unit() {
 
 # One line of results per unit
 summarize() {
-  local unit=$1 cells area slack
+  local unit=$1 cells area macros slack in_slack out_slack
   unit_dirs "$unit"
   cells=$(awk '/ cells$/ {n = $1} END {print n}' "$REPORTS/synth_stat.txt")
   area=$(awk '/Chip area for module/ {a = $NF} END {print a}' "$REPORTS/synth_stat.txt")
+  macros=$(awk '{for (i = 2; i <= NF; i++) if ($i ~ /^fake/) n += $1} END {print n + 0}' "$REPORTS/synth_stat.txt")
   slack=$(awk '/^worst setup slack/ {print $NF}' "$WORK/timing.rpt")
+  in_slack=$(awk '/^worst input-side slack/ {print $NF}' "$WORK/timing.rpt")
+  out_slack=$(awk '/^worst output-side slack/ {print $NF}' "$WORK/timing.rpt")
   [ -n "$slack" ] || fail "$unit has no slack in its timing report"
-  echo "syn: $unit cells $cells area ${area} um2 worst setup slack ${slack} ps"
-  echo "$unit $cells $area $slack" > "$WORK/summary.txt"
+  echo "syn: $unit cells $cells macros $macros area ${area} um2 worst setup slack ${slack} ps" \
+    "(input side ${in_slack}, output side ${out_slack})"
+  echo "$unit $cells $macros $area $slack $in_slack $out_slack" > "$WORK/summary.txt"
 }
 
 # Full flow to a routed block, then the sign-off checks
