@@ -6,7 +6,9 @@ at a time, at the single 480 MHz clock (2083 ps). Every unit is synthesized and
 timed from the same flow configuration (``syn/config.mk``) and the same
 constraints (``syn/constraints.sdc``). The unit is chosen by the ``UNIT``
 variable. The Hough array and the scan are built with ``NUM_COLS`` = 8, and
-every other unit with the parameters of the full build.
+every other unit with the parameters of the full build. The whole block
+(``otf_top``) can be synthesized at full size from the same files, so that the
+paths between units are timed as well.
 
 Several units alone exceed 40,000 cells (see the results below), so layout runs
 unit by unit. Each unit is built through a thin wrapper
@@ -31,6 +33,9 @@ must point to their ``flow`` folder. Every run writes to ``build/syn/<unit>``.
        (``timing.rpt``, ``summary.txt``)
    * - ``scripts/syn.sh synth all``
      - The same for all ten units in turn
+   * - ``make synth-top``
+     - Synthesis and timing of the whole block at full size
+       (``scripts/syn.sh synth otf_top``)
    * - ``scripts/syn.sh pnr <unit>``
      - The whole flow to a routed and finished block, then the checks in
        ``signoff.rpt``
@@ -39,7 +44,9 @@ must point to their ``flow`` folder. Every run writes to ``build/syn/<unit>``.
 ``otf_hough``, ``otf_scan``, ``otf_kfupd``, ``otf_kfsched``, ``otf_select``,
 ``otf_egress`` and ``otf_cfg``. The script prints one line per step and ends
 with a ``FAIL`` line and a non-zero exit code when a step fails, times out or
-leaves no result. ``SYNTH_TIMEOUT`` (default 3600 s) and ``PNR_TIMEOUT``
+leaves no result. The last line of a synthesis run gives the cells, the RAM
+macros, the area and the worst setup slack, with the worst slack of the paths
+from the inputs and of the paths to the outputs in parentheses. ``SYNTH_TIMEOUT`` (default 3600 s) and ``PNR_TIMEOUT``
 (default 14400 s) bound each run.
 
 A place-and-route run passes when every signal net is routed, the detailed
@@ -72,12 +79,16 @@ Flow settings
    * - ``GDS_ALLOW_EMPTY``
      - ``fake.*`` (the macros have no layout)
    * - ``SYNTH_MEMORY_MAX_BITS``
-     - 8192 for ``otf_cfg`` only
+     - 8192 for ``otf_cfg`` and ``otf_top``
+   * - Hierarchy
+     - Flattened, except in ``otf_kfsched``, which keeps every module
+       (``SYNTH_HIERARCHICAL`` = 1, ``SYNTH_MINIMUM_KEEP_SIZE`` = 0), and in
+       ``otf_top``, which keeps modules above 20000 gate equivalents
 
 The flow checks that no inferred memory above 4096 bits is left to flops. The
 two configuration banks of ``otf_cfg`` are read whole every cycle, so they must
 be flops, and the check sees them as one 2 x 3565 array. The limit is raised for
-that unit alone.
+that unit and for the whole block.
 
 The liberty views of the macros are enough for the flow, which treats the macros
 as black boxes. ``syn/models`` contains simulation models of the five macros
@@ -112,83 +123,286 @@ every later stage time all ports.
 
 Note that a unit run limits the logic on its own side of a port to 1458 ps. A
 path that crosses a unit boundary is met at the top level only when the logic on
-both sides together fits in 2083 ps, which the unit runs do not check.
+both sides together fits in the period. Because both budgets are 625 ps, a path
+from unit A into unit B is met when the output-side slack of A and the
+input-side slack of B add up to at least 833 ps (2083 - 2 x 625). A path that
+runs through a unit without a register in between (such as the ready path from
+egress through the scan to ingress) adds the delay of that unit to the sum.
 
 Synthesis results
 -----------------
 
-Each row was measured with ``scripts/syn.sh synth <unit>``. The cell count
-includes the macros, the area is the Yosys cell area, and the slack is the worst
-setup slack at the slow corner (SS, 0.63 V, 100 C) on the synthesized netlist
-without wires.
+Each unit row was measured with ``scripts/syn.sh synth <unit>``, which ``make
+synth`` runs for every unit. The cell count includes the RAM macros, which are
+also given on their own. The area is the Yosys cell area. The slacks are setup
+slacks at the slow corner (SS, 0.63 V, 100 C) on the synthesized netlist
+without wires: the worst of all paths, of the paths that start at an input and
+of the paths that end at an output.
 
 .. list-table:: Synthesis and slow-corner timing at 480 MHz
    :header-rows: 1
 
    * - Unit
      - Cells
+     - RAM macros
      - Area (um2)
-     - Worst setup slack (ps)
+     - Worst slack (ps)
+     - Input side (ps)
+     - Output side (ps)
      - Worst path
    * - ``otf_ingress``
      - 27,348
+     - 24
      - 10,553
      - 857
+     - 857
+     - 999
      - ``cfg_active_bank`` to ``u_align.mode``
    * - ``otf_geom``
      - 175,586
+     - 16
      - 46,713
      - 76
-     - ``cfg_phi_row_scale`` to ``u_lane.u_row_mul.prod_low``
+     - not reported
+     - not reported
+     - ``cfg_phi_row_scale`` to ``u_lane.u_row_mul.prod_low`` (earlier run, before the row scale was registered)
    * - ``otf_hitstore``
-     - 15,654
-     - 12,768
-     - 1019
+     - 13,881
+     - 32
+     - 12,743
+     - 1066
+     - 1066
+     - 1108
      - ``geo_idx`` to ``wr_data_q``
    * - ``otf_hough`` (8 columns)
      - 94,847
+     - 102
      - 37,763
      - 999
-     - ``geo_eoe`` to ``u_lane.u_fifo.ram_count_q``
+     - not reported
+     - not reported
+     - ``geo_eoe`` to ``u_lane.u_fifo.ram_count_q`` (earlier run)
    * - ``otf_scan`` (8 columns)
      - 90,350
+     - 0
      - 11,408
      - 741
+     - 741
+     - 741
      - ``slot_start_ready`` to ``ev_ready`` (combinational)
+   * - ``otf_kfsched``
+     - 317,641
+     - 324
+     - 124,632
+     - 220
+     - 220
+     - 560
+     - ``cand_beat`` to ``u_admit.counts_q``
    * - ``otf_select``
      - 57,453
+     - 0
      - 8,530
      - 398
+     - 848
+     - 937
      - ``u_export.u_predict.rp`` to ``u_export.u_phi0.part_q``
    * - ``otf_egress``
      - 22,267
+     - 16
      - 7,364
      - 942
+     - 942
+     - 1110
      - ``slot_start_rec`` to ``u_queue.entry_q``
    * - ``otf_cfg``
-     - 48,451
-     - 7,991
-     - 483
-     - ``paddr`` to ``u_bank.shadow_q``
+     - 63,916
+     - 0
+     - 8,979
+     - 806
+     - 806
+     - 806
+     - ``apb_rst_done`` to ``pslverr`` (combinational)
 
-The macro count is part of the cell count: 24 ``fakeregfile_128x64`` in
-``otf_ingress``, 16 ``fakeram_256x128`` in ``otf_geom``, 96 ``fakeregfile_64x64`` and 6
-``fakeregfile_128x64`` in ``otf_hough``, 32 ``fakeram7_128x64`` in ``otf_hitstore`` and 16
-``fakeregfile_128x64`` in ``otf_egress``. Every unit above meets 480 MHz at the
-slow corner before placement.
+The macros are 24 ``fakeregfile_128x64`` in ``otf_ingress``, 16
+``fakeram_256x128`` in ``otf_geom``, 32 ``fakeram7_128x64`` in ``otf_hitstore``,
+96 ``fakeregfile_64x64`` and 6 ``fakeregfile_128x64`` in ``otf_hough``, 192
+``fakeregfile_64x64`` and 132 ``fakeregfile_128x64`` in ``otf_kfsched``, and 16
+``fakeregfile_128x64`` in ``otf_egress``. ``otf_kfupd`` is not in the table. Every
+unit in the table meets 480 MHz at the slow corner before placement.
 
-Two paths have little margin left for wires. In geom, the bank-selected
-``phi_row_scale`` goes from the configuration port through the bank multiplexer
-straight into the low partial product of the row multiplier, 1363 ps of logic
-after the 625 ps input budget, and 76 ps of slack remain. In select, a
-register-to-register step of the track export (``u_phi0``, the phi0 partial
-product) takes 1666 ps of the 2064 ps available after setup.
+The rows of ``otf_geom`` and ``otf_hough`` are from an earlier run of the same
+flow, made before the port-side slacks were reported. ``otf_kfsched`` keeps
+every module (see Flow settings), because the flat run did not finish its
+technology mapping within the one-hour limit. The hierarchical run took 36
+minutes. Its modules are mapped one by one and the timing runs across them, but
+logic is not optimized across module boundaries.
 
-The scan has a combinational path from ``slot.start_ready`` to ``ev.ready``. It
-takes only 92 ps inside the scan, but at the top it joins the ready logic of
-egress and ingress in one cycle, so it has to be timed again on the assembled
-design.
+In geom, the bank-selected ``phi_row_scale`` used to go from the configuration
+port through the bank multiplexer straight into the low partial product of the
+row multiplier, 1363 ps of logic after the 625 ps input budget, which left 76
+ps. The scale is now taken from the bank one stage earlier and registered, so
+the multiplier stage starts at a register. The unit has not been synthesized again since that change.
 
+In select, a register-to-register step of the track export (``u_phi0``, the phi0
+partial product) takes 1666 ps of the 2064 ps available after setup.
+
+In ``otf_scan`` and ``otf_cfg`` the worst path runs straight from an input to an
+output, so it carries both port budgets (1250 ps). The scan's
+``slot.start_ready`` to ``ev.ready`` path takes 92 ps and the configuration
+unit's ``apb_rst_done`` to ``pslverr`` path 27 ps.
+
+Paths between units
+~~~~~~~~~~~~~~~~~~~
+
+A path between two units is met at the top level when the output-side slack of
+the sending unit and the input-side slack of the receiving unit add up to at
+least 833 ps (see Constraints). The table applies this to every connection of
+``otf_top``, using the worst slack of each side, so every path of a connection
+is covered. Where a side was not reported, its worst slack of all paths is used,
+because no path from an input or to an output can have less.
+
+.. list-table:: Slack sums across unit boundaries (ps, met at 833 or more)
+   :header-rows: 1
+
+   * - From
+     - To
+     - Output side
+     - Input side
+     - Sum
+   * - ``otf_cfg``
+     - every unit but ``otf_kfupd``
+     - 806
+     - 76 (``otf_geom``) or more
+     - 882 or more
+   * - every unit but ``otf_kfupd``
+     - ``otf_cfg``
+     - 560 (``otf_kfsched``) or more
+     - 806
+     - 1366 or more
+   * - ``otf_ingress``
+     - ``otf_geom``
+     - 999
+     - 76
+     - 1075
+   * - ``otf_ingress``
+     - ``otf_scan``
+     - 999
+     - 741
+     - 1740
+   * - ``otf_scan``
+     - ``otf_ingress``
+     - 741
+     - 857
+     - 1598
+   * - ``otf_hough``
+     - ``otf_ingress``
+     - 999
+     - 857
+     - 1856
+   * - ``otf_geom``
+     - ``otf_hitstore``
+     - 76
+     - 1066
+     - 1142
+   * - ``otf_geom``
+     - ``otf_hough``
+     - 76
+     - 999
+     - 1075
+   * - ``otf_scan``
+     - ``otf_hough``
+     - 741
+     - 999
+     - 1740
+   * - ``otf_hough``
+     - ``otf_scan``
+     - 999
+     - 741
+     - 1740
+   * - ``otf_scan``
+     - ``otf_hitstore``
+     - 741
+     - 1066
+     - 1807
+   * - ``otf_hitstore``
+     - ``otf_scan``
+     - 1108
+     - 741
+     - 1849
+   * - ``otf_scan``
+     - ``otf_egress``
+     - 741
+     - 942
+     - 1683
+   * - ``otf_egress``
+     - ``otf_scan``
+     - 1110
+     - 741
+     - 1851
+   * - ``otf_scan``
+     - ``otf_kfsched``
+     - 741
+     - 220
+     - 961
+   * - ``otf_kfsched``
+     - ``otf_scan``
+     - 560
+     - 741
+     - 1301
+   * - ``otf_kfsched``
+     - ``otf_select``
+     - 560
+     - 848
+     - 1408
+   * - ``otf_select``
+     - ``otf_kfsched``
+     - 937
+     - 220
+     - 1157
+   * - ``otf_select``
+     - ``otf_egress``
+     - 937
+     - 942
+     - 1879
+   * - ``otf_egress``
+     - ``otf_select``
+     - 1110
+     - 848
+     - 1958
+   * - ``otf_kfsched``, ``otf_cfg``
+     - ``otf_kfupd``
+     - 560, 806
+     - not run
+     - not checked
+   * - ``otf_kfupd``
+     - ``otf_kfsched``
+     - not run
+     - 220
+     - not checked
+
+The ready path from egress through the scan to ingress has no register in the
+scan. Egress drives ``slot.start_ready`` with 348 ps of logic at most (1110 ps
+of output-side slack), the scan adds 92 ps, and ingress takes at most 601 ps
+after ``ev.ready`` (857 ps of input-side slack), so the path needs at most
+1041 ps of the 2065 ps available.
+
+The ports of the block carry the same 625 ps budgets. The link inputs are
+registered at the top, ``trk_tready`` enters egress with 942 ps of input-side
+slack, the track outputs leave egress registers, and the APB inputs and outputs
+of ``otf_cfg`` have 806 ps of slack. The output and APB ports are therefore not
+registered at the top.
+
+Whole block
+~~~~~~~~~~~
+
+``make synth-top`` builds ``otf_top`` at full size (32 columns, six workers,
+FIT_D0 = 0, HIT_DROP_REFIT = 0). The run was stopped after 53 minutes, in the
+coarse optimization of the design (the ``share`` pass) ahead of technology
+mapping. Its memory had peaked at 0.9 GB, so memory was not the limit, but the
+flat technology mapping of a design about ten times the size of the scheduler
+would not have finished in the time available. Mapping module by module, as for
+the scheduler, is the setting to try next. The whole block has no result,
+and its timing is covered only by the unit runs and the boundary budgets above.
 Place and route
 ---------------
 
@@ -225,11 +439,9 @@ Not run
 
 The following checks were not run:
 
-* Synthesis of ``otf_kfsched`` and ``otf_kfupd``. They have no results in the
-  table above.
+* Synthesis of ``otf_kfupd``, and with it the slack sums of its boundaries.
+* Synthesis of the whole block to a result (see Whole block).
 * Layout of every unit other than ``otf_egress``, and the layout of
   ``otf_egress`` beyond global routing.
-* Timing of the assembled design. The unit runs do not cover paths that cross a
-  unit boundary (see Constraints).
 * Simulation of a synthesized netlist with the macro models, and the start
   from X in Icarus.

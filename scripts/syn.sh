@@ -61,8 +61,8 @@ summarize() {
   local unit=$1 cells area macros slack in_slack out_slack
   unit_dirs "$unit"
   cells=$(awk '/ cells$/ {n = $1} END {print n}' "$REPORTS/synth_stat.txt")
-  area=$(awk '/Chip area for module/ {a = $NF} END {print a}' "$REPORTS/synth_stat.txt")
-  macros=$(awk '{for (i = 2; i <= NF; i++) if ($i ~ /^fake/) n += $1} END {print n + 0}' "$REPORTS/synth_stat.txt")
+  area=$(awk '/Chip area for (top )?module/ {a = $NF} END {print a}' "$REPORTS/synth_stat.txt")
+  macros=$(awk '/^===/ {n = 0} {for (i = 2; i <= NF; i++) if ($i ~ /^fake/) n += $1} END {print n + 0}' "$REPORTS/synth_stat.txt")
   slack=$(awk '/^worst setup slack/ {print $NF}' "$WORK/timing.rpt")
   in_slack=$(awk '/^worst input-side slack/ {print $NF}' "$WORK/timing.rpt")
   out_slack=$(awk '/^worst output-side slack/ {print $NF}' "$WORK/timing.rpt")
