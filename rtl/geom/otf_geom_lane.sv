@@ -69,7 +69,6 @@ module otf_geom_lane
   logic bank_s24;
   logic bank_s25;
   logic bank_s27;
-  logic bank_s28;
 
   logic [PhiW-1:0] sector_phi_s3;
   logic [BendTolW-1:0] bend_tol_s5;
@@ -186,23 +185,14 @@ module otf_geom_lane
       .out(bank_s27)
   );
 
-  otf_geom_delay #(
-      .Width(1),
-      .Depth(1)
-  ) u_bank_delay28 (
-      .clk(clk),
-      .in (bank_s27),
-      .out(bank_s28)
-  );
-
   assign sector_phi_s3 = bank_cfg[bank_s3].sector_phi;
   assign bend_tol_s5 = bank_cfg[bank_s5].bend_tol;
   assign ref_radius_s27 = bank_cfg[bank_s27].ref_radius;
-  assign col_step_scale_s28 = bank_cfg[bank_s28].col_step_scale;
 
-  // Select the row scale a stage early, so the bank multiplexer stays out of the multiplier stage
+  // Select both scales a stage early, so the bank multiplexer stays out of the multiplier stages
   always_ff @(posedge clk) begin
-    phi_row_scale_s25 <= bank_cfg[bank_s24].phi_row_scale;
+    phi_row_scale_s25  <= bank_cfg[bank_s24].phi_row_scale;
+    col_step_scale_s28 <= bank_cfg[bank_s27].col_step_scale;
   end
 
   // Place the hit in the quadrant frame, centre plus the offset along u
