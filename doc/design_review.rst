@@ -5,7 +5,12 @@ The architecture was reviewed twice before design work, by reviewers who saw onl
 plan and worked concrete cases through it. Each row gives the failing case they showed, its severity, the
 change made, and the test or run that covers it. A test named here runs under ``make test`` unless the row
 says otherwise (``make score`` and ``make random`` run outside CI). The status column says whether that test
-passed in the latest run.
+passed in the latest run, and whether it failed with the fix undone.
+
+Where its test could run, each fix was undone on a copy of the design, one line at a time, to show that the
+test fails without it.
+These undo checks are probes run once on the copy. None of them is in the mutation table, and none is a
+switch in the design. They are listed under Undo checks below.
 
 First review
 ------------
@@ -27,57 +32,57 @@ First review
      - The last four FIFO entries are kept for markers. Alignment is by tag: a link with a newer tag keeps its
        marker for one event and a link with an older tag is flushed.
      - ``unit-ingress`` (overflow case), top case ``fifo_overflow``
-     - passes
+     - passes, fails when undone
    * - 2
      - The tag check never resynchronises after a reset or a skipped event, so every later event is flagged.
      - high
      - The event takes the majority tag and the expected tag is reloaded from it. A differing tag is flagged
        as a jump.
      - ``unit-ingress`` (tag jump), top cases ``tag_resync`` and ``reset_dp``
-     - passes
+     - passes, fails when undone
    * - 3
      - Output held off for 40 events overflows a 32-entry trailer queue, and later events get no trailer.
      - high
      - A run of dropped events is held as one record and expanded into one trailer per event at the output.
      - ``unit-egress`` (long stall), top case ``stall_drop``
-     - passes
+     - passes, fails when undone
    * - 4
      - The remaining hits of a link that missed the marker timeout join the next event unannounced.
      - medium
      - After a timeout the link discards its beats through its next marker and that event is flagged.
      - ``unit-ingress`` (late link), top case ``late_link``
-     - passes
+     - passes, fails when undone
    * - 5
      - A beat accepted in the first cycle after ``rst_n`` is written into a FIFO that is still in reset.
      - medium
      - ``tready``, ``tvalid``, ``pready`` and the in-reset check follow reset-done after the last stage of the
        reset tree.
      - Top cases ``reset_dp`` and ``reset_apb`` (first-cycle accesses)
-     - passes
+     - passes, link side fails when undone, APB side not covered
    * - 6
      - Six geometry banks of 1,024 entries cannot hold the outer layers' modules.
      - medium
      - 4,096 entries in sixteen blocks of 256, each assigned to a layer by BLOCK_LAYER.
      - ``unit-geom`` (uneven block split), every top case loads an uneven split
-     - passes
+     - passes, fails when undone
    * - 7
      - With 70 to 100 candidates per event a scan that builds candidates after the sweep overruns 240 cycles.
      - high
      - Row latch and candidate building overlapped with the sweep, 16 hitstore banks, eight hits per beat.
      - ``unit-scan`` (128-candidate cap, cycles per event), ``make score`` (event period)
-     - passes
+     - passes, undo not checked
    * - 8
      - After power-up a mark reads a random count and the scan builds candidates from random bin words.
      - medium
      - Both Hough buffers are cleared through their write ports after ``rst_n`` before either is used.
      - ``unit-hough`` (reset in mid-event), every top case starts from random RAM contents
-     - passes
+     - passes, fails when undone
    * - 9
      - Write forwarding that compares the row but not the buffer hands event N's bin word to event N+1.
      - medium
      - Forwarding requires both the buffer and the row to match.
      - ``unit-hough`` (same row across an event boundary)
-     - passes
+     - passes, fails when undone
 
 Second review
 -------------
@@ -99,7 +104,7 @@ Second review
      - Every state-table entry holds one candidate with up to four states, and admission needs only a free
        entry.
      - ``unit-kfsched`` (full load), ``make score`` (throughput)
-     - passes
+     - ``unit-kfsched`` fails, undo not checked
    * - 2
      - A link that loses one marker is removed for ever, because its resynchronisation discards the marker of
        the next event as well.
@@ -107,21 +112,21 @@ Second review
      - While a link is flushed, older markers are discarded and a marker with an equal or newer tag stops the
        flush and is kept.
      - ``unit-ingress`` (late link whose next marker belongs to the event after next)
-     - passes
+     - passes, fails when undone
    * - 3
      - With extra hits in the inner layers a candidate of eight hits needs 22 updates, and the mean of about
        15 overloads six workers.
      - high
      - Layers are filtered in increasing order of hit count, ties inner first, so branching comes last.
      - ``unit-kfsched`` (update counts), ``make score`` (worker occupancy)
-     - passes
+     - ``unit-kfsched`` fails, undo not checked
    * - 4
      - After ``rst_n`` in mid-event the second half of the event is sent as a complete event.
      - high
      - After ``rst_n`` every link discards through its first marker, then through the newest tag discarded on
        any link.
      - ``unit-ingress`` (reset in mid-event), top case ``reset_mid_event``
-     - passes
+     - passes, fails when undone
    * - 5
      - A tag jump during an output stall merges events 10, 11 and 13 into one drop record, which is sent as
        trailers 10, 11 and 12.
@@ -129,10 +134,90 @@ Second review
      - A new drop record starts at every tag jump or bank change. When the queue is full, the trailer is lost,
        counted, and flagged on the next trailer.
      - ``unit-egress`` (stall with tag jumps and a bank change)
-     - passes
+     - passes, fails when undone
    * - 6
      - The refit drops a good inner-layer hit when a noise hit was accepted earlier under a loose seed.
      - medium
      - The hit to drop is ranked by its residual against the final state normalised by V - HPH'.
      - Not built: the refit is not part of this release
      - open
+
+Undo checks
+-----------
+
+Each check below was made on a copy of the tree with one line of the fix undone, and the test was run there.
+The last column gives the first failing line of its output. Row numbers are review and row (1.5 is the first
+review, row 5).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 15 35
+
+   * - Row
+     - Fix undone
+     - Test
+     - First failing line
+   * - 1.1
+     - ``otf_ingress_fifo.sv``: hits may fill the four entries kept for markers (``room`` is ``occupancy < DEPTH`` for every beat)
+     - ``unit-ingress``
+     - ``ingress fifo: hit written into a reserved entry``, from the FIFO checker in the overflow case
+   * - 1.2
+     - ``otf_ingress_align.sv``: the expected tag counts on from its own value instead of the voted tag (``expect_tag <= expect_tag + 1``)
+     - ``unit-ingress``
+     - ``ERROR: tag jump and tied vote: event 3 record tag 56 flags 0060 late 000 hits 44 bank 0 hbuf 1``
+   * - 1.3
+     - ``otf_egress_queue.sv``: a dropped event never extends the tail record (``extend`` is 0), so every drop takes a record of its own
+     - ``unit-egress``
+     - ``TEST FAILED: word 758 is 830101bd88455be1c000000000000000, expected 830101bd88055be1c000000000000000``, in the long stall
+   * - 1.4
+     - ``otf_ingress_align.sv``: a late link keeps its mode instead of entering resynchronisation
+     - ``unit-ingress``
+     - ``ERROR: marker timeout with a late link: waiting for 2 records, 1 seen``
+   * - 1.5
+     - ``otf_top.sv``: ``link_tready`` follows the ``rst_n`` pin instead of reset-done
+     - top case ``reset_dp``
+     - ``ERROR: [17] link_tready fff while the data path is in reset``
+   * - 1.5
+     - ``otf_top.sv``: ``otf_cfg`` takes the ``presetn`` pin as its reset-done
+     - top case ``reset_apb``
+     - None, the case passes. It starts no APB access while ``presetn`` is in effect, so this half of the fix is not covered.
+   * - 1.6
+     - ``otf_geom_table.sv``: each block serves a fixed layer (``b * NumLayers / GeomBlocks``) instead of its BLOCK_LAYER owner
+     - ``unit-geom``
+     - ``cycle 499: lane 2 idx 2 pos r 4001 phi f35a1 z 3fd69, expected 4001 05476 3fd69``, then ``TEST FAILED: 20 mismatches``
+   * - 1.7
+     - Not checked
+     - ``unit-scan``, ``make score``
+     - ``unit-scan`` prints the cycles per event but does not fail on them, and ``make score`` was not run on a copy
+   * - 1.8
+     - ``otf_hough.sv``: the reset clear is never started (``init_q`` reset to 0)
+     - ``unit-hough``
+     - ``TEST FAILED: ready before the buffers were cleared``
+   * - 1.9
+     - ``otf_hough_cell.sv``: forwarding from the previous write compares the row only
+     - ``unit-hough``
+     - ``stale bin word at buffer 1 row 17``, from the cell checker
+   * - 2.1
+     - Not checked, because ``unit-kfsched`` fails on this tree without any change
+     - ``unit-kfsched``
+     - ``TEST FAILED: track of event 0 cand 2 differs``, before any undo
+   * - 2.2
+     - ``otf_ingress_head.sv``: a flushed link discards every marker, including one with an equal or newer tag
+     - ``unit-ingress``
+     - ``ingress props: link 6 removed a marker outside a close or flush``, from the bound property checker
+   * - 2.3
+     - Not checked, because ``unit-kfsched`` fails on this tree without any change
+     - ``unit-kfsched``
+     - ``TEST FAILED: track of event 0 cand 2 differs``, before any undo
+   * - 2.4
+     - ``otf_ingress_align.sv``: after start-up every link with a well-formed first marker runs, without catching up to the newest tag
+     - ``unit-ingress``
+     - ``ERROR: rst_n in mid-event with the post-reset flush: event 0 record tag 104 flags 0020 late 000 hits 71 bank 0 hbuf 0`` (the first case fails as well)
+   * - 2.5
+     - ``otf_egress_queue.sv``: the tail record is extended regardless of tag and bank
+     - ``unit-egress``
+     - ``TEST FAILED: word 761 is 8381010e3805adea4000000000000000, expected 8381010e3845adea4000000000000000``, in the stall with tag jumps and a bank change
+   * - 2.6
+     - Not checked, because the refit is not built
+     - 
+     - 
