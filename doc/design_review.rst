@@ -8,9 +8,8 @@ says otherwise (``make score`` and ``make random`` run outside CI). The status c
 passed in the latest run, and whether it failed with the fix undone.
 
 Where its test could run, each fix was undone on a copy of the design, one line at a time, to show that the
-test fails without it.
-These undo checks are probes run once on the copy. None of them is in the mutation table, and none is a
-switch in the design. They are listed under Undo checks below.
+test fails without it. These undo checks are probes run once on the copy. None of them is in the mutation
+table, and none is a switch in the design. They are listed under Undo checks below.
 
 First review
 ------------
