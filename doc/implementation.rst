@@ -159,13 +159,13 @@ of the paths that end at an output.
      - 999
      - ``cfg_active_bank`` to ``u_align.mode``
    * - ``otf_geom``
-     - 175,586
+     - 176,168
      - 16
-     - 46,713
-     - 76
-     - not reported
-     - not reported
-     - ``cfg_phi_row_scale`` to ``u_lane.u_row_mul.prod_low`` (earlier run, before the row scale was registered)
+     - 46,762
+     - 544
+     - 573
+     - 1011
+     - ``u_cordic.x_out`` to ``u_radius_mul.prod_high``
    * - ``otf_hitstore``
      - 13,881
      - 32
@@ -179,9 +179,9 @@ of the paths that end at an output.
      - 102
      - 37,763
      - 999
-     - not reported
-     - not reported
-     - ``geo_eoe`` to ``u_lane.u_fifo.ram_count_q`` (earlier run)
+     - 999
+     - 1110
+     - ``geo_eoe`` to ``u_lane.u_fifo.ram_count_q``
    * - ``otf_scan`` (8 columns)
      - 90,350
      - 0
@@ -230,18 +230,24 @@ The macros are 24 ``fakeregfile_128x64`` in ``otf_ingress``, 16
 ``fakeregfile_128x64`` in ``otf_egress``. ``otf_kfupd`` is not in the table. Every
 unit in the table meets 480 MHz at the slow corner before placement.
 
-The rows of ``otf_geom`` and ``otf_hough`` are from an earlier run of the same
-flow, made before the port-side slacks were reported. ``otf_kfsched`` keeps
-every module (see Flow settings), because the flat run did not finish its
-technology mapping within the one-hour limit. The hierarchical run took 36
-minutes. Its modules are mapped one by one and the timing runs across them, but
-logic is not optimized across module boundaries.
+``otf_kfsched`` keeps every module (see Flow settings), because its flat run
+did not finish technology mapping within the one-hour limit. The hierarchical
+synthesis took about 30 minutes. Its modules are mapped one by one and the
+timing runs across them, but logic is not optimized across module boundaries.
+The worst register-to-register path of the scheduler has 289 ps of slack. The
+lane chosen at admission (``u_admit.commit_lane``) is decoded into each lane's
+commit enable by a single gate, which drives the context update of the whole
+lane without buffers (1008 ps) and ends at ``u_ctx.status``.
 
 In geom, the bank-selected ``phi_row_scale`` used to go from the configuration
 port through the bank multiplexer straight into the low partial product of the
 row multiplier, 1363 ps of logic after the 625 ps input budget, which left 76
 ps. The scale is now taken from the bank one stage earlier and registered, so
-the multiplier stage starts at a register. The unit has not been synthesized again since that change.
+the multiplier stage starts at a register. The column step scale, which fed
+the step multiplier the same way (90 ps of slack after the first change), is
+registered the same way. The worst geom path is now inside the unit, from the CORDIC into
+the radius multiplier, and the worst path from an input runs from
+``cfg_ref_radius`` into the radius difference.
 
 In select, a register-to-register step of the track export (``u_phi0``, the phi0
 partial product) takes 1666 ps of the 2064 ps available after setup.
@@ -258,8 +264,7 @@ A path between two units is met at the top level when the output-side slack of
 the sending unit and the input-side slack of the receiving unit add up to at
 least 833 ps (see Constraints). The table applies this to every connection of
 ``otf_top``, using the worst slack of each side, so every path of a connection
-is covered. Where a side was not reported, its worst slack of all paths is used,
-because no path from an input or to an output can have less.
+is covered. The Hough array and the scan enter with their 8-column builds.
 
 .. list-table:: Slack sums across unit boundaries (ps, met at 833 or more)
    :header-rows: 1
@@ -272,8 +277,8 @@ because no path from an input or to an output can have less.
    * - ``otf_cfg``
      - every unit but ``otf_kfupd``
      - 806
-     - 76 (``otf_geom``) or more
-     - 882 or more
+     - 220 (``otf_kfsched``) or more
+     - 1026 or more
    * - every unit but ``otf_kfupd``
      - ``otf_cfg``
      - 560 (``otf_kfsched``) or more
@@ -282,8 +287,8 @@ because no path from an input or to an output can have less.
    * - ``otf_ingress``
      - ``otf_geom``
      - 999
-     - 76
-     - 1075
+     - 573
+     - 1572
    * - ``otf_ingress``
      - ``otf_scan``
      - 999
@@ -296,19 +301,19 @@ because no path from an input or to an output can have less.
      - 1598
    * - ``otf_hough``
      - ``otf_ingress``
-     - 999
+     - 1110
      - 857
-     - 1856
+     - 1967
    * - ``otf_geom``
      - ``otf_hitstore``
-     - 76
+     - 1011
      - 1066
-     - 1142
+     - 2077
    * - ``otf_geom``
      - ``otf_hough``
-     - 76
+     - 1011
      - 999
-     - 1075
+     - 2010
    * - ``otf_scan``
      - ``otf_hough``
      - 741
@@ -316,9 +321,9 @@ because no path from an input or to an output can have less.
      - 1740
    * - ``otf_hough``
      - ``otf_scan``
-     - 999
+     - 1110
      - 741
-     - 1740
+     - 1851
    * - ``otf_scan``
      - ``otf_hitstore``
      - 741
@@ -388,9 +393,9 @@ after ``ev.ready`` (857 ps of input-side slack), so the path needs at most
 
 The ports of the block carry the same 625 ps budgets. The link inputs are
 registered at the top, ``trk_tready`` enters egress with 942 ps of input-side
-slack, the track outputs leave egress registers, and the APB inputs and outputs
-of ``otf_cfg`` have 806 ps of slack. The output and APB ports are therefore not
-registered at the top.
+slack, the track outputs leave egress registers through at most one gate, and
+the APB inputs and outputs of ``otf_cfg`` have 806 ps of slack. The output and
+APB ports are therefore not registered at the top.
 
 Whole block
 ~~~~~~~~~~~
@@ -399,10 +404,11 @@ Whole block
 FIT_D0 = 0, HIT_DROP_REFIT = 0). The run was stopped after 53 minutes, in the
 coarse optimization of the design (the ``share`` pass) ahead of technology
 mapping. Its memory had peaked at 0.9 GB, so memory was not the limit, but the
-flat technology mapping of a design about ten times the size of the scheduler
-would not have finished in the time available. Mapping module by module, as for
-the scheduler, is the setting to try next. The whole block has no result,
-and its timing is covered only by the unit runs and the boundary budgets above.
+technology mapping of a design several times the size of the scheduler would not
+have finished in the time available. Mapping module by module, as for the
+scheduler, is the setting to try next. The whole block has no result, and its
+timing is covered only by the unit runs and the boundary budgets above.
+
 Place and route
 ---------------
 
