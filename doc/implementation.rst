@@ -7,8 +7,8 @@ timed from the same flow configuration (``syn/config.mk``) and the same
 constraints (``syn/constraints.sdc``). The unit is chosen by the ``UNIT``
 variable. The Hough array and the scan are built with ``NUM_COLS`` = 8, and
 every other unit with the parameters of the full build. The whole block
-(``otf_top``) can be synthesized at full size from the same files, so that the
-paths between units are timed as well.
+(``otf_top``) has a full-size run of its own, which times the paths between
+units as well (see Whole block).
 
 Several units alone exceed 40,000 cells (see the results below), so layout runs
 unit by unit. Each unit is built through a thin wrapper
@@ -46,8 +46,9 @@ must point to their ``flow`` folder. Every run writes to ``build/syn/<unit>``.
 with a ``FAIL`` line and a non-zero exit code when a step fails, times out or
 leaves no result. The last line of a synthesis run gives the cells, the RAM
 macros, the area and the worst setup slack, with the worst slack of the paths
-from the inputs and of the paths to the outputs in parentheses. ``SYNTH_TIMEOUT`` (default 3600 s) and ``PNR_TIMEOUT``
-(default 14400 s) bound each run.
+from the inputs and of the paths to the outputs in parentheses.
+``SYNTH_TIMEOUT`` (default 3600 s) and ``PNR_TIMEOUT`` (default 14400 s) bound
+each run.
 
 A place-and-route run passes when every signal net is routed, the detailed
 router leaves no DRC violation, and the worst setup and hold slack are not
