@@ -179,7 +179,7 @@ review, row 5).
    * - 1.5
      - ``otf_top.sv``: ``otf_cfg`` takes the ``presetn`` pin as its reset-done
      - top case ``reset_apb``
-     - None, the case passes. It starts no APB access while ``presetn`` is in effect, so this half of the fix is not covered.
+     - None. The case passes with this undo, so it does not cover this half of the fix.
    * - 1.6
      - ``otf_geom_table.sv``: each block serves a fixed layer (``b * NumLayers / GeomBlocks``) instead of its BLOCK_LAYER owner
      - ``unit-geom``
