@@ -225,8 +225,13 @@ Not run
 
 The following checks were not run:
 
-* Synthesis of ``otf_kfsched`` and ``otf_kfupd``. They have no results in the
-  table above.
+* Synthesis of ``otf_kfsched``. It has no result in the table above.
+* A complete synthesis of ``otf_kfupd``. The run of ``scripts/syn.sh synth
+  otf_kfupd`` (the wrapper builds ``FIT_D0`` = 1) passed the flow's memory check
+  but was still in the ABC mapping after 35 minutes when these notes were
+  written, so the worker has no cell count or slack in the table above. The
+  single-cycle steps that its 42-stage plan merges were timed alone, as listed
+  in the Kalman worker notes.
 * Layout of every unit other than ``otf_egress``, and the layout of
   ``otf_egress`` beyond global routing.
 * Timing of the assembled design. The unit runs do not cover paths that cross a
