@@ -885,9 +885,9 @@ and phiT.
 
 Yosys elaborates the worker with no latch, combinational loop, undriven or multiply driven net.
 
-The whole worker is synthesized with ``FIT_D0`` = 1 by ``scripts/syn.sh synth otf_kfupd``, and its result is
-listed with the other units in the implementation notes. Before that run, the single-cycle steps that the
-42-stage plan merges were checked alone, each between registers. They were synthesized by Yosys with the
+The whole worker is synthesized with ``FIT_D0`` = 1 by ``scripts/syn.sh synth otf_kfupd``, and the
+implementation notes give the state of that run. The single-cycle steps that the 42-stage plan merges were
+checked alone, each between registers. They were synthesized by Yosys with the
 flow's ABC speed script on the ASAP7 RVT slow-corner library and timed by OpenSTA at 2,083 ps with an ideal
 clock and no wires.
 
