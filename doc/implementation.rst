@@ -446,7 +446,10 @@ Not run
 
 The following checks were not run:
 
-* Synthesis of ``otf_kfupd``, and with it the slack sums of its boundaries.
+* A complete synthesis of ``otf_kfupd``, and with it the slack sums of its boundaries. The run of
+  ``scripts/syn.sh synth otf_kfupd`` (the wrapper builds ``FIT_D0`` = 1) passed the flow's memory check but
+  was still in the ABC mapping after 35 minutes, so the worker has no cell count or slack in the table above.
+  The single-cycle steps that its 42-stage plan merges were timed alone, as listed in the Kalman worker notes.
 * Synthesis of the whole block to a result (see Whole block).
 * Layout of every unit other than ``otf_egress``, and the layout of
   ``otf_egress`` beyond global routing.
