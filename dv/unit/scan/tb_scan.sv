@@ -314,6 +314,12 @@ module tb_scan;
   int unsigned done_index = 0;
   int unsigned beat_index = 0;
 
+  // Output hold of a hold_start event
+  // It is set in the start handshake block, because a separate block would race with the increment
+  // of start_index.
+  localparam int unsigned HoldCycles = 60;
+  int unsigned hold_until = 0;
+
   always @(negedge clk) begin
     slot.start_ready <= rst_n && ($urandom_range(0, 2) == 0);
     slot.done_ready  <= rst_n && ($urandom_range(0, 2) == 0);
@@ -329,6 +335,7 @@ module tb_scan;
         fail($sformatf("%s: start record %h, expected %h", e.name, slot.start_rec, e.start_rec));
       end
       start_cycle[start_index] = cycle;
+      if (e.hold_start) hold_until = cycle + HoldCycles;
       start_index++;
     end
     if (rst_n && slot.done_valid && slot.done_ready) begin
@@ -376,8 +383,6 @@ module tb_scan;
 
   // Hold the output from the start of a hold_start event so that its first beats queue behind the
   // previous event's last ones
-  localparam int unsigned HoldCycles = 60;
-  int unsigned hold_until = 0;
   int unsigned cross_cycles = 0;
 
   always @(negedge clk) begin
@@ -385,9 +390,6 @@ module tb_scan;
   end
 
   always @(posedge clk) begin
-    if (rst_n && slot.start_valid && slot.start_ready && events[start_index].hold_start) begin
-      hold_until = cycle + HoldCycles;
-    end
     if (rst_n && u_dut.u_build.fire && u_dut.u_build.cur_valid_q && u_dut.u_build.nxt_valid_q &&
         u_dut.u_build.cur_q.hbuf != u_dut.u_build.nxt_q.hbuf) begin
       cross_cycles++;
