@@ -66,7 +66,7 @@ def main():
             waived[3][0] += 1
             continue
         unit = file.split("/")[1]
-        hit, total = totals.setdefault((unit, kind), [0, 0]), None
+        hit = totals.setdefault((unit, kind), [0, 0])
         hit[1] += 1
         if count > 0:
             hit[0] += 1
@@ -76,6 +76,7 @@ def main():
         if used[0] == 0:
             print(f"coverage: waiver {file}:{first}-{last} matches no point")
             return 1
+    print(f"coverage: {sum(w[3][0] for w in waivers)} points excluded by {len(waivers)} waivers")
 
     # Report per unit and in total
     units = sorted({unit for unit, _ in totals})
