@@ -287,6 +287,22 @@ module tb_ingress_bench #(
     end
   end
 
+  // Record ready that pops the single waiting record exactly as the next event closes
+  // It is driven at the falling edge from the allocator's own close, because no earlier signal
+  // predicts that cycle.
+  bit rec_align = 0;
+  int rec_overlaps;
+
+  always @(negedge clk) begin
+    if (rec_align) ev.ready = dut.u_alloc.eoe_fire && (dut.u_alloc.rec_count == 2'd1);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && ev.valid && ev.ready && dut.u_alloc.eoe_fire && (dut.u_alloc.rec_count == 2'd1)) begin
+      rec_overlaps++;
+    end
+  end
+
   // Lane and record monitors
   always @(posedge clk) begin
     if (!rst_n) begin

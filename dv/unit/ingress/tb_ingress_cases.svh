@@ -564,6 +564,98 @@ task automatic case_throughput();
   case_end();
 endtask
 
+// Links joining and leaving before start-up ends, then enable cleared in start-up
+task automatic case_startup_changes();
+  logic [NL-1:0] first_links;
+  logic [NL-1:0] links;
+  first_links = NL'('h3F);
+  case_begin("links joining and leaving in start-up", AllLinks & ~(NL'(1) << 4));
+
+  // Link 4 joins and link 11 leaves while links 0 to 5 wait
+  send_first(8'd199, first_links & ~(NL'(1) << 4));
+  while (!tx_empty()) @(posedge clk);
+  repeat (20) @(posedge clk);
+  links = (mask | (NL'(1) << 4)) & ~(NL'(1) << 11);
+  seg_mask[4] = 1;
+  seg_mask[11] = 0;
+  mask = links;
+  start_mask = links;
+  cfg.bank[0].link_enable = NumLinks'(links);
+  cfg.bank[1].link_enable = NumLinks'(links);
+  repeat (4) @(posedge clk);
+  send_first(8'd199, (links & ~first_links) | (NL'(1) << 4));
+  for (longint t = 200; t < 204; t++) send_event(8'(t), cycle + 150 * (t - 199), links, 10);
+  case_end();
+
+  case_begin("enable cleared in start-up");
+  send_first(8'd209, first_links);
+  while (!tx_empty()) @(posedge clk);
+  repeat (20) @(posedge clk);
+  cfg.enable = 1'b0;
+  repeat (4) @(posedge clk);
+  cfg.enable = 1'b1;
+  repeat (4) @(posedge clk);
+  if (got_q.size() != 0 || rec_q.size() != 0) begin
+    $display("ERROR: %s: event out of an unfinished start-up", case_name);
+    errors++;
+  end
+  new_segment();
+  send_first(8'd219);
+  for (longint t = 220; t < 224; t++) send_event(8'(t), cycle + 150 * (t - 219), AllLinks, 10);
+  case_end();
+endtask
+
+// No well-formed first marker, so start-up begins again
+task automatic case_startup_malformed();
+  logic [NL-1:0] links;
+  links = AllLinks & ~(NL'(1) << 6);
+  case_begin("start-up with only malformed first markers", links);
+  for (int i = 0; i < NL; i++) begin
+    if (links[i]) begin
+      send_hits(i, $urandom_range(3), cycle);
+      send_marker(i, 8'd229, cycle, 1);
+    end
+  end
+  while (!tx_empty()) @(posedge clk);
+  repeat (40) @(posedge clk);
+
+  // Each enabled link counts its first marker as a bad marker
+  for (int i = 0; i < NL; i++) begin
+    if (cnt_bad_marker[i] != int'(links[i])) begin
+      $display("ERROR: %s: link %0d counts %0d bad markers, expected %0d", case_name, i,
+               cnt_bad_marker[i], int'(links[i]));
+      errors++;
+    end
+  end
+  if (got_q.size() != 0 || rec_q.size() != 0) begin
+    $display("ERROR: %s: event without a well-formed first marker", case_name);
+    errors++;
+  end
+  new_segment();
+  send_first(8'd239, links);
+  for (longint t = 240; t < 244; t++) send_event(8'(t), cycle + 150 * (t - 239), links, 10);
+  case_end();
+endtask
+
+// Each record is taken in the cycle the next event closes
+task automatic case_record_overlap();
+  case_begin("record taken as the next event closes");
+  stall_pct = 0;
+  hold_pct = 0;
+  send_first(8'd249);
+  rec_overlaps = 0;
+  rec_align = 1;
+  for (longint t = 250; t < 262; t++) send_event(8'(t), cycle + 80 * (t - 249), AllLinks, 4);
+  while (got_q.size() < 12) @(posedge clk);
+  rec_align = 0;
+  case_end();
+  if (rec_overlaps < 11) begin
+    $display("ERROR: %s: %0d records taken as an event closed, expected 11", case_name,
+             rec_overlaps);
+    errors++;
+  end
+endtask
+
 initial begin
   done = 1'b0;
   error_count = 0;
@@ -616,6 +708,9 @@ initial begin
     case_random(2);
     case_random(3);
     case_throughput();
+    case_startup_changes();
+    case_startup_malformed();
+    case_record_overlap();
   end else begin
     case_small();
     case_random(4);
