@@ -1,0 +1,132 @@
+Coverage
+========
+
+Code coverage is measured on the tests of ``make test``. You run it with::
+
+    make coverage
+
+The target builds every unit testbench and the top-level testbench again with Verilator's
+``--coverage-line`` and ``--coverage-user`` options in ``build/coverage/``, runs the same tests on those
+builds, and then sums the points of every run with ``scripts/coverage.py``. A test that fails on a coverage
+build, and is not listed in ``dv/tests/known_failures.txt``, stops the run before any figure is printed. The run closes with ``1 passed, 0 failed`` when the
+targets below are met and with ``0 passed, 1 failed`` otherwise.
+
+What is measured
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Kind
+     - Point and target
+   * - Line
+     - One point per block of statements that Verilator instruments, at least 90 % hit
+   * - Branch
+     - One point per arm of every ``if``, ``case`` and ``?:``, at least 90 % hit
+   * - Cover point
+     - Every ``cover property`` of the checker modules and of ``dv/checkers/otf_cover_points.sv``, which
+       holds the cover points of the verification plan, hit at least once
+
+Points are merged by file, line and kind over every instance and every run, so a point counts as hit when any
+instance reaches it in any test. Line and branch points are counted in every file under ``rtl/`` except the
+bound checker modules (``*_checks.sv`` and ``*_chk.sv``). Testbench files are not counted. The script
+prints the figures by unit, that is by folder of ``rtl/``, and lists every point not hit in
+``build/coverage/missed.txt`` as file, line, kind and Verilator's name for the point.
+
+Verilator gives no expression, toggle or state-machine coverage here, so the figures say only that each
+block and each arm was entered. Note that Verilator 5.052 never counts a branch of a function that ends in
+``return``, although the branch is taken.
+
+Exclusions
+----------
+
+A point that no legal stimulus can reach is excluded in ``dv/coverage/waivers.txt``. Each line names the
+file, the first and last line of the excluded range, and the reason, for example::
+
+    rtl/scan/otf_scan.sv:88 Default of the front sequence, no transition leads to the unused fourth state code
+
+Only three kinds of point are excluded:
+
+* the default arm of a ``case`` on a state register that no transition leads to;
+* code that depends on a parameter value that no build uses;
+* a point that is reached but that Verilator does not count, with the test that reaches it.
+
+A point that a legal input can reach needs a test, never an exclusion. A waiver that matches no point fails
+the run, so a waiver cannot outlive the line it names.
+
+Results
+-------
+
+The figures below are from one ``make coverage`` run of this release, in which all 29 tests of
+``make test`` passed on the coverage builds. The run took 12 minutes on a shared eight-core machine with
+``make NPROC=2 coverage``. Excluded points are left out of both columns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Lines hit
+     - Branches hit
+   * - cfg
+     - 91 of 91 (100 %)
+     - 52 of 52 (100 %)
+   * - common
+     - 12 of 12 (100 %)
+     - 8 of 8 (100 %)
+   * - egress
+     - 54 of 54 (100 %)
+     - 94 of 94 (100 %)
+   * - geom
+     - 34 of 34 (100 %)
+     - 18 of 18 (100 %)
+   * - hitstore
+     - 10 of 10 (100 %)
+     - 6 of 6 (100 %)
+   * - hough
+     - 45 of 45 (100 %)
+     - 76 of 76 (100 %)
+   * - ingress
+     - 101 of 101 (100 %)
+     - 148 of 148 (100 %)
+   * - kfsched
+     - 108 of 108 (100 %)
+     - 158 of 160 (98.8 %)
+   * - kfupd
+     - 201 of 201 (100 %)
+     - 58 of 62 (93.5 %)
+   * - scan
+     - 74 of 74 (100 %)
+     - 110 of 110 (100 %)
+   * - select
+     - 11 of 11 (100 %)
+     - 20 of 20 (100 %)
+   * - Total
+     - 100.0 %
+     - 99.2 %
+
+Seven waivers exclude nine points. Both line and branch targets are met. Of the 33 cover points, 31 are
+hit, so the run ends with ``0 passed, 1 failed`` until the two below are hit.
+
+Points not hit
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Point
+     - State
+   * - ``c_flag_refit``
+     - The refit flag is 0 in this release. The refit's top-level test must hit it when the refit is built.
+   * - ``c_flag_sat``
+     - Needs a top-level case in which a saturated fit passes the cuts and is sent. In ``bank_changes`` the
+       two saturated fits counted by ``c_sat_track`` are rejected.
+   * - ``otf_kfsched_best4.sv`` line 90, ``if``
+     - Clear of the best four by a first child without a keep, not reached by ``unit-kfsched``
+   * - ``otf_kfsched_ctx.sv`` line 156, ``?:`` true arm
+     - Commit of a context with no layer steps left, not reached
+   * - ``otf_kf_apply.sv`` line 32, ``otf_kf_innov.sv`` line 144, ``otf_kf_pkg.sv`` lines 84 and 85
+     - Function branches that end in ``return``, which Verilator does not count. Each needs a test that is
+       shown to reach it before it is excluded.
