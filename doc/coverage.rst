@@ -8,8 +8,9 @@ Code coverage is measured on the tests of ``make test``. You run it with::
 The target builds every unit testbench and the top-level testbench again with Verilator's
 ``--coverage-line`` and ``--coverage-user`` options in ``build/coverage/``, runs the same tests on those
 builds, and then sums the points of every run with ``scripts/coverage.py``. A test that fails on a coverage
-build, and is not listed in ``dv/tests/known_failures.txt``, stops the run before any figure is printed. The run closes with ``1 passed, 0 failed`` when the
-targets below are met and with ``0 passed, 1 failed`` otherwise.
+build, and is not listed in ``dv/tests/known_failures.txt``, stops the run before any figure is printed.
+The run closes with ``1 passed, 0 failed`` when the targets below are met and with ``0 passed, 1 failed``
+otherwise.
 
 What is measured
 ----------------
@@ -42,7 +43,7 @@ Exclusions
 ----------
 
 A point that no legal stimulus can reach is excluded in ``dv/coverage/waivers.txt``. Each line names the
-file, the first and last line of the excluded range, and the reason, for example::
+file, the first and last line of the excluded range (or a single line), and the reason, for example::
 
     rtl/scan/otf_scan.sv:88 Default of the front sequence, no transition leads to the unused fourth state code
 
@@ -52,8 +53,9 @@ Only three kinds of point are excluded:
 * code that depends on a parameter value that no build uses;
 * a point that is reached but that Verilator does not count, with the test that reaches it.
 
-A point that a legal input can reach needs a test, never an exclusion. A waiver that matches no point fails
-the run, so a waiver cannot outlive the line it names.
+A waiver excludes every point on its lines, including an arm of the same ``if`` that is hit. A point that a
+legal input can reach needs a test, never an exclusion. A waiver that matches no point fails the run, so a
+waiver left behind by a change of the RTL is found at once.
 
 Results
 -------
