@@ -49,7 +49,7 @@ file, the first and last line of the excluded range (or a single line), and the 
 
 Only three kinds of point are excluded:
 
-* the default arm of a ``case`` on a state register that no transition leads to;
+* the default arm of a ``case`` whose selector never takes another value, such as a state register;
 * code that depends on a parameter value that no build uses;
 * a point that is reached but that Verilator does not count, with the test that reaches it.
 
