@@ -74,9 +74,9 @@ unit-tests:
 top-tests:
 	@bash scripts/run_tests.sh top
 
-# Everything CI runs as its test step
+# Everything CI runs as its test step, on builds that also collect coverage
 test:
-	@bash scripts/run_tests.sh all
+	@VEXTRA="$(VEXTRA) --coverage-line --coverage-user" bash scripts/run_tests.sh all
 
 # Mutation runs on the committed table
 mutants:

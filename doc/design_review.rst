@@ -138,8 +138,8 @@ Second review
      - The refit drops a good inner-layer hit when a noise hit was accepted earlier under a loose seed.
      - medium
      - The hit to drop is ranked by its residual against the final state normalised by V - HPH'.
-     - Not built: the refit is not part of this release
-     - open
+     - Top case ``refit_noise_l1``, ``unit-refit`` (noise hit on layer 1)
+     - passes, undo checked on the model
 
 Undo checks
 -----------
@@ -217,6 +217,8 @@ review, row 5).
      - ``unit-egress``
      - ``TEST FAILED: word 761 is 8381010e3805adea4000000000000000, expected 8381010e3845adea4000000000000000``, in the stall with tag jumps and a bank change
    * - 2.6
-     - Not checked, because the refit is not built
-     - 
-     - 
+     - The model of the refit stage ranks by the largest recorded increment instead of the residual (a model
+       change on a copy, since the ranking has no one-line undo in the RTL)
+     - top case ``refit_noise_l1``
+     - ``make_case: refit_noise_l1 keeps no refitted track without layer 1``, after ``6 refits, 0 kept with the
+       refit flag, 6 discarded``

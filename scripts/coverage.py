@@ -40,7 +40,7 @@ def read_waivers(path):
 
 def main():
     build = pathlib.Path(sys.argv[1])
-    files = sorted(build.rglob("coverage.dat"))
+    files = sorted(p for p in build.rglob("coverage.dat") if "mutants" not in p.relative_to(build).parts)
     if not files:
         print("coverage: no coverage files found")
         return 1
