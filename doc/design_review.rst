@@ -103,7 +103,7 @@ Second review
      - Every state-table entry holds one candidate with up to four states, and admission needs only a free
        entry.
      - ``unit-kfsched`` (full load), ``make score`` (throughput)
-     - ``unit-kfsched`` fails, undo not checked
+     - passes, undo not checked
    * - 2
      - A link that loses one marker is removed for ever, because its resynchronisation discards the marker of
        the next event as well.
@@ -118,7 +118,7 @@ Second review
      - high
      - Layers are filtered in increasing order of hit count, ties inner first, so branching comes last.
      - ``unit-kfsched`` (update counts), ``make score`` (worker occupancy)
-     - ``unit-kfsched`` fails, undo not checked
+     - passes, fails when undone
    * - 4
      - After ``rst_n`` in mid-event the second half of the event is sent as a complete event.
      - high
@@ -197,17 +197,19 @@ review, row 5).
      - ``unit-hough``
      - ``stale bin word at buffer 1 row 17``, from the cell checker
    * - 2.1
-     - Not checked, because ``unit-kfsched`` fails on this tree without any change
+     - Not checked, because the fix is the layout of the state table (one candidate with up to four states
+       per entry), which no one-line change undoes
      - ``unit-kfsched``
-     - ``TEST FAILED: track of event 0 cand 2 differs``, before any undo
+     - 
    * - 2.2
      - ``otf_ingress_head.sv``: a flushed link discards every marker, including one with an equal or newer tag
      - ``unit-ingress``
      - ``ingress props: link 6 removed a marker outside a close or flush``, from the bound property checker
    * - 2.3
-     - Not checked, because ``unit-kfsched`` fails on this tree without any change
+     - ``otf_kfsched_order.sv``: layers are filtered in increasing layer number, whatever their hit counts
+       (the test ``(m < l)`` alone)
      - ``unit-kfsched``
-     - ``TEST FAILED: track of event 0 cand 2 differs``, before any undo
+     - ``TEST FAILED: track of event 0 cand 0 differs``
    * - 2.4
      - ``otf_ingress_align.sv``: after start-up every link with a well-formed first marker runs, without catching up to the newest tag
      - ``unit-ingress``
