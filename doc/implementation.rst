@@ -228,8 +228,8 @@ The following checks were not run:
 * Synthesis of ``otf_kfsched``. It has no result in the table above.
 * A complete synthesis of ``otf_kfupd``. The run of ``scripts/syn.sh synth
   otf_kfupd`` (the wrapper builds ``FIT_D0`` = 1) passed the flow's memory check
-  but was still in the ABC mapping after 35 minutes when these notes were
-  written, so the worker has no cell count or slack in the table above. The
+  and was stopped in the ABC mapping after 55 minutes, so the worker has no
+  cell count or slack in the table above. The
   single-cycle steps that its 42-stage plan merges were timed alone, as listed
   in the Kalman worker notes.
 * Layout of every unit other than ``otf_egress``, and the layout of
