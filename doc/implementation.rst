@@ -447,9 +447,11 @@ Not run
 The following checks were not run:
 
 * A complete synthesis of ``otf_kfupd``, and with it the slack sums of its boundaries. The run of
-  ``scripts/syn.sh synth otf_kfupd`` (the wrapper builds ``FIT_D0`` = 1) passed the flow's memory check but
-  was still in the ABC mapping after 35 minutes, so the worker has no cell count or slack in the table above.
+  ``scripts/syn.sh synth otf_kfupd`` (the wrapper builds ``FIT_D0`` = 1) passed the flow's memory check and
+  was stopped in the ABC mapping after 55 minutes, so the worker has no cell count or slack in the table above.
   The single-cycle steps that its 42-stage plan merges were timed alone, as listed in the Kalman worker notes.
+* Synthesis of ``otf_refit`` as a unit. One of its six ranking layers was synthesized alone (see the refit
+  stage section).
 * Synthesis of the whole block to a result (see Whole block).
 * Layout of every unit other than ``otf_egress``, and the layout of
   ``otf_egress`` beyond global routing.
