@@ -89,7 +89,10 @@ unevenly over the layers (one to five blocks each and one unowned block).
    * - ``random_long``
      - 200 generator events with 10 % backpressure (``make random``)
    * - ``score``
-     - 2,000 generator events scored against the requirements' targets (``make score``)
+     - 2,000 generator events scored against the requirements' targets (``make score``). Each output track
+       is compared with a float64 Kalman fit of exactly the hits the model chose for it (``hits.json`` of the
+       case, without the dropped layer after a refit), and these are the RTL's hits too because every output
+       word must equal the model's
 
 Every case ends by reading STATUS, BUILD, the written shadows, BLOCK_LAYER and the counters, and by making
 ten accesses that must end with PSLVERR. In every case the testbench also fails when ``link_tready`` is low in

@@ -12,6 +12,8 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 
 import otf_gen as gen  # noqa: E402
+from otf_model import chain  # noqa: E402
+from otf_model import formats as fmt  # noqa: E402
 from otf_model import refit  # noqa: E402
 from otf_model import regs  # noqa: E402
 from otf_model import vectors as vec  # noqa: E402
@@ -513,6 +515,46 @@ def write_refit_counts(folder, counts):
         json.dump({"hit_drop_refit": int(refit.build_enabled()), "events": counts}, handle)
 
 
+def write_case_and_hits(scenario, folder):
+    """Write the case and, in hits.json, the hits, bin and layer order of every track the model keeps."""
+    events = []
+    process = chain.Chain.process
+
+    # Wrap the chain's event step, because a retirement keeps no hits and the chain keeps
+    # no results unless asked, and the results would hold every event's bin array
+    def process_and_note(self, record, drop=False, lost=False):
+        keep = self.keep_results
+        self.keep_results = True
+        result = process(self, record, drop, lost)
+        self.keep_results = keep
+        if not keep:
+            self.results.pop()
+        tracks = {}
+        for track, retirement in zip(result.tracks, result.retirements):
+            if not retirement.accept:
+                continue
+            hits = []
+            for layer in range(gen.NUM_LAYERS):
+                if track.layer_mask >> layer & 1:
+                    position = fmt.GPOS.unpack(track.hit_pos[layer])
+                    hits.append([track.hit_idx[layer], position["r"], position["phi"], position["z"]])
+                else:
+                    hits.append(None)
+            tracks[str(track.cand)] = {"col": track.col, "row": track.row, "order": list(track.order),
+                                       "refit": track.refit, "hits": hits}
+        events.append({"tag": record.tag, "dropped": result.dropped, "tracks": tracks})
+        return result
+
+    chain.Chain.process = process_and_note
+    try:
+        expected = vec.write_case(scenario, folder)
+    finally:
+        chain.Chain.process = process
+    with open(os.path.join(folder, "hits.json"), "w") as handle:
+        json.dump({"events": events}, handle)
+    return expected
+
+
 def write_truth(folder, geometry, events):
     """Generated tracks and hits, and the table entries they use, for the scoring script."""
     keep = used_modules(events)
@@ -734,7 +776,7 @@ def main():
         len(events), sum(len(e.hits) for e in events), len(scenario.geometry.table)))
     refit.journal = []
     refit.event_counts = []
-    expected = vec.write_case(scenario, folder)
+    expected = write_case_and_hits(scenario, folder)
     apply_tweaks(folder, case, injected)
     expect_build(folder)
     check_refits(name, folder, case, refit.journal)

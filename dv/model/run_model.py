@@ -177,6 +177,51 @@ def command_case(args):
     return 0 if mismatches == 0 else 1
 
 
+def command_out(args):
+    """Write out.txt of a case folder from its expected words, to score the model without the RTL."""
+    folder = args.folder
+    last_hit = {}
+    counts = {}
+    markers = []
+    closes = {}
+    for cycle, link, tlast, data in read_items(os.path.join(folder, "links.vec")):
+        cycle, link = int(cycle), int(link)
+        if tlast == "0":
+            last_hit[link] = cycle
+            continue
+        tag = int(data, 16) & 0xFF
+        markers.append((cycle, link, tag, last_hit.pop(link, -1)))
+        number = counts.get(link, 0)
+        counts[link] = number + 1
+        close = closes.setdefault(number, [tag, cycle])
+        close[1] = max(close[1], cycle)
+
+    # Place each event's words one per cycle after its last marker
+    lines = ["{} E {} {:02x} {}".format(cycle, link, tag, hit) for cycle, link, tag, hit in markers]
+    order = [closes[number] for number in sorted(closes)]
+    position = 0
+    group = []
+    for item in read_items(os.path.join(folder, "expect.vec")):
+        if item[0] == "S":
+            continue
+        group.append(("K" if item[0] == "K" else "T", item[1]))
+        if group[-1][0] == "K":
+            continue
+        tag = fmt.TRAILER_WORD.get(int(item[1], 16), "tag")
+        while position < len(order) and order[position][0] != tag:
+            position += 1
+        edge = order[position][1] if position < len(order) else 0
+        position += 1
+        for offset, (kind, word) in enumerate(group):
+            lines.append("{} {} {}".format(edge + 1 + offset, kind, word))
+        group = []
+    with open(os.path.join(folder, "out.txt"), "w") as out:
+        out.write("\n".join(lines) + "\n")
+    print("run_model: {} markers and {} words written to {}".format(
+        len(markers), len(lines) - len(markers), os.path.join(folder, "out.txt")))
+    return 0
+
+
 def command_write(args):
     import otf_gen as gen
     from otf_model import scenarios, vectors
@@ -203,6 +248,8 @@ def main():
     gen_parser.add_argument("--verbose", action="store_true", help="print every track")
     case_parser = sub.add_parser("case", help="replay a case folder and compare with expect.vec")
     case_parser.add_argument("folder")
+    out_parser = sub.add_parser("out", help="write out.txt of a case folder from its expected words")
+    out_parser.add_argument("folder")
     write_parser = sub.add_parser("write", help="write a directed scenario as a case folder")
     write_parser.add_argument("name")
     write_parser.add_argument("folder")
@@ -211,6 +258,8 @@ def main():
         return command_gen(args)
     if args.command == "write":
         return command_write(args)
+    if args.command == "out":
+        return command_out(args)
     return command_case(args)
 
 

@@ -142,6 +142,27 @@ def last_hit_edges(out_events, markers):
     return edges
 
 
+def read_track_hits(folder):
+    path = os.path.join(folder, "hits.json")
+    if not os.path.exists(path):
+        raise SystemExit("score: no hits.json in {}, rebuild the case with make_case.py".format(folder))
+    with open(path) as handle:
+        return json.load(handle)["events"]
+
+
+def align_hits(out_events, hit_events):
+    """Model hit record of each output event, paired in order by tag."""
+    out = []
+    k = 0
+    for event in out_events:
+        tag = event["trailer"]["tag"]
+        while k < len(hit_events) and hit_events[k]["tag"] != tag:
+            k += 1
+        out.append(hit_events[k]["tracks"] if k < len(hit_events) else {})
+        k += 1
+    return out
+
+
 def refit_report(folder, words):
     """Print the refits per event from the model and the refitted tracks kept in the output."""
     kept = []
@@ -182,85 +203,52 @@ class EventHits:
             by_link[hit[2]].append(hit)
         self.points = []
         self.track = []
+        lanes = []
         for layer in range(gen.NUM_LAYERS):
             first = sorted(by_link[2 * layer], key=lambda h: h[3])
             second = sorted(by_link[2 * layer + 1], key=lambda h: h[3])
             merged = []
             for k in range(max(len(first), len(second))):
                 merged += first[k:k + 1] + second[k:k + 1]
+            lanes.append(list(range(len(self.points), len(self.points) + len(merged))))
             for hit in merged:
                 entry = table[hit[7]]
                 self.points.append(floatfit.convert_hit(entry, layer, hit[8], hit[9], hit[10],
                                                         sector_phi_code))
                 self.track.append(hit[0])
 
-    def candidates(self, col, row):
-        chosen = floatfit.bin_hits(self.points, col, row)
-        index = {id(p): k for k, p in enumerate(self.points)}
-        return [[index[id(p)] for p in layer] for layer in chosen]
+        # Number the hits in lockstep lane order, as ingress gives hit_idx
+        self.by_index = {}
+        for position in range(max(len(lane) for lane in lanes)):
+            for lane in lanes:
+                if position < len(lane):
+                    self.by_index[len(self.by_index)] = lane[position]
 
     def layer_hits(self, layer):
         return [[k for k, p in enumerate(self.points) if p.layer == layer]]
 
 
-def state_from_word(params, fit_d0):
-    """Parameters at rT from the track word fields at the point of closest approach."""
-    return floatfit.state_at_reference(params["qopt"], params["phi0"], params["cot_theta"],
-                                       params["z0"], params["d0"], fit_d0)
+def reference_fit(hits, record, fit_d0):
+    """Float fit of the hits the model chose for the track, from its bin's seed in its layer order.
 
-
-def choose_hits(hits, lists, state):
-    """In each layer, the listed hit nearest to the helix of the state."""
-    chosen = []
-    for layer, items in enumerate(lists):
-        if not items:
-            continue
-        best = None
-        for k in items:
-            point = hits.points[k]
-            phi_pred, z_pred, _ = floatfit.predict(state, point.r / 32.0)
-            dist = ((point.phi - phi_pred) ** 2 / floatfit.HIT_VAR_RPHI[layer] * 2.0
-                    + (point.z / 64.0 - z_pred) ** 2 / floatfit.HIT_VAR_Z[layer] * 1024.0)
-            if best is None or dist < best[0]:
-                best = (dist, k)
-        chosen.append(best[1])
-    return chosen
-
-
-def reference_fit(hits, params, fit_d0):
-    """Float fit of the track's own hits, or None when no bin gives the track's layers.
-
-    The track word does not name its hits, so the hits are taken from the record of the float
-    expansion, over the bin and its neighbours, that lies nearest to the word. A near tie in chi-square
-    between two hit choices can put a different record first in float than in the RTL.
-    Returns (distance, fit, hits, rank), where rank is the record's place in its bin's best four.
+    Returns (fit, hits), or (None, hits) when a hit index does not give the model's position.
     """
-    state = state_from_word(params, fit_d0)
-    col, row = floatfit.fitted_bin(state[0], state[1])
-    best = None
-    for dc in (0, -1, 1):
-        for dr in (0, -1, 1):
-            lists = hits.candidates(col + dc, row + dr)
-            counts = [len(items) for items in lists]
-            mask = sum(1 << l for l in range(gen.NUM_LAYERS) if counts[l])
-            if mask != params["layer_mask"]:
-                continue
-            records = floatfit.fit_candidate(col + dc, row + dr,
-                                             [[hits.points[k] for k in items] for items in lists],
-                                             fit_d0, every_kept=True)
-            for rank, (result, picks) in enumerate(records):
-                chosen = [lists[layer][k] for layer, k in picks]
-                exported = result.export()
-                distance = sum(((exported[n] - params[n]) / scale) ** 2
-                               for n, scale in (("qopt", 1e-3), ("phi0", 1e-4), ("cot_theta", 1e-3),
-                                                ("z0", 0.5), ("d0", 0.05)))
-                distance += (result.chi2_rphi - params["chi2_rphi"]) ** 2
-                distance += (result.chi2_rz - params["chi2_rz"]) ** 2
-                if best is None or distance < best[0]:
-                    best = (distance, result, chosen, rank)
-        if best is not None and dc == 0:
-            break
-    return best
+    chosen = []
+    agree = True
+    for layer, item in enumerate(record["hits"]):
+        if item is None:
+            continue
+        k = hits.by_index.get(item[0])
+        if k is None:
+            return None, chosen
+        point = hits.points[k]
+        agree = agree and point.layer == layer and [point.r, point.phi, point.z] == item[1:]
+        chosen.append(k)
+    if not agree:
+        return None, chosen
+    result = floatfit.fit(record["col"], record["row"], [hits.points[k] for k in chosen],
+                          record["order"], fit_d0)
+    return result, chosen
 
 
 def match_track(hits, chosen):
@@ -332,22 +320,25 @@ def main():
     folder = sys.argv[1]
     fit_d0 = kfupd.build_fit_d0()
     print("score: reading {}, FIT_D0 = {}".format(folder, int(fit_d0)))
+    print("score: the float reference of a track is the float64 fit of exactly the hits the model chose "
+          "for it (hits.json), seeded from its bin in its layer order, without the dropped layer after a refit")
     words, markers, truth = read_run(folder)
     sector_phi = truth["sector_phi"]
     out_events = split_events(words)
     pairs, missing = align_events(out_events, truth["events"])
+    track_hits = align_hits([event for event, _ in pairs], read_track_hits(folder))
     refit_report(folder, words)
     print("score: {} output events, {} generated, {} without a trailer".format(
         len(out_events), len(truth["events"]), missing))
 
-    # Finding, and the float fit of every matched track on its own candidate's hits
+    # Finding, and the float fit of every matched track on its own hits
     table = {int(k): int(v, 16) for k, v in truth["table"].items()}
     generated = found = 0
     tracks_out = fakes = duplicates = unfitted = 0
     names = ("qopt", "phi0", "cot_theta", "z0") + (("d0",) if fit_d0 else ())
     truth_index = {"qopt": 1, "phi0": 2, "cot_theta": 3, "z0": 4, "d0": 5}
     calibration = []
-    reordered = 0
+    unrecorded = 0
     rtl = {n: [] for n in names}
     flt = {n: [] for n in names}
     tru = {n: [] for n in names}
@@ -359,15 +350,13 @@ def main():
         seen = set()
         for _, params in event["tracks"]:
             tracks_out += 1
-            reference = reference_fit(hits, params, fit_d0)
-            if reference is None:
-                unfitted += 1
-                lists = [[k for k, p in enumerate(hits.points) if p.layer == layer]
-                         if (params["layer_mask"] >> layer) & 1 else [] for layer in range(gen.NUM_LAYERS)]
-                chosen = choose_hits(hits, lists, state_from_word(params, fit_d0))
-            else:
-                _, result, chosen, rank = reference
-                reordered += rank > 0
+            record = track_hits[number].get(str(params["cand"]))
+            if record is None:
+                unrecorded += 1
+                fakes += 1
+                continue
+            result, chosen = reference_fit(hits, record, fit_d0)
+            unfitted += result is None
             track_id = match_track(hits, chosen)
             if track_id < 0:
                 fakes += 1
@@ -375,7 +364,7 @@ def main():
             if track_id in seen:
                 duplicates += 1
             seen.add(track_id)
-            if reference is None:
+            if result is None:
                 chi2_ok.append(False)
                 for n in names:
                     rtl[n].append(params[n])
@@ -411,11 +400,10 @@ def main():
     efficiency = found / generated if generated else 0.0
     fake_rate = fakes / tracks_out if tracks_out else 0.0
     matched = chi2_ok
-    if reordered:
-        print("score: {} output tracks use a float record other than the first of its bin's best four".format(
-            reordered))
+    if unrecorded:
+        print("score: {} output tracks with no entry in hits.json, counted as fakes".format(unrecorded))
     if unfitted:
-        print("score: {} output tracks whose layers match no candidate bin of the float model".format(unfitted))
+        print("score: {} output tracks whose hit indices do not give the model's hit positions".format(unfitted))
 
     rows = []
     close_all = np.ones(len(matched), dtype=bool)
