@@ -184,12 +184,12 @@ of the paths that end at an output.
      - 1110
      - ``geo_eoe`` to ``u_lane.u_fifo.ram_count_q``
    * - ``otf_scan`` (8 columns)
-     - 90,350
+     - 88,721
      - 0
-     - 11,408
-     - 741
-     - 741
-     - 741
+     - 11,196
+     - 787
+     - 787
+     - 787
      - ``slot_start_ready`` to ``ev_ready`` (combinational)
    * - ``otf_kfsched``
      - 317,641
