@@ -711,7 +711,7 @@ Pipeline
 Every multiply takes two stages. Its second operand is split into slices of at most nine bits, the partial
 products are registered, and the second stage adds them with the addend of the step (a rounding constant,
 another term or a second product). Rounding shifts and clamps of a product are done at the start of the
-following stage. The parent state and U wait in two-port RAMs used as circular buffers (``otf_kf_hold``),
+following stage. The parent state and U wait in two-port RAMs used as circular buffers (``otf_hold``),
 because they are needed 37 and 15 cycles after they are formed. The pulls of the chi-square are formed two
 cycles before the inverse is ready, so the increments finish one cycle ahead of the state.
 

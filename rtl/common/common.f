@@ -16,3 +16,5 @@ rtl/common/otf_geotab_if.sv
 rtl/common/otf_ram_1r1w.sv
 rtl/common/otf_ram_sp.sv
 rtl/common/otf_rst_tree.sv
+rtl/common/otf_delay.sv
+rtl/common/otf_hold.sv

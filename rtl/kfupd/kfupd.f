@@ -1,8 +1,6 @@
 rtl/kfupd/otf_kf_pkg.sv
 rtl/kfupd/otf_kf_mul.sv
 rtl/kfupd/otf_kf_mul2.sv
-rtl/kfupd/otf_kf_delay.sv
-rtl/kfupd/otf_kf_hold.sv
 rtl/kfupd/otf_kf_recip_rom.sv
 rtl/kfupd/otf_kf_theta_rom.sv
 rtl/kfupd/otf_kf_recip.sv

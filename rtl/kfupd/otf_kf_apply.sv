@@ -65,7 +65,7 @@ module otf_kf_apply
       assign sh_state_c[i][k] = base + KfShiftW'(KfGainShift[i][k]);
       assign sh_cov_c[i][k] = base - 1;
 
-      otf_kf_delay #(
+      otf_delay #(
           .W(2 * KfShiftW),
           .N(2)
       ) u_sh_d (
@@ -139,7 +139,7 @@ module otf_kf_apply
   kf_par_t [KfParMax-1:0] par_d3;
   kf_cov_t [KfCovMax-1:0] cov_d3;
 
-  otf_kf_delay #(
+  otf_delay #(
       .W($bits(par) + $bits(cov)),
       .N(3)
   ) u_state_d (

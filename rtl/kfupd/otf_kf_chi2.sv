@@ -80,7 +80,7 @@ module otf_kf_chi2
     end
   end
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(2 * KfPullW),
       .N(3)
   ) u_w_d (
@@ -113,7 +113,7 @@ module otf_kf_chi2
     );
   end
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(KfExpW),
       .N(5)
   ) u_n_d (
@@ -122,7 +122,7 @@ module otf_kf_chi2
       .q  (n_d5)
   );
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(2 * Chi2W),
       .N(7)
   ) u_chi2_d (
@@ -131,7 +131,7 @@ module otf_kf_chi2
       .q  ({chi2_d7[0], chi2_d7[1]})
   );
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(1),
       .N(7)
   ) u_prior_d (

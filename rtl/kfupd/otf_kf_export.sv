@@ -116,7 +116,7 @@ module otf_kf_export
       .p  (phi0_p)
   );
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(KfResW + 2),
       .N(2)
   ) u_z0_d (
@@ -156,7 +156,7 @@ module otf_kf_export
           sat: sat_q
       };
 
-  otf_kf_delay #(
+  otf_delay #(
       .W($bits(fields_t)),
       .N(StFields - StPred)
   ) u_state_d (

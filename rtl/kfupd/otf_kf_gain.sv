@@ -28,7 +28,7 @@ module otf_kf_gain
   assign inv[1][0] = inv01;
   assign inv[1][1] = inv11;
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(2 * KfExpW),
       .N(2)
   ) u_e_d (

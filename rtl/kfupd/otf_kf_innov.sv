@@ -94,7 +94,7 @@ module otf_kf_innov
   logic [KfVarW-1:0] v1_d2;
   logic signed [KfUW-1:0] u_d0[KfMeasW];
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(4 * KfJacW + 2 * KfVarW),
       .N(2)
   ) u_jac_d (
@@ -167,7 +167,7 @@ module otf_kf_innov
   logic signed [KfSW-1:0] s01_raw;
   logic signed [KfSW-1:0] s11_raw;
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(1),
       .N(2)
   ) u_uflag_d (

@@ -69,7 +69,7 @@ module otf_kf_inverse
       .p  (det_p)
   );
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(1),
       .N(2)
   ) u_cflag_d (
@@ -109,7 +109,7 @@ module otf_kf_inverse
       .y   (y)
   );
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(KfMdW),
       .N(3)
   ) u_md_d (
@@ -118,7 +118,7 @@ module otf_kf_inverse
       .q  (md_d7)
   );
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(3 * MW),
       .N(6)
   ) u_adj_d (
@@ -244,7 +244,7 @@ module otf_kf_inverse
   logic signed [KfGainW-1:0] s11_raw;
   logic signed [KfGainW-1:0] s01_raw;
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(KfExpW),
       .N(7)
   ) u_n_d (
@@ -253,7 +253,7 @@ module otf_kf_inverse
       .q  (n_d11)
   );
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(2 * KfExpW),
       .N(10)
   ) u_h_d (
@@ -262,7 +262,7 @@ module otf_kf_inverse
       .q  ({h0_d11, h1_d11})
   );
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(1),
       .N(7)
   ) u_flag_d (
@@ -271,7 +271,7 @@ module otf_kf_inverse
       .q  (flag_d11)
   );
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(1),
       .N(2)
   ) u_yc_flag_d (

@@ -74,7 +74,7 @@ module otf_kf_lever
       .y   (rt_recip)
   );
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(2 * KfExpW + 2),
       .N(5)
   ) u_radius_len_d (
@@ -131,7 +131,7 @@ module otf_kf_lever
   logic signed [  XW:0] cw_q;
   logic signed [  XW:0] cwt_q;
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(2 * XW),
       .N(2)
   ) u_x2_d (
@@ -156,7 +156,7 @@ module otf_kf_lever
   logic signed [KfJacW-1:0] lever_q;
   logic lever_flag_q;
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(2 * KfJacW),
       .N(2)
   ) u_rad_d (
@@ -165,7 +165,7 @@ module otf_kf_lever
       .q  ({r_rad_d9, rt_rad_d9})
   );
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(1),
       .N(4)
   ) u_rad_flag_d (
@@ -201,7 +201,7 @@ module otf_kf_lever
   logic signed [D0TermW-1:0] d0_shift;
   logic signed [D0TermW-1:0] d0_term_d18;
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(KfParW),
       .N(12)
   ) u_par4_d (
@@ -224,7 +224,7 @@ module otf_kf_lever
 
   assign d0_shift = D0TermW'(d0_p >>> 15);
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(D0TermW),
       .N(4)
   ) u_d0_term_d (
@@ -236,7 +236,7 @@ module otf_kf_lever
   logic signed [KfJacW-1:0] lever_d15;
   logic lever_flag_d18;
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(KfJacW),
       .N(3)
   ) u_lever_d (
@@ -245,7 +245,7 @@ module otf_kf_lever
       .q  (lever_d15)
   );
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(1),
       .N(6)
   ) u_lever_flag_d (

@@ -93,7 +93,7 @@ module otf_kf_predict
   logic signed [XW-1:0] xt;
   logic x_flag;
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(QW),
       .N(2)
   ) u_qh_d (
@@ -323,7 +323,7 @@ module otf_kf_predict
   logic signed [RW+XW:0] rgp_p;
   logic signed [RW+XW:0] rtgpt_p;
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(2 * RW),
       .N(10)
   ) u_radius_d (
@@ -393,7 +393,7 @@ module otf_kf_predict
   logic signed [KfJacW-1:0] deriv_q;
   logic arc_flag_q;
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(RW),
       .N(12)
   ) u_dr_d (
@@ -402,7 +402,7 @@ module otf_kf_predict
       .q  (dr_d12)
   );
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(1),
       .N(8)
   ) u_xflag_d (
@@ -497,7 +497,7 @@ module otf_kf_predict
   logic signed [KfJacW-1:0] len_d15;
   logic arc_flag_d15;
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(2 * KfParW),
       .N(13)
   ) u_par02_d (
@@ -506,7 +506,7 @@ module otf_kf_predict
       .q  ({par0_d13, par2_d13})
   );
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(KfParW + ZW),
       .N(15)
   ) u_par3_d (
@@ -515,7 +515,7 @@ module otf_kf_predict
       .q  ({par3_d15, z_d15})
   );
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(KfParW + PhiW),
       .N(18)
   ) u_par1_d (
@@ -524,7 +524,7 @@ module otf_kf_predict
       .q  ({par1_d18, phi_d18})
   );
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(KfParW + RW + 1),
       .N(11)
   ) u_e_d (
@@ -569,7 +569,7 @@ module otf_kf_predict
       .p  (zc_p)
   );
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(KfJacW + 1),
       .N(2)
   ) u_len_d (
@@ -619,7 +619,7 @@ module otf_kf_predict
       .p  (pt_p)
   );
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(KfResW),
       .N(3)
   ) u_rz_d (
@@ -628,7 +628,7 @@ module otf_kf_predict
       .q  (rz_d19)
   );
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(1),
       .N(2)
   ) u_flag_d (

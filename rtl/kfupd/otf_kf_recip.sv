@@ -32,7 +32,7 @@ module otf_kf_recip
       .p  (drop_p)
   );
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(17),
       .N(2)
   ) u_value_d (

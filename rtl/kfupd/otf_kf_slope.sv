@@ -34,7 +34,7 @@ module otf_kf_slope
   logic signed [KfJacW-1:0] rk_d10;
   logic signed [KfJacW-1:0] rtk_d10;
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(2 * RW),
       .N(2)
   ) u_radius_d (
@@ -67,7 +67,7 @@ module otf_kf_slope
       .p  (rtk_p)
   );
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(2 * KfJacW),
       .N(6)
   ) u_rk_d (
@@ -110,7 +110,7 @@ module otf_kf_slope
       .p  (xt2e_p)
   );
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(2 * XW),
       .N(4)
   ) u_x_d (
@@ -179,7 +179,7 @@ module otf_kf_slope
   logic signed [KfGainW-1:0] h1_raw;
   logic lq_flag_d15;
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(KfParW),
       .N(13)
   ) u_cot_d (
@@ -200,7 +200,7 @@ module otf_kf_slope
       .p  (h1_p)
   );
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(1),
       .N(2)
   ) u_flag_d (

@@ -39,7 +39,7 @@ module otf_kfupd
     else valid_q <= {valid_q[KfLatency-1:1], kf.req_valid};
   end
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(KfTagW),
       .N(KfLatency)
   ) u_tag_d (
@@ -141,7 +141,7 @@ module otf_kfupd
   logic signed [ScaleW-1:0] scale_rphi;
   logic signed [ScaleW-1:0] scale_z;
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(4),
       .N(4)
   ) u_polar_d (
@@ -200,7 +200,7 @@ module otf_kfupd
     ms_z_q     <= cfg.bank[bank_q].ms_z[layer_q][bucket_q];
   end
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(2 * MsW),
       .N(5)
   ) u_ms_d (
@@ -209,7 +209,7 @@ module otf_kfupd
       .q  ({ms_rphi_d7, ms_z_d7})
   );
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(2 * MsW),
       .N(7)
   ) u_hit_var_d (
@@ -298,7 +298,7 @@ module otf_kfupd
   logic signed [KfExpW-1:0] s_e1;
   logic innov_sat;
 
-  otf_kf_hold #(
+  otf_hold #(
       .W($bits(cov_innov)),
       .N(StInnov - 1)
   ) u_cov_hold (
@@ -308,7 +308,7 @@ module otf_kfupd
       .q    (cov_innov)
   );
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(2 * KfVarW),
       .N(StInnov - StVar)
   ) u_var_d (
@@ -377,7 +377,7 @@ module otf_kfupd
     end
   end
 
-  otf_kf_hold #(
+  otf_hold #(
       .W($bits(u_flat)),
       .N(StGain - StU)
   ) u_u_gain_hold (
@@ -387,7 +387,7 @@ module otf_kfupd
       .q    (u_gain_flat)
   );
 
-  otf_kf_hold #(
+  otf_hold #(
       .W($bits(u_flat)),
       .N(StApply - StGain)
   ) u_u_apply_hold (
@@ -429,7 +429,7 @@ module otf_kfupd
   kf_cov_t [KfCovMax-1:0] cov_out;
   logic apply_sat;
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(3 * KfExpW),
       .N(StApply - StGain)
   ) u_exp_d (
@@ -438,7 +438,7 @@ module otf_kfupd
       .q  ({n_apply, e0_apply, e1_apply})
   );
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(2 * KfResW),
       .N(StGain - StRes)
   ) u_res_gain_d (
@@ -447,7 +447,7 @@ module otf_kfupd
       .q  ({rp_gain, rz_gain})
   );
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(2 * KfResW),
       .N(StApply - StGain)
   ) u_res_apply_d (
@@ -456,7 +456,7 @@ module otf_kfupd
       .q  ({rp_apply, rz_apply})
   );
 
-  otf_kf_hold #(
+  otf_hold #(
       .W($bits(par_apply) + $bits(cov_apply)),
       .N(StApply - 1)
   ) u_state_hold (
@@ -500,7 +500,7 @@ module otf_kfupd
   localparam logic signed [KfCovW-1:0] CotPriorVar = KfCovW'(1 << 20);
   logic rz_prior_chi2;
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(2 * Chi2W + 1),
       .N(StChi2 - 1)
   ) u_chi2_in_d (
@@ -515,7 +515,7 @@ module otf_kfupd
   logic signed [KfExpW-1:0] e0_pull;
   logic signed [KfExpW-1:0] e1_pull;
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(2 * KfResW),
       .N(StChi2 - KfPullLead - StRes)
   ) u_res_pull_d (
@@ -524,7 +524,7 @@ module otf_kfupd
       .q  ({rp_pull, rz_pull})
   );
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(2 * KfExpW),
       .N(StChi2 - KfPullLead - StInv)
   ) u_exp_pull_d (
@@ -552,7 +552,7 @@ module otf_kfupd
       .chi2_rz_out  (chi2_rz_new)
   );
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(4 * Chi2W),
       .N(StOut - StChi2 - KfChi2Lat)
   ) u_chi2_out_d (
@@ -567,7 +567,7 @@ module otf_kfupd
   logic innov_sat_out;
   logic inv_sat_out;
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(1),
       .N(StOut - 1)
   ) u_parent_sat_d (
@@ -576,7 +576,7 @@ module otf_kfupd
       .q  (parent_sat_out)
   );
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(1),
       .N(StOut - StRes)
   ) u_pred_sat_d (
@@ -585,7 +585,7 @@ module otf_kfupd
       .q  (pred_sat_out)
   );
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(1),
       .N(StOut - StInv)
   ) u_innov_sat_d (
@@ -594,7 +594,7 @@ module otf_kfupd
       .q  (innov_sat_out)
   );
 
-  otf_kf_delay #(
+  otf_delay #(
       .W(1),
       .N(StOut - StGain)
   ) u_inv_sat_d (

@@ -166,7 +166,7 @@ module otf_refit
       .gp    (gpt)
   );
 
-  otf_refit_delay #(
+  otf_delay #(
       .W(RadiusW),
       .N(10)
   ) u_rt_delay (
@@ -223,7 +223,7 @@ module otf_refit
     hold_a_in.dr = dr;
   end
 
-  otf_refit_hold #(
+  otf_hold #(
       .W($bits(hold_a_t)),
       .N(12)
   ) u_hold_a (
@@ -274,7 +274,7 @@ module otf_refit
           var_z: var_z_q
       };
 
-  otf_refit_hold #(
+  otf_hold #(
       .W($bits(hold_b_t)),
       .N(14)
   ) u_hold_b (

@@ -90,7 +90,7 @@ module otf_refit_contrib
 
   logic [RefitRecipW-1:0] recip_d2;
 
-  otf_refit_delay #(
+  otf_delay #(
       .W(RefitRecipW),
       .N(2)
   ) u_recip_delay (
@@ -114,7 +114,7 @@ module otf_refit_contrib
       .p  (prod_p)
   );
 
-  otf_refit_delay #(
+  otf_delay #(
       .W(ShiftW),
       .N(4)
   ) u_shift_delay (

@@ -62,7 +62,7 @@ module otf_refit_layer
       .gp    (gp)
   );
 
-  otf_refit_delay #(
+  otf_delay #(
       .W(RadiusW),
       .N(10)
   ) u_r_delay (
@@ -210,7 +210,7 @@ module otf_refit_layer
       .p  (w1_p)
   );
 
-  otf_refit_delay #(
+  otf_delay #(
       .W(JW),
       .N(2)
   ) u_len_delay (
@@ -302,7 +302,7 @@ module otf_refit_layer
       .p  (t1_p)
   );
 
-  otf_refit_delay #(
+  otf_delay #(
       .W(JW),
       .N(2)
   ) u_h0_delay (
@@ -345,7 +345,7 @@ module otf_refit_layer
     rz_q <= RefitResW'(clamp(64'(rz_pre_q), RefitResW));
   end
 
-  otf_refit_delay #(
+  otf_delay #(
       .W(RefitResW),
       .N(3)
   ) u_rz_delay (
@@ -388,7 +388,7 @@ module otf_refit_layer
     rp_q <= RefitResW'(clamp(64'(rp_p >>> 15), RefitResW));
   end
 
-  otf_refit_delay #(
+  otf_delay #(
       .W(RvW),
       .N(2)
   ) u_rvar_z_delay (
@@ -397,7 +397,7 @@ module otf_refit_layer
       .q  (rvar_z_d)
   );
 
-  otf_refit_delay #(
+  otf_delay #(
       .W(RefitResW),
       .N(2)
   ) u_rp_delay (

@@ -44,7 +44,7 @@ module otf_refit_series
       .p  (kr_p)
   );
 
-  otf_refit_delay #(
+  otf_delay #(
       .W(RefitJacW),
       .N(2)
   ) u_qh_delay (
@@ -112,7 +112,7 @@ module otf_refit_series
       .p  (x4_p)
   );
 
-  otf_refit_delay #(
+  otf_delay #(
       .W(XW),
       .N(2)
   ) u_x2_delay (

@@ -1,7 +1,5 @@
 rtl/refit/otf_refit_pkg.sv
 rtl/refit/otf_refit_mul.sv
-rtl/refit/otf_refit_delay.sv
-rtl/refit/otf_refit_hold.sv
 rtl/refit/otf_refit_recip.sv
 rtl/refit/otf_refit_series.sv
 rtl/refit/otf_refit_contrib.sv

@@ -1,6 +1,6 @@
 // Fixed delay through a two-port RAM
 
-module otf_refit_hold #(
+module otf_hold #(
     parameter int unsigned W = 64,
     parameter int unsigned N = 16,
     localparam int unsigned Depth = 1 << $clog2(N),
@@ -13,13 +13,13 @@ module otf_refit_hold #(
 );
 
   if (N < 2) begin : g_too_short
-    $error("otf_refit_hold: a delay of %0d cycles is below the RAM read latency plus one", N);
+    $error("otf_hold: a delay of %0d cycles is below the RAM read latency plus one", N);
   end
 
+  // Write every cycle and read the entry written N - 1 cycles earlier
   logic [AddrW-1:0] wptr_q;
   logic [AddrW-1:0] raddr;
 
-  // Write every cycle and read the entry written N - 1 cycles earlier
   always_ff @(posedge clk) begin
     if (!rst_n) wptr_q <= '0;
     else wptr_q <= wptr_q + 1'b1;

@@ -1,6 +1,6 @@
 // Data delay line without reset
 
-module otf_refit_delay #(
+module otf_delay #(
     parameter int unsigned W = 1,
     parameter int unsigned N = 1
 ) (
@@ -14,7 +14,7 @@ module otf_refit_delay #(
   end else begin : g_regs
     logic [N-1:0][W-1:0] pipe_q;
 
-    // Shift by one stage per cycle
+    // Shift the line by one stage per cycle
     always_ff @(posedge clk) begin
       pipe_q[0] <= d;
       for (int unsigned s = 1; s < N; s++) pipe_q[s] <= pipe_q[s-1];
