@@ -5,12 +5,12 @@ Code coverage is measured on the tests of ``make test``. You run it with::
 
     make coverage
 
-The target builds every unit testbench and the top-level testbench again with Verilator's
-``--coverage-line`` and ``--coverage-user`` options in ``build/coverage/``, runs the same tests on those
-builds, and then sums the points of every run with ``scripts/coverage.py``. A test that fails on a coverage
-build, and is not listed in ``dv/tests/known_failures.txt``, stops the run before any figure is printed.
-The run closes with ``1 passed, 0 failed`` when the targets below are met and with ``0 passed, 1 failed``
-otherwise.
+The builds of ``make test`` carry Verilator's ``--coverage-line`` and ``--coverage-user`` options, so every
+unit and top-level run leaves its points in ``build/``. ``make coverage`` sums the points of those runs with
+``scripts/coverage.py``, and runs ``make test`` first when it finds no results. Runs of the mutation copies
+are not counted. The summary closes with ``1 passed, 0 failed`` when the targets below are met and with
+``0 passed, 1 failed`` otherwise. A miss listed in ``dv/tests/known_failures.txt`` is reported as a known
+issue and does not fail CI.
 
 What is measured
 ----------------
