@@ -184,14 +184,18 @@ def run_one(row):
     path.write_text("".join(lines))
     test = row["test"]
     env = dict(os.environ, MAKEFLAGS="")
-    if test.startswith("unit-"):
-        proc = subprocess.run(["make", "--no-print-directory", test], cwd=work, env=env,
-                              capture_output=True, text=True, timeout=1800)
-        built = (work / "build" / test / "obj" / f"Vtb_{test[5:]}").exists()
-    else:
-        proc = subprocess.run(["bash", "scripts/run_tests.sh", "top"], cwd=work, env=env,
-                              capture_output=True, text=True, timeout=3600)
-        built = (work / "build" / "top" / "obj" / "Vtb_top").exists()
+    try:
+        if test.startswith("unit-"):
+            proc = subprocess.run(["make", "--no-print-directory", test], cwd=work, env=env,
+                                  capture_output=True, text=True, timeout=1800)
+            built = (work / "build" / test / "obj" / f"Vtb_{test[5:]}").exists()
+        else:
+            proc = subprocess.run(["bash", "scripts/run_tests.sh", "top"], cwd=work, env=env,
+                                  capture_output=True, text=True, timeout=3600)
+            built = (work / "build" / "top" / "obj" / "Vtb_top").exists()
+    except subprocess.TimeoutExpired:
+        # A wall-clock time-out is not a kill: only the testbench's cycle watchdog is
+        return row, "timeout", "the test ran out of wall-clock time"
     (work / "result.log").write_text(proc.stdout + proc.stderr)
     if not built:
         return row, "nobuild", "the mutated copy does not build"
@@ -230,6 +234,7 @@ def run(args):
 
 
 def main():
+    sys.stdout.reconfigure(line_buffering=True)
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="cmd", required=True)
     drawer = sub.add_parser("draw")

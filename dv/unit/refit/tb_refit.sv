@@ -212,6 +212,7 @@ module tb_refit;
   // Driver
 
   task automatic send(input int unsigned idx, input int unsigned gap);
+    longint unsigned wait_start;
     repeat (gap) @(negedge clk);
     in_if.valid = 1'b1;
     in_if.trk = tracks[idx];
@@ -226,7 +227,11 @@ module tb_refit;
       if (!in_if.ready) error("track not taken in the first cycle after reset");
       $display("tb_refit: reset with tracks in flight at cycle %0d", cycle);
     end else begin
-      do @(posedge clk); while (!in_if.ready);
+      wait_start = cycle;
+      do begin
+        @(posedge clk);
+        if (cycle - wait_start > Watchdog) fail("track not taken by the refit stage");
+      end while (!in_if.ready);
     end
     @(negedge clk);
     in_if.valid = 1'b0;
