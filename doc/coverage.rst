@@ -60,9 +60,10 @@ waiver left behind by a change of the RTL is found at once.
 Results
 -------
 
-The figures below are from one ``make coverage`` run of this release, in which all 29 tests of
-``make test`` passed on the coverage builds. The run took 12 minutes on a shared eight-core machine with
-``make NPROC=2 coverage``. Excluded points are left out of both columns.
+The figures below are from the ``make coverage`` step of one ``.ci/run`` of this release on an eight-core
+machine, after ``make test`` had passed with one known failure (``unit-kfsched-refitload``). The run was made
+before the delay line and the RAM hold buffer of the worker and the refit stage moved to ``rtl/common``. The
+top row counts the few points of ``otf_top`` itself. Excluded points are left out of both columns.
 
 .. list-table::
    :header-rows: 1
@@ -81,7 +82,7 @@ The figures below are from one ``make coverage`` run of this release, in which a
      - 54 of 54 (100 %)
      - 94 of 94 (100 %)
    * - geom
-     - 34 of 34 (100 %)
+     - 35 of 35 (100 %)
      - 18 of 18 (100 %)
    * - hitstore
      - 10 of 10 (100 %)
@@ -93,23 +94,29 @@ The figures below are from one ``make coverage`` run of this release, in which a
      - 101 of 101 (100 %)
      - 148 of 148 (100 %)
    * - kfsched
-     - 108 of 108 (100 %)
-     - 158 of 160 (98.8 %)
+     - 125 of 125 (100 %)
+     - 182 of 184 (98.9 %)
    * - kfupd
-     - 201 of 201 (100 %)
-     - 58 of 62 (93.5 %)
+     - 224 of 225 (99.6 %)
+     - 75 of 80 (93.8 %)
+   * - refit
+     - 59 of 61 (96.7 %)
+     - 54 of 58 (93.1 %)
    * - scan
      - 74 of 74 (100 %)
      - 110 of 110 (100 %)
    * - select
      - 11 of 11 (100 %)
      - 20 of 20 (100 %)
+   * - top
+     - 2 of 2 (100 %)
+     - 4 of 4 (100 %)
    * - Total
-     - 100.0 %
-     - 99.2 %
+     - 99.6 %
+     - 98.7 %
 
-Seven waivers exclude nine points. Both line and branch targets are met. Of the 33 cover points, 31 are
-hit, so the run ends with ``0 passed, 1 failed`` until the two below are hit.
+Seven waivers exclude nine points. Both line and branch targets are met. Of the 33 cover points, 32 are
+hit, so the run ends with ``0 passed, 1 failed``, which is listed as a known issue until ``c_flag_sat`` is hit.
 
 Points not hit
 --------------
@@ -120,15 +127,18 @@ Points not hit
 
    * - Point
      - State
-   * - ``c_flag_refit``
-     - The refit flag is 0 in this release. The refit's top-level test must hit it when the refit is built.
    * - ``c_flag_sat``
      - Needs a top-level case in which a saturated fit passes the cuts and is sent. In ``bank_changes`` the
        two saturated fits counted by ``c_sat_track`` are rejected.
    * - ``otf_kfsched_best4.sv`` line 90, ``if``
      - Clear of the best four by a first child without a keep, not reached by ``unit-kfsched``
-   * - ``otf_kfsched_ctx.sv`` line 156, ``?:`` true arm
+   * - ``otf_kfsched_ctx.sv`` line 174, ``?:`` true arm
      - Commit of a context with no layer steps left, not reached
-   * - ``otf_kf_apply.sv`` line 32, ``otf_kf_innov.sv`` line 144, ``otf_kf_pkg.sv`` lines 84 and 85
-     - Function branches that end in ``return``, which Verilator does not count. Each needs a test that is
-       shown to reach it before it is excluded.
+   * - ``otf_kf_chi2.sv`` line 162, ``otf_kf_innov.sv`` line 185, ``otf_kf_pkg.sv`` lines 90, 91, 98 and 99
+     - Function branches that end in ``return`` and one ``else`` block of the worker, not counted as hit
+   * - ``otf_refit_layer.sv`` lines 45 and 46, ``otf_refit_recip.sv`` lines 16 to 23
+     - Function branches and blocks of the refit's clamp and reciprocal functions, not counted as hit
+
+Function branches that end in ``return`` are never counted by Verilator 5.052, so each of them needs a test
+that is shown to reach it before it can be excluded.
+
