@@ -266,7 +266,7 @@ waiting. ``make coverage`` fails when any cover point is not hit.
 Mutation runs
 -------------
 
-``dv/mutants/mutants.tsv`` holds thirty deliberate test bugs: one-line faults in the RTL, each with its old
+``dv/mutants/mutants.tsv`` holds thirty-three deliberate test bugs: one-line faults in the RTL, each with its old
 text, its new text and the test that must catch it. ``scripts/mutants.py draw`` drew the lines once with
 ``shuf`` on a fixed random source, half of them in control logic, and took each fault from a fixed list of
 operators. ``make mutants`` applies every fault to a copy of the tree under ``build/mutants/`` and runs its

@@ -2,9 +2,10 @@
 
 Otoro-TF is a track finder and fitter for one phi sector of a six-layer barrel silicon tracker, written in
 SystemVerilog as the whole job of a trigger-card chip. Twelve 64-bit hit links feed a 32 x 64 r-phi Hough
-transform, whose candidates are fitted by six pipelined fixed-point Kalman workers. Fitted helices leave on a
-128-bit AXI4-Stream in event order, each event closed by a trailer word. The block is configured over APB4
-and runs on one 480 MHz clock.
+transform, whose candidates are fitted by six pipelined fixed-point Kalman workers. Six-layer tracks that fail
+the chi-square cut are refitted without their worst hit. Fitted helices leave on a 128-bit AXI4-Stream in
+event order, each event closed by a trailer word. The block is configured over APB4 and runs on one 480 MHz
+clock.
 
 ```
  12 hit links                                                           APB4
@@ -17,36 +18,53 @@ and runs on one 480 MHz clock.
                                           x 2 buffers          candidates with hits
                                                                     |
                                           otf_kfupd x6 <----> otf_kfsched
-                                          Kalman update       256 entries, best four
-                                                                    |
-                                          otf_egress <-------- otf_select
-                                          reorder, trailers,   cuts, duplicate removal,
-                                          drop records         overlap flag
+                                          Kalman update       256 entries, best four,
+                                          with d0             refit path
+                                                                 |   ^ refit or release
+                                                                 v   |
+                                          otf_select <-------- otf_refit
+                                          cuts, duplicate      hit ranking
+                                          removal, overlap
+                                               |
+                                          otf_egress
+                                          reorder, trailers, drop records
                                                |
                                           128-bit track stream
 ```
 
 ## Features
 
-What this release contains and what runs end to end under the top-level testbench:
-
-- Twelve never-stalled hit links with 256-beat FIFOs, markers in reserved entries, zipper merge per layer,
-  alignment by majority tag with recovery from missing, late, malformed and out-of-step markers, the
-  post-reset flush, and the 2,048-hit cap.
+- Twelve never-stalled hit links with registered inputs and 256-beat FIFOs, markers in reserved entries,
+  zipper merge per layer, alignment by majority tag with recovery from missing, late, malformed and out-of-step
+  markers, the post-reset flush, and the 2,048-hit cap.
 - A 4,096-module geometry table in sixteen blocks owned by layers, local-to-global conversion with a
   20-stage CORDIC, phi relative to the sector centre with wrap at plus or minus pi, and the bend window.
 - A double-buffered hit store and a 32 x 64 Hough array of systolic column cells with four hits per bin,
   write forwarding that checks buffer and row, and clearing after reset.
-- A scan overlapped with the candidate build, the layer majority register and the 128-candidate cap.
+- A scan overlapped with the candidate build, whose header beat carries the first eight hits, the layer
+  majority register and the 128-candidate cap.
 - A Kalman scheduler with 256 entries of four states over six lanes, layers filtered in increasing order of
-  hit count, best-four expansion, and admission of at most four events.
-- Six four-parameter fixed-point Kalman workers (q/pT, phi, cot(theta), z) with multiple scattering tables,
-  a reciprocal table refined by Newton steps, upper-triangle covariance and saturation flags.
+  hit count, best-four expansion, admission of at most four events, and the refit path, whose bursts go
+  ahead of every other burst of the lane.
+- Six five-parameter fixed-point Kalman workers (q/pT, phiT, cot(theta), zT, d0) with multiple scattering
+  scaled by q/pT and the polar angle, a reciprocal table with value and slope refined by one Newton step,
+  upper-triangle covariance and saturation flags, in 42 stages.
+- A refit stage that ranks the hits of a failing six-layer track by their residuals against the final state
+  normalised by V - HPH' and sends the track back for one refit without its worst hit.
 - Select with both chi-square cuts, the pT cut, bin-consistency duplicate removal and the overlap flag.
 - Egress with eight event slots, in-order output, trailers, and whole-event drops with run-length drop
   records.
-- APB4 registers with shadows, two banks switched at event boundaries, counters for every error case, and
-  the geometry table window. A C header for software is in `sw/otf_regs.h`.
+- APB4 registers with shadows, two banks switched at event boundaries, counters for every error case and for
+  the refits, and the geometry table window. A C header for software is in `sw/otf_regs.h`.
+
+All four combinations of the build options FIT_D0 and HIT_DROP_REFIT are shipped builds.
+
+| FIT_D0 | HIT_DROP_REFIT | Build | Checked by |
+|---|---|---|---|
+| 1 | 1 | Default | every test below |
+| 1 | 0 | No refit stage | lint, elab, top case `smoke` |
+| 0 | 1 | Four-parameter fit, d0 field zero | lint, elab, top cases `smoke` and `random_bp` |
+| 0 | 0 | Four-parameter fit, no refit stage | lint, elab, top cases `smoke` and `random_bp` |
 
 The specification is `doc/interface.rst`, which includes the unit sections. The register map is in
 `doc/registers.rst`.
@@ -56,107 +74,124 @@ The specification is `doc/interface.rst`, which includes the unit sections. The 
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every shipped build |
-| `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
-| `make test` | Unit testbenches and the directed top-level cases against the bit-exact model |
+| `make elab` | Yosys reads every shipped build and checks for latches, loops, undriven and multiply driven nets |
+| `make test` | Unit testbenches and the top-level cases against the bit-exact model, on builds that collect coverage |
+| `make coverage` | Line, branch and cover-point summary of the last `make test` |
 | `make mutants` | One-line RTL faults from `dv/mutants/mutants.tsv`, each run against its test |
+| `make formal` | SymbiYosys proofs at reduced sizes |
 | `make random` | 200 generator events with output backpressure |
 | `make score` | 2,000 generator events, scored against the requirements' targets |
-| `make formal` | SymbiYosys proofs at reduced sizes |
 | `make synth` | Unit synthesis and slow-corner timing on ASAP7 (needs `FLOW_HOME`) |
+| `make synth-top` | Synthesis of the whole block at full size |
 | `make pnr` | Unit layout with the sign-off checks on ASAP7 (needs `FLOW_HOME`) |
 | `make unit-NAME` | One unit testbench |
 
-`make test` is the test command that CI runs.
+`make test` is the test command that CI runs. `.ci/run` runs lint, elab, test, mutants, formal and coverage.
 
 ## Measured results
 
-All figures below were measured in this release. The requirements' targets are scored on 2,000 events of
-the seeded generator (100 helical tracks per event with multiple scattering, hit smearing and noise hits) by
-`make score`, which runs the events through `otf_top` in Verilator, requires every output word to match the
-bit-exact model, and then scores the output against the generator's truth and a float64 Kalman fit. The
-score run was made before the STATUS.LATE_LINKS field was connected, which is the only RTL change since and
-does not touch the track path.
+The requirements' targets are scored on 2,000 events of the seeded generator (100 helical tracks per event
+with multiple scattering, hit smearing and noise hits) by `make score`. It runs the events through `otf_top`
+(default build) in Verilator, requires every output word to match the bit-exact model, and then scores the
+output against the generator's truth and against a float64 Kalman fit of exactly the hits the model chose for
+each track. The score run was made before the link inputs were registered at the top, which adds one cycle to
+every latency and changes no output word.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Accuracy q/pT | 99% within 10% of the float fit's RMS resolution | 99.95% | `make score` |
-| Accuracy phi0 | 99% within 10% of RMS | 99.90% | `make score` |
-| Accuracy cot(theta) | 99% within 10% of RMS | 99.80% | `make score` |
-| Accuracy z0 | 99% within 10% of RMS | 99.84% | `make score` |
-| Accuracy chi-square | 99% within 5% | 99.28% | `make score` |
-| Accuracy, all five at once | 99% of matched tracks | 99.19% | `make score` |
-| Finding efficiency | at least 97% of tracks at pT >= 3 GeV with hits in 5 or more layers | 98.44% (52,676 of 53,511) | `make score` |
-| Fakes | at most 5% of output tracks | 0.00% (0 of 52,888) | `make score` |
+| Accuracy q/pT | 99% within 10% of the float fit's RMS resolution | 100.00% | `make score` |
+| Accuracy phi0 | 99% within 10% of RMS | 99.97% | `make score` |
+| Accuracy cot(theta) | 99% within 10% of RMS | 100.00% | `make score` |
+| Accuracy z0 | 99% within 10% of RMS | 100.00% | `make score` |
+| Accuracy d0 | no separate target, same rule | 99.99% | `make score` |
+| Accuracy chi-square | 99% within 5% | 99.73% | `make score` |
+| Accuracy, all at once | 99% of matched tracks | 99.70% | `make score` |
+| Finding efficiency | at least 97% of tracks at pT >= 3 GeV with hits in 5 or more layers | 98.46% (52,689 of 53,511) | `make score` |
+| Fakes | at most 5% of output tracks | 0.00% (0 of 53,106) | `make score` |
 | Throughput | one event every 240 cycles, no drops | period 240, no event dropped, lost or cut | `make score` |
-| Latency | last track within 1,440 cycles of the event's last hit | at most 956 cycles, mean 750 | `make score` |
-| Bit-exact agreement | every output word equals the model's | 54,888 words of 2,000 events, all equal | `make score` |
+| Latency | last track within 1,440 cycles of the event's last hit | at most 1,155 cycles, mean 944 | `make score` |
+| Bit-exact agreement | every output word equals the model's | 55,106 words of 2,000 events, all equal | `make score` |
 
-Of the output tracks, 131 (0.25%) repeat a track already matched in the same event. They are not counted as
-fakes.
+Of the output tracks, 341 repeat a track already matched in the same event. They are not counted as fakes.
+The refit stage makes 2.58 refits per event (at most 12), and 0.01 refitted tracks per event pass the cuts.
+The mean chi-square per degree of freedom of matched true tracks is 0.44 to 0.46 in r-phi and 0.86 to 0.89 in
+r-z over the four |eta| bins up to 1, in the RTL and the float fit alike.
 
 | Other measurement | Result | Where |
 |---|---|---|
-| Directed and random top-level cases | 20 cases, all pass, every word compared except where the interface specification marks an outcome as timing-dependent | `make test` |
-| Random run, 200 generator events with 10% output backpressure | passes, every word and counter equal to the model | `make random` |
-| Unit testbenches | 8 units, all pass | `make test` |
-| Mutation table | 30 deliberate faults: 28 killed by their tests, 2 survive and are waived as equivalent with their reasons in the table | `make mutants` |
-| Formal proofs | 16 tasks, all pass, every one bounded (depths 10 to 40) | `make formal`, see `doc/formal.rst` |
-| Unit synthesis at 480 MHz, slow corner, before placement | 8 of 10 units synthesized (otf_kfsched and otf_kfupd not run), all with positive slack (76 ps to 1,019 ps) | `make synth` (`scripts/syn.sh synth UNIT`), see `doc/implementation.rst` |
-| Scan time of a 100-candidate event | 241 to 257 cycles from one buffer release to the next | `make unit-scan` |
-| Scheduler at one 100-candidate event every 240 cycles | 11.7 updates per candidate, 69% of the six workers busy | `make unit-kfsched` |
+| Unit and top-level tests | 10 unit tests and 26 top-level cases on the default build, 5 cases on the other three builds: all pass but `unit-kfsched-refitload` (known issue below). Every output word is compared except where the interface specification marks an outcome as timing-dependent | `make test` |
+| Coverage of the RTL over `make test` | lines 99.6%, branches 98.7% (target 90% each), 32 of 33 cover points hit | `make coverage`, see `doc/coverage.rst` |
+| Mutation table | 33 deliberate one-line faults: 31 killed by their tests, 2 survive and are waived as equivalent with their reasons in the table | `make mutants` |
+| Formal proofs | 17 tasks at reduced sizes, all pass, every one bounded (depths 10 to 40) | `make formal`, see `doc/formal.rst` |
+| Refit under load | about 32 refits per event at one event every 240 cycles: worst latency 1,075 cycles, 245.6 cycles per event | `make test` (`refit_burst`) |
+| Scan time of an event | 175 to 177 cycles for 100 candidates and 212 for 128, from one buffer release to the next | `make unit-scan` |
+| Scheduler at one 100-candidate event every 240 cycles | 11.7 updates per candidate, 70% of the six workers busy, last track at most 581 cycles after the event's last candidate | `make unit-kfsched` |
+| Worker | 42 stages, bit-exact with the model on 8,186 updates of each of the two fits | `make unit-kfupd` |
+| Refit ranking | of 127 refitted tracks with one displaced hit, the ranking names that hit in 123 and the largest recorded increment in 20 | `make unit-refit` |
+| Refit decision latency | 34 cycles from a track's arrival to its command | `make unit-refit` |
+| Unit synthesis at 480 MHz, slow corner, before placement | 9 units with positive slack, from 220 ps (otf_kfsched) to 1,066 ps; otf_kfupd and otf_refit have no result | `make synth`, see `doc/implementation.rst` |
 
 Place and route runs unit by unit, with the Hough array at 8 columns, because several units alone exceed
-40,000 cells. `doc/implementation.rst` gives the flow and what was run.
+40,000 cells. `doc/implementation.rst` gives the flow, the path budgets between units and what was run.
 
 ## Known issues
 
-Features of the requirements that are not built yet, targets not met, and checks not run:
+Targets not met, tests that fail, checks not run and weaknesses found:
 
-- The five-parameter fit (FIT_D0 = 1) is not built. The worker's structure takes a fifth parameter, but the d0
-  numerics, seed and export are not written, so only FIT_D0 = 0 is a shipped build, and the top's default is 0
-  where the requirements name 1.
-- The refit (HIT_DROP_REFIT = 1, otf_refit) is not built. The top stops at elaboration with that setting. The
-  ranking rule for the dropped hit and its test case are written in `doc/verification.rst`.
-- Lint runs on the one shipped build (FIT_D0 = 0, HIT_DROP_REFIT = 0). The other three combinations are not
-  linted because they are not built.
-- The scan takes about 2.4 cycles per candidate of the generator's mix, against the 1.5 of the plan, because
-  every candidate needs a header beat without hits. An event of 100 candidates needs 241 to 257 cycles and
-  one of 128 candidates 325. The generator's events average fewer candidates and the 2,000-event run keeps the
-  240-cycle period, but a run of many large events would fall behind.
-- The default CHI2_CUT_RZ is 64, looser than the r-phi cut, because the MS_Z tables are indexed by q/pT only
-  and are computed at eta = 0, and the zT seed prior (sigma of 128 mm, limited by the covariance format) adds to
-  the r-z chi-square of steep tracks. With a cut of 32 the efficiency was 85%.
-- Multiple scattering is added to each hit's variance, so its correlation between layers is ignored.
-- The worker's latency is 48 cycles against the plan's 40, and the inverse takes two Newton steps where the
-  requirements name one, because the first z update starts from a prior about 2^18 times wider than the hit
-  and needs the second step and 27-bit mantissas to keep the r-z covariance positive definite.
-- Synthesis of otf_kfsched and otf_kfupd, the timing of the assembled design, and `make pnr` have not been
-  run to completion. The one layout started (otf_egress) was stopped by its time limit in detailed routing, so
-  it has no sign-off result. The gain and update stages of the worker met 480 MHz only after buffering in a
-  block-level trial, with almost no margin, and geom keeps 76 ps of slack before wires on the path from the
-  bank-selected PHI_ROW_SCALE into its row multiplier.
-- CI (`.ci/run`: lint, elab, mutants and test) takes about 20 minutes on an 8-core machine (lint 1, elab 3,
-  mutants 11, test 5), against the ten-minute aim. Most of it is the thirty mutant builds and the Verilator
-  build of the top-level testbench.
-- Formal results are bounded. abc pdr did not converge on the ingress harnesses. The ingress FIFO depth and
-  the egress slot count are package constants, so a full FIFO is checked only in simulation and the two-slot
-  egress proof reads a derived copy of the package.
-- Coverage (90% of lines and branches) is not measured yet.
-- The gate-level simulation of a synthesized netlist from X in Icarus has not been run.
+- `unit-kfsched-refitload` fails. With one in sixteen six-layer tracks refitted in the scheduler's load phase,
+  about twice the generator's refit rate, the last track of an event leaves up to 923 cycles after the event's
+  last candidate against the plan's 600-cycle filter share, and the four-event limit holds off the scan for
+  451 cycles. A refit adds five layer steps to its candidate. At the top level the limit of 1,440 cycles holds
+  at the generator's load (`make score`) and with about 32 refits per event (`refit_burst`, at most 1,075
+  cycles).
+- The worker multiplies the determinant, the gain and the state and covariance update with 27 x 27 operands,
+  where the requirements allow at most 27 x 18. The first r-z update of a candidate cancels up to 17 bits of
+  the zT and cot(theta) variances, and with an 18-bit inverse a quarter of the realistic candidates ended
+  with a negative r-z minor. `doc/kalman.rst` gives the figures.
+- The refit ranking leaves the fitted d0 out of the prediction. With the default d0 seed prior the fit can
+  take up a noise hit on an inner layer in d0, and the ranking then drops the innermost layer. The case
+  `refit_noise_l1` sets SEED_COV[4] to a 16 um sigma to keep the review's case, and says so.
+- At the default cuts a refit almost never recovers a track: 2.58 refits per event, 0.01 kept. Most refitted
+  tracks are duplicates from a neighbouring bin or hit combinations that are not one track.
+- Multiple scattering is added to each hit's variance, so its correlation between layers is ignored, and the
+  r-phi chi-square per degree of freedom is about 0.45. The r-phi cut, set from a 1e-4 tail probability, is
+  therefore looser in practice than its probability says.
+- The top case `full_load` (events at the 128-candidate cap with four hits in every layer of every candidate
+  bin, one every 240 cycles) needs 282 cycles per event. Of its 20 events, 7 are dropped whole and 11 lose
+  hits to full link FIFOs, all flagged, and the worst latency is 6,898 cycles. No event hangs, and no track is
+  lost or duplicated. The generator events that follow keep the 1,440-cycle limit (at most 989 cycles).
+- When a link FIFO is completely full and loses markers, the link's later hits join an earlier event, and the
+  event that lost them carries no flag of its own (the earlier event is flagged with TAG_MISMATCH).
+  `fifo_overflow` tolerates this for the first event after a TAG_MISMATCH trailer.
+- The APB half of the reset-done fix (first review, finding 5) is not caught by `reset_apb`, which passes with
+  it undone. The undo checks of first review finding 7 and second review case 1 were not made.
+- Synthesis of otf_kfupd (stopped in ABC mapping after 55 minutes) and of the whole block (stopped after 53
+  minutes in coarse optimization) have no result, and otf_refit was synthesized only as one ranking layer. The
+  paths across unit boundaries are budgeted from the unit runs, except those of otf_kfupd. `make pnr` has not
+  been run to completion, and the gate-level simulation of a netlist from X in Icarus has not been run.
+- Formal results are bounded. The retirement bound of a candidate with its refit is deeper than the solver
+  reaches at reduced size, so it is proved up to the first refit decision and checked in full only by the
+  SVA in simulation. abc pdr did not converge on the ingress harnesses.
+- The cover point `c_flag_sat` is not hit, because no top-level case sends a track whose saturation flag is
+  set and that passes the cuts, so `make coverage` reports a known failure. Fourteen branches and blocks of the
+  scheduler, the worker and the refit stage are not hit (see `doc/coverage.rst`).
+- `.ci/run` (lint, elab, test, mutants, formal, coverage) took 49 minutes on an eight-core machine (lint 1,
+  elab 6, test 19, mutants 16, formal 7), against the half-hour aim. Most of it is the four testbench builds
+  of `make test` and the thirty-three mutant builds.
+- The two surviving mutants, M05 (cfg) and M35 (refit), are waived as equivalent by the reasoning given in the
+  table, not by an equivalence run with eqy or mcy.
 - The model does not predict which beats a full link FIFO discards. The testbench compares the events of the
-  link overflow case under masks, as for the other timing-dependent outcomes.
+  link overflow cases under masks, as for the other timing-dependent outcomes.
 - After every dropped event, egress holds its start handshake low for one cycle.
-- Ingress checks the beats straight from the link inputs. The top does not register them, which adds logic to
-  the input path.
 
 ## Layout
 
 | Folder | Contents |
 |---|---|
 | `rtl/` | One folder per unit with its `.f` file list, `rtl/otf.f` for the whole design, `rtl/checks.f` for the bound checkers |
-| `dv/` | Top-level testbench, checkers, unit testbenches, the Python model and generator, case definitions in `dv/tests/cases/` |
-| `doc/` | Specification, design review table, formal and implementation notes |
+| `dv/` | Top-level testbench, checkers and cover points, unit testbenches, the Python model and generator, case definitions in `dv/tests/cases/`, coverage exclusions |
+| `doc/` | Specification, design review table, verification plan, coverage, formal and implementation notes |
 | `formal/` | SymbiYosys harnesses |
 | `syn/` | Synthesis and layout set-up for the ASAP7 flow |
 | `sw/` | Register header |
-| `scripts/` | Test, mutation, formal and synthesis runners, the reciprocal table generator |
+| `scripts/` | Test, coverage, mutation, formal and synthesis runners, the generator of the worker's constant tables |
