@@ -3,13 +3,7 @@
 import os
 
 from . import formats as fmt
-
-KR = 76451
-KBA = 97341
-G1 = 21845
-G2 = 9830
-D1 = 65536
-D2 = 49152
+from .kfupd import D1, D2, G1, G2, KBA, KR, bitlen, place, rshr, shf
 
 CHI2_EXPORT_MAX = 16383
 CONTRIBUTION_MAX = (1 << 24) - 1
@@ -31,30 +25,7 @@ def build_enabled():
     return value == "1"
 
 
-# Integer helpers of the worker conventions
-
-def bitlen(x):
-    return x.bit_length() if x >= 0 else (-x - 1).bit_length()
-
-
-def rshr(x, n):
-    return (x + (1 << (n - 1))) >> n
-
-
-def shf(x, n):
-    return x >> n if n >= 0 else x << -n
-
-
-def place(x, n):
-    if n >= 1:
-        return rshr(x, n)
-    if n == 0:
-        return x
-    return x << -n
-
-
-def sat(x, width):
-    return max(-(1 << (width - 1)), min((1 << (width - 1)) - 1, x))
+sat = fmt.saturate
 
 
 # Decision
