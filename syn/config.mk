@@ -40,19 +40,12 @@ ifneq ($(filter cfg top,$(UNIT_NAME)),)
 export SYNTH_MEMORY_MAX_BITS = 8192
 endif
 
-# The scheduler is mapped module by module, because the flat mapping of its
-# lanes does not finish within the synthesis time limit
-ifeq ($(UNIT_NAME),kfsched)
+# The scheduler, the worker, the refit stage and the whole block are mapped
+# module by module, because their flat mapping does not finish within the
+# synthesis time limit. Timing still runs across every module boundary.
+ifneq ($(filter kfsched kfupd refit top,$(UNIT_NAME)),)
 export SYNTH_HIERARCHICAL = 1
-export SYNTH_MINIMUM_KEEP_SIZE = 0
-endif
-
-# Synthesize the whole block with its large modules kept, so that the six
-# workers are mapped once and memory stays within one machine's share.
-# Timing still runs across every module boundary.
-ifeq ($(UNIT_NAME),top)
-export SYNTH_HIERARCHICAL = 1
-export SYNTH_MINIMUM_KEEP_SIZE ?= 20000
+export SYNTH_MINIMUM_KEEP_SIZE ?= 0
 endif
 
 # RAM macros behind otf_ram_1r1w and otf_ram_sp
