@@ -24,6 +24,7 @@ COUNTER_HIGH = 0x1C0
 TRAILER_TAG_MASK = (1 << 127) | (0xFF << 119)
 TRACK_REFIT_BIT = 118
 TRACK_MASK_BIT = 110
+TRACK_SAT_BIT = 116
 BUILD_HIT_DROP_REFIT_BIT = 1
 
 
@@ -693,6 +694,32 @@ def hold_output_over_reset(folder, tweak):
     write_lines(path, lines)
 
 
+def presetn_access(folder, tweak):
+    """Hold a read across the listed presetn falls, or present one at the listed releases."""
+    path = os.path.join(folder, "ctrl.vec")
+    lines = read_lines(path)
+    options = {0: {k: "HELD" for k in tweak.get("held", [])},
+               1: {k: "EARLY" for k in tweak.get("early", [])}}
+    # Count the resets after the power-on one, falls and releases apart
+    seen = {0: -1, 1: -1}
+    marked = 0
+    for number, line in enumerate(lines):
+        parts = line.split()
+        if len(parts) != 3 or parts[1] != "PRESETN":
+            continue
+        value = int(parts[2])
+        index = seen[value]
+        seen[value] += 1
+        if index in options[value]:
+            lines[number] = "{} {}".format(line, options[value][index])
+            marked += 1
+    wanted = len(options[0]) + len(options[1])
+    if marked != wanted:
+        raise SystemExit("make_case: {} of {} presetn accesses placed, the case has {} later presetn".format(
+            marked, wanted, seen[0]))
+    write_lines(path, lines)
+
+
 def shift_lines(path, after, cycles):
     out = []
     for line in read_lines(path):
@@ -722,7 +749,8 @@ def pause_after(folder, tweak):
 
 
 LOAD_TWEAKS = {"load_events": load_events, "first_cycle_beats": first_cycle_beats,
-               "hold_output_over_reset": hold_output_over_reset, "pause_after": pause_after}
+               "hold_output_over_reset": hold_output_over_reset, "pause_after": pause_after,
+               "presetn_access": presetn_access}
 
 
 def trailer_field(word, name):
@@ -747,11 +775,22 @@ def check_trailers(folder, spec):
                     tag, name, trailer_field(word, name), value))
 
 
-def apply_checks(folder, case):
+def check_sat_tracks(name, folder, least):
+    """Fail the case unless the model keeps enough tracks with the saturation flag."""
+    flagged = [w for w in expected_tracks(folder) if w >> TRACK_SAT_BIT & 1]
+    print("make_case: {} kept tracks with the saturation flag".format(len(flagged)))
+    if len(flagged) < least:
+        raise SystemExit("make_case: {} keeps {} tracks with the saturation flag, {} needed".format(
+            name, len(flagged), least))
+
+
+def apply_checks(name, folder, case):
     if "latency_limit" in case:
         set_ctrl_option(folder, "LATENCY_LIMIT", case["latency_limit"])
     if "trailers" in case:
         check_trailers(folder, case["trailers"])
+    if "sat_tracks" in case:
+        check_sat_tracks(name, folder, case["sat_tracks"])
 
 
 def main():
@@ -781,7 +820,7 @@ def main():
     expect_build(folder)
     check_refits(name, folder, case, refit.journal)
     write_refit_counts(folder, refit.event_counts)
-    apply_checks(folder, case)
+    apply_checks(name, folder, case)
     write_truth(folder, scenario.geometry, events)
     print("make_case: {} expected words written to {}".format(len(expected), folder))
 

@@ -23,8 +23,9 @@ module tb_top
   // Register stages from a reset pin to the leaves of its tree
   localparam int unsigned ResetTreeDepth = 2;
 
-  // First APB access after presetn, in edges after the last edge that sampled it low: the setup
-  // phase is driven at ProbeStart, and the access completes after its one wait state at ProbeDone
+  // First APB access after presetn, in edges after the last edge that sampled it low. Its setup
+  // phase is driven at ProbeStart, and the access completes after its one wait state at ProbeDone.
+  // An access presented earlier, or held through the reset, must complete at ProbeDone as well.
   localparam longint ProbeStart = 3;
   localparam longint ProbeDone = 6;
 
@@ -182,7 +183,12 @@ module tb_top
   apb_state_e apb_state;
   apb_op_t apb_cur;
   bit apb_probe;
+  string apb_probe_name;
   longint apb_start;
+
+  // Cycles at which a probe read starts before a presetn release or is held across a presetn fall
+  longint apb_early_q[$];
+  longint apb_held_q[$];
 
   // Load the four vector files
   task automatic load_case();
@@ -253,8 +259,13 @@ module tb_top
       op.cycle = longint'(tok[0].atoi());
       op.value = (tok.size() > 2) ? tok[2].atoi() : 0;
       if (tok[1] == "RST_N") op.kind = CtrlRstN;
-      else if (tok[1] == "PRESETN") op.kind = CtrlPresetN;
-      else if (tok[1] == "READY") op.kind = CtrlReady;
+      else if (tok[1] == "PRESETN") begin
+        op.kind = CtrlPresetN;
+        if (tok.size() > 3 && tok[3] == "EARLY" && op.value != 0) apb_early_q.push_back(op.cycle);
+        else if (tok.size() > 3 && tok[3] == "HELD" && op.value == 0)
+          apb_held_q.push_back(op.cycle - 1);
+        else if (tok.size() > 3) status.error({"ctrl.vec: unknown PRESETN option ", tok[3]});
+      end else if (tok[1] == "READY") op.kind = CtrlReady;
       else if (tok[1] == "BP") op.kind = CtrlBackpressure;
       else if (tok[1] == "LATENCY_LIMIT") op.kind = CtrlLatencyLimit;
       else if (tok[1] == "FIRST_BEAT") op.kind = CtrlFirstBeat;
@@ -587,7 +598,7 @@ module tb_top
   // Check the result of a completed APB access
   task automatic check_apb(apb_op_t op, logic [31:0] rdata, logic err, bit probe);
     string what;
-    what = $sformatf("%s %04h", probe ? "first-cycle read" : op_name(op.kind), op.addr);
+    what = $sformatf("%s %04h", probe ? apb_probe_name : op_name(op.kind), op.addr);
     case (op.kind)
       OpWrite: if (err) status.error($sformatf("[%0d] APB %s ended with PSLVERR", cycle, what));
       OpWriteErr:
@@ -628,6 +639,20 @@ module tb_top
     apb_state = ApbSetup;
   endtask
 
+  // Read ID as the first access after a presetn
+  task automatic start_probe(string name);
+    apb_op_t op;
+    op.cycle = cycle;
+    op.kind = OpRead;
+    op.addr = IdAddr;
+    op.data = IdValue;
+    op.mask = '1;
+    apb_probe = 1'b1;
+    apb_probe_name = name;
+    $display("[%0d] APB %s started", cycle, name);
+    apb_setup(op);
+  endtask
+
   // Advance the APB master by one edge
   task automatic apb_step();
     case (apb_state)
@@ -639,9 +664,15 @@ module tb_top
       ApbAccess: begin
         if (apb_probe && pready && cycle - apb_low_edge < ProbeDone) begin
           status.error($sformatf(
-                       "[%0d] first access after presetn ended without its wait state", cycle));
+                       "[%0d] APB %s completed %0d cycles after presetn was last sampled low, expected %0d",
+                       cycle,
+                       apb_probe_name,
+                       cycle - apb_low_edge,
+                       ProbeDone
+                       ));
         end
         if (pready) begin
+          if (apb_probe) $display("[%0d] APB %s completed", cycle, apb_probe_name);
           check_apb(apb_cur, prdata, pslverr, apb_probe);
           if (!apb_probe) apb_done++;
           apb_probe = 1'b0;
@@ -650,7 +681,11 @@ module tb_top
           penable <= 1'b0;
         end else if (apb_probe && cycle - apb_low_edge >= ProbeDone) begin
           status.error($sformatf(
-                       "[%0d] APB access not accepted in the first cycle after presetn", cycle));
+                       "[%0d] APB %s not completed %0d cycles after presetn was last sampled low",
+                       cycle,
+                       apb_probe_name,
+                       ProbeDone
+                       ));
           apb_probe = 1'b0;
         end else if (cycle - apb_start > ApbTimeout) begin
           status.error(
@@ -661,17 +696,24 @@ module tb_top
       default: ;
     endcase
 
+    // Start a probe read held across presetn, or one presented with its release
+    if (apb_held_q.size() > 0 && apb_held_q[0] <= cycle) begin
+      void'(apb_held_q.pop_front());
+      if (apb_state == ApbIdle) start_probe("read held across presetn");
+      else status.error($sformatf("[%0d] APB busy before presetn, held access not tried", cycle));
+    end
+    if (apb_early_q.size() > 0 && apb_early_q[0] <= cycle) begin
+      void'(apb_early_q.pop_front());
+      if (apb_state == ApbIdle) start_probe("read presented at the presetn release");
+      else
+        status.error($sformatf(
+                     "[%0d] APB busy at the presetn release, early access not tried", cycle));
+    end
+
     // Start the first-cycle probe or the next access from the file
     if (apb_state == ApbIdle) begin
       if (apb_low_edge > 0 && cycle - apb_low_edge == ProbeStart && presetn) begin
-        apb_op_t op;
-        op.cycle  = cycle;
-        op.kind   = OpRead;
-        op.addr   = IdAddr;
-        op.data   = IdValue;
-        op.mask   = '1;
-        apb_probe = 1'b1;
-        apb_setup(op);
+        start_probe("first-cycle read");
       end else if (apb_q.size() > 0 && apb_q[0].kind == OpWaitOutput) begin
         // Hold later accesses until every expected word has been seen
         if (expect_q.size() == 0 && !load_open) begin
@@ -682,7 +724,7 @@ module tb_top
       end else if (apb_q.size() > 0 && apb_q[0].cycle <= cycle) begin
         apb_setup(apb_q.pop_front());
       end
-    end else if (apb_low_edge > 0 && cycle - apb_low_edge == ProbeStart && presetn) begin
+    end else if (!apb_probe && apb_low_edge > 0 && cycle - apb_low_edge == ProbeStart && presetn) begin
       status.error($sformatf(
                    "[%0d] APB busy when presetn ended, first-cycle access not tried", cycle));
     end
@@ -894,6 +936,7 @@ module tb_top
     out_hold = 1'b0;
     apb_state = ApbIdle;
     apb_probe = 1'b0;
+    apb_probe_name = "";
     foreach (last_hit_edge[i]) last_hit_edge[i] = -1;
     latency_limit = 0;
     latency_worst = 0;
