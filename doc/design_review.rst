@@ -56,8 +56,9 @@ First review
      - medium
      - ``tready``, ``tvalid``, ``pready`` and the in-reset check follow reset-done after the last stage of the
        reset tree.
-     - Top cases ``reset_dp`` and ``reset_apb`` (first-cycle accesses)
-     - passes, link side fails when undone, APB side not covered
+     - Top cases ``reset_dp`` (first-cycle beats) and ``reset_apb`` (APB reads held across ``presetn`` and
+       presented at its release)
+     - passes, fails when undone
    * - 6
      - Six geometry banks of 1,024 entries cannot hold the outer layers' modules.
      - medium
@@ -68,8 +69,8 @@ First review
      - With 70 to 100 candidates per event a scan that builds candidates after the sweep overruns 240 cycles.
      - high
      - Row latch and candidate building overlapped with the sweep, 16 hitstore banks, eight hits per beat.
-     - ``unit-scan`` (128-candidate cap, cycles per event), ``make score`` (event period)
-     - passes, undo not checked
+     - ``unit-scan`` (128-candidate cap, 240-cycle budget per event), ``make score`` (event period)
+     - passes, ``unit-scan`` fails when undone
    * - 8
      - After power-up a mark reads a random count and the scan builds candidates from random bin words.
      - medium
@@ -102,8 +103,8 @@ Second review
      - high
      - Every state-table entry holds one candidate with up to four states, and admission needs only a free
        entry.
-     - ``unit-kfsched`` (full load), ``make score`` (throughput)
-     - passes, undo not checked
+     - ``unit-kfsched`` (load phase, full table in the one-lane phase), ``make score`` (throughput)
+     - passes, ``unit-kfsched`` fails when undone
    * - 2
      - A link that loses one marker is removed for ever, because its resynchronisation discards the marker of
        the next event as well.
@@ -179,15 +180,19 @@ review, row 5).
    * - 1.5
      - ``otf_top.sv``: ``otf_cfg`` takes the ``presetn`` pin as its reset-done
      - top case ``reset_apb``
-     - None. The case passes with this undo, so it does not cover this half of the fix.
+     - ``ERROR: [36334] APB read held across presetn completed 5 cycles after presetn was last sampled low, expected 6``.
+       The read presented at the second release also completes one cycle early
    * - 1.6
      - ``otf_geom_table.sv``: each block serves a fixed layer (``b * NumLayers / GeomBlocks``) instead of its BLOCK_LAYER owner
      - ``unit-geom``
      - ``cycle 499: lane 2 idx 2 pos r 4001 phi f35a1 z 3fd69, expected 4001 05476 3fd69``, then ``TEST FAILED: 20 mismatches``
    * - 1.7
-     - Not checked
-     - ``unit-scan``, ``make score``
-     - ``unit-scan`` prints the cycles per event but does not fail on them, and ``make score`` was not run on a copy
+     - ``otf_scan_build.sv``: every hit of a beat conflicts with each earlier hit of that beat
+       (``list_conflict`` is 1), so a beat reads one hit per cycle and the next beat fills at most one
+       more bank
+     - ``unit-scan``
+     - ``TEST FAILED: typical-1: 100 candidates scanned in 473 cycles, budget 240`` (175 cycles on the
+       design)
    * - 1.8
      - ``otf_hough.sv``: the reset clear is never started (``init_q`` reset to 0)
      - ``unit-hough``
@@ -197,10 +202,13 @@ review, row 5).
      - ``unit-hough``
      - ``stale bin word at buffer 1 row 17``, from the cell checker
    * - 2.1
-     - Not checked, because the fix is the layout of the state table (one candidate with up to four states
-       per entry), which no one-line change undoes
+     - ``otf_kfsched_admit.sv``: a header is admitted only while more than three quarters of the entries are
+       unpromised (``avail_q > NUM_ENTRIES - NUM_ENTRIES / 4``). At most 64 candidates are then held, as when
+       each reserves four state slots of 256. The layout of the table itself has no one-line undo
      - ``unit-kfsched``
-     - 
+     - ``TEST FAILED: 2463 of 2479 tracks, 709 of 709 refitted tracks, 2463 releases after 400000 cycles``,
+       because the one-lane phase cannot fill the table. With a print added on a second copy, the load phase
+       shows 4,577 cycles of the scan held off and 7,116 cycles for its twelve events (3,347 on the design)
    * - 2.2
      - ``otf_ingress_head.sv``: a flushed link discards every marker, including one with an equal or newer tag
      - ``unit-ingress``

@@ -55,9 +55,11 @@ unevenly over the layers (one to five blocks each and one unowned block).
        first cycle after the reset, the output is released in that cycle, and no word of a lost event may
        appear (first review, findings 2 and 5)
    * - ``reset_apb``
-     - ``presetn`` alone while six events are in flight and the output drains a backlog. The events must
-       complete unchanged, and the testbench reads ID in the first cycle after the reset (first review,
-       finding 5)
+     - ``presetn`` alone, twice. The first reset comes while six events are in flight and the output drains a
+       backlog, and an ID read is held on the APB port as it falls. The second reset ends with an ID read
+       presented in the cycle in which ``presetn`` rises. Both reads must complete exactly five edges after
+       the first edge that samples ``presetn`` high, with the ID value and without PSLVERR, and the events
+       must complete unchanged (first review, finding 5)
    * - ``reset_mid_event``
      - ``rst_n`` in the middle of an event from random RAM contents, the post-reset flush, and a clean event
        after it (first review, finding 8, second review, case 4)
@@ -86,6 +88,10 @@ unevenly over the layers (one to five blocks each and one unowned block).
        and the scan reaches the 128-candidate cap. After a pause of 20,000 cycles the default MAJORITY and
        BEND_TOL are committed and six generator events follow, which must match the model and leave within
        the 1,440-cycle latency limit
+   * - ``sat_track``
+     - Two tracks per event with z0 beyond the 512 mm range of the track word (-600 mm and 560 mm), so the
+       export clamps z0 and sets the saturation flag. The tracks cross all six layers and pass the cuts, so
+       they leave with the flag set
    * - ``refit_noise_l1``
      - The refit case of the second review: a track with five good hits and a noise hit on layer 1, 2 mrad
        off in phi but inside the bin, with a seed covariance of one bin width and 0.2 mrad hit errors. Layer 1
@@ -185,6 +191,8 @@ A case file can set these fields beside its phases and tweaks.
    * - ``trailers``
      - Trailer fields that the model must give the listed tags (for example ``cand_count``), so that a case
        that no longer builds its situation stops in ``make_case.py``
+   * - ``sat_tracks``
+     - The fewest kept tracks with the saturation flag in the model's output, checked in the same way
    * - tweak ``load_events``
      - Marks the listed tags, or all events, as load events. ``min_dropped`` sets the fewest dropped events
        and ``watchdog`` the cycles from the last link beat to END
@@ -194,6 +202,10 @@ A case file can set these fields beside its phases and tweaks.
    * - tweak ``hold_output_over_reset``
      - Holds ``trk_tready`` low from ``before`` cycles ahead of each later ``rst_n`` until the first cycle after
        it
+   * - tweak ``presetn_access``
+     - Marks later ``presetn`` resets by number, counting from 0 after the power-on reset. For each reset in
+       ``held`` the testbench starts an ID read one cycle before ``presetn`` falls and holds it through the
+       reset. For each reset in ``early`` it presents an ID read in the cycle in which ``presetn`` rises
    * - tweak ``pause_after``
      - Delays every link beat, register access and control step after the last marker of ``tag`` by
        ``cycles``, so that a backlog drains before the next phase
@@ -218,7 +230,8 @@ Unit testbenches
        review, finding 9), queue-full stall, the fifth hit, a reset in mid-event, and an 8-column array
    * - ``unit-scan``
      - Candidate order, the 128 cap, dropped events, bank conflicts in the hit store, majority 0 and 6,
-       backpressure and a reset in mid-event
+       backpressure and a reset in mid-event. Events of 100 candidates and the capped event fail when more
+       than 240 cycles pass between the releases of consecutive events (first review, finding 7)
    * - ``unit-kfupd``
      - 8,100 updates, seeds and exports against the model, saturation, the five-parameter build, the
        covariance invariants and a reset with updates in flight
