@@ -717,10 +717,13 @@ cycles before the inverse is ready, so the increments finish one cycle ahead of 
 
 Every multiply has one operand of at most 27 bits and the other of at most 18, except four groups. The
 determinant (a 28 x 27 and a 27 x 27 product in one sum), the gain (27 x 27) and the state and covariance
-update (27 x 27) keep full-width operands, because the first r-z update of a candidate cancels up to 17 bits
-of the zT and cot(theta) variances, and the gain must be exact to about 2^-25 to keep that block positive
-definite. With the inverse rounded to 18 bits, a quarter of the realistic candidates end with a negative
-r-z minor and cot(theta) moves by up to 2.6 standard deviations from the float fit.
+update (27 x 27) keep full-width operands. Only the first two r-z updates of a candidate need them, the two
+whose parent still has ``P(2, 2)`` of 2^20 or more. The first one cancels up to 17 bits of the zT and
+cot(theta) variances against the seed prior, and it could be written in closed form without a subtraction.
+The second one measures cot(theta) over the lever between the two hits, which can span most of the barrel
+because the layer order follows the hit counts, and it cancels up to 18 bits of the cot(theta) variance. In
+the form P - K U' its result depends on the r-z minor of the parent, which the first update leaves at 2^-15
+to 2^-18 of the product of the two variances, and an 18-bit operand does not resolve it.
 
 .. list-table::
    :header-rows: 1
@@ -756,6 +759,52 @@ r-z minor and cot(theta) moves by up to 2.6 standard deviations from the float f
    * - State and covariance update
      - 39 to 42
      - Result in cycle 42
+
+Narrower variants of the worker model were run through the model chain on 150 generator events with the
+seed of the score case (about 85,000 updates) and scored against the float fit. In the narrow arithmetic
+the determinant takes 18-bit mantissas of its second operands, the inverse is rounded to 18-bit mantissas
+with their own exponents and the gain mantissa has 18 bits. A negative minor is counted when a valid parent
+without ``sat`` gives a child without ``sat`` that fails the minor check of "Checks" below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 14 14 14 14
+
+   * - Arithmetic
+     - Negative minors
+     - cot(theta) within 10%
+     - z0 within 10%
+     - All accuracy targets
+   * - Full width (this design)
+     - 0
+     - 100.00%
+     - 99.97%
+     - 99.67%
+   * - Narrow everywhere
+     - 3,549
+     - 40.20%
+     - 31.69%
+     - 25.93%
+   * - Narrow, first r-z update at full width
+     - 644
+     - 80.37%
+     - 67.13%
+     - 63.68%
+   * - Narrow, r-z covariance updated with the hit's predicted z in place of zT
+     - 80
+     - 97.74%
+     - 96.98%
+     - 94.39%
+   * - Narrow, first two r-z updates at full width
+     - 0
+     - 100.00%
+     - 99.97%
+     - 99.67%
+
+None of the variants that are narrow on every update meets the targets. The third row is the best that a
+closed form of the first update can reach. The fourth row removes the cancellation of the first update and
+keeps the covariance errors of the second one in the cot(theta) variance, which still loses up to 18 bits.
+The same pipeline serves every update, so the last row saves no hardware.
 
 Float reference
 ---------------
