@@ -1,7 +1,7 @@
 # Otoro-TF build and test entry points
 
 SHELL := /bin/bash
-NPROC := $(shell nproc)
+NPROC ?= $(shell nproc)
 BUILD ?= build
 VEXTRA ?=
 PYTHON ?= python3
@@ -12,13 +12,27 @@ export TMPDIR ?= /tmp
 # Shipped builds as FIT_D0/HIT_DROP_REFIT pairs
 BUILDS := 1/1 1/0 0/1 0/0
 
-VFLAGS := --binary --assert --timing -j $(NPROC) -Wno-fatal \
-	--x-assign unique --x-initial unique lint/verilator.vlt \
-	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" $(VEXTRA)
+# Compiler cache in the build folder
+# The mutant copies point CCACHE_DIR back here, so their unchanged objects come from the test step.
+CCACHE := $(shell command -v ccache)
+OBJCACHE ?= $(if $(CCACHE),ccache)
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export OBJCACHE CCACHE_DIR
+
+# Verilator front end and C++ compile
+# Keep one object per generated C++ file, so that a change to one module misses the cache only for its own files.
+VFLAGS := --cc --exe --main --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+	--output-groups 0 lint/verilator.vlt $(VEXTRA)
+COVERAGE_FLAGS := --coverage-line --coverage-user
+OPT_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
+# Share the jobserver of a parallel make, or take NPROC jobs when run alone
+COMPILE_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(NPROC))
+COMPILE = $(MAKE) -s --no-print-directory $(COMPILE_JOBS) $(OPT_FLAGS)
 
 UNITS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: help lint elab test unit-tests top-tests mutants mutants-draw score random model formal coverage synth synth-top pnr
+.PHONY: help lint elab test build-top unit-tests top-tests mutants mutants-draw score random model formal coverage synth synth-top pnr
 
 help:
 	@echo "targets: lint elab test unit-tests top-tests mutants mutants-draw score random model formal coverage synth synth-top pnr unit-<name>"
@@ -53,16 +67,33 @@ elab:
 	@echo "elab: clean"
 
 # Unit testbench: dv/unit/NAME/tb_NAME.sv with tb.f, RTL from rtl/NAME/NAME.f
-unit-%:
+build-unit-%:
 	@mkdir -p $(BUILD)/unit-$*
 	@if [ -f dv/unit/$*/gen_vectors.py ]; then \
 		$(PYTHON) dv/unit/$*/gen_vectors.py $(CURDIR)/$(BUILD)/unit-$* || exit 1; fi
 	@echo "unit-$*: compiling"
 	@$(VERILATOR) $(VFLAGS) -f rtl/common/common.f $(foreach f,$(wildcard rtl/$*/$*.f),-f $(f)) \
 		-f dv/unit/$*/tb.f --top-module tb_$* -Mdir $(BUILD)/unit-$*/obj > $(BUILD)/unit-$*/build.log 2>&1 \
+		&& $(COMPILE) -C $(BUILD)/unit-$*/obj -f Vtb_$*.mk >> $(BUILD)/unit-$*/build.log 2>&1 \
 		|| { tail -40 $(BUILD)/unit-$*/build.log; exit 1; }
+
+unit-%: build-unit-%
 	@cd $(BUILD)/unit-$* && ./obj/Vtb_$* +verilator+rand+reset+2 +verilator+seed+1 $(UNIT_ARGS) | tee run.log
 	@grep -q "^TEST PASSED" $(BUILD)/unit-$*/run.log
+
+# Top-level testbench: the default build, or FIT_D0 and HIT_DROP_REFIT as two digits (build-top-01)
+define build_top
+	@mkdir -p $(1)
+	@echo "$(notdir $(1)): compiling testbench"
+	@$(VERILATOR) $(VFLAGS) $(2) -f rtl/otf.f -f rtl/checks.f -f dv/tb/tb.f --top-module tb_top -Mdir $(1)/obj \
+		&& $(COMPILE) -C $(1)/obj -f Vtb_top.mk
+endef
+
+build-top:
+	$(call build_top,$(BUILD)/top,)
+
+build-top-%:
+	$(call build_top,$(BUILD)/top-$*,-GFIT_D0=$(shell echo $* | cut -c1) -GHIT_DROP_REFIT=$(shell echo $* | cut -c2))
 
 # Scheduler load phase with one in sixteen six-layer tracks refitted
 unit-kfsched-refitload:
@@ -76,11 +107,11 @@ top-tests:
 
 # Everything CI runs as its test step, on builds that also collect coverage
 test:
-	@VEXTRA="$(VEXTRA) --coverage-line --coverage-user" bash scripts/run_tests.sh all
+	@VEXTRA="$(VEXTRA) $(COVERAGE_FLAGS)" bash scripts/run_tests.sh all
 
-# Mutation runs on the committed table
+# Mutation runs on the committed table, built like make test to reuse its cached objects
 mutants:
-	$(PYTHON) scripts/mutants.py run
+	@VEXTRA="$(VEXTRA) $(COVERAGE_FLAGS)" $(PYTHON) scripts/mutants.py run
 
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw

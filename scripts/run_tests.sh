@@ -9,21 +9,11 @@ logs=$build/logs
 list=dv/tests/ci.txt
 known=dv/tests/known_failures.txt
 python=${PYTHON:-python3}
-jobs=$(nproc)
-vflags=(--binary --assert --timing -j "$jobs" -Wno-fatal --x-assign unique --x-initial unique lint/verilator.vlt
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
-read -r -a extra <<< "${VEXTRA:-}"
-vflags+=("${extra[@]}")
+jobs=${NPROC:-$(nproc)}
+CCACHE_DIR=${CCACHE_DIR:-$(realpath -m "$build")/ccache}
+export CCACHE_DIR
 
 mkdir -p "$logs"
-
-# Run one unit testbench and leave its status
-run_unit() {
-  local unit=$1
-  echo "unit $unit: running"
-  make --no-print-directory "unit-$unit" > "$logs/unit-$unit.log" 2>&1
-  echo $? > "$logs/unit-$unit.status"
-}
 
 # Folder and log name of a build: the default build, or FIT_D0/HIT_DROP_REFIT as two digits
 top_dir() {
@@ -34,38 +24,56 @@ top_log() {
   if [ -n "$1" ]; then echo "top-$1"; else echo "top"; fi
 }
 
-# Run one top-level case and leave its status
-run_top() {
-  local name=$1 variant=${2:-} dir log
-  dir=$(top_dir "$variant")/$name
-  log=$(top_log "$variant")-$name
-  echo "$log: running"
-  rm -rf "$dir"
-  {
-    if [ -n "$variant" ]; then
-      export OTF_FIT_D0=${variant:0:1} HIT_DROP_REFIT=${variant:1:1}
-    fi
-    $python dv/model/make_case.py "$name" "$dir" &&
-      (cd "$dir" && ../obj/Vtb_top +case=. +verilator+rand+reset+2 +verilator+seed+1 > tb.log 2>&1)
-    status=$?
-    tail -5 "$dir/tb.log" 2> /dev/null
-    [ $status = 0 ] && grep -q "^TEST PASSED" "$dir/tb.log"
-  } > "$logs/$log.log" 2>&1
+# Build and run one unit testbench and leave its status
+run_unit() {
+  local unit=$1
+  echo "unit $unit: running"
+  make --no-print-directory "unit-$unit" > "$logs/unit-$unit.log" 2>&1
+  echo $? > "$logs/unit-$unit.status"
+}
+
+# Build the top-level testbench of one build and leave its status
+build_top() {
+  local variant=${1:-} log target=build-top
+  log=$(top_log "$variant")-build
+  if [ -n "$variant" ]; then
+    target=build-top-$variant
+  fi
+  echo "$log: compiling testbench"
+  make --no-print-directory "$target" > "$logs/$log.log" 2>&1
   echo $? > "$logs/$log.status"
 }
 
-# Build the top-level testbench of one build
-build_top() {
-  local variant=${1:-} dir log params=()
-  dir=$(top_dir "$variant")
-  log=$(top_log "$variant")-build
-  if [ -n "$variant" ]; then
-    params=(-GFIT_D0="${variant:0:1}" -GHIT_DROP_REFIT="${variant:1:1}")
-  fi
-  echo "$log: compiling testbench"
-  mkdir -p "$dir"
-  verilator "${vflags[@]}" "${params[@]}" -f rtl/otf.f -f rtl/checks.f -f dv/tb/tb.f --top-module tb_top \
-    -Mdir "$dir/obj" > "$logs/$log.log" 2>&1
+# Write the stimulus and expected output of one top-level case from the model
+prepare_top() {
+  local name=$1 variant=${2:-} dir log
+  dir=$(top_dir "$variant")/$name
+  log=$(top_log "$variant")-$name
+  rm -rf "$dir"
+  rm -f "$logs/$log.status"
+  (
+    if [ -n "$variant" ]; then
+      export OTF_FIT_D0=${variant:0:1} HIT_DROP_REFIT=${variant:1:1}
+    fi
+    $python dv/model/make_case.py "$name" "$dir"
+  ) > "$logs/$log.log" 2>&1 || {
+    echo 1 > "$logs/$log.status"
+    return 1
+  }
+}
+
+# Run one prepared top-level case and leave its status
+simulate_top() {
+  local name=$1 variant=${2:-} dir log status
+  dir=$(top_dir "$variant")/$name
+  log=$(top_log "$variant")-$name
+  echo "$log: running"
+  {
+    (cd "$dir" && ../obj/Vtb_top +case=. +verilator+rand+reset+2 +verilator+seed+1 > tb.log 2>&1)
+    status=$?
+    tail -5 "$dir/tb.log" 2> /dev/null
+    [ $status = 0 ] && grep -q "^TEST PASSED" "$dir/tb.log"
+  } >> "$logs/$log.log" 2>&1
   echo $? > "$logs/$log.status"
 }
 
@@ -78,54 +86,118 @@ variants() {
   grep -v '^#' "$list" | awk '$1 == "variant" { print $2, $3 }'
 }
 
-export -f run_unit run_top top_dir top_log
-export build logs python
-
+# Single jobs, also called from the make graph below
 case $mode in
   case)
-    run_top "$2" "${3:-}"
+    prepare_top "$2" "${3:-}" && simulate_top "$2" "${3:-}"
     exit "$(cat "$logs/$(top_log "${3:-}")-$2.status")"
     ;;
   unit1)
     run_unit "$2"
     exit "$(cat "$logs/unit-$2.status")"
     ;;
+  build1)
+    build_top "${2:-}"
+    exit "$(cat "$logs/$(top_log "${2:-}")-build.status")"
+    ;;
+  prepare1)
+    prepare_top "$2" "${3:-}"
+    exit
+    ;;
+  simulate1)
+    simulate_top "$2" "${3:-}"
+    exit "$(cat "$logs/$(top_log "${3:-}")-$2.status")"
+    ;;
 esac
 
-names=()
-rm -f "$logs"/*.status
-if [ "$mode" = all ] || [ "$mode" = top ] || [ "$mode" = score ] || [ "$mode" = random ]; then
-  build_top &
-  top_pid=$!
+# Pick the units and the top-level cases of this mode, as build and case pairs ("-" is the default build)
+units=()
+pairs=()
+case $mode in
+  all | units)
+    mapfile -t units < <(entries unit)
+    ;;
+esac
+case $mode in
+  all | top)
+    mapfile -t pairs < <(entries top | sed 's/^/- /'; variants)
+    ;;
+  score | random)
+    mapfile -t pairs < <(entries "$mode" | sed 's/^/- /')
+    ;;
+esac
+if [ ${#units[@]} = 0 ] && [ ${#pairs[@]} = 0 ]; then
+  echo "run_tests: unknown mode $mode"
+  echo "0 passed, 1 failed"
+  exit 1
 fi
-if [ "$mode" = all ] || [ "$mode" = units ]; then
-  entries unit | xargs -P 4 -I{} bash -c 'run_unit {}'
-  for unit in $(entries unit); do names+=("unit-$unit"); done
-fi
-if [ -n "${top_pid:-}" ]; then
-  wait "$top_pid"
-  names+=(top-build)
-  kind=top
-  [ "$mode" = score ] && kind=score
-  [ "$mode" = random ] && kind=random
-  if [ "$(cat "$logs/top-build.status")" = 0 ]; then
-    entries "$kind" | xargs -P "$jobs" -I{} bash -c 'run_top {}'
-    for name in $(entries "$kind"); do names+=("top-$name"); done
-    if [ "$kind" = score ]; then
-      for name in $(entries score); do $python dv/model/score.py "$build/top/$name"; done
-    fi
-  fi
-fi
+mapfile -t builds < <(printf '%s\n' "${pairs[@]}" | awk 'NF { print $1 }' | awk '!seen[$0]++')
 
-# Build each other shipped build once and run its cases
-if [ "$mode" = all ] || [ "$mode" = top ]; then
-  for variant in $(variants | awk '{ print $1 }' | sort -u); do
-    build_top "$variant"
-    names+=("top-$variant-build")
-    if [ "$(cat "$logs/top-$variant-build.status")" = 0 ]; then
-      variants | awk -v v="$variant" '$1 == v { print $2 }' | xargs -P "$jobs" -I{} bash -c "run_top {} $variant"
-      for name in $(variants | awk -v v="$variant" '$1 == v { print $2 }'); do names+=("top-$variant-$name"); done
-    fi
+# Write one make rule per job, so that builds, model runs and simulations share the cores
+# The default build goes first and the model runs next, since together they make the longest chain.
+graph=$build/tests.mk
+goals=()
+: > "$graph"
+for variant in "${builds[@]}"; do
+  v=${variant#-}
+  printf '%s-build:\n\t@bash scripts/run_tests.sh build1 %s\n' "$(top_log "$v")" "$v" >> "$graph"
+done
+for pair in "${pairs[@]}"; do
+  read -r variant name <<< "$pair"
+  v=${variant#-}
+  log=$(top_log "$v")-$name
+  printf 'prepare-%s:\n\t@bash scripts/run_tests.sh prepare1 %s %s\n' "$log" "$name" "$v" >> "$graph"
+  printf '%s: %s-build prepare-%s\n\t@bash scripts/run_tests.sh simulate1 %s %s\n' \
+    "$log" "$(top_log "$v")" "$log" "$name" "$v" >> "$graph"
+done
+for unit in "${units[@]}"; do
+  printf 'unit-%s:\n\t@bash scripts/run_tests.sh unit1 %s\n' "$unit" "$unit" >> "$graph"
+done
+for variant in "${builds[@]:0:1}"; do
+  goals+=("$(top_log "${variant#-}")-build")
+done
+for pair in "${pairs[@]}"; do
+  read -r variant name <<< "$pair"
+  goals+=("prepare-$(top_log "${variant#-}")-$name")
+done
+for variant in "${builds[@]:1}"; do
+  goals+=("$(top_log "${variant#-}")-build")
+done
+for unit in "${units[@]}"; do
+  goals+=("unit-$unit")
+done
+for pair in "${pairs[@]}"; do
+  read -r variant name <<< "$pair"
+  goals+=("$(top_log "${variant#-}")-$name")
+done
+printf '.PHONY: %s\n' "${goals[*]}" >> "$graph"
+
+# Run the graph on NPROC jobs, carrying on past failures
+rm -f "$logs"/*.status
+echo "run_tests: ${#units[@]} units, ${#builds[@]} top-level builds, ${#pairs[@]} top-level cases on $jobs jobs"
+env -u MAKEFLAGS -u MFLAGS make --no-print-directory -k -j "$jobs" -f "$graph" "${goals[@]}" 2>&1 |
+  grep --line-buffered -v -e '^make: \*\*\*' -e '^make: Target .* not remade'
+
+# List the results: units, then each build followed by its cases when it built
+names=()
+for unit in "${units[@]}"; do
+  names+=("unit-$unit")
+done
+for variant in "${builds[@]}"; do
+  v=${variant#-}
+  names+=("$(top_log "$v")-build")
+  if [ "$(cat "$logs/$(top_log "$v")-build.status" 2> /dev/null)" = 0 ]; then
+    for pair in "${pairs[@]}"; do
+      read -r other name <<< "$pair"
+      [ "$other" = "$variant" ] && names+=("$(top_log "$v")-$name")
+    done
+  fi
+done
+
+# Score the generator events against the targets
+if [ "$mode" = score ] && [ "$(cat "$logs/top-build.status" 2> /dev/null)" = 0 ]; then
+  for name in $(entries score); do
+    $python dv/model/score.py "$build/top/$name"
   done
 fi
 
