@@ -14,7 +14,8 @@ ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 ENABLED = ROOT / "dv" / "mutants" / "enabled.txt"
 KNOWN = ROOT / "dv" / "tests" / "known_failures.txt"
-WORK = ROOT / "build" / "mutants"
+BUILD = ROOT / os.environ.get("BUILD", "build")
+WORK = BUILD / "mutants"
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
 TOTAL = 30
 SEED = "otoro-tf mutants"
@@ -183,7 +184,8 @@ def run_one(row):
     lines[number - 1] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
     test = row["test"]
-    env = dict(os.environ, MAKEFLAGS="")
+    # Build in the copy's own folder with two compile jobs, against the main compiler cache
+    env = dict(os.environ, MAKEFLAGS="", BUILD="build", NPROC="2", CCACHE_DIR=str(BUILD.resolve() / "ccache"))
     try:
         if test.startswith("unit-"):
             proc = subprocess.run(["make", "--no-print-directory", test], cwd=work, env=env,
@@ -214,7 +216,8 @@ def run(args):
     skipped = len(rows) - len(chosen)
     print(f"mutants: {len(chosen)} of {len(rows)} rows enabled, {skipped} wait for their unit's tests")
     known = KNOWN.read_text() if KNOWN.exists() else ""
-    jobs = max(1, (os.cpu_count() or 2) // 2)
+    jobs = max(1, int(os.environ.get("NPROC") or os.cpu_count() or 2))
+    print(f"mutants: {jobs} at a time")
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for row, status, note in pool.map(run_one, chosen):
