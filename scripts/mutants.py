@@ -184,8 +184,8 @@ def run_one(row):
     lines[number - 1] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
     test = row["test"]
-    # Build in the copy's own folder with two compile jobs, against the main compiler cache
-    env = dict(os.environ, MAKEFLAGS="", BUILD="build", NPROC="2", CCACHE_DIR=str(BUILD.resolve() / "ccache"))
+    # Build in the copy's own folder with one compile job, against the main compiler cache
+    env = dict(os.environ, MAKEFLAGS="", BUILD="build", NPROC="1", CCACHE_DIR=str(BUILD.resolve() / "ccache"))
     try:
         if test.startswith("unit-"):
             proc = subprocess.run(["make", "--no-print-directory", test], cwd=work, env=env,
@@ -220,9 +220,12 @@ def run(args):
     print(f"mutants: {jobs} at a time")
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, status, note in pool.map(run_one, chosen):
+        futures = [pool.submit(run_one, row) for row in chosen]
+        for future in concurrent.futures.as_completed(futures):
+            row, status, note = future.result()
             results.append((row, status, note))
             print(f"mutants: {row['id']} {row['file']}:{row['line']} {status} {note}".rstrip())
+    results.sort(key=lambda result: int(result[0]["id"][1:]))
     bad = 0
     killed = 0
     for row, status, note in results:
