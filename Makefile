@@ -20,9 +20,10 @@ CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export OBJCACHE CCACHE_DIR
 
 # Verilator front end and C++ compile
-# Keep one object per generated C++ file, so that a change to one module misses the cache only for its own files.
+# The group count is fixed rather than taken from NPROC, because a unit split into other groups in a
+# mutant copy would miss the cache. Only the top-level model is large enough to be grouped.
 VFLAGS := --cc --exe --main --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
-	--output-groups 0 lint/verilator.vlt $(VEXTRA)
+	--output-groups 8 lint/verilator.vlt $(VEXTRA)
 COVERAGE_FLAGS := --coverage-line --coverage-user
 OPT_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
