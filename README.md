@@ -175,9 +175,11 @@ Targets not met, tests that fail, checks not run and weaknesses found:
 - The cover point `c_flag_sat` is not hit, because no top-level case sends a track whose saturation flag is
   set and that passes the cuts, so `make coverage` reports a known failure. Fourteen branches and blocks of the
   scheduler, the worker and the refit stage are not hit (see `doc/coverage.rst`).
-- `.ci/run` (lint, elab, test, mutants, formal, coverage) took 49 minutes on an eight-core machine (lint 1,
-  elab 6, test 19, mutants 16, formal 7), against the half-hour aim. Most of it is the four testbench builds
-  of `make test` and the thirty-three mutant builds.
+- `.ci/run` took 49 minutes on an eight-core machine (lint 1, elab 6, test 19, mutants 16, formal 7) when
+  its steps ran one after another, against the half-hour aim. It now runs lint, formal and elab beside test,
+  coverage and mutants, and the mutant copies compile against the ccache of the test step. A cfg mutant
+  now takes 12 CPU seconds to build and run, where a build without cached objects takes 81. The new order
+  has not yet been timed in full on an idle machine.
 - The two surviving mutants, M05 (cfg) and M35 (refit), are waived as equivalent by the reasoning given in the
   table, not by an equivalence run with eqy or mcy.
 - The model does not predict which beats a full link FIFO discards. The testbench compares the events of the
