@@ -32,16 +32,18 @@ module otf_kfsched
   localparam int unsigned EntryW = (MaxLaneEntries > 1) ? $clog2(MaxLaneEntries) : 1;
 
   // Admission to lanes
+  logic [NUM_WORKERS-1:0] choose_lanes;
+  logic [NUM_WORKERS-1:0] commit_lanes;
   logic commit_valid;
-  logic [LaneW-1:0] commit_lane;
   kfs_commit_t commit;
   kfs_layer_hits_t [NumLayers-1:0] commit_hits;
-  // Observed by the bound checker only
+  // Observed by the checkers and testbenches only
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(NUM_EVENTS+1)-1:0] events_held;
   logic hit_dropped;
   logic choose_valid;
   logic [$clog2(NUM_ENTRIES+1)-1:0] choose_free;
+  logic [LaneW-1:0] commit_lane;
   /* verilator lint_on UNUSEDSIGNAL */
   logic admit_idle;
 
@@ -80,6 +82,8 @@ module otf_kfsched
       .release_lane (release_lane),
       .leave_valid  (leave_valid),
       .leave_slot   (leave_slot),
+      .choose_lanes (choose_lanes),
+      .commit_lanes (commit_lanes),
       .commit_valid (commit_valid),
       .commit_lane  (commit_lane),
       .commit       (commit),
@@ -120,7 +124,8 @@ module otf_kfsched
         .clk          (clk),
         .rst_n        (rst_n),
         .seed_cov     (seed_cov),
-        .commit_valid (commit_valid && (commit_lane == LaneW'(w))),
+        .choose_valid (choose_lanes[w]),
+        .commit_valid (commit_lanes[w]),
         .commit       (commit),
         .commit_hits  (commit_hits),
         .kf           (kf[w]),

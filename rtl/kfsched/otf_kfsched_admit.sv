@@ -23,7 +23,9 @@ module otf_kfsched_admit
     input logic             leave_valid,
     input logic [SlotW-1:0] leave_slot,
 
-    // Candidate committed to a lane
+    // Lane chosen for the next commit, and the candidate committed to a lane
+    output logic            [         NUM_WORKERS-1:0] choose_lanes,
+    output logic            [         NUM_WORKERS-1:0] commit_lanes,
     output logic                                       commit_valid,
     output logic            [               LaneW-1:0] commit_lane,
     output kfs_commit_t                                commit,
@@ -237,12 +239,16 @@ module otf_kfsched_admit
   end
 
   assign choose_valid = done_q;
+  assign choose_lanes = done_q ? lane_wins : '0;
 
+  // Register the commit enable of each lane, so that no lane decodes the chosen lane number
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       commit_valid <= 1'b0;
+      commit_lanes <= '0;
     end else begin
       commit_valid <= done_q;
+      commit_lanes <= choose_lanes;
     end
   end
 
@@ -275,7 +281,7 @@ module otf_kfsched_admit
     end else begin
       for (int unsigned w = 0; w < NUM_WORKERS; w++) begin
         lane_free_q[w] <= lane_free_q[w]
-            - TotalW'(done_q && lane_wins[w])
+            - TotalW'(choose_lanes[w])
             + TotalW'(release_valid && (release_lane == LaneW'(w)));
       end
     end

@@ -11,8 +11,8 @@ module otf_kfsched_ctx
     input logic clk,
     input logic rst_n,
 
-    // New candidate, stored at first_free
-    input  logic                      commit_valid,
+    // Lane chosen for a commit in the next cycle, then the candidate stored at first_free
+    input  logic                      choose_valid,
     input  kfs_commit_t               commit,
     output logic        [ENTRY_W-1:0] first_free,
 
@@ -85,6 +85,10 @@ module otf_kfsched_ctx
   logic [ENTRIES-1:0] ready_oldest;
   logic [ENTRIES-1:0] done_oldest;
   logic [ENTRIES-1:0] grant;
+  logic [ENTRIES-1:0] free_mask;
+  logic [ENTRIES-1:0] lowest_free;
+  logic [ENTRY_W-1:0] lowest_free_entry;
+  logic [ENTRIES-1:0] commit_sel_q;
   logic [ENTRY_W-1:0] first_free_q;
   entry_t granted;
 
@@ -170,7 +174,7 @@ module otf_kfsched_ctx
       status_q <= {ENTRIES{EntryFree}};
     end else begin
       for (int unsigned i = 0; i < ENTRIES; i++) begin
-        if (commit_valid && (first_free_q == ENTRY_W'(i))) begin
+        if (commit_sel_q[i]) begin
           status_q[i] <= (commit.steps == '0) ? EntryDone : EntryReady;
         end else if (grant[i]) begin
           status_q[i] <= grant_retire ? EntryRetire : EntryBusy;
@@ -193,7 +197,7 @@ module otf_kfsched_ctx
       refit_q <= '0;
     end else begin
       for (int unsigned i = 0; i < ENTRIES; i++) begin
-        if (commit_valid && (first_free_q == ENTRY_W'(i))) refit_q[i] <= 1'b0;
+        if (commit_sel_q[i]) refit_q[i] <= 1'b0;
         else if (refit_start && (decide_entry == ENTRY_W'(i))) refit_q[i] <= 1'b1;
       end
     end
@@ -202,7 +206,7 @@ module otf_kfsched_ctx
   // Candidate data and layer progress
   always_ff @(posedge clk) begin
     for (int unsigned i = 0; i < ENTRIES; i++) begin
-      if (commit_valid && (first_free_q == ENTRY_W'(i))) begin
+      if (commit_sel_q[i]) begin
         entry_q[i].slot <= commit.slot;
         entry_q[i].cand <= commit.cand;
         entry_q[i].col <= commit.col;
@@ -243,8 +247,8 @@ module otf_kfsched_ctx
     end else begin
       for (int unsigned i = 0; i < ENTRIES; i++) begin
         for (int unsigned j = i + 1; j < ENTRIES; j++) begin
-          if (commit_valid && (first_free_q == ENTRY_W'(j))) older_q[i][j] <= 1'b1;
-          else if (commit_valid && (first_free_q == ENTRY_W'(i))) older_q[i][j] <= 1'b0;
+          if (commit_sel_q[j]) older_q[i][j] <= 1'b1;
+          else if (commit_sel_q[i]) older_q[i][j] <= 1'b0;
           else if (refit_start && (decide_entry == ENTRY_W'(i))) older_q[i][j] <= !refit_q[j];
           else if (refit_start && (decide_entry == ENTRY_W'(j))) older_q[i][j] <= refit_q[i];
         end
@@ -252,17 +256,30 @@ module otf_kfsched_ctx
     end
   end
 
-  // Lowest free entry for the next commit, leaving out the entry taken by a commit in this cycle
+  // Lowest free entry, leaving out the entry taken by a commit in this cycle
+  always_comb begin
+    logic taken;
+    taken = 1'b0;
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      free_mask[i] = (status_q[i] == EntryFree) && !commit_sel_q[i];
+      lowest_free[i] = free_mask[i] && !taken;
+      taken = taken || free_mask[i];
+    end
+    lowest_free_entry = '0;
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      if (lowest_free[i]) lowest_free_entry = lowest_free_entry | ENTRY_W'(i);
+    end
+  end
+
+  // Register the entry of the next commit as one enable per entry, so that the commit does not go through a
+  // decoder into the whole table
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      commit_sel_q <= '0;
       first_free_q <= '0;
     end else begin
-      first_free_q <= '0;
-      for (int i = int'(ENTRIES) - 1; i >= 0; i--) begin
-        if ((status_q[i] == EntryFree) && !(commit_valid && (first_free_q == ENTRY_W'(i)))) begin
-          first_free_q <= ENTRY_W'(i);
-        end
-      end
+      commit_sel_q <= choose_valid ? lowest_free : '0;
+      first_free_q <= lowest_free_entry;
     end
   end
 

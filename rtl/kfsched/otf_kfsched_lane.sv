@@ -23,7 +23,8 @@ module otf_kfsched_lane
 
     input logic [1:0][KfParMax-1:0][KfCovW-1:0] seed_cov,
 
-    // Candidate from admission
+    // Candidate from admission, one cycle after its lane is chosen
+    input logic                            choose_valid,
     input logic                            commit_valid,
     input kfs_commit_t                     commit,
     input kfs_layer_hits_t [NumLayers-1:0] commit_hits,
@@ -200,7 +201,7 @@ module otf_kfsched_lane
   ) u_ctx (
       .clk          (clk),
       .rst_n        (rst_n),
-      .commit_valid (commit_valid),
+      .choose_valid (choose_valid),
       .commit       (commit),
       .first_free   (first_free),
       .pick_enable  (pick_enable),
