@@ -175,10 +175,7 @@ module otf_kfsched_lane
   logic wr_valid_q;
   logic [StateAddrW-1:0] wr_addr_q;
   kfs_rec_t wr_rec_q;
-  logic advance_q;
-  logic [ENTRY_W-1:0] advance_entry_q;
-  logic [KeptW-1:0] advance_kept_q;
-  logic [KeptMax-1:0][LocW-1:0] advance_locs_q;
+  logic advance_valid;
 
   // Track holding register
   logic hold_valid_q;
@@ -220,10 +217,10 @@ module otf_kfsched_lane
       .grant_col    (grant_col),
       .grant_row    (grant_row),
       .grant_bank   (grant_bank),
-      .advance_valid(advance_q),
-      .advance_entry(advance_entry_q),
-      .advance_kept (advance_kept_q),
-      .advance_locs (advance_locs_q),
+      .advance_valid(advance_valid),
+      .advance_entry(ins_entry_q),
+      .advance_kept (kept_next),
+      .advance_locs (locs_next),
       .leave_valid  (leave_valid),
       .leave_entry  (hold_entry_q),
       .decide_valid (decide_valid),
@@ -485,14 +482,16 @@ module otf_kfsched_lane
       .locs_next  (locs_next)
   );
 
-  // Write the kept child and finish the layer
+  // Finish the layer as its last child is placed, one cycle before that child is written. The next burst of
+  // the entry reads the state memory two cycles after the write at the earliest.
+  assign advance_valid = ins_valid_q && ins_last_q;
+
+  // Write the kept child
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wr_valid_q <= 1'b0;
-      advance_q  <= 1'b0;
     end else begin
       wr_valid_q <= keep;
-      advance_q  <= ins_valid_q && ins_last_q;
     end
   end
 
@@ -500,11 +499,6 @@ module otf_kfsched_lane
     if (keep) begin
       wr_addr_q <= StateAddrW'({ins_entry_q, keep_loc});
       wr_rec_q  <= ins_rec_q;
-    end
-    if (ins_valid_q) begin
-      advance_entry_q <= ins_entry_q;
-      advance_kept_q  <= kept_next;
-      advance_locs_q  <= locs_next;
     end
   end
 
@@ -586,6 +580,6 @@ module otf_kfsched_lane
   end
 
   assign idle = decide_idle && !table_busy && !op_valid_q && !fetch_valid_q && !rd_valid_q && !kf.req_valid && (flight_wr_q == flight_rd_q)
-      && !res_valid_q && !ins_valid_q && !wr_valid_q && !advance_q && !hold_valid_q;
+      && !res_valid_q && !ins_valid_q && !wr_valid_q && !hold_valid_q;
 
 endmodule
