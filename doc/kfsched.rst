@@ -207,7 +207,9 @@ Two cycles after the last beat of a candidate, the candidate is committed to the
 entries (the lowest lane number on a tie) and to the lowest free entry of that lane. One-beat candidates can
 be accepted in consecutive cycles, and their commits then follow in consecutive cycles, into the same lane if
 only that lane has free entries. The lane is chosen one cycle before the commit and its free count is taken
-down at once, so the next choice sees it.
+down at once, so the next choice sees it. The lane picks its lowest free entry in the same cycle, and the
+commit reaches every lane and every entry as a registered enable of its own, which keeps the choice out of
+the path that updates the entry table.
 
 A candidate's refit budget is its own entry, which stays reserved until the refit stage releases it. A new
 candidate is therefore admitted only when that candidate's worst-case refit budget is free, and admission
@@ -310,14 +312,15 @@ previous one ends, so bursts follow each other without a gap.
    * - Result
      - The result is registered and its flight record is read. The child's total and its increment are formed.
    * - Insert
-     - The child is placed in the best-four list of the burst being returned.
-   * - Write
-     - A kept child is written to the state memory at the location it took. After the last child of a burst
+     - The child is placed in the best-four list of the burst being returned. With the last child of a burst
        the entry's kept list and layer progress are updated.
+   * - Write
+     - A kept child is written to the state memory at the location it took, two cycles before the next burst
+       of the entry can read it.
 
-A layer step of a burst of *n* updates takes *L* + *n* + 7 cycles from the cycle in which the entry becomes
-ready until it is ready again. A candidate of six one-hit layers therefore needs at least 6(*L* + 8) + 10
-cycles, about 346 at a latency of 48.
+A layer step of a burst of *n* updates takes *L* + *n* + 6 cycles from the cycle in which the entry becomes
+ready until it is ready again. A candidate of six one-hit layers therefore needs at least 6(*L* + 7) + 10
+cycles, about 340 at a latency of 48.
 
 Memories
 ~~~~~~~~
@@ -449,32 +452,74 @@ The plusarg ``+load_refit_per64=N`` sets how many six-layer tracks in 64 are ref
      - 312 of 600
    * - Cycles held off at ``cand``
      - 0
-     - 451
-     - 1,149
+     - 338
+     - 1,093
    * - Updates per cycle over six workers
-     - 4.19
-     - 4.03
-     - 4.90
+     - 4.18
+     - 3.97
+     - 4.92
    * - Candidate latency to its last track, mean and maximum (cycles)
-     - 437, 581
-     - 450, 936
-     - 1,298, 1,963
+     - 430, 601
+     - 451, 880
+     - 1,294, 1,935
    * - Last candidate of an event to its last track, maximum (cycles)
-     - 581
-     - 923
-     - 1,884
+     - 596
+     - 853
+     - 1,803
 
 ``make unit-kfsched`` passes. All 2,479 tracks and 732 refitted tracks match the model, the one-lane burst is
 committed in 16 consecutive cycles, and the load phase without refits keeps up with one event every 240
 cycles. ``make unit-kfsched-refitload`` runs the same test with one in sixteen six-layer load tracks
 refitted, about twice the refit rate of the generator's events at the default cuts, and fails both load
-limits. A refit adds five layer steps of about 56 cycles and two decisions to a candidate, so an event with a
-late refit keeps its last track in the scheduler for up to 923 cycles, and the events of the load phase stay
-longer than four event periods. The cycles held off at load all fall on the limit of four events, never on a
-full table. These figures use stub workers of latency 48. The top-level case ``refit_burst``, with about 32
-refits per event, keeps every event within the 1,440-cycle output latency.
+limits. The cycles held off at load all fall on the limit of four events, never on a full table. These figures
+use stub workers of latency 48. The top-level case ``refit_burst``, with about 32 refits per event, keeps
+every event within the 1,440-cycle output latency.
 
-In the stress phase the table is full for 1,120 cycles and the workers are busy 96% of the cycles in which
+The table below follows the track that sets the 853-cycle figure. It is a six-layer candidate that was
+committed 24 cycles before the last candidate of its event arrived, and its refit drops one layer. In every
+cycle in which it waited, its lane was issuing a burst or a track read of an older entry or a refit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Part of the candidate's time
+     - Cycles
+     - Least possible
+   * - Waiting for the lane during the first fit
+     - 228
+     - 0
+   * - First fit, six layer steps of 1, 1, 1, 2, 4 and 12 updates
+     - 345
+     - 330
+   * - Commit, track read and first track out
+     - 7
+     - 6
+   * - Decision and restart of the entry for its refit
+     - 16
+     - 5
+   * - Refit, five layer steps of one update, and waiting for the lane
+     - 276
+     - 275
+   * - Track read and refitted track out
+     - 5
+     - 5
+   * - Commit before (negative) or after the event's last candidate
+     - -24
+     - 2
+   * - Last candidate of the event to the refitted track
+     - 853
+     - 623
+
+The last column is the time of a one-beat candidate of six one-hit layers that arrives last in its event,
+never waits for its lane and gets its decision one cycle after its track. Even that candidate takes 623
+cycles with workers of latency 48, so no order of issue can meet the 600-cycle share at this latency. At the
+top level's latencies (a worker latency of 42 and a refit latency of 34) the same candidate takes 590 cycles,
+which leaves 10 cycles for waiting in its lane. Most of the excess is the wait for the lane at the end of an
+event, when the last candidates of the event are the youngest entries and every older candidate issues its
+bursts first.
+
+In the stress phase the table is full for 1,093 cycles and the workers are busy 96% of the cycles in which
 fewer than 16 entries are free.
 
 The formal harness (``formal/kfsched``) runs the scheduler with the refit, two lanes, two events and stub
