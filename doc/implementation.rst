@@ -192,12 +192,12 @@ of the paths that end at an output.
      - 787
      - ``slot_start_ready`` to ``ev_ready`` (combinational)
    * - ``otf_kfsched``
-     - 317,641
-     - 324
-     - 124,632
-     - 220
-     - 220
-     - 560
+     - 337,370
+     - 330
+     - 129,422
+     - 115
+     - 115
+     - 501
      - ``cand_beat`` to ``u_admit.counts_q``
    * - ``otf_select``
      - 57,453
@@ -233,12 +233,21 @@ unit in the table meets 480 MHz at the slow corner before placement.
 
 ``otf_kfsched`` keeps every module (see Flow settings), because its flat run
 did not finish technology mapping within the one-hour limit. The hierarchical
-synthesis took about 30 minutes. Its modules are mapped one by one and the
-timing runs across them, but logic is not optimized across module boundaries.
-The worst register-to-register path of the scheduler has 289 ps of slack. The
-lane chosen at admission (``u_admit.commit_lane``) is decoded into each lane's
-commit enable by a single gate, which drives the context update of the whole
-lane without buffers (1008 ps) and ends at ``u_ctx.status``.
+synthesis takes 30 to 75 minutes, depending on the load of the machine. Its
+modules are mapped one by one and the timing runs across them, but logic is not
+optimized across module boundaries. The scheduler is synthesized with its refit
+path, and the wrapper brings the decision port out as the inputs
+``refit_valid`` and ``refit_cmd``.
+
+The worst path of the scheduler runs from ``cand_beat`` through the ranking of
+the hits of a beat into ``u_admit.counts_q``. The worst register-to-register
+path has 648 ps of slack and ends at the same register, starting at the count
+of free entries (``u_admit.avail_q``) and passing through ``cand.ready``. The
+commit enable of every lane (``u_admit.commit_lanes``) and of every entry
+(``u_ctx.commit_sel_q``) is a register, so the lane chosen at admission never
+drives the entry table of a lane through one gate. Paths into the entry status
+(``u_ctx.status``) have at least 831 ps of slack, and paths into the entry
+enables at least 1258 ps.
 
 In geom, the bank-selected ``phi_row_scale`` used to go from the configuration
 port through the bank multiplexer straight into the low partial product of the
