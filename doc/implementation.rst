@@ -192,9 +192,9 @@ of the paths that end at an output.
      - 787
      - ``slot_start_ready`` to ``ev_ready`` (combinational)
    * - ``otf_kfsched``
-     - 337,370
+     - 336,764
      - 330
-     - 129,422
+     - 129,317
      - 115
      - 115
      - 501
@@ -247,7 +247,9 @@ commit enable of every lane (``u_admit.commit_lanes``) and of every entry
 (``u_ctx.commit_sel_q``) is a register, so the lane chosen at admission never
 drives the entry table of a lane through one gate. Paths into the entry status
 (``u_ctx.status``) have at least 831 ps of slack, and paths into the entry
-enables at least 1258 ps.
+enables at least 1258 ps. A layer step ends as its last child is placed, so the
+best-four list feeds the kept list of the entry table in the same cycle. That
+path starts at ``ins_total_q`` and has 1103 ps of slack.
 
 In geom, the bank-selected ``phi_row_scale`` used to go from the configuration
 port through the bank multiplexer straight into the low partial product of the

@@ -534,7 +534,7 @@ released.
 The properties are those of the checker modules, written in the one-expression form that both Verilator and
 SymbiYosys accept. The lane checks are bound once more with a retirement bound for the harness's candidates of
 2(*L* + *n* + *R* + 17) + 12(*E* - 1) cycles, where *n* is the longest burst: each of the two fits takes one
-layer step of *L* + *n* + 7 cycles, a track read and a decision of *R* + 9 cycles and one cycle at the output
+layer step of at most *L* + *n* + 7 cycles, a track read and a decision of *R* + 9 cycles and one cycle at the output
 arbiter. Because this bound is deeper than the runs reach, the part before a refit is bound as well: every
 entry reaches the effect of its first decision within *L* + *n* + *R* + 17 + 12(*E* - 1) cycles. The harness
 adds two invariants of admission: the free-entry counter of each lane plus a commit on its way to that lane
@@ -560,7 +560,7 @@ lane equal the free entries.
    * - ``cover``
      - As ``one_entry``
      - A refit decision at step 12, a track after a filtered candidate at step 14, an entry restarted for
-       its refit at step 15, and an entry reused by a third candidate at step 27
+       its refit at step 15, and an entry reused by a third candidate at step 26
 
 These are bounded proofs, and the depths are limited by solver time, which grows by about a third with
 every step past 25 (the ``bound`` task took 11 minutes). They prove the ownership, decision and accounting
