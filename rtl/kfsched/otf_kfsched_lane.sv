@@ -23,7 +23,7 @@ module otf_kfsched_lane
 
     input logic [1:0][KfParMax-1:0][KfCovW-1:0] seed_cov,
 
-    // Candidate from admission, one cycle after its lane is chosen
+    // Lane chosen one cycle ahead, then the candidate from admission
     input logic                            choose_valid,
     input logic                            commit_valid,
     input kfs_commit_t                     commit,
