@@ -25,6 +25,8 @@ module otf_syn_kfsched
     output logic                                                   track_valid,
     input  logic                                                   track_ready,
     output track_t                                                 track_trk,
+    input  logic                                                   refit_valid,
+    input  refit_cmd_t                                             refit_cmd,
     output logic                                                   idle
 );
 
@@ -32,6 +34,7 @@ module otf_syn_kfsched
   otf_cand_if cand_if ();
   otf_kf_if kf_if[NUM_WORKERS] ();
   otf_track_if track_if ();
+  otf_refit_if refit_if ();
 
   // Configuration fields read by the unit, the rest tied off
   assign cfg_if.enable = 1'b0;
@@ -57,6 +60,10 @@ module otf_syn_kfsched
     assign kf_if[worker].res = kf_res[worker];
   end
 
+  // Refit decisions in
+  assign refit_if.valid = refit_valid;
+  assign refit_if.cmd = refit_cmd;
+
   // Tracks out
   assign track_valid = track_if.valid;
   assign track_trk = track_if.trk;
@@ -69,7 +76,8 @@ module otf_syn_kfsched
       .WORKER_LATENCY(WORKER_LATENCY),
       .NUM_COLS      (NUM_COLS),
       .NUM_ROWS      (NUM_ROWS),
-      .FIT_D0        (FIT_D0)
+      .FIT_D0        (FIT_D0),
+      .REFIT_LATENCY (otf_refit_pkg::RefitLatency)
   ) u_kfsched (
       .clk  (clk),
       .rst_n(rst_n),
@@ -77,6 +85,7 @@ module otf_syn_kfsched
       .cand (cand_if),
       .kf   (kf_if),
       .track(track_if),
+      .refit(refit_if),
       .idle (idle)
   );
 
