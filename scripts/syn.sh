@@ -2,6 +2,7 @@
 # Unit synthesis, timing and place-and-route on ASAP7
 #
 # Usage: scripts/syn.sh synth <unit>|otf_top|all
+#        scripts/syn.sh time <unit>|otf_top
 #        scripts/syn.sh pnr <unit>
 # Runs go to build/syn/<unit>. FLOW_HOME must point to the OpenROAD flow scripts.
 
@@ -47,6 +48,14 @@ synth_unit() {
   flow "$unit" synth "$SYNTH_TIMEOUT" > "$WORK/synth.log" 2>&1 \
     || fail "$unit synthesis (see $WORK/synth.log)"
 
+  time_unit "$unit"
+}
+
+# Time the netlist of a finished synthesis run at the slow corner
+time_unit() {
+  local unit=$1
+  unit_dirs "$unit"
+  [ -f "$RESULTS/1_synth.odb" ] || fail "$unit has no synthesized netlist in $RESULTS"
   echo "syn: timing $unit at the slow corner"
   UNIT="$unit" RESULTS_DIR="$RESULTS" REPORT="$WORK/timing.rpt" \
     timeout 1800 make -C "$FLOW_HOME" DESIGN_CONFIG="$ROOT/syn/config.mk" UNIT="$unit" \
@@ -99,12 +108,17 @@ case "${1:-}" in
       synth_unit "$2"
     fi
     ;;
+  time)
+    [ -n "${2:-}" ] || fail "no unit given"
+    time_unit "$2"
+    ;;
   pnr)
     [ -n "${2:-}" ] || fail "no unit given"
     pnr_unit "$2"
     ;;
   *)
     echo "usage: $0 synth <unit>|otf_top|all"
+    echo "       $0 time <unit>|otf_top"
     echo "       $0 pnr <unit>"
     exit 2
     ;;
