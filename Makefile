@@ -115,3 +115,8 @@ synth-top:
 PNR_UNITS := otf_select otf_cfg otf_egress otf_hitstore otf_ingress otf_scan otf_hough otf_geom otf_kfsched otf_kfupd
 pnr:
 	@for unit in $(PNR_UNITS); do bash scripts/syn.sh pnr $$unit || exit 1; done
+
+# Unit netlists started from X in Icarus, after synth or pnr
+.PHONY: gate
+gate:
+	@bash scripts/gate.sh all

@@ -1,4 +1,4 @@
-# Checks of a routed unit: routing, router DRC, setup and hold at both corners
+# Sign-off checks of a routed unit
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
@@ -7,7 +7,8 @@ extract_parasitics -ext_model_file $::env(RCX_RULES)
 set report [open $::env(REPORT) w]
 set failures 0
 
-# Count signal nets without wires
+# Count signal nets with and without wires
+set routed 0
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {
   set type [$net getSigType]
@@ -19,23 +20,39 @@ foreach net [[ord::get_db_block] getNets] {
   }
   if { [$net getWire] == "NULL" } {
     incr unrouted
+  } else {
+    incr routed
   }
 }
+puts $report "routed nets $routed"
 puts $report "unrouted nets $unrouted"
 if { $unrouted > 0 } {
   incr failures
 }
 
-# Count router DRC violations left in the last iteration
+# Take the router's own count, or count the report when the metrics are missing
+set drc_metrics $::env(LOG_DIR)/5_2_route.json
 set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
-if { [file exists $drc_file] } {
-  set drc_count [llength [regexp -all -inline {violation type} [read [open $drc_file]]]]
-} else {
-  set drc_count 0
+set drc_count -1
+if { [file exists $drc_metrics] } {
+  set channel [open $drc_metrics]
+  set text [read $channel]
+  close $channel
+  regexp {"detailedroute__route__drc_errors":\s*([0-9]+)} $text -> drc_count
 }
-puts $report "router DRC violations $drc_count"
-if { $drc_count > 0 } {
+if { $drc_count < 0 && [file exists $drc_file] } {
+  set channel [open $drc_file]
+  set drc_count [llength [regexp -all -inline {violation type} [read $channel]]]
+  close $channel
+}
+if { $drc_count < 0 } {
+  puts $report "router DRC violations unknown, no metrics or report"
   incr failures
+} else {
+  puts $report "router DRC violations $drc_count"
+  if { $drc_count > 0 } {
+    incr failures
+  }
 }
 
 # Worst setup and hold slack at each corner

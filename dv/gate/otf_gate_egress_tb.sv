@@ -1,0 +1,48 @@
+// Egress netlist reset check
+
+`timescale 1ns / 1ps
+
+module otf_gate_egress_tb;
+
+  `include "otf_gate_harness.svh"
+
+  // Skip the bank bits of the status vector (event_in_bank, event_out_bank).
+  // They qualify a pulse and come from data registers that are not reset.
+  localparam logic [63:0] StatQualifiers = 64'h0000_0000_0000_00a0;
+
+  // Keep every upstream handshake idle
+  otf_syn_egress u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .slot_start_valid(1'b0),
+      .slot_start_ready(),
+      .slot_start_rec  ('0),
+      .slot_start_drop (),
+      .slot_start_slot (),
+      .slot_done_valid (1'b0),
+      .slot_done_ready (),
+      .slot_done_slot  ('0),
+      .slot_done_count ('0),
+      .slot_done_flags ('0),
+      .ret_valid       (1'b0),
+      .ret_ready       (),
+      .ret_ret         ('0),
+      .out_tdata       (),
+      .out_tvalid      (),
+      .out_tlast       (),
+      .out_tready      (1'b1),
+      .stat            (),
+      .idle            ()
+  );
+
+  task automatic check_controls();
+    check_known("slot_start_ready", u_dut.slot_start_ready);
+    check_known("slot_start_drop", u_dut.slot_start_drop);
+    check_known("slot_done_ready", u_dut.slot_done_ready);
+    check_known("ret_ready", u_dut.ret_ready);
+    check_known("out_tvalid", u_dut.out_tvalid);
+    check_known("stat", u_dut.stat & ~StatQualifiers);
+    check_known("idle", u_dut.idle);
+  endtask
+
+endmodule
