@@ -2,7 +2,7 @@
 
 localparam int ResetCycles = 16;
 localparam int CheckCycles = 32;
-localparam int MaxBits = 512;
+localparam int MaxBits = 8192;
 localparam realtime HalfPeriod = 1.0415ns;
 
 logic clk;
