@@ -64,6 +64,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDER_MAP_FILE :=
 
 # Floorplan
-export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
-export MACRO_PLACE_HALO = 2 2
+
+# The fake RAMs bring every signal pin out on M4 along one edge (212 pins in
+# 33.6 um on fakeregfile_128x64). A 5 um halo leaves at least 10 um between a
+# pin edge and the next macro. At 2 um the gap was 4 um and detailed routing of
+# otf_egress did not converge.
+export MACRO_PLACE_HALO ?= 5 5
+
+# The utilization counts the macros but not their halos. It is lowered from
+# 40 % so that the standard cells still fit beside the macros and halos.
+export CORE_UTILIZATION ?= 30
