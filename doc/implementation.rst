@@ -413,33 +413,188 @@ timing is covered only by the unit runs and the boundary budgets above.
 Place and route
 ---------------
 
-One layout was run, on ``otf_egress`` with
-``PNR_TIMEOUT=5400 scripts/syn.sh pnr otf_egress``. It passed floorplan, placement, clock tree synthesis and global routing. The
-table gives the state after global routing, with parasitics estimated from the
-global routes.
+You start a unit layout with ``scripts/syn.sh pnr <unit>``, and ``make pnr`` runs
+every unit in turn. After the flow's ``finish`` step, ``syn/signoff.tcl`` loads
+the final database, extracts parasitics with the platform's RCX rules and
+writes ``signoff.rpt``. The run passes only when that report ends with
+``signoff: PASS``.
 
-.. list-table:: ``otf_egress`` after global routing
+.. list-table:: Lines of ``signoff.rpt``
+   :header-rows: 1
+
+   * - Line
+     - Passes when
+   * - ``routed nets``
+     - (count only)
+   * - ``unrouted nets``
+     - 0
+   * - ``router DRC violations``
+     - 0, taken from the router's metrics (``5_2_route.json``), or counted in
+       ``5_route_drc.rpt`` when the metrics are missing. The check fails when
+       neither exists.
+   * - ``WC setup``, ``WC hold``, ``BC setup``, ``BC hold``
+     - Worst slack of 0 ps or more
+
+The layout settings differ from the synthesis runs in two ways. The RAM macros
+keep a 5 um halo on every side (``MACRO_PLACE_HALO``), and the core is sized at
+30 % utilization (``CORE_UTILIZATION``). The fake macros bring all their signal
+pins out on M4 along one edge (212 pins over 33.6 um on
+``fakeregfile_128x64``). With the earlier 2 um halo the pin edges of
+neighbouring macros were 4 um apart, and detailed routing of ``otf_egress`` left
+6432 violations after its first pass. With 5 um every pin edge faces a channel
+of at least 10 um. The utilization counts the macros but not their halos, so
+at 40 % the macro placer could not fit the standard cells beside the macros
+with halos of 10 um. The platform's default halo of 10 um was tried first and
+stopped there for both ``otf_egress`` and ``otf_hitstore``.
+
+Layout results
+~~~~~~~~~~~~~~
+
+Two units were started together with the settings above on a shared,
+heavily loaded machine. Their times are wall-clock times on that machine.
+
+.. list-table:: Unit layouts
    :header-rows: 1
 
    * - Item
-     - Value
-   * - Cell area
-     - 7917 um2 at 43 % utilization
-   * - Routed nets (global)
-     - 27,537, no overflow on any layer
-   * - Worst setup slack, WC
-     - 396 ps
-   * - Worst hold slack, BC
-     - 0.01 ps, after 85 hold buffers
-   * - Hold buffers inserted after clock tree synthesis
-     - 3246
+     - ``otf_egress``
+     - ``otf_hitstore``
+   * - Core
+     - 159.6 um square, 24,803 um2
+     - 210.4 um square, 44,261 um2
+   * - Cell area after placement
+     - 7673 um2 (31 %)
+     - 13,767 um2 (31 %)
+   * - Hold buffers after clock tree synthesis
+     - 3328 (+3.1 % area)
+     - stopped at the buffer limit
+   * - Worst setup slack after global routing, WC
+     - 335 ps
+     - not reached
+   * - Worst hold slack after global routing
+     - 15 ps
+     - not reached
+   * - Global routing overflow
+     - 0 on every layer
+     - not reached
+   * - Routed nets
+     - not reached
+     - not reached
+   * - Router DRC violations
+     - 1115 at 30 % of the first pass
+     - not reached
+   * - Time to the end of global routing
+     - 80 min
+     - 63 min to the failure
+   * - Result
+     - stopped in detailed routing
+     - FAIL
 
-The run was stopped by its 90-minute time-out in the second pass of detailed
-routing, so it counts as a failure. The first pass took 21 minutes and left 6432
-violations, and the second pass had brought them to 3507 at 70 % of the block.
-There is no result for routed nets, router DRC violations or the slack on
-extracted parasitics. The layout does not pass until ``signoff.rpt`` ends with
-``signoff: PASS``.
+Clock latency and hold on inputs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both units spend most of their hold repair on paths from an input port to the
+first register. The constraints launch every input from the ideal clock edge
+(50 ps minimum input delay), while the clock tree built for the unit reaches
+its registers much later. The launching register in the neighbouring unit
+would see a similar clock latency, so most of these repairs come from the unit
+boundary and not from the logic.
+
+.. list-table:: Register clock latency after clock tree synthesis (ps)
+   :header-rows: 1
+
+   * - Unit
+     - WC
+     - BC
+     - Worst hold slack before repair
+   * - ``otf_egress``
+     - 349 to 379
+     - 218 to 233
+     - -284 (at ``ret.ready``)
+   * - ``otf_hitstore``
+     - 598
+     - 443
+     - -556 (at ``rd_addr_q``)
+
+The latencies are the clock network delays of the registers on the worst
+input hold paths and of the tree's own skew report, with parasitics estimated
+from placement.
+
+In ``otf_egress`` the repair met hold with chains of more than ten buffers on
+an input (about 440 ps at WC on ``slot_start_rec``), and the input paths still
+meet setup. In ``otf_hitstore`` most inputs go straight into a register
+(``hs_addr`` into ``rd_addr_q``, for example), and 1663 endpoints needed up to
+556 ps. The repair reached the
+resizer's buffer limit and stopped clock tree synthesis. Note that in
+``otf_hitstore`` the latest register clock (598 ps) is 377 ps later than the
+earliest macro clock.
+
+The layout of ``otf_hitstore``, and of every unit with many registered inputs,
+does not pass until the input constraints account for the clock latency of the
+launching register. A minimum input delay that includes the expected clock
+insertion delay, or a virtual clock with that latency for the ports, is the
+change to make in ``syn/constraints.sdc``. Relaxing the clock is not a fix.
+
+Gate-level start from X
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``scripts/gate.sh <unit>`` simulates a unit netlist in Icarus Verilog, and
+``make gate`` runs every unit that has a testbench in ``dv/gate``. The script
+takes ``6_final.v`` when a layout exists and ``1_2_yosys.v`` otherwise, and
+``scripts/gate.sh <unit> synth`` or ``final`` chooses one. The standard cells
+come from the platform's Verilog models (``platforms/asap7/verilog/stdcell``
+under ``FLOW_HOME``, RVT, with ``empty.v`` for the physical-only cells), and the
+macros from ``syn/models``. The script fails when Icarus, ``FLOW_HOME``, a cell
+model, the netlist or the testbench is missing.
+
+The testbench gives no register an initial value, so every flop and every macro
+word starts at X. It holds ``rst_n`` (and ``presetn`` for ``otf_cfg``) low for
+16 cycles at 480 MHz, keeps every upstream handshake idle, releases the resets
+and then samples the control outputs at every falling edge for 32 cycles. Any
+bit that is X or Z fails the run.
+
+.. list-table:: Control outputs checked
+   :header-rows: 1
+
+   * - Unit
+     - Outputs
+   * - ``otf_egress``
+     - ``slot_start_ready``, ``slot_start_drop``, ``slot_done_ready``,
+       ``ret_ready``, ``out_tvalid``, ``stat``, ``idle``
+   * - ``otf_ingress``
+     - ``lane_valid``, ``lane_eoe``, ``ev_valid``, ``stat``, ``idle``
+   * - ``otf_cfg``
+     - ``pready``, ``pslverr``, ``cfg_enable``, ``cfg_active_bank``,
+       ``cfg_bank``, ``geotab_req``
+
+Two bits of ``stat`` (``event_in_bank`` and ``event_out_bank``) are left out.
+They select the bank of a pulse and are only read together with it, and
+``otf_egress`` drives ``event_out_bank`` from a data register that is not reset.
+The first run found this bit at X, which is how the exclusion was chosen.
+``lane_hbuf`` and ``lane_bank`` qualify ``lane_valid`` in the same way. The
+``otf_cfg`` check includes both configuration banks, because the power-on reset
+loads them with the register reset values. ``otf_hitstore`` has no control
+output and has no testbench.
+
+.. list-table:: Gate-level reset checks
+   :header-rows: 1
+
+   * - Unit
+     - Netlist
+     - Result
+   * - ``otf_egress``
+     - ``1_2_yosys.v``
+     - PASS
+   * - ``otf_ingress``
+     - ``1_2_yosys.v``
+     - PASS
+   * - ``otf_cfg``
+     - ``1_2_yosys.v``
+     - PASS (1 min 42 s for 63,526 cells)
+
+To confirm that the check can fail, a copy of the ``otf_egress`` netlist with
+its ``rst_n`` input replaced by a constant 1 was simulated. Five of the seven
+outputs were reported at X in the first cycle after reset.
 
 Not run
 -------
@@ -453,7 +608,12 @@ The following checks were not run:
 * Synthesis of ``otf_refit`` as a unit. One of its six ranking layers was synthesized alone (see the refit
   stage section).
 * Synthesis of the whole block to a result (see Whole block).
-* Layout of every unit other than ``otf_egress``, and the layout of
-  ``otf_egress`` beyond global routing.
-* Simulation of a synthesized netlist with the macro models, and the start
-  from X in Icarus.
+* A layout that passes ``signoff.rpt``. ``otf_egress`` has not been routed to
+  the end (see Layout results), ``otf_hitstore`` stops in clock tree synthesis,
+  and no other unit was started with the current settings.
+* Sign-off timing on extracted parasitics of any unit.
+* The start from X on a netlist after layout (``6_final.v``), and on
+  ``otf_geom``, ``otf_hough``, ``otf_scan``, ``otf_kfsched``, ``otf_kfupd``,
+  ``otf_refit`` and ``otf_select``, which have no testbench in ``dv/gate``.
+* A top-level test on a netlist of the whole block, because no such netlist
+  exists (see Whole block).
