@@ -439,19 +439,19 @@ The layout settings differ from the synthesis runs in two ways. The RAM macros
 keep a 5 um halo on every side (``MACRO_PLACE_HALO``), and the core is sized at
 30 % utilization (``CORE_UTILIZATION``). The fake macros bring all their signal
 pins out on M4 along one edge (212 pins over 33.6 um on
-``fakeregfile_128x64``). With the earlier 2 um halo the pin edges of
-neighbouring macros were 4 um apart, and detailed routing of ``otf_egress`` left
-6432 violations after its first pass. With 5 um every pin edge faces a channel
-of at least 10 um. The utilization counts the macros but not their halos, so
-at 40 % the macro placer could not fit the standard cells beside the macros
-with halos of 10 um. The platform's default halo of 10 um was tried first and
-stopped there for both ``otf_egress`` and ``otf_hitstore``.
+``fakeregfile_128x64``), and the halo leaves every pin edge a channel of at
+least 10 um to the next macro. The utilization counts the macros but not their
+halos, so it was lowered from 40 % to leave room for the standard cells. The
+platform's default halo of 10 um was tried first at 40 %, and the macro placer
+stopped on both ``otf_egress`` and ``otf_hitstore`` because the standard cells
+did not fit.
 
 Layout results
 ~~~~~~~~~~~~~~
 
-Two units were started together with the settings above on a shared,
-heavily loaded machine. Their times are wall-clock times on that machine.
+Two units were started together with the settings above, each with
+``PNR_TIMEOUT=9000 scripts/syn.sh pnr <unit>``, on a shared and heavily loaded
+machine. The times are wall-clock times on that machine.
 
 .. list-table:: Unit layouts
    :header-rows: 1
@@ -481,14 +481,61 @@ heavily loaded machine. Their times are wall-clock times on that machine.
      - not reached
      - not reached
    * - Router DRC violations
-     - 1115 at 30 % of the first pass
+     - 6316 after the first pass
      - not reached
    * - Time to the end of global routing
      - 80 min
      - 63 min to the failure
    * - Result
-     - stopped in detailed routing
+     - FAIL, not finished (second routing pass)
      - FAIL
+
+The first pass of detailed routing on ``otf_egress`` took 34 minutes and
+left 6316 violations, against 6432 with the earlier 2 um halo and 40 %
+utilization. The larger halo therefore did not help. Three quarters of the
+violations are on M2 and only 266 on M4, the pin layer of the macros, so the
+macro pins are not the cause. The breakdown points at standard-cell pin access
+and local cell density, which is where the next run must look, starting from
+the locations in ``5_route_drc.rpt``.
+
+.. list-table:: ``otf_egress`` violations after the first routing pass
+   :header-rows: 1
+
+   * - Type
+     - M2
+     - M3
+     - M4
+     - Other layers
+   * - End-of-line keep-out
+     - 2679
+     - 112
+     - 90
+     - 12
+   * - Recheck
+     - 1016
+     - 478
+     - 97
+     - 51
+   * - End-of-line spacing
+     - 470
+     - 33
+     - 19
+     - 1
+   * - Short
+     - 398
+     - 65
+     - 36
+     - 72
+   * - Metal spacing
+     - 120
+     - 219
+     - 24
+     - 202
+   * - Cut spacing
+     - 0
+     - 0
+     - 0
+     - 122
 
 Clock latency and hold on inputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

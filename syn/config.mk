@@ -68,8 +68,10 @@ export PLACE_DENSITY ?= 0.60
 
 # The fake RAMs bring every signal pin out on M4 along one edge (212 pins in
 # 33.6 um on fakeregfile_128x64). A 5 um halo leaves at least 10 um between a
-# pin edge and the next macro. At 2 um the gap was 4 um and detailed routing of
-# otf_egress did not converge.
+# pin edge and the next macro, so the pins keep an escape channel. Note that
+# the first routing pass of otf_egress left as many violations with 5 um as
+# with 2 um, three quarters of them on M2 and 4 % on M4, so the halo is not
+# what limits routing there.
 export MACRO_PLACE_HALO ?= 5 5
 
 # The utilization counts the macros but not their halos. It is lowered from
