@@ -459,9 +459,9 @@ machine. The times are wall-clock times on that machine.
    * - Item
      - ``otf_egress``
      - ``otf_hitstore``
-   * - Core
-     - 159.6 um square, 24,803 um2
-     - 210.4 um square, 44,261 um2
+   * - Die (square side) and core area
+     - 159.6 um, 24,803 um2
+     - 212.5 um, 44,261 um2
    * - Cell area after placement
      - 7673 um2 (31 %)
      - 13,767 um2 (31 %)
@@ -494,7 +494,7 @@ The first pass of detailed routing on ``otf_egress`` took 34 minutes and
 left 6316 violations, against 6432 with the earlier 2 um halo and 40 %
 utilization. The larger halo therefore did not help. Three quarters of the
 violations are on M2 and only 266 on M4, the pin layer of the macros, so the
-macro pins are not the cause. The breakdown points at standard-cell pin access
+macro pins are not the main cause. The breakdown points at standard-cell pin access
 and local cell density, which is where the next run must look, starting from
 the locations in ``5_route_drc.rpt``.
 
