@@ -594,11 +594,13 @@ under ``FLOW_HOME``, RVT, with ``empty.v`` for the physical-only cells), and the
 macros from ``syn/models``. The script fails when Icarus, ``FLOW_HOME``, a cell
 model, the netlist or the testbench is missing.
 
-The testbench gives no register an initial value, so every flop and every macro
-word starts at X. It holds ``rst_n`` (and ``presetn`` for ``otf_cfg``) low for
-16 cycles at 480 MHz, keeps every upstream handshake idle, releases the resets
-and then samples the control outputs at every falling edge for 32 cycles. Any
-bit that is X or Z fails the run.
+Nothing in the netlist or the macro models has an initial value, so every flop
+and every macro word starts at X. The testbench holds ``rst_n`` (and
+``presetn`` for ``otf_cfg``) low for 16 cycles at 480 MHz, keeps every upstream
+handshake idle, releases the resets and then samples the control outputs at
+every falling edge for 32 cycles. Any bit that is X or Z fails the run. For
+``otf_cfg`` the testbench also raises ``apb_rst_done`` and ``dp_rst_done`` two
+cycles after the resets, as the reset trees of the top level do.
 
 .. list-table:: Control outputs checked
    :header-rows: 1
@@ -637,7 +639,7 @@ output and has no testbench.
      - PASS
    * - ``otf_cfg``
      - ``1_2_yosys.v``
-     - PASS (1 min 42 s for 63,526 cells)
+     - PASS (63,526 cells, a few minutes)
 
 To confirm that the check can fail, a copy of the ``otf_egress`` netlist with
 its ``rst_n`` input replaced by a constant 1 was simulated. Five of the seven
