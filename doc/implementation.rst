@@ -496,7 +496,9 @@ utilization. The larger halo therefore did not help. Three quarters of the
 violations are on M2 and only 266 on M4, the pin layer of the macros, so the
 macro pins are not the main cause. The breakdown points at standard-cell pin access
 and local cell density, which is where the next run must look, starting from
-the locations in ``5_route_drc.rpt``.
+the locations in ``5_route_drc.rpt``. The run was stopped after 132 minutes,
+10 % into the second pass, because it could not finish within its limit, so
+no DRC report with locations was written.
 
 .. list-table:: ``otf_egress`` violations after the first routing pass
    :header-rows: 1
