@@ -64,6 +64,16 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDER_MAP_FILE :=
 
 # Floorplan
-export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
-export MACRO_PLACE_HALO = 2 2
+
+# The fake RAMs bring every signal pin out on M4 along one edge (212 pins in
+# 33.6 um on fakeregfile_128x64). A 5 um halo leaves at least 10 um between a
+# pin edge and the next macro, so the pins keep an escape channel. Note that
+# the first routing pass of otf_egress left as many violations with 5 um as
+# with 2 um, three quarters of them on M2 and 4 % on M4, so the halo is not
+# what limits routing there.
+export MACRO_PLACE_HALO ?= 5 5
+
+# The utilization counts the macros but not their halos. It is lowered from
+# 40 % so that the standard cells still fit beside the macros and halos.
+export CORE_UTILIZATION ?= 30
