@@ -4,13 +4,14 @@
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
-build=$root/build/formal
+build=$root/${BUILD:-build}/formal
 limit=${FORMAL_TIMEOUT:-1800}
+export TMPDIR=${TMPDIR:-/tmp}
 
 mkdir -p "$build"
 
 # Check the tools first, because a missing tool is a failure
-for tool in sby yosys yosys-abc yices-smt2 bitwuzla; do
+for tool in sby yosys yosys-abc yices-smt2 bitwuzla timeout; do
     if ! command -v "$tool" > /dev/null; then
         echo "formal: $tool not found"
         echo "0 passed, 1 failed"
@@ -35,7 +36,11 @@ shopt -s nullglob
 for file in "$root"/formal/*/*.sby; do
     unit=$(basename "$(dirname "$file")")
     name=$(basename "$file" .sby)
-    tasks=$(cd "$(dirname "$file")" && sby --dumptasks "$name.sby" 2> /dev/null)
+    if ! tasks=$(cd "$(dirname "$file")" && sby --dumptasks "$name.sby" 2> /dev/null); then
+        echo "formal: cannot read the tasks of $unit/$name.sby"
+        echo "0 passed, 1 failed"
+        exit 1
+    fi
     if [ -z "$tasks" ]; then
         tasks=default
     fi
@@ -50,31 +55,46 @@ if [ ${#runs[@]} -eq 0 ]; then
     exit 1
 fi
 
-# Start every task with its own time limit
-echo "formal: starting ${#runs[@]} tasks, limit ${limit} s each"
-pids=()
-for run in "${runs[@]}"; do
-    IFS='|' read -r unit name task <<< "$run"
-    dir=$build/${name}_${task}
-    rm -rf "$dir"
-    if [ "$task" = default ]; then
-        args=()
-    else
+# Run one task under the time limit and keep its exit code and wall time
+run_task() {
+    local unit=$1 name=$2 task=$3
+    local dir=$build/${name}_${task}
+    local args=()
+    local start code
+    if [ "$task" != default ]; then
         args=("$task")
     fi
+    rm -rf "$dir" "$dir.rc" "$dir.time"
+    start=$(date +%s)
     (cd "$root/formal/$unit" &&
-        timeout "$limit" sby -f -d "$dir" "$name.sby" "${args[@]}" > "$build/${name}_${task}.log" 2>&1) &
-    pids+=($!)
+        timeout --kill-after=30 "$limit" sby -f -d "$dir" "$name.sby" "${args[@]}" > "$dir.log" 2>&1)
+    code=$?
+    echo $(($(date +%s) - start)) > "$dir.time"
+    echo "$code" > "$dir.rc"
+}
+
+# Start the tasks, all at once unless FORMAL_JOBS limits them
+parallel=${FORMAL_JOBS:-${#runs[@]}}
+echo "formal: ${#runs[@]} tasks, $parallel at a time, limit ${limit} s each"
+begin=$(date +%s)
+for run in "${runs[@]}"; do
+    IFS='|' read -r unit name task <<< "$run"
+    while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do
+        wait -n
+    done
+    echo "formal: start $unit/$name $task"
+    run_task "$unit" "$name" "$task" &
 done
+wait
 
 # Report every task in list order
 passed=0
 failed=0
-for i in "${!runs[@]}"; do
-    IFS='|' read -r unit name task <<< "${runs[$i]}"
-    wait "${pids[$i]}"
-    code=$?
+for run in "${runs[@]}"; do
+    IFS='|' read -r unit name task <<< "$run"
     dir=$build/${name}_${task}
+    code=$(cat "$dir.rc" 2> /dev/null || echo 1)
+    seconds=$(cat "$dir.time" 2> /dev/null || echo "?")
     if [ "$task" = default ]; then
         cfg=$(cd "$root/formal/$unit" && sby --dumpcfg "$name.sby" 2> /dev/null)
     else
@@ -83,30 +103,41 @@ for i in "${!runs[@]}"; do
     mode=$(awk '$1 == "mode" { print $2; exit }' <<< "$cfg")
     depth=$(awk '$1 == "depth" { print $2; exit }' <<< "$cfg")
     expect=$(awk '$1 == "expect" { print $2; exit }' <<< "$cfg")
-    status=$(cat "$dir/status" 2> /dev/null | awk '{ print $1 }')
+    engine=$(awk '/^\[engines\]/ { found = 1; next } found && NF { print $1, $2; exit }' <<< "$cfg")
+    status=$(awk '{ print $1; exit }' "$dir/status" 2> /dev/null)
     if [ "$code" -eq 124 ]; then
         status="TIMEOUT"
     fi
     case "$mode" in
-        prove) what="k-induction depth ${depth:-20}" ;;
+        prove)
+            if [ "$engine" = "abc pdr" ]; then
+                what="unbounded, abc pdr"
+            else
+                what="k-induction depth ${depth:-20}"
+            fi
+            ;;
         cover) what="cover depth ${depth:-20}" ;;
         *) what="bmc depth ${depth:-20}" ;;
     esac
-    # A reachability task expects its counterexample, which sby then reports with exit code 0
+
+    # A reachability task expects its counterexample, and sby then reports it with exit code 0. Any other
+    # result, an undecided one included, must match PASS exactly.
     if [ "$expect" = fail ]; then
         what="$what, trace expected"
+        wanted=FAIL
+    else
+        wanted=PASS
     fi
-    elapsed=$(grep -o 'Elapsed clock time \[H:MM:SS (secs)\]: [0-9:]* ([0-9]*)' "$build/${name}_${task}.log" |
-        sed 's/.*(\([0-9]*\))/\1/' | tail -1)
-    if [ "$code" -eq 0 ] && { [ "$status" = PASS ] || [ "$status" = FAIL ]; }; then
+    if [ "$code" -eq 0 ] && [ "$status" = "$wanted" ]; then
         passed=$((passed + 1))
-        echo "PASS  $unit/$name $task ($what, ${elapsed:-?} s)"
+        echo "PASS  $unit/$name $task ($what, $seconds s)"
     else
         failed=$((failed + 1))
-        echo "FAIL  $unit/$name $task ($what, ${status:-no result})"
-        grep -E 'failed assertion|unreached cover|ERROR' "$build/${name}_${task}.log" | sed 's/^/      /' | head -5
+        echo "FAIL  $unit/$name $task ($what, ${status:-no result}, $seconds s)"
+        grep -E 'failed assertion|unreached cover|ERROR|UNKNOWN' "$dir.log" | sed 's/^/      /' | head -5
     fi
 done
 
+echo "formal: total $(($(date +%s) - begin)) s"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
