@@ -1,7 +1,9 @@
 [tasks]
 one_entry small
 two_entries two
-bound single
+bound single retire
+bound_two two_single retire_only
+bound_reach reach_single reach
 cover small
 
 [options]
@@ -10,7 +12,12 @@ one_entry: depth 30
 two_entries: mode bmc
 two_entries: depth 24
 bound: mode bmc
-bound: depth 34
+bound: depth 51
+bound_two: mode bmc
+bound_two: depth 62
+bound_reach: mode bmc
+bound_reach: depth 40
+bound_reach: expect fail
 cover: mode cover
 cover: depth 30
 multiclock off
@@ -19,15 +26,22 @@ multiclock off
 one_entry: abc bmc3
 two_entries: abc bmc3
 bound: abc bmc3
+bound_two: abc bmc3
+bound_reach: abc bmc3
 cover: smtbmc yices
 
 [script]
 small: read_slang -DSYNTHESIS -DFORMAL -G NUM_ENTRIES=2 --top otf_kfsched_formal otf_pkg.sv otf_cand_if.sv otf_kf_if.sv otf_track_if.sv otf_refit_if.sv otf_cfg_if.sv otf_ram_1r1w.sv otf_kfsched_pkg.sv otf_kfsched_order.sv otf_kfsched_admit.sv otf_kfsched_ctx.sv otf_kfsched_decide.sv otf_kfsched_best4.sv otf_kfsched_fifo.sv otf_kfsched_lane.sv otf_kfsched_out.sv otf_kfsched.sv otf_kfsched_checks.sv otf_kfsched_lane_checks.sv otf_kfsched_fifo_checks.sv otf_kf_pkg.sv otf_kf_seed.sv otf_kfsched_formal.sv
-single: read_slang -DSYNTHESIS -DFORMAL -G NUM_ENTRIES=2 -G MAX_BURST=1 -G REFIT_LATENCY=1 --top otf_kfsched_formal otf_pkg.sv otf_cand_if.sv otf_kf_if.sv otf_track_if.sv otf_refit_if.sv otf_cfg_if.sv otf_ram_1r1w.sv otf_kfsched_pkg.sv otf_kfsched_order.sv otf_kfsched_admit.sv otf_kfsched_ctx.sv otf_kfsched_decide.sv otf_kfsched_best4.sv otf_kfsched_fifo.sv otf_kfsched_lane.sv otf_kfsched_out.sv otf_kfsched.sv otf_kfsched_checks.sv otf_kfsched_lane_checks.sv otf_kfsched_fifo_checks.sv otf_kf_pkg.sv otf_kf_seed.sv otf_kfsched_formal.sv
+single: read_slang -DSYNTHESIS -DFORMAL -G NUM_ENTRIES=2 -G MAX_BURST=1 -G WORKER_LATENCY=2 -G REFIT_LATENCY=1 --top otf_kfsched_formal otf_pkg.sv otf_cand_if.sv otf_kf_if.sv otf_track_if.sv otf_refit_if.sv otf_cfg_if.sv otf_ram_1r1w.sv otf_kfsched_pkg.sv otf_kfsched_order.sv otf_kfsched_admit.sv otf_kfsched_ctx.sv otf_kfsched_decide.sv otf_kfsched_best4.sv otf_kfsched_fifo.sv otf_kfsched_lane.sv otf_kfsched_out.sv otf_kfsched.sv otf_kfsched_checks.sv otf_kfsched_lane_checks.sv otf_kfsched_fifo_checks.sv otf_kf_pkg.sv otf_kf_seed.sv otf_kfsched_formal.sv
+reach_single: read_slang -DSYNTHESIS -DFORMAL -DREACH -G NUM_ENTRIES=2 -G MAX_BURST=1 -G WORKER_LATENCY=2 -G REFIT_LATENCY=1 --top otf_kfsched_formal otf_pkg.sv otf_cand_if.sv otf_kf_if.sv otf_track_if.sv otf_refit_if.sv otf_cfg_if.sv otf_ram_1r1w.sv otf_kfsched_pkg.sv otf_kfsched_order.sv otf_kfsched_admit.sv otf_kfsched_ctx.sv otf_kfsched_decide.sv otf_kfsched_best4.sv otf_kfsched_fifo.sv otf_kfsched_lane.sv otf_kfsched_out.sv otf_kfsched.sv otf_kfsched_checks.sv otf_kfsched_lane_checks.sv otf_kfsched_fifo_checks.sv otf_kf_pkg.sv otf_kf_seed.sv otf_kfsched_formal.sv
 two: read_slang -DSYNTHESIS -DFORMAL -G NUM_ENTRIES=4 --top otf_kfsched_formal otf_pkg.sv otf_cand_if.sv otf_kf_if.sv otf_track_if.sv otf_refit_if.sv otf_cfg_if.sv otf_ram_1r1w.sv otf_kfsched_pkg.sv otf_kfsched_order.sv otf_kfsched_admit.sv otf_kfsched_ctx.sv otf_kfsched_decide.sv otf_kfsched_best4.sv otf_kfsched_fifo.sv otf_kfsched_lane.sv otf_kfsched_out.sv otf_kfsched.sv otf_kfsched_checks.sv otf_kfsched_lane_checks.sv otf_kfsched_fifo_checks.sv otf_kf_pkg.sv otf_kf_seed.sv otf_kfsched_formal.sv
+two_single: read_slang -DSYNTHESIS -DFORMAL -G NUM_ENTRIES=4 -G MAX_BURST=1 -G WORKER_LATENCY=2 -G REFIT_LATENCY=1 --top otf_kfsched_formal otf_pkg.sv otf_cand_if.sv otf_kf_if.sv otf_track_if.sv otf_refit_if.sv otf_cfg_if.sv otf_ram_1r1w.sv otf_kfsched_pkg.sv otf_kfsched_order.sv otf_kfsched_admit.sv otf_kfsched_ctx.sv otf_kfsched_decide.sv otf_kfsched_best4.sv otf_kfsched_fifo.sv otf_kfsched_lane.sv otf_kfsched_out.sv otf_kfsched.sv otf_kfsched_checks.sv otf_kfsched_lane_checks.sv otf_kfsched_fifo_checks.sv otf_kf_pkg.sv otf_kf_seed.sv otf_kfsched_formal.sv
 prep -top otf_kfsched_formal
 flatten
 cutpoint w:*u_state_ram.rdata w:*u_hit_ram.rdata
+retire: chformal -assert -remove t:$check n:*u_formal_checks*a_retire n:*u_formal_checks*a_decision %u %d
+retire_only: chformal -assert -remove t:$check n:*u_formal_checks*a_retire %d
+reach: chformal -assert -remove t:$check n:*a_reach_refit %d
 opt_clean
 memory -nomap
 

@@ -235,6 +235,31 @@ module otf_kfsched_formal
   cover property (@(posedge clk) rst_n && refit_if.valid && refit_if.cmd.refit);
   cover property (@(posedge clk) rst_n && u_dut.g_lane[0].u_lane.decide_valid && u_dut.g_lane[0].u_lane.decide_refit);
 
+`ifdef REACH
+  // Claim that no refitted entry of lane 0 is released after a layer step. The run is expected to fail, and its
+  // trace is the whole life of a candidate with a refit. It needs one entry per lane, because the results are
+  // counted per lane.
+  logic [1:0] lane_results_q;
+  logic refit_released_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lane_results_q <= '0;
+      refit_released_q <= 1'b0;
+    end else begin
+      if (u_dut.g_lane[0].u_lane.commit_valid) lane_results_q <= '0;
+      else if (kf_if[0].res_valid && (lane_results_q != 2'd3)) lane_results_q <= lane_results_q + 2'd1;
+      if (u_dut.g_lane[0].u_lane.release_valid && (lane_results_q != '0)
+          && u_dut.g_lane[0].u_lane.u_ctx.refit_q[u_dut.g_lane[0].u_lane.decide_entry]) begin
+        refit_released_q <= 1'b1;
+      end
+    end
+  end
+
+  a_reach_refit :
+  assert property (@(posedge clk) !rst_n || !refit_released_q);
+`endif
+
 endmodule
 
 // Tighter bounds for the harness's candidates. The first fit and the refit each take one layer step of
