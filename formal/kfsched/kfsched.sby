@@ -2,7 +2,7 @@
 one_entry small
 two_entries two
 bound single retire
-bound_two two_single retire_only
+bound_two two_single decision_only
 bound_reach reach_single reach
 cover small
 
@@ -14,7 +14,7 @@ two_entries: depth 24
 bound: mode bmc
 bound: depth 51
 bound_two: mode bmc
-bound_two: depth 62
+bound_two: depth 42
 bound_reach: mode bmc
 bound_reach: depth 40
 bound_reach: expect fail
@@ -40,7 +40,7 @@ prep -top otf_kfsched_formal
 flatten
 cutpoint w:*u_state_ram.rdata w:*u_hit_ram.rdata
 retire: chformal -assert -remove t:$check n:*u_formal_checks*a_retire n:*u_formal_checks*a_decision %u %d
-retire_only: chformal -assert -remove t:$check n:*u_formal_checks*a_retire %d
+decision_only: chformal -assert -remove t:$check n:*u_formal_checks*a_decision %d
 reach: chformal -assert -remove t:$check n:*a_reach_refit %d
 opt_clean
 memory -nomap
