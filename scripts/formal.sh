@@ -20,11 +20,13 @@ for tool in sby yosys yosys-abc yices-smt2 bitwuzla timeout; do
 done
 
 # Derive the two-slot package for the reduced egress proofs
-# The slot count of egress follows the package, so the reduced size needs its own copy of the package.
-mkdir -p "$build/slots2"
+# The slot count of egress follows the package, so the reduced size needs its own copy of the package. The
+# egress proof reads it from build/formal/slots2 whatever BUILD names.
+slots=$root/build/formal/slots2
+mkdir -p "$slots"
 sed 's/localparam int unsigned NumSlots = 8;/localparam int unsigned NumSlots = 2;/' \
-    "$root/rtl/common/otf_pkg.sv" > "$build/slots2/otf_pkg.sv"
-if ! grep -q 'localparam int unsigned NumSlots = 2;' "$build/slots2/otf_pkg.sv"; then
+    "$root/rtl/common/otf_pkg.sv" > "$slots/otf_pkg.sv"
+if ! grep -q 'localparam int unsigned NumSlots = 2;' "$slots/otf_pkg.sv"; then
     echo "formal: cannot derive the two-slot package"
     echo "0 passed, 1 failed"
     exit 1
