@@ -20,13 +20,18 @@ Running the proofs
 
 You run every task of every ``formal/*/*.sby`` with::
 
-    bash scripts/formal.sh
+    make formal
 
-The script starts the tasks in parallel in ``build/formal/``, each under a time limit of
-``FORMAL_TIMEOUT`` seconds (1,800 by default). It prints one line per task with PASS or FAIL, the mode and
-depth, and the run time, and it closes with ``N passed, N failed``. A task that times out, cannot be
-elaborated or returns no result counts as failed, and so does a missing tool. A cover task passes only when
-every cover statement is reached.
+The script behind it, ``scripts/formal.sh``, starts the tasks in parallel in ``build/formal/`` (or in
+``formal/`` under the folder named by ``BUILD``), each under a time limit of ``FORMAL_TIMEOUT`` seconds
+(1,800 by default). ``FORMAL_JOBS`` limits how many tasks run at once, and by default all of them do. The
+script prints one line per task with PASS or FAIL, the mode and depth and the wall-clock time of the task,
+then the total time and ``N passed, N failed``, and it exits with a nonzero status when any task failed.
+
+A task passes only when SymbiYosys returns PASS, or FAIL for a reachability task that expects its
+counterexample. A failed property, a timeout, an undecided result (UNKNOWN), an error in elaboration, a task
+that leaves no status and a missing tool all count as failures. A cover task passes only when every cover
+statement is reached.
 
 Bounded runs use ``abc bmc3``. A bound of *k* steps means that every input sequence of *k* clock cycles,
 the first of which is the reset cycle, was checked. Cover and reachability tasks show that the harness
@@ -278,7 +283,8 @@ with other jobs, so the times are wall-clock times under load, and the whole run
      - cover, reached by step 27, 359 s
 
 No property is proved unbounded. ``abc pdr`` was tried on the alignment and allocation harnesses and had
-not converged after 20 minutes, so every result above is bounded.
+not converged after 20 minutes, and it stalled on the scheduler's bound harness as well, so every result
+above is bounded.
 
 Known failures and limits
 -------------------------
@@ -295,6 +301,8 @@ first, so drop records and lost trailers are covered by the two-slot configurati
 The ingress FIFO depth is the package constant ``FifoDepth`` and not a parameter, so no bounded run
 reaches a full FIFO. ``a_input`` and the loss marks are therefore exercised only in simulation.
 
-The scheduler's harness and properties are described in the Kalman scheduler document. Its rows above come
-from separate runs of each task, not from the run of the whole script. The retirement bound with a refit
-lies deeper than these runs reach and is checked in simulation only.
+The scheduler's harness and properties are described in the Kalman scheduler document. Its retirement bound
+with a refit is proved over its whole depth only for the first candidate of each lane, with one entry per
+lane, because every step past the point where an entry can exceed the bound costs minutes of solver time.
+With two entries per lane only the part before the refit is proved. Candidates admitted later, and the
+full-size bound, are checked in simulation.

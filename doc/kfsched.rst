@@ -279,6 +279,9 @@ The part up to the effect of the first decision, the first fit and one decision,
 
 For 43 entries, *L* = 42 and *R* = 34 it is 6,061 cycles.
 
+The lane checker asserts these bounds for every entry in simulation. The formal harness proves the same
+assertions at reduced size with the tighter bound of its own candidates, as described under Verification.
+
 Lane pipeline
 -------------
 
@@ -477,57 +480,102 @@ refits per event, keeps every event within the 1,440-cycle output latency.
 In the stress phase the table is full for 1,120 cycles and the workers are busy 96% of the cycles in which
 fewer than 16 entries are free.
 
-The formal harness (``formal/kfsched``) runs the scheduler with the refit, two lanes, two events and stub
-workers of latency three, with one or two entries per lane. Candidates have at most two hits, both on one
-layer, so a candidate takes one layer step and its refit at most one, and the output is never held off. The
-contents of the state and hit memories and of the tracks are left free, because no control decision depends
-on them, and the workers return free chi-squares below four so that ties are frequent. The harness plays the
-refit stage freely within its protocol: every track gets one decision 1 to *R* cycles after it leaves, in any
-order, at most one per cycle, with a free choice of refit and drop layer, and a refitted track is always
-released.
+The formal harness (``formal/kfsched``) runs the scheduler with the refit, two lanes and two events, with
+one or two entries per lane. Candidates have at most two hits, both on one layer, so a candidate takes one
+layer step and its refit at most one, and the output is never held off. The stub workers have a latency of
+three cycles, or two where every candidate has a single hit, which is the shortest latency that still
+exceeds the longest burst. The contents of the state and hit memories and of the tracks are left free,
+because no control decision depends on them, and the workers return free chi-squares below four so that
+ties are frequent.
+
+The harness plays the refit stage as a free input within its protocol. Every track gets exactly one decision
+1 to *R* cycles after it leaves, in any order and at most one per cycle, with a free choice of refit and drop
+layer. A refitted track is always released, so a candidate is refitted at most once.
 
 The properties are those of the checker modules, written in the one-expression form that both Verilator and
-SymbiYosys accept. The lane checks are bound once more with a retirement bound for the harness's candidates of
-2(*L* + *n* + *R* + 17) + 12(*E* - 1) cycles, where *n* is the longest burst: each of the two fits takes one
-layer step of *L* + *n* + 7 cycles, a track read and a decision of *R* + 9 cycles and one cycle at the output
-arbiter. Because this bound is deeper than the runs reach, the part before a refit is bound as well: every
-entry reaches the effect of its first decision within *L* + *n* + *R* + 17 + 12(*E* - 1) cycles. The harness
-adds two invariants of admission: the free-entry counter of each lane plus a commit on its way to that lane
-equals the number of its free entries, and the entries not yet promised plus the candidates not yet given a
-lane equal the free entries.
+SymbiYosys accept. The lane checks are bound a second time with the retirement bound of the harness's
+candidates, where *n* is the longest burst:
+
+   *B*\ :sub:`F` = 2(*L* + *n* + *R* + 17) + 12(*E* - 1)
+
+It follows the derivation of *B*\ :sub:`R` for candidates with one layer step. Each of the two fits takes a
+layer step of *L* + *n* + 7 cycles, a track read, a decision of *R* + 9 cycles and one cycle at the output
+arbiter, and a second entry in the lane adds its own burst, track read and refit burst ahead of each. The
+part up to the effect of the first decision is bound at *L* + *n* + *R* + 17 + 12(*E* - 1). At the harness's
+sizes *B*\ :sub:`F` lies far below *B*\ :sub:`R` (42 against 762 cycles with one entry, *L* = 2 and
+*R* = 1), so a proof of *B*\ :sub:`F` also proves *B*\ :sub:`R` for these candidates. The harness adds two
+invariants of admission: the free-entry counter of each lane plus a commit on its way to that lane equals the
+number of its free entries, and the entries not yet promised plus the candidates not yet given a lane equal
+the free entries.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 30 40
+   :widths: 18 32 22 28
 
    * - Task
      - Harness
+     - Properties
      - Result
-   * - ``one_entry`` (bounded check)
-     - One entry per lane, *n* = 2, *R* = 2
+   * - ``one_entry``
+     - One entry per lane, *n* = 2, *L* = 3, *R* = 2
+     - All
      - No failure in 30 steps
-   * - ``two_entries`` (bounded check)
-     - Two entries per lane, *n* = 2, *R* = 2
+   * - ``two_entries``
+     - Two entries per lane, *n* = 2, *L* = 3, *R* = 2
+     - All
      - No failure in 24 steps
-   * - ``bound`` (bounded check)
-     - One entry per lane, one hit per candidate (*n* = 1), *R* = 1
-     - No failure in 34 steps
+   * - ``bound``
+     - One entry per lane, *n* = 1, *L* = 2, *R* = 1, *B*\ :sub:`F` = 42
+     - ``a_retire``, ``a_decision``
+     - No failure in 51 steps
+   * - ``bound_two``
+     - Two entries per lane, *n* = 1, *L* = 2, *R* = 1, 33 cycles to the first decision
+     - ``a_decision``
+     - No failure in 42 steps
+   * - ``bound_reach``
+     - As ``bound``
+     - Reachability
+     - Trace at step 36
    * - ``cover``
      - As ``one_entry``
+     - Cover points
      - A refit decision at step 12, a track after a filtered candidate at step 14, an entry restarted for
        its refit at step 15, and an entry reused by a third candidate at step 27
 
-These are bounded proofs, and the depths are limited by solver time, which grows by about a third with
-every step past 25 (the ``bound`` task took 11 minutes). They prove the ownership, decision and accounting
-properties for every input sequence of that length. The retirement bound with a refit is 44 cycles in the
-``bound`` task and 48 in ``one_entry``, deeper than the runs reach, so the formal runs do not prove it. The
-part before a refit is proved in both tasks: an entry committed in the first 12 cycles (6 in
-``one_entry``) reaches the effect of its first decision within 22 cycles (24). In ``two_entries`` neither
-bound is reached. The bound with a refit is checked at full size in simulation, where every entry of the
-unit test retired within *B*\ :sub:`R`.
+These are bounded proofs, so each holds for every input sequence of its length. Step 0 is the reset cycle,
+the first candidate is committed at step 4 at the earliest, and an entry held past a bound *B* fails its
+assertion no earlier than *B* + 3 steps after its commit. A run of *D* steps therefore checks the whole bound
+of every candidate committed by step *D* - *B* - 4, unless its track waits at the lane output, because those
+cycles are not counted.
 
-An induction proof was tried before the refit path with the PDR engine and did not converge within 40
-minutes, because the retirement bound needs invariants that tie each entry's age to its pipeline state.
+The ``bound`` task proves the whole retirement bound with a refit for the first candidate of each lane
+(commits at steps 4 and 5), for every sequence of decisions, and the part before the refit for every
+candidate committed by step 26. The ``bound_two`` task proves the part before the refit for the first
+candidate of each lane, which a later candidate can join in the lane's second entry. The whole bound with
+two entries per lane (54 cycles, 62 steps) was tried with ``a_retire`` alone and had not finished step 61
+after 30 minutes. Later candidates are checked only for the part of their bound that ends by the last step.
+In ``one_entry`` and ``two_entries`` neither bound is reached (48 and 60 cycles with a refit, 24 and 36
+before it), and these tasks check the ownership, decision and accounting properties.
+
+The bound tasks hold only the bound properties, because solver time grows quickly once a bound can be
+exceeded and the other properties make every step from about 25 on several times slower. On the ``bound``
+harness, ``a_retire`` and ``a_decision`` together reach step 30 in 4 seconds, while ``a_own_leave``,
+``a_own_release`` or ``a_release_held`` alone take 30 to 70 seconds and ``a_track_owed`` alone takes 77
+seconds to step 26, all measured under load. That a candidate is released at most once is therefore proved
+only to the depths of ``one_entry`` and ``two_entries``, which end before a candidate with a layer step can
+be released after its refit.
+
+The ``bound_reach`` task shows that the ``bound`` harness reaches the release of a refitted candidate. It
+claims that no refitted entry of lane 0 is released after a layer step and expects the counterexample. In
+the trace a one-hit candidate is committed at step 4, takes its layer step, is refitted without that layer
+and is released at step 34.
+
+Unbounded proofs with the PDR engine were tried and did not converge. On the ``bound`` model with only the
+retirement properties, PDR stalled at frame 19 and was stopped after six minutes. On the whole model it proved
+17 of the 59 properties in ten minutes, none of them a retirement bound, because the bound needs invariants
+that tie each entry's age to its pipeline state. The retirement bound with a refit is therefore proved for the
+first candidates only, and the full-size bound *B*\ :sub:`R` is checked in simulation, where every entry of
+the unit test retired within it.
 
 Reset
 -----
