@@ -130,12 +130,14 @@ for run in "${runs[@]}"; do
     else
         wanted=PASS
     fi
+    cpu=$(grep -o 'Elapsed process time \[H:MM:SS (secs)\]: [0-9:]* ([0-9]*)' "$dir.log" |
+        sed 's/.*(\([0-9]*\))/\1/' | tail -1)
     if [ "$code" -eq 0 ] && [ "$status" = "$wanted" ]; then
         passed=$((passed + 1))
-        echo "PASS  $unit/$name $task ($what, $seconds s)"
+        echo "PASS  $unit/$name $task ($what, $seconds s, cpu ${cpu:-?} s)"
     else
         failed=$((failed + 1))
-        echo "FAIL  $unit/$name $task ($what, ${status:-no result}, $seconds s)"
+        echo "FAIL  $unit/$name $task ($what, ${status:-no result}, $seconds s, cpu ${cpu:-?} s)"
         grep -E 'failed assertion|unreached cover|ERROR|UNKNOWN' "$dir.log" | sed 's/^/      /' | head -5
     fi
 done
