@@ -202,8 +202,10 @@ Properties
 Results
 -------
 
-The table lists the last run of ``scripts/formal.sh``. It ran all tasks in parallel on a machine shared
-with other jobs, so the times are wall-clock times under load, and the whole run took 10 minutes.
+The table lists the last run of ``make formal``. It ran all 19 tasks at once on an eight-core machine shared
+with other jobs, at a load average of 25 to 45, so each task had a fraction of a core. The time of each task
+is its wall-clock time, followed by its CPU time in parentheses. The whole run took 1,391 s (23 minutes). The
+CPU times add up to 1,831 s and the longest is 285 s.
 
 .. list-table::
    :header-rows: 1
@@ -216,71 +218,79 @@ with other jobs, so the times are wall-clock times under load, and the whole run
    * - ``egress`` small_order
      - ``a_owned`` to ``a_trailer_kind``, ``a_capacity``
      - PASS
-     - bmc, 20 steps, 590 s
+     - bmc, 20 steps, 1,387 s (285 s)
    * - ``egress`` small_tracks
      - ``a_trailer_counts`` to ``a_track_data``
      - PASS
-     - bmc, 17 steps, 451 s
+     - bmc, 17 steps, 1,198 s (175 s)
    * - ``egress`` small_progress
      - ``a_progress``, ``a_hold``
      - PASS
-     - bmc, 24 steps, 115 s
+     - bmc, 24 steps, 339 s (23 s)
    * - ``egress`` small_reach
      - reachability, two slots
      - PASS
-     - trace at step 20, 127 s
+     - trace at step 20, 385 s (26 s)
    * - ``egress`` order
      - ``a_owned`` to ``a_trailer_kind``, ``a_capacity``
      - PASS
-     - bmc, 15 steps, 256 s
+     - bmc, 15 steps, 756 s (67 s)
    * - ``egress`` tracks
      - ``a_trailer_counts`` to ``a_track_data``
      - PASS
-     - bmc, 15 steps, 289 s
+     - bmc, 15 steps, 808 s (77 s)
    * - ``egress`` progress
      - ``a_progress``, ``a_hold``
      - PASS
-     - bmc, 20 steps, 98 s
+     - bmc, 20 steps, 313 s (22 s)
    * - ``egress`` reach
      - reachability, eight slots
      - PASS
-     - trace at step 15, 120 s
+     - trace at step 15, 376 s (28 s)
    * - ``ingress`` align
      - ``a_marker_pop`` to ``a_consume_marker``
      - PASS
-     - bmc, 40 steps, 419 s
+     - bmc, 40 steps, 1,094 s (140 s)
    * - ``ingress`` align_cover
      - late close, full close, resynchronising marker
      - PASS
-     - cover, reached by step 21, 23 s
+     - cover, reached by step 21, 70 s (5 s)
    * - ``ingress`` alloc
      - ``a_index``, ``a_record``, ``a_record_count``, ``a_take_count``
      - PASS
-     - bmc, 30 steps, 285 s
+     - bmc, 30 steps, 796 s (71 s)
    * - ``ingress`` record_after
      - ``a_record_after``
      - PASS
-     - bmc, 10 steps
+     - bmc, 10 steps, 14 s (0 s)
    * - ``ingress`` unit
      - every ingress property but ``a_record_after``
      - PASS
-     - bmc, 14 steps, 351 s
+     - bmc, 14 steps, 948 s (110 s)
    * - ``kfsched`` one_entry
      - every scheduler property, one entry per lane
      - PASS
-     - bmc, 30 steps, 359 s
+     - bmc, 30 steps, 919 s (98 s)
    * - ``kfsched`` two_entries
      - every scheduler property, two entries per lane
      - PASS
-     - bmc, 24 steps, 172 s
+     - bmc, 24 steps, 802 s (74 s)
    * - ``kfsched`` bound
-     - every scheduler property, one-hit candidates
+     - ``a_retire``, ``a_decision``, one entry per lane, one-hit candidates
      - PASS
-     - bmc, 34 steps, 668 s
+     - bmc, 51 steps, 1,349 s (248 s)
+   * - ``kfsched`` bound_two
+     - ``a_decision``, two entries per lane, one-hit candidates
+     - PASS
+     - bmc, 42 steps, 886 s (91 s)
+   * - ``kfsched`` bound_reach
+     - reachability, refitted candidate released
+     - PASS
+     - trace at step 36, 732 s (66 s)
    * - ``kfsched`` cover
      - filtered track, entry reuse, refit decision and restart
      - PASS
-     - cover, reached by step 27, 359 s
+     - cover, reached by step 27, 1,309 s (225 s)
 
 No property is proved unbounded. ``abc pdr`` was tried on the alignment and allocation harnesses and had
 not converged after 20 minutes, and it stalled on the scheduler's bound harness as well, so every result
