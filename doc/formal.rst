@@ -30,8 +30,9 @@ then the total time and ``N passed, N failed``, and it exits with a nonzero stat
 
 A task passes only when SymbiYosys returns PASS, or FAIL for a reachability task that expects its
 counterexample. A failed property, a timeout, an undecided result (UNKNOWN), an error in elaboration, a task
-that leaves no status and a missing tool all count as failures. A cover task passes only when every cover
-statement is reached.
+that leaves no status and a missing tool all count as failures, and so does a task whose model holds no
+assertion (no cover statement for a cover task), which would otherwise pass without checking anything. A
+cover task passes only when every cover statement is reached.
 
 Bounded runs use ``abc bmc3``. A bound of *k* steps means that every input sequence of *k* clock cycles,
 the first of which is the reset cycle, was checked. Cover and reachability tasks show that the harness

@@ -130,6 +130,18 @@ for run in "${runs[@]}"; do
     else
         wanted=PASS
     fi
+    # A task left without a single assertion or cover point proves nothing
+    if [ "$mode" = cover ]; then
+        kind=cover
+    else
+        kind=assert
+    fi
+    checks=$(grep -c -e "FLAVOR \"$kind\"" -e "cell \\\$$kind " "$dir/model/design.il" 2> /dev/null)
+    if [ "${checks:-0}" -eq 0 ] && [ "$code" -eq 0 ]; then
+        code=1
+        status="no $kind statement"
+    fi
+
     cpu=$(grep -o 'Elapsed process time \[H:MM:SS (secs)\]: [0-9:]* ([0-9]*)' "$dir.log" |
         sed 's/.*(\([0-9]*\))/\1/' | tail -1)
     if [ "$code" -eq 0 ] && [ "$status" = "$wanted" ]; then
