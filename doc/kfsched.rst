@@ -570,10 +570,11 @@ claims that no refitted entry of lane 0 is released after a layer step and expec
 the trace a one-hit candidate is committed at step 4, takes its layer step, is refitted without that layer
 and is released at step 34.
 
-Unbounded proofs with the PDR engine were tried and did not converge. On the ``bound`` model with only the
-retirement properties, PDR stalled at frame 19 and was stopped after six minutes. On the whole model it proved
-17 of the 59 properties in ten minutes, none of them a retirement bound, because the bound needs invariants
-that tie each entry's age to its pipeline state. The retirement bound with a refit is therefore proved for the
+Unbounded proofs were tried with the engines of ABC and did not converge, because the bound needs invariants
+that tie each entry's age to its pipeline state. On the ``bound`` model with only the retirement properties,
+PDR stalled at frame 19 and was stopped after six minutes, ``dprove`` returned undecided after ten minutes,
+and interpolation (``int``) stalled at its fifth iteration and was stopped after 20 minutes. On the whole
+model PDR proved 17 of the 59 properties in ten minutes, none of them a retirement bound. The retirement bound with a refit is therefore proved for the
 first candidates only, and the full-size bound *B*\ :sub:`R` is checked in simulation, where every entry of
 the unit test retired within it.
 
