@@ -244,7 +244,7 @@ module otf_kfsched_formal
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      lane_results_q <= '0;
+      lane_results_q   <= '0;
       refit_released_q <= 1'b0;
     end else begin
       if (u_dut.g_lane[0].u_lane.commit_valid) lane_results_q <= '0;
