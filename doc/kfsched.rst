@@ -552,8 +552,8 @@ The ``bound`` task proves the whole retirement bound with a refit for the first 
 (commits at steps 4 and 5), for every sequence of decisions, and the part before the refit for every
 candidate committed by step 26. The ``bound_two`` task proves the part before the refit for the first
 candidate of each lane, which a later candidate can join in the lane's second entry. The whole bound with
-two entries per lane (54 cycles, 62 steps) was tried with ``a_retire`` alone and had not finished step 61
-after 30 minutes. Later candidates are checked only for the part of their bound that ends by the last step.
+two entries per lane (54 cycles, 62 steps) was tried twice with ``a_retire`` alone and had not finished
+step 61 after 30 and 50 minutes. Later candidates are checked only for the part of their bound that ends by the last step.
 In ``one_entry`` and ``two_entries`` neither bound is reached (48 and 60 cycles with a refit, 24 and 36
 before it), and these tasks check the ownership, decision and accounting properties.
 
