@@ -549,13 +549,13 @@ of every candidate committed by step *D* - *B* - 4, unless its track waits at th
 cycles are not counted.
 
 The ``bound`` task proves the whole retirement bound with a refit for the first candidate of each lane
-(commits at steps 4 and 5), for every sequence of decisions, and the part before the refit for every
-candidate committed by step 26. The ``bound_two`` task proves the part before the refit for the first
-candidate of each lane, which a later candidate can join in the lane's second entry. The whole bound with
-two entries per lane (54 cycles, 62 steps) was tried twice with ``a_retire`` alone and had not finished
-step 61 after 30 and 50 minutes. Later candidates are checked only for the part of their bound that ends by the last step.
-In ``one_entry`` and ``two_entries`` neither bound is reached (48 and 60 cycles with a refit, 24 and 36
-before it), and these tasks check the ownership, decision and accounting properties.
+(commits at steps 4 and 5), for every sequence of decisions, and the part before the refit for every candidate
+committed by step 26. The ``bound_two`` task proves the part before the refit for the first candidate of each
+lane, which a later candidate can join in the lane's second entry. The whole bound with two entries per lane
+(54 cycles, 62 steps) was tried twice with ``a_retire`` alone and had not finished step 61 after 30 and 50
+minutes. Later candidates are checked only for the part of their bound that ends by the last step. In
+``one_entry`` and ``two_entries`` neither bound is reached (48 and 60 cycles with a refit, 24 and 36 before
+it), and these tasks check the ownership, decision and accounting properties.
 
 The bound tasks hold only the bound properties, because solver time grows quickly once a bound can be
 exceeded and the other properties make every step from about 25 on several times slower. On the ``bound``
@@ -574,9 +574,9 @@ Unbounded proofs were tried with the engines of ABC and did not converge, becaus
 that tie each entry's age to its pipeline state. On the ``bound`` model with only the retirement properties,
 PDR stalled at frame 19 and was stopped after six minutes, ``dprove`` returned undecided after ten minutes,
 and interpolation (``int``) stalled at its fifth iteration and was stopped after 20 minutes. On the whole
-model PDR proved 17 of the 59 properties in ten minutes, none of them a retirement bound. The retirement bound with a refit is therefore proved for the
-first candidates only, and the full-size bound *B*\ :sub:`R` is checked in simulation, where every entry of
-the unit test retired within it.
+model PDR proved 17 of the 59 properties in ten minutes, none of them a retirement bound. The retirement bound
+with a refit is therefore proved for the first candidates only, and the full-size bound *B*\ :sub:`R` is
+checked in simulation, where every entry of the unit test retired within it.
 
 Reset
 -----
