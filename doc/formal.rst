@@ -20,13 +20,19 @@ Running the proofs
 
 You run every task of every ``formal/*/*.sby`` with::
 
-    bash scripts/formal.sh
+    make formal
 
-The script starts the tasks in parallel in ``build/formal/``, each under a time limit of
-``FORMAL_TIMEOUT`` seconds (1,800 by default). It prints one line per task with PASS or FAIL, the mode and
-depth, and the run time, and it closes with ``N passed, N failed``. A task that times out, cannot be
-elaborated or returns no result counts as failed, and so does a missing tool. A cover task passes only when
-every cover statement is reached.
+The script behind it, ``scripts/formal.sh``, starts the tasks in parallel in ``build/formal/`` (or in
+``formal/`` under the folder named by ``BUILD``), each under a time limit of ``FORMAL_TIMEOUT`` seconds
+(1,800 by default). ``FORMAL_JOBS`` limits how many tasks run at once, and by default all of them do. The
+script prints one line per task with PASS or FAIL, the mode and depth and the wall-clock time of the task,
+then the total time and ``N passed, N failed``, and it exits with a nonzero status when any task failed.
+
+A task passes only when SymbiYosys returns PASS, or FAIL for a reachability task that expects its
+counterexample. A failed property, a timeout, an undecided result (UNKNOWN), an error in elaboration, a task
+that leaves no status and a missing tool all count as failures, and so does a task whose model holds no
+assertion (no cover statement for a cover task), which would otherwise pass without checking anything. A
+cover task passes only when every cover statement is reached.
 
 Bounded runs use ``abc bmc3``. A bound of *k* steps means that every input sequence of *k* clock cycles,
 the first of which is the reset cycle, was checked. Cover and reachability tasks show that the harness
@@ -197,8 +203,10 @@ Properties
 Results
 -------
 
-The table lists the last run of ``scripts/formal.sh``. It ran all tasks in parallel on a machine shared
-with other jobs, so the times are wall-clock times under load, and the whole run took 10 minutes.
+The table lists the last run of ``make formal``. It ran all 19 tasks at once on an eight-core machine shared
+with other jobs, at a load average of 25 to 45, so each task had a fraction of a core. The time of each task
+is its wall-clock time, followed by its CPU time in parentheses. The whole run took 1,391 s (23 minutes). The
+CPU times add up to 1,831 s and the longest is 285 s.
 
 .. list-table::
    :header-rows: 1
@@ -211,74 +219,83 @@ with other jobs, so the times are wall-clock times under load, and the whole run
    * - ``egress`` small_order
      - ``a_owned`` to ``a_trailer_kind``, ``a_capacity``
      - PASS
-     - bmc, 20 steps, 590 s
+     - bmc, 20 steps, 1,387 s (285 s)
    * - ``egress`` small_tracks
      - ``a_trailer_counts`` to ``a_track_data``
      - PASS
-     - bmc, 17 steps, 451 s
+     - bmc, 17 steps, 1,198 s (175 s)
    * - ``egress`` small_progress
      - ``a_progress``, ``a_hold``
      - PASS
-     - bmc, 24 steps, 115 s
+     - bmc, 24 steps, 339 s (23 s)
    * - ``egress`` small_reach
      - reachability, two slots
      - PASS
-     - trace at step 20, 127 s
+     - trace at step 20, 385 s (26 s)
    * - ``egress`` order
      - ``a_owned`` to ``a_trailer_kind``, ``a_capacity``
      - PASS
-     - bmc, 15 steps, 256 s
+     - bmc, 15 steps, 756 s (67 s)
    * - ``egress`` tracks
      - ``a_trailer_counts`` to ``a_track_data``
      - PASS
-     - bmc, 15 steps, 289 s
+     - bmc, 15 steps, 808 s (77 s)
    * - ``egress`` progress
      - ``a_progress``, ``a_hold``
      - PASS
-     - bmc, 20 steps, 98 s
+     - bmc, 20 steps, 313 s (22 s)
    * - ``egress`` reach
      - reachability, eight slots
      - PASS
-     - trace at step 15, 120 s
+     - trace at step 15, 376 s (28 s)
    * - ``ingress`` align
      - ``a_marker_pop`` to ``a_consume_marker``
      - PASS
-     - bmc, 40 steps, 419 s
+     - bmc, 40 steps, 1,094 s (140 s)
    * - ``ingress`` align_cover
      - late close, full close, resynchronising marker
      - PASS
-     - cover, reached by step 21, 23 s
+     - cover, reached by step 21, 70 s (5 s)
    * - ``ingress`` alloc
      - ``a_index``, ``a_record``, ``a_record_count``, ``a_take_count``
      - PASS
-     - bmc, 30 steps, 285 s
+     - bmc, 30 steps, 796 s (71 s)
    * - ``ingress`` record_after
      - ``a_record_after``
      - PASS
-     - bmc, 10 steps
+     - bmc, 10 steps, 14 s (0 s)
    * - ``ingress`` unit
      - every ingress property but ``a_record_after``
      - PASS
-     - bmc, 14 steps, 351 s
+     - bmc, 14 steps, 948 s (110 s)
    * - ``kfsched`` one_entry
      - every scheduler property, one entry per lane
      - PASS
-     - bmc, 30 steps, 359 s
+     - bmc, 30 steps, 919 s (98 s)
    * - ``kfsched`` two_entries
      - every scheduler property, two entries per lane
      - PASS
-     - bmc, 24 steps, 172 s
+     - bmc, 24 steps, 802 s (74 s)
    * - ``kfsched`` bound
-     - every scheduler property, one-hit candidates
+     - ``a_retire``, ``a_decision``, one entry per lane, one-hit candidates
      - PASS
-     - bmc, 34 steps, 668 s
+     - bmc, 51 steps, 1,349 s (248 s)
+   * - ``kfsched`` bound_two
+     - ``a_decision``, two entries per lane, one-hit candidates
+     - PASS
+     - bmc, 42 steps, 886 s (91 s)
+   * - ``kfsched`` bound_reach
+     - reachability, refitted candidate released
+     - PASS
+     - trace at step 36, 732 s (66 s)
    * - ``kfsched`` cover
      - filtered track, entry reuse, refit decision and restart
      - PASS
-     - cover, reached by step 27, 359 s
+     - cover, reached by step 27, 1,309 s (225 s)
 
 No property is proved unbounded. ``abc pdr`` was tried on the alignment and allocation harnesses and had
-not converged after 20 minutes, so every result above is bounded.
+not converged after 20 minutes, and it stalled on the scheduler's bound harness as well, so every result
+above is bounded.
 
 Known failures and limits
 -------------------------
@@ -295,6 +312,8 @@ first, so drop records and lost trailers are covered by the two-slot configurati
 The ingress FIFO depth is the package constant ``FifoDepth`` and not a parameter, so no bounded run
 reaches a full FIFO. ``a_input`` and the loss marks are therefore exercised only in simulation.
 
-The scheduler's harness and properties are described in the Kalman scheduler document. Its rows above come
-from separate runs of each task, not from the run of the whole script. The retirement bound with a refit
-lies deeper than these runs reach and is checked in simulation only.
+The scheduler's harness and properties are described in the Kalman scheduler document. Its retirement bound
+with a refit is proved over its whole depth only for the first candidate of each lane, with one entry per
+lane, because every step past the point where an entry can exceed the bound costs minutes of solver time.
+With two entries per lane only the part before the refit is proved. Candidates admitted later, and the
+full-size bound, are checked in simulation.
