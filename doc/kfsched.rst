@@ -544,7 +544,7 @@ candidates, where *n* is the longest burst:
    *B*\ :sub:`F` = 2(*L* + *n* + *R* + 17) + 12(*E* - 1)
 
 It follows the derivation of *B*\ :sub:`R` for candidates with one layer step. Each of the two fits takes a
-layer step of *L* + *n* + 7 cycles, a track read, a decision of *R* + 9 cycles and one cycle at the output
+layer step of at most *L* + *n* + 7 cycles, a track read, a decision of *R* + 9 cycles and one cycle at the output
 arbiter, and a second entry in the lane adds its own burst, track read and refit burst ahead of each. The
 part up to the effect of the first decision is bound at *L* + *n* + *R* + 17 + 12(*E* - 1). At the harness's
 sizes *B*\ :sub:`F` lies far below *B*\ :sub:`R` (42 against 762 cycles with one entry, *L* = 2 and
