@@ -112,6 +112,6 @@ synth-top:
 	@bash scripts/syn.sh synth otf_top
 
 # Unit layout on ASAP7 with the sign-off checks, outside CI
-PNR_UNITS := otf_select otf_cfg otf_egress otf_hitstore otf_ingress otf_scan otf_hough otf_geom otf_kfsched otf_kfupd
+PNR_UNITS := otf_select otf_cfg otf_egress otf_hitstore otf_ingress otf_scan otf_hough otf_geom otf_kfsched otf_kfupd otf_refit
 pnr:
 	@for unit in $(PNR_UNITS); do bash scripts/syn.sh pnr $$unit || exit 1; done

@@ -8,7 +8,7 @@
 set -euo pipefail
 
 ROOT=$(cd "$(dirname "$0")/.." && pwd)
-UNITS="otf_cfg otf_egress otf_select otf_hitstore otf_ingress otf_scan otf_hough otf_geom otf_kfsched otf_kfupd"
+UNITS="otf_cfg otf_egress otf_select otf_hitstore otf_ingress otf_scan otf_hough otf_geom otf_kfsched otf_kfupd otf_refit"
 SYNTH_TIMEOUT=${SYNTH_TIMEOUT:-3600}
 PNR_TIMEOUT=${PNR_TIMEOUT:-14400}
 
