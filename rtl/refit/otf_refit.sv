@@ -3,7 +3,9 @@
 module otf_refit
   import otf_pkg::*;
   import otf_refit_pkg::*;
-(
+#(
+    parameter bit FIT_D0 = 1'b1
+) (
     input  logic            clk,
     input  logic            rst_n,
            otf_cfg_if.unit  cfg,
@@ -33,6 +35,7 @@ module otf_refit
     logic signed [KfCovW-1:0] cov22;
     logic signed [KfCovW-1:0] cov23;
     logic signed [KfCovW-1:0] cov33;
+    logic signed [KfParW-1:0] p4;
     logic [NumLayers-1:0][RefitRW-1:0] dr;
   } hold_a_t;
 
@@ -43,6 +46,9 @@ module otf_refit
     logic signed [KfCovW-1:0] cov00;
     logic signed [KfCovW-1:0] cov01;
     logic signed [KfCovW-1:0] cov11;
+    logic signed [KfCovW-1:0] cov04;
+    logic signed [KfCovW-1:0] cov14;
+    logic signed [KfCovW-1:0] cov44;
     logic [NumLayers-1:0][PhiW-1:0] phi;
     logic [NumLayers-1:0][ZW-1:0] z;
     logic [NumLayers-1:0][RefitVarW-1:0] var_rphi;
@@ -115,8 +121,8 @@ module otf_refit
   end
 
   // Bucket, variances and the reference terms, cycle 1
-  logic signed [KfParW-1:0] par_q[4];
-  logic signed [KfCovW-1:0] cov_q[4][4];
+  logic signed [KfParW-1:0] par_q[KfParMax];
+  logic signed [KfCovW-1:0] cov_q[KfParMax][KfParMax];
   logic [KfParW-1:0] qopt_mag;
   logic [BucketW-1:0] bucket;
   logic signed [RefitJacW-1:0] qh;
@@ -124,10 +130,13 @@ module otf_refit
   logic [NumLayers-1:0][RefitVarW-1:0] var_z_q;
   logic [NumLayers-1:0][RefitRW-1:0] dr;
 
+  // Read d0 and its covariance as zero in a four-parameter build
   always_comb begin
-    for (int i = 0; i < 4; i++) begin
-      par_q[i] = $signed(par_raw_q[i]);
-      for (int j = 0; j < 4; j++) cov_q[i][j] = $signed(cov_raw_q[refit_tri(i, j)]);
+    for (int i = 0; i < KfParMax; i++) begin
+      par_q[i] = (FIT_D0 || i < 4) ? $signed(par_raw_q[i]) : '0;
+      for (int j = 0; j < KfParMax; j++) begin
+        cov_q[i][j] = (FIT_D0 || (i < 4 && j < 4)) ? $signed(cov_raw_q[refit_tri(i, j)]) : '0;
+      end
     end
   end
 
@@ -154,16 +163,18 @@ module otf_refit
   // Series at the reference radius, and rT times its terms in cycles 11 to 13
   logic signed [RefitJacW-1:0] gt;
   logic signed [RefitJacW-1:0] gpt;
+  logic signed [RefitLeverW-1:0] lever_series_t;
   logic [RadiusW-1:0] rt_d10;
   logic signed [EgW-1:0] rt_g;
   logic signed [EgW-1:0] rt_gp;
 
   otf_refit_series u_series_ref (
-      .clk   (clk),
-      .radius(rt_q),
-      .qh    (qh),
-      .g     (gt),
-      .gp    (gpt)
+      .clk         (clk),
+      .radius      (rt_q),
+      .qh          (qh),
+      .g           (gt),
+      .gp          (gpt),
+      .lever_series(lever_series_t)
   );
 
   otf_delay #(
@@ -203,6 +214,46 @@ module otf_refit
       .p  (rt_gp)
   );
 
+  // Lever of d0 at the reference radius, cycle 12
+  logic signed [EgW-1:0] rt_lever;
+
+  if (FIT_D0) begin : g_lever
+    logic signed [RefitJacW-1:0] radian_t;
+    logic signed [RefitJacW-1:0] radian_t_q;
+
+    otf_refit_radian u_radian_ref (
+        .clk   (clk),
+        .radius(rt_q),
+        .radian(radian_t)
+    );
+
+    always_ff @(posedge clk) begin
+      radian_t_q <= radian_t;
+    end
+
+    otf_refit_mul #(
+        .AW(RefitJacW),
+        .BW(RefitLeverW),
+        .PW(EgW)
+    ) u_rt_lever (
+        .clk(clk),
+        .a  (radian_t_q),
+        .b  (lever_series_t),
+        .c  (2'sd0),
+        .d  (2'sd0),
+        .e  (2'sd0),
+        .p  (rt_lever)
+    );
+  end else begin : g_no_lever
+    // Leave the lever series of the reference radius unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_lever;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused_lever = ^lever_series_t;
+    assign rt_lever = '0;
+  end
+
   // Hold the state and hit fields until the steps that need them
   hold_a_t hold_a_in;
   hold_a_t hold_a_out;
@@ -211,6 +262,7 @@ module otf_refit
   logic signed [KfCovW-1:0] cov22_q;
   logic signed [KfCovW-1:0] cov23_q;
   logic signed [KfCovW-1:0] cov33_q;
+  logic signed [KfParW-1:0] p4_q;
   hold_b_t hold_b_in;
   hold_b_t hold_b_out;
 
@@ -220,6 +272,7 @@ module otf_refit
     hold_a_in.cov22 = cov_q[2][2];
     hold_a_in.cov23 = cov_q[2][3];
     hold_a_in.cov33 = cov_q[3][3];
+    hold_a_in.p4 = par_q[4];
     hold_a_in.dr = dr;
   end
 
@@ -239,6 +292,7 @@ module otf_refit
     cov22_q <= hold_a_out.cov22;
     cov23_q <= hold_a_out.cov23;
     cov33_q <= hold_a_out.cov33;
+    p4_q <= hold_a_out.p4;
   end
 
   // Variances join the cycle 1 fields one cycle later
@@ -247,6 +301,9 @@ module otf_refit
   logic signed [KfCovW-1:0] cov00_q;
   logic signed [KfCovW-1:0] cov01_q;
   logic signed [KfCovW-1:0] cov11_q;
+  logic signed [KfCovW-1:0] cov04_q;
+  logic signed [KfCovW-1:0] cov14_q;
+  logic signed [KfCovW-1:0] cov44_q;
   logic [NumLayers-1:0][PhiW-1:0] phi_q;
   logic [NumLayers-1:0][ZW-1:0] z_q;
 
@@ -256,6 +313,9 @@ module otf_refit
     cov00_q <= cov_q[0][0];
     cov01_q <= cov_q[0][1];
     cov11_q <= cov_q[1][1];
+    cov04_q <= cov_q[0][4];
+    cov14_q <= cov_q[1][4];
+    cov44_q <= cov_q[4][4];
     for (int l = 0; l < NumLayers; l++) begin
       phi_q[l] <= hit_q[l].phi;
       z_q[l]   <= hit_q[l].z;
@@ -268,6 +328,9 @@ module otf_refit
           cov00: cov00_q,
           cov01: cov01_q,
           cov11: cov11_q,
+          cov04: cov04_q,
+          cov14: cov14_q,
+          cov44: cov44_q,
           phi: phi_q,
           z: z_q,
           var_rphi: var_rphi_q,
@@ -288,10 +351,13 @@ module otf_refit
   logic [RefitTotalW-1:0] total[NumLayers];
 
   for (genvar l = 0; l < NumLayers; l++) begin : g_layer
-    otf_refit_layer u_layer (
+    otf_refit_layer #(
+        .FIT_D0(FIT_D0)
+    ) u_layer (
         .clk     (clk),
         .r       (hit_q[l].r),
         .qh      (qh),
+        .rt_lever(rt_lever),
         .rt_g    (rt_g),
         .rt_gp   (rt_gp),
         .dr      (hold_a_out.dr[l]),
@@ -300,11 +366,15 @@ module otf_refit
         .cov22   (cov22_q),
         .cov23   (cov23_q),
         .cov33   (cov33_q),
+        .p4      (p4_q),
         .p1      (hold_b_out.p1),
         .p3      (hold_b_out.p3),
         .cov00   (hold_b_out.cov00),
         .cov01   (hold_b_out.cov01),
         .cov11   (hold_b_out.cov11),
+        .cov04   (hold_b_out.cov04),
+        .cov14   (hold_b_out.cov14),
+        .cov44   (hold_b_out.cov44),
         .phi     (hold_b_out.phi[l]),
         .z       (hold_b_out.z[l]),
         .var_rphi(hold_b_out.var_rphi[l]),

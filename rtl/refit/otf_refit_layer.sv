@@ -3,11 +3,15 @@
 module otf_refit_layer
   import otf_pkg::*;
   import otf_refit_pkg::*;
-(
+#(
+    parameter bit FIT_D0 = 1'b1
+) (
     input  logic                          clk,
     // Cycle 1
     input  logic        [    RadiusW-1:0] r,
     input  logic signed [  RefitJacW-1:0] qh,
+    // Cycle 12
+    input  logic signed [           39:0] rt_lever,
     // Cycle 13
     input  logic signed [           39:0] rt_g,
     input  logic signed [           39:0] rt_gp,
@@ -18,12 +22,16 @@ module otf_refit_layer
     input  logic signed [     KfCovW-1:0] cov22,
     input  logic signed [     KfCovW-1:0] cov23,
     input  logic signed [     KfCovW-1:0] cov33,
+    input  logic signed [     KfParW-1:0] p4,
     // Cycle 16
     input  logic signed [     KfParW-1:0] p1,
     input  logic signed [     KfParW-1:0] p3,
     input  logic signed [     KfCovW-1:0] cov00,
     input  logic signed [     KfCovW-1:0] cov01,
     input  logic signed [     KfCovW-1:0] cov11,
+    input  logic signed [     KfCovW-1:0] cov04,
+    input  logic signed [     KfCovW-1:0] cov14,
+    input  logic signed [     KfCovW-1:0] cov44,
     input  logic signed [       PhiW-1:0] phi,
     input  logic signed [         ZW-1:0] z,
     input  logic        [  RefitVarW-1:0] var_rphi,
@@ -50,16 +58,18 @@ module otf_refit_layer
   // Series terms at the hit radius
   logic signed [JW-1:0] g;
   logic signed [JW-1:0] gp;
+  logic signed [RefitLeverW-1:0] lever_series;
   logic [RadiusW-1:0] r_d10;
   logic signed [EgW-1:0] rg_p;
   logic signed [EgW-1:0] rgp_p;
 
   otf_refit_series u_series (
-      .clk   (clk),
-      .radius(r),
-      .qh    (qh),
-      .g     (g),
-      .gp    (gp)
+      .clk         (clk),
+      .radius      (r),
+      .qh          (qh),
+      .g           (g),
+      .gp          (gp),
+      .lever_series(lever_series)
   );
 
   otf_delay #(
@@ -99,6 +109,74 @@ module otf_refit_layer
       .p  (rgp_p)
   );
 
+  // Lever of d0, cycle 14
+  logic signed [JW-1:0] lever;
+  logic signed [JW-1:0] lever_d2;
+  logic signed [JW-1:0] lever_d4;
+
+  if (FIT_D0) begin : g_lever
+    logic signed [ JW-1:0] radian;
+    logic signed [ JW-1:0] radian_q;
+    logic signed [EgW-1:0] lever_p;
+    logic signed [EgW-1:0] lever_pre_q;
+
+    otf_refit_radian u_radian (
+        .clk   (clk),
+        .radius(r),
+        .radian(radian)
+    );
+
+    always_ff @(posedge clk) begin
+      radian_q <= radian;
+    end
+
+    otf_refit_mul #(
+        .AW(JW),
+        .BW(RefitLeverW),
+        .EW(18),
+        .PW(EgW)
+    ) u_lever (
+        .clk(clk),
+        .a  (radian_q),
+        .b  (lever_series),
+        .c  (2'sd0),
+        .d  (2'sd0),
+        .e  (18'(1 << 16)),
+        .p  (lever_p)
+    );
+
+    always_ff @(posedge clk) begin
+      lever_pre_q <= lever_p - rt_lever;
+      lever <= JW'(clamp(64'(lever_pre_q >>> 17), JW));
+    end
+  end else begin : g_no_lever
+    // Leave the lever inputs unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_lever;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused_lever = ^{rt_lever, lever_series};
+    assign lever = '0;
+  end
+
+  otf_delay #(
+      .W(JW),
+      .N(2)
+  ) u_lever_delay (
+      .clk(clk),
+      .d  (lever),
+      .q  (lever_d2)
+  );
+
+  otf_delay #(
+      .W(JW),
+      .N(2)
+  ) u_lever_delay2 (
+      .clk(clk),
+      .d  (lever_d2),
+      .q  (lever_d4)
+  );
+
   // Arc length and its derivative, cycle 13
   logic signed [EgW-1:0] corr_pre_q;
   logic signed [EgW-1:0] len_pre_q;
@@ -126,6 +204,7 @@ module otf_refit_layer
   logic signed [  39:0] h0_p;
   logic signed [  49:0] m_p;
   logic signed [  45:0] p2l_p;
+  logic signed [  45:0] p4w_p;
   logic signed [  45:0] w0_p;
   logic signed [  45:0] w1_p;
 
@@ -210,6 +289,21 @@ module otf_refit_layer
       .p  (w1_p)
   );
 
+  otf_refit_mul #(
+      .AW(KfParW),
+      .BW(JW),
+      .EW(16),
+      .PW(46)
+  ) u_p4w (
+      .clk(clk),
+      .a  (p4),
+      .b  (lever),
+      .c  (2'sd0),
+      .d  (2'sd0),
+      .e  (16'(1 << 14)),
+      .p  (p4w_p)
+  );
+
   otf_delay #(
       .W(JW),
       .N(2)
@@ -226,8 +320,9 @@ module otf_refit_layer
   logic signed [KfCovW-1:0] w0;
   logic signed [KfCovW-1:0] w1;
   logic signed [47:0] rp_p;
-  logic signed [45:0] u0_p;
-  logic signed [45:0] u1_p;
+  logic signed [49:0] u0_p;
+  logic signed [49:0] u1_p;
+  logic signed [49:0] u4_p;
   logic signed [45:0] t1_p;
   logic signed [31:0] rz_pre_q;
   logic [RvW-1:0] floor_z_q[2];
@@ -253,38 +348,59 @@ module otf_refit_layer
       .b  (18'(RefitKba)),
       .c  (2'sd0),
       .d  (2'sd0),
-      .e  ((((46'(phi) <<< 9) - 46'(p1)) <<< 15) + 46'(1 << 14)),
+      .e  ((((46'(phi) <<< 9) - 46'(p1) - (p4w_p >>> 15)) <<< 15) + 46'(1 << 14)),
       .p  (rp_p)
   );
 
   otf_refit_mul #(
       .AW(KfCovW),
-      .BW(JW),
-      .EW(42),
-      .PW(46)
+      .BW(JW + 3),
+      .CW(KfCovW),
+      .DW(JW),
+      .EW(46),
+      .PW(50)
   ) u_u0 (
       .clk(clk),
       .a  (cov00),
-      .b  (h0),
-      .c  (2'sd0),
-      .d  (2'sd0),
-      .e  ((42'(cov01) <<< 14) + 42'(1 << 15)),
+      .b  ({h0, 3'b0}),
+      .c  (cov04),
+      .d  (lever_d2),
+      .e  ((46'(cov01) <<< 17) + 46'(1 << 18)),
       .p  (u0_p)
   );
 
   otf_refit_mul #(
       .AW(KfCovW),
-      .BW(JW),
-      .EW(42),
-      .PW(46)
+      .BW(JW + 3),
+      .CW(KfCovW),
+      .DW(JW),
+      .EW(46),
+      .PW(50)
   ) u_u1 (
       .clk(clk),
       .a  (cov01),
-      .b  (h0),
-      .c  (2'sd0),
-      .d  (2'sd0),
-      .e  ((42'(cov11) <<< 14) + 42'(1 << 15)),
+      .b  ({h0, 3'b0}),
+      .c  (cov14),
+      .d  (lever_d2),
+      .e  ((46'(cov11) <<< 17) + 46'(1 << 18)),
       .p  (u1_p)
+  );
+
+  otf_refit_mul #(
+      .AW(KfCovW),
+      .BW(JW + 3),
+      .CW(KfCovW),
+      .DW(JW),
+      .EW(46),
+      .PW(50)
+  ) u_u4 (
+      .clk(clk),
+      .a  (cov04),
+      .b  ({h0, 3'b0}),
+      .c  (cov44),
+      .d  (lever_d2),
+      .e  ((46'(cov14) <<< 17) + 46'(1 << 18)),
+      .p  (u4_p)
   );
 
   otf_refit_mul #(
@@ -357,32 +473,35 @@ module otf_refit_layer
   // HPH' in phi, the z variance and the phi residual, cycle 18
   logic signed [KfCovW-1:0] u0;
   logic signed [KfCovW-1:0] u1;
-  logic signed [45:0] t0_p;
+  logic signed [KfCovW-1:0] u4;
+  logic signed [49:0] t0_p;
   logic signed [RvW-1:0] t1;
   logic [RvW-1:0] rvar_z_q;
   logic [RvW-1:0] rvar_z_d;
   logic signed [RefitResW-1:0] rp_q;
   logic signed [RefitResW-1:0] rp_d;
 
-  assign u0 = KfCovW'(clamp(64'(u0_p >>> 16), KfCovW));
-  assign u1 = KfCovW'(clamp(64'(u1_p >>> 16), KfCovW));
+  assign u0 = KfCovW'(clamp(64'(u0_p >>> 19), KfCovW));
+  assign u1 = KfCovW'(clamp(64'(u1_p >>> 19), KfCovW));
+  assign u4 = KfCovW'(clamp(64'(u4_p >>> 19), KfCovW));
   assign t1 = RvW'(t1_p >>> 12);
 
   otf_refit_mul #(
       .AW(KfCovW),
-      .BW(JW),
-      .EW(42),
-      .PW(46)
+      .BW(JW + 3),
+      .CW(KfCovW),
+      .DW(JW),
+      .EW(46),
+      .PW(50)
   ) u_t0 (
       .clk(clk),
       .a  (u0),
-      .b  (h0_d2),
-      .c  (2'sd0),
-      .d  (2'sd0),
-      .e  ((42'(u1) <<< 14) + 42'(1 << 11)),
+      .b  ({h0_d2, 3'b0}),
+      .c  (u4),
+      .d  (lever_d4),
+      .e  ((46'(u1) <<< 17) + 46'(1 << 14)),
       .p  (t0_p)
   );
-
   always_ff @(posedge clk) begin
     rvar_z_q <= (t1 <= lim_z_q[1]) ? RvW'(var_z_q[1] - t1) : floor_z_q[1];
     rp_q <= RefitResW'(clamp(64'(rp_p >>> 15), RefitResW));
@@ -410,7 +529,7 @@ module otf_refit_layer
   logic signed [RvW-1:0] t0;
   logic [RvW-1:0] rvar_rphi_q;
 
-  assign t0 = RvW'(t0_p >>> 12);
+  assign t0 = RvW'(t0_p >>> 15);
 
   always_ff @(posedge clk) begin
     rvar_rphi_q <= (t0 <= lim_rphi_q[3]) ? RvW'(var_rphi_q[3] - t0) : floor_rphi_q[3];

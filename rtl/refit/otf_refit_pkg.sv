@@ -15,6 +15,7 @@ package otf_refit_pkg;
   localparam int unsigned RefitG2 = 9830;
   localparam int unsigned RefitD1 = 65536;
   localparam int unsigned RefitD2 = 49152;
+  localparam int unsigned RefitKi = 83443;
 
   // Widths of the ranking
   localparam int unsigned RefitRW = RadiusW + 1;
@@ -25,6 +26,7 @@ package otf_refit_pkg;
   localparam int unsigned RefitScoreW = 24;
   localparam int unsigned RefitTotalW = RefitScoreW + 1;
   localparam int unsigned RefitRecipW = 17;
+  localparam int unsigned RefitLeverW = 20;
 
   // Shifts of the two views from the residual and variance LSBs
   localparam int unsigned RefitShiftPhi = 44;

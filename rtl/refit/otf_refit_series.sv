@@ -4,11 +4,12 @@ module otf_refit_series
   import otf_pkg::*;
   import otf_refit_pkg::*;
 (
-    input  logic                        clk,
-    input  logic        [  RadiusW-1:0] radius,
-    input  logic signed [RefitJacW-1:0] qh,
-    output logic signed [RefitJacW-1:0] g,
-    output logic signed [RefitJacW-1:0] gp
+    input  logic                          clk,
+    input  logic        [    RadiusW-1:0] radius,
+    input  logic signed [  RefitJacW-1:0] qh,
+    output logic signed [  RefitJacW-1:0] g,
+    output logic signed [  RefitJacW-1:0] gp,
+    output logic signed [RefitLeverW-1:0] lever_series
 );
 
   localparam int unsigned XW = 19;
@@ -157,6 +158,13 @@ module otf_refit_series
       .e  (18'(1 << 16)),
       .p  (gp_p)
   );
+
+  // Series of the d0 lever, 1 - 3 x^2 / 2 - 5 x^4 / 8, one cycle before g
+  always_ff @(posedge clk) begin
+    logic signed [RefitLeverW+2:0] sum;
+    sum = 23'(x2_d2) * 23'sd12 + 23'(x4) * 23'sd5 + 23'sd4;
+    lever_series <= RefitLeverW'(23'sd131072 - (sum >>> 3));
+  end
 
   assign g  = RefitJacW'(g_p >>> 17);
   assign gp = RefitJacW'(gp_p >>> 17);

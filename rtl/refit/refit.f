@@ -1,6 +1,7 @@
 rtl/refit/otf_refit_pkg.sv
 rtl/refit/otf_refit_mul.sv
 rtl/refit/otf_refit_recip.sv
+rtl/refit/otf_refit_radian.sv
 rtl/refit/otf_refit_series.sv
 rtl/refit/otf_refit_contrib.sv
 rtl/refit/otf_refit_layer.sv

@@ -3,7 +3,7 @@
 import os
 
 from . import formats as fmt
-from .kfupd import D1, D2, G1, G2, KBA, KR, bitlen, place, rshr, shf
+from .kfupd import D1, D2, G1, G2, KBA, KI, KR, bitlen, num_params, place, recip_seed, rshr, shf
 
 CHI2_EXPORT_MAX = 16383
 CONTRIBUTION_MAX = (1 << 24) - 1
@@ -51,8 +51,18 @@ def command(track, bank):
 
 # Ranking
 
-def predict(par, r, phi, z, rt):
-    """Prediction of the final state at the hit: H0, L and the residuals rp and rz."""
+def radian_over(radius):
+    """One radian in BA over the radius, from the interpolated reciprocal seed without a Newton step."""
+    if radius == 0:
+        return 0
+    size = bitlen(radius)
+    return sat(rshr(recip_seed(radius << (26 - size)) * KI, 3 + size), 18)
+
+
+def predict(par, r, phi, z, rt, fit_d0=None):
+    """Prediction of the final state at the hit: H0, L, the d0 lever W and the residuals rp and rz."""
+    five = num_params(fit_d0) == 5
+    d0 = par[4] if five else 0
     qh = par[0] >> 9
     dr = r - rt
 
@@ -80,21 +90,29 @@ def predict(par, r, phi, z, rt):
     h0 = sat(rshr(-(deriv * KBA), 17), 18)
     bend = sat(rshr((par[0] * dr) * (1 << 5) + par[0] * corr, 21), 27)
 
-    rp = sat(phi * (1 << 9) - par[1] + rshr(bend * KBA, 15), 27)
+    # Lever of d0
+    lever = 0
+    if five:
+        m = rshr(12 * x2 + 5 * x4, 3)
+        mt = rshr(12 * xt2 + 5 * xt4, 3)
+        lever = sat(rshr(radian_over(r) * ((1 << 17) - m) - radian_over(rt) * ((1 << 17) - mt), 17), 18)
+
+    rp = sat(phi * (1 << 9) - par[1] + rshr(bend * KBA, 15) - rshr(d0 * lever, 15), 27)
     rz = sat(z * (1 << 8) - par[3] - rshr(par[2] * length, 15), 27)
-    return h0, length, rp, rz
+    return h0, length, lever, rp, rz
 
 
-def residual_variances(cov, h0, length, v0, v1):
+def residual_variances(cov, h0, length, lever, v0, v1):
     """V - HPH' of both views, floored at V / 16 and at one LSB."""
     def element(i, j):
         return cov[fmt.COV_INDEX[(min(i, j), max(i, j))]]
 
-    u0 = sat(rshr(h0 * element(0, 0) + element(0, 1) * (1 << 14), 16), 27)
-    u1 = sat(rshr(h0 * element(0, 1) + element(1, 1) * (1 << 14), 16), 27)
+    # Phi row (H0, 1, 0, 0, W); with NP = 4 the lever is zero
+    u = [sat(rshr(8 * h0 * element(i, 0) + element(i, 1) * (1 << 17) + lever * element(i, 4), 19), 27)
+         for i in (0, 1, 4)]
     w0 = sat(rshr(length * element(2, 2) + element(2, 3) * (1 << 14), 16), 27)
     w1 = sat(rshr(length * element(2, 3) + element(3, 3) * (1 << 14), 16), 27)
-    t0 = rshr(h0 * u0 + u1 * (1 << 14), 12)
+    t0 = rshr(8 * h0 * u[0] + u[1] * (1 << 17) + lever * u[2], 15)
     t1 = rshr(length * w0 + w1 * (1 << 14), 12)
     r0 = max(v0 * (1 << 5) - t0, v0 * 2, 1)
     r1 = max(v1 - t1, v1 >> 4, 1)
@@ -117,15 +135,15 @@ def contribution(res, variance, offset):
     return min(CONTRIBUTION_MAX, place(prod, n + offset - 2 * e))
 
 
-def layer_total(state, layer, pos, bank):
+def layer_total(state, layer, pos, bank, fit_d0=None):
     """Sum of both views' contributions of one layer's hit."""
     par = state.par
     hit = fmt.GPOS.unpack(pos) if isinstance(pos, int) else pos
     bucket = min(15, abs(par[0]) >> 20)
     v0 = bank.hit_var_rphi[layer] + bank.ms_rphi[layer][bucket]
     v1 = bank.hit_var_z[layer] + bank.ms_z[layer][bucket]
-    h0, length, rp, rz = predict(par, hit["r"], hit["phi"], hit["z"], bank.ref_radius)
-    r0, r1 = residual_variances(state.cov, h0, length, v0, v1)
+    h0, length, lever, rp, rz = predict(par, hit["r"], hit["phi"], hit["z"], bank.ref_radius, fit_d0)
+    r0, r1 = residual_variances(state.cov, h0, length, lever, v0, v1)
     return contribution(rp, r0, 44) + contribution(rz, r1, 50)
 
 

@@ -330,6 +330,7 @@ def main():
     out_dir.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(SEED)
     banks = make_banks(rng)
+    print("gen_vectors: FIT_D0 = {}".format(int(kf.FIT_D0)), flush=True)
 
     print("gen_vectors: directed cases", flush=True)
     cases = directed(rng, banks)
@@ -367,6 +368,8 @@ def main():
     refits = 0
     differ = 0
     displaced = [0, 0, 0]
+    with open(out_dir / "build.vec", "w", encoding="ascii") as handle:
+        handle.write("{}\n".format(int(kf.FIT_D0)))
     with open(out_dir / "banks.vec", "w", encoding="ascii") as handle:
         for bank in banks:
             handle.write(hexw(pack_bank(bank), BANK_W) + "\n")

@@ -1,6 +1,8 @@
 // Refit stage testbench
 
-module tb_refit;
+module tb_refit #(
+    parameter bit FIT_D0 = 1'b1
+);
   import otf_pkg::*;
   import otf_refit_pkg::*;
 
@@ -22,10 +24,12 @@ module tb_refit;
   otf_track_if in_if ();
   otf_track_if out_if ();
   otf_refit_if cmd_if ();
-  logic idle;
+  logic  idle;
   stat_t stat;
 
-  otf_refit u_dut (
+  otf_refit #(
+      .FIT_D0(FIT_D0)
+  ) u_dut (
       .clk      (clk),
       .rst_n    (rst_n),
       .cfg      (cfg_if),
@@ -44,7 +48,8 @@ module tb_refit;
     stat_expected.refit = cmd_if.valid && cmd_if.cmd.refit;
   end
 
-  a_stat : assert property (@(posedge clk) disable iff (!rst_n) stat == stat_expected);
+  a_stat :
+  assert property (@(posedge clk) disable iff (!rst_n) stat == stat_expected);
 
   // Vectors
   bank_cfg_t banks[2];
@@ -91,6 +96,19 @@ module tb_refit;
     string line;
     int unsigned a;
     int unsigned b;
+
+    // Check that the vectors were made for this build
+    fd = $fopen({dir, "/build.vec"}, "r");
+    if (fd == 0) fail("build.vec missing");
+    code = $fscanf(fd, "%d\n", a);
+    if (code != 1) fail("build.vec short");
+    $fclose(fd);
+    if (a != int'(FIT_D0)) begin
+      fail($sformatf("vectors made for FIT_D0 = %0d, testbench built with FIT_D0 = %0d", a, FIT_D0
+           ));
+    end
+    $display("tb_refit: FIT_D0 = %0d", FIT_D0);
+
     fd = $fopen({dir, "/banks.vec"}, "r");
     if (fd == 0) fail("banks.vec missing");
     for (int k = 0; k < 2; k++) begin
