@@ -47,6 +47,9 @@ Ports and parameters
    * - ``idle``
      - output
      - No track held, in the pipeline or waiting for a command
+   * - ``FIT_D0``
+     - parameter
+     - 1 (default) when the workers fit d0, so that the ranking predicts with it
 
 .. list-table::
    :header-rows: 1
@@ -82,16 +85,18 @@ Ranking
 -------
 
 The ranking is integer arithmetic in the conventions of the Kalman worker section (``>>``, ``rshr``,
-``shf``, ``place``, ``sat``, ``bitlen``, the constants KR, KBA, G1, G2, D1, D2 and the formats of the state
+``shf``, ``place``, ``sat``, ``bitlen``, the constants KR, KBA, KI, G1, G2, D1, D2 and the formats of the state
 and the hit). No clamp here sets a flag, and the state's ``sat`` is ignored. The prediction is written out
 in full below, so this section does not change when the worker's numerics do, and you can write a bit-exact
 model of the ranking from this section alone.
 
 The symbols are ``p[i]`` = ``state.par[i]`` and ``P(i, j)`` = ``state.cov`` at the packed upper-triangle
-index of (i, j), both signed 27-bit, and ``rt`` = REF_RADIUS. Only the parameters 0 to 3 are used. With
-FIT_D0 = 1 the fitted d0 is left out of the prediction, so the phi residual of a displaced track contains
-its d0 term. The steps are carried out for every layer *l* = 0 to 5, with ``r``, ``phi`` and ``z`` taken
-from ``hit_pos[l]``.
+index of (i, j), both signed 27-bit, and ``rt`` = REF_RADIUS. With FIT_D0 = 1 the fitted d0 (``p[4]``)
+enters the phi prediction through the lever W, and its covariance enters HPH'. With FIT_D0 = 0, ``p[4]`` and
+every ``P(i, 4)`` are read as zero and W is zero, which gives the four-parameter ranking. The d0 term
+matters because the fit can take up a noise hit on an inner layer partly in d0. A prediction without d0
+then misses every layer by the d0 term, and the ranking tends to drop the innermost layer. The steps are
+carried out for every layer *l* = 0 to 5, with ``r``, ``phi`` and ``z`` taken from ``hit_pos[l]``.
 
 Measurement variance
 ~~~~~~~~~~~~~~~~~~~~
@@ -129,25 +134,45 @@ worker section at the time of writing:
 
 9. ``M = sat(rshr((p[0] * dr) * 2^5 + p[0] * corr, 21), 27)``
 
-10. ``rp = sat(phi * 2^9 - p[1] + rshr(M * KBA, 15), 27)``, LSB 2^-9 BA
+10. ``rp = sat(phi * 2^9 - p[1] + rshr(M * KBA, 15) - rshr(p[4] * W, 15), 27)``, LSB 2^-9 BA
 
 11. ``rz = sat(z * 2^8 - p[3] - rshr(p[2] * L, 15), 27)``, LSB 2^-14 mm
+
+The lever W of d0 is formed as in the worker, from one radian over each radius and the series
+1 - 3 x^2/2 - 5 x^4/8. For a radius v (``r`` or ``rt``), with ``nv = bitlen(v)``:
+
+12. ``mv = v * 2^(26 - nv)``, ``idx = (mv >> 18) & 127``, ``fr = (mv >> 7) & 2047``
+
+13. ``yv = Y[idx] - rshr(DY[idx] * fr, 11)``, with Y and DY from the table below
+
+14. ``A = sat(rshr(yv * KI, 3 + nv), 18)`` for v = ``r``, and ``At`` for v = ``rt``. A radius of zero gives 0.
+
+15. ``m = rshr(12 x2 + 5 x4, 3)``, ``mt = rshr(12 xt2 + 5 xt4, 3)``
+
+16. ``W = sat(rshr(A * (2^17 - m) - At * (2^17 - mt), 17), 18)``, LSB 2^-6 BA per mm
+
+The 128-entry table holds the reciprocal at the start of each interval and its drop across the interval.
+With Q = 2^25 + 2^18 idx + 2^6 and Q' = Q + 2^18:
+
+   ``Y = floor((2^42 + Q) / (2 Q))``, ``DY = Y - floor((2^42 + Q') / (2 Q'))``
+
+Entry 0 is Y = 65536, DY = 508, and entry 127 is Y = 32896, DY = 128. This is the worker's reciprocal
+ROM, built again inside the stage.
 
 Residual variance
 ~~~~~~~~~~~~~~~~~
 
-The measurement rows are H = (H0, 1, 0, 0) for phi and (0, 0, L, 1) for z. HPH' is formed from the final
-covariance in the worker's formats, and its correlation term between phi and z is not used:
+The measurement rows are H = (H0, 1, 0, 0, W) for phi and (0, 0, L, 1, 0) for z. HPH' is formed from the
+final covariance in the worker's formats, and its correlation term between phi and z is not used. For
+i = 0, 1 and 4:
 
-   ``U0 = sat(rshr(H0 * P(0, 0) + P(0, 1) * 2^14, 16), 27)``
-
-   ``U1 = sat(rshr(H0 * P(0, 1) + P(1, 1) * 2^14, 16), 27)``
+   ``Ui = sat(rshr(8 H0 * P(i, 0) + P(i, 1) * 2^17 + W * P(i, 4), 19), 27)``
 
    ``W0 = sat(rshr(L * P(2, 2) + P(2, 3) * 2^14, 16), 27)``
 
    ``W1 = sat(rshr(L * P(2, 3) + P(3, 3) * 2^14, 16), 27)``
 
-   ``T0 = rshr(H0 * U0 + U1 * 2^14, 12)``, LSB 2^-6 BA^2
+   ``T0 = rshr(8 H0 * U0 + U1 * 2^17 + W * U4, 15)``, LSB 2^-6 BA^2
 
    ``T1 = rshr(L * W0 + W1 * 2^14, 12)``, LSB 2^-10 mm^2
 
@@ -225,6 +250,9 @@ and clamp of a product are done at the start of the cycle that uses it.
    * - Series at the hit and at rT
      - 1 to 10
      - ``g``, ``gp``, ``gt``, ``gpt``
+   * - Lever of d0
+     - 1 to 13
+     - ``A``, ``At``, ``W``
    * - Arc length, Jacobian, bending
      - 11 to 15
      - ``L``, ``H0``, ``M``
@@ -275,7 +303,9 @@ The unit testbench (``make unit-refit``) runs the stage against the bit-exact re
 tracks come from the scheduler and worker models, and the expected command of every track from the model
 of this section. Every command is checked for its cycle, lane, entry, ``refit`` and ``drop_layer``, and
 every forwarded track is compared in full and in order. ``track_out`` is held off in 25% of the cycles at
-random.
+random. The testbench has its own FIT_D0 parameter, and it stops if the vectors were made for the other
+build. You run the four-parameter build with
+``OTF_FIT_D0=0 make unit-refit VEXTRA=-GFIT_D0=0 BUILD=build-fit4``.
 
 .. list-table::
    :header-rows: 1
@@ -307,9 +337,37 @@ random.
    * - ``track_out`` held off for 200 cycles in a stream of back-to-back tracks
      - The input is held off once the queue wraps, no track is lost
 
-All 1,194 commands and 575 forwarded tracks agree with the model. Of the 127 refitted generator tracks with
-exactly one displaced hit, the ranking drops the displaced layer in 123, while the largest recorded
-increment is on the displaced layer in only 20.
+Both builds pass. The results are given below, where a displaced track is a refitted generator track
+with exactly one displaced hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - FIT_D0
+     - Commands
+     - Refits
+     - Forwarded
+     - Displaced tracks
+     - Ranking names the displaced layer
+     - Largest increment on the displaced layer
+   * - 1
+     - 1,194
+     - 639
+     - 555
+     - 142
+     - 128
+     - 14
+   * - 0
+     - 1,194
+     - 645
+     - 549
+     - 146
+     - 138
+     - 29
+
+With FIT_D0 = 1 and the d0 terms left out of the ranking, the same generator named the displaced layer in
+only 40 of 143 displaced tracks.
 
 Yosys elaborates the top level built with HIT_DROP_REFIT = 1 with no latch, combinational loop, undriven or
 multiply driven net.
