@@ -44,17 +44,6 @@ module otf_refit_layer
   localparam int unsigned EgW = 40;
   localparam int unsigned RvW = RefitRvarW;
 
-  // Clamp a signed value to a narrower signed width
-  function automatic logic signed [63:0] clamp(input logic signed [63:0] x, input int unsigned w);
-    logic signed [63:0] hi;
-    logic signed [63:0] lo;
-    hi = (64'sd1 <<< (w - 1)) - 1;
-    lo = -(64'sd1 <<< (w - 1));
-    if (x > hi) return hi;
-    if (x < lo) return lo;
-    return x;
-  endfunction
-
   // Series terms at the hit radius
   logic signed [JW-1:0] g;
   logic signed [JW-1:0] gp;
@@ -112,7 +101,6 @@ module otf_refit_layer
   // Lever of d0, cycle 14
   logic signed [JW-1:0] lever;
   logic signed [JW-1:0] lever_d2;
-  logic signed [JW-1:0] lever_d4;
 
   if (FIT_D0) begin : g_lever
     logic signed [ JW-1:0] radian;
@@ -147,7 +135,7 @@ module otf_refit_layer
 
     always_ff @(posedge clk) begin
       lever_pre_q <= lever_p - rt_lever;
-      lever <= JW'(clamp(64'(lever_pre_q >>> 17), JW));
+      lever <= JW'(refit_clamp(64'(lever_pre_q >>> 17), JW));
     end
   end else begin : g_no_lever
     // Leave the lever inputs unused
@@ -166,15 +154,6 @@ module otf_refit_layer
       .clk(clk),
       .d  (lever),
       .q  (lever_d2)
-  );
-
-  otf_delay #(
-      .W(JW),
-      .N(2)
-  ) u_lever_delay2 (
-      .clk(clk),
-      .d  (lever_d2),
-      .q  (lever_d4)
   );
 
   // Arc length and its derivative, cycle 13
@@ -196,21 +175,18 @@ module otf_refit_layer
     dr_q <= dr;
   end
 
-  // Jacobian, bending and the r-z terms, cycle 14
+  // Jacobian, bending and the z residual, cycle 14
   logic signed [JW-1:0] corr;
   logic signed [JW-1:0] len;
   logic signed [JW-1:0] der;
-  logic signed [JW-1:0] len_d2;
   logic signed [  39:0] h0_p;
   logic signed [  49:0] m_p;
   logic signed [  45:0] p2l_p;
   logic signed [  45:0] p4w_p;
-  logic signed [  45:0] w0_p;
-  logic signed [  45:0] w1_p;
 
-  assign corr = JW'(clamp(64'(corr_pre_q >>> 12), JW));
-  assign len  = JW'(clamp(64'(len_pre_q >>> 16), JW));
-  assign der  = JW'(clamp(64'(der_pre_q >>> 16), JW));
+  assign corr = JW'(refit_clamp(64'(corr_pre_q >>> 12), JW));
+  assign len  = JW'(refit_clamp(64'(len_pre_q >>> 16), JW));
+  assign der  = JW'(refit_clamp(64'(der_pre_q >>> 16), JW));
 
   otf_refit_mul #(
       .AW(JW),
@@ -260,36 +236,6 @@ module otf_refit_layer
   );
 
   otf_refit_mul #(
-      .AW(KfCovW),
-      .BW(JW),
-      .EW(42),
-      .PW(46)
-  ) u_w0 (
-      .clk(clk),
-      .a  (cov22),
-      .b  (len),
-      .c  (2'sd0),
-      .d  (2'sd0),
-      .e  ((42'(cov23) <<< 14) + 42'(1 << 15)),
-      .p  (w0_p)
-  );
-
-  otf_refit_mul #(
-      .AW(KfCovW),
-      .BW(JW),
-      .EW(42),
-      .PW(46)
-  ) u_w1 (
-      .clk(clk),
-      .a  (cov23),
-      .b  (len),
-      .c  (2'sd0),
-      .d  (2'sd0),
-      .e  ((42'(cov33) <<< 14) + 42'(1 << 15)),
-      .p  (w1_p)
-  );
-
-  otf_refit_mul #(
       .AW(KfParW),
       .BW(JW),
       .EW(16),
@@ -304,38 +250,44 @@ module otf_refit_layer
       .p  (p4w_p)
   );
 
-  otf_delay #(
-      .W(JW),
-      .N(2)
-  ) u_len_delay (
-      .clk(clk),
-      .d  (len),
-      .q  (len_d2)
+  // Residual variance of the z view, cycle 19
+  logic [RvW-1:0] rvar_z;
+  logic [RvW-1:0] rvar_z_d;
+
+  otf_refit_view #(
+      .LEVER(1'b0)
+  ) u_view_z (
+      .clk       (clk),
+      .jac       (len),
+      .lever     ('0),
+      .cov_aa    (cov22),
+      .cov_ab    (cov23),
+      .cov_bb    (cov33),
+      .cov_ad    ('0),
+      .cov_bd    ('0),
+      .cov_dd    ('0),
+      .var_scaled(RvW'(var_z)),
+      .var_floor ((var_z >> 4) == '0 ? RvW'(1) : RvW'(var_z >> 4)),
+      .rvar      (rvar_z)
   );
 
-  // Residual in phi, U and the r-z variance, cycle 16
-  logic signed [JW-1:0] h0;
-  logic signed [JW-1:0] h0_d2;
-  logic signed [KfParW-1:0] bend;
-  logic signed [KfCovW-1:0] w0;
-  logic signed [KfCovW-1:0] w1;
-  logic signed [47:0] rp_p;
-  logic signed [49:0] u0_p;
-  logic signed [49:0] u1_p;
-  logic signed [49:0] u4_p;
-  logic signed [45:0] t1_p;
-  logic signed [31:0] rz_pre_q;
-  logic [RvW-1:0] floor_z_q[2];
-  logic signed [RvW-1:0] lim_z_q[2];
-  logic signed [RvW-1:0] var_z_q[2];
-  logic [RvW-1:0] floor_rphi_q[4];
-  logic signed [RvW-1:0] lim_rphi_q[4];
-  logic signed [RvW-1:0] var_rphi_q[4];
+  otf_delay #(
+      .W(RvW),
+      .N(2)
+  ) u_rvar_z_delay (
+      .clk(clk),
+      .d  (rvar_z),
+      .q  (rvar_z_d)
+  );
 
-  assign h0   = JW'(clamp(64'(h0_p >>> 17), JW));
-  assign bend = KfParW'(clamp(64'(m_p >>> 21), KfParW));
-  assign w0   = KfCovW'(clamp(64'(w0_p >>> 16), KfCovW));
-  assign w1   = KfCovW'(clamp(64'(w1_p >>> 16), KfCovW));
+  // Phi residual, cycle 16
+  logic signed [JW-1:0] h0;
+  logic signed [KfParW-1:0] bend;
+  logic signed [47:0] rp_p;
+  logic signed [31:0] rz_pre_q;
+
+  assign h0   = JW'(refit_clamp(64'(h0_p >>> 17), JW));
+  assign bend = KfParW'(refit_clamp(64'(m_p >>> 21), KfParW));
 
   otf_refit_mul #(
       .AW(KfParW),
@@ -352,113 +304,49 @@ module otf_refit_layer
       .p  (rp_p)
   );
 
-  otf_refit_mul #(
-      .AW(KfCovW),
-      .BW(JW + 3),
-      .CW(KfCovW),
-      .DW(JW),
-      .EW(46),
-      .PW(50)
-  ) u_u0 (
-      .clk(clk),
-      .a  (cov00),
-      .b  ({h0, 3'b0}),
-      .c  (cov04),
-      .d  (lever_d2),
-      .e  ((46'(cov01) <<< 17) + 46'(1 << 18)),
-      .p  (u0_p)
-  );
-
-  otf_refit_mul #(
-      .AW(KfCovW),
-      .BW(JW + 3),
-      .CW(KfCovW),
-      .DW(JW),
-      .EW(46),
-      .PW(50)
-  ) u_u1 (
-      .clk(clk),
-      .a  (cov01),
-      .b  ({h0, 3'b0}),
-      .c  (cov14),
-      .d  (lever_d2),
-      .e  ((46'(cov11) <<< 17) + 46'(1 << 18)),
-      .p  (u1_p)
-  );
-
-  otf_refit_mul #(
-      .AW(KfCovW),
-      .BW(JW + 3),
-      .CW(KfCovW),
-      .DW(JW),
-      .EW(46),
-      .PW(50)
-  ) u_u4 (
-      .clk(clk),
-      .a  (cov04),
-      .b  ({h0, 3'b0}),
-      .c  (cov44),
-      .d  (lever_d2),
-      .e  ((46'(cov14) <<< 17) + 46'(1 << 18)),
-      .p  (u4_p)
-  );
-
-  otf_refit_mul #(
-      .AW(KfCovW),
-      .BW(JW),
-      .EW(42),
-      .PW(46)
-  ) u_t1 (
-      .clk(clk),
-      .a  (w0),
-      .b  (len_d2),
-      .c  (2'sd0),
-      .d  (2'sd0),
-      .e  ((42'(w1) <<< 14) + 42'(1 << 11)),
-      .p  (t1_p)
-  );
-
-  otf_delay #(
-      .W(JW),
-      .N(2)
-  ) u_h0_delay (
-      .clk(clk),
-      .d  (h0),
-      .q  (h0_d2)
-  );
-
   always_ff @(posedge clk) begin
     rz_pre_q <= (32'(z) <<< 8) - 32'(p3) - 32'(p2l_p >>> 15);
   end
 
-  // Floors and limits of the residual variances
-  always_ff @(posedge clk) begin
-    logic [RvW-1:0] floor_z;
-    logic [RvW-1:0] floor_rphi;
-    floor_z = (var_z >> 4) == '0 ? RvW'(1) : RvW'(var_z >> 4);
-    floor_rphi = (var_rphi == '0) ? RvW'(1) : RvW'(var_rphi) << 1;
-    floor_z_q[0] <= floor_z;
-    lim_z_q[0] <= $signed(RvW'(var_z)) - $signed(floor_z);
-    var_z_q[0] <= $signed(RvW'(var_z));
-    floor_rphi_q[0] <= floor_rphi;
-    lim_rphi_q[0] <= $signed(RvW'(var_rphi) << 5) - $signed(floor_rphi);
-    var_rphi_q[0] <= $signed(RvW'(var_rphi) << 5);
-    floor_z_q[1] <= floor_z_q[0];
-    lim_z_q[1] <= lim_z_q[0];
-    var_z_q[1] <= var_z_q[0];
-    for (int s = 1; s < 4; s++) begin
-      floor_rphi_q[s] <= floor_rphi_q[s-1];
-      lim_rphi_q[s]   <= lim_rphi_q[s-1];
-      var_rphi_q[s]   <= var_rphi_q[s-1];
-    end
-  end
+  // Residual variance of the phi view, cycle 21
+  logic [RefitVarW-1:0] var_rphi_d2;
+  logic [RvW-1:0] rvar_rphi;
 
-  // Clamp the z residual, cycle 17
+  otf_delay #(
+      .W(RefitVarW),
+      .N(2)
+  ) u_var_rphi_delay (
+      .clk(clk),
+      .d  (var_rphi),
+      .q  (var_rphi_d2)
+  );
+
+  otf_refit_view #(
+      .LEVER(FIT_D0)
+  ) u_view_rphi (
+      .clk       (clk),
+      .jac       (h0),
+      .lever     (lever_d2),
+      .cov_aa    (cov00),
+      .cov_ab    (cov01),
+      .cov_bb    (cov11),
+      .cov_ad    (cov04),
+      .cov_bd    (cov14),
+      .cov_dd    (cov44),
+      .var_scaled(RvW'(var_rphi_d2) << 5),
+      .var_floor ((var_rphi_d2 == '0) ? RvW'(1) : RvW'(var_rphi_d2) << 1),
+      .rvar      (rvar_rphi)
+  );
+
+  // Clamp the residuals, cycle 17 for z and 19 for phi
   logic signed [RefitResW-1:0] rz_q;
   logic signed [RefitResW-1:0] rz_d;
+  logic signed [RefitResW-1:0] rp_q;
+  logic signed [RefitResW-1:0] rp_d;
 
   always_ff @(posedge clk) begin
-    rz_q <= RefitResW'(clamp(64'(rz_pre_q), RefitResW));
+    rz_q <= RefitResW'(refit_clamp(64'(rz_pre_q), RefitResW));
+    rp_q <= RefitResW'(refit_clamp(64'(rp_p >>> 15), RefitResW));
   end
 
   otf_delay #(
@@ -470,52 +358,6 @@ module otf_refit_layer
       .q  (rz_d)
   );
 
-  // HPH' in phi, the z variance and the phi residual, cycle 18
-  logic signed [KfCovW-1:0] u0;
-  logic signed [KfCovW-1:0] u1;
-  logic signed [KfCovW-1:0] u4;
-  logic signed [49:0] t0_p;
-  logic signed [RvW-1:0] t1;
-  logic [RvW-1:0] rvar_z_q;
-  logic [RvW-1:0] rvar_z_d;
-  logic signed [RefitResW-1:0] rp_q;
-  logic signed [RefitResW-1:0] rp_d;
-
-  assign u0 = KfCovW'(clamp(64'(u0_p >>> 19), KfCovW));
-  assign u1 = KfCovW'(clamp(64'(u1_p >>> 19), KfCovW));
-  assign u4 = KfCovW'(clamp(64'(u4_p >>> 19), KfCovW));
-  assign t1 = RvW'(t1_p >>> 12);
-
-  otf_refit_mul #(
-      .AW(KfCovW),
-      .BW(JW + 3),
-      .CW(KfCovW),
-      .DW(JW),
-      .EW(46),
-      .PW(50)
-  ) u_t0 (
-      .clk(clk),
-      .a  (u0),
-      .b  ({h0_d2, 3'b0}),
-      .c  (u4),
-      .d  (lever_d4),
-      .e  ((46'(u1) <<< 17) + 46'(1 << 14)),
-      .p  (t0_p)
-  );
-  always_ff @(posedge clk) begin
-    rvar_z_q <= (t1 <= lim_z_q[1]) ? RvW'(var_z_q[1] - t1) : floor_z_q[1];
-    rp_q <= RefitResW'(clamp(64'(rp_p >>> 15), RefitResW));
-  end
-
-  otf_delay #(
-      .W(RvW),
-      .N(2)
-  ) u_rvar_z_delay (
-      .clk(clk),
-      .d  (rvar_z_q),
-      .q  (rvar_z_d)
-  );
-
   otf_delay #(
       .W(RefitResW),
       .N(2)
@@ -524,16 +366,6 @@ module otf_refit_layer
       .d  (rp_q),
       .q  (rp_d)
   );
-
-  // Phi variance, cycle 20
-  logic signed [RvW-1:0] t0;
-  logic [RvW-1:0] rvar_rphi_q;
-
-  assign t0 = RvW'(t0_p >>> 15);
-
-  always_ff @(posedge clk) begin
-    rvar_rphi_q <= (t0 <= lim_rphi_q[3]) ? RvW'(var_rphi_q[3] - t0) : floor_rphi_q[3];
-  end
 
   // Contributions from cycle 21, total in cycle 31
   logic [RefitScoreW-1:0] score_rphi;
@@ -544,7 +376,7 @@ module otf_refit_layer
   ) u_contrib_rphi (
       .clk  (clk),
       .res  (rp_d),
-      .rvar (rvar_rphi_q),
+      .rvar (rvar_rphi),
       .score(score_rphi)
   );
 

@@ -42,6 +42,18 @@ package otf_refit_pkg;
     return len;
   endfunction
 
+  // Clamp a signed value to a narrower signed width
+  function automatic logic signed [63:0] refit_clamp(input logic signed [63:0] x,
+                                                     input int unsigned w);
+    logic signed [63:0] hi;
+    logic signed [63:0] lo;
+    hi = (64'sd1 <<< (w - 1)) - 1;
+    lo = -(64'sd1 <<< (w - 1));
+    if (x > hi) return hi;
+    if (x < lo) return lo;
+    return x;
+  endfunction
+
   // Packed upper-triangle index of a covariance element
   function automatic int unsigned refit_tri(int unsigned i, int unsigned j);
     int unsigned lo;

@@ -4,6 +4,7 @@ rtl/refit/otf_refit_recip.sv
 rtl/refit/otf_refit_radian.sv
 rtl/refit/otf_refit_series.sv
 rtl/refit/otf_refit_contrib.sv
+rtl/refit/otf_refit_view.sv
 rtl/refit/otf_refit_layer.sv
 rtl/refit/otf_refit_queue.sv
 rtl/refit/otf_refit.sv
