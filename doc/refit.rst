@@ -372,9 +372,10 @@ only 40 of 143 displaced tracks.
 Yosys elaborates the top level built with HIT_DROP_REFIT = 1 with no latch, combinational loop, undriven or
 multiply driven net.
 
-Timing was estimated for one ranking layer (``otf_refit_layer``, which holds the series, the prediction,
-the variances and both contributions) and not for the whole stage. The module was synthesised by Yosys with
-the flow's ABC speed script for the ASAP7 RVT slow corner and timed by OpenSTA at 2,083 ps with an ideal
-clock, without repair or placement. Its inputs come from registers of the parent and were timed as register
-outputs (60 ps). The worst setup slack is +223 ps, on the clamp of H0 in front of the partial products of
-U. The layer takes 7,903 um2, 18% of it in flops, and the stage holds six of them.
+The stage is synthesised on its own with ``scripts/syn.sh synth otf_refit``, through the wrapper
+``otf_syn_refit``, which gives it flat ports and ties off the configuration fields it does not read. A run
+of this synthesis on the current RTL, with the d0 lever, had not finished when this section was written, so
+no area or slack is given for the stage. An earlier estimate for one ranking layer without the d0 lever
+(Yosys with the flow's ABC speed script, OpenSTA at 2,083 ps with an ideal clock at the ASAP7 RVT slow
+corner) gave a worst setup slack of +223 ps and 7,903 um2. It does not cover the lever, the third column of
+the phi view or the parent's reference path.
