@@ -369,13 +369,17 @@ with exactly one displaced hit.
 With FIT_D0 = 1 and the d0 terms left out of the ranking, the same generator named the displaced layer in
 only 40 of 143 displaced tracks.
 
+The top case ``refit_noise_l1`` runs with the default d0 seed variance. In each of its three events the
+ranking drops the noise hit on layer 1 and the refitted track is kept, while the largest recorded increment
+is on layer 2. Without the d0 terms this case needed a 16 um d0 seed sigma, because the fit took up the
+noise hit in d0 and every refitted track was discarded.
+
 Yosys elaborates the top level built with HIT_DROP_REFIT = 1 with no latch, combinational loop, undriven or
 multiply driven net.
 
 The stage is synthesised on its own with ``scripts/syn.sh synth otf_refit``, through the wrapper
-``otf_syn_refit``, which gives it flat ports and ties off the configuration fields it does not read. A run
-of this synthesis on the current RTL, with the d0 lever, had not finished when this section was written, so
-no area or slack is given for the stage. An earlier estimate for one ranking layer without the d0 lever
+``otf_syn_refit``, which gives it flat ports and ties off the configuration fields it does not read. No
+result of this synthesis with the d0 lever is recorded yet, so no area or slack is given for the stage. An earlier estimate for one ranking layer without the d0 lever
 (Yosys with the flow's ABC speed script, OpenSTA at 2,083 ps with an ideal clock at the ASAP7 RVT slow
 corner) gave a worst setup slack of +223 ps and 7,903 um2. It does not cover the lever, the third column of
 the phi view or the parent's reference path.
