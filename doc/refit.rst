@@ -369,9 +369,9 @@ with exactly one displaced hit.
 With FIT_D0 = 1 and the d0 terms left out of the ranking, the same generator named the displaced layer in
 only 40 of 143 displaced tracks.
 
-The top case ``refit_noise_l1`` runs with the default d0 seed variance. In each of its three events the
-ranking drops the noise hit on layer 1 and the refitted track is kept, while the largest recorded increment
-is on layer 2. Without the d0 terms this case needed a 16 um d0 seed sigma, because the fit took up the
+The top case ``refit_noise_l1`` runs with the default d0 seed variance. Its six refits all drop layer 1,
+and one refitted track is kept in each of the three events, while the largest recorded increment is on
+layer 2. Without the d0 terms this case needed a 16 um d0 seed sigma, because the fit took up the
 noise hit in d0 and every refitted track was discarded.
 
 Yosys elaborates the top level built with HIT_DROP_REFIT = 1 with no latch, combinational loop, undriven or
