@@ -379,7 +379,28 @@ multiply driven net.
 
 The stage is synthesised on its own with ``scripts/syn.sh synth otf_refit``, through the wrapper
 ``otf_syn_refit``, which gives it flat ports and ties off the configuration fields it does not read. No
-result of this synthesis with the d0 lever is recorded yet, so no area or slack is given for the stage. An earlier estimate for one ranking layer without the d0 lever
-(Yosys with the flow's ABC speed script, OpenSTA at 2,083 ps with an ideal clock at the ASAP7 RVT slow
-corner) gave a worst setup slack of +223 ps and 7,903 um2. It does not cover the lever, the third column of
-the phi view or the parent's reference path.
+result of this synthesis with the d0 lever is recorded yet, so no area or slack is given for the whole
+stage.
+
+One ranking layer (``otf_refit_layer`` with FIT_D0 = 1, which holds the series, the lever, both views and
+both contributions) was synthesised flat by Yosys with the Kogge-Stone adder map and the flow's ABC speed
+script for the ASAP7 RVT slow corner, and timed by OpenSTA at 2,083 ps with an ideal clock, without repair or
+placement. Its inputs come from registers of the parent and were timed as register outputs (60 ps). The
+stage holds six layers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Module
+     - Worst setup slack
+     - Area
+   * - ``otf_refit_layer``
+     - +171 ps
+     - 9,052 um2
+   * - ``otf_refit_view`` (phi, with the lever)
+     - +370 ps
+     - 2,922 um2
+   * - ``otf_refit_radian``
+     - +1,229 ps
+     - 359 um2
