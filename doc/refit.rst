@@ -378,11 +378,30 @@ Yosys elaborates the top level built with HIT_DROP_REFIT = 1 with no latch, comb
 multiply driven net.
 
 The stage is synthesised on its own with ``scripts/syn.sh synth otf_refit``, through the wrapper
-``otf_syn_refit``, which gives it flat ports and ties off the configuration fields it does not read. No
-result of this synthesis with the d0 lever is recorded yet, so no area or slack is given for the whole
-stage.
+``otf_syn_refit``, which gives it flat ports and ties off the configuration fields it does not read. The
+run maps the stage module by module and times the netlist by OpenSTA at the ASAP7 slow corner at 2,083 ps,
+with an ideal clock and no repair or placement. The ports carry a budget of 30% of the period.
 
-One ranking layer (``otf_refit_layer`` with FIT_D0 = 1, which holds the series, the lever, both views and
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Result (FIT_D0 = 1)
+     - Value
+   * - Cells, including submodules
+     - 914,320
+   * - RAM macros
+     - 39 (21 fakeregfile_32x46 in the two holds, 18 fakeregfile_64x64 in the queue)
+   * - Area
+     - 118,979 um2, 13% of it in flops
+   * - Worst setup slack
+     - +366 ps, from the queue's slot number to its busy flags
+   * - Worst input-side slack
+     - +372 ps
+   * - Worst output-side slack
+     - +803 ps
+
+For a closer look, one ranking layer (``otf_refit_layer`` with FIT_D0 = 1, which holds the series, the lever, both views and
 both contributions) was synthesised flat by Yosys with the Kogge-Stone adder map and the flow's ABC speed
 script for the ASAP7 RVT slow corner, and timed by OpenSTA at 2,083 ps with an ideal clock, without repair or
 placement. Its inputs come from registers of the parent and were timed as register outputs (60 ps). The
