@@ -270,7 +270,9 @@ module otf_top #(
 
   // Refit stage, reset with the scheduler whose entries wait for its commands
   if (HIT_DROP_REFIT) begin : g_refit
-    otf_refit u_refit (
+    otf_refit #(
+        .FIT_D0(FIT_D0)
+    ) u_refit (
         .clk      (clk),
         .rst_n    (dp_rst_n[LeafSched]),
         .cfg      (cfg_if),
