@@ -231,4 +231,5 @@ review, row 5).
        change on a copy, since the ranking has no one-line undo in the RTL)
      - top case ``refit_noise_l1``
      - ``make_case: refit_noise_l1 keeps no refitted track without layer 1``, after ``6 refits, 0 kept with the
-       refit flag, 6 discarded``
+       refit flag, 6 discarded``. This check was made while the case still set SEED_COV[4] to 0x10000 and
+       the ranking left d0 out, and it was not repeated after both changed

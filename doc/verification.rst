@@ -96,9 +96,7 @@ unevenly over the layers (one to five blocks each and one unowned block).
      - The refit case of the second review: a track with five good hits and a noise hit on layer 1, 2 mrad
        off in phi but inside the bin, with a seed covariance of one bin width and 0.2 mrad hit errors. Layer 1
        must be dropped and the refitted track kept, while the largest recorded increment is on layer 2.
-       The case sets the d0 seed sigma to 16 um (SEED_COV[4] = 0x10000) for this prompt track. With the
-       default of 0.25 mm the fit takes up the noise hit in d0, which the ranking leaves out, and layer 0
-       ranks first
+       The case runs with the default seed covariance, d0 included
    * - ``refit_fail_again``
      - A second bad hit on layer 4, so the refitted track fails the chi-square cut again and is discarded
        and counted in REFIT_REJECTED

@@ -133,7 +133,8 @@ def update(_args):
 def draw(args):
     """Add rows until the table holds TOTAL faults, half of them in control logic.
 
-    With a unit named, add that unit's share of TOTAL instead, for a unit that joined after the first draw.
+    With a unit named, add that unit's share of TOTAL instead, for a unit that joined after the first draw,
+    or with a count, that many rows of one kind in place of rows whose line is gone.
     """
     rows = read_table()
     taken = {(r["file"], r["line"]) for r in rows}
@@ -143,6 +144,9 @@ def draw(args):
         pool = [c for c in pool if c[0] == args.unit]
         share = max(1, round(TOTAL * len(pool) / max(len(candidate_lines()), 1)))
         want = {"control": (share + 1) // 2, "data": share // 2}
+        if args.count:
+            want = {"control": 0, "data": 0}
+            want[args.kind] = args.count
     else:
         for row in rows:
             want[row["kind"]] -= 1
@@ -245,6 +249,8 @@ def main():
     sub = parser.add_subparsers(dest="cmd", required=True)
     drawer = sub.add_parser("draw")
     drawer.add_argument("--unit", help="draw the share of a unit that joined later")
+    drawer.add_argument("--count", type=int, help="with --unit, draw this many rows in place of rows whose line is gone")
+    drawer.add_argument("--kind", choices=("control", "data"), default="data", help="kind of the rows drawn with --count")
     sub.add_parser("update")
     sub.add_parser("run")
     args = parser.parse_args()
