@@ -61,9 +61,8 @@ Results
 -------
 
 The figures below are from the ``make coverage`` step of one ``.ci/run`` of this release on an eight-core
-machine, after ``make test`` had passed with one known failure (``unit-kfsched-refitload``). The run was made
-before the delay line and the RAM hold buffer of the worker and the refit stage moved to ``rtl/common``. The
-top row counts the few points of ``otf_top`` itself. Excluded points are left out of both columns.
+machine, after ``make test`` had passed with one known failure (``unit-kfsched-refitload``). The top row
+counts the few points of ``otf_top`` itself. Excluded points are left out of both columns.
 
 .. list-table::
    :header-rows: 1
@@ -76,8 +75,8 @@ top row counts the few points of ``otf_top`` itself. Excluded points are left ou
      - 91 of 91 (100 %)
      - 52 of 52 (100 %)
    * - common
-     - 12 of 12 (100 %)
-     - 8 of 8 (100 %)
+     - 15 of 15 (100 %)
+     - 10 of 10 (100 %)
    * - egress
      - 54 of 54 (100 %)
      - 94 of 94 (100 %)
@@ -94,14 +93,14 @@ top row counts the few points of ``otf_top`` itself. Excluded points are left ou
      - 101 of 101 (100 %)
      - 148 of 148 (100 %)
    * - kfsched
-     - 125 of 125 (100 %)
-     - 182 of 184 (98.9 %)
+     - 127 of 127 (100 %)
+     - 184 of 186 (98.9 %)
    * - kfupd
-     - 224 of 225 (99.6 %)
-     - 75 of 80 (93.8 %)
+     - 221 of 222 (99.5 %)
+     - 73 of 78 (93.6 %)
    * - refit
-     - 59 of 61 (96.7 %)
-     - 54 of 58 (93.1 %)
+     - 64 of 68 (94.1 %)
+     - 48 of 50 (96.0 %)
    * - scan
      - 74 of 74 (100 %)
      - 110 of 110 (100 %)
@@ -112,11 +111,11 @@ top row counts the few points of ``otf_top`` itself. Excluded points are left ou
      - 2 of 2 (100 %)
      - 4 of 4 (100 %)
    * - Total
-     - 99.6 %
-     - 98.7 %
+     - 99.4 %
+     - 98.9 %
 
-Seven waivers exclude nine points. Both line and branch targets are met. Of the 33 cover points, 32 are
-hit, so the run ends with ``0 passed, 1 failed``, which is listed as a known issue until ``c_flag_sat`` is hit.
+Seven waivers exclude nine points. Both line and branch targets are met, and all 33 cover points are hit
+(``c_flag_sat`` by the top case ``sat_track``).
 
 Points not hit
 --------------
@@ -127,17 +126,15 @@ Points not hit
 
    * - Point
      - State
-   * - ``c_flag_sat``
-     - Needs a top-level case in which a saturated fit passes the cuts and is sent. In ``bank_changes`` the
-       two saturated fits counted by ``c_sat_track`` are rejected.
    * - ``otf_kfsched_best4.sv`` line 90, ``if``
      - Clear of the best four by a first child without a keep, not reached by ``unit-kfsched``
-   * - ``otf_kfsched_ctx.sv`` line 174, ``?:`` true arm
+   * - ``otf_kfsched_ctx.sv`` line 178, ``?:`` true arm
      - Commit of a context with no layer steps left, not reached
    * - ``otf_kf_chi2.sv`` line 162, ``otf_kf_innov.sv`` line 185, ``otf_kf_pkg.sv`` lines 90, 91, 98 and 99
      - Function branches that end in ``return`` and one ``else`` block of the worker, not counted as hit
-   * - ``otf_refit_layer.sv`` lines 45 and 46, ``otf_refit_recip.sv`` lines 16 to 23
-     - Function branches and blocks of the refit's clamp and reciprocal functions, not counted as hit
+   * - ``otf_refit_radian.sv`` lines 23 and 25, ``otf_refit_recip.sv`` lines 16 to 23
+     - Blocks and branches of the refit's table-building functions, which run at elaboration, not counted as
+       hit
 
 Function branches that end in ``return`` are never counted by Verilator 5.052, so each of them needs a test
 that is shown to reach it before it can be excluded.

@@ -32,7 +32,9 @@ must point to their ``flow`` folder. Every run writes to ``build/syn/<unit>``.
      - Synthesis, then slow-corner timing of the netlist
        (``timing.rpt``, ``summary.txt``)
    * - ``scripts/syn.sh synth all``
-     - The same for all ten units in turn
+     - The same for all eleven units in turn
+   * - ``scripts/syn.sh time <unit>``
+     - Slow-corner timing of a finished synthesis run alone
    * - ``make synth-top``
      - Synthesis and timing of the whole block at full size
        (``scripts/syn.sh synth otf_top``)
@@ -41,8 +43,8 @@ must point to their ``flow`` folder. Every run writes to ``build/syn/<unit>``.
        ``signoff.rpt``
 
 ``<unit>`` is one of ``otf_ingress``, ``otf_geom``, ``otf_hitstore``,
-``otf_hough``, ``otf_scan``, ``otf_kfupd``, ``otf_kfsched``, ``otf_select``,
-``otf_egress`` and ``otf_cfg``. The script prints one line per step and ends
+``otf_hough``, ``otf_scan``, ``otf_kfupd``, ``otf_kfsched``, ``otf_refit``,
+``otf_select``, ``otf_egress`` and ``otf_cfg``. The script prints one line per step and ends
 with a ``FAIL`` line and a non-zero exit code when a step fails, times out or
 leaves no result. The last line of a synthesis run gives the cells, the RAM
 macros, the area and the worst setup slack, with the worst slack of the paths
@@ -76,15 +78,15 @@ Flow settings
    * - ``ADDER_MAP_FILE``
      - empty
    * - Floorplan
-     - ``CORE_UTILIZATION`` 40, ``PLACE_DENSITY`` 0.60, ``MACRO_PLACE_HALO`` 2 2
+     - ``CORE_UTILIZATION`` 30, ``PLACE_DENSITY`` 0.60, ``MACRO_PLACE_HALO`` 5 5
    * - ``GDS_ALLOW_EMPTY``
      - ``fake.*`` (the macros have no layout)
    * - ``SYNTH_MEMORY_MAX_BITS``
      - 8192 for ``otf_cfg`` and ``otf_top``
    * - Hierarchy
-     - Flattened, except in ``otf_kfsched``, which keeps every module
-       (``SYNTH_HIERARCHICAL`` = 1, ``SYNTH_MINIMUM_KEEP_SIZE`` = 0), and in
-       ``otf_top``, which keeps modules above 20000 gate equivalents
+     - Flattened, except in ``otf_kfsched``, ``otf_kfupd``, ``otf_refit`` and
+       ``otf_top``, which keep every module (``SYNTH_HIERARCHICAL`` = 1,
+       ``SYNTH_MINIMUM_KEEP_SIZE`` = 0)
 
 The flow checks that no inferred memory above 4096 bits is left to flops. The
 two configuration banks of ``otf_cfg`` are read whole every cycle, so they must
@@ -223,13 +225,31 @@ of the paths that end at an output.
      - 806
      - 806
      - ``apb_rst_done`` to ``pslverr`` (combinational)
+   * - ``otf_kfupd``
+     - 831,838
+     - 30
+     - 105,252
+     - 45
+     - 829
+     - 1304
+     - ``hit_q`` to ``u_predict.u_e.part_q``
+   * - ``otf_refit``
+     - 914,320
+     - 39
+     - 118,979
+     - 366
+     - 372
+     - 803
+     - ``u_queue.in_slot`` to ``u_queue.busy_q``
 
 The macros are 24 ``fakeregfile_128x64`` in ``otf_ingress``, 16
 ``fakeram_256x128`` in ``otf_geom``, 32 ``fakeram7_128x64`` in ``otf_hitstore``,
-96 ``fakeregfile_64x64`` and 6 ``fakeregfile_128x64`` in ``otf_hough``, 192
-``fakeregfile_64x64`` and 132 ``fakeregfile_128x64`` in ``otf_kfsched``, and 16
-``fakeregfile_128x64`` in ``otf_egress``. ``otf_kfupd`` is not in the table. Every
-unit in the table meets 480 MHz at the slow corner before placement.
+96 ``fakeregfile_64x64`` and 6 ``fakeregfile_128x64`` in ``otf_hough``, 198
+``fakeregfile_64x64`` and 132 ``fakeregfile_128x64`` in ``otf_kfsched``, 16
+``fakeregfile_128x64`` in ``otf_egress``, 21 ``fakeregfile_32x46`` and 9
+``fakeregfile_64x64`` in ``otf_kfupd``, and 21 ``fakeregfile_32x46`` and 18
+``fakeregfile_64x64`` in ``otf_refit``. Every unit in the table meets 480 MHz
+at the slow corner before placement.
 
 ``otf_kfsched`` keeps every module (see Flow settings), because its flat run
 did not finish technology mapping within the one-hour limit. The hierarchical
@@ -250,6 +270,16 @@ drives the entry table of a lane through one gate. Paths into the entry status
 enables at least 1258 ps. A layer step ends as its last child is placed, so the
 best-four list feeds the kept list of the entry table in the same cycle. That
 path starts at ``ins_total_q`` and has 1103 ps of slack.
+
+``otf_kfupd`` and ``otf_refit`` keep every module as well. The worker's run took
+2 hours 51 minutes on a heavily loaded machine, most of it in technology mapping
+of about 200 multiplier and delay-line modules one by one, and its timing run
+took another 23 minutes. Its worst path has only 45 ps of slack before wires. It
+starts at the captured hit (``hit_q``), runs through a ripple-carry subtraction
+in the prediction (sixteen majority gates) and ends in the first partial product
+of the multiplier ``u_predict.u_e``. Layout will need that subtraction
+registered or mapped to a faster adder. The refit stage's worst path runs from
+the queue's write slot (``in_slot``) into its busy flags (``busy_q``).
 
 In geom, the bank-selected ``phi_row_scale`` used to go from the configuration
 port through the bank multiplexer straight into the low partial product of the
@@ -287,15 +317,15 @@ is covered. The Hough array and the scan enter with their 8-column builds.
      - Input side
      - Sum
    * - ``otf_cfg``
-     - every unit but ``otf_kfupd``
+     - every unit
      - 806
-     - 220 (``otf_kfsched``) or more
-     - 1026 or more
-   * - every unit but ``otf_kfupd``
+     - 115 (``otf_kfsched``) or more
+     - 921 or more
+   * - every unit that sends counter events
      - ``otf_cfg``
-     - 560 (``otf_kfsched``) or more
+     - 501 (``otf_kfsched``) or more
      - 806
-     - 1366 or more
+     - 1307 or more
    * - ``otf_ingress``
      - ``otf_geom``
      - 999
@@ -359,23 +389,23 @@ is covered. The Hough array and the scan enter with their 8-column builds.
    * - ``otf_scan``
      - ``otf_kfsched``
      - 741
-     - 220
-     - 961
+     - 115
+     - 856
    * - ``otf_kfsched``
      - ``otf_scan``
-     - 560
+     - 501
      - 741
-     - 1301
+     - 1242
    * - ``otf_kfsched``
      - ``otf_select``
-     - 560
+     - 501
      - 848
-     - 1408
+     - 1349
    * - ``otf_select``
      - ``otf_kfsched``
      - 937
-     - 220
-     - 1157
+     - 115
+     - 1052
    * - ``otf_select``
      - ``otf_egress``
      - 937
@@ -386,16 +416,39 @@ is covered. The Hough array and the scan enter with their 8-column builds.
      - 1110
      - 848
      - 1958
-   * - ``otf_kfsched``, ``otf_cfg``
+   * - ``otf_kfsched``
+     - ``otf_refit``
+     - 501
+     - 372
+     - 873
+   * - ``otf_refit``
+     - ``otf_kfsched``
+     - 803
+     - 115
+     - 918
+   * - ``otf_refit``
+     - ``otf_select``
+     - 803
+     - 848
+     - 1651
+   * - ``otf_kfsched``
      - ``otf_kfupd``
-     - 560, 806
-     - not run
-     - not checked
+     - 501
+     - 829
+     - 1330
+   * - ``otf_cfg``
+     - ``otf_kfupd``
+     - 806
+     - 829
+     - 1635
    * - ``otf_kfupd``
      - ``otf_kfsched``
-     - not run
-     - 220
-     - not checked
+     - 1304
+     - 115
+     - 1419
+
+The scheduler's tracks go to ``otf_select`` directly only in the builds without
+the refit stage. In the default build they pass through ``otf_refit``.
 
 The ready path from egress through the scan to ingress has no register in the
 scan. Egress drives ``slot.start_ready`` with 348 ps of logic at most (1110 ps
@@ -412,14 +465,20 @@ APB ports are therefore not registered at the top.
 Whole block
 ~~~~~~~~~~~
 
-``make synth-top`` builds ``otf_top`` at full size (32 columns, six workers,
-FIT_D0 = 0, HIT_DROP_REFIT = 0). The run was stopped after 53 minutes, in the
-coarse optimization of the design (the ``share`` pass) ahead of technology
-mapping. Its memory had peaked at 0.9 GB, so memory was not the limit, but the
-technology mapping of a design several times the size of the scheduler would not
-have finished in the time available. Mapping module by module, as for the
-scheduler, is the setting to try next. The whole block has no result, and its
-timing is covered only by the unit runs and the boundary budgets above.
+``make synth-top`` builds ``otf_top`` at full size with its default
+parameters (32 columns, six workers, FIT_D0 = 1, HIT_DROP_REFIT = 1), every
+module kept. The last run was stopped after 2 hours 48 minutes, before
+technology mapping. The first coarse pass, whose SAT-based resource sharing
+(``share``) alone took about 47 minutes, ended after about 90 minutes. The
+second coarse pass spent another 60 minutes in ``share`` and was in memory
+mapping when the run was stopped. Its memory stayed below 1 GB. The worker alone
+took more than three hours of technology mapping on the same loaded machine (see
+Kalman worker), and the whole block maps the worker, the scheduler and the refit
+stage in one process, so the run could not have finished in the time available.
+The whole block has no result, and its timing is covered only by the unit runs
+and the boundary budgets above. Note that ``share`` runs in both coarse passes
+of a module-by-module run, and only the second one takes ``SYNTH_ARGS``, so
+``-noshare`` there would shorten the run by about an hour at most.
 
 Place and route
 ---------------
@@ -663,12 +722,6 @@ Not run
 
 The following checks were not run:
 
-* A complete synthesis of ``otf_kfupd``, and with it the slack sums of its boundaries. The run of
-  ``scripts/syn.sh synth otf_kfupd`` (the wrapper builds ``FIT_D0`` = 1) passed the flow's memory check and
-  was stopped in the ABC mapping after 55 minutes, so the worker has no cell count or slack in the table above.
-  The single-cycle steps that its 42-stage plan merges were timed alone, as listed in the Kalman worker notes.
-* Synthesis of ``otf_refit`` as a unit. One of its six ranking layers was synthesized alone (see the refit
-  stage section).
 * Synthesis of the whole block to a result (see Whole block).
 * A layout that passes ``signoff.rpt``. ``otf_egress`` has not been routed to
   the end (see Layout results), ``otf_hitstore`` stops in clock tree synthesis,

@@ -934,8 +934,8 @@ and phiT.
 
 Yosys elaborates the worker with no latch, combinational loop, undriven or multiply driven net.
 
-The whole worker is synthesized with ``FIT_D0`` = 1 by ``scripts/syn.sh synth otf_kfupd``, and the
-implementation notes give the state of that run. The single-cycle steps that the 42-stage plan merges were
+The whole worker is synthesized with ``FIT_D0`` = 1 by ``scripts/syn.sh synth otf_kfupd`` (831,838 cells,
+45 ps of slack at the slow corner before wires, see the implementation notes). The single-cycle steps that the 42-stage plan merges were
 checked alone, each between registers. They were synthesized by Yosys with the
 flow's ABC speed script on the ASAP7 RVT slow-corner library and timed by OpenSTA at 2,083 ps with an ideal
 clock and no wires.

@@ -49,8 +49,8 @@ clock.
 - Six five-parameter fixed-point Kalman workers (q/pT, phiT, cot(theta), zT, d0) with multiple scattering
   scaled by q/pT and the polar angle, a reciprocal table with value and slope refined by one Newton step,
   upper-triangle covariance and saturation flags, in 42 stages.
-- A refit stage that ranks the hits of a failing six-layer track by their residuals against the final state
-  normalised by V - HPH' and sends the track back for one refit without its worst hit.
+- A refit stage that ranks the hits of a failing six-layer track by their residuals against the final state,
+  d0 included, normalised by V - HPH', and sends the track back for one refit without its worst hit.
 - Select with both chi-square cuts, the pT cut, bin-consistency duplicate removal and the overlap flag.
 - Egress with eight event slots, in-order output, trailers, and whole-event drops with run-length drop
   records.
@@ -84,9 +84,12 @@ The specification is `doc/interface.rst`, which includes the unit sections. The 
 | `make synth` | Unit synthesis and slow-corner timing on ASAP7 (needs `FLOW_HOME`) |
 | `make synth-top` | Synthesis of the whole block at full size |
 | `make pnr` | Unit layout with the sign-off checks on ASAP7 (needs `FLOW_HOME`) |
+| `make gate` | Unit netlists simulated in Icarus from X through reset, every control output checked for X and Z |
 | `make unit-NAME` | One unit testbench |
 
-`make test` is the test command that CI runs. `.ci/run` runs lint, elab, test, mutants, formal and coverage.
+`make test` is the test command that CI runs. `.ci/run` runs lint, elab, test, mutants, formal and coverage in
+two chains side by side. `NPROC` sets the number of jobs (the machine's core count by default), and the
+Verilator builds use ccache when it is installed, with the cache in `build/ccache`.
 
 ## Measured results
 
@@ -94,8 +97,7 @@ The requirements' targets are scored on 2,000 events of the seeded generator (10
 with multiple scattering, hit smearing and noise hits) by `make score`. It runs the events through `otf_top`
 (default build) in Verilator, requires every output word to match the bit-exact model, and then scores the
 output against the generator's truth and against a float64 Kalman fit of exactly the hits the model chose for
-each track. The score run was made before the link inputs were registered at the top, which adds one cycle to
-every latency and changes no output word.
+each track.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -106,30 +108,31 @@ every latency and changes no output word.
 | Accuracy d0 | no separate target, same rule | 99.99% | `make score` |
 | Accuracy chi-square | 99% within 5% | 99.73% | `make score` |
 | Accuracy, all at once | 99% of matched tracks | 99.70% | `make score` |
-| Finding efficiency | at least 97% of tracks at pT >= 3 GeV with hits in 5 or more layers | 98.46% (52,689 of 53,511) | `make score` |
-| Fakes | at most 5% of output tracks | 0.00% (0 of 53,106) | `make score` |
+| Finding efficiency | at least 97% of tracks at pT >= 3 GeV with hits in 5 or more layers | 98.48% (52,698 of 53,511) | `make score` |
+| Fakes | at most 5% of output tracks | 0.00% (0 of 53,117) | `make score` |
 | Throughput | one event every 240 cycles, no drops | period 240, no event dropped, lost or cut | `make score` |
-| Latency | last track within 1,440 cycles of the event's last hit | at most 1,155 cycles, mean 944 | `make score` |
-| Bit-exact agreement | every output word equals the model's | 55,106 words of 2,000 events, all equal | `make score` |
+| Latency | last track within 1,440 cycles of the event's last hit | at most 1,145 cycles, mean 934 | `make score` |
+| Bit-exact agreement | every output word equals the model's | 55,117 words of 2,000 events, all equal | `make score` |
 
-Of the output tracks, 341 repeat a track already matched in the same event. They are not counted as fakes.
-The refit stage makes 2.58 refits per event (at most 12), and 0.01 refitted tracks per event pass the cuts.
+Of the output tracks, 343 repeat a track already matched in the same event. They are not counted as fakes.
+The refit stage makes 2.58 refits per event (at most 12), and 0.02 refitted tracks per event pass the cuts.
 The mean chi-square per degree of freedom of matched true tracks is 0.44 to 0.46 in r-phi and 0.86 to 0.89 in
 r-z over the four |eta| bins up to 1, in the RTL and the float fit alike.
 
 | Other measurement | Result | Where |
 |---|---|---|
-| Unit and top-level tests | 10 unit tests and 26 top-level cases on the default build, 5 cases on the other three builds: all pass but `unit-kfsched-refitload` (known issue below). Every output word is compared except where the interface specification marks an outcome as timing-dependent | `make test` |
-| Coverage of the RTL over `make test` | lines 99.6%, branches 98.7% (target 90% each), 32 of 33 cover points hit | `make coverage`, see `doc/coverage.rst` |
+| Unit and top-level tests | 10 unit tests, the scheduler's refit-load run and 27 top-level cases on the default build, 5 cases on the other three builds: all pass but `unit-kfsched-refitload` (known issue below). Every output word is compared except where the interface specification marks an outcome as timing-dependent | `make test` |
+| Coverage of the RTL over `make test` | lines 99.4%, branches 98.9% (target 90% each), 33 of 33 cover points hit | `make coverage`, see `doc/coverage.rst` |
 | Mutation table | 33 deliberate one-line faults: 31 killed by their tests, 2 survive and are waived as equivalent with their reasons in the table | `make mutants` |
-| Formal proofs | 17 tasks at reduced sizes, all pass, every one bounded (depths 10 to 40) | `make formal`, see `doc/formal.rst` |
-| Refit under load | about 32 refits per event at one event every 240 cycles: worst latency 1,075 cycles, 245.6 cycles per event | `make test` (`refit_burst`) |
+| Formal proofs | 19 tasks at reduced sizes, all pass, every one bounded (depths 10 to 51), the retirement bound with a refit among them | `make formal`, see `doc/formal.rst` |
+| Refit under load | about 32 refits per event at one event every 240 cycles: worst latency 1,084 cycles | `make test` (`refit_burst`) |
 | Scan time of an event | 175 to 177 cycles for 100 candidates and 212 for 128, from one buffer release to the next | `make unit-scan` |
-| Scheduler at one 100-candidate event every 240 cycles | 11.7 updates per candidate, 70% of the six workers busy, last track at most 581 cycles after the event's last candidate | `make unit-kfsched` |
+| Scheduler at one 100-candidate event every 240 cycles | 11.7 updates per candidate, 70% of the six workers busy, last track at most 596 cycles after the event's last candidate | `make unit-kfsched` |
 | Worker | 42 stages, bit-exact with the model on 8,186 updates of each of the two fits | `make unit-kfupd` |
-| Refit ranking | of 127 refitted tracks with one displaced hit, the ranking names that hit in 123 and the largest recorded increment in 20 | `make unit-refit` |
+| Refit ranking, with d0 in the prediction | of 142 refitted tracks with one displaced hit, the ranking names that hit in 128 (FIT_D0 = 1), and in 138 of 146 in the four-parameter build | `make unit-refit` (the four-parameter build with `OTF_FIT_D0=0` and `VEXTRA=-GFIT_D0=0`, by hand) |
 | Refit decision latency | 34 cycles from a track's arrival to its command | `make unit-refit` |
-| Unit synthesis at 480 MHz, slow corner, before placement | 9 units with positive slack, from 220 ps (otf_kfsched) to 1,066 ps; otf_kfupd and otf_refit have no result | `make synth`, see `doc/implementation.rst` |
+| Unit synthesis at 480 MHz, slow corner, before placement | all 11 units with positive slack, from 45 ps (otf_kfupd, 831,838 cells) and 115 ps (otf_kfsched) to 1,066 ps; every path between units budgeted and met | `make synth`, see `doc/implementation.rst` |
+| Gate-level start from X | the synthesized netlists of otf_egress, otf_ingress and otf_cfg leave reset with every control output known, in Icarus with the ASAP7 cell models | `make gate` |
 
 Place and route runs unit by unit, with the Hough array at 8 columns, because several units alone exceed
 40,000 cells. `doc/implementation.rst` gives the flow, the path budgets between units and what was run.
@@ -139,49 +142,55 @@ Place and route runs unit by unit, with the Hough array at 8 columns, because se
 Targets not met, tests that fail, checks not run and weaknesses found:
 
 - `unit-kfsched-refitload` fails. With one in sixteen six-layer tracks refitted in the scheduler's load phase,
-  about twice the generator's refit rate, the last track of an event leaves up to 923 cycles after the event's
+  about twice the generator's refit rate, the last track of an event leaves up to 853 cycles after the event's
   last candidate against the plan's 600-cycle filter share, and the four-event limit holds off the scan for
-  451 cycles. A refit adds five layer steps to its candidate. At the top level the limit of 1,440 cycles holds
-  at the generator's load (`make score`) and with about 32 refits per event (`refit_burst`, at most 1,075
-  cycles).
+  338 cycles. A candidate that arrives last and never waits needs 623 cycles with its refit at the
+  testbench's worker latency of 48, and the rest is the age order, in which the last candidates of an event
+  wait behind older entries. At the top level the limit of 1,440 cycles holds at the generator's load
+  (`make score`) and with about 32 refits per event (`refit_burst`, at most 1,084 cycles).
 - The worker multiplies the determinant, the gain and the state and covariance update with 27 x 27 operands,
-  where the requirements allow at most 27 x 18. The first r-z update of a candidate cancels up to 17 bits of
-  the zT and cot(theta) variances, and with an 18-bit inverse a quarter of the realistic candidates ended
-  with a negative r-z minor. `doc/kalman.rst` gives the figures.
-- The refit ranking leaves the fitted d0 out of the prediction. With the default d0 seed prior the fit can
-  take up a noise hit on an inner layer in d0, and the ranking then drops the innermost layer. The case
-  `refit_noise_l1` sets SEED_COV[4] to a 16 um sigma to keep the review's case, and says so.
-- At the default cuts a refit almost never recovers a track: 2.58 refits per event, 0.01 kept. Most refitted
-  tracks are duplicates from a neighbouring bin or hit combinations that are not one track.
+  where the requirements allow at most 27 x 18. Only the first two r-z updates of a candidate need them: the
+  first cancels up to 17 bits of the zT and cot(theta) variances against the seed prior, and the second
+  measures cot(theta) over a lever that can span the barrel and cancels up to 18 bits. Every narrow variant
+  run through the model chain missed the accuracy targets (`doc/kalman.rst`, Pipeline, gives the table). An
+  update of the r-z block in a sheared basis met every target in a float emulation of narrow arithmetic but
+  is not built, and it would add about 12 stages.
+- At the default cuts a refit seldom recovers a track: 2.58 refits per event, of which 0.02 pass the cuts
+  (the model's run of the `make score` events). Most refitted tracks are duplicates from a neighbouring bin or
+  hit combinations that are not one track.
 - Multiple scattering is added to each hit's variance, so its correlation between layers is ignored, and the
   r-phi chi-square per degree of freedom is about 0.45. The r-phi cut, set from a 1e-4 tail probability, is
   therefore looser in practice than its probability says.
 - The top case `full_load` (events at the 128-candidate cap with four hits in every layer of every candidate
-  bin, one every 240 cycles) needs 282 cycles per event. Of its 20 events, 7 are dropped whole and 11 lose
-  hits to full link FIFOs, all flagged, and the worst latency is 6,898 cycles. No event hangs, and no track is
-  lost or duplicated. The generator events that follow keep the 1,440-cycle limit (at most 989 cycles).
+  bin, one every 240 cycles) needs more than 240 cycles per event. Events are dropped whole and lose hits to
+  full link FIFOs, all flagged, and their latency exceeds the limit. No event hangs, and no track is lost or
+  duplicated. The generator events that follow keep the 1,440-cycle limit.
 - When a link FIFO is completely full and loses markers, the link's later hits join an earlier event, and the
   event that lost them carries no flag of its own (the earlier event is flagged with TAG_MISMATCH).
   `fifo_overflow` tolerates this for the first event after a TAG_MISMATCH trailer.
-- The APB half of the reset-done fix (first review, finding 5) is not caught by `reset_apb`, which passes with
-  it undone. The undo checks of first review finding 7 and second review case 1 were not made.
-- Synthesis of otf_kfupd (stopped in ABC mapping after 55 minutes) and of the whole block (stopped after 53
-  minutes in coarse optimization) have no result, and otf_refit was synthesized only as one ranking layer. The
-  paths across unit boundaries are budgeted from the unit runs, except those of otf_kfupd. `make pnr` has not
-  been run to completion, and the gate-level simulation of a netlist from X in Icarus has not been run.
-- Formal results are bounded. The retirement bound of a candidate with its refit is deeper than the solver
-  reaches at reduced size, so it is proved up to the first refit decision and checked in full only by the
-  SVA in simulation. abc pdr did not converge on the ingress harnesses.
-- The cover point `c_flag_sat` is not hit, because no top-level case sends a track whose saturation flag is
-  set and that passes the cuts, so `make coverage` reports a known failure. Fourteen branches and blocks of the
-  scheduler, the worker and the refit stage are not hit (see `doc/coverage.rst`).
-- `.ci/run` took 49 minutes on an eight-core machine (lint 1, elab 6, test 19, mutants 16, formal 7) when
-  its steps ran one after another, against the half-hour aim. It now runs lint, formal and elab beside test,
-  coverage and mutants, and the mutant copies compile against the ccache of the test step. A cfg mutant
-  now takes 12 CPU seconds to build and run, where a build without cached objects takes 81. The new order
-  has not yet been timed in full on an idle machine.
-- The two surviving mutants, M05 (cfg) and M35 (refit), are waived as equivalent by the reasoning given in the
-  table, not by an equivalence run with eqy or mcy.
+- The whole block has no synthesis result: the run keeping every module was stopped after 2 hours 48 minutes,
+  before technology mapping. The paths across unit boundaries are budgeted from the unit runs
+  (`doc/implementation.rst`). The worker has only 45 ps of slack before wires, on a ripple-carry subtraction that feeds a
+  multiplier in the same stage.
+- `make pnr` does not pass. The `otf_egress` layout was stopped in detailed routing with 6,316 violations
+  after the first pass, most of them on M2 between standard cells. The `otf_hitstore` layout failed in clock
+  tree synthesis, because the ports' minimum input delay of 50 ps ignores the clock insertion delay of the
+  unit's registers (350 to 600 ps), so hold repair runs out of buffers. The constraints have not been
+  changed yet. No other unit was laid out, and no netlist has run a top-level test.
+- Formal results are bounded. The retirement bound with a refit is proved in full only for the first
+  candidate of each lane with one entry per lane, and with two entries per lane only up to the first refit
+  decision. The release-once properties are checked to depths 30 and 24. The full bound is checked by the
+  SVA in simulation. abc pdr did not converge on the scheduler or the ingress harnesses.
+- Fourteen branches and blocks of the scheduler, the worker and the refit stage are not hit (see
+  `doc/coverage.rst`).
+- The refit mutant M37 (an arithmetic right shift made logical, on a product that is never negative) survives
+  and is listed in `dv/tests/known_failures.txt`. The table already has its two waivers, M05 (cfg) and M35
+  (refit), which rest on the reasoning given in the table. An eqy run on M37 proved 169 of the 3,856
+  partitions of its module before it was stopped.
+- The four-parameter build of `unit-refit` is run by hand, not by `make test`.
+- `.ci/run` took CI_TOTAL on an eight-core machine shared with other jobs (lint 179 s, formal 799 s, test
+  1,490 s, coverage 2 s, mutants CI_MUT, elab 496 s, in two chains side by side), against the half-hour
+  aim.
 - The model does not predict which beats a full link FIFO discards. The testbench compares the events of the
   link overflow cases under masks, as for the other timing-dependent outcomes.
 - After every dropped event, egress holds its start handshake low for one cycle.
@@ -191,9 +200,9 @@ Targets not met, tests that fail, checks not run and weaknesses found:
 | Folder | Contents |
 |---|---|
 | `rtl/` | One folder per unit with its `.f` file list, `rtl/otf.f` for the whole design, `rtl/checks.f` for the bound checkers |
-| `dv/` | Top-level testbench, checkers and cover points, unit testbenches, the Python model and generator, case definitions in `dv/tests/cases/`, coverage exclusions |
+| `dv/` | Top-level testbench, checkers and cover points, unit testbenches, gate-level reset testbenches, the Python model and generator, case definitions in `dv/tests/cases/`, coverage exclusions |
 | `doc/` | Specification, design review table, verification plan, coverage, formal and implementation notes |
 | `formal/` | SymbiYosys harnesses |
 | `syn/` | Synthesis and layout set-up for the ASAP7 flow |
 | `sw/` | Register header |
-| `scripts/` | Test, coverage, mutation, formal and synthesis runners, the generator of the worker's constant tables |
+| `scripts/` | Test, coverage, mutation, formal, synthesis and gate-level runners, the generator of the worker's constant tables |
