@@ -157,7 +157,7 @@ With Q = 2^25 + 2^18 idx + 2^6 and Q' = Q + 2^18:
    ``Y = floor((2^42 + Q) / (2 Q))``, ``DY = Y - floor((2^42 + Q') / (2 Q'))``
 
 Entry 0 is Y = 65536, DY = 508, and entry 127 is Y = 32896, DY = 128. This is the worker's reciprocal
-ROM, built again inside the stage.
+ROM (``otf_kf_recip_rom``), which the stage instantiates.
 
 Residual variance
 ~~~~~~~~~~~~~~~~~

@@ -17,27 +17,6 @@ module otf_refit_radian
   localparam int unsigned IndexW = $clog2(Entries);
   localparam int unsigned ProdW = 36;
 
-  typedef logic [SeedW+DropW-1:0] table_t[Entries];
-
-  // Seed at the start of each interval and its drop across the interval
-  function automatic table_t build_table();
-    table_t t;
-    for (int unsigned i = 0; i < Entries; i++) begin
-      longint unsigned start;
-      longint unsigned stop;
-      longint unsigned value;
-      longint unsigned next;
-      start = (64'd1 << 25) + (64'(i) << 18) + 64'd64;
-      stop  = start + (64'd1 << 18);
-      value = ((64'd1 << 42) + start) / (2 * start);
-      next  = ((64'd1 << 42) + stop) / (2 * stop);
-      t[i]  = {SeedW'(value), DropW'(value - next)};
-    end
-    return t;
-  endfunction
-
-  localparam table_t Table = build_table();
-
   // Shift the leading one of the radius to the top, leaving the index and the upper fraction
   logic [  SizeW-1:0] size_q;
   logic [RadiusW-2:0] norm_q;
@@ -49,13 +28,22 @@ module otf_refit_radian
     norm_q <= (RadiusW - 1)'(radius << (SizeW'(RadiusW) - size));
   end
 
-  // Look up the interval
+  // Look up the interval in the worker's reciprocal table
+  logic [SeedW-1:0] seed;
+  logic [DropW-1:0] drop;
   logic [SeedW-1:0] seed_q;
   logic [DropW-1:0] drop_q;
   logic [FracW-1:0] frac_q;
 
+  otf_kf_recip_rom u_rom (
+      .idx  (norm_q[RadiusW-2-:IndexW]),
+      .value(seed),
+      .drop (drop)
+  );
+
   always_ff @(posedge clk) begin
-    {seed_q, drop_q} <= Table[norm_q[RadiusW-2-:IndexW]];
+    seed_q <= seed;
+    drop_q <= drop;
     frac_q <= FracW'({norm_q[RadiusW-IndexW-2:0], 3'b0});
   end
 

@@ -1,3 +1,4 @@
+rtl/kfupd/otf_kf_recip_rom.sv
 rtl/refit/otf_refit_checks.sv
 rtl/refit/otf_refit_queue_checks.sv
 dv/unit/refit/tb_refit.sv
