@@ -100,6 +100,10 @@ build-top-%:
 unit-kfsched-refitload:
 	@$(MAKE) --no-print-directory unit-kfsched BUILD=$(BUILD)/refitload UNIT_ARGS=+load_refit_per64=4
 
+# Refit stage of the four-parameter build
+unit-refit-d0off:
+	@OTF_FIT_D0=0 $(MAKE) --no-print-directory unit-refit BUILD=$(BUILD)/refit-d0off VEXTRA="$(VEXTRA) -GFIT_D0=0"
+
 unit-tests:
 	@bash scripts/run_tests.sh units
 

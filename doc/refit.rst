@@ -304,8 +304,7 @@ tracks come from the scheduler and worker models, and the expected command of ev
 of this section. Every command is checked for its cycle, lane, entry, ``refit`` and ``drop_layer``, and
 every forwarded track is compared in full and in order. ``track_out`` is held off in 25% of the cycles at
 random. The testbench has its own FIT_D0 parameter, and it stops if the vectors were made for the other
-build. You run the four-parameter build with
-``OTF_FIT_D0=0 make unit-refit VEXTRA=-GFIT_D0=0 BUILD=build-fit4``.
+build. ``make unit-refit-d0off`` runs the four-parameter build, and ``make test`` runs both.
 
 .. list-table::
    :header-rows: 1

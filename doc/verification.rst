@@ -243,6 +243,8 @@ Unit testbenches
      - Ranking and decisions of the refit stage against the model: the noise hit on layer 1, the worst hit
        on layer 5, ties, passing, five-layer and refitted tracks, output held off, and a reset in mid-traffic
        with a transfer in the first cycle after it
+   * - ``unit-refit-d0off``
+     - The same test on the four-parameter build (FIT_D0 = 0), with its own vectors
    * - ``unit-egress``
      - Out-of-order retirements, backpressure with stable data, long stalls with tag jumps and bank changes,
        a full drop record queue

@@ -129,7 +129,7 @@ r-z over the four |eta| bins up to 1, in the RTL and the float fit alike.
 | Scan time of an event | 175 to 177 cycles for 100 candidates and 212 for 128, from one buffer release to the next | `make unit-scan` |
 | Scheduler at one 100-candidate event every 240 cycles | 11.7 updates per candidate, 70% of the six workers busy, last track at most 596 cycles after the event's last candidate | `make unit-kfsched` |
 | Worker | 42 stages, bit-exact with the model on 8,186 updates of each of the two fits | `make unit-kfupd` |
-| Refit ranking, with d0 in the prediction | of 142 refitted tracks with one displaced hit, the ranking names that hit in 128 (FIT_D0 = 1), and in 138 of 146 in the four-parameter build | `make unit-refit` (the four-parameter build with `OTF_FIT_D0=0` and `VEXTRA=-GFIT_D0=0`, by hand) |
+| Refit ranking, with d0 in the prediction | of 142 refitted tracks with one displaced hit, the ranking names that hit in 128 (FIT_D0 = 1), and in 138 of 146 in the four-parameter build | `make unit-refit`, `make unit-refit-d0off` |
 | Refit decision latency | 34 cycles from a track's arrival to its command | `make unit-refit` |
 | Unit synthesis at 480 MHz, slow corner, before placement | all 11 units with positive slack, from 45 ps (otf_kfupd, 831,838 cells) and 115 ps (otf_kfsched) to 1,066 ps; every path between units budgeted and met | `make synth`, see `doc/implementation.rst` |
 | Gate-level start from X | the synthesized netlists of otf_egress, otf_ingress and otf_cfg leave reset with every control output known, in Icarus with the ASAP7 cell models | `make gate` |
@@ -187,7 +187,6 @@ Targets not met, tests that fail, checks not run and weaknesses found:
   and is listed in `dv/tests/known_failures.txt`. The table already has its two waivers, M05 (cfg) and M35
   (refit), which rest on the reasoning given in the table. An eqy run on M37 proved 169 of the 3,856
   partitions of its module before it was stopped.
-- The four-parameter build of `unit-refit` is run by hand, not by `make test`.
 - `.ci/run` took 2,553 s (43 minutes) on an eight-core machine shared with other jobs (lint 179 s, formal 799 s, test
   1,490 s, coverage 2 s, mutants 1,061 s, elab 496 s, in two chains side by side), against the half-hour
   aim.
