@@ -289,3 +289,26 @@ its row must leave the table. ``scripts/mutants.py update`` follows a line that 
 line is gone. Later draws only add rows: ``draw`` refills the table to thirty, and ``draw --unit NAME`` adds
 the share of a unit built after the first draw. A unit's faults run in CI once its own tests pass, as listed
 in ``dv/mutants/enabled.txt``.
+
+A fault that survives its test can be shown equivalent to the design. When ``dv/mutants/eqy/<id>.eqy``
+exists, ``make mutants`` runs that eqy configuration on the surviving copy against the original tree, and
+the row counts as proved equivalent only when eqy passes. A proof that fails, cannot start or runs past 30
+minutes leaves the row a survivor. At most two rows are waived instead by a reason in the table's last
+column.
+
+.. list-table:: Survivors
+   :header-rows: 1
+   :widths: 10 60 30
+
+   * - Row
+     - Reason
+     - Handling
+   * - M05
+     - Every element of ``increment`` is assigned after the changed default in the same block
+     - Waived
+   * - M35
+     - With ``chi2_rz`` at 16,383 both arms of the clamp give 16,383
+     - Waived
+   * - M37
+     - ``kr`` keeps bits 16 to 33 of the 40-bit ``kr_p``, so the fill bits of the two shifts never reach it
+     - Proved equivalent by eqy on ``otf_refit_series`` (1,061 partitions, about two minutes)

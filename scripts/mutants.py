@@ -13,6 +13,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 ENABLED = ROOT / "dv" / "mutants" / "enabled.txt"
+PROOFS = ROOT / "dv" / "mutants" / "eqy"
 KNOWN = ROOT / "dv" / "tests" / "known_failures.txt"
 BUILD = ROOT / os.environ.get("BUILD", "build")
 WORK = BUILD / "mutants"
@@ -205,7 +206,30 @@ def run_one(row):
     (work / "result.log").write_text(proc.stdout + proc.stderr)
     if not built:
         return row, "nobuild", "the mutated copy does not build"
-    return row, ("killed" if proc.returncode != 0 else "survived"), ""
+    if proc.returncode != 0:
+        return row, "killed", ""
+    return prove(row, work)
+
+
+def prove(row, work):
+    """Run the equivalence proof of a surviving fault, when the table has one, against the original tree."""
+    template = PROOFS / f"{row['id']}.eqy"
+    if not template.exists():
+        return row, "survived", ""
+    config = work / "eqy" / template.name
+    config.parent.mkdir(parents=True, exist_ok=True)
+    config.write_text(template.read_text().replace("{gold}", str(ROOT)).replace("{gate}", str(work.resolve())))
+    try:
+        proc = subprocess.run(["eqy", "-f", str(config), "-j", "1", "-d", str(work / "eqy" / "run")],
+                              capture_output=True, text=True, timeout=1800)
+    except FileNotFoundError:
+        return row, "survived", "eqy is not on PATH"
+    except subprocess.TimeoutExpired:
+        return row, "survived", "the equivalence proof ran out of time"
+    (work / "eqy.log").write_text(proc.stdout + proc.stderr)
+    if proc.returncode == 0 and "DONE (PASS" in proc.stdout:
+        return row, "equivalent", "proved by eqy"
+    return row, "survived", "the equivalence proof failed"
 
 
 def run(args):
@@ -232,14 +256,19 @@ def run(args):
     results.sort(key=lambda result: int(result[0]["id"][1:]))
     bad = 0
     killed = 0
+    proved = 0
     for row, status, note in results:
         if status == "killed":
             killed += 1
+        elif status == "equivalent":
+            proved += 1
+            print(f"mutants: {row['id']} survives, proved equivalent by eqy")
         elif status == "survived" and (row["waiver"] or f"mutant-{row['id']} " in known):
             print(f"mutants: {row['id']} survives, listed: {row['waiver'] or 'known issue'}")
         else:
             bad += 1
-    print(f"mutants: {killed} killed, {len(results) - killed} not killed, {bad} of them unlisted")
+    print(f"mutants: {killed} killed, {proved} proved equivalent, {len(results) - killed - proved} not killed, "
+          f"{bad} of them unlisted")
     return 1 if bad else 0
 
 
