@@ -69,6 +69,33 @@ Parameters and ports
      - High when no event is open, no hit or end-of-event is waiting to be issued and no record is waiting
        on ``ev``
 
+Structure
+---------
+
+``otf_ingress`` holds the link FIFOs, the lane allocator and the counters. Everything between the FIFO
+heads and the lane allocator is placed in ``otf_ingress_merge``, which the alignment formal harness
+instantiates as well, so the proof covers the same wiring that ships.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Contents
+   * - ``otf_ingress_fifo``
+     - One link FIFO, which checks markers and classifies hits as each beat is written
+   * - ``otf_ingress_merge``
+     - One ``otf_ingress_head`` per link, one ``otf_ingress_zipper`` per lane and ``otf_ingress_align``
+   * - ``otf_ingress_head``
+     - Hit removal, marker flushes and start-up discards at the head of one FIFO
+   * - ``otf_ingress_zipper``
+     - Merge of the two links of a layer into one lane
+   * - ``otf_ingress_align``
+     - Event opening and closing, the marker timeout and the link modes, with the tag vote in
+       ``otf_ingress_vote``
+   * - ``otf_ingress_alloc``
+     - Hit indices, the hit cap, the end-of-event cycle, flow control and event records
+
 Link beats
 ----------
 

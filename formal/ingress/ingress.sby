@@ -29,7 +29,7 @@ unit: abc bmc3
 part: read_slang -DSYNTHESIS -DFORMAL --top otf_ingress_align_formal \
 part:   otf_pkg.sv otf_lane_if.sv otf_event_if.sv otf_fill_ctl_if.sv otf_cfg_if.sv otf_ram_1r1w_abstract.sv \
 part:   otf_ingress_pkg.sv otf_ingress_fifo.sv otf_ingress_head.sv otf_ingress_zipper.sv otf_ingress_vote.sv \
-part:   otf_ingress_align.sv otf_ingress_alloc.sv otf_ingress.sv \
+part:   otf_ingress_align.sv otf_ingress_merge.sv otf_ingress_alloc.sv otf_ingress.sv \
 part:   otf_ingress_props.sv otf_ingress_align_formal.sv
 part: prep -top otf_ingress_align_formal
 part: chformal -assert -remove otf_ingress_align_formal/*a_take_hit otf_ingress_align_formal/*a_bad_hit otf_ingress_align_formal/*a_input otf_ingress_align_formal/*a_shadow otf_ingress_align_formal/*a_link_full otf_ingress_align_formal/*a_index otf_ingress_align_formal/*a_record* otf_ingress_align_formal/*a_take_count
@@ -38,7 +38,7 @@ align_cover: chformal -assert -remove
 counts: read_slang -DSYNTHESIS -DFORMAL --top otf_ingress_alloc_formal \
 counts:   otf_pkg.sv otf_lane_if.sv otf_event_if.sv otf_fill_ctl_if.sv otf_cfg_if.sv otf_ram_1r1w_abstract.sv \
 counts:   otf_ingress_pkg.sv otf_ingress_fifo.sv otf_ingress_head.sv otf_ingress_zipper.sv otf_ingress_vote.sv \
-counts:   otf_ingress_align.sv otf_ingress_alloc.sv otf_ingress.sv \
+counts:   otf_ingress_align.sv otf_ingress_merge.sv otf_ingress_alloc.sv otf_ingress.sv \
 counts:   otf_ingress_props.sv otf_ingress_alloc_formal.sv
 counts: prep -top otf_ingress_alloc_formal
 alloc: chformal -assert -remove otf_ingress_alloc_formal/*a_record_after
@@ -47,7 +47,7 @@ counts: chformal -assert -remove otf_ingress_alloc_formal/*a_marker_pop otf_ingr
 unit: read_slang -DSYNTHESIS -DFORMAL -DOTF_RAM_KEEP=32 --top otf_ingress_formal \
 unit:   otf_pkg.sv otf_lane_if.sv otf_event_if.sv otf_fill_ctl_if.sv otf_cfg_if.sv otf_ram_1r1w_abstract.sv \
 unit:   otf_ingress_pkg.sv otf_ingress_fifo.sv otf_ingress_head.sv otf_ingress_zipper.sv otf_ingress_vote.sv \
-unit:   otf_ingress_align.sv otf_ingress_alloc.sv otf_ingress.sv \
+unit:   otf_ingress_align.sv otf_ingress_merge.sv otf_ingress_alloc.sv otf_ingress.sv \
 unit:   otf_ingress_props.sv otf_ingress_formal.sv
 unit: prep -top otf_ingress_formal
 unit: chformal -assert -remove otf_ingress_formal/*a_record_after
@@ -67,6 +67,7 @@ align_cover: memory -nomap
 ../../rtl/ingress/otf_ingress_zipper.sv
 ../../rtl/ingress/otf_ingress_vote.sv
 ../../rtl/ingress/otf_ingress_align.sv
+../../rtl/ingress/otf_ingress_merge.sv
 ../../rtl/ingress/otf_ingress_alloc.sv
 ../../rtl/ingress/otf_ingress.sv
 otf_ingress_props.sv

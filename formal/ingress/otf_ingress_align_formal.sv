@@ -28,27 +28,17 @@ module otf_ingress_align_formal
   logic [NUM_LINKS-1:0] take;
   logic [NUM_LINKS-1:0] consume;
   stage_hit_t [NUM_LINKS-1:0] hit_fields;
-  logic [NUM_LINKS-1:0] avail;
-  logic [NUM_LINKS-1:0] done;
   logic [NUM_LINKS-1:0] parked;
   logic [NUM_LINKS-1:0] marker_ok;
   logic [NUM_LINKS-1:0][TagW-1:0] marker_tag;
-  logic [NUM_LINKS-1:0] marker_loss;
-  logic [NUM_LINKS-1:0] first_marker;
-  logic [NUM_LINKS-1:0] flush_stop;
-  logic [NUM_LINKS-1:0] catchup_end;
   logic [NUM_LINKS-1:0] bad_hit;
   logic [NUM_LINKS-1:0] wrong_layer;
   logic [NUM_LINKS-1:0] bad_marker;
   logic [NUM_LINKS-1:0] stale_marker;
-  logic [NUM_LINKS-1:0] flag_bad_marker;
-  logic [NUM_LINKS-1:0] flag_loss;
-  logic [EvFlagW-1:0] flag_pulse;
 
   logic ev_open;
   logic ev_bank;
   logic [TagW-1:0] expect_tag;
-  logic expect_hold;
   logic close_valid;
   logic [TagW-1:0] close_tag;
   logic [EvFlagW-1:0] close_flags;
@@ -65,7 +55,7 @@ module otf_ingress_align_formal
   logic stat_jump;
   logic [NUM_LINKS-1:0] close_bad_marker;
   logic [NUM_LINKS-1:0] close_stale_marker;
-  logic align_idle;
+  logic merge_idle;
 
   logic [NUM_LINKS-1:0] held_valid_q;
   fifo_entry_t [NUM_LINKS-1:0] held_q;
@@ -107,70 +97,15 @@ module otf_ingress_align_formal
     assume property (@(posedge clk) (mode[i] != ModeOff) || !head_valid[i]);
   end
 
-  // Link heads and the alignment state
-  for (genvar i = 0; i < NUM_LINKS; i++) begin : g_link
-    otf_ingress_head u_head (
-        .mode           (mode[i]),
-        .head_valid     (head_valid[i]),
-        .head           (head[i]),
-        .ev_open        (ev_open),
-        .expect_tag     (expect_tag),
-        .expect_hold    (expect_hold),
-        .take           (take[i]),
-        .consume        (consume[i]),
-        .pop            (pop[i]),
-        .hit_fields     (hit_fields[i]),
-        .avail          (avail[i]),
-        .done           (done[i]),
-        .parked         (parked[i]),
-        .marker_ok      (marker_ok[i]),
-        .marker_tag     (marker_tag[i]),
-        .first_marker   (first_marker[i]),
-        .flush_stop     (flush_stop[i]),
-        .catchup_end    (catchup_end[i]),
-        .bad_hit        (bad_hit[i]),
-        .wrong_layer    (wrong_layer[i]),
-        .bad_marker     (bad_marker[i]),
-        .stale_marker   (stale_marker[i]),
-        .flag_bad_marker(flag_bad_marker[i]),
-        .flag_loss      (flag_loss[i])
-    );
-
-    assign marker_loss[i] = head[i].loss;
-  end
-
+  // Pop only staged hits
   for (genvar l = 0; l < NumLanes; l++) begin : g_lane
-    otf_ingress_zipper u_zipper (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .ev_open    (ev_open),
-        .a_avail    (avail[2*l]),
-        .a_done     (done[2*l]),
-        .a_hit      (hit_fields[2*l]),
-        .b_avail    (avail[2*l+1]),
-        .b_done     (done[2*l+1]),
-        .b_hit      (hit_fields[2*l+1]),
-        .take_a     (take[2*l]),
-        .take_b     (take[2*l+1]),
-        .stage_valid(stage_valid[l]),
-        .stage_hit  (stage_hit[l]),
-        .stage_pop  (stage_pop[l])
-    );
-
     assume property (@(posedge clk) !stage_pop[l] || stage_valid[l]);
   end
 
-  always_comb begin
-    flag_pulse = '0;
-    flag_pulse[FlagLinkFull] = |flag_loss;
-    flag_pulse[FlagBadMarker] = |flag_bad_marker;
-    flag_pulse[FlagWrongLayer] = |wrong_layer;
-    flag_pulse[FlagBadHit] = |bad_hit;
-  end
-
-  otf_ingress_align #(
+  // Shipped heads, zippers and alignment
+  otf_ingress_merge #(
       .NUM_LINKS(NUM_LINKS)
-  ) u_align (
+  ) u_merge (
       .clk              (clk),
       .rst_n            (rst_n),
       .cfg_enable       (1'b1),
@@ -178,21 +113,26 @@ module otf_ingress_align_formal
       .cfg_mask         (link_enable),
       .cfg_timeout      (marker_timeout),
       .head_valid       (head_valid),
+      .head             (head),
       .fifo_empty       (fifo_empty),
+      .mode             (mode),
+      .pop              (pop),
+      .take             (take),
+      .consume          (consume),
+      .hit_fields       (hit_fields),
       .parked           (parked),
       .marker_ok        (marker_ok),
       .marker_tag       (marker_tag),
-      .marker_loss      (marker_loss),
-      .first_marker     (first_marker),
-      .flush_stop       (flush_stop),
-      .catchup_end      (catchup_end),
-      .flag_pulse       (flag_pulse),
-      .mode             (mode),
+      .bad_hit          (bad_hit),
+      .wrong_layer      (wrong_layer),
+      .bad_marker       (bad_marker),
+      .stale_marker     (stale_marker),
+      .stage_valid      (stage_valid),
+      .stage_hit        (stage_hit),
+      .stage_pop        (stage_pop),
       .ev_open          (ev_open),
       .ev_bank          (ev_bank),
       .expect_tag       (expect_tag),
-      .expect_hold      (expect_hold),
-      .consume          (consume),
       .close_valid      (close_valid),
       .close_tag        (close_tag),
       .close_flags      (close_flags),
@@ -205,7 +145,7 @@ module otf_ingress_align_formal
       .stat_jump        (stat_jump),
       .stat_bad_marker  (close_bad_marker),
       .stat_stale_marker(close_stale_marker),
-      .idle             (align_idle)
+      .idle             (merge_idle)
   );
 
   // The end of event follows the close once the lanes have drained
