@@ -232,7 +232,9 @@ done, so a change of CHI2_CUT_* of the track's bank while the track is between t
 disagree.
 
 The cycles below count from the handshake (cycle 0). A multiply takes two cycles, and the rounding shift
-and clamp of a product are done at the start of the cycle that uses it.
+and clamp of a product are done at the start of the cycle that uses it. The series, the lever product and
+the two radius products of one radius are formed by ``otf_refit_terms``. The stage holds one instance for
+rT, and each ranking layer (``otf_refit_layer``) holds one for its hit.
 
 .. list-table::
    :header-rows: 1

@@ -160,99 +160,22 @@ module otf_refit
     end
   end
 
-  // Series at the reference radius, and rT times its terms in cycles 11 to 13
-  logic signed [RefitJacW-1:0] gt;
-  logic signed [RefitJacW-1:0] gpt;
-  logic signed [RefitLeverW-1:0] lever_series_t;
-  logic [RadiusW-1:0] rt_d10;
+  // Terms at the reference radius, the lever in cycle 12 and rT times the series in cycle 13
+  logic signed [EgW-1:0] rt_lever;
   logic signed [EgW-1:0] rt_g;
   logic signed [EgW-1:0] rt_gp;
 
-  otf_refit_series u_series_ref (
-      .clk         (clk),
-      .radius      (rt_q),
-      .qh          (qh),
-      .g           (gt),
-      .gp          (gpt),
-      .lever_series(lever_series_t)
+  otf_refit_terms #(
+      .FIT_D0     (FIT_D0),
+      .ROUND_LEVER(1'b0)
+  ) u_terms_ref (
+      .clk   (clk),
+      .radius(rt_q),
+      .qh    (qh),
+      .lever (rt_lever),
+      .rg    (rt_g),
+      .rgp   (rt_gp)
   );
-
-  otf_delay #(
-      .W(RadiusW),
-      .N(10)
-  ) u_rt_delay (
-      .clk(clk),
-      .d  (rt_q),
-      .q  (rt_d10)
-  );
-
-  otf_refit_mul #(
-      .AW(RefitRW),
-      .BW(RefitJacW),
-      .PW(EgW)
-  ) u_rt_g (
-      .clk(clk),
-      .a  ($signed({1'b0, rt_d10})),
-      .b  (gt),
-      .c  (2'sd0),
-      .d  (2'sd0),
-      .e  (2'sd0),
-      .p  (rt_g)
-  );
-
-  otf_refit_mul #(
-      .AW(RefitRW),
-      .BW(RefitJacW),
-      .PW(EgW)
-  ) u_rt_gp (
-      .clk(clk),
-      .a  ($signed({1'b0, rt_d10})),
-      .b  (gpt),
-      .c  (2'sd0),
-      .d  (2'sd0),
-      .e  (2'sd0),
-      .p  (rt_gp)
-  );
-
-  // Lever of d0 at the reference radius, cycle 12
-  logic signed [EgW-1:0] rt_lever;
-
-  if (FIT_D0) begin : g_lever
-    logic signed [RefitJacW-1:0] radian_t;
-    logic signed [RefitJacW-1:0] radian_t_q;
-
-    otf_refit_radian u_radian_ref (
-        .clk   (clk),
-        .radius(rt_q),
-        .radian(radian_t)
-    );
-
-    always_ff @(posedge clk) begin
-      radian_t_q <= radian_t;
-    end
-
-    otf_refit_mul #(
-        .AW(RefitJacW),
-        .BW(RefitLeverW),
-        .PW(EgW)
-    ) u_rt_lever (
-        .clk(clk),
-        .a  (radian_t_q),
-        .b  (lever_series_t),
-        .c  (2'sd0),
-        .d  (2'sd0),
-        .e  (2'sd0),
-        .p  (rt_lever)
-    );
-  end else begin : g_no_lever
-    // Leave the lever series of the reference radius unused
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic unused_lever;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    assign unused_lever = ^lever_series_t;
-    assign rt_lever = '0;
-  end
 
   // Hold the state and hit fields until the steps that need them
   hold_a_t hold_a_in;

@@ -44,58 +44,21 @@ module otf_refit_layer
   localparam int unsigned EgW = 40;
   localparam int unsigned RvW = RefitRvarW;
 
-  // Series terms at the hit radius
-  logic signed [JW-1:0] g;
-  logic signed [JW-1:0] gp;
-  logic signed [RefitLeverW-1:0] lever_series;
-  logic [RadiusW-1:0] r_d10;
+  // Terms at the hit radius
+  logic signed [EgW-1:0] lever_p;
   logic signed [EgW-1:0] rg_p;
   logic signed [EgW-1:0] rgp_p;
 
-  otf_refit_series u_series (
-      .clk         (clk),
-      .radius      (r),
-      .qh          (qh),
-      .g           (g),
-      .gp          (gp),
-      .lever_series(lever_series)
-  );
-
-  otf_delay #(
-      .W(RadiusW),
-      .N(10)
-  ) u_r_delay (
-      .clk(clk),
-      .d  (r),
-      .q  (r_d10)
-  );
-
-  otf_refit_mul #(
-      .AW(RefitRW),
-      .BW(JW),
-      .PW(EgW)
-  ) u_rg (
-      .clk(clk),
-      .a  ($signed({1'b0, r_d10})),
-      .b  (g),
-      .c  (2'sd0),
-      .d  (2'sd0),
-      .e  (2'sd0),
-      .p  (rg_p)
-  );
-
-  otf_refit_mul #(
-      .AW(RefitRW),
-      .BW(JW),
-      .PW(EgW)
-  ) u_rgp (
-      .clk(clk),
-      .a  ($signed({1'b0, r_d10})),
-      .b  (gp),
-      .c  (2'sd0),
-      .d  (2'sd0),
-      .e  (2'sd0),
-      .p  (rgp_p)
+  otf_refit_terms #(
+      .FIT_D0     (FIT_D0),
+      .ROUND_LEVER(1'b1)
+  ) u_terms (
+      .clk   (clk),
+      .radius(r),
+      .qh    (qh),
+      .lever (lever_p),
+      .rg    (rg_p),
+      .rgp   (rgp_p)
   );
 
   // Lever of d0, cycle 14
@@ -103,35 +66,7 @@ module otf_refit_layer
   logic signed [JW-1:0] lever_d2;
 
   if (FIT_D0) begin : g_lever
-    logic signed [ JW-1:0] radian;
-    logic signed [ JW-1:0] radian_q;
-    logic signed [EgW-1:0] lever_p;
     logic signed [EgW-1:0] lever_pre_q;
-
-    otf_refit_radian u_radian (
-        .clk   (clk),
-        .radius(r),
-        .radian(radian)
-    );
-
-    always_ff @(posedge clk) begin
-      radian_q <= radian;
-    end
-
-    otf_refit_mul #(
-        .AW(JW),
-        .BW(RefitLeverW),
-        .EW(18),
-        .PW(EgW)
-    ) u_lever (
-        .clk(clk),
-        .a  (radian_q),
-        .b  (lever_series),
-        .c  (2'sd0),
-        .d  (2'sd0),
-        .e  (18'(1 << 16)),
-        .p  (lever_p)
-    );
 
     always_ff @(posedge clk) begin
       lever_pre_q <= lever_p - rt_lever;
@@ -143,7 +78,7 @@ module otf_refit_layer
     logic unused_lever;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign unused_lever = ^{rt_lever, lever_series};
+    assign unused_lever = ^{rt_lever, lever_p};
     assign lever = '0;
   end
 
