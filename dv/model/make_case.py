@@ -36,16 +36,36 @@ def load_case(name):
         return json.load(handle)
 
 
+# Entries of each register array, and of each layer's row for the two-index tables
+ARRAY_SIZES = {"SEED_COV": fmt.KF_PAR_MAX, "HIT_VAR_RPHI": gen.NUM_LAYERS, "HIT_VAR_Z": gen.NUM_LAYERS,
+               "MS_RPHI": 16 * gen.NUM_LAYERS, "MS_Z": 16 * gen.NUM_LAYERS}
+ROW_SIZE = 16
+
+
+def register_addresses(name):
+    """Addresses of a name such as MARKER_TIMEOUT, HIT_VAR_Z[3], MS_Z[2][5] or MS_RPHI[*]."""
+    if "[" not in name:
+        return [getattr(regs, name)]
+    base, rest = name.split("[", 1)
+    indices = rest[:-1].split("][")
+    start = getattr(regs, base + "_BASE")
+    if indices == ["*"]:
+        return [start + 4 * index for index in range(ARRAY_SIZES[base])]
+    if len(indices) == 2:
+        return [start + 4 * (ROW_SIZE * int(indices[0]) + int(indices[1]))]
+    return [start + 4 * int(indices[0])]
+
+
 def register_address(name):
-    """Register address from a name such as MARKER_TIMEOUT or HIT_VAR_Z[3]."""
-    if "[" in name:
-        base, index = name[:-1].split("[")
-        return getattr(regs, base + "_BASE") + 4 * int(index)
-    return getattr(regs, name)
+    addresses = register_addresses(name)
+    if len(addresses) != 1:
+        raise SystemExit("make_case: {} names more than one register".format(name))
+    return addresses[0]
 
 
 def register_writes(spec):
-    return {register_address(name): int(value) for name, value in (spec or {}).items()}
+    return {address: int(value) for name, value in (spec or {}).items()
+            for address in register_addresses(name)}
 
 
 # Geometry and events
