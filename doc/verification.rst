@@ -92,6 +92,27 @@ unevenly over the layers (one to five blocks each and one unowned block).
      - Two tracks per event with z0 beyond the 512 mm range of the track word (-600 mm and 560 mm), so the
        export clamps z0 and sets the saturation flag. The tracks cross all six layers and pass the cuts, so
        they leave with the flag set
+   * - ``kf_small_var``
+     - HIT_VAR_RPHI and HIT_VAR_Z of every layer at 1, the smallest nonzero value. Then HIT_VAR_Z returns
+       to its defaults except on layer 0, and last HIT_VAR_Z[0] is the only variance left at 1
+   * - ``kf_large_var``
+     - HIT_VAR_RPHI and HIT_VAR_Z of every layer at 65,535, then the MS tables at 65,535 as well, with two
+       forced 34 GeV tracks at \|eta\| = 1.07 per event so that V1 reaches its clamp of 2^20 - 1
+   * - ``kf_seed_edges``
+     - Every SEED_COV entry at 1, at 2^26 - 1 (the largest positive covariance element), at 0 and at
+       2^27 - 1 (the largest register value), two events per bank
+   * - ``kf_ref_radius``
+     - REF_RADIUS at 0, 150 mm (inside layer 0), 600 mm (between layers 2 and 3) and 0xFFFF (2,047.97 mm,
+       beyond layer 5) with the default COL_STEP_SCALE, two events each
+   * - ``kf_ref_radius_scaled``
+     - REF_RADIUS at 0, 150 mm, 700 mm and 0xFFFF with COL_STEP_SCALE at 7,600, 8,800, the default and
+       4,600, which keeps the phiT step of every hit below one row. BEND_TOL is 7, and four forced tracks
+       of 400 to 800 GeV per event are found in their own bin in spite of the lowered scale
+   * - ``kf_ms_edges``
+     - Every MS_RPHI and MS_Z entry at 0 for two events, then at 65,535 for two events
+   * - ``kf_chi2_cuts``
+     - CHI2_CUT_RPHI and CHI2_CUT_RZ at 0 for two events, so that every six-layer track with a nonzero
+       chi-square is refitted and every track is rejected unless both its chi-squares are 0, then both at 16,383 for two events
    * - ``refit_noise_l1``
      - The refit case of the second review: a track with five good hits and a noise hit on layer 1, 2 mrad
        off in phi but inside the bin, with a seed covariance of one bin width and 0.2 mrad hit errors. Layer 1
@@ -112,6 +133,11 @@ unevenly over the layers (one to five blocks each and one unowned block).
        is compared with a float64 Kalman fit of exactly the hits the model chose for it (``hits.json`` of the
        case, without the dropped layer after a refit), and these are the RTL's hits too because every output
        word must equal the model's
+
+The ``kf_`` cases change the Kalman registers through COMMIT between runs of two events, so consecutive
+settings use the two banks in turn. Every word must match the model and no checker may fire. In
+``kf_large_var``, ``kf_seed_edges``, ``kf_ref_radius_scaled`` and ``kf_ms_edges`` both chi-square cuts are
+at 16,383, the largest value, so that every fitted track that lands in its own bin is sent and compared.
 
 Every case ends by reading STATUS, BUILD, the written shadows, BLOCK_LAYER and the counters, and by making
 ten accesses that must end with PSLVERR. In every case the testbench also fails when ``link_tready`` is low in
@@ -183,6 +209,10 @@ A case file can set these fields beside its phases and tweaks.
 
    * - Field
      - Effect
+   * - ``registers``
+     - Register values by name. An array entry is written as ``HIT_VAR_Z[3]`` and a scattering table entry
+       as ``MS_Z[2][5]`` (layer, bucket). ``SEED_COV[*]`` writes every entry of the array. The same names
+       are used in ``writes`` of a config phase and in ``mid_writes``
    * - ``latency_limit``
      - A number of cycles (``"latency_limit": 1440``). Every event other than a load event fails when its
        trailer leaves more than this many cycles after its last hit
