@@ -105,9 +105,10 @@ unevenly over the layers (one to five blocks each and one unowned block).
      - REF_RADIUS at 0, 150 mm (inside layer 0), 600 mm (between layers 2 and 3) and 0xFFFF (2,047.97 mm,
        beyond layer 5) with the default COL_STEP_SCALE, two events each
    * - ``kf_ref_radius_scaled``
-     - REF_RADIUS at 0, 150 mm, 700 mm and 0xFFFF with COL_STEP_SCALE at 7,600, 8,800, the default and
-       4,600, which keeps the phiT step of every hit below one row. BEND_TOL is 7, and four forced tracks
-       of 400 to 800 GeV per event are found in their own bin in spite of the lowered scale
+     - REF_RADIUS at 0, 1, 150 mm, 700 mm and 0xFFFF with COL_STEP_SCALE at 7,600 for the first two,
+       then 8,800, the default and 4,600, which keeps the phiT step of every hit below one row. At 1 (1/32
+       mm) At saturates, so every update sets sat. BEND_TOL is 7, and four forced tracks of 400 to 800 GeV
+       per event are found in their own bin in spite of the lowered scale
    * - ``kf_ms_edges``
      - Every MS_RPHI and MS_Z entry at 0 for two events, then at 65,535 for two events
    * - ``kf_chi2_cuts``
