@@ -159,11 +159,14 @@ def bin_word(indices):
 
 
 # Kalman state, request and result
-KF_STATE_W = KF_PAR_MAX * KF_PAR_W + KF_COV_MAX * KF_COV_W + 2 * CHI2_W + 1
+KF_MINOR_MANT_W = 18
+KF_MINOR_EXP_W = 6
+KF_MINOR_W = KF_MINOR_MANT_W + KF_MINOR_EXP_W
+KF_STATE_W = KF_MINOR_W + KF_PAR_MAX * KF_PAR_W + KF_COV_MAX * KF_COV_W + 2 * CHI2_W + 1
 
 
-def pack_state(par, cov, chi2_rphi, chi2_rz, sat):
-    word = 0
+def pack_state(par, cov, chi2_rphi, chi2_rz, sat, minor=0):
+    word = minor & mask(KF_MINOR_W)
     for value in reversed(par):
         word = (word << KF_PAR_W) | (value & mask(KF_PAR_W))
     for value in reversed(cov):
@@ -189,4 +192,5 @@ def unpack_state(word):
     for k in range(KF_PAR_MAX):
         par[k] = to_signed(word, KF_PAR_W)
         word >>= KF_PAR_W
-    return par, cov, chi2_rphi, chi2_rz, sat
+    minor = word & mask(KF_MINOR_W)
+    return par, cov, chi2_rphi, chi2_rz, sat, minor

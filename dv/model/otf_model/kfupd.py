@@ -22,6 +22,19 @@ EXPORT_CHI2_MAX = 16383
 VAR_MAX = (1 << 20) - 1
 PRIOR_COT_VAR = 1 << 20
 
+# Largest ratio of S to V that the narrow gain resolves, as a power of two
+RESOLVE_RPHI = 16
+RESOLVE_RZ = 12
+
+# Narrow operands: signed mantissas of MANT_W bits, and the largest r-z minor exponent
+MANT_W = 18
+MANT_MAX = (1 << (MANT_W - 1)) - 1
+MINOR_MANT_W = fmt.KF_MINOR_MANT_W
+MINOR_EXP_MAX = 36
+
+# Covariance elements between the r-phi and the r-z parameters
+CROSS = ((0, 2), (0, 3), (1, 2), (1, 3), (2, 4), (3, 4))
+
 # Exponent offsets of the state update per parameter and residual
 GAIN_SHIFT = [(0, 3), (1, 4), (-3, 0), (-2, 1), (3, 6)]
 
@@ -99,6 +112,28 @@ def recip_seed(mantissa):
     return value - rshr(drop * ((mantissa >> 7) & 2047), 11)
 
 
+def mantissa(x):
+    """Signed MANT_W-bit mantissa and exponent of x, rounded half up."""
+    shift = max(0, bitlen(x) - (MANT_W - 1))
+    if shift == 0:
+        return x, 0
+    return min(MANT_MAX, rshr(x, shift)), shift
+
+
+def normalize(x, width):
+    """Mantissa of x with at most width - 1 magnitude bits, truncated, and its exponent."""
+    shift = max(0, bitlen(x) - (width - 1))
+    return x >> shift, shift
+
+
+def minor_code(mant, exp):
+    return (exp << MINOR_MANT_W) | mant
+
+
+def minor_fields(code):
+    return code & ((1 << MINOR_MANT_W) - 1), code >> MINOR_MANT_W
+
+
 class Sat:
     """Clamp helper that remembers whether a flagged clamp happened."""
 
@@ -122,31 +157,32 @@ class Sat:
 
 
 class State:
-    __slots__ = ("par", "cov", "chi2_rphi", "chi2_rz", "sat")
+    __slots__ = ("par", "cov", "chi2_rphi", "chi2_rz", "sat", "minor")
 
-    def __init__(self, par=None, cov=None, chi2_rphi=0, chi2_rz=0, sat=0):
+    def __init__(self, par=None, cov=None, chi2_rphi=0, chi2_rz=0, sat=0, minor=0):
         self.par = list(par) if par is not None else [0] * fmt.KF_PAR_MAX
         self.cov = list(cov) if cov is not None else [0] * fmt.KF_COV_MAX
         self.chi2_rphi = chi2_rphi
         self.chi2_rz = chi2_rz
         self.sat = sat
+        self.minor = minor
 
     def pack(self):
-        return fmt.pack_state(self.par, self.cov, self.chi2_rphi, self.chi2_rz, self.sat)
+        return fmt.pack_state(self.par, self.cov, self.chi2_rphi, self.chi2_rz, self.sat, self.minor)
 
     @classmethod
     def unpack(cls, word):
-        par, cov, chi2_rphi, chi2_rz, sat = fmt.unpack_state(word)
-        return cls(par, cov, chi2_rphi, chi2_rz, sat)
+        par, cov, chi2_rphi, chi2_rz, sat, minor = fmt.unpack_state(word)
+        return cls(par, cov, chi2_rphi, chi2_rz, sat, minor)
 
     def __eq__(self, other):
         return (self.par == other.par and self.cov == other.cov
                 and self.chi2_rphi == other.chi2_rphi and self.chi2_rz == other.chi2_rz
-                and self.sat == other.sat)
+                and self.sat == other.sat and self.minor == other.minor)
 
     def __repr__(self):
-        return "State(par={}, cov={}, chi2=({}, {}), sat={})".format(
-            self.par, self.cov, self.chi2_rphi, self.chi2_rz, self.sat)
+        return "State(par={}, cov={}, chi2=({}, {}), sat={}, minor={:#x})".format(
+            self.par, self.cov, self.chi2_rphi, self.chi2_rz, self.sat, self.minor)
 
 
 REQ = fmt.Packed("kf_req_t", [
@@ -261,6 +297,57 @@ def _cov(cov, i, j):
     return cov[COV[(i, j)]]
 
 
+def prior_regime(cov, code, nump):
+    """The r-z block still holds the seed prior: no cross covariance, and a carried minor or P(2, 3) of zero."""
+    cross = [pair for pair in CROSS if nump == 5 or 4 not in pair]
+    if any(_cov(cov, i, j) != 0 for i, j in cross):
+        return False
+    return minor_fields(code)[0] != 0 or _cov(cov, 2, 3) == 0
+
+
+def parent_minor(cov, code, clamp):
+    """Mantissa and exponent of the r-z minor D, from the state field or else from the words."""
+    mant, exp = minor_fields(code)
+    if mant != 0:
+        if exp > MINOR_EXP_MAX:
+            exp = MINOR_EXP_MAX
+            clamp.flag = True
+        return mant, exp
+    p33, g33 = mantissa(_cov(cov, 3, 3))
+    p23, g23 = mantissa(_cov(cov, 2, 3))
+    value = max(0, ((_cov(cov, 2, 2) * p33) << g33) - ((_cov(cov, 2, 3) * p23) << g23))
+    return normalize(value, MINOR_MANT_W + 1)
+
+
+def prior_block(cov, code, v1, length, q11, g11, n, h1, clamp):
+    """P(2, 2), P(2, 3), P(3, 3) and the minor code of the child from the identities of the prior regime."""
+    dm, de = parent_minor(cov, code, clamp)
+    vq, gv = mantissa(v1)
+    l2q, gl = mantissa(length * length)
+    num22 = (dm << de) + ((_cov(cov, 2, 2) * vq) << gv)
+    num23 = ((_cov(cov, 2, 3) * vq) << gv) - place(length * dm, 14 - de)
+    num33 = ((_cov(cov, 3, 3) * vq) << gv) + place(l2q * dm, 28 - de - gl)
+    base = n + 2 * h1 - 1 - g11
+    out = []
+    for num, diagonal in ((num22, True), (num23, False), (num33, True)):
+        mant, shift = normalize(num, STATE_W)
+        value = clamp(place(mant * q11, base - shift), STATE_W)
+        if diagonal and value < 1:
+            value = 1
+            clamp.flag = True
+        out.append(value)
+    mant, shift = normalize(dm * vq, STATE_W)
+    prod = mant * q11
+    scale = base - shift - de - gv
+    exp = max(0, bitlen(prod) - MINOR_MANT_W - scale)
+    mant = shf(prod, scale + exp)
+    if exp >= 1 << fmt.KF_MINOR_EXP_W:
+        exp = (1 << fmt.KF_MINOR_EXP_W) - 1
+        mant = (1 << MINOR_MANT_W) - 1
+        clamp.flag = True
+    return out, minor_code(mant, exp)
+
+
 def update(req, bank, fit_d0=None):
     """One worker update; req is a Request or a packed kf_req_t, bank a configuration bank."""
     if isinstance(req, int):
@@ -278,6 +365,7 @@ def update(req, bank, fit_d0=None):
     layer = min(req.layer, 5)
     rt = bank.ref_radius
     clamp = Sat(bool(parent.sat))
+    prior = prior_regime(cov, parent.minor, nump)
 
     # Measurement variance
     bucket = min(15, abs(par[0]) >> 20)
@@ -289,10 +377,12 @@ def update(req, bank, fit_d0=None):
     v0 = min(VAR_MAX, bank.hit_var_rphi[layer] + rshr(bank.ms_rphi[layer][bucket] * factor_rphi, 8))
     v1 = min(VAR_MAX, bank.hit_var_z[layer] + rshr(bank.ms_z[layer][bucket] * factor_z, 8))
 
-    # Prediction and Jacobian
+    # Prediction and Jacobian, decoupled in the prior regime
     h0, length, lever, h1, rp, rz = predict(par, r, phi, z, rt, clamp, nump == 5, with_slope=True)
     if nump == 4:
         lever = 0
+    if prior:
+        h1 = 0
 
     # Innovation covariance
     u = []
@@ -314,18 +404,26 @@ def update(req, bank, fit_d0=None):
         s11 = 1
         clamp.flag = True
 
-    # Inverse through the adjugate and one Newton step
+    # Flag updates whose cancellation the narrow gain cannot resolve
+    if s00 >= v0 << (RESOLVE_RPHI + 5):
+        clamp.flag = True
+    if not prior and s11 >= v1 << RESOLVE_RZ:
+        clamp.flag = True
+
+    # Inverse through the adjugate and one Newton step, with a narrow determinant
     e0 = (bitlen(s00) - 25) >> 1
     e1 = (bitlen(s11) - 25) >> 1
     a = shf(s00, 2 * e0)
     b = shf(s11, 2 * e1)
     c = clamp(shf(s01, e0 + e1), 27)
-    det = a * b - c * c
+    bq = min(MANT_MAX, rshr(b, 9))
+    cq = max(-MANT_MAX, min(MANT_MAX, rshr(c, 9)))
+    det = a * bq - c * cq
     if det < 1:
         det = 1
         clamp.flag = True
-    n = bitlen(det)
-    md = shf(det, n - 26)
+    n = bitlen(det) + 9
+    md = shf(det, n - 35)
     y = recip_seed(md)
     error = rshr((1 << 41) - md * y, 9)
     ya = rshr(a * y, 16)
@@ -337,6 +435,13 @@ def update(req, bank, fit_d0=None):
     sinv = ((inv00, inv01), (inv01, inv11))
     h = (e0, e1)
 
+    # Narrow inverse for the gain
+    q00, g00 = mantissa(inv00)
+    q01, g01 = mantissa(inv01)
+    q11, g11 = mantissa(inv11)
+    sq = ((q00, q01), (q01, q11))
+    sg = ((g00, g01), (g01, g11))
+
     # Gain mantissas and exponents
     kap = []
     shift = []
@@ -344,9 +449,9 @@ def update(req, bank, fit_d0=None):
         row_kap = []
         row_shift = []
         for k in range(2):
-            gain = (u[i][0] * sinv[0][k]) * (1 << (4 - e0)) + (u[i][1] * sinv[1][k]) * (1 << (4 - e1))
-            f = max(0, bitlen(gain) - 26)
-            row_kap.append(gain >> f)
+            gain = ((u[i][0] * sq[0][k]) << (4 - e0 + sg[0][k])) + ((u[i][1] * sq[1][k]) << (4 - e1 + sg[1][k]))
+            gain_mant, f = mantissa(gain)
+            row_kap.append(gain_mant)
             row_shift.append(f)
         kap.append(row_kap)
         shift.append(row_shift)
@@ -359,17 +464,25 @@ def update(req, bank, fit_d0=None):
                  for k in range(2)]
         new_par[i] = clamp(par[i] + terms[0] + terms[1], STATE_W)
 
-    # Covariance update on the upper triangle
+    # Covariance update on the upper triangle, the r-z block from the identities in the prior regime
     new_cov = [0] * fmt.KF_COV_MAX
+    unused = Sat()
     for i in range(nump):
         for j in range(i, nump):
-            terms = [clamp(place(kap[i][k] * u[j][k], n + h[k] - shift[i][k] - 1), 40)
+            check = unused if prior and i in (2, 3) and j in (2, 3) else clamp
+            terms = [check(place(kap[i][k] * u[j][k], n + h[k] - shift[i][k] - 1), 40)
                      for k in range(2)]
-            value = clamp(_cov(cov, i, j) - terms[0] - terms[1], STATE_W)
+            value = check(_cov(cov, i, j) - terms[0] - terms[1], STATE_W)
             if i == j and value < 1:
                 value = 1
-                clamp.flag = True
+                check.flag = True
             new_cov[COV[(i, j)]] = value
+    minor = 0
+    if prior:
+        block, code = prior_block(cov, parent.minor, v1, length, q11, g11, n, e1, clamp)
+        new_cov[COV[(2, 2)]], new_cov[COV[(2, 3)]], new_cov[COV[(3, 3)]] = block
+        if minor_fields(parent.minor)[0] == 0:
+            minor = code
 
     # Chi-square increments
     w = (clamp(place(rp, 9 + e0), 18, flagged=False), clamp(place(rz, 12 + e1), 18, flagged=False))
@@ -386,7 +499,7 @@ def update(req, bank, fit_d0=None):
     child = State(new_par, new_cov,
                   min(CHI2_MAX, parent.chi2_rphi + increments[0]),
                   min(CHI2_MAX, parent.chi2_rz + increments[1]),
-                  1 if clamp.flag else 0)
+                  1 if clamp.flag else 0, minor)
     return Result(req.tag, child, increments[0], increments[1])
 
 
