@@ -155,8 +155,13 @@ package otf_pkg;
   localparam int unsigned KfCovW = 27;
   localparam int unsigned Chi2W = 16;
   localparam int unsigned KfTagW = 16;
+  localparam int unsigned KfMinorMantW = 18;
+  localparam int unsigned KfMinorExpW = 6;
 
+  // The r-z minor is carried only through the first two r-z updates of a candidate
   typedef struct packed {
+    logic [KfMinorExpW-1:0] minor_exp;
+    logic [KfMinorMantW-1:0] minor_mant;
     logic [KfParMax-1:0][KfParW-1:0] par;
     logic [KfCovMax-1:0][KfCovW-1:0] cov;
     logic [Chi2W-1:0] chi2_rphi;

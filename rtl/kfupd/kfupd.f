@@ -11,6 +11,7 @@ rtl/kfupd/otf_kf_innov.sv
 rtl/kfupd/otf_kf_inverse.sv
 rtl/kfupd/otf_kf_gain.sv
 rtl/kfupd/otf_kf_apply.sv
+rtl/kfupd/otf_kf_minor.sv
 rtl/kfupd/otf_kf_chi2.sv
 rtl/kfupd/otf_kfupd.sv
 rtl/kfupd/otf_kf_seed.sv

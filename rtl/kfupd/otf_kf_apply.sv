@@ -7,7 +7,7 @@ module otf_kf_apply
     parameter int unsigned NP = KfParBase
 ) (
     input  logic                       clk,
-    input  logic signed [ KfMantW-1:0] kap    [NP][KfMeasW],
+    input  logic signed [  KfKapW-1:0] kap    [NP][KfMeasW],
     input  logic        [  KfExpW-1:0] f      [NP][KfMeasW],
     input  logic        [  KfExpW-1:0] n,
     input  logic signed [  KfExpW-1:0] e0,
@@ -19,10 +19,11 @@ module otf_kf_apply
     input  kf_cov_t     [KfCovMax-1:0] cov,
     output kf_par_t     [KfParMax-1:0] par_out,
     output kf_cov_t     [KfCovMax-1:0] cov_out,
-    output logic                       sat
+    output logic                       sat,
+    output logic                       sat_rz
 );
 
-  localparam int unsigned PW = KfMantW + KfResW + 1;
+  localparam int unsigned PW = KfKapW + KfResW + 1;
   localparam int unsigned NumCov = NP * (NP + 1) / 2;
   localparam int unsigned NumTerms = KfMeasW * (NP + NumCov);
 
@@ -46,6 +47,11 @@ module otf_kf_apply
     end
     over = over || kf_over(value, KfTermW);
     return {over, KfTermW'(kf_clamp(value, KfTermW))};
+  endfunction
+
+  // Elements of the r-z block, which the prior regime takes from the identities
+  function automatic logic rz_block(input int i, input int j);
+    return (i == 2 || i == 3) && (j == 2 || j == 3);
   endfunction
 
   // Exponents of every term
@@ -83,26 +89,26 @@ module otf_kf_apply
   for (genvar i = 0; i < NP; i++) begin : g_par
     for (genvar k = 0; k < KfMeasW; k++) begin : g_meas
       otf_kf_mul #(
-          .AW(KfMantW),
-          .BW(KfResW),
+          .AW(KfResW),
+          .BW(KfKapW),
           .CW(2)
       ) u_state (
           .clk(clk),
-          .a  (kap[i][k]),
-          .b  (res[k]),
+          .a  (res[k]),
+          .b  (kap[i][k]),
           .c  (2'sd0),
           .p  (state_p[i][k])
       );
 
       for (genvar j = i; j < NP; j++) begin : g_col
         otf_kf_mul #(
-            .AW(KfMantW),
-            .BW(KfUW),
+            .AW(KfUW),
+            .BW(KfKapW),
             .CW(2)
         ) u_cov (
             .clk(clk),
-            .a  (kap[i][k]),
-            .b  (u[j][k]),
+            .a  (u[j][k]),
+            .b  (kap[i][k]),
             .c  (2'sd0),
             .p  (cov_p[i][j][k])
         );
@@ -114,6 +120,7 @@ module otf_kf_apply
   logic signed [KfTermW-1:0] state_t[NP][KfMeasW];
   logic signed [KfTermW-1:0] cov_t[NP][NP][KfMeasW];
   logic [NumTerms-1:0] term_over;
+  logic [NumTerms-1:0] term_rz;
 
   always_ff @(posedge clk) begin
     int unsigned t;
@@ -124,11 +131,13 @@ module otf_kf_apply
         placed = place(state_p[i][k], sh_state_d2[i][k]);
         state_t[i][k] <= placed[KfTermW-1:0];
         term_over[t]  <= placed[KfTermW];
+        term_rz[t]    <= 1'b0;
         t++;
         for (int j = i; j < NP; j++) begin
           placed = place(cov_p[i][j][k], sh_cov_d2[i][k]);
           cov_t[i][j][k] <= placed[KfTermW-1:0];
           term_over[t]   <= placed[KfTermW];
+          term_rz[t]     <= rz_block(i, j);
           t++;
         end
       end
@@ -151,7 +160,10 @@ module otf_kf_apply
   always_ff @(posedge clk) begin
     logic signed [KfGainW-1:0] sum;
     logic over;
-    over = |term_over;
+    logic over_rz;
+    logic elem_over;
+    over = |(term_over & ~term_rz);
+    over_rz = |(term_over & term_rz);
     par_out <= '0;
     cov_out <= '0;
     for (int i = 0; i < NP; i++) begin
@@ -159,17 +171,20 @@ module otf_kf_apply
       over = over || kf_over(sum, KfParW);
       par_out[i] <= KfParW'(kf_clamp(sum, KfParW));
       for (int j = i; j < NP; j++) begin
-        sum  = KfGainW'(cov_d3[kf_tri(i, j)]) - KfGainW'(cov_t[i][j][0]) - KfGainW'(cov_t[i][j][1]);
-        over = over || kf_over(sum, KfCovW);
-        sum  = kf_clamp(sum, KfCovW);
+        sum = KfGainW'(cov_d3[kf_tri(i, j)]) - KfGainW'(cov_t[i][j][0]) - KfGainW'(cov_t[i][j][1]);
+        elem_over = kf_over(sum, KfCovW);
+        sum = kf_clamp(sum, KfCovW);
         if (i == j && sum < 1) begin
-          over = 1'b1;
-          sum  = 1;
+          elem_over = 1'b1;
+          sum = 1;
         end
+        if (rz_block(i, j)) over_rz = over_rz || elem_over;
+        else over = over || elem_over;
         cov_out[kf_tri(i, j)] <= KfCovW'(sum);
       end
     end
     sat <= over;
+    sat_rz <= over_rz;
   end
 
 endmodule

@@ -28,43 +28,57 @@ module otf_kf_inverse
   endfunction
 
   // Scale S so that its diagonal has 25 or 26 bits
+  localparam int unsigned KW = KfKapW;
+  localparam logic signed [KfGainW-1:0] MantMax = KfGainW'((1 << (KW - 1)) - 1);
+
+  logic signed [KfGainW-1:0] b_raw;
   logic signed [KfGainW-1:0] c_raw;
+  logic signed [KfGainW-1:0] c_sat;
+  logic signed [KfGainW-1:0] b_round;
+  logic signed [KfGainW-1:0] c_round;
   logic signed [MW-1:0] a_q;
   logic signed [MW-1:0] b_q;
   logic signed [MW-1:0] c_q;
+  logic signed [KW-1:0] b_narrow_q;
+  logic signed [KW-1:0] c_narrow_q;
   logic signed [KfExpW-1:0] h0_q;
   logic signed [KfExpW-1:0] h1_q;
   logic c_flag_q;
 
-  assign c_raw = shf(KfGainW'(s01), int'(scale0) + int'(scale1));
+  assign b_raw   = shf(KfGainW'(s11), 2 * int'(scale1));
+  assign c_raw   = shf(KfGainW'(s01), int'(scale0) + int'(scale1));
+  assign c_sat   = kf_clamp(c_raw, MW);
+  assign b_round = kf_rshr(b_raw, KfDetShift);
+  assign c_round = kf_rshr(c_sat, KfDetShift);
 
   always_ff @(posedge clk) begin
     a_q <= MW'(shf(KfGainW'(s00), 2 * int'(scale0)));
-    b_q <= MW'(shf(KfGainW'(s11), 2 * int'(scale1)));
-    c_q <= MW'(kf_clamp(c_raw, MW));
+    b_q <= MW'(b_raw);
+    c_q <= MW'(c_sat);
+    b_narrow_q <= KW'((b_round > MantMax) ? MantMax : b_round);
+    c_narrow_q <= KW'((c_round > MantMax) ? MantMax : ((c_round < -MantMax) ? -MantMax : c_round));
     c_flag_q <= kf_over(c_raw, MW);
     h0_q <= scale0;
     h1_q <= scale1;
   end
 
-  // Form the determinant of the scaled matrix
-  // The determinant of the scaled matrix fits KfDetW bits
+  // Form the determinant from narrow second operands, without its low KfDetShift bits
   // verilator lint_off UNUSEDSIGNAL
-  logic signed [2*MW+2:0] det_p;
+  logic signed [MW+KW+1:0] det_p;
   // verilator lint_on UNUSEDSIGNAL
-  logic signed [KfDetW-1:0] det_raw;
+  logic signed [KfDetNarrowW-1:0] det_raw;
   logic flag_d3;
 
   otf_kf_mul2 #(
-      .AW(MW + 1),
-      .BW(MW),
+      .AW(MW),
+      .BW(KW),
       .CW(2)
   ) u_det (
       .clk(clk),
-      .a0 ((MW + 1)'(a_q)),
-      .b0 (b_q),
-      .a1 (-(MW + 1)'(c_q)),
-      .b1 (c_q),
+      .a0 (a_q),
+      .b0 (b_narrow_q),
+      .a1 (c_q),
+      .b1 (-c_narrow_q),
       .c  (2'sd0),
       .p  (det_p)
   );
@@ -78,7 +92,7 @@ module otf_kf_inverse
       .q  (flag_d3)
   );
 
-  assign det_raw = KfDetW'(det_p);
+  assign det_raw = KfDetNarrowW'(det_p);
 
   // Clamp the determinant and normalise it to a 26-bit mantissa
   logic [KfExpW-1:0] n_q4;
@@ -87,10 +101,10 @@ module otf_kf_inverse
 
   always_ff @(posedge clk) begin
     if (det_raw < 1) begin
-      n_q4  <= KfExpW'(1);
+      n_q4  <= KfExpW'(1 + KfDetShift);
       md_q4 <= KfMdW'(1) << (KfMdW - 1);
     end else begin
-      n_q4  <= KfExpW'(kf_bitlen(KfGainW'(det_raw)));
+      n_q4  <= KfExpW'(kf_bitlen(KfGainW'(det_raw)) + KfDetShift);
       md_q4 <= KfMdW'(shf(KfGainW'(det_raw), int'(kf_bitlen(KfGainW'(det_raw))) - KfMdW));
     end
     flag_q4 <= flag_d3 || (det_raw < 1);

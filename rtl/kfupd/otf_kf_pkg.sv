@@ -33,7 +33,6 @@ package otf_kf_pkg;
   localparam int unsigned KfVarW = 20;
   localparam int unsigned KfExpW = 6;
   localparam int unsigned KfMantW = 27;
-  localparam int unsigned KfDetW = 55;
   localparam int unsigned KfGainW = 72;
   localparam int unsigned KfTermW = 40;
   localparam int unsigned KfPullW = 18;
@@ -42,6 +41,13 @@ package otf_kf_pkg;
   localparam int unsigned KfSeedW = 18;
   localparam int unsigned KfFracW = 18;
   localparam int unsigned KfFactorW = 12;
+  localparam int unsigned KfKapW = 18;
+  localparam int unsigned KfDetNarrowW = 46;
+  localparam int unsigned KfDetShift = 9;
+
+  // Largest S over V that the narrow gain resolves, as powers of two in the S formats
+  localparam int unsigned KfResolveRphi = 21;
+  localparam int unsigned KfResolveRz = 12;
 
   // Physics constants in the integer formats
   localparam int KfKr = 76451;
@@ -119,6 +125,22 @@ package otf_kf_pkg;
   function automatic logic signed [KfGainW-1:0] kf_rshr_var(input logic signed [KfGainW-1:0] x,
                                                             input int n);
     return (x + (KfGainW'(1) <<< (n - 1))) >>> n;
+  endfunction
+
+  // Exponent of the narrow mantissa of x
+  function automatic logic [KfExpW-1:0] kf_mant_shift(input logic signed [KfGainW-1:0] x);
+    int unsigned len;
+    len = kf_bitlen(x);
+    return (len > KfKapW - 1) ? KfExpW'(len - (KfKapW - 1)) : '0;
+  endfunction
+
+  // Narrow mantissa of x for a given exponent, rounded half up and clamped at the top
+  function automatic logic signed [KfKapW-1:0] kf_mant(input logic signed [KfGainW-1:0] x,
+                                                       input logic [KfExpW-1:0] shift);
+    logic signed [KfGainW-1:0] value;
+    value = (shift == 0) ? x : kf_rshr_var(x, int'(shift));
+    if (value > KfGainW'((1 << (KfKapW - 1)) - 1)) value = KfGainW'((1 << (KfKapW - 1)) - 1);
+    return KfKapW'(value);
   endfunction
 
 endpackage

@@ -317,6 +317,22 @@ module otf_kfupd
       .q  ({v0_innov, v1_innov})
   );
 
+  // Decouple the z row from q/pT while the r-z block holds its prior
+  logic prior;
+  logic prior_innov;
+  logic signed [KfJacW-1:0] h1_used;
+
+  otf_delay #(
+      .W(1),
+      .N(StInnov - 2)
+  ) u_prior_innov_d (
+      .clk(clk),
+      .d  (prior),
+      .q  (prior_innov)
+  );
+
+  assign h1_used = prior_innov ? '0 : h1;
+
   otf_kf_innov #(
       .NP(NP)
   ) u_innov (
@@ -324,7 +340,7 @@ module otf_kfupd
       .h0   (h0),
       .len  (len),
       .lever(lever),
-      .h1   (h1),
+      .h1   (h1_used),
       .cov  (cov_innov),
       .v0 (v0_innov),
       .v1 (v1_innov),
@@ -336,6 +352,28 @@ module otf_kfupd
       .e1 (s_e1),
       .sat(innov_sat)
   );
+
+  // Flag updates whose cancellation the narrow gain cannot resolve
+  localparam int unsigned CmpW = KfSW + KfResolveRphi + 2;
+
+  logic [KfVarW-1:0] v0_inv;
+  logic [KfVarW-1:0] v1_inv;
+  logic prior_inv;
+  logic resolve_q;
+
+  otf_delay #(
+      .W(2 * KfVarW + 1),
+      .N(StInv - StInnov)
+  ) u_var_inv_d (
+      .clk(clk),
+      .d  ({v0_innov, v1_innov, prior_innov}),
+      .q  ({v0_inv, v1_inv, prior_inv})
+  );
+
+  always_ff @(posedge clk) begin
+    resolve_q <= (CmpW'(s00) >= (CmpW'(v0_inv) << KfResolveRphi))
+        || (!prior_inv && CmpW'(s11) >= (CmpW'(v1_inv) << KfResolveRz));
+  end
 
   // Invert S
   logic signed [KfMantW-1:0] inv00;
@@ -398,7 +436,7 @@ module otf_kfupd
   );
 
   // Compute the gain mantissas
-  logic signed [KfMantW-1:0] kap[NP][KfMeasW];
+  logic signed [KfKapW-1:0] kap[NP][KfMeasW];
   logic [KfExpW-1:0] f[NP][KfMeasW];
 
   otf_kf_gain #(
@@ -428,6 +466,7 @@ module otf_kfupd
   kf_par_t [KfParMax-1:0] par_out;
   kf_cov_t [KfCovMax-1:0] cov_out;
   logic apply_sat;
+  logic apply_sat_rz;
 
   otf_delay #(
       .W(3 * KfExpW),
@@ -482,7 +521,43 @@ module otf_kfupd
       .cov    (cov_apply),
       .par_out(par_out),
       .cov_out(cov_out),
-      .sat    (apply_sat)
+      .sat    (apply_sat),
+      .sat_rz (apply_sat_rz)
+  );
+
+  // Take the r-z block from the identities in the prior regime
+  kf_cov_t p22_minor;
+  kf_cov_t p23_minor;
+  kf_cov_t p33_minor;
+  logic [KfMinorMantW-1:0] minor_mant_out;
+  logic [KfMinorExpW-1:0] minor_exp_out;
+  logic prior_out;
+  logic minor_sat;
+
+  otf_kf_minor #(
+      .NP    (NP),
+      .VarLat(StVar - 1),
+      .LenLat(StInnov - 1),
+      .InvLat(StGain - 1),
+      .OutLat(StOut - 1)
+  ) u_minor (
+      .clk           (clk),
+      .cov           (state_q.cov),
+      .minor_mant    (state_q.minor_mant),
+      .minor_exp     (state_q.minor_exp),
+      .v1            (v1_q),
+      .lever_z       (len),
+      .inv11         (inv11),
+      .n             (n),
+      .e1            (e1),
+      .prior         (prior),
+      .prior_res     (prior_out),
+      .p22_out       (p22_minor),
+      .p23_out       (p23_minor),
+      .p33_out       (p33_minor),
+      .minor_mant_out(minor_mant_out),
+      .minor_exp_out (minor_exp_out),
+      .sat           (minor_sat)
   );
 
   // Compute the chi-square increments
@@ -603,6 +678,17 @@ module otf_kfupd
       .q  (inv_sat_out)
   );
 
+  logic resolve_out;
+
+  otf_delay #(
+      .W(1),
+      .N(StOut - StInv - 1)
+  ) u_resolve_d (
+      .clk(clk),
+      .d  (resolve_q),
+      .q  (resolve_out)
+  );
+
   // Drive the result
   always_comb begin
     kf.res_valid = valid_q[KfLatency];
@@ -610,9 +696,17 @@ module otf_kfupd
     kf.res.tag = tag_out;
     kf.res.state.par = par_out;
     kf.res.state.cov = cov_out;
+    if (prior_out) begin
+      kf.res.state.cov[kf_tri(2, 2)] = p22_minor;
+      kf.res.state.cov[kf_tri(2, 3)] = p23_minor;
+      kf.res.state.cov[kf_tri(3, 3)] = p33_minor;
+    end
+    kf.res.state.minor_mant = minor_mant_out;
+    kf.res.state.minor_exp = minor_exp_out;
     kf.res.state.chi2_rphi = chi2_rphi_out;
     kf.res.state.chi2_rz = chi2_rz_out;
-    kf.res.state.sat = parent_sat_out | pred_sat_out | innov_sat_out | inv_sat_out | apply_sat;
+    kf.res.state.sat = parent_sat_out | pred_sat_out | innov_sat_out | inv_sat_out | resolve_out
+        | apply_sat | (apply_sat_rz && !prior_out) | minor_sat;
     kf.res.dchi2_rphi = dchi2_rphi_out;
     kf.res.dchi2_rz = dchi2_rz_out;
   end

@@ -54,18 +54,34 @@ module otf_kfupd_checks
     end
   endfunction
 
+  // Zero covariance between the r-phi and the r-z parameters
+  function automatic logic cross_zero(kf_state_t state);
+    cross_zero = 1'b1;
+    for (int unsigned i = 0; i < NP; i++) begin
+      for (int unsigned j = 2; j < 4; j++) begin
+        if (i != 2 && i != 3 && state.cov[kf_tri(i, j)] != '0) cross_zero = 1'b0;
+      end
+    end
+  endfunction
+
   // Carry each request's tag and parent condition over the latency
   logic [KfLatency-1:0] valid_q;
   logic [KfLatency-1:0] parent_ok_q;
+  logic [KfLatency-1:0] parent_first_q;
   logic [KfLatency-1:0][KfTagW-1:0] tag_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid_q <= '0;
       parent_ok_q <= '0;
+      parent_first_q <= '0;
     end else begin
       valid_q <= {valid_q[KfLatency-2:0], req_valid};
       parent_ok_q <= {parent_ok_q[KfLatency-2:0], diag_ok(req.state) && minors_ok(req.state)};
+      parent_first_q <= {
+        parent_first_q[KfLatency-2:0],
+        cross_zero(req.state) && req.state.minor_mant == '0 && req.state.cov[kf_tri(2, 3)] == '0
+      };
     end
   end
 
@@ -91,6 +107,18 @@ module otf_kfupd_checks
       res.state
   ))
   else $error("2x2 principal minor negative, tag %0h", res.tag);
+
+  a_minor_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && res.state.minor_mant != '0 |-> parent_first_q[KfLatency-1] && cross_zero(
+      res.state
+  ))
+  else $error("r-z minor carried outside the first update of the prior regime, tag %0h", res.tag);
+
+  a_minor_normal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && res.state.minor_exp != '0 |-> res.state.minor_mant[KfMinorMantW-1])
+  else $error("r-z minor mantissa not normalised, tag %0h", res.tag);
 
   a_d0_zero :
   assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> d0_zero(res.state))

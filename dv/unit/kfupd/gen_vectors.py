@@ -78,7 +78,7 @@ def float_state(state, nump):
     return x, cov
 
 
-def float_update(x, cov, chi2, hit, layer, bank):
+def float_update(x, cov, chi2, hit, layer, bank, decoupled=False):
     nump = len(x)
     r = hit["r"] / 32.0
     rt = bank.ref_radius / 32.0
@@ -105,7 +105,8 @@ def float_update(x, cov, chi2, hit, layer, bank):
     deriv = (r - rt) + r * slope(xr) - rt * slope(xt)
     h = np.zeros((2, nump))
     h[0, 0], h[0, 1], h[1, 2], h[1, 3] = -K_BA * deriv, 1.0, length, 1.0
-    h[1, 0] = x[2] * K_CURV * (r * r * series_slope(xr) - rt * rt * series_slope(xt))
+    if not decoupled:
+        h[1, 0] = x[2] * K_CURV * (r * r * series_slope(xr) - rt * rt * series_slope(xt))
     phi_pred = x[1] - K_BA * x[0] * length
     if nump == 5:
         h[0, 4] = (lever(xr) / r - lever(xt) / rt) / BA
@@ -168,7 +169,7 @@ def fit_track(vec, rng, bank_id, qopt, phi0, cot, z0, d0, gaps=False, errors=Non
     for layer, hit in enumerate(track_hits(rng, qopt, phi0, cot, z0, d0)):
         gap = int(rng.integers(0, 3)) if gaps else 0
         state = vec.add(state, hit, layer, bank_id, gap).state
-        x, cov, chi2 = float_update(x, cov, chi2, hit, layer, bank)
+        x, cov, chi2 = float_update(x, cov, chi2, hit, layer, bank, layer < floatfit.PRIOR_UPDATES)
     if errors is not None and bank_id == 0 and not state.sat \
             and max(state.chi2_rphi, state.chi2_rz) < kf.CHI2_MAX:
         xi, _ = float_state(state, vec.nump)
@@ -219,6 +220,27 @@ def directed(vec, rng):
         z = radius * math.sinh(1.0) + 100.0
         vec.add(state, dict(r=int(radius * 32), phi=int(rng.integers(-20000, 20000)), z=int(z * 64)),
                 layer, 0)
+
+    # Second r-z update from the seed prior, with the two hits on both sides of REF_RADIUS
+    for inner, outer, bank_id in ((1, 4, 0), (4, 1, 0), (0, 5, 0), (2, 3, 1)):
+        state = kf.seed(int(rng.integers(0, 32)), int(rng.integers(0, 64)), vec.banks[bank_id],
+                        fit_d0=vec.fit_d0)
+        for layer in (inner, outer):
+            radius = RADII[layer]
+            z = 30.0 + radius * math.sinh(0.9)
+            state = vec.add(state, dict(r=int(radius * 32), phi=int(rng.integers(-20000, 20000)),
+                                        z=int(z * 64)), layer, bank_id).state
+
+    # Widest lever, from a hit at the largest radius to one at the beam line
+    state = kf.seed(10, 50, bank, fit_d0=vec.fit_d0)
+    for radius in ((1 << 16) - 1, 0):
+        state = vec.add(state, dict(r=radius, phi=300, z=-64 * 40), 5, 0).state
+
+    # Prior regime that ends after one update on the random bank, when the first child loses its minor
+    state = kf.seed(7, 12, vec.banks[1], fit_d0=vec.fit_d0)
+    child = vec.add(state, dict(r=int(RADII[2] * 32), phi=-800, z=64 * 300), 2, 1).state
+    state = kf.State(child.par, child.cov, child.chi2_rphi, child.chi2_rz, child.sat)
+    vec.add(state, dict(r=int(RADII[5] * 32), phi=-900, z=64 * 700), 5, 1)
 
     # Residual beyond the range of rp
     state = kf.seed(16, 32, bank, fit_d0=vec.fit_d0)

@@ -4,7 +4,7 @@ module tb_kfupd;
   import otf_pkg::*;
   import otf_kf_pkg::*;
 
-  localparam int unsigned MaxReqs = 8192;
+  localparam int unsigned MaxReqs = 8448;
   localparam int unsigned NumBuilds = 2;
   localparam int unsigned BurstReqs = 20;
   localparam int unsigned ExportFieldW = 16 + 18 + 16 + 16 + 16 + 14 + 14 + 1 + ColW + RowW + 1 + PhiW;
@@ -48,6 +48,8 @@ module tb_kfupd;
              expected.state.chi2_rz, got.dchi2_rphi, got.dchi2_rz, expected.dchi2_rphi,
              expected.dchi2_rz);
     $display("  sat got %0d expected %0d", got.state.sat, expected.state.sat);
+    $display("  minor got %0h %0h expected %0h %0h", got.state.minor_exp, got.state.minor_mant,
+             expected.state.minor_exp, expected.state.minor_mant);
   endtask
 
   // One worker, seed and export per build, each with its own vectors

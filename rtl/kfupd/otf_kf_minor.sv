@@ -1,0 +1,568 @@
+// Kalman r-z block in the prior regime
+
+module otf_kf_minor
+  import otf_pkg::*;
+  import otf_kf_pkg::*;
+#(
+    parameter int unsigned NP = KfParBase,
+    parameter int unsigned VarLat = 9,
+    parameter int unsigned LenLat = 15,
+    parameter int unsigned InvLat = 32,
+    parameter int unsigned OutLat = 41
+) (
+    input  logic                            clk,
+    input  kf_cov_t     [KfCovMax-1:0]      cov,
+    input  logic        [KfMinorMantW-1:0]  minor_mant,
+    input  logic        [ KfMinorExpW-1:0]  minor_exp,
+    input  logic        [      KfVarW-1:0]  v1,
+    input  logic signed [      KfJacW-1:0]  lever_z,
+    input  logic signed [     KfMantW-1:0]  inv11,
+    input  logic        [      KfExpW-1:0]  n,
+    input  logic signed [      KfExpW-1:0]  e1,
+    output logic                            prior,
+    output logic                            prior_res,
+    output kf_cov_t                         p22_out,
+    output kf_cov_t                         p23_out,
+    output kf_cov_t                         p33_out,
+    output logic        [KfMinorMantW-1:0]  minor_mant_out,
+    output logic        [ KfMinorExpW-1:0]  minor_exp_out,
+    output logic                            sat
+);
+
+  localparam int unsigned GW = KfGainW;
+  localparam int unsigned KW = KfKapW;
+  localparam int unsigned MW = KfMinorMantW;
+  localparam int unsigned EW = KfMinorExpW;
+  localparam int unsigned ProdW = KfCovW + KW + 1;
+  localparam int unsigned MinorExpMax = 36;
+  localparam int unsigned StMinor = 5;
+  localparam int unsigned StVq = VarLat + 1;
+  localparam int unsigned StPv = StVq + 2;
+  localparam int unsigned StLd = LenLat + 2;
+  localparam int unsigned StL2q = LenLat + 3;
+  localparam int unsigned StL2d = StL2q + 2;
+  localparam int unsigned StTerms = StL2d + 1;
+  localparam int unsigned StNorm = StTerms + 2;
+  localparam int unsigned StQ = InvLat + 1;
+  localparam int unsigned StOut = StQ + 3;
+
+  if (StVq <= StMinor || StNorm >= StQ || StOut > OutLat) begin : g_plan_check
+    $error("otf_kf_minor: stage plan does not fit the worker");
+  end
+
+  typedef logic signed [GW-1:0] wide_t;
+
+  function automatic wide_t shf(input wide_t x, input int amount);
+    return (amount >= 0) ? (x >>> amount) : (x <<< (-amount));
+  endfunction
+
+  // Rounding shift right, or shift left, as the specification's place
+  function automatic wide_t place(input wide_t x, input int amount);
+    if (amount >= 1) return kf_rshr_var(x, amount);
+    return x <<< (-amount);
+  endfunction
+
+  // Place a product and clamp it to a state word, with the clamp in the top bit
+  function automatic logic [KfCovW:0] place_word(input wide_t x, input int amount);
+    wide_t value;
+    logic over;
+    over = 1'b0;
+    if (amount >= 1) begin
+      value = kf_rshr_var(x, amount);
+    end else if (x != 0 && int'(kf_bitlen(x)) - amount > int'(KfCovW) - 1) begin
+      over  = 1'b1;
+      value = x[GW-1] ? -(GW'(1) <<< (KfCovW - 1)) : (GW'(1) <<< (KfCovW - 1));
+    end else begin
+      value = x <<< (-amount);
+    end
+    over = over || kf_over(value, KfCovW);
+    return {over, KfCovW'(kf_clamp(value, KfCovW))};
+  endfunction
+
+  // Check the regime and take the narrow words of the minor from the covariance
+  logic cross_zero;
+  kf_cov_t p22_q1;
+  kf_cov_t p23_q1;
+  logic signed [KW-1:0] p33_mant_q1;
+  logic signed [KW-1:0] p23_mant_q1;
+  logic [KfExpW-1:0] p33_shift_q1;
+  logic [KfExpW-1:0] p23_shift_q1;
+  logic field_zero_q1;
+  logic [MW-1:0] field_mant_q1;
+  logic [EW-1:0] field_exp_q1;
+  logic exp_flag_q1;
+
+  always_comb begin
+    cross_zero = 1'b1;
+    for (int i = 0; i < NP; i++) begin
+      for (int j = 2; j < 4; j++) begin
+        if (i != 2 && i != 3 && cov[kf_tri(i, j)] != '0) cross_zero = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [KfExpW-1:0] shift;
+    prior <= cross_zero && (minor_mant != '0 || cov[kf_tri(2, 3)] == '0);
+    p22_q1 <= cov[kf_tri(2, 2)];
+    p23_q1 <= cov[kf_tri(2, 3)];
+    shift = kf_mant_shift(GW'($signed(cov[kf_tri(3, 3)])));
+    p33_mant_q1 <= kf_mant(GW'($signed(cov[kf_tri(3, 3)])), shift);
+    p33_shift_q1 <= shift;
+    shift = kf_mant_shift(GW'($signed(cov[kf_tri(2, 3)])));
+    p23_mant_q1 <= kf_mant(GW'($signed(cov[kf_tri(2, 3)])), shift);
+    p23_shift_q1 <= shift;
+    field_zero_q1 <= minor_mant == '0;
+    field_mant_q1 <= minor_mant;
+    field_exp_q1 <= (minor_exp > EW'(MinorExpMax)) ? EW'(MinorExpMax) : minor_exp;
+    exp_flag_q1 <= minor_mant != '0 && minor_exp > EW'(MinorExpMax);
+  end
+
+  // Form the minor from the words when the state carries none
+  logic signed [ProdW-1:0] diag_p;
+  logic signed [ProdW-1:0] off_p;
+  logic [KfExpW-1:0] p33_shift_d3;
+  logic [KfExpW-1:0] p23_shift_d3;
+  logic field_zero_d3;
+  logic [MW-1:0] field_mant_d3;
+  logic [EW-1:0] field_exp_d3;
+  logic field_zero_q4;
+  logic [MW-1:0] field_mant_q4;
+  logic [EW-1:0] field_exp_q4;
+  wide_t words_q4;
+
+  otf_kf_mul #(
+      .AW(KfCovW),
+      .BW(KW),
+      .CW(2)
+  ) u_words_diag (
+      .clk(clk),
+      .a  (p22_q1),
+      .b  (p33_mant_q1),
+      .c  (2'sd0),
+      .p  (diag_p)
+  );
+
+  otf_kf_mul #(
+      .AW(KfCovW),
+      .BW(KW),
+      .CW(2)
+  ) u_words_off (
+      .clk(clk),
+      .a  (p23_q1),
+      .b  (p23_mant_q1),
+      .c  (2'sd0),
+      .p  (off_p)
+  );
+
+  otf_delay #(
+      .W(2 * KfExpW + 1 + MW + EW),
+      .N(2)
+  ) u_field_d (
+      .clk(clk),
+      .d  ({p33_shift_q1, p23_shift_q1, field_zero_q1, field_mant_q1, field_exp_q1}),
+      .q  ({p33_shift_d3, p23_shift_d3, field_zero_d3, field_mant_d3, field_exp_d3})
+  );
+
+  always_ff @(posedge clk) begin
+    wide_t value;
+    value = (GW'(diag_p) <<< p33_shift_d3) - (GW'(off_p) <<< p23_shift_d3);
+    words_q4 <= (value < 0) ? '0 : value;
+    field_zero_q4 <= field_zero_d3;
+    field_mant_q4 <= field_mant_d3;
+    field_exp_q4 <= field_exp_d3;
+  end
+
+  // Pick the minor from the field or from the words
+  logic [MW-1:0] dm_q5;
+  logic [EW-1:0] de_q5;
+
+  always_ff @(posedge clk) begin
+    int unsigned len;
+    len = kf_bitlen(words_q4);
+    if (!field_zero_q4) begin
+      dm_q5 <= field_mant_q4;
+      de_q5 <= field_exp_q4;
+    end else if (len > MW) begin
+      dm_q5 <= MW'(words_q4 >>> (len - MW));
+      de_q5 <= EW'(len - MW);
+    end else begin
+      dm_q5 <= MW'(words_q4);
+      de_q5 <= '0;
+    end
+  end
+
+  // Wait for the measurement variance and round it
+  kf_cov_t [2:0] words_vq;
+  logic [MW-1:0] dm_vq;
+  logic [EW-1:0] de_vq;
+  logic signed [KW-1:0] vq_q;
+  logic [KfExpW-1:0] gv_q;
+
+  otf_delay #(
+      .W(3 * KfCovW),
+      .N(StVq)
+  ) u_words_d (
+      .clk(clk),
+      .d  ({cov[kf_tri(2, 2)], cov[kf_tri(2, 3)], cov[kf_tri(3, 3)]}),
+      .q  (words_vq)
+  );
+
+  otf_delay #(
+      .W(MW + EW),
+      .N(StVq - StMinor)
+  ) u_minor_vq_d (
+      .clk(clk),
+      .d  ({dm_q5, de_q5}),
+      .q  ({dm_vq, de_vq})
+  );
+
+  always_ff @(posedge clk) begin
+    logic [KfExpW-1:0] shift;
+    shift = kf_mant_shift(GW'(v1));
+    vq_q <= kf_mant(GW'(v1), shift);
+    gv_q <= shift;
+  end
+
+  // Multiply the words and the minor by V
+  logic signed [KfCovW-1:0] pv_a[4];
+  logic signed [ProdW-1:0] pv_p[4];
+  logic [MW-1:0] dm_pv;
+  logic [EW-1:0] de_pv;
+  logic [KfExpW-1:0] gv_pv;
+
+  assign pv_a[0] = words_vq[2];
+  assign pv_a[1] = words_vq[1];
+  assign pv_a[2] = words_vq[0];
+  assign pv_a[3] = KfCovW'(dm_vq);
+
+  for (genvar m = 0; m < 4; m++) begin : g_pv
+    otf_kf_mul #(
+        .AW(KfCovW),
+        .BW(KW),
+        .CW(2)
+    ) u_pv (
+        .clk(clk),
+        .a  (pv_a[m]),
+        .b  (vq_q),
+        .c  (2'sd0),
+        .p  (pv_p[m])
+    );
+  end
+
+  otf_delay #(
+      .W(MW + EW + KfExpW),
+      .N(2)
+  ) u_minor_pv_d (
+      .clk(clk),
+      .d  ({dm_vq, de_vq, gv_q}),
+      .q  ({dm_pv, de_pv, gv_pv})
+  );
+
+  // Normalise D V for the new minor
+  logic signed [KfCovW-1:0] dv_mant_q;
+  logic [KfExpW-1:0] dv_shift_q;
+  logic [KfExpW:0] dv_exp_q;
+
+  always_ff @(posedge clk) begin
+    int unsigned len;
+    len = kf_bitlen(GW'(pv_p[3]));
+    dv_shift_q <= (len > KfCovW - 1) ? KfExpW'(len - (KfCovW - 1)) : '0;
+    dv_mant_q <= KfCovW'((len > KfCovW - 1) ? (GW'(pv_p[3]) >>> (len - (KfCovW - 1))) : GW'(pv_p[3]));
+    dv_exp_q <= (KfExpW + 1)'(de_pv) + (KfExpW + 1)'(gv_pv);
+  end
+
+  // Multiply the minor by the lever and square the lever
+  logic [MW-1:0] dm_ld;
+  logic signed [ProdW-1:0] ld_p;
+  logic signed [2*KfJacW:0] l2_p;
+  logic signed [KW-1:0] l2_mant_q;
+  logic [KfExpW-1:0] l2_shift_q;
+
+  otf_delay #(
+      .W(MW),
+      .N(LenLat - StMinor)
+  ) u_minor_ld_d (
+      .clk(clk),
+      .d  (dm_q5),
+      .q  (dm_ld)
+  );
+
+  otf_kf_mul #(
+      .AW(KfCovW),
+      .BW(KfJacW),
+      .CW(2)
+  ) u_ld (
+      .clk(clk),
+      .a  (KfCovW'(dm_ld)),
+      .b  (lever_z),
+      .c  (2'sd0),
+      .p  (ld_p)
+  );
+
+  otf_kf_mul #(
+      .AW(KfJacW),
+      .BW(KfJacW),
+      .CW(2)
+  ) u_l2 (
+      .clk(clk),
+      .a  (lever_z),
+      .b  (lever_z),
+      .c  (2'sd0),
+      .p  (l2_p)
+  );
+
+  always_ff @(posedge clk) begin
+    logic [KfExpW-1:0] shift;
+    shift = kf_mant_shift(GW'(l2_p));
+    l2_mant_q <= kf_mant(GW'(l2_p), shift);
+    l2_shift_q <= shift;
+  end
+
+  logic [MW-1:0] dm_l2;
+  logic signed [ProdW-1:0] l2d_p;
+
+  otf_delay #(
+      .W(MW),
+      .N(StL2q - LenLat)
+  ) u_minor_l2_d (
+      .clk(clk),
+      .d  (dm_ld),
+      .q  (dm_l2)
+  );
+
+  otf_kf_mul #(
+      .AW(KfCovW),
+      .BW(KW),
+      .CW(2)
+  ) u_l2d (
+      .clk(clk),
+      .a  (KfCovW'(dm_l2)),
+      .b  (l2_mant_q),
+      .c  (2'sd0),
+      .p  (l2d_p)
+  );
+
+  // Align the terms of the three numerators
+  logic signed [ProdW-1:0] pv_t[3];
+  logic signed [ProdW-1:0] ld_t;
+  logic [MW-1:0] dm_t;
+  logic [EW-1:0] de_t;
+  logic [KfExpW-1:0] gv_t;
+  logic [KfExpW-1:0] gl_t;
+  wide_t term22_q[2];
+  wide_t term23_q[2];
+  wide_t term33_q[2];
+
+  otf_delay #(
+      .W(3 * ProdW),
+      .N(StL2d - StPv)
+  ) u_pv_t_d (
+      .clk(clk),
+      .d  ({pv_p[0], pv_p[1], pv_p[2]}),
+      .q  ({pv_t[0], pv_t[1], pv_t[2]})
+  );
+
+  otf_delay #(
+      .W(ProdW),
+      .N(StL2d - StLd)
+  ) u_ld_t_d (
+      .clk(clk),
+      .d  (ld_p),
+      .q  (ld_t)
+  );
+
+  otf_delay #(
+      .W(MW + EW + KfExpW),
+      .N(StL2d - StPv)
+  ) u_minor_t_d (
+      .clk(clk),
+      .d  ({dm_pv, de_pv, gv_pv}),
+      .q  ({dm_t, de_t, gv_t})
+  );
+
+  otf_delay #(
+      .W(KfExpW),
+      .N(StL2d - StL2q)
+  ) u_gl_t_d (
+      .clk(clk),
+      .d  (l2_shift_q),
+      .q  (gl_t)
+  );
+
+  always_ff @(posedge clk) begin
+    term22_q[0] <= GW'(dm_t) <<< de_t;
+    term22_q[1] <= GW'(pv_t[0]) <<< gv_t;
+    term23_q[0] <= GW'(pv_t[1]) <<< gv_t;
+    term23_q[1] <= place(GW'(ld_t), 14 - int'(de_t));
+    term33_q[0] <= GW'(pv_t[2]) <<< gv_t;
+    term33_q[1] <= place(GW'(l2d_p), 28 - int'(de_t) - int'(gl_t));
+  end
+
+  // Add the terms
+  wide_t num_q[3];
+
+  always_ff @(posedge clk) begin
+    num_q[0] <= term22_q[0] + term22_q[1];
+    num_q[1] <= term23_q[0] - term23_q[1];
+    num_q[2] <= term33_q[0] + term33_q[1];
+  end
+
+  // Normalise the numerators to state-word mantissas
+  logic signed [KfCovW-1:0] num_mant_q[3];
+  logic [KfExpW-1:0] num_shift_q[3];
+
+  always_ff @(posedge clk) begin
+    int unsigned len;
+    for (int m = 0; m < 3; m++) begin
+      len = kf_bitlen(num_q[m]);
+      num_shift_q[m] <= (len > KfCovW - 1) ? KfExpW'(len - (KfCovW - 1)) : '0;
+      num_mant_q[m] <= KfCovW'((len > KfCovW - 1) ? (num_q[m] >>> (len - (KfCovW - 1))) : num_q[m]);
+    end
+  end
+
+  // Wait for the inverse
+  logic signed [KfCovW-1:0] mant_q[4];
+  logic [KfExpW-1:0] shift_q[4];
+  logic [KfExpW:0] dv_exp_d;
+
+  otf_delay #(
+      .W(3 * (KfCovW + KfExpW)),
+      .N(StQ - StNorm)
+  ) u_num_d (
+      .clk(clk),
+      .d  ({num_mant_q[0], num_mant_q[1], num_mant_q[2], num_shift_q[0], num_shift_q[1], num_shift_q[2]}),
+      .q  ({mant_q[0], mant_q[1], mant_q[2], shift_q[0], shift_q[1], shift_q[2]})
+  );
+
+  otf_delay #(
+      .W(KfCovW + 2 * KfExpW + 1),
+      .N(StQ - StPv - 1)
+  ) u_dv_d (
+      .clk(clk),
+      .d  ({dv_mant_q, dv_shift_q, dv_exp_q}),
+      .q  ({mant_q[3], shift_q[3], dv_exp_d})
+  );
+
+  // Round the inverse of S11 and find the scale of the identities
+  logic signed [KW-1:0] inv_mant_q;
+  logic signed [KfShiftW-1:0] base_q;
+
+  always_ff @(posedge clk) begin
+    logic [KfExpW-1:0] shift;
+    shift = kf_mant_shift(GW'(inv11));
+    inv_mant_q <= kf_mant(GW'(inv11), shift);
+    base_q <= KfShiftW'(int'(n) + 2 * int'(e1) - 1 - int'(shift));
+  end
+
+  // Divide by S
+  logic signed [ProdW-1:0] quot_p[4];
+  logic [KfExpW-1:0] shift_d[4];
+  logic [KfExpW:0] dv_exp_d2;
+  logic signed [KfShiftW-1:0] base_d2;
+
+  for (genvar m = 0; m < 4; m++) begin : g_quot
+    otf_kf_mul #(
+        .AW(KfCovW),
+        .BW(KW),
+        .CW(2)
+    ) u_quot (
+        .clk(clk),
+        .a  (mant_q[m]),
+        .b  (inv_mant_q),
+        .c  (2'sd0),
+        .p  (quot_p[m])
+    );
+  end
+
+  otf_delay #(
+      .W(4 * KfExpW + KfExpW + 1),
+      .N(2)
+  ) u_shift_quot_d (
+      .clk(clk),
+      .d  ({shift_q[0], shift_q[1], shift_q[2], shift_q[3], dv_exp_d}),
+      .q  ({shift_d[0], shift_d[1], shift_d[2], shift_d[3], dv_exp_d2})
+  );
+
+  otf_delay #(
+      .W(KfShiftW),
+      .N(2)
+  ) u_base_d (
+      .clk(clk),
+      .d  (base_q),
+      .q  (base_d2)
+  );
+
+  // Place the new words and the new minor
+  kf_cov_t word_q[3];
+  logic [MW-1:0] new_mant_q;
+  logic [EW-1:0] new_exp_q;
+  logic flag_q;
+
+  always_ff @(posedge clk) begin
+    logic [KfCovW:0] placed;
+    logic over;
+    int scale;
+    int exp;
+    int unsigned len;
+    over = 1'b0;
+    for (int m = 0; m < 3; m++) begin
+      placed = place_word(GW'(quot_p[m]), int'(base_d2) - int'(shift_d[m]));
+      over = over || placed[KfCovW];
+      if (m != 1 && $signed(placed[KfCovW-1:0]) < 1) begin
+        over = 1'b1;
+        placed[KfCovW-1:0] = KfCovW'(1);
+      end
+      word_q[m] <= placed[KfCovW-1:0];
+    end
+    len = kf_bitlen(GW'(quot_p[3]));
+    scale = int'(base_d2) - int'(shift_d[3]) - int'(dv_exp_d2);
+    exp = int'(len) - int'(MW) - scale;
+    if (exp < 0) exp = 0;
+    if (exp >= (1 << EW)) begin
+      over = 1'b1;
+      new_mant_q <= '1;
+      new_exp_q <= '1;
+    end else begin
+      new_mant_q <= MW'(shf(GW'(quot_p[3]), scale + exp));
+      new_exp_q <= EW'(exp);
+    end
+    flag_q <= over;
+  end
+
+  // Carry the regime, the clamp of the field and the choice to store the minor to the output
+  logic prior_q3;
+  logic exp_flag_q3;
+  logic store_q3;
+  logic prior_out;
+  logic exp_flag_out;
+  logic store_out;
+  logic flag_out;
+  logic [MW-1:0] new_mant_out;
+  logic [EW-1:0] new_exp_out;
+
+  otf_delay #(
+      .W(3),
+      .N(StOut - 1)
+  ) u_regime_d (
+      .clk(clk),
+      .d  ({prior, exp_flag_q1, field_zero_q1}),
+      .q  ({prior_q3, exp_flag_q3, store_q3})
+  );
+
+  otf_delay #(
+      .W(3 * KfCovW + MW + EW + 4),
+      .N(OutLat - StOut)
+  ) u_out_d (
+      .clk(clk),
+      .d  ({word_q[0], word_q[1], word_q[2], new_mant_q, new_exp_q, flag_q, prior_q3, exp_flag_q3, store_q3}),
+      .q  ({p22_out, p23_out, p33_out, new_mant_out, new_exp_out, flag_out, prior_out, exp_flag_out, store_out})
+  );
+
+  // Keep the new minor only after the first update of the regime
+  assign minor_mant_out = (prior_out && store_out) ? new_mant_out : '0;
+  assign minor_exp_out  = (prior_out && store_out) ? new_exp_out : '0;
+  assign sat            = prior_out && (flag_out || exp_flag_out);
+  assign prior_res      = prior_out;
+
+endmodule
