@@ -34,13 +34,14 @@ module otf_kf_minor
   localparam int unsigned MW = KfMinorMantW;
   localparam int unsigned EW = KfMinorExpW;
   localparam int unsigned ProdW = KfCovW + KW + 1;
+  // A carried minor below 2^54 keeps every numerator term within the wide format
   localparam int unsigned MinorExpMax = 36;
   localparam int unsigned StMinor = 5;
   localparam int unsigned StVq = VarLat + 1;
   localparam int unsigned StPv = StVq + 2;
   localparam int unsigned StLd = LenLat + 2;
-  localparam int unsigned StL2q = LenLat + 3;
-  localparam int unsigned StL2d = StL2q + 2;
+  localparam int unsigned StLdNorm = LenLat + 3;
+  localparam int unsigned StL2d = StLdNorm + 2;
   localparam int unsigned StTerms = StL2d + 1;
   localparam int unsigned StNorm = StTerms + 2;
   localparam int unsigned StQ = InvLat + 1;
@@ -56,19 +57,32 @@ module otf_kf_minor
     return (amount >= 0) ? (x >>> amount) : (x <<< (-amount));
   endfunction
 
-  // Rounding shift right, or shift left, as the specification's place
+  // Round half up to the right, or shift left
   function automatic wide_t place(input wide_t x, input int amount);
     if (amount >= 1) return kf_rshr_var(x, amount);
     return x <<< (-amount);
   endfunction
 
+  // Shift right rounding up, or toward zero
+  function automatic wide_t shift_round(input wide_t x, input int amount, input logic up);
+    wide_t bias;
+    bias = (up || x < 0) ? (GW'(1) <<< amount) - 1 : '0;
+    return (x + bias) >>> amount;
+  endfunction
+
+  // Shift right rounding up, or shift left
+  function automatic wide_t shift_up(input wide_t x, input int amount);
+    if (amount >= 1) return shift_round(x, amount, 1'b1);
+    return x <<< (-amount);
+  endfunction
+
   // Place a product and clamp it to a state word, with the clamp in the top bit
-  function automatic logic [KfCovW:0] place_word(input wide_t x, input int amount);
+  function automatic logic [KfCovW:0] place_word(input wide_t x, input int amount, input logic up);
     wide_t value;
     logic over;
     over = 1'b0;
     if (amount >= 1) begin
-      value = kf_rshr_var(x, amount);
+      value = shift_round(x, amount, up);
     end else if (x != 0 && int'(kf_bitlen(x)) - amount > int'(KfCovW) - 1) begin
       over  = 1'b1;
       value = x[GW-1] ? -(GW'(1) <<< (KfCovW - 1)) : (GW'(1) <<< (KfCovW - 1));
@@ -272,12 +286,13 @@ module otf_kf_minor
     dv_exp_q <= (KfExpW + 1)'(de_pv) + (KfExpW + 1)'(gv_pv);
   end
 
-  // Multiply the minor by the lever and square the lever
+  // Multiply the minor by the lever twice, rounding L D away from zero in between
   logic [MW-1:0] dm_ld;
   logic signed [ProdW-1:0] ld_p;
-  logic signed [2*KfJacW:0] l2_p;
-  logic signed [KW-1:0] l2_mant_q;
-  logic [KfExpW-1:0] l2_shift_q;
+  logic signed [KfCovW-1:0] ld_mant_q;
+  logic [KfExpW-1:0] ld_shift_q;
+  logic signed [KfJacW-1:0] lever_d;
+  logic signed [ProdW-1:0] l2d_p;
 
   otf_delay #(
       .W(MW),
@@ -300,45 +315,38 @@ module otf_kf_minor
       .p  (ld_p)
   );
 
-  otf_kf_mul #(
-      .AW(KfJacW),
-      .BW(KfJacW),
-      .CW(2)
-  ) u_l2 (
-      .clk(clk),
-      .a  (lever_z),
-      .b  (lever_z),
-      .c  (2'sd0),
-      .p  (l2_p)
-  );
-
   always_ff @(posedge clk) begin
-    logic [KfExpW-1:0] shift;
-    shift = kf_mant_shift(GW'(l2_p));
-    l2_mant_q <= kf_mant(GW'(l2_p), shift);
-    l2_shift_q <= shift;
+    int unsigned len;
+    int unsigned shift;
+    wide_t value;
+    len = kf_bitlen(GW'(ld_p));
+    shift = (len > KfCovW - 1) ? len - (KfCovW - 1) : 0;
+    value = (shift == 0 || ld_p < 0) ? (GW'(ld_p) >>> shift) : shift_round(GW'(ld_p), int'(shift), 1'b1);
+    if (value > GW'((1 << (KfCovW - 1)) - 1)) begin
+      value = value >>> 1;
+      shift = shift + 1;
+    end
+    ld_mant_q <= KfCovW'(value);
+    ld_shift_q <= KfExpW'(shift);
   end
 
-  logic [MW-1:0] dm_l2;
-  logic signed [ProdW-1:0] l2d_p;
-
   otf_delay #(
-      .W(MW),
-      .N(StL2q - LenLat)
-  ) u_minor_l2_d (
+      .W(KfJacW),
+      .N(StLdNorm - LenLat)
+  ) u_lever_d (
       .clk(clk),
-      .d  (dm_ld),
-      .q  (dm_l2)
+      .d  (lever_z),
+      .q  (lever_d)
   );
 
   otf_kf_mul #(
       .AW(KfCovW),
-      .BW(KW),
+      .BW(KfJacW),
       .CW(2)
   ) u_l2d (
       .clk(clk),
-      .a  (KfCovW'(dm_l2)),
-      .b  (l2_mant_q),
+      .a  (ld_mant_q),
+      .b  (lever_d),
       .c  (2'sd0),
       .p  (l2d_p)
   );
@@ -349,7 +357,7 @@ module otf_kf_minor
   logic [MW-1:0] dm_t;
   logic [EW-1:0] de_t;
   logic [KfExpW-1:0] gv_t;
-  logic [KfExpW-1:0] gl_t;
+  logic [KfExpW-1:0] ld_shift_t;
   wide_t term22_q[2];
   wide_t term23_q[2];
   wide_t term33_q[2];
@@ -383,11 +391,11 @@ module otf_kf_minor
 
   otf_delay #(
       .W(KfExpW),
-      .N(StL2d - StL2q)
-  ) u_gl_t_d (
+      .N(StL2d - StLdNorm)
+  ) u_ld_shift_t_d (
       .clk(clk),
-      .d  (l2_shift_q),
-      .q  (gl_t)
+      .d  (ld_shift_q),
+      .q  (ld_shift_t)
   );
 
   always_ff @(posedge clk) begin
@@ -396,7 +404,7 @@ module otf_kf_minor
     term23_q[0] <= GW'(pv_t[1]) <<< gv_t;
     term23_q[1] <= place(GW'(ld_t), 14 - int'(de_t));
     term33_q[0] <= GW'(pv_t[2]) <<< gv_t;
-    term33_q[1] <= place(GW'(l2d_p), 28 - int'(de_t) - int'(gl_t));
+    term33_q[1] <= shift_up(GW'(l2d_p), 28 - int'(de_t) - int'(ld_shift_t));
   end
 
   // Add the terms
@@ -408,16 +416,24 @@ module otf_kf_minor
     num_q[2] <= term33_q[0] + term33_q[1];
   end
 
-  // Normalise the numerators to state-word mantissas
+  // Normalise the numerators to state-word mantissas, the diagonal rounded up and P(2, 3) toward zero
   logic signed [KfCovW-1:0] num_mant_q[3];
   logic [KfExpW-1:0] num_shift_q[3];
 
   always_ff @(posedge clk) begin
     int unsigned len;
+    int unsigned shift;
+    wide_t value;
     for (int m = 0; m < 3; m++) begin
       len = kf_bitlen(num_q[m]);
-      num_shift_q[m] <= (len > KfCovW - 1) ? KfExpW'(len - (KfCovW - 1)) : '0;
-      num_mant_q[m] <= KfCovW'((len > KfCovW - 1) ? (num_q[m] >>> (len - (KfCovW - 1))) : num_q[m]);
+      shift = (len > KfCovW - 1) ? len - (KfCovW - 1) : 0;
+      value = (shift == 0) ? num_q[m] : shift_round(num_q[m], int'(shift), m != 1);
+      if (value > GW'((1 << (KfCovW - 1)) - 1)) begin
+        value = value >>> 1;
+        shift = shift + 1;
+      end
+      num_shift_q[m] <= KfExpW'(shift);
+      num_mant_q[m] <= KfCovW'(value);
     end
   end
 
@@ -507,7 +523,7 @@ module otf_kf_minor
     int unsigned len;
     over = 1'b0;
     for (int m = 0; m < 3; m++) begin
-      placed = place_word(GW'(quot_p[m]), int'(base_d2) - int'(shift_d[m]));
+      placed = place_word(GW'(quot_p[m]), int'(base_d2) - int'(shift_d[m]), m != 1);
       over = over || placed[KfCovW];
       if (m != 1 && $signed(placed[KfCovW-1:0]) < 1) begin
         over = 1'b1;

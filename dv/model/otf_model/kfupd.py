@@ -126,6 +126,40 @@ def normalize(x, width):
     return x >> shift, shift
 
 
+def shift_up(x, n):
+    """x / 2^n rounded toward plus infinity, or x * 2^-n for n <= 0."""
+    return -((-x) >> n) if n >= 0 else x << -n
+
+
+def shift_in(x, n):
+    """x / 2^n rounded toward zero, or x * 2^-n for n <= 0."""
+    return (shift_up(x, n) if x < 0 else x >> n) if n >= 0 else x << -n
+
+
+def normalize_up(x, width):
+    """Mantissa of x with at most width - 1 magnitude bits, rounded up, and its exponent."""
+    shift = max(0, bitlen(x) - (width - 1))
+    mant = shift_up(x, shift)
+    if mant >= 1 << (width - 1):
+        return mant >> 1, shift + 1
+    return mant, shift
+
+
+def normalize_out(x, width):
+    """Mantissa of x with at most width - 1 magnitude bits, rounded away from zero, and its exponent."""
+    shift = max(0, bitlen(x) - (width - 1))
+    mant = shift_up(x, shift) if x >= 0 else x >> shift
+    if mant >= 1 << (width - 1):
+        return mant >> 1, shift + 1
+    return mant, shift
+
+
+def normalize_in(x, width):
+    """Mantissa of x with at most width - 1 magnitude bits, rounded toward zero, and its exponent."""
+    shift = max(0, bitlen(x) - (width - 1))
+    return shift_in(x, shift), shift
+
+
 def minor_code(mant, exp):
     return (exp << MINOR_MANT_W) | mant
 
@@ -323,15 +357,20 @@ def prior_block(cov, code, v1, length, q11, g11, n, h1, clamp):
     """P(2, 2), P(2, 3), P(3, 3) and the minor code of the child from the identities of the prior regime."""
     dm, de = parent_minor(cov, code, clamp)
     vq, gv = mantissa(v1)
-    l2q, gl = mantissa(length * length)
+    lever_minor = length * dm
+    ld_mant, ld_shift = normalize_out(lever_minor, STATE_W)
     num22 = (dm << de) + ((_cov(cov, 2, 2) * vq) << gv)
-    num23 = ((_cov(cov, 2, 3) * vq) << gv) - place(length * dm, 14 - de)
-    num33 = ((_cov(cov, 3, 3) * vq) << gv) + place(l2q * dm, 28 - de - gl)
+    num23 = ((_cov(cov, 2, 3) * vq) << gv) - place(lever_minor, 14 - de)
+    num33 = ((_cov(cov, 3, 3) * vq) << gv) + shift_up(length * ld_mant, 28 - de - ld_shift)
     base = n + 2 * h1 - 1 - g11
     out = []
     for num, diagonal in ((num22, True), (num23, False), (num33, True)):
-        mant, shift = normalize(num, STATE_W)
-        value = clamp(place(mant * q11, base - shift), STATE_W)
+        if diagonal:
+            mant, shift = normalize_up(num, STATE_W)
+            value = clamp(shift_up(mant * q11, base - shift), STATE_W)
+        else:
+            mant, shift = normalize_in(num, STATE_W)
+            value = clamp(shift_in(mant * q11, base - shift), STATE_W)
         if diagonal and value < 1:
             value = 1
             clamp.flag = True

@@ -25,6 +25,9 @@ BA = 2.0 * math.pi / (1 << 20)
 K_CURV = 0.5 * 0.299792458e-3 * 3.8
 K_BA = K_CURV / BA
 RADII = (250.0, 350.0, 500.0, 680.0, 880.0, 1080.0)
+LAYERS = (0, 1, 2, 3, 4, 5)
+OUTER_FIRST = (5, 0, 1, 2, 3, 4)
+
 SIGMA_U = (0.025, 0.025, 0.025, 0.030, 0.030, 0.030)
 SIGMA_V = (0.40, 0.40, 0.40, 1.20, 1.20, 1.20)
 PAR_LSB = (-25, -9, -23, -14, -18)
@@ -159,17 +162,24 @@ def seed_bin(qopt, phi0, d0, bank):
     return col, row
 
 
-def fit_track(vec, rng, bank_id, qopt, phi0, cot, z0, d0, gaps=False, errors=None):
-    """Seed a candidate from its bin, fit six layers through the model and the float reference."""
+def fit_track(vec, rng, bank_id, qopt, phi0, cot, z0, d0, gaps=False, errors=None, order=LAYERS,
+              cot_var=None):
+    """Seed a candidate from its bin, fit six layers through the model and the float reference.
+
+    The layers are taken in the given order, and cot_var replaces the seed variance of cot(theta).
+    """
     bank = vec.banks[bank_id]
     col, row = seed_bin(qopt, phi0, d0, bank)
     state = kf.seed(col, row, bank, fit_d0=vec.fit_d0)
+    if cot_var is not None:
+        state.cov[fmt.COV_INDEX[(2, 2)]] = cot_var
     x, cov = float_state(state, vec.nump)
     chi2 = (0.0, 0.0)
-    for layer, hit in enumerate(track_hits(rng, qopt, phi0, cot, z0, d0)):
+    hits = track_hits(rng, qopt, phi0, cot, z0, d0)
+    for index, layer in enumerate(order):
         gap = int(rng.integers(0, 3)) if gaps else 0
-        state = vec.add(state, hit, layer, bank_id, gap).state
-        x, cov, chi2 = float_update(x, cov, chi2, hit, layer, bank, layer < floatfit.PRIOR_UPDATES)
+        state = vec.add(state, hits[layer], layer, bank_id, gap).state
+        x, cov, chi2 = float_update(x, cov, chi2, hits[layer], layer, bank, index < floatfit.PRIOR_UPDATES)
     if errors is not None and bank_id == 0 and not state.sat \
             and max(state.chi2_rphi, state.chi2_rz) < kf.CHI2_MAX:
         xi, _ = float_state(state, vec.nump)
@@ -192,7 +202,9 @@ def realistic(vec, rng, count):
         cot = math.sinh(rng.uniform(-1.0, 1.0))
         z0 = rng.normal(0.0, 50.0)
         d0 = rng.normal(0.0, D0_SIGMA) if vec.fit_d0 else 0.0
-        state = fit_track(vec, rng, bank_id, qopt, phi0, cot, z0, d0, gaps=t % 7 == 0, errors=errors)
+        order = OUTER_FIRST if t % 10 == 3 else LAYERS
+        state = fit_track(vec, rng, bank_id, qopt, phi0, cot, z0, d0, gaps=t % 7 == 0, errors=errors,
+                          order=order)
         sat_count += state.sat
     return errors, sat_count
 
@@ -230,6 +242,17 @@ def directed(vec, rng):
             z = 30.0 + radius * math.sinh(0.9)
             state = vec.add(state, dict(r=int(radius * 32), phi=int(rng.integers(-20000, 20000)),
                                         z=int(z * 64)), layer, bank_id).state
+
+    # A 3 GeV track at eta = 1 with its outermost hit first, where H1 is largest
+    fit_track(vec, rng, 0, 1.0 / 3.0, 0.02, math.sinh(1.0), 50.0, 0.0, errors=errors, order=OUTER_FIRST)
+
+    # Seed variances of cot(theta) on both sides of 2^20 and far below, which the regime does not depend on
+    for cot_var in (1, (1 << 20) - 1, 1 << 20):
+        fit_track(vec, rng, 0, -0.1, -0.04, math.sinh(0.6), -20.0, 0.0, cot_var=cot_var)
+    for _ in range(20):
+        fit_track(vec, rng, 0, rng.uniform(-1.0 / 3.0, 1.0 / 3.0), rng.uniform(-0.17, 0.17),
+                  math.sinh(rng.uniform(-1.0, 1.0)), rng.normal(0.0, 50.0),
+                  rng.normal(0.0, D0_SIGMA) if vec.fit_d0 else 0.0, errors=errors, cot_var=(1 << 20) - 1)
 
     # Widest lever, from a hit at the largest radius to one at the beam line
     state = kf.seed(10, 50, bank, fit_d0=vec.fit_d0)

@@ -4,7 +4,7 @@ module tb_kfupd;
   import otf_pkg::*;
   import otf_kf_pkg::*;
 
-  localparam int unsigned MaxReqs = 8448;
+  localparam int unsigned MaxReqs = 16384;
   localparam int unsigned NumBuilds = 2;
   localparam int unsigned BurstReqs = 20;
   localparam int unsigned ExportFieldW = 16 + 18 + 16 + 16 + 16 + 14 + 14 + 1 + ColW + RowW + 1 + PhiW;
