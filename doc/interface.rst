@@ -512,6 +512,40 @@ is not used, because a noise hit accepted early under a loose seed can give a go
 increment. A refitted track carries the refit flag, and select applies its cuts to it like any other track.
 The refit stage section gives the exact ranking.
 
+Kalman state word
+-----------------
+
+The scheduler, the workers, the refit stage and select pass a candidate's state as one 597-bit word
+(``kf_state_t``). The formats of the fields are given in the Kalman worker section.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Format
+   * - 596:591
+     - minor_exp
+     - Exponent of the r-z minor, zero outside the first two r-z updates of a candidate
+   * - 590:573
+     - minor_mant
+     - Unsigned mantissa of the r-z minor, zero when no minor is carried
+   * - 572:438
+     - par
+     - Five s27 parameters, par[k] at bits 464 + 27k : 438 + 27k
+   * - 437:33
+     - cov
+     - Fifteen s27 elements of the upper triangle, element k at bits 59 + 27k : 33 + 27k
+   * - 32:17
+     - chi2_rphi
+     - Unsigned, LSB 2^-6
+   * - 16:1
+     - chi2_rz
+     - Unsigned, LSB 2^-6
+   * - 0
+     - sat
+     - A fixed-point element saturated, or an update could not be resolved
+
 Unit specifications
 -------------------
 
