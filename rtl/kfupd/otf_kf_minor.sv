@@ -10,23 +10,23 @@ module otf_kf_minor
     parameter int unsigned InvLat = 32,
     parameter int unsigned OutLat = 41
 ) (
-    input  logic                            clk,
-    input  kf_cov_t     [KfCovMax-1:0]      cov,
-    input  logic        [KfMinorMantW-1:0]  minor_mant,
-    input  logic        [ KfMinorExpW-1:0]  minor_exp,
-    input  logic        [      KfVarW-1:0]  v1,
-    input  logic signed [      KfJacW-1:0]  lever_z,
-    input  logic signed [     KfMantW-1:0]  inv11,
-    input  logic        [      KfExpW-1:0]  n,
-    input  logic signed [      KfExpW-1:0]  e1,
-    output logic                            prior,
-    output logic                            prior_res,
-    output kf_cov_t                         p22_out,
-    output kf_cov_t                         p23_out,
-    output kf_cov_t                         p33_out,
-    output logic        [KfMinorMantW-1:0]  minor_mant_out,
-    output logic        [ KfMinorExpW-1:0]  minor_exp_out,
-    output logic                            sat
+    input  logic                           clk,
+    input  kf_cov_t     [    KfCovMax-1:0] cov,
+    input  logic        [KfMinorMantW-1:0] minor_mant,
+    input  logic        [ KfMinorExpW-1:0] minor_exp,
+    input  logic        [      KfVarW-1:0] v1,
+    input  logic signed [      KfJacW-1:0] lever_z,
+    input  logic signed [     KfMantW-1:0] inv11,
+    input  logic        [      KfExpW-1:0] n,
+    input  logic signed [      KfExpW-1:0] e1,
+    output logic                           prior,
+    output logic                           prior_res,
+    output kf_cov_t                        p22_out,
+    output kf_cov_t                        p23_out,
+    output kf_cov_t                        p33_out,
+    output logic        [KfMinorMantW-1:0] minor_mant_out,
+    output logic        [ KfMinorExpW-1:0] minor_exp_out,
+    output logic                           sat
 );
 
   localparam int unsigned GW = KfGainW;
@@ -79,7 +79,7 @@ module otf_kf_minor
   // Place a product and clamp it to a state word, with the clamp in the top bit
   function automatic logic [KfCovW:0] place_word(input wide_t x, input int amount, input logic up);
     wide_t value;
-    logic over;
+    logic  over;
     over = 1'b0;
     if (amount >= 1) begin
       value = shift_round(x, amount, up);
@@ -117,19 +117,19 @@ module otf_kf_minor
 
   always_ff @(posedge clk) begin
     logic [KfExpW-1:0] shift;
-    prior <= cross_zero && (minor_mant != '0 || cov[kf_tri(2, 3)] == '0);
+    prior  <= cross_zero && (minor_mant != '0 || cov[kf_tri(2, 3)] == '0);
     p22_q1 <= cov[kf_tri(2, 2)];
     p23_q1 <= cov[kf_tri(2, 3)];
     shift = kf_mant_shift(GW'($signed(cov[kf_tri(3, 3)])));
-    p33_mant_q1 <= kf_mant(GW'($signed(cov[kf_tri(3, 3)])), shift);
+    p33_mant_q1  <= kf_mant(GW'($signed(cov[kf_tri(3, 3)])), shift);
     p33_shift_q1 <= shift;
     shift = kf_mant_shift(GW'($signed(cov[kf_tri(2, 3)])));
-    p23_mant_q1 <= kf_mant(GW'($signed(cov[kf_tri(2, 3)])), shift);
-    p23_shift_q1 <= shift;
+    p23_mant_q1   <= kf_mant(GW'($signed(cov[kf_tri(2, 3)])), shift);
+    p23_shift_q1  <= shift;
     field_zero_q1 <= minor_mant == '0;
     field_mant_q1 <= minor_mant;
-    field_exp_q1 <= (minor_exp > EW'(MinorExpMax)) ? EW'(MinorExpMax) : minor_exp;
-    exp_flag_q1 <= minor_mant != '0 && minor_exp > EW'(MinorExpMax);
+    field_exp_q1  <= (minor_exp > EW'(MinorExpMax)) ? EW'(MinorExpMax) : minor_exp;
+    exp_flag_q1   <= minor_mant != '0 && minor_exp > EW'(MinorExpMax);
   end
 
   // Form the minor from the words when the state carries none
@@ -321,12 +321,13 @@ module otf_kf_minor
     wide_t value;
     len = kf_bitlen(GW'(ld_p));
     shift = (len > KfCovW - 1) ? len - (KfCovW - 1) : 0;
-    value = (shift == 0 || ld_p < 0) ? (GW'(ld_p) >>> shift) : shift_round(GW'(ld_p), int'(shift), 1'b1);
+    value = (shift == 0 || ld_p < 0) ? (GW'(ld_p) >>> shift) :
+        shift_round(GW'(ld_p), int'(shift), 1'b1);
     if (value > GW'((1 << (KfCovW - 1)) - 1)) begin
       value = value >>> 1;
       shift = shift + 1;
     end
-    ld_mant_q <= KfCovW'(value);
+    ld_mant_q  <= KfCovW'(value);
     ld_shift_q <= KfExpW'(shift);
   end
 
@@ -425,7 +426,7 @@ module otf_kf_minor
     int unsigned shift;
     wide_t value;
     for (int m = 0; m < 3; m++) begin
-      len = kf_bitlen(num_q[m]);
+      len   = kf_bitlen(num_q[m]);
       shift = (len > KfCovW - 1) ? len - (KfCovW - 1) : 0;
       value = (shift == 0) ? num_q[m] : shift_round(num_q[m], int'(shift), m != 1);
       if (value > GW'((1 << (KfCovW - 1)) - 1)) begin
@@ -433,7 +434,7 @@ module otf_kf_minor
         shift = shift + 1;
       end
       num_shift_q[m] <= KfExpW'(shift);
-      num_mant_q[m] <= KfCovW'(value);
+      num_mant_q[m]  <= KfCovW'(value);
     end
   end
 
@@ -447,8 +448,10 @@ module otf_kf_minor
       .N(StQ - StNorm)
   ) u_num_d (
       .clk(clk),
-      .d  ({num_mant_q[0], num_mant_q[1], num_mant_q[2], num_shift_q[0], num_shift_q[1], num_shift_q[2]}),
-      .q  ({mant_q[0], mant_q[1], mant_q[2], shift_q[0], shift_q[1], shift_q[2]})
+      .d({
+        num_mant_q[0], num_mant_q[1], num_mant_q[2], num_shift_q[0], num_shift_q[1], num_shift_q[2]
+      }),
+      .q({mant_q[0], mant_q[1], mant_q[2], shift_q[0], shift_q[1], shift_q[2]})
   );
 
   otf_delay #(
@@ -524,24 +527,24 @@ module otf_kf_minor
     over = 1'b0;
     for (int m = 0; m < 3; m++) begin
       placed = place_word(GW'(quot_p[m]), int'(base_d2) - int'(shift_d[m]), m != 1);
-      over = over || placed[KfCovW];
+      over   = over || placed[KfCovW];
       if (m != 1 && $signed(placed[KfCovW-1:0]) < 1) begin
         over = 1'b1;
         placed[KfCovW-1:0] = KfCovW'(1);
       end
       word_q[m] <= placed[KfCovW-1:0];
     end
-    len = kf_bitlen(GW'(quot_p[3]));
+    len   = kf_bitlen(GW'(quot_p[3]));
     scale = int'(base_d2) - int'(shift_d[3]) - int'(dv_exp_d2);
-    exp = int'(len) - int'(MW) - scale;
+    exp   = int'(len) - int'(MW) - scale;
     if (exp < 0) exp = 0;
     if (exp >= (1 << EW)) begin
       over = 1'b1;
       new_mant_q <= '1;
-      new_exp_q <= '1;
+      new_exp_q  <= '1;
     end else begin
       new_mant_q <= MW'(shf(GW'(quot_p[3]), scale + exp));
-      new_exp_q <= EW'(exp);
+      new_exp_q  <= EW'(exp);
     end
     flag_q <= over;
   end
@@ -571,8 +574,28 @@ module otf_kf_minor
       .N(OutLat - StOut)
   ) u_out_d (
       .clk(clk),
-      .d  ({word_q[0], word_q[1], word_q[2], new_mant_q, new_exp_q, flag_q, prior_q3, exp_flag_q3, store_q3}),
-      .q  ({p22_out, p23_out, p33_out, new_mant_out, new_exp_out, flag_out, prior_out, exp_flag_out, store_out})
+      .d({
+        word_q[0],
+        word_q[1],
+        word_q[2],
+        new_mant_q,
+        new_exp_q,
+        flag_q,
+        prior_q3,
+        exp_flag_q3,
+        store_q3
+      }),
+      .q({
+        p22_out,
+        p23_out,
+        p33_out,
+        new_mant_out,
+        new_exp_out,
+        flag_out,
+        prior_out,
+        exp_flag_out,
+        store_out
+      })
   );
 
   // Keep the new minor only after the first update of the regime
