@@ -1017,10 +1017,11 @@ standard deviation, is:
 The chi-square differences are relative, with a floor of one unit. The r-z chi-square of a track holds
 only the increments after its second r-z hit, so it is small and its relative difference is the largest.
 
-The model of the whole chain was run with ``FIT_D0`` = 1 on 200 generator events with the seed of the score
-case, and its output was scored by ``dv/model/score.py`` against the float64 fit of the same hits. These are
-the figures of the design row in "Pipeline". The RTL of the whole chain was not scored with this worker, and
-the 2,000-event ``make score`` was not run with it.
+The top-level cases ``smoke``, ``random_bp``, ``refit_noise_l1``, ``refit_burst`` and ``sat_track`` pass with
+this worker in the default build. The model of the whole chain was run with ``FIT_D0`` = 1 on 200 generator
+events with the seed of the score case, and its output was scored by ``dv/model/score.py`` against the float64
+fit of the same hits. These are the figures of the design row in "Pipeline". The RTL of the whole chain was
+not scored with this worker, and the 2,000-event ``make score`` was not run with it.
 
 .. list-table::
    :header-rows: 1
