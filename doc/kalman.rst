@@ -327,8 +327,8 @@ also set when the parent's is.
 The parent is in the prior regime when every covariance between an r-phi parameter (q/pT, phiT, d0) and an
 r-z parameter (cot(theta), zT) is zero and either its minor mantissa is nonzero or ``P(2, 3)`` is zero. A seed
 is in the regime, and so is the child of its first update, which carries its minor. The child of the second
-update carries none and has a nonzero ``P(2, 3)``, so the regime ends there for every seeded candidate,
-whatever the bank. In the regime the z row is decoupled from q/pT (H1 = 0 below), so the r-phi and the r-z
+update carries none, and its ``P(2, 3)`` is nonzero unless the two hits happen to make it exactly zero, so the
+regime ends there for a seeded candidate, whatever the bank. In the regime the z row is decoupled from q/pT (H1 = 0 below), so the r-phi and the r-z
 parts are two independent scalar updates, and the r-z block is taken from the identities of "Prior regime".
 
 Measurement variance
