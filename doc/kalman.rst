@@ -1018,10 +1018,10 @@ The chi-square differences are relative, with a floor of one unit. The r-z chi-s
 only the increments after its second r-z hit, so it is small and its relative difference is the largest.
 
 The top-level cases ``smoke``, ``random_bp``, ``refit_noise_l1``, ``refit_burst`` and ``sat_track`` pass with
-this worker in the default build. The model of the whole chain was run with ``FIT_D0`` = 1 on 200 generator
-events with the seed of the score case, and its output was scored by ``dv/model/score.py`` against the float64
-fit of the same hits. These are the figures of the design row in "Pipeline". The RTL of the whole chain was
-not scored with this worker, and the 2,000-event ``make score`` was not run with it.
+this worker in the default build. The 2,000 events of the score case were run on the RTL of the whole chain in
+the default build, bit-exact with the model, and scored by ``dv/model/score.py`` against the float64 fit of the
+same hits (``scripts/run_tests.sh case score`` on a top build, then the scoring script, which is what
+``make score`` runs).
 
 .. list-table::
    :header-rows: 1
@@ -1032,21 +1032,24 @@ not scored with this worker, and the 2,000-event ``make score`` was not run with
      - Measured
    * - q/pT, phi0, cot(theta), z0 within 10% of the float RMS
      - 99% of matched tracks
-     - 100.00%, 99.98%, 100.00%, 100.00%
+     - 100.00%, 99.99%, 100.00%, 99.98%
    * - Chi-square within 5%
      - 99%
-     - 99.70%
+     - 99.69%
    * - All of the above together
      - 99%
-     - 99.68%
+     - 99.67%
    * - Efficiency at pT >= 3 GeV, five or more layers
      - 97%
-     - 98.12% (5,224 of 5,324)
+     - 98.48% (52,699 of 53,511)
    * - Fakes
      - at most 5%
-     - 0.00% (0 of 5,258)
+     - 0.00% (0 of 53,112)
+   * - Last track of an event
+     - at most 1,440 cycles
+     - 1,145 cycles (trailer), 934 on average
 
-The chi-square per degree of freedom of matched tracks is 0.44 to 0.46 in r-phi and 0.86 to 0.90 in r-z,
+The chi-square per degree of freedom of matched tracks is 0.44 to 0.46 in r-phi and 0.86 to 0.89 in r-z,
 flat in \|eta\|. The r-phi value is low because the scattering variance of each layer is added as if it
 were independent of the other layers, while most of the displacement of a real track is absorbed by q/pT
 and phiT.
