@@ -25,6 +25,9 @@ BA = 2.0 * math.pi / (1 << 20)
 K_CURV = 0.5 * 0.299792458e-3 * 3.8
 K_BA = K_CURV / BA
 RADII = (250.0, 350.0, 500.0, 680.0, 880.0, 1080.0)
+LAYERS = (0, 1, 2, 3, 4, 5)
+OUTER_FIRST = (5, 0, 1, 2, 3, 4)
+
 SIGMA_U = (0.025, 0.025, 0.025, 0.030, 0.030, 0.030)
 SIGMA_V = (0.40, 0.40, 0.40, 1.20, 1.20, 1.20)
 PAR_LSB = (-25, -9, -23, -14, -18)
@@ -78,7 +81,7 @@ def float_state(state, nump):
     return x, cov
 
 
-def float_update(x, cov, chi2, hit, layer, bank):
+def float_update(x, cov, chi2, hit, layer, bank, decoupled=False):
     nump = len(x)
     r = hit["r"] / 32.0
     rt = bank.ref_radius / 32.0
@@ -105,7 +108,8 @@ def float_update(x, cov, chi2, hit, layer, bank):
     deriv = (r - rt) + r * slope(xr) - rt * slope(xt)
     h = np.zeros((2, nump))
     h[0, 0], h[0, 1], h[1, 2], h[1, 3] = -K_BA * deriv, 1.0, length, 1.0
-    h[1, 0] = x[2] * K_CURV * (r * r * series_slope(xr) - rt * rt * series_slope(xt))
+    if not decoupled:
+        h[1, 0] = x[2] * K_CURV * (r * r * series_slope(xr) - rt * rt * series_slope(xt))
     phi_pred = x[1] - K_BA * x[0] * length
     if nump == 5:
         h[0, 4] = (lever(xr) / r - lever(xt) / rt) / BA
@@ -158,17 +162,24 @@ def seed_bin(qopt, phi0, d0, bank):
     return col, row
 
 
-def fit_track(vec, rng, bank_id, qopt, phi0, cot, z0, d0, gaps=False, errors=None):
-    """Seed a candidate from its bin, fit six layers through the model and the float reference."""
+def fit_track(vec, rng, bank_id, qopt, phi0, cot, z0, d0, gaps=False, errors=None, order=LAYERS,
+              cot_var=None):
+    """Seed a candidate from its bin, fit six layers through the model and the float reference.
+
+    The layers are taken in the given order, and cot_var replaces the seed variance of cot(theta).
+    """
     bank = vec.banks[bank_id]
     col, row = seed_bin(qopt, phi0, d0, bank)
     state = kf.seed(col, row, bank, fit_d0=vec.fit_d0)
+    if cot_var is not None:
+        state.cov[fmt.COV_INDEX[(2, 2)]] = cot_var
     x, cov = float_state(state, vec.nump)
     chi2 = (0.0, 0.0)
-    for layer, hit in enumerate(track_hits(rng, qopt, phi0, cot, z0, d0)):
+    hits = track_hits(rng, qopt, phi0, cot, z0, d0)
+    for index, layer in enumerate(order):
         gap = int(rng.integers(0, 3)) if gaps else 0
-        state = vec.add(state, hit, layer, bank_id, gap).state
-        x, cov, chi2 = float_update(x, cov, chi2, hit, layer, bank)
+        state = vec.add(state, hits[layer], layer, bank_id, gap).state
+        x, cov, chi2 = float_update(x, cov, chi2, hits[layer], layer, bank, index < floatfit.PRIOR_UPDATES)
     if errors is not None and bank_id == 0 and not state.sat \
             and max(state.chi2_rphi, state.chi2_rz) < kf.CHI2_MAX:
         xi, _ = float_state(state, vec.nump)
@@ -191,7 +202,9 @@ def realistic(vec, rng, count):
         cot = math.sinh(rng.uniform(-1.0, 1.0))
         z0 = rng.normal(0.0, 50.0)
         d0 = rng.normal(0.0, D0_SIGMA) if vec.fit_d0 else 0.0
-        state = fit_track(vec, rng, bank_id, qopt, phi0, cot, z0, d0, gaps=t % 7 == 0, errors=errors)
+        order = OUTER_FIRST if t % 10 == 3 else LAYERS
+        state = fit_track(vec, rng, bank_id, qopt, phi0, cot, z0, d0, gaps=t % 7 == 0, errors=errors,
+                          order=order)
         sat_count += state.sat
     return errors, sat_count
 
@@ -219,6 +232,38 @@ def directed(vec, rng):
         z = radius * math.sinh(1.0) + 100.0
         vec.add(state, dict(r=int(radius * 32), phi=int(rng.integers(-20000, 20000)), z=int(z * 64)),
                 layer, 0)
+
+    # Second r-z update from the seed prior, with the two hits on both sides of REF_RADIUS
+    for inner, outer, bank_id in ((1, 4, 0), (4, 1, 0), (0, 5, 0), (2, 3, 1)):
+        state = kf.seed(int(rng.integers(0, 32)), int(rng.integers(0, 64)), vec.banks[bank_id],
+                        fit_d0=vec.fit_d0)
+        for layer in (inner, outer):
+            radius = RADII[layer]
+            z = 30.0 + radius * math.sinh(0.9)
+            state = vec.add(state, dict(r=int(radius * 32), phi=int(rng.integers(-20000, 20000)),
+                                        z=int(z * 64)), layer, bank_id).state
+
+    # A 3 GeV track at eta = 1 with its outermost hit first, where H1 is largest
+    fit_track(vec, rng, 0, 1.0 / 3.0, 0.02, math.sinh(1.0), 50.0, 0.0, errors=errors, order=OUTER_FIRST)
+
+    # Seed variances of cot(theta) on both sides of 2^20 and far below, which the regime does not depend on
+    for cot_var in (1, (1 << 20) - 1, 1 << 20):
+        fit_track(vec, rng, 0, -0.1, -0.04, math.sinh(0.6), -20.0, 0.0, cot_var=cot_var)
+    for _ in range(20):
+        fit_track(vec, rng, 0, rng.uniform(-1.0 / 3.0, 1.0 / 3.0), rng.uniform(-0.17, 0.17),
+                  math.sinh(rng.uniform(-1.0, 1.0)), rng.normal(0.0, 50.0),
+                  rng.normal(0.0, D0_SIGMA) if vec.fit_d0 else 0.0, errors=errors, cot_var=(1 << 20) - 1)
+
+    # Widest lever, from a hit at the largest radius to one at the beam line
+    state = kf.seed(10, 50, bank, fit_d0=vec.fit_d0)
+    for radius in ((1 << 16) - 1, 0):
+        state = vec.add(state, dict(r=radius, phi=300, z=-64 * 40), 5, 0).state
+
+    # Prior regime that ends after one update on the random bank, when the first child loses its minor
+    state = kf.seed(7, 12, vec.banks[1], fit_d0=vec.fit_d0)
+    child = vec.add(state, dict(r=int(RADII[2] * 32), phi=-800, z=64 * 300), 2, 1).state
+    state = kf.State(child.par, child.cov, child.chi2_rphi, child.chi2_rz, child.sat)
+    vec.add(state, dict(r=int(RADII[5] * 32), phi=-900, z=64 * 700), 5, 1)
 
     # Residual beyond the range of rp
     state = kf.seed(16, 32, bank, fit_d0=vec.fit_d0)
