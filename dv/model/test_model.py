@@ -178,7 +178,7 @@ def test_formats():
     cov = [rng.randint(-(1 << 26), (1 << 26) - 1) for _ in range(15)]
     state = kfupd.State(par, cov, 1234, 4321, 1)
     check(kfupd.State.unpack(state.pack()) == state, "kf_state_t pack and unpack round trip")
-    check(fmt.KF_STATE_W == 573, "kf_state_t is 573 bits")
+    check(fmt.KF_STATE_W == 597, "kf_state_t is 597 bits")
     request = kfupd.Request(tag=77, layer=3, bank=1, state=state, hit=(1 << 53) | 5)
     check(kfupd.Request.unpack(request.pack()).state == state, "kf_req_t round trip")
 

@@ -54,6 +54,7 @@ class State:
         self.chi2_rphi = 0
         self.chi2_rz = 0
         self.sat = 0
+        self.minor = 0
 
     def copy(self):
         other = State()
@@ -62,10 +63,12 @@ class State:
         other.chi2_rphi = self.chi2_rphi
         other.chi2_rz = self.chi2_rz
         other.sat = self.sat
+        other.minor = self.minor
         return other
 
     def fields(self):
-        out = [(self.par[i], 27) for i in reversed(range(5))]
+        out = [(self.minor, 24)]
+        out += [(self.par[i], 27) for i in reversed(range(5))]
         out += [(self.cov[i], 27) for i in reversed(range(15))]
         out += [(self.chi2_rphi, 16), (self.chi2_rz, 16), (self.sat, 1)]
         return out
