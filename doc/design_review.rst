@@ -142,6 +142,95 @@ Second review
      - Top case ``refit_noise_l1``, ``unit-refit`` (noise hit on layer 1)
      - passes, undo checked on the model
 
+Review of the r-z minor
+-----------------------
+
+This review covers the change that carries the r-z minor D = P(2, 2) P(3, 3) - P(2, 3)^2 in the state,
+updates the r-z block of the first two r-z updates through the scalar identities, and narrows every other
+step to 18-bit mantissas. The cases were worked through in float64 and in a model of the planned integer
+arithmetic, on generator tracks with scattering (pT 3 to 100 GeV, \|eta\| below 1, default bank, 1,500 tracks
+unless the row says otherwise) and on directed updates. Accuracy is counted by the rule of the requirements
+against the float fit of the same hits, in units of that fit's RMS resolution over the same tracks (0.00129 in
+cot(theta) and 0.564 mm in z0). The RTL was not part of the review.
+
+These checks showed no fault. With row 1 applied, the identities reproduce the r-z block of the exact update
+to a relative 1.4e-11. D' and the minor of the rounded words agree within 3% on generator tracks, and the
+identities are insensitive to that difference. The third and later updates, narrow and without identities,
+left no negative minor on 1,500 tracks in either of the layer orders 0 to 5 and 5, 0 to 4. Both ``FIT_D0``
+builds behave alike. A REF_RADIUS of 100 mm passes. At 1,500 mm the present full-width worker already misses
+the targets (75% of 300 tracks), so that run says nothing about this change. The plan does not give the
+format of D, so its saturation was not examined.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 27 22 10
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - 1
+     - The second r-z update takes H1 and S01 as zero, while the float fit keeps them. On generator tracks
+       filtered in layer order 0 to 5, 19 of 1,500 (1.3%) then miss the 10% limit, all in z0 or cot(theta),
+       the worst by 0.38 of the RMS. In layer order 5, 0 to 4 (counts 2, 2, 2, 2, 2, 1) 191 of 1,500 miss it,
+       by up to 5.4 of the RMS. With ``FIT_D0`` = 0 the first figure is 17 of 1,500. The full-width worker
+       meets the limit on all of these tracks, and the release measured 99.17% against the 99% target. The
+       first update is not affected, because the seed has cot(theta) = 0 and no cross terms, so H1 and S01 are
+       zero there.
+     - high
+     - Keep H1 and S01 in the second update. The r-phi rows and the cross terms come from the narrow 2 x 2
+       path. The r-z block and the cot(theta) and zT updates come from the identities with
+       V = V1 + H1^2 (P(0, 0) - U[0][0]^2 / S00) and the residual rz - (S01 / S00) rp, which is the exact
+       update because the parent has no cross terms. In the integer model this gives 1,500 of 1,500 tracks
+       within every target in both layer orders. The float reference then stays exact.
+     - ``unit-kfupd``, a directed candidate of pT 3 GeV, q = +1, eta = +1, phi0 = 0.02 rad, z0 = 50 mm and
+       d0 = 0 on the default bank, filtered in layer order 5, 0, 1, 2, 3, 4 and compared with the float fit.
+       Its z0 differs by 0.39 of the RMS (0.564 mm) under the plan and by 0.03 with the fix. The realistic
+       candidates are also run in that layer order.
+     - open
+   * - 2
+     - The prior regime is entered on P(2, 2) >= 2^20, which is set by SEED_COV[2]. A bank with
+       SEED_COV[2] = 0xFFFFF (a cot(theta) sigma just under 1/8) never enters it, so the first two r-z
+       updates are narrow. Of 300 generator tracks only 62.0% then meet every target (cot(theta) 72.3%, z0
+       62.0%) against 100% at full width. The random bank of ``unit-kfupd`` draws SEED_COV from 2^20 to 2^25
+       and cannot reach this case.
+     - medium
+     - Carry a two-bit count of r-z updates in the state, cleared by ``otf_kf_seed`` and held at 2. The prior
+       regime is the first two updates by this count, whatever the registers hold, and D is read only there.
+       The same bank then gives 100%.
+     - ``unit-kfupd``, bank 1 with SEED_COV[2] = 0xFFFFF and the realistic candidates fitted over six
+       layers, which must meet the figures of the default bank. Directed seeds with SEED_COV[2] of 1,
+       0xFFFFF and 0x100000 check the count.
+     - open
+   * - 3
+     - With HIT_VAR_Z[0] = 1 and the default seeds, the first r-z update on layer 0 leaves a minor of about
+       2^-23.5 of P(2, 2) P(3, 3). The exact identities rounded to nearest give, for the seed of bin (16, 32)
+       and a hit at r = 250.0625 mm and z = 0, the words 4876186, 7617850 and 11901030 for P(2, 2), P(2, 3)
+       and P(3, 3). Their minor is -2,750,920 while D' is +4.9e6 (LSB 2^-36), and the checker fails with
+       ``sat`` clear. This happens on 339 of 1,251 layer-0 hits and for HIT_VAR_Z[0] up to 3. The present
+       full-width worker fails on 618 of the same hits.
+     - medium
+     - In the prior regime, round P(2, 2) and P(3, 3) up and P(2, 3) toward zero. The minor of the words can
+       then only grow by the rounding, and none of the 1,251 hits fails.
+     - ``unit-kfupd``, directed updates on bank 1 with HIT_VAR_Z[0] = 1 and default seeds, the seed of bin
+       (16, 32) and one layer-0 hit for each r from 8000 to 8416 (LSB 2^-5 mm) at z = 0, 6400 and -12800
+       (LSB 2^-6 mm), under ``otf_kfupd_checks``.
+     - open
+   * - 4
+     - If the identities use 18-bit mantissas, the term P(2, 2) V of D + P(2, 2) V falls below the rounding of
+       D once V is under 2^-18 of P(3, 3). With HIT_VAR_Z[0] = 48 (a z sigma of 0.22 mm) and the default
+       seeds, 188 of 417 layer-0 radii from 250 to 263 mm give a negative word minor after the first update,
+       even with the rounding of row 3. With 20-bit mantissas HIT_VAR_Z[0] = 8 fails on 153 of them. Of the
+       values 4, 8, 16, 32, 48 and 64, only 64 passes at 18 bits, against the default of 164.
+     - medium
+     - Form L D, L^2 D and the three numerators to at least 26 bits, and multiply them by an 18-bit 1/S. The
+       reciprocal is common to the three words and does not change the sign of the minor, so each multiply
+       stays within 27 x 18. With the rounding of row 3 no radius fails for any HIT_VAR_Z[0] from 1 to 256.
+     - ``unit-kfupd``, the directed updates of row 3 repeated with HIT_VAR_Z[0] = 8 and 48.
+     - open
+
 Undo checks
 -----------
 
