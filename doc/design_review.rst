@@ -173,9 +173,9 @@ format of D, so its saturation was not examined.
      - Status
    * - 1
      - The second r-z update takes H1 and S01 as zero, while the float fit keeps them. On generator tracks
-       filtered in layer order 0 to 5, 19 of 1,500 (1.3%) then miss the 10% limit, all in z0 or cot(theta),
-       the worst by 0.38 of the RMS. In layer order 5, 0 to 4 (counts 2, 2, 2, 2, 2, 1) 191 of 1,500 miss it,
-       by up to 5.4 of the RMS. With ``FIT_D0`` = 0 the first figure is 17 of 1,500. The full-width worker
+       filtered in layer order 0 to 5, 19 of 1,500 (1.3%) then miss an accuracy limit, 18 of them in z0 and
+       the worst by 0.32 of the RMS. In layer order 5, 0 to 4 (counts 2, 2, 2, 2, 2, 1) 191 of 1,500 miss one,
+       by up to 4.7 of the RMS in z0. With ``FIT_D0`` = 0 the first figure is 17 of 1,500. The full-width worker
        meets the limit on all of these tracks, and the release measured 99.17% against the 99% target. The
        first update is not affected, because the seed has cot(theta) = 0 and no cross terms, so H1 and S01 are
        zero there.
@@ -200,9 +200,9 @@ format of D, so its saturation was not examined.
      - Carry a two-bit count of r-z updates in the state, cleared by ``otf_kf_seed`` and held at 2. The prior
        regime is the first two updates by this count, whatever the registers hold, and D is read only there.
        The same bank then gives 100%.
-     - ``unit-kfupd``, bank 1 with SEED_COV[2] = 0xFFFFF and the realistic candidates fitted over six
-       layers, which must meet the figures of the default bank. Directed seeds with SEED_COV[2] of 1,
-       0xFFFFF and 0x100000 check the count.
+     - ``unit-kfupd``, a bank that holds the defaults except SEED_COV[2] = 0xFFFFF, with the realistic
+       candidates fitted over six layers, which must meet the figures of the default bank. Directed seeds
+       with SEED_COV[2] of 1, 0xFFFFF and 0x100000 check the count.
      - open
    * - 3
      - With HIT_VAR_Z[0] = 1 and the default seeds, the first r-z update on layer 0 leaves a minor of about
@@ -214,9 +214,9 @@ format of D, so its saturation was not examined.
      - medium
      - In the prior regime, round P(2, 2) and P(3, 3) up and P(2, 3) toward zero. The minor of the words can
        then only grow by the rounding, and none of the 1,251 hits fails.
-     - ``unit-kfupd``, directed updates on bank 1 with HIT_VAR_Z[0] = 1 and default seeds, the seed of bin
-       (16, 32) and one layer-0 hit for each r from 8000 to 8416 (LSB 2^-5 mm) at z = 0, 6400 and -12800
-       (LSB 2^-6 mm), under ``otf_kfupd_checks``.
+     - ``unit-kfupd``, directed updates on a bank that holds the defaults except HIT_VAR_Z[0] = 1, from the
+       seed of bin (16, 32), with one layer-0 hit for each r from 8000 to 8416 (LSB 2^-5 mm) at z = 0, 6400
+       and -12800 (LSB 2^-6 mm), under ``otf_kfupd_checks``.
      - open
    * - 4
      - If the identities use 18-bit mantissas, the term P(2, 2) V of D + P(2, 2) V falls below the rounding of
@@ -226,8 +226,9 @@ format of D, so its saturation was not examined.
        values 4, 8, 16, 32, 48 and 64, only 64 passes at 18 bits, against the default of 164.
      - medium
      - Form L D, L^2 D and the three numerators to at least 26 bits, and multiply them by an 18-bit 1/S. The
-       reciprocal is common to the three words and does not change the sign of the minor, so each multiply
-       stays within 27 x 18. With the rounding of row 3 no radius fails for any HIT_VAR_Z[0] from 1 to 256.
+       reciprocal is common to the three words and does not change the sign of the minor. With V1 taken to an
+       18-bit mantissa every multiply stays within 27 x 18. With the rounding of row 3 no radius fails for
+       any HIT_VAR_Z[0] from 1 to 256.
      - ``unit-kfupd``, the directed updates of row 3 repeated with HIT_VAR_Z[0] = 8 and 48.
      - open
 
