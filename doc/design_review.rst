@@ -175,10 +175,10 @@ format of D, so its saturation was not examined.
      - The second r-z update takes H1 and S01 as zero, while the float fit keeps them. On generator tracks
        filtered in layer order 0 to 5, 19 of 1,500 (1.3%) then miss an accuracy limit, 18 of them in z0 and
        the worst by 0.32 of the RMS. In layer order 5, 0 to 4 (counts 2, 2, 2, 2, 2, 1) 191 of 1,500 miss one,
-       by up to 4.7 of the RMS in z0. With ``FIT_D0`` = 0 the first figure is 17 of 1,500. The full-width worker
-       meets the limit on all of these tracks, and the release measured 99.17% against the 99% target. The
-       first update is not affected, because the seed has cot(theta) = 0 and no cross terms, so H1 and S01 are
-       zero there.
+       by up to 4.7 of the RMS in z0. With ``FIT_D0`` = 0 the first figure is 17 of 1,500. The full-width
+       worker meets the limit on all of these tracks, and the release measured 99.17% against the 99% target.
+       The first update is not affected, because the seed has cot(theta) = 0 and no cross terms, so H1 and S01
+       are zero there.
      - high
      - Keep H1 and S01 in the second update. The r-phi rows and the cross terms come from the narrow 2 x 2
        path. The r-z block and the cot(theta) and zT updates come from the identities with
