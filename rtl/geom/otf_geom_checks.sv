@@ -22,6 +22,7 @@ module otf_geom_checks (
   import otf_geom_pkg::GeomLatency;
 
   localparam int unsigned ReadLatency = 2;
+  localparam int signed StepLimit = (1 << HtFracW) - 1;
 
   logic [GeomLatency-1:0][NumLayers-1:0] valid_history;
   logic [GeomLatency-1:0] eoe_history;
@@ -63,6 +64,11 @@ module otf_geom_checks (
     assert property (@(posedge clk) disable iff (!rst_n)
         geo_valid[l] |-> geo_idx[l] == idx_history[GeomLatency-1][l] && geo_ht[l].idx == geo_idx[l])
     else $error("geom: lane %0d index out of step", l);
+
+    // The step stays within one row whatever the registers hold
+    assert property (@(posedge clk) disable iff (!rst_n)
+        geo_valid[l] |-> int'(geo_ht[l].step) <= StepLimit && int'(geo_ht[l].step) >= -StepLimit)
+    else $error("geom: lane %0d step %0d beyond one row", l, geo_ht[l].step);
   end
 
   // The end-of-event token never carries a hit
@@ -92,6 +98,10 @@ module otf_geom_checks (
   cover property (@(posedge clk) disable iff (!rst_n) tab_req && tab_we ##1 tab_req && !tab_we);
   for (genvar l = 0; l < NumLayers; l++) begin : g_cover
     cover property (@(posedge clk) disable iff (!rst_n) geo_valid[l] && !geo_ht[l].win_valid);
+    cover property (@(posedge clk) disable iff (!rst_n)
+        geo_valid[l] && int'(geo_ht[l].step) == StepLimit);
+    cover property (@(posedge clk) disable iff (!rst_n)
+        geo_valid[l] && int'(geo_ht[l].step) == -StepLimit);
   end
 
 endmodule

@@ -37,8 +37,8 @@ module otf_geom_lane
   localparam logic signed [ZSumW-1:0] ZMin = -ZSumW'(2 ** (ZW - 1));
   localparam logic signed [ColCalcW-1:0] ColLast = ColCalcW'(NumCols - 1);
   localparam logic signed [RadiusProdW-1:0] RadiusMax = RadiusProdW'(2 ** RadiusW - 1);
-  localparam logic signed [StepFullW-1:0] StepMax = StepFullW'(2 ** (StepW - 1) - 1);
-  localparam logic signed [StepFullW-1:0] StepMin = -StepFullW'(2 ** (StepW - 1));
+  localparam logic signed [StepFullW-1:0] StepMax = StepFullW'(2 ** HtFracW - 1);
+  localparam logic signed [StepFullW-1:0] StepMin = -StepMax;
   localparam logic signed [PhitFullW-1:0] PhitMax = PhitFullW'(2 ** (PhitW - 1) - 1);
   localparam logic signed [PhitFullW-1:0] PhitMin = -PhitFullW'(2 ** (PhitW - 1));
 
@@ -350,7 +350,9 @@ module otf_geom_lane
       .out(row_offset_s30)
   );
 
-  // Saturate the step and move phiT to the left edge of column 0
+  // Clamp the step and move phiT to the left edge of column 0
+  // The step stops at one row rather than at the field width, because a Hough column can mark
+  // only two rows. phiT is formed from the clamped step, so column 16 keeps the hit's own phi.
   assign step_full = StepFullW'(step_prod_s30 >>> StepShift);
 
   always_comb begin

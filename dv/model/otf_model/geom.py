@@ -10,6 +10,9 @@ CORDIC_ANGLES = [
     2608, 1304, 652, 326, 163, 81, 41, 20, 10, 5]
 CORDIC_GAIN_INV = 39797
 
+# Largest |step|, one row, so that a Hough column marks at most two rows
+STEP_LIMIT = (1 << 12) - 1
+
 ENTRY = fmt.Packed("geom_entry", [
     ("spare", 11), ("v_flip", 1), ("quad", 2), ("bend_scale", 16, True), ("zc", 18, True),
     ("su", 16, True), ("cu", 16, True), ("yc", 24, True), ("xc", 24, True)])
@@ -66,7 +69,8 @@ def position(u, v, fields, sector_phi):
 
 
 def hough_inputs(r, phi, bend, fields, bank):
-    step = sat(((r - bank.ref_radius) * bank.col_step_scale + (1 << 15)) >> 16, 15)
+    step = ((r - bank.ref_radius) * bank.col_step_scale + (1 << 15)) >> 16
+    step = min(max(step, -STEP_LIMIT), STEP_LIMIT)
     poff = (phi * bank.phi_row_scale + (1 << 29) + (1 << 11)) >> 12
     phit = sat(poff - 16 * step, 21)
 

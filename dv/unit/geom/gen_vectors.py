@@ -19,6 +19,7 @@ CORDIC_W = 28
 ATAN_TABLE = (2097152, 1238021, 654136, 332050, 166669, 83416, 41718, 20860, 10430, 5215,
               2608, 1304, 652, 326, 163, 81, 41, 20, 10, 5)
 GAIN_INV = 39797
+STEP_LIMIT = 4095
 
 # Uneven block ownership, with one block owned by nobody
 BLK_LAYER = (5, 0, 3, 1, 5, 2, 4, 2, 5, 3, 1, 4, 2, 5, BLOCK_NONE, 4)
@@ -110,7 +111,8 @@ def convert(word, u, v, bend, cfg):
     r = usat((xs * GAIN_INV + (1 << 19)) >> 20, 16)
 
     # Hough inputs
-    step = sat(((r - cfg["ref_radius"]) * cfg["col_step_scale"] + (1 << 15)) >> 16, 15)
+    step_raw = ((r - cfg["ref_radius"]) * cfg["col_step_scale"] + (1 << 15)) >> 16
+    step = max(-STEP_LIMIT, min(STEP_LIMIT, step_raw))
     poff = (phi * cfg["phi_row_scale"] + (1 << 29) + (1 << 11)) >> 12
     phit = sat(poff - 16 * step, 21)
 
@@ -124,7 +126,11 @@ def convert(word, u, v, bend, cfg):
     cases = {
         "r saturated": r == 0xFFFF, "r zero": r == 0,
         "z high": z == (1 << 17) - 1, "z low": z == -(1 << 17),
-        "step high": step == (1 << 14) - 1, "step low": step == -(1 << 14),
+        "step at the high limit": step_raw == STEP_LIMIT, "step at the low limit": step_raw == -STEP_LIMIT,
+        "step one past the high limit": step_raw == STEP_LIMIT + 1,
+        "step one past the low limit": step_raw == -STEP_LIMIT - 1,
+        "step clamped high": step_raw > STEP_LIMIT, "step clamped low": step_raw < -STEP_LIMIT,
+        "step beyond s15 high": step_raw >= 1 << 14, "step beyond s15 low": step_raw < -(1 << 14),
         "phit high": phit == (1 << 20) - 1, "phit low": phit == -(1 << 20),
         "window below": hi < 0, "window above": lo > 31,
         "window clamped low": lo < 0 <= hi, "window clamped high": lo <= 31 < hi,
@@ -277,6 +283,11 @@ def accuracy(geometry, module_id, u, v, cfg, result, stats):
     stats["phi"] = max(stats["phi"], abs(result["phi"] - phi_true))
 
 
+def tally(stats, result):
+    for name, hit in result["cases"].items():
+        stats["cases"][name] = stats["cases"].get(name, 0) + int(hit)
+
+
 def traffic(writer, rng, geometry, banks, events, stats):
     hbuf = 0
     for _ in range(events):
@@ -294,8 +305,7 @@ def traffic(writer, rng, geometry, banks, events, stats):
                     word = geometry.modules[module_id]["word"]
                     result = convert(word, u, v, bend, banks[bank])
                     accuracy(geometry, module_id, u, v, banks[bank], result, stats)
-                    for name, hit in result["cases"].items():
-                        stats["cases"][name] = stats["cases"].get(name, 0) + int(hit)
+                    tally(stats, result)
                     quad = unpack_entry(geometry.modules[module_id]["word"])["quad"]
                     if geometry.modules[module_id]["physical"]:
                         stats["cases"][f"quadrant {quad}"] = stats["cases"].get(f"quadrant {quad}", 0) + 1
@@ -315,6 +325,35 @@ def traffic(writer, rng, geometry, banks, events, stats):
                 writer.idle(int(rng.integers(1, 4)))
         writer.cycle(0, bank, hbuf, 1, [(0, 0, 0, 0, 0)] * NUM_LAYERS, {})
         hbuf ^= 1
+
+
+def step_limits(writer, geometry, banks, stats):
+    """Hits whose step would pass one row, at both signs and one LSB either side of the limit."""
+    hbuf = 0
+    lanes = []
+    for layer in range(NUM_LAYERS):
+        module_id = next(m for m in geometry.layer_ids(layer) if geometry.modules[m]["physical"])
+        lanes.append((module_id, 0, 0, 0, layer))
+    outer = convert(geometry.modules[lanes[-1][0]]["word"], 0, 0, 0, banks[0])["r"]
+    print(f"step_limits: outer lane radius {outer / 32.0:.2f} mm")
+
+    # Far settings first, then the outer lane placed one LSB either side of each limit
+    settings = [(0, 18251), (0xFFFF, 18251), (0, 0xFFFF), (0xFFFF, 0xFFFF)]
+    settings += [(outer - distance, 32768) for distance in (8190, 8191, -8190, -8192)]
+    for bank, (ref_radius, scale) in enumerate(settings):
+        bank %= 2
+        writer.idle(LATENCY + 1)
+        banks[bank].update(ref_radius=ref_radius, col_step_scale=scale)
+        writer.config(bank, banks[bank])
+        expect = {}
+        for layer, (module_id, u, v, bend, _) in enumerate(lanes):
+            expect[layer] = convert(geometry.modules[module_id]["word"], u, v, bend, banks[bank])
+            tally(stats, expect[layer])
+        writer.cycle((1 << NUM_LAYERS) - 1, bank, hbuf, 0, lanes, expect)
+        writer.cycle(0, bank, hbuf, 1, [(0, 0, 0, 0, 0)] * NUM_LAYERS, {})
+        hbuf ^= 1
+        steps = " ".join(f"{expect[layer]['step']:6d}" for layer in range(NUM_LAYERS))
+        print(f"step_limits: REF_RADIUS {ref_radius:5d} COL_STEP_SCALE {scale:5d} steps {steps}")
 
 
 def main():
@@ -371,6 +410,9 @@ def main():
         writer.write(module_id, word)
         writer.read(module_id, word)
     traffic(writer, rng, geometry, banks, 8, stats)
+
+    # Register settings that would take the step past one row
+    step_limits(writer, geometry, banks, stats)
     writer.idle(LATENCY + 4)
 
     (out / "geom.vec").write_text("\n".join(writer.lines) + "\n")
