@@ -94,7 +94,7 @@ Local and global formats
    * - ``ht_hit_t.step``
      - s15
      - 2^-12 row
-     - Change of phiT from one column to the next
+     - Change of phiT from one column to the next, from -4,095 to 4,095
    * - ``col_lo``, ``col_hi``
      - u5
      - column
@@ -304,7 +304,9 @@ entry stays below 1 LSB in phi and below 0.6 LSB in r.
 Hough inputs
 ~~~~~~~~~~~~
 
-   step = sat(((r - REF_RADIUS) * COL_STEP_SCALE + 2^15) >> 16, 15)
+   s = ((r - REF_RADIUS) * COL_STEP_SCALE + 2^15) >> 16
+
+   step = min(max(s, -4095), 4095)
 
    poff = (phi * PHI_ROW_SCALE + 2^29 + 2^11) >> 12
 
@@ -312,6 +314,10 @@ Hough inputs
 
 ``poff`` is phi in row units with 2^-12 row LSB, shifted by the 32 rows between the sector centre and row 0.
 Subtracting 16 steps moves it from column 16 (q/pT = 0) to the left edge of column 0.
+
+The step is clamped to 4,095, just under one row, rather than to the width of its field. The Hough array
+marks at most two rows per column and asserts this bound, so it must hold for every register setting. The
+step limit under Registers lists the settings that never clamp.
 
 Bend window
 ~~~~~~~~~~~
@@ -369,7 +375,49 @@ The registers below belong to the banked configuration. Their addresses are in t
 
 COL_STEP_SCALE is round(2^28 * (2^-5 / 1000) * 0.299792458 * B / 2 / 48 / (sector width / 64)) with the
 sector width in radians, which is 18251 for 3.8 T and 20 degrees. The step of a hit at 1,100 mm is then
-0.98 row, inside the one-row limit that lets each column mark at most two rows.
+0.98 row.
+
+Step limit
+~~~~~~~~~~
+
+Every register value is legal, but only some pairs of REF_RADIUS and COL_STEP_SCALE keep the step of every
+hit below the clamp. If your hits lie between r_min and r_max (in r LSBs), no step is clamped when
+
+   (r_max - REF_RADIUS) * COL_STEP_SCALE < 2^28 - 2^15 and (REF_RADIUS - r_min) * COL_STEP_SCALE <= 2^28 - 2^15.
+
+For the default layers, with every hit between 250 and 1,100 mm, this gives the following ranges.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 50
+
+   * - COL_STEP_SCALE
+     - Field (20 degree sector)
+     - REF_RADIUS without clamping
+   * - 4,600
+     - 0.96 T
+     - Any value
+   * - 7,600
+     - 1.58 T
+     - 0 to 43,316 (1,353.6 mm)
+   * - 8,800
+     - 1.83 T
+     - 4,700 to 38,500 (146.9 to 1,203.1 mm)
+   * - 18,251 (default)
+     - 3.8 T
+     - 20,494 to 22,706 (640.4 to 709.6 mm)
+   * - 19,735
+     - 4.11 T
+     - 21,600 (675 mm) only
+
+With the default REF_RADIUS of 650 mm, COL_STEP_SCALE can go up to 18,639. Above 19,735 every REF_RADIUS
+clamps some layer.
+
+Outside these ranges the block keeps working and its invariants hold, but tracking suffers on the layers
+whose steps are clamped. A clamped hit marks the line through its own phiT at the left edge of column 16
+(q/pT = 0) with a slope of 4,095, so it drifts from its true line by (\|s\| - 4095) / 4096 rows per column
+away from column 16. High-pT tracks are still found, while tracks further from column 16 lose that layer or
+are not found at all. REF_RADIUS = 0 with the default scale, for example, gives s = 9,624 at 1,080 mm.
 
 The BEND_TOL default comes from the project's generator. ``scripts/geom_defaults.py --bend-check`` runs
 3,000 tracks from 3 to 100 GeV through it and finds no hit outside a window of 2 columns either side, against
@@ -410,7 +458,7 @@ Pipeline
    * - 28, 29
      - (r - REF_RADIUS) * COL_STEP_SCALE
    * - 30
-     - step and phit saturated
+     - step clamped, phit saturated
    * - 31
      - Output
 
@@ -452,6 +500,8 @@ output cycle, the end-of-event tokens, ``idle`` and the read-back data, with the
      - Random traffic, about 1,400 hits checked
    * - r, z, step and phit saturated at both ends, r = 0
      - Random and extreme entries
+   * - Step clamped at both signs, s beyond the s15 range at both signs, s at and one LSB past each clamp
+     - Eight directed register settings with one hit per lane each
    * - Bend window below, above, clamped at either end and inside the array
      - Random entries and both banks
    * - Reset in mid-event, then traffic in the first cycle after it

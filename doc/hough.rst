@@ -63,10 +63,11 @@ units of one row. Compute everything below on the raw integers.
    cell without a memory access. Columns are 0..``NUM_COLS`` - 1 and window
    bounds beyond the last column have no effect.
 
-Geom must deliver ``|step| <= 4095``, so ``b - a`` is at most 1. A checker asserts
-this. The array keeps ``L`` in 21 bits and lets it wrap. Because
-``|L| < 288`` rows, a wrapped edge always lands outside 0..63 where the exact
-edge was also outside, so the rows marked equal the ones from exact arithmetic.
+Geom clamps the step to ``|step| <= 4095`` whatever the registers hold, so
+``b - a`` is at most 1. A checker asserts this. The array keeps ``L`` in 21
+bits and lets it wrap. Because ``|L| < 288`` rows, a wrapped edge always lands
+outside 0..63 where the exact edge was also outside, so the rows marked equal
+the ones from exact arithmetic.
 
 Bin word
 ~~~~~~~~

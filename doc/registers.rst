@@ -207,7 +207,8 @@ value loaded into both banks at power-on.
      - 15:0
      - SH
      - 0x5140
-     - Reference radius rT of the Hough transform (650 mm)
+     - Reference radius rT of the Hough transform (650 mm). The geometry section lists the pairs with
+       COL_STEP_SCALE that leave the phiT step unclamped
    * - 0x210
      - PHI_ROW_SCALE
      - 15:0
@@ -219,7 +220,7 @@ value loaded into both banks at power-on.
      - 15:0
      - SH
      - 0x474B
-     - Scale from r - rT to the phiT step per column
+     - Scale from r - rT to the phiT step per column. Steps beyond one row are clamped
    * - 0x218
      - BEND_TOL
      - 2:0
