@@ -68,7 +68,7 @@ module otf_geom_checks (
     // The step stays within one row whatever the registers hold
     assert property (@(posedge clk) disable iff (!rst_n)
         geo_valid[l] |-> int'(geo_ht[l].step) <= StepLimit && int'(geo_ht[l].step) >= -StepLimit)
-    else $error("geom: lane %0d step %0d beyond one row", l, geo_ht[l].step);
+    else $error("geom: lane %0d step %0d beyond one row", l, int'(geo_ht[l].step));
   end
 
   // The end-of-event token never carries a hit
