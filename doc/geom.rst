@@ -416,8 +416,13 @@ clamps some layer.
 Outside these ranges the block keeps working and its invariants hold, but tracking suffers on the layers
 whose steps are clamped. A clamped hit marks the line through its own phiT at the left edge of column 16
 (q/pT = 0) with a slope of 4,095, so it drifts from its true line by (\|s\| - 4095) / 4096 rows per column
-away from column 16. High-pT tracks are still found, while tracks further from column 16 lose that layer or
-are not found at all. REF_RADIUS = 0 with the default scale, for example, gives s = 9,624 at 1,080 mm.
+away from column 16. Tracks close to column 16 (high pT) keep the hit in their bin, while tracks further away
+lose that layer or are not found at all. REF_RADIUS = 0 with the default scale, for example, gives s = 9,624
+at 1,080 mm.
+
+The top-level case ``kf_ref_radius`` shows the effect with 20 tracks per event and the default scale. At
+600 mm only layer 5 is clamped, by up to 7%, and its two events give 8 and 3 tracks. At 0, 150 mm and
+0xFFFF, which clamp layers 2 to 5, layers 3 to 5 and every layer, no track is found.
 
 The BEND_TOL default comes from the project's generator. ``scripts/geom_defaults.py --bend-check`` runs
 3,000 tracks from 3 to 100 GeV through it and finds no hit outside a window of 2 columns either side, against
