@@ -340,8 +340,8 @@ def step_limits(writer, geometry, banks, stats):
     # Far settings first, then the outer lane placed one LSB either side of each limit
     settings = [(0, 18251), (0xFFFF, 18251), (0, 0xFFFF), (0xFFFF, 0xFFFF)]
     settings += [(outer - distance, 32768) for distance in (8190, 8191, -8190, -8192)]
-    for bank, (ref_radius, scale) in enumerate(settings):
-        bank %= 2
+    for number, (ref_radius, scale) in enumerate(settings):
+        bank = number % 2
         writer.idle(LATENCY + 1)
         banks[bank].update(ref_radius=ref_radius, col_step_scale=scale)
         writer.config(bank, banks[bank])
