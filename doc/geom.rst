@@ -522,3 +522,8 @@ The generator script fails when any of these cases is missing from its vectors. 
 synthesized on its own with Yosys and ABC against the ASAP7 RVT slow-corner libraries and timed with
 OpenSTA before placement. Its longest path is 1.52 ns of the 2.083 ns period, and it holds 3,560 flip-flops
 in about 20,000 cells. The table blocks were not part of that run.
+
+With the step clamp in place, the whole unit was synthesized with ``scripts/syn.sh synth otf_geom`` and
+timed at the slow corner before placement. It has 166,586 cells and the 16 table macros, and its worst setup
+slack is 494 ps, on the partial products of the radius multiplier. The stage that clamps the step and
+saturates phit has 717 ps of slack (1.357 ns arrival).
