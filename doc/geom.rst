@@ -524,6 +524,17 @@ OpenSTA before placement. Its longest path is 1.52 ns of the 2.083 ns period, an
 in about 20,000 cells. The table blocks were not part of that run.
 
 With the step clamp in place, the whole unit was synthesized with ``scripts/syn.sh synth otf_geom`` and
-timed at the slow corner before placement. It has 166,586 cells and the 16 table macros, and its worst setup
-slack is 494 ps, on the partial products of the radius multiplier. The stage that clamps the step and
-saturates phit has 717 ps of slack (1.357 ns arrival).
+timed at the slow corner before placement, with these results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Measure
+     - Result
+   * - Cells
+     - 166,586 and the 16 table macros
+   * - Worst setup slack
+     - 494 ps, on the partial products of the radius multiplier
+   * - Stage 30 (step clamp and phit saturation)
+     - 717 ps slack, 1.357 ns arrival
