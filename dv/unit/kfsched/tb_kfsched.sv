@@ -6,7 +6,7 @@ module tb_kfsched;
   localparam int unsigned Workers = 6;
   localparam int unsigned Entries = 256;
   localparam int unsigned Events = 4;
-  localparam int unsigned Latency = 48;
+  localparam int unsigned Latency = otf_kf_pkg::KfLatency;
   localparam int unsigned RefitLatency = 12;
   localparam int unsigned MaxBeats = 20000;
   localparam int unsigned MaxTracks = 4000;
@@ -208,6 +208,8 @@ module tb_kfsched;
   longint unsigned event_first_admit[int unsigned];
   longint unsigned event_last_admit[int unsigned];
   longint unsigned event_last_track[int unsigned];
+  int unsigned event_last_cand[int unsigned];
+  bit event_last_refit[int unsigned];
   int unsigned event_phase[int unsigned];
   longint unsigned phase_start[NumPhases];
   longint unsigned phase_end[NumPhases];
@@ -458,6 +460,8 @@ module tb_kfsched;
         if (latency > phase_latency_max[phase]) phase_latency_max[phase] = latency;
         phase_end[phase] = cycle;
         event_last_track[event_num] = cycle;
+        event_last_cand[event_num] = cand;
+        event_last_refit[event_num] = got.refit;
       end
       if ((num_got + num_refits_got) % 500 == 0) begin
         $display("tb_kfsched: %0d tracks checked at cycle %0d", num_got + num_refits_got, cycle);
@@ -521,6 +525,17 @@ module tb_kfsched;
     end
     return most;
   endfunction
+
+  // Report the last track of every event of one phase
+  task automatic report_events(int unsigned phase, string name);
+    foreach (event_last_track[e]) begin
+      string kind;
+      if (event_phase[e] != phase) continue;
+      kind = event_last_refit[e] ? "refitted track" : "track";
+      $display("tb_kfsched: %s event %0d: last %s (cand %0d) %0d cycles after the last candidate", name, e, kind,
+               event_last_cand[e], event_last_track[e] - event_last_admit[e]);
+    end
+  endtask
 
   task automatic report_phase(int unsigned phase, string name, longint unsigned updates);
     longint unsigned cycles;
@@ -610,6 +625,7 @@ module tb_kfsched;
     end
     $display("tb_kfsched: one-lane burst: %0d one-beat candidates committed to lane %0d in %0d consecutive cycles",
              burst_commits, OnlyLane, burst_last - burst_first + 1);
+    report_events(PhaseLoad, "load");
     report_phase(PhaseLoad, "load", load_updates);
     report_phase(PhaseStress, "stress", stress_updates);
     $display("tb_kfsched: fewest free entries %0d of %0d", min_free, Entries);
