@@ -281,7 +281,7 @@ bind otf_kfsched_lane otf_kfsched_lane_checks #(
     .commit_valid  (commit_valid),
     .first_free    (first_free),
     .leave_valid   (leave_valid),
-    .leave_entry   (hold_entry_q),
+    .leave_entry   (hold_entry),
     .release_valid (release_valid),
     .release_entry (decide_entry),
     .cmd_valid     (cmd_valid),

@@ -30,6 +30,7 @@ module otf_kfsched
   localparam int unsigned LaneW = (NUM_WORKERS > 1) ? $clog2(NUM_WORKERS) : 1;
   localparam int unsigned MaxLaneEntries = (NUM_ENTRIES + NUM_WORKERS - 1) / NUM_WORKERS;
   localparam int unsigned EntryW = (MaxLaneEntries > 1) ? $clog2(MaxLaneEntries) : 1;
+  localparam int unsigned WorkW = $clog2(NUM_ENTRIES * NumLayers * MaxBurst + 1);
 
   // Admission to lanes
   logic [NUM_WORKERS-1:0] choose_lanes;
@@ -44,6 +45,7 @@ module otf_kfsched
   logic choose_valid;
   logic [$clog2(NUM_ENTRIES+1)-1:0] choose_free;
   logic [LaneW-1:0] commit_lane;
+  logic [NUM_WORKERS-1:0][WorkW-1:0] lane_work;
   /* verilator lint_on UNUSEDSIGNAL */
   logic admit_idle;
 
@@ -54,6 +56,9 @@ module otf_kfsched
   logic [NUM_WORKERS-1:0] lane_idle;
   logic [NUM_WORKERS-1:0] lane_release;
   logic [NUM_WORKERS-1:0][SlotW-1:0] lane_release_slot;
+  logic [NUM_WORKERS-1:0] lane_issue;
+  logic [NUM_WORKERS-1:0] lane_refit;
+  logic [NUM_WORKERS-1:0][StepW-1:0] lane_refit_steps;
   logic release_valid;
   logic [LaneW-1:0] release_lane;
   logic [SlotW-1:0] release_slot;
@@ -75,24 +80,28 @@ module otf_kfsched
       .NUM_ENTRIES(NUM_ENTRIES),
       .NUM_EVENTS (NUM_EVENTS)
   ) u_admit (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cand         (cand),
-      .release_valid(release_valid),
-      .release_lane (release_lane),
-      .leave_valid  (leave_valid),
-      .leave_slot   (leave_slot),
-      .choose_lanes (choose_lanes),
-      .commit_lanes (commit_lanes),
-      .commit_valid (commit_valid),
-      .commit_lane  (commit_lane),
-      .commit       (commit),
-      .commit_hits  (commit_hits),
-      .events_held  (events_held),
-      .hit_dropped  (hit_dropped),
-      .choose_valid (choose_valid),
-      .choose_free  (choose_free),
-      .idle         (admit_idle)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cand            (cand),
+      .release_valid   (release_valid),
+      .release_lane    (release_lane),
+      .lane_issue      (lane_issue),
+      .lane_refit      (lane_refit),
+      .lane_refit_steps(lane_refit_steps),
+      .leave_valid     (leave_valid),
+      .leave_slot      (leave_slot),
+      .choose_lanes    (choose_lanes),
+      .commit_lanes    (commit_lanes),
+      .commit_valid    (commit_valid),
+      .commit_lane     (commit_lane),
+      .commit          (commit),
+      .commit_hits     (commit_hits),
+      .events_held     (events_held),
+      .hit_dropped     (hit_dropped),
+      .choose_valid    (choose_valid),
+      .choose_free     (choose_free),
+      .lane_work       (lane_work),
+      .idle            (admit_idle)
   );
 
   // Register each decision once before it fans out to the lanes
@@ -138,8 +147,12 @@ module otf_kfsched
         .cmd_drop     (cmd_q.drop_layer),
         .release_valid(lane_release[w]),
         .release_slot (lane_release_slot[w]),
+        .refit_valid  (lane_refit[w]),
+        .refit_steps  (lane_refit_steps[w]),
         .idle         (lane_idle[w])
     );
+
+    assign lane_issue[w] = kf[w].req_valid;
   end
 
   otf_kfsched_out #(

@@ -8,7 +8,8 @@ module otf_kfsched_admit
     parameter int unsigned NUM_ENTRIES = 256,
     parameter int unsigned NUM_EVENTS = 4,
     localparam int unsigned LaneW = (NUM_WORKERS > 1) ? $clog2(NUM_WORKERS) : 1,
-    localparam int unsigned TotalW = $clog2(NUM_ENTRIES + 1)
+    localparam int unsigned TotalW = $clog2(NUM_ENTRIES + 1),
+    localparam int unsigned WorkW = $clog2(NUM_ENTRIES * NumLayers * MaxBurst + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,22 +20,28 @@ module otf_kfsched_admit
     input logic             release_valid,
     input logic [LaneW-1:0] release_lane,
 
+    // Updates issued and refit updates added, per lane
+    input logic [NUM_WORKERS-1:0]            lane_issue,
+    input logic [NUM_WORKERS-1:0]            lane_refit,
+    input logic [NUM_WORKERS-1:0][StepW-1:0] lane_refit_steps,
+
     // Track leaving the scheduler
     input logic             leave_valid,
     input logic [SlotW-1:0] leave_slot,
 
     // Lane chosen for the next commit, and the candidate committed to a lane
-    output logic            [         NUM_WORKERS-1:0] choose_lanes,
-    output logic            [         NUM_WORKERS-1:0] commit_lanes,
-    output logic                                       commit_valid,
-    output logic            [               LaneW-1:0] commit_lane,
-    output kfs_commit_t                                commit,
-    output kfs_layer_hits_t [           NumLayers-1:0] commit_hits,
-    output logic            [$clog2(NUM_EVENTS+1)-1:0] events_held,
-    output logic                                       hit_dropped,
-    output logic                                       choose_valid,
-    output logic            [              TotalW-1:0] choose_free,
-    output logic                                       idle
+    output logic            [         NUM_WORKERS-1:0]            choose_lanes,
+    output logic            [         NUM_WORKERS-1:0]            commit_lanes,
+    output logic                                                  commit_valid,
+    output logic            [               LaneW-1:0]            commit_lane,
+    output kfs_commit_t                                           commit,
+    output kfs_layer_hits_t [           NumLayers-1:0]            commit_hits,
+    output logic            [$clog2(NUM_EVENTS+1)-1:0]            events_held,
+    output logic                                                  hit_dropped,
+    output logic                                                  choose_valid,
+    output logic            [              TotalW-1:0]            choose_free,
+    output logic            [         NUM_WORKERS-1:0][WorkW-1:0] lane_work,
+    output logic                                                  idle
 );
 
   localparam int unsigned HeldW = $clog2(NUM_EVENTS + 1);
@@ -49,8 +56,10 @@ module otf_kfsched_admit
   // Free entries not yet promised to a candidate
   logic [TotalW-1:0] avail_q;
 
-  // Free entries per lane
+  // Free entries and updates still to issue, per lane
   logic [NUM_WORKERS-1:0][TotalW-1:0] lane_free_q;
+  logic [NUM_WORKERS-1:0][WorkW-1:0] lane_work_q;
+  logic [WorkW-1:0] cand_work;
   logic [NUM_WORKERS-1:0] lane_wins;
   logic [LaneW-1:0] best_lane;
 
@@ -219,13 +228,27 @@ module otf_kfsched_admit
       .hits  (order_hits)
   );
 
-  // Choose the lane with the most free entries, lowest lane on a tie, comparing all pairs at once
+  // Count the updates of the candidate, one per kept state and hit at every layer step
+  always_comb begin
+    logic [KeptW-1:0] kept;
+    logic [ ChildW:0] children;
+    kept = KeptW'(1);
+    cand_work = '0;
+    for (int unsigned k = 0; k < NumLayers; k++) begin
+      children  = (ChildW + 1)'(kept) * (ChildW + 1)'(order_hits[k]);
+      cand_work = cand_work + WorkW'(children);
+      if (order_hits[k] != '0) kept = (children > (ChildW + 1)'(KeptMax)) ? KeptW'(KeptMax) : KeptW'(children);
+    end
+  end
+
+  // Choose the lane with the fewest updates to issue among those with a free entry, lowest lane on a tie,
+  // comparing all pairs at once
   always_comb begin
     for (int unsigned w = 0; w < NUM_WORKERS; w++) begin
-      lane_wins[w] = 1'b1;
+      lane_wins[w] = (lane_free_q[w] != '0);
       for (int unsigned v = 0; v < NUM_WORKERS; v++) begin
-        if (v < w && lane_free_q[v] >= lane_free_q[w]) lane_wins[w] = 1'b0;
-        if (v > w && lane_free_q[v] > lane_free_q[w]) lane_wins[w] = 1'b0;
+        if (v < w && lane_free_q[v] != '0 && lane_work_q[v] <= lane_work_q[w]) lane_wins[w] = 1'b0;
+        if (v > w && lane_free_q[v] != '0 && lane_work_q[v] < lane_work_q[w]) lane_wins[w] = 1'b0;
       end
     end
     best_lane   = '0;
@@ -287,6 +310,21 @@ module otf_kfsched_admit
     end
   end
 
+  // Count the updates each lane has still to issue, adding a candidate's updates as its lane is chosen
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lane_work_q <= '0;
+    end else begin
+      for (int unsigned w = 0; w < NUM_WORKERS; w++) begin
+        lane_work_q[w] <= lane_work_q[w]
+            + (choose_lanes[w] ? cand_work : '0)
+            + (lane_refit[w] ? WorkW'(lane_refit_steps[w]) : '0)
+            - WorkW'(lane_issue[w]);
+      end
+    end
+  end
+
+  assign lane_work = lane_work_q;
   assign idle = !in_cand_q && !done_q && !commit_valid;
 
 endmodule

@@ -4,9 +4,11 @@ module otf_kfsched_checks
   import otf_pkg::*;
   import otf_kfsched_pkg::*;
 #(
+    parameter int unsigned NUM_WORKERS = 6,
     parameter int unsigned NUM_ENTRIES = 256,
     parameter int unsigned NUM_EVENTS = 4,
     parameter bit HIT_DROP_REFIT = 1'b1,
+    parameter int unsigned WORK_W = 15,
     localparam int unsigned HeldW = $clog2(NUM_EVENTS + 1),
     localparam int unsigned CountW = $clog2(NUM_ENTRIES + 1) + 1
 ) (
@@ -33,6 +35,11 @@ module otf_kfsched_checks
     input kfs_commit_t                                 commit,
     /* verilator lint_on UNUSEDSIGNAL */
     input kfs_layer_hits_t [            NumLayers-1:0] commit_hits,
+
+    input logic [NUM_WORKERS-1:0]             commit_lanes,
+    input logic [NUM_WORKERS-1:0][WORK_W-1:0] lane_work,
+    input logic [NUM_WORKERS-1:0]             lane_issue,
+    input logic [NUM_WORKERS-1:0]             lane_idle,
 
     input logic release_valid,
     input logic cmd_valid,
@@ -175,6 +182,17 @@ module otf_kfsched_checks
   assert property (@(posedge clk) !rst_n || (pend_count_q < CountPendW'(PendDepth)))
   else $error("kfsched: more than %0d candidates waiting for their commit", PendDepth - 1);
 
+  // Updates left per lane: never taken below zero, and none left once the lane is empty
+  for (genvar w = 0; w < NUM_WORKERS; w++) begin : g_work
+    a_work_issue :
+    assert property (@(posedge clk) !rst_n || !lane_issue[w] || (lane_work[w] != '0))
+    else $error("kfsched: lane %0d issued an update that was not counted", w);
+
+    a_work_idle :
+    assert property (@(posedge clk) !rst_n || !lane_idle[w] || commit_lanes[w] || (lane_work[w] == '0))
+    else $error("kfsched: lane %0d empty with %0d updates counted", w, lane_work[w]);
+  end
+
   // Every admitted candidate leaves one track, one more after a refit, and is released once
   a_track_owed :
   assert property (@(posedge clk) !rst_n || !track_accept || (owed_q != '0) || header_accept)
@@ -213,9 +231,11 @@ module otf_kfsched_checks
 endmodule
 
 bind otf_kfsched otf_kfsched_checks #(
+    .NUM_WORKERS   (NUM_WORKERS),
     .NUM_ENTRIES   (NUM_ENTRIES),
     .NUM_EVENTS    (NUM_EVENTS),
-    .HIT_DROP_REFIT(HIT_DROP_REFIT)
+    .HIT_DROP_REFIT(HIT_DROP_REFIT),
+    .WORK_W        (WorkW)
 ) u_checks (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -230,6 +250,10 @@ bind otf_kfsched otf_kfsched_checks #(
     .commit_valid   (commit_valid),
     .commit         (commit),
     .commit_hits    (commit_hits),
+    .commit_lanes   (commit_lanes),
+    .lane_work      (lane_work),
+    .lane_issue     (lane_issue),
+    .lane_idle      (lane_idle),
     .track_valid    (track.valid),
     .track_ready    (track.ready),
     .track          (track.trk),

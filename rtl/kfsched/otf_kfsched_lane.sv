@@ -46,6 +46,10 @@ module otf_kfsched_lane
     output logic             release_valid,
     output logic [SlotW-1:0] release_slot,
 
+    // Entry restarted for a refit of refit_steps updates
+    output logic             refit_valid,
+    output logic [StepW-1:0] refit_steps,
+
     output logic idle
 );
 
@@ -57,6 +61,8 @@ module otf_kfsched_lane
   localparam int unsigned StateAddrW = (StateDepth > 1) ? $clog2(StateDepth) : 1;
   localparam int unsigned HitAddrW = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
   localparam int unsigned LayerHitsW = $bits(kfs_layer_hits_t);
+  localparam int unsigned HoldDepth = 2;
+  localparam int unsigned HoldCountW = $clog2(HoldDepth + 1);
 
   // Children overwrite their parents in place, so every parent of a burst must be read before its first child
   // returns.
@@ -108,7 +114,6 @@ module otf_kfsched_lane
   logic op_bank_q;
   logic op_last_rank;
   logic op_last;
-  logic retire_pending_q;
 
   // Address stage, one cycle behind the operation so that the seed is ready with the memory data
   logic fetch_valid_q;
@@ -177,11 +182,16 @@ module otf_kfsched_lane
   kfs_rec_t wr_rec_q;
   logic advance_valid;
 
-  // Track holding register
-  logic hold_valid_q;
-  logic [ENTRY_W-1:0] hold_entry_q;
-  track_t hold_q;
+  // Track holding FIFO, with the track reads on their way to it
+  logic [HoldCountW-1:0] hold_used_q;
+  logic hold_push;
+  track_t hold_in;
+  logic [ENTRY_W-1:0] hold_entry;
   logic leave_valid;
+  // The lane never pushes more tracks than the reads it has counted
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic hold_full;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Refit decisions
   logic decide_valid;
@@ -222,7 +232,7 @@ module otf_kfsched_lane
       .advance_kept (kept_next),
       .advance_locs (locs_next),
       .leave_valid  (leave_valid),
-      .leave_entry  (hold_entry_q),
+      .leave_entry  (hold_entry),
       .decide_valid (decide_valid),
       .decide_entry (decide_entry),
       .decide_refit (decide_refit),
@@ -236,17 +246,23 @@ module otf_kfsched_lane
   assign op_last_rank = (op_rank_q == HitRankW'(op_hits_q - BinCountW'(1)));
   assign op_last = op_retire_q || (op_last_rank && (op_parent_q == op_kept_q - KeptW'(1)));
   assign pick_enable = !op_valid_q || op_last;
-  assign retire_credit = !hold_valid_q && !retire_pending_q;
+  assign retire_credit = (hold_used_q != HoldCountW'(HoldDepth));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       op_valid_q <= 1'b0;
-      retire_pending_q <= 1'b0;
     end else begin
       if (grant_valid) op_valid_q <= 1'b1;
       else if (op_last) op_valid_q <= 1'b0;
-      if (grant_valid && grant_retire) retire_pending_q <= 1'b1;
-      else if (rd_valid_q && rd_retire_q) retire_pending_q <= 1'b0;
+    end
+  end
+
+  // Count track reads from their grant until their track leaves, so that every read finds room in the FIFO
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_used_q <= '0;
+    end else begin
+      hold_used_q <= hold_used_q + HoldCountW'(grant_valid && grant_retire) - HoldCountW'(leave_valid);
     end
   end
 
@@ -503,40 +519,43 @@ module otf_kfsched_lane
   end
 
   // Form the track from the best record
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      hold_valid_q <= 1'b0;
-    end else if (rd_valid_q && rd_retire_q) begin
-      hold_valid_q <= 1'b1;
-    end else if (out_ready) begin
-      hold_valid_q <= 1'b0;
+  always_comb begin
+    hold_in = '0;
+    hold_in.slot = rd_slot_q;
+    hold_in.cand = rd_cand_q;
+    hold_in.col = rd_col_q;
+    hold_in.row = rd_row_q;
+    hold_in.bank = rd_bank_q;
+    hold_in.state = parent.state;
+    hold_in.layer_mask = parent.hist.chosen;
+    hold_in.refit = rd_refit_q;
+    hold_in.lane = WorkerIdW'(LANE_ID);
+    hold_in.entry = EntryIdW'(rd_entry_q);
+    for (int unsigned l = 0; l < NumLayers; l++) begin
+      hold_in.hit_idx[l] = parent.hist.chosen[l] ? rd_hits[l][parent.hist.rank[l]].idx : '0;
+      hold_in.hit_pos[l] = parent.hist.chosen[l] ? rd_hits[l][parent.hist.rank[l]].pos : '0;
+      hold_in.dchi2[l]   = parent.hist.dchi2[l];
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (rd_valid_q && rd_retire_q) begin
-      hold_entry_q <= rd_entry_q;
-      hold_q.slot <= rd_slot_q;
-      hold_q.cand <= rd_cand_q;
-      hold_q.col <= rd_col_q;
-      hold_q.row <= rd_row_q;
-      hold_q.bank <= rd_bank_q;
-      hold_q.state <= parent.state;
-      hold_q.layer_mask <= parent.hist.chosen;
-      hold_q.refit <= rd_refit_q;
-      hold_q.lane <= WorkerIdW'(LANE_ID);
-      hold_q.entry <= EntryIdW'(rd_entry_q);
-      for (int unsigned l = 0; l < NumLayers; l++) begin
-        hold_q.hit_idx[l] <= parent.hist.chosen[l] ? rd_hits[l][parent.hist.rank[l]].idx : '0;
-        hold_q.hit_pos[l] <= parent.hist.chosen[l] ? rd_hits[l][parent.hist.rank[l]].pos : '0;
-        hold_q.dchi2[l]   <= parent.hist.dchi2[l];
-      end
-    end
-  end
+  assign hold_push = rd_valid_q && rd_retire_q;
 
-  assign out_valid   = hold_valid_q;
-  assign out_track   = hold_q;
-  assign leave_valid = hold_valid_q && out_ready;
+  otf_kfsched_fifo #(
+      .WIDTH($bits(track_t)),
+      .DEPTH(HoldDepth)
+  ) u_hold (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (hold_push),
+      .push_data(hold_in),
+      .full     (hold_full),
+      .valid    (out_valid),
+      .data     (out_track),
+      .pop      (leave_valid)
+  );
+
+  assign hold_entry  = ENTRY_W'(out_track.entry);
+  assign leave_valid = out_valid && out_ready;
 
   // Refit decisions
   if (HIT_DROP_REFIT) begin : g_refit
@@ -575,11 +594,14 @@ module otf_kfsched_lane
     assign decide_steps = '0;
     assign decide_layers = '0;
     assign release_valid = leave_valid;
-    assign release_slot = hold_q.slot;
+    assign release_slot = out_track.slot;
     assign decide_idle = 1'b1;
   end
 
+  assign refit_valid = decide_valid && decide_refit;
+  assign refit_steps = decide_steps;
+
   assign idle = decide_idle && !table_busy && !op_valid_q && !fetch_valid_q && !rd_valid_q && !kf.req_valid && (flight_wr_q == flight_rd_q)
-      && !res_valid_q && !ins_valid_q && !wr_valid_q && !hold_valid_q;
+      && !res_valid_q && !ins_valid_q && !wr_valid_q && (hold_used_q == '0);
 
 endmodule
