@@ -203,13 +203,19 @@ Otherwise ``cand.ready`` stays low until an entry is freed or an event leaves. A
 when the entry of its last held candidate is freed. Without the refit this happens as the candidate's track
 leaves on ``track``. ``cand.ready`` is low during reset.
 
-Two cycles after the last beat of a candidate, the candidate is committed to the lane with the most free
-entries (the lowest lane number on a tie) and to the lowest free entry of that lane. One-beat candidates can
-be accepted in consecutive cycles, and their commits then follow in consecutive cycles, into the same lane if
-only that lane has free entries. The lane is chosen one cycle before the commit and its free count is taken
-down at once, so the next choice sees it. The lane picks its lowest free entry in the same cycle, and the
-commit reaches every lane and every entry as a registered enable of its own, which keeps the choice out of
-the path that updates the entry table.
+Two cycles after the last beat of a candidate, the candidate is committed to the lane with the fewest updates
+still to issue among the lanes with a free entry (the lowest lane number on a tie), and to the lowest free
+entry of that lane. The count of a lane grows by the updates of each candidate committed to it, which follow
+from its hit counts (one per kept state and hit at every layer step), and by the updates of each refit it
+starts. It falls by one with every request to the lane's worker. Choosing by work rather than by free entries
+keeps the last candidates of an event out of a lane that is still busy with the heavy candidates of the
+previous event.
+
+One-beat candidates can be accepted in consecutive cycles, and their commits then follow in consecutive
+cycles, into the same lane if only that lane has free entries. The lane is chosen one cycle before the commit
+and its free count and update count are changed at once, so the next choice sees them. The lane picks its
+lowest free entry in the same cycle, and the commit reaches every lane and every entry as a registered enable
+of its own, which keeps the choice out of the path that updates the entry table.
 
 A candidate's refit budget is its own entry, which stays reserved until the refit stage releases it. A new
 candidate is therefore admitted only when that candidate's worst-case refit budget is free, and admission
@@ -232,12 +238,13 @@ inserted.
 Retirement
 ~~~~~~~~~~
 
-After its last layer a candidate's best record is read and sent to a holding register of its lane. Reading
-a track takes one cycle of the lane's state memory and is done between bursts, ahead of any waiting burst.
-The lanes share the ``track`` output through a round-robin arbiter and a two-entry FIFO. Without the refit
-the entry is freed when the track leaves its holding register, and every admitted candidate produces exactly
-one track. With the refit the entry then waits for its decision, and a refitted candidate produces a second
-track.
+After its last layer a candidate's best record is read and sent to the two-entry holding FIFO of its lane.
+Reading a track takes one cycle of the lane's state memory and is done between bursts, ahead of any waiting
+burst. A lane starts a track read while fewer than two of its tracks are being read or held, so a second read
+can follow while the first track waits for the output. The lanes share the ``track`` output through a
+round-robin arbiter and a two-entry FIFO. Without the refit the entry is freed when the track leaves the
+holding FIFO, and every admitted candidate produces exactly one track. With the refit the entry then waits
+for its decision, and a refitted candidate produces a second track.
 
 Refit decisions
 ~~~~~~~~~~~~~~~
@@ -323,7 +330,7 @@ previous one ends, so bursts follow each other without a gap.
 
 A layer step of a burst of *n* updates takes *L* + *n* + 6 cycles from the cycle in which the entry becomes
 ready until it is ready again. A candidate of six one-hit layers therefore needs at least 6(*L* + 7) + 10
-cycles, about 340 at a latency of 48.
+cycles, 304 at the worker latency of 42.
 
 Memories
 ~~~~~~~~
@@ -389,19 +396,23 @@ Bound checker modules hold these properties as concurrent assertions.
      - ``otf_kfsched_checks``
    * - A track stays valid and unchanged until it is taken
      - ``otf_kfsched_checks``
-   * - The output FIFO is never pushed while full or popped while empty
+   * - Every update a lane issues has been counted for it, and a lane that holds nothing has no updates left
+       to issue
+     - ``otf_kfsched_checks``
+   * - The output FIFO and every holding FIFO are never pushed while full or popped while empty
      - ``otf_kfsched_fifo_checks``
 
 Verification
 ------------
 
 The unit testbench (``make unit-kfsched``) runs the scheduler at full size with the refit, six stub workers
-of latency 48 and the seed module of the worker. The stub worker derives each child and both increments from
-a hash of the parent state and the hit, so equal totals are frequent and the tie rule is exercised. A Python
-model of the filtering and refit rules above, with the same stub worker, gives the expected track and the
-expected refitted track of every candidate, and every track is compared in full except ``lane`` and
-``entry``. Half of the candidates carry their first hits in the header beat, which makes a single beat of a
-candidate of up to eight hits, and the rest are sent with an empty header.
+and the seed module of the worker. The stub workers take their latency from ``KfLatency`` of the worker
+package (42 cycles), so the unit test follows the worker when its pipeline changes. The stub worker derives
+each child and both increments from a hash of the parent state and the hit, so equal totals are frequent and
+the tie rule is exercised. A Python model of the filtering and refit rules above, with the same stub worker,
+gives the expected track and the expected refitted track of every candidate, and every track is compared in
+full except ``lane`` and ``entry``. Half of the candidates carry their first hits in the header beat, which
+makes a single beat of a candidate of up to eight hits, and the rest are sent with an empty header.
 
 The testbench plays the refit stage. It takes every track, waits a random 1 to 12 cycles, and sends the
 oldest decision that is due, so at most one per cycle and never later than 12 cycles. It refits a track when
@@ -455,32 +466,75 @@ The plusarg ``+load_refit_per64=N`` sets how many six-layer tracks in 64 are ref
      - 312 of 600
    * - Cycles held off at ``cand``
      - 0
-     - 338
-     - 1,093
+     - 38
+     - 1,031
    * - Updates per cycle over six workers
-     - 4.18
-     - 3.97
-     - 4.92
+     - 4.30
+     - 4.13
+     - 4.97
    * - Candidate latency to its last track, mean and maximum (cycles)
-     - 430, 601
-     - 451, 880
-     - 1,294, 1,935
+     - 379, 501
+     - 400, 759
+     - 1,271, 1,901
    * - Last candidate of an event to its last track, maximum (cycles)
-     - 596
-     - 853
-     - 1,803
+     - 468
+     - 746
+     - 1,771
 
 ``make unit-kfsched`` passes. All 2,479 tracks and 732 refitted tracks match the model, the one-lane burst is
 committed in 16 consecutive cycles, and the load phase without refits keeps up with one event every 240
 cycles. ``make unit-kfsched-refitload`` runs the same test with one in sixteen six-layer load tracks
-refitted, about twice the refit rate of the generator's events at the default cuts, and fails both load
-limits. The cycles held off at load all fall on the limit of four events, never on a full table. These figures
-use stub workers of latency 48. The top-level case ``refit_burst``, with about 32 refits per event, keeps
-every event within the 1,440-cycle output latency.
+refitted, about twice the refit rate of the generator's events at the default cuts. All its tracks match the
+model as well, but it fails both load limits. The cycles held off at load all fall on the limit of four
+events, never on a full table. At the top level, ``refit_burst`` (about 32 refits per event at one event every
+240 cycles) passes with its last trailer at most 1,075 cycles after the last hit of its event, and
+``refit_burst_stall`` and ``full_load`` pass as well.
 
-The table below follows the track that sets the 853-cycle figure. It is a six-layer candidate that was
-committed 24 cycles before the last candidate of its event arrived, and its refit drops one layer. In every
-cycle in which it waited, its lane was issuing a burst or a track read of an older entry or a refit.
+In the stress phase the table is full for 1,031 cycles and the workers are busy 96% of the cycles in which
+fewer than 16 entries are free.
+
+Latency of a refitted track
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A refitted track ends a chain of dependent steps: six layer steps of the first fit, a track read, the
+decision, five layer steps of the refit and a second track read. Take a refitted candidate at the end of an
+event, whose first fit issues bursts of *n*\ :sub:`1` to *n*\ :sub:`6` updates and that never waits for its
+lane. Its refitted track leaves
+
+   *T* = *c* + 11 *L* + 85 + (*n*\ :sub:`1` + ... + *n*\ :sub:`6`) + *d*
+
+cycles after the last header of the event, where *c* is the time from that header to the candidate's commit
+(two cycles if the candidate is that one-beat header, negative if it is committed before it) and *d* the time
+from its first track to the decision. Each time is counted to the cycle in which the step shows in the entry
+table. The first fit takes 6(*L* + 6) cycles and its bursts, the refit 5(*L* + 7), and the two track reads,
+the restart and the way out 14 cycles. A drop layer that is not among the candidate's layers leaves six layers
+to refit, which adds *L* + 7 cycles. For six one-hit layers *T* = 11 *L* + 93 + *d*, which is 622 cycles with
+*L* = 48 and *d* = 1, 556 to 567 cycles with *L* = 42 and the testbench's decisions of 1 to 12 cycles, and 589
+cycles at the top level, where *d* is the refit stage's 34 cycles.
+
+The 600-cycle share is taken from the latency budget of the architecture, in which six layer steps take about
+300 cycles, a refit adds about 230 and lane queueing takes the rest. That refit figure covers five layer
+steps and leaves out the decision and the two track reads. A refit adds 5(*L* + 7) + *d* + 14 cycles, which
+is 293 at the top level's latencies, so the budget holds 63 cycles less than a refitted track needs and leaves
+it 7 of the 70 cycles meant for queueing. No other document states a share for a refitted track. The bounds
+*B*\ :sub:`R` and *B*\ :sub:`D` limit retirement, not latency.
+
+Of the refitted load candidates, candidate 92 of event 16 has the longest chain of its own. It is committed 9
+cycles before the last header of its event, its first fit issues bursts of 1, 1, 1, 1, 2 and 6 updates, and
+its drop layer is one of the stub's layer numbers above 5, so all six layers are refitted. Even if it never
+waits for its lane it needs 599 + *d* cycles at *L* = 42, and 72 cycles more at *L* = 48. It meets the limit
+only with the shortest decision (*d* = 1) and without a single cycle of waiting in 12 layer steps and two
+track reads, so no order of issue can be relied on to bring the test within its limit. The test therefore
+keeps its 600-cycle limit and stays in the list of known failures.
+
+The other refitted candidates at the ends of events are close to the limit as well. The last candidate of
+event 15 arrives in two beats (*c* = 3) and issues bursts of 1, 1, 1, 2, 4 and 12 updates, so it needs
+571 + *d* cycles and may wait only 17 to 28 cycles in all over 11 layer steps and two track reads. While
+events arrive, each worker has 199 updates to issue in every 240 cycles (83%), and a burst in progress is
+never cut short, so an entry that becomes ready finds its worker busy most of the time.
+
+The table below follows the track that sets the 746-cycle figure, candidate 92 of event 16. In every cycle in
+which it waited, its lane was busy with a burst or a track read of another entry.
 
 .. list-table::
    :header-rows: 1
@@ -489,41 +543,40 @@ cycle in which it waited, its lane was issuing a burst or a track read of an old
    * - Part of the candidate's time
      - Cycles
      - Least possible
+   * - Commit before the event's last candidate
+     - -9
+     - -9
    * - Waiting for the lane during the first fit
-     - 228
+     - 114
      - 0
-   * - First fit, six layer steps of 1, 1, 1, 2, 4 and 12 updates
-     - 345
-     - 330
-   * - Commit, track read and first track out
-     - 7
-     - 6
+   * - First fit, six layer steps of 1, 1, 1, 1, 2 and 6 updates
+     - 300
+     - 300
+   * - Track read and first track out
+     - 5
+     - 5
    * - Decision and restart of the entry for its refit
-     - 16
+     - 11
      - 5
-   * - Refit, five layer steps of one update, and waiting for the lane
-     - 276
-     - 275
+   * - Refit, six layer steps of one update
+     - 294
+     - 294
+   * - Waiting for the lane during the refit
+     - 25
+     - 0
    * - Track read and refitted track out
+     - 6
      - 5
-     - 5
-   * - Commit before (negative) or after the event's last candidate
-     - -24
-     - 2
    * - Last candidate of the event to the refitted track
-     - 853
-     - 623
+     - 746
+     - 600
 
-The last column is the time of a one-beat candidate of six one-hit layers that arrives last in its event,
-never waits for its lane and gets its decision one cycle after its track. Even that candidate takes 623
-cycles with workers of latency 48, so no order of issue can meet the 600-cycle share at this latency. At the
-top level's latencies (a worker latency of 42 and a refit latency of 34) the same candidate takes 590 cycles,
-which leaves 10 cycles for waiting in its lane. Most of the excess is the wait for the lane at the end of an
-event, when the last candidates of the event are the youngest entries and every older candidate issues its
-bursts first.
-
-In the stress phase the table is full for 1,093 cycles and the workers are busy 96% of the cycles in which
-fewer than 16 entries are free.
+Two changes shortened the tail. The lane of a new candidate is chosen by the updates it still has to issue,
+and a lane reads a second track while the first waits for the output. Before them the same test gave 880
+cycles from the last candidate to the last track and 180 cycles held off, with workers of latency 42. A
+pick that serves the candidate with the most layer steps left first within its event was also tried. It gave
+724 cycles and 12 cycles held off but was not kept, because it lets later candidates of an event pass an
+earlier one, which the retirement bound does not allow for.
 
 The formal harness (``formal/kfsched``) runs the scheduler with the refit, two lanes and two events, with
 one or two entries per lane. Candidates have at most two hits, both on one layer, so a candidate takes one
@@ -580,7 +633,7 @@ the free entries.
    * - ``bound_reach``
      - As ``bound``
      - Reachability
-     - Trace at step 36
+     - Trace at step 35
    * - ``cover``
      - As ``one_entry``
      - Cover points
@@ -613,7 +666,7 @@ be released after its refit.
 The ``bound_reach`` task shows that the ``bound`` harness reaches the release of a refitted candidate. It
 claims that no refitted entry of lane 0 is released after a layer step and expects the counterexample. In
 the trace a one-hit candidate is committed at step 4, takes its layer step, is refitted without that layer
-and is released at step 34.
+and is released at step 33.
 
 Unbounded proofs were tried with the engines of ABC and did not converge, because the bound needs invariants
 that tie each entry's age to its pipeline state. On the ``bound`` model with only the retirement properties,
