@@ -355,8 +355,8 @@ Memories
      - *E* x 24
      - Per entry, the slot, the number of layers and the layer order, read by a refit decision (refit only)
 
-The entry table (status, header fields, remaining layers, kept list, refit flag) and the age matrix are held
-in flops. The first refit burst reads the hit numbers from the first fit's best record, and every refit
+The entry table (status, header fields, remaining layers, kept list, refit flag), the age matrix and the
+two-track holding FIFO are held in flops. The first refit burst reads the hit numbers from the first fit's best record, and every refit
 child carries them forward, so the refit needs no storage beyond the order memory.
 
 Checks
