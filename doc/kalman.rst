@@ -698,7 +698,8 @@ columns cover q/pT from -1/3 to 1/3 c/GeV and the rows cover the 20 degree secto
 
    ``p[2] = p[3] = p[4] = 0``
 
-The covariance diagonal is SEED_COV[p] for p < NP and every other element is zero. The minor field, the chi-squares and
+The covariance diagonal is SEED_COV[p] for p < NP, limited to 2^26 - 1, and every other element is zero.
+SEED_COV is an unsigned 27-bit register, and a value of 2^26 or more would read as a negative s27 element. The minor field, the chi-squares and
 ``sat`` are zero. These values put the state at the centre of the bin.
 
 Export

@@ -22,6 +22,8 @@ module otf_kf_seed
   localparam int QHalf = int'((64'd1 << 25) / (3 * NUM_COLS) + (((64'd1 << 25) % (3 * NUM_COLS)) * 2 >= 3 * NUM_COLS));
   localparam int PHalf = int'((64'd1 << 29) / (36 * NUM_ROWS) + (((64'd1 << 29) % (36 * NUM_ROWS)) * 2 >= 36 * NUM_ROWS));
   localparam int unsigned BinW = 12;
+  // A register value above the largest s27 element would read as a negative variance
+  localparam logic [KfCovW-1:0] SeedVarMax = {1'b0, {(KfCovW - 1) {1'b1}}};
 
   // Register the bin and the seed variances
   logic valid_q;
@@ -51,7 +53,7 @@ module otf_kf_seed
     state.par[0] <= KfParW'(col_off_q * QHalf);
     state.par[1] <= KfParW'(row_off_q * PHalf);
     for (int p = 0; p < NP; p++) begin
-      state.cov[kf_tri(p, p)] <= seed_cov_q[p];
+      state.cov[kf_tri(p, p)] <= seed_cov_q[p][KfCovW-1] ? SeedVarMax : seed_cov_q[p];
     end
   end
 

@@ -550,7 +550,7 @@ def seed(col, row, bank, num_cols=fmt.NUM_COLS, num_rows=fmt.NUM_ROWS, fit_d0=No
     state.par[0] = (2 * col + 1 - num_cols) * qh
     state.par[1] = (2 * row + 1 - num_rows) * ph
     for p in range(num_params(fit_d0)):
-        state.cov[COV[(p, p)]] = bank.seed_cov[p]
+        state.cov[COV[(p, p)]] = min(bank.seed_cov[p], (1 << 26) - 1)
     return state
 
 
