@@ -152,3 +152,8 @@ pnr:
 .PHONY: gate
 gate:
 	@bash scripts/gate.sh all
+
+# Top-level smoke case on a gate netlist of the reduced top, outside CI
+.PHONY: gate-top
+gate-top:
+	@bash scripts/gate_top.sh
