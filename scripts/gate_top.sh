@@ -89,15 +89,22 @@ compile() {
   done
   [ ${#models[@]} = 5 ] || fail "syn/models does not hold the five macro models"
 
-  echo "gate-top: compiling testbench and netlist"
-  rm -rf "$obj"
-  (cd "$ROOT" && measure verilator verilator --cc --exe --main --timing -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique -GFIT_D0=$FIT_D0 -GHIT_DROP_REFIT=$HIT_DROP_REFIT \
-    --top-module tb_top -Mdir "$obj" rtl/common/otf_pkg.sv dv/tb/tb_top_pkg.sv "${models[@]}" "$NETLIST" \
-    dv/gate/otf_gate_top.sv dv/tb/tb_top.sv > "$BUILD/top/build.log" 2>&1) ||
-    fail "verilator (see $BUILD/top/build.log)"
-  report verilator
+  # Reuse the Verilator output when no input is newer, because verilating the netlist takes about 25 minutes
+  if [ -f "$obj/Vtb_top.mk" ] && [ -z "$(find "$NETLIST" "$ROOT/dv/tb" "$ROOT/dv/gate" "$ROOT/syn/models" \
+    "$ROOT/rtl/common/otf_pkg.sv" -newer "$obj/Vtb_top.mk" -type f)" ]; then
+    echo "gate-top: Verilator output is up to date"
+  else
+    echo "gate-top: verilating testbench and netlist"
+    rm -rf "$obj"
+    (cd "$ROOT" && measure verilator verilator --cc --exe --main --timing -Wno-fatal -Wno-lint -Wno-style \
+      --x-assign unique --x-initial unique -GFIT_D0=$FIT_D0 -GHIT_DROP_REFIT=$HIT_DROP_REFIT \
+      --top-module tb_top -Mdir "$obj" rtl/common/otf_pkg.sv dv/tb/tb_top_pkg.sv "${models[@]}" "$NETLIST" \
+      dv/gate/otf_gate_top.sv dv/tb/tb_top.sv > "$BUILD/top/build.log" 2>&1) ||
+      fail "verilator (see $BUILD/top/build.log)"
+    report verilator
+  fi
 
+  echo "gate-top: compiling the model on $JOBS jobs"
   measure compile make -s -j "$JOBS" -C "$obj" -f Vtb_top.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
     >> "$BUILD/top/build.log" 2>&1 || fail "C++ compile (see $BUILD/top/build.log)"
   report compile
