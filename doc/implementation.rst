@@ -717,6 +717,123 @@ To confirm that the check can fail, a copy of the ``otf_egress`` netlist with
 its ``rst_n`` input replaced by a constant 1 was simulated. Five of the seven
 outputs were reported at X in the first cycle after reset.
 
+Gate-level top-level test
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-top`` (``scripts/gate_top.sh``) synthesizes a reduced build of
+``otf_top`` to a gate netlist and runs the top-level ``smoke`` case on it with
+the unchanged top-level testbench in Verilator. The testbench compares every
+output word and every APB read with the vectors written by the model, so the
+case passes only when the netlist gives the same track words as the model.
+Icarus is not used at this size, and the start from X stays on the unit
+netlists (see Gate-level start from X).
+
+.. list-table:: Reduced build
+   :header-rows: 1
+
+   * - Parameter
+     - Value
+   * - ``FIT_D0``, ``HIT_DROP_REFIT``
+     - 0 and 0, the shipped four-parameter build without the refit stage
+   * - ``NUM_WORKERS``
+     - 1
+   * - ``NUM_ENTRIES``
+     - 64
+   * - ``NUM_COLS``, ``NUM_LINKS``, ``NUM_ROWS``, ``NUM_EVENTS``
+     - Full size (32, 12, 64, 4)
+
+The model writes the track words of the four-parameter build, and the worker
+count and the scheduler size change only when a candidate is fitted, not what
+is fitted. The one field that does change is the worker count in the
+``BUILD`` register, so ``dv/gate/gate_top_build.py`` rewrites that field in the
+expected ``BUILD`` read and keeps the other fields from the model. A case that
+runs out of entries or workers would drop an event, and the testbench checks
+the drop flag of every trailer, so such a case fails instead of passing with
+fewer words. The RTL of the reduced build, run once by hand from a copy of
+``otf_top`` with these defaults, passes ``smoke`` in 15,171 cycles with every
+checker bound, and no event of the case is dropped. Note that the default 256
+entries are not kept, because the age matrix of a single 256-entry lane held
+Yosys in process pruning for more than 15 minutes.
+
+The netlist is made by Yosys alone, not by the ASAP7 flow. It is read with
+``read_slang`` (the same options as the flow, plus ``--unroll-limit=20000``),
+every module is kept, and ``syn/gate_top.ys`` runs ``synth -noshare -noabc``,
+so the cells are the Yosys internal gates (``$_AND_``, ``$_MUX_``, ``$_DFF_P_``
+and so on) written out by ``write_verilog``. The RAM wrappers are built with
+``OTF_ASAP7_MACROS``, the five macros stay black boxes, and the simulation takes
+them from ``syn/models``. No initial value is kept in the netlist. The
+testbench starts every flop and macro word from random values
+(``+verilator+rand+reset+2``), so the case would fail if the netlist relied on
+a power-up value.
+
+.. list-table:: Modes of ``scripts/gate_top.sh``
+   :header-rows: 1
+
+   * - Mode
+     - Steps
+   * - ``all`` (default, ``make gate-top``)
+     - Synthesis, vectors, Verilator build, simulation
+   * - ``synth``
+     - Synthesis only, to ``build-gatetop/netlist/otf_top_netlist.v``
+   * - ``sim``
+     - Vectors, build and simulation on an existing netlist
+
+``GATE_TOP_CASE`` selects another top-level case, ``NPROC`` the number of
+compile jobs (default 2) and ``GATE_TOP_MEMORY_KB`` the virtual memory limit
+of every step (default 12,000,000 KB). The script prints the time and the peak
+memory of every step and ends with ``gate-top: PASS`` or a ``FAIL`` line and a
+non-zero exit code. It fails when a tool, a source file, a macro model or the
+netlist is missing, when a step fails, or when the case fails.
+
+The results below are from one run of each step on a shared machine under
+heavy load, so the times are wall-clock times under that load. The netlist
+was made with the same Yosys commands as the ``synth`` mode, and the
+Verilator build was resumed once after 2 minutes of compiling.
+
+.. list-table:: Gate-level top-level test
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+     - Peak memory
+     - Result
+   * - Synthesis (Yosys 0.69)
+     - 39 min (53 % of one core)
+     - 3.8 GB
+     - 1,522,100 cells, 560 of them macros
+   * - Verilator 5.052
+     - 23.6 min
+     - 9.6 GB
+     - 714 C++ files, 1.2 GB
+   * - C++ compile (gcc 12, 2 jobs)
+     - not finished
+     -
+     - 191 of 714 files after 13 minutes
+   * - ``smoke`` (FIT_D0 = 0, HIT_DROP_REFIT = 0)
+     - not run
+     -
+     -
+
+Each C++ file takes about 10 s with the precompiled header of the model
+class, which declares every net of the netlist. Without that header one file
+took 160 s at both ``-O0`` and ``-O1``, so the time goes into the
+declarations, and a lower optimization level does not shorten the build.
+
+The worker accounts for 698,351 cells, the Hough array for 269,578, geom for
+209,565, select for 120,987, the scheduler for 84,837 and the scan for 68,812.
+The other units together have fewer than 70,000. Note that Verilator needs
+almost 10 GB, so you should not start the test beside other large jobs.
+
+The same build was also synthesized to ASAP7 cells with the flow's
+synthesis step (``syn/gate_top.mk``, which adds the reduced parameters, the
+unroll limit and ``SYNTH_ARGS`` = ``-noabc -noshare`` to the whole-block
+settings of ``syn/config.mk``). That run was stopped by the kernel's
+out-of-memory killer after 33 minutes at 4.7 GB, while other runs shared the
+machine. It was still in the generic optimization that follows the first
+coarse mapping, before any ASAP7 cell was chosen. The worker alone took
+almost three hours to map (see Synthesis results), so the run was not
+repeated, and no ASAP7 netlist of the top has been simulated.
+
 Not run
 -------
 
@@ -730,5 +847,8 @@ The following checks were not run:
 * The start from X on a netlist after layout (``6_final.v``), and on
   ``otf_geom``, ``otf_hough``, ``otf_scan``, ``otf_kfsched``, ``otf_kfupd``,
   ``otf_refit`` and ``otf_select``, which have no testbench in ``dv/gate``.
-* A top-level test on a netlist of the whole block, because no such netlist
-  exists (see Whole block).
+* A top-level test on a netlist of the whole block at full size, because no
+  such netlist exists (see Whole block). The top-level test runs on a generic
+  Yosys netlist of a reduced build (see Gate-level top-level test), not on
+  ASAP7 cells. Its C++ build had not finished when this was written, so the
+  ``smoke`` case has not yet passed on the netlist.

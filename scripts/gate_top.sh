@@ -7,7 +7,7 @@ ROOT=$(cd "$(dirname "$0")/.." && pwd)
 BUILD=${BUILD_GATE_TOP:-$ROOT/build-gatetop}
 CASE=${GATE_TOP_CASE:-smoke}
 JOBS=${NPROC:-2}
-MEMORY_KB=${GATE_TOP_MEMORY_KB:-10000000}
+MEMORY_KB=${GATE_TOP_MEMORY_KB:-12000000}
 NETLIST=$BUILD/netlist/otf_top_netlist.v
 
 # Reduced build, which must give the track words of the shipped four-parameter build
