@@ -787,7 +787,8 @@ netlist is missing, when a step fails, or when the case fails.
 
 The results below are from one run of each step on a shared machine under
 heavy load, so the times are wall-clock times under that load. The netlist
-was made with the same Yosys commands as the ``synth`` mode, and the
+was first made with the same Yosys commands by hand, and a later run of the
+``synth`` mode (26.5 minutes, 3.7 GB) wrote the same file byte for byte. The
 Verilator build was resumed once after 2 minutes of compiling.
 
 .. list-table:: Gate-level top-level test

@@ -1,6 +1,6 @@
 # Reduced top for the gate-level test
 
-# Keep no initial values, so that every flop starts unknown
+# Drop initial values so that no flop has a power-up state
 setattr -unset init
 hierarchy -check -top otf_top
 
