@@ -789,7 +789,10 @@ The results below are from one run of each step on a shared machine under
 heavy load, so the times are wall-clock times under that load. The netlist
 was first made with the same Yosys commands by hand, and a later run of the
 ``synth`` mode (26.5 minutes, 3.7 GB) wrote the same file byte for byte. The
-Verilator build was resumed once after 2 minutes of compiling.
+Verilator build was resumed once after 2 minutes of compiling, and the
+compile time below includes both parts. The netlist passes ``smoke`` with the
+same 28 output words and the same trailer cycles (11,525, 11,751 and 11,999)
+as the RTL of the reduced build.
 
 .. list-table:: Gate-level top-level test
    :header-rows: 1
@@ -807,13 +810,13 @@ Verilator build was resumed once after 2 minutes of compiling.
      - 9.6 GB
      - 714 C++ files, 1.2 GB
    * - C++ compile (gcc 12, 2 jobs)
-     - not finished
-     -
-     - 191 of 714 files after 13 minutes
+     - 52 min
+     - 4.8 GB
+     - 714 objects
    * - ``smoke`` (FIT_D0 = 0, HIT_DROP_REFIT = 0)
-     - not run
-     -
-     -
+     - 113 s
+     - 75 MB
+     - PASS, 15,171 cycles at 134 cycles per second
 
 Each C++ file takes about 10 s with the precompiled header of the model
 class, which declares every net of the netlist. Without that header one file
@@ -851,5 +854,5 @@ The following checks were not run:
 * A top-level test on a netlist of the whole block at full size, because no
   such netlist exists (see Whole block). The top-level test runs on a generic
   Yosys netlist of a reduced build (see Gate-level top-level test), not on
-  ASAP7 cells. Its C++ build had not finished when this was written, so the
-  ``smoke`` case has not yet passed on the netlist.
+  ASAP7 cells, and only the ``smoke`` case was run on it. A complete
+  ``make gate-top`` from synthesis to the result was not run in one go.
