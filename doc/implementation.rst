@@ -818,6 +818,10 @@ as the RTL of the reduced build.
      - 75 MB
      - PASS, 15,171 cycles at 134 cycles per second
 
+These figures come from the RTL as it was before the worker's narrow arithmetic with the carried r-z minor,
+the scheduler's lane choice by remaining work and geom's step clamp. The test has not been repeated on the
+present RTL.
+
 Each C++ file takes about 10 s with the precompiled header of the model
 class, which declares every net of the netlist. Without that header one file
 took 160 s at both ``-O0`` and ``-O1``, so the time goes into the
