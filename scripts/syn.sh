@@ -85,10 +85,13 @@ summarize() {
 pnr_unit() {
   local unit=$1
   unit_dirs "$unit"
+  local start
   mkdir -p "$WORK"
-  echo "syn: place and route of $unit"
+  start=$(date +%s)
+  echo "syn: place and route of $unit with ${NUM_CORES:-$(nproc)} threads, limit ${PNR_TIMEOUT} s"
   flow "$unit" finish "$PNR_TIMEOUT" > "$WORK/pnr.log" 2>&1 \
-    || fail "$unit place and route (see $WORK/pnr.log)"
+    || fail "$unit place and route after $(( $(date +%s) - start )) s (see $WORK/pnr.log)"
+  echo "syn: $unit routed and finished after $(( $(date +%s) - start )) s"
 
   echo "syn: checking $unit"
   UNIT="$unit" REPORT="$WORK/signoff.rpt" \

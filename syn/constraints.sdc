@@ -9,13 +9,27 @@ set input_delay_min 50
 set output_delay_max [expr {0.3 * $clk_period}]
 set output_delay_min 0
 
+# Expected clock insertion delay of the registers beyond the ports, in ps
+set port_clock_latency 400
+if { [info exists ::env(OTF_PORT_CLOCK_LATENCY)] } {
+  set port_clock_latency $::env(OTF_PORT_CLOCK_LATENCY)
+}
+
 create_clock -name clk -period $clk_period [get_ports $clk_port_name]
+
+# The ports are timed against a virtual clock that carries the insertion delay
+# of the neighbouring unit's tree, because the real launching and capturing
+# registers sit behind a tree as deep as this unit's own. Timing them against
+# the ideal edge of clk made hold repair pad every registered input by the
+# whole latency of the unit's tree.
+create_clock -name clk_io -period $clk_period
+set_clock_latency $port_clock_latency [get_clocks clk_io]
 
 set data_inputs [all_inputs -no_clocks]
 
 # Resets are synchronous and arrive from a leaf register of the reset tree,
 # so they carry the same budget as every other input
-set_input_delay -max $input_delay_max -clock clk $data_inputs
-set_input_delay -min $input_delay_min -clock clk $data_inputs
-set_output_delay -max $output_delay_max -clock clk [all_outputs]
-set_output_delay -min $output_delay_min -clock clk [all_outputs]
+set_input_delay -max $input_delay_max -clock clk_io $data_inputs
+set_input_delay -min $input_delay_min -clock clk_io $data_inputs
+set_output_delay -max $output_delay_max -clock clk_io [all_outputs]
+set_output_delay -min $output_delay_min -clock clk_io [all_outputs]
