@@ -21,9 +21,10 @@ create_clock -name clk -period $clk_period [get_ports $clk_port_name]
 # of the neighbouring unit's tree, because the real launching and capturing
 # registers sit behind a tree as deep as this unit's own. Timing them against
 # the ideal edge of clk made hold repair pad every registered input by the
-# whole latency of the unit's tree.
+# whole latency of the unit's tree. clk carries the same latency until clock
+# tree synthesis propagates it, so the ports keep their budgets before then.
 create_clock -name clk_io -period $clk_period
-set_clock_latency $port_clock_latency [get_clocks clk_io]
+set_clock_latency $port_clock_latency [get_clocks {clk clk_io}]
 
 set data_inputs [all_inputs -no_clocks]
 
