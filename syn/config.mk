@@ -78,14 +78,6 @@ export MACRO_PLACE_HALO ?= 5 5
 # 40 % so that the standard cells still fit beside the macros and halos.
 export CORE_UTILIZATION ?= 30
 
-# The registers of otf_hitstore sit about 600 ps (WC) and 440 ps (BC) behind
-# the clock port, against 350 ps and 220 ps in otf_egress. Its ports are timed
-# with that latency, because its neighbours' registers are balanced to the
-# same tree at the top level.
-ifeq ($(UNIT_NAME),hitstore)
-export OTF_PORT_CLOCK_LATENCY = 550
-endif
-
 # Write the router's DRC report after every pass, so that a run stopped by its
 # time limit still leaves the locations of its violations. The flow's own
 # default writes one every fifth pass.

@@ -11,9 +11,6 @@ set output_delay_min 0
 
 # Expected clock insertion delay of the registers beyond the ports, in ps
 set port_clock_latency 400
-if { [info exists ::env(OTF_PORT_CLOCK_LATENCY)] } {
-  set port_clock_latency $::env(OTF_PORT_CLOCK_LATENCY)
-}
 
 create_clock -name clk -period $clk_period [get_ports $clk_port_name]
 
