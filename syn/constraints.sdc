@@ -14,14 +14,17 @@ set port_clock_latency 400
 
 create_clock -name clk -period $clk_period [get_ports $clk_port_name]
 
-# The ports are timed against a virtual clock that carries the insertion delay
-# of the neighbouring unit's tree, because the real launching and capturing
-# registers sit behind a tree as deep as this unit's own. Timing them against
-# the ideal edge of clk made hold repair pad every registered input by the
-# whole latency of the unit's tree. clk carries the same latency until clock
-# tree synthesis propagates it, so the ports keep their budgets before then.
+# The ports are timed against a virtual clock whose source latency stands for
+# the clock tree of the neighbouring unit, because the registers that launch
+# and capture port data sit behind a tree as deep as this unit's own. Timed
+# against the ideal edge of clk, every registered input needed hold buffers
+# for the whole insertion delay of the unit's tree. The latency is a source
+# latency because clock tree synthesis marks every clock propagated, which
+# drops a network latency. clk carries the same latency as an ideal network
+# latency until then, so the port budgets before the clock tree are unchanged.
 create_clock -name clk_io -period $clk_period
-set_clock_latency $port_clock_latency [get_clocks {clk clk_io}]
+set_clock_latency -source $port_clock_latency [get_clocks clk_io]
+set_clock_latency $port_clock_latency [get_clocks clk]
 
 set data_inputs [all_inputs -no_clocks]
 
