@@ -505,6 +505,17 @@ writes ``signoff.rpt``. The run passes only when that report ends with
    * - ``WC setup``, ``WC hold``, ``BC setup``, ``BC hold``
      - Worst slack of 0 ps or more
 
+The flow runs every step with ``NUM_CORES`` threads, or with one thread per
+core when the variable is not set, so set it on a shared machine. The run is
+stopped after ``PNR_TIMEOUT`` seconds. The script prints both at the start and
+the elapsed time at the end, for example::
+
+   NUM_CORES=3 PNR_TIMEOUT=6000 scripts/syn.sh pnr otf_hitstore
+
+The detailed router writes its DRC report after every pass
+(``DETAILED_ROUTE_ARGS``) instead of every fifth, so a run that is stopped
+still shows where its violations are.
+
 The layout settings differ from the synthesis runs in two ways. The RAM macros
 keep a 5 um halo on every side (``MACRO_PLACE_HALO``), and the core is sized at
 30 % utilization (``CORE_UTILIZATION``). The fake macros bring all their signal
@@ -519,9 +530,13 @@ did not fit.
 Layout results
 ~~~~~~~~~~~~~~
 
-Two units were started together with the settings above, each with
-``PNR_TIMEOUT=9000 scripts/syn.sh pnr <unit>``, on a shared and heavily loaded
-machine. The times are wall-clock times on that machine.
+``otf_egress`` and ``otf_hitstore`` were run together with the constraints of
+Clock latency and hold on inputs, each with ``NUM_CORES=3`` and a limit that
+ended both runs at the same time, on a shared machine with a load average of
+10 to 30. Both runs were interrupted once, during macro placement and the power
+grid, and resumed from the last finished step. The times are wall-clock times
+of the steps on that machine. The hold slacks before global routing are
+estimated from placement, and those after it from the global routes.
 
 .. list-table:: Unit layouts
    :header-rows: 1
@@ -533,93 +548,102 @@ machine. The times are wall-clock times on that machine.
      - 159.6 um, 24,803 um2
      - 212.5 um, 44,261 um2
    * - Cell area after placement
-     - 7673 um2 (31 %)
-     - 13,767 um2 (31 %)
-   * - Hold buffers after clock tree synthesis
-     - 3328 (+3.1 % area)
-     - stopped at the buffer limit
+     - 7678 um2 (31 %)
+     - 13,768 um2 (31 %)
+   * - Clock skew after clock tree synthesis, WC
+     - 71 ps
+     - 250 ps
+   * - Hold endpoints and worst hold slack before repair
+     - 356, -109 ps (``out_tdata``)
+     - 647, -133 ps (``rd_addr_q``)
+   * - Hold buffers
+     - 1371 in clock tree synthesis and 250 after global routing (+1.7 % area)
+     - 1554 in clock tree synthesis, none after global routing (+0.8 % area)
    * - Worst setup slack after global routing, WC
-     - 335 ps
-     - not reached
+     - 365 ps
+     - 530 ps
    * - Worst hold slack after global routing
-     - 15 ps
-     - not reached
+     - -0.5 ps
+     - 2.9 ps
    * - Global routing overflow
      - 0 on every layer
-     - not reached
+     - 0 on every layer
    * - Routed nets
      - not reached
      - not reached
    * - Router DRC violations
-     - 6316 after the first pass
      - not reached
-   * - Time to the end of global routing
-     - 80 min
-     - 63 min to the failure
+     - not reached, 2665 at 30 % of the first pass
+   * - WC and BC setup and hold on extracted parasitics
+     - not reached
+     - not reached
+   * - Synthesis to the end of global routing
+     - 57 min, of which about 20 min were lost in the interrupted macro placement
+     - 45 min
+   * - Detailed routing
+     - stopped after 10 min of pin access
+     - stopped in the first pass
    * - Result
-     - FAIL, not finished (second routing pass)
-     - FAIL
+     - FAIL, not finished (detailed routing)
+     - FAIL, not finished (detailed routing)
 
-The first pass of detailed routing on ``otf_egress`` took 34 minutes and
-left 6316 violations, against 6432 with the earlier 2 um halo and 40 %
-utilization. The larger halo therefore did not help. Three quarters of the
-violations are on M2 and only 266 on M4, the pin layer of the macros, so the
-macro pins are not the main cause. The breakdown points at standard-cell pin access
-and local cell density, which is where the next run must look, starting from
-the locations in ``5_route_drc.rpt``. The run was stopped after 132 minutes,
-10 % into the second pass, because it could not finish within its limit, so
-no DRC report with locations was written.
+Both units now pass clock tree synthesis and global routing with setup and
+hold met. Clock tree synthesis of ``otf_hitstore`` builds one tree for the 32
+macros and one for its 1198 registers and leaves the registers up to 546 ps
+behind the clock port and 250 ps behind the latest macro. Its balancing step
+inserts no delay buffers, because it balances the two trees with ideal clocks,
+a known limitation of the tool that leaves the macro tree early.
 
-.. list-table:: ``otf_egress`` violations after the first routing pass
-   :header-rows: 1
+The ``otf_egress`` run was stopped in pin access of detailed routing, because
+its router needs 10 to 12 GB (11.8 GB at the peak of the earlier run) and the
+``otf_hitstore`` router had already reached 13.8 GB on the shared 24 GB
+machine. Its earlier run, with ideal port clocks, 3368 hold buffers and a 5 um
+halo, took 34 minutes for the first pass and left 6316 violations, three
+quarters of them on M2 (end-of-line keep-out 2679, recheck 1016, end-of-line
+spacing 470, shorts 398) and 266 on M4, the pin layer of the macros.
 
-   * - Type
-     - M2
-     - M3
-     - M4
-     - Other layers
-   * - End-of-line keep-out
-     - 2679
-     - 112
-     - 90
-     - 12
-   * - Recheck
-     - 1016
-     - 478
-     - 97
-     - 51
-   * - End-of-line spacing
-     - 470
-     - 33
-     - 19
-     - 1
-   * - Short
-     - 398
-     - 65
-     - 36
-     - 72
-   * - Metal spacing
-     - 120
-     - 219
-     - 24
-     - 202
-   * - Cut spacing
-     - 0
-     - 0
-     - 0
-     - 122
+
 
 Clock latency and hold on inputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Both units spend most of their hold repair on paths from an input port to the
-first register. The constraints launch every input from the ideal clock edge
-(50 ps minimum input delay), while the clock tree built for the unit reaches
-its registers much later. The launching register in the neighbouring unit
-would see a similar clock latency, so most of these repairs come from the unit
-boundary and not from the logic.
+The registers that launch the inputs of a unit and capture its outputs sit in
+the neighbouring units, behind a clock tree about as deep as the unit's own.
+The ports are therefore timed against a virtual clock (``clk_io``) with a
+source latency of 400 ps, which stands for that tree. Until clock tree
+synthesis, ``clk`` carries the same 400 ps as an ideal network latency, so
+synthesis and placement see the port budgets of the Constraints table
+unchanged. After clock tree synthesis, ``clk`` is propagated through the unit's
+own tree, and a port path gains or loses hold margin by the amount that the
+register clock differs from 400 ps.
 
-.. list-table:: Register clock latency after clock tree synthesis (ps)
+.. list-table:: Port clock settings in ``syn/constraints.sdc``
+   :header-rows: 1
+
+   * - Clock
+     - Source
+     - Latency before clock tree synthesis
+     - Latency after
+   * - ``clk``
+     - port ``clk``
+     - 400 ps, ideal
+     - propagated through the unit's tree
+   * - ``clk_io`` (virtual)
+     - none
+     - 400 ps, source latency
+     - 400 ps, source latency
+
+The latency of ``clk_io`` must be a source latency. Clock tree synthesis marks
+every clock propagated, the virtual one included, and that removes an ideal
+network latency. The first run of this change gave ``clk_io`` a network
+latency, which was gone from ``4_cts.sdc``, and ``otf_egress`` again needed
+3368 hold buffers (worst hold slack -293 ps at ``ret.ready``).
+
+Before the change, every input was launched from the ideal clock edge with
+50 ps of minimum input delay, and most of the hold repair of both units was
+spent on paths from an input to its first register.
+
+.. list-table:: Register clock latency after clock tree synthesis, ideal port clock (ps)
    :header-rows: 1
 
    * - Unit
@@ -635,24 +659,18 @@ boundary and not from the logic.
      - 443
      - -556 (at ``rd_addr_q``)
 
-The latencies are the clock network delays of the registers on the worst
-input hold paths and of the tree's own skew report, with parasitics estimated
-from placement.
+In ``otf_egress`` the repair then met hold with chains of more than ten
+buffers on an input. In ``otf_hitstore`` most inputs go straight into a
+register (``hs_addr`` into ``rd_addr_q``, for example), 1663 endpoints needed
+up to 556 ps, and the repair reached the resizer's buffer limit and stopped
+clock tree synthesis.
 
-In ``otf_egress`` the repair met hold with chains of more than ten buffers on
-an input (about 440 ps at WC on ``slot_start_rec``), and the input paths still
-meet setup. In ``otf_hitstore`` most inputs go straight into a register
-(``hs_addr`` into ``rd_addr_q``, for example), and 1663 endpoints needed up to
-556 ps. The repair reached the
-resizer's buffer limit and stopped clock tree synthesis. Note that in
-``otf_hitstore`` the latest register clock (598 ps) is 377 ps later than the
-earliest macro clock.
-
-The layout of ``otf_hitstore``, and of every unit with many registered inputs,
-does not pass until the input constraints account for the clock latency of the
-launching register. A minimum input delay that includes the expected clock
-insertion delay, or a virtual clock with that latency for the ports, is the
-change to make in ``syn/constraints.sdc``. Relaxing the clock is not a fix.
+Note that one latency serves every unit and both corners, while the trees are
+faster at BC. With 400 ps, the outputs of ``otf_egress``, whose output
+registers are among the earliest of its tree (217 ps at WC), start hold repair
+at -109 ps (``out_tdata``). The inputs of ``otf_hitstore``, whose registers are clocked
+at up to 546 ps at WC, start at -133 ps (``rd_addr_q``). Both are repaired
+with far fewer buffers than before (see Layout results).
 
 Gate-level start from X
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -723,9 +741,9 @@ Not run
 The following checks were not run:
 
 * Synthesis of the whole block to a result (see Whole block).
-* A layout that passes ``signoff.rpt``. ``otf_egress`` has not been routed to
-  the end (see Layout results), ``otf_hitstore`` stops in clock tree synthesis,
-  and no other unit was started with the current settings.
+* A layout that passes ``signoff.rpt``. ``otf_egress`` was stopped in pin
+  access and ``otf_hitstore`` in the first pass of detailed routing (see Layout
+  results), and no other unit was started with the current settings.
 * Sign-off timing on extracted parasitics of any unit.
 * The start from X on a netlist after layout (``6_final.v``), and on
   ``otf_geom``, ``otf_hough``, ``otf_scan``, ``otf_kfsched``, ``otf_kfupd``,
