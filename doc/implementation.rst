@@ -512,9 +512,9 @@ the elapsed time at the end, for example::
 
    NUM_CORES=3 PNR_TIMEOUT=6000 scripts/syn.sh pnr otf_hitstore
 
-The detailed router writes its DRC report after every pass
-(``DETAILED_ROUTE_ARGS``) instead of every fifth, so a run that is stopped
-still shows where its violations are.
+The detailed router is asked for its DRC report after every pass
+(``DETAILED_ROUTE_ARGS``) instead of every fifth, so that a run that is stopped
+still shows where its violations are. Note that the first pass writes none.
 
 The layout settings differ from the synthesis runs in two ways. The RAM macros
 keep a 5 um halo on every side (``MACRO_PLACE_HALO``), and the core is sized at
@@ -533,8 +533,9 @@ Layout results
 ``otf_egress`` and ``otf_hitstore`` were run together with the constraints of
 Clock latency and hold on inputs, each with ``NUM_CORES=3`` and a limit that
 ended both runs at the same time, on a shared machine with a load average of
-10 to 30. Both runs were interrupted once, during macro placement and the power
-grid, and resumed from the last finished step. The times are wall-clock times
+10 to 30. Both runs were interrupted once (``otf_egress`` in macro placement,
+``otf_hitstore`` in power grid generation) and resumed from the last finished
+step. The times are wall-clock times
 of the steps on that machine. The hold slacks before global routing are
 estimated from placement, and those after it from the global routes.
 
@@ -573,7 +574,7 @@ estimated from placement, and those after it from the global routes.
      - not reached
    * - Router DRC violations
      - not reached
-     - not reached, 2665 at 30 % of the first pass
+     - 11,295 after the first pass
    * - WC and BC setup and hold on extracted parasitics
      - not reached
      - not reached
@@ -582,7 +583,8 @@ estimated from placement, and those after it from the global routes.
      - 45 min
    * - Detailed routing
      - stopped after 10 min of pin access
-     - stopped in the first pass
+     - 55 min for the first pass (peak 16.7 GB), stopped by the limit at the
+       start of the second
    * - Result
      - FAIL, not finished (detailed routing)
      - FAIL, not finished (detailed routing)
@@ -602,7 +604,16 @@ halo, took 34 minutes for the first pass and left 6316 violations, three
 quarters of them on M2 (end-of-line keep-out 2679, recheck 1016, end-of-line
 spacing 470, shorts 398) and 266 on M4, the pin layer of the macros.
 
-
+The first pass of ``otf_hitstore`` shows the same pattern. Of its 11,295
+violations, 8233 (73 %) are on M2 (end-of-line keep-out 5061, shorts 1114,
+end-of-line spacing 989, recheck 709, metal spacing 360) and 639 on M4. Two
+units with different macros and cell mixes therefore fail in the same way, in
+standard-cell pin access on M2, where the router is known to handle the ASAP7
+end-of-line keep-out rule poorly. On other ASAP7 designs such counts fall to a
+few tens within about twenty passes, so no routing setting was changed. No
+report with locations exists yet, because neither run finished a second pass.
+The next run of either unit needs several hours and about 17 GB for its router,
+alone on the machine.
 
 Clock latency and hold on inputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -742,8 +753,8 @@ The following checks were not run:
 
 * Synthesis of the whole block to a result (see Whole block).
 * A layout that passes ``signoff.rpt``. ``otf_egress`` was stopped in pin
-  access and ``otf_hitstore`` in the first pass of detailed routing (see Layout
-  results), and no other unit was started with the current settings.
+  access and ``otf_hitstore`` after the first pass of detailed routing (see
+  Layout results), and no other unit was started with the current settings.
 * Sign-off timing on extracted parasitics of any unit.
 * The start from X on a netlist after layout (``6_final.v``), and on
   ``otf_geom``, ``otf_hough``, ``otf_scan``, ``otf_kfsched``, ``otf_kfupd``,

@@ -78,7 +78,7 @@ export MACRO_PLACE_HALO ?= 5 5
 # 40 % so that the standard cells still fit beside the macros and halos.
 export CORE_UTILIZATION ?= 30
 
-# Write the router's DRC report after every pass, so that a run stopped by its
-# time limit still leaves the locations of its violations. The flow's own
-# default writes one every fifth pass.
+# Ask the router for a DRC report after every pass instead of every fifth, so
+# that a run stopped by its time limit leaves the locations of its violations.
+# Note that the first pass (iteration 0) still writes none.
 export DETAILED_ROUTE_ARGS ?= -verbose 1 -drc_report_iter_step 1
