@@ -599,14 +599,14 @@ a known limitation of the tool that leaves the macro tree early.
 The ``otf_egress`` run was stopped in pin access of detailed routing, because
 its router needs 10 to 12 GB (11.8 GB at the peak of the earlier run) and the
 ``otf_hitstore`` router had already reached 13.8 GB on the shared 24 GB
-machine. Its earlier run, with ideal port clocks, 3368 hold buffers and a 5 um
+machine. Its earlier run, with ideal port clocks, 3328 hold buffers and a 5 um
 halo, took 34 minutes for the first pass and left 6316 violations, three
 quarters of them on M2 (end-of-line keep-out 2679, recheck 1016, end-of-line
 spacing 470, shorts 398) and 266 on M4, the pin layer of the macros.
 
 The first pass of ``otf_hitstore`` shows the same pattern. Of its 11,295
 violations, 8233 (73 %) are on M2 (end-of-line keep-out 5061, shorts 1114,
-end-of-line spacing 989, recheck 709, metal spacing 360) and 639 on M4. Two
+end-of-line spacing 989, recheck 709, metal spacing 360) and 633 on M4. Two
 units with different macros and cell mixes therefore fail in the same way, in
 standard-cell pin access on M2, where the router is known to handle the ASAP7
 end-of-line keep-out rule poorly. On other ASAP7 designs such counts fall to a
