@@ -160,15 +160,15 @@ of the paths that end at an output.
      - 857
      - 857
      - 999
-     - ``cfg_active_bank`` to ``u_align.mode``
+     - ``cfg_active_bank`` to ``u_merge.u_align.mode``
    * - ``otf_geom``
-     - 176,168
+     - 166,586
      - 16
-     - 46,762
-     - 544
-     - 573
-     - 1011
-     - ``u_cordic.x_out`` to ``u_radius_mul.prod_high``
+     - 45,875
+     - 494
+     - 579
+     - 1020
+     - ``u_cordic.x_out`` to ``u_radius_mul.prod_low``
    * - ``otf_hitstore``
      - 13,881
      - 32
@@ -194,12 +194,12 @@ of the paths that end at an output.
      - 787
      - ``slot_start_ready`` to ``ev_ready`` (combinational)
    * - ``otf_kfsched``
-     - 336,764
+     - 382,527
      - 330
-     - 129,317
-     - 115
-     - 115
-     - 501
+     - 135,135
+     - 142
+     - 142
+     - 518
      - ``cand_beat`` to ``u_admit.counts_q``
    * - ``otf_select``
      - 57,453
@@ -250,6 +250,13 @@ The macros are 24 ``fakeregfile_128x64`` in ``otf_ingress``, 16
 ``fakeregfile_64x64`` in ``otf_kfupd``, and 21 ``fakeregfile_32x46`` and 18
 ``fakeregfile_64x64`` in ``otf_refit``. Every unit in the table meets 480 MHz
 at the slow corner before placement.
+
+Two rows were measured on an earlier RTL and have not been repeated. The
+``otf_kfupd`` row is the worker before its narrow arithmetic, whose
+determinant, gain and update multiplied 27 x 27 operands. The ``otf_refit`` row
+is the refit stage before its series and radius products moved into
+``otf_refit_terms`` and its radian seed into the worker's reciprocal ROM. Every
+other row, ``otf_kfsched`` and ``otf_geom`` included, is from the present RTL.
 
 ``otf_kfsched`` keeps every module (see Flow settings), because its flat run
 did not finish technology mapping within the one-hour limit. The hierarchical
@@ -319,13 +326,13 @@ is covered. The Hough array and the scan enter with their 8-column builds.
    * - ``otf_cfg``
      - every unit
      - 806
-     - 115 (``otf_kfsched``) or more
-     - 921 or more
+     - 142 (``otf_kfsched``) or more
+     - 948 or more
    * - every unit that sends counter events
      - ``otf_cfg``
-     - 501 (``otf_kfsched``) or more
+     - 518 (``otf_kfsched``) or more
      - 806
-     - 1307 or more
+     - 1324 or more
    * - ``otf_ingress``
      - ``otf_geom``
      - 999
@@ -389,23 +396,23 @@ is covered. The Hough array and the scan enter with their 8-column builds.
    * - ``otf_scan``
      - ``otf_kfsched``
      - 741
-     - 115
-     - 856
+     - 142
+     - 883
    * - ``otf_kfsched``
      - ``otf_scan``
-     - 501
+     - 518
      - 741
-     - 1242
+     - 1259
    * - ``otf_kfsched``
      - ``otf_select``
-     - 501
+     - 518
      - 848
-     - 1349
+     - 1366
    * - ``otf_select``
      - ``otf_kfsched``
      - 937
-     - 115
-     - 1052
+     - 142
+     - 1079
    * - ``otf_select``
      - ``otf_egress``
      - 937
@@ -418,14 +425,14 @@ is covered. The Hough array and the scan enter with their 8-column builds.
      - 1958
    * - ``otf_kfsched``
      - ``otf_refit``
-     - 501
+     - 518
      - 372
-     - 873
+     - 890
    * - ``otf_refit``
      - ``otf_kfsched``
      - 803
-     - 115
-     - 918
+     - 142
+     - 945
    * - ``otf_refit``
      - ``otf_select``
      - 803
@@ -433,9 +440,9 @@ is covered. The Hough array and the scan enter with their 8-column builds.
      - 1651
    * - ``otf_kfsched``
      - ``otf_kfupd``
-     - 501
+     - 518
      - 829
-     - 1330
+     - 1347
    * - ``otf_cfg``
      - ``otf_kfupd``
      - 806
@@ -444,8 +451,8 @@ is covered. The Hough array and the scan enter with their 8-column builds.
    * - ``otf_kfupd``
      - ``otf_kfsched``
      - 1304
-     - 115
-     - 1419
+     - 142
+     - 1446
 
 The scheduler's tracks go to ``otf_select`` directly only in the builds without
 the refit stage. In the default build they pass through ``otf_refit``.
