@@ -251,12 +251,26 @@ The macros are 24 ``fakeregfile_128x64`` in ``otf_ingress``, 16
 ``fakeregfile_64x64`` in ``otf_refit``. Every unit in the table meets 480 MHz
 at the slow corner before placement.
 
-Two rows were measured on an earlier RTL and have not been repeated. The
-``otf_kfupd`` row is the worker before its narrow arithmetic, whose
-determinant, gain and update multiplied 27 x 27 operands. The ``otf_refit`` row
-is the refit stage before its series and radius products moved into
-``otf_refit_terms`` and its radian seed into the worker's reciprocal ROM. Every
-other row, ``otf_kfsched`` and ``otf_geom`` included, is from the present RTL.
+Several rows were measured on an earlier RTL and have not been repeated.
+
+.. list-table:: Rows taken before a later change
+   :header-rows: 1
+
+   * - Unit
+     - Changes made after the run
+   * - ``otf_kfupd``
+     - Narrow arithmetic (the determinant, gain and update multiplied 27 x 27 operands), the carried r-z
+       minor and the seed limit
+   * - ``otf_refit``
+     - Series and radius products moved into ``otf_refit_terms``, radian seed from the worker's reciprocal
+       ROM, state word 24 bits wider
+   * - ``otf_kfsched``, ``otf_select``
+     - State word 24 bits wider (the r-z minor field)
+   * - ``otf_ingress``
+     - Link heads, zippers and alignment moved into ``otf_ingress_merge``, with the same logic
+
+The ``otf_geom`` row includes the step clamp, and the ``otf_kfsched`` row the lane choice by remaining work
+and the holding FIFOs.
 
 ``otf_kfsched`` keeps every module (see Flow settings), because its flat run
 did not finish technology mapping within the one-hour limit. The hierarchical
