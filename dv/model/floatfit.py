@@ -22,9 +22,6 @@ COV_EXP = (-18, -3, -13, -5, -14)
 # measures the track against the seed prior
 PRIOR_COT_VAR = 1.0 / 64.0
 
-# Updates from the seed whose z row leaves out q/pT and d0, as in the worker's prior regime
-PRIOR_UPDATES = 2
-
 # Register defaults of the geometry and Kalman sections
 REF_RADIUS = 0x5140
 PHI_ROW_SCALE = 0x4800
@@ -263,12 +260,9 @@ def seed(col, row, fit_d0=True):
     return par, cov
 
 
-def update(par, cov, hit, decoupled=False):
+def update(par, cov, hit):
     radius = hit.r / 32.0
     phi_pred, z_pred, h = predict(par, radius)
-    if decoupled:
-        h[1, 0] = 0.0
-        h[1, 4:] = 0.0
     ms_phi, ms_z = scattering(hit.layer, par[0], par[2])
     v = np.diag([HIT_VAR_RPHI[hit.layer] / 2.0 + ms_phi, HIT_VAR_Z[hit.layer] / 1024.0 + ms_z])
     res = np.array([hit.phi - phi_pred, hit.z / 64.0 - z_pred])
@@ -289,8 +283,8 @@ def fit(col, row, hits, order, fit_d0=True):
     chi2_rphi = 0.0
     chi2_rz = 0.0
     by_layer = {hit.layer: hit for hit in hits}
-    for index, layer in enumerate(order):
-        par, cov, d_rphi, d_rz = update(par, cov, by_layer[layer], index < PRIOR_UPDATES)
+    for layer in order:
+        par, cov, d_rphi, d_rz = update(par, cov, by_layer[layer])
         chi2_rphi += d_rphi
         chi2_rz += d_rz
     return FitResult(par, cov, chi2_rphi, chi2_rz)
@@ -308,7 +302,7 @@ def fit_candidate(col, row, lists, fit_d0=True, every_kept=False):
         children = []
         for _, par, cov, chi2_rphi, chi2_rz, chosen in kept:
             for k, hit in enumerate(lists[layer]):
-                child, child_cov, d_rphi, d_rz = update(par, cov, hit, len(chosen) < PRIOR_UPDATES)
+                child, child_cov, d_rphi, d_rz = update(par, cov, hit)
                 total = chi2_rphi + d_rphi + chi2_rz + d_rz
                 children.append((total, child, child_cov, chi2_rphi + d_rphi, chi2_rz + d_rz,
                                  chosen + [(layer, k)]))

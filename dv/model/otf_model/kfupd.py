@@ -353,10 +353,22 @@ def parent_minor(cov, code, clamp):
     return normalize(value, MINOR_MANT_W + 1)
 
 
-def prior_block(cov, code, v1, length, q11, g11, n, h1, clamp):
+def conditioned_var(v1, h1, p00, u00, s00):
+    """V1 plus the z variance of q/pT left after the phi row, LSB 2^-10 mm^2."""
+    uq, gu = mantissa(u00)
+    square, gs = normalize(u00 * uq, STATE_W)
+    size = bitlen(s00) - 26
+    y = recip_seed(shf(s00, size))
+    taken = place(square * y, 37 + size - gs - gu)
+    rest = max(0, p00 - taken)
+    hq, gh = mantissa(h1 * h1)
+    return v1 + place(rest * hq, 40 - gh)
+
+
+def prior_block(cov, code, veff, length, q11, g11, n, h1, clamp):
     """P(2, 2), P(2, 3), P(3, 3) and the minor code of the child from the identities of the prior regime."""
     dm, de = parent_minor(cov, code, clamp)
-    vq, gv = mantissa(v1)
+    vq, gv = mantissa(veff)
     lever_minor = length * dm
     ld_mant, ld_shift = normalize_out(lever_minor, STATE_W)
     num22 = (dm << de) + ((_cov(cov, 2, 2) * vq) << gv)
@@ -416,12 +428,10 @@ def update(req, bank, fit_d0=None):
     v0 = min(VAR_MAX, bank.hit_var_rphi[layer] + rshr(bank.ms_rphi[layer][bucket] * factor_rphi, 8))
     v1 = min(VAR_MAX, bank.hit_var_z[layer] + rshr(bank.ms_z[layer][bucket] * factor_z, 8))
 
-    # Prediction and Jacobian, decoupled in the prior regime
+    # Prediction and Jacobian
     h0, length, lever, h1, rp, rz = predict(par, r, phi, z, rt, clamp, nump == 5, with_slope=True)
     if nump == 4:
         lever = 0
-    if prior:
-        h1 = 0
 
     # Innovation covariance
     u = []
@@ -518,7 +528,8 @@ def update(req, bank, fit_d0=None):
             new_cov[COV[(i, j)]] = value
     minor = 0
     if prior:
-        block, code = prior_block(cov, parent.minor, v1, length, q11, g11, n, e1, clamp)
+        veff = conditioned_var(v1, h1, _cov(cov, 0, 0), u[0][0], s00)
+        block, code = prior_block(cov, parent.minor, veff, length, q11, g11, n, e1, clamp)
         new_cov[COV[(2, 2)]], new_cov[COV[(2, 3)]], new_cov[COV[(3, 3)]] = block
         if minor_fields(parent.minor)[0] == 0:
             minor = code

@@ -35,6 +35,9 @@ COV_EXP = (-18, -3, -13, -5, -14)
 NAMES = ("q/pT", "phiT", "cot", "zT", "d0")
 PRIOR_COT_VAR = 1.0 / 64.0
 
+# Largest z0 difference of the outer-first directed track from the float fit, in sigma of that fit
+STEEP_Z0_LIMIT = 0.1
+
 # Fields of bank_cfg_t, most significant first
 BANK_FIELDS = (
     ("link_enable", 12, None), ("marker_timeout", 16, None), ("sector_phi", 20, None),
@@ -81,7 +84,7 @@ def float_state(state, nump):
     return x, cov
 
 
-def float_update(x, cov, chi2, hit, layer, bank, decoupled=False):
+def float_update(x, cov, chi2, hit, layer, bank):
     nump = len(x)
     r = hit["r"] / 32.0
     rt = bank.ref_radius / 32.0
@@ -108,8 +111,7 @@ def float_update(x, cov, chi2, hit, layer, bank, decoupled=False):
     deriv = (r - rt) + r * slope(xr) - rt * slope(xt)
     h = np.zeros((2, nump))
     h[0, 0], h[0, 1], h[1, 2], h[1, 3] = -K_BA * deriv, 1.0, length, 1.0
-    if not decoupled:
-        h[1, 0] = x[2] * K_CURV * (r * r * series_slope(xr) - rt * rt * series_slope(xt))
+    h[1, 0] = x[2] * K_CURV * (r * r * series_slope(xr) - rt * rt * series_slope(xt))
     phi_pred = x[1] - K_BA * x[0] * length
     if nump == 5:
         h[0, 4] = (lever(xr) / r - lever(xt) / rt) / BA
@@ -176,10 +178,10 @@ def fit_track(vec, rng, bank_id, qopt, phi0, cot, z0, d0, gaps=False, errors=Non
     x, cov = float_state(state, vec.nump)
     chi2 = (0.0, 0.0)
     hits = track_hits(rng, qopt, phi0, cot, z0, d0)
-    for index, layer in enumerate(order):
+    for layer in order:
         gap = int(rng.integers(0, 3)) if gaps else 0
         state = vec.add(state, hits[layer], layer, bank_id, gap).state
-        x, cov, chi2 = float_update(x, cov, chi2, hits[layer], layer, bank, index < floatfit.PRIOR_UPDATES)
+        x, cov, chi2 = float_update(x, cov, chi2, hits[layer], layer, bank)
     if errors is not None and bank_id == 0 and not state.sat \
             and max(state.chi2_rphi, state.chi2_rz) < kf.CHI2_MAX:
         xi, _ = float_state(state, vec.nump)
@@ -244,7 +246,10 @@ def directed(vec, rng):
                                         z=int(z * 64)), layer, bank_id).state
 
     # A 3 GeV track at eta = 1 with its outermost hit first, where H1 is largest
-    fit_track(vec, rng, 0, 1.0 / 3.0, 0.02, math.sinh(1.0), 50.0, 0.0, errors=errors, order=OUTER_FIRST)
+    steep = []
+    fit_track(vec, rng, 0, 1.0 / 3.0, 0.02, math.sinh(1.0), 50.0, 0.0, errors=steep, order=OUTER_FIRST)
+    errors += steep
+    steep_z0 = steep[0][3] if steep else float("nan")
 
     # Seed variances of cot(theta) on both sides of 2^20 and far below, which the regime does not depend on
     for cot_var in (1, (1 << 20) - 1, 1 << 20):
@@ -291,7 +296,7 @@ def directed(vec, rng):
     state = kf.seed(20, 40, bank, fit_d0=vec.fit_d0)
     state.par[4] = -(1 << 26)
     vec.add(state, dict(r=90 * 32, phi=0, z=0), 0, 0)
-    return len(vec.requests) - first, errors
+    return len(vec.requests) - first, errors, steep_z0
 
 
 def random_psd_state(rng, nump):
@@ -403,18 +408,28 @@ def main():
         for bank in banks:
             handle.write(hexw(pack_bank(bank), bank_width()) + "\n")
 
+    failures = []
     for fit_d0, suffix, name in ((False, "", "four-parameter"), (True, "_d0", "five-parameter")):
         vec = Vectors(banks, fit_d0)
         print("gen_vectors: {} build, realistic tracks".format(name), flush=True)
         errors, sat_tracks = realistic(vec, rng, NUM_TRACKS)
         realistic_count = len(vec.requests)
         print("gen_vectors: {} build, directed updates".format(name), flush=True)
-        directed_count, directed_errors = directed(vec, rng)
+        directed_count, directed_errors, steep_z0 = directed(vec, rng)
         print("gen_vectors: {} build, random states".format(name), flush=True)
         random_states(vec, rng)
         print("gen_vectors: {} build, seeds and exports".format(name), flush=True)
         write_build(out_dir, suffix, vec, rng)
         report(name, vec, realistic_count, directed_count, errors + directed_errors, sat_tracks)
+
+        # Check the outer-first 3 GeV track against the float fit
+        print("gen_vectors: {} build, 3 GeV track at eta = 1 in layer order 5, 0 to 4, z0 off by {:.4f} "
+              "sigma (limit {})".format(name, steep_z0, STEEP_Z0_LIMIT), flush=True)
+        if not steep_z0 <= STEEP_Z0_LIMIT:
+            failures.append(name)
+    if failures:
+        raise SystemExit("gen_vectors: outer-first track beyond the limit in the {} build".format(
+            " and ".join(failures)))
 
 
 if __name__ == "__main__":
