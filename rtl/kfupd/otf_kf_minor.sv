@@ -7,6 +7,8 @@ module otf_kf_minor
     parameter int unsigned NP = KfParBase,
     parameter int unsigned VarLat = 9,
     parameter int unsigned LenLat = 15,
+    parameter int unsigned ULat = 17,
+    parameter int unsigned SLat = 20,
     parameter int unsigned InvLat = 32,
     parameter int unsigned OutLat = 41
 ) (
@@ -16,6 +18,9 @@ module otf_kf_minor
     input  logic        [ KfMinorExpW-1:0] minor_exp,
     input  logic        [      KfVarW-1:0] v1,
     input  logic signed [      KfJacW-1:0] lever_z,
+    input  logic signed [      KfJacW-1:0] h1,
+    input  logic signed [        KfUW-1:0] u00,
+    input  logic signed [        KfSW-1:0] s00,
     input  logic signed [     KfMantW-1:0] inv11,
     input  logic        [      KfExpW-1:0] n,
     input  logic signed [      KfExpW-1:0] e1,
@@ -37,17 +42,23 @@ module otf_kf_minor
   // A carried minor below 2^54 keeps every numerator term within the wide format
   localparam int unsigned MinorExpMax = 36;
   localparam int unsigned StMinor = 5;
-  localparam int unsigned StVq = VarLat + 1;
+  localparam int unsigned StHq = LenLat + 3;
+  localparam int unsigned StSquare = ULat + 4;
+  localparam int unsigned StY = SLat + 4;
+  localparam int unsigned StRest = StY + 3;
+  localparam int unsigned StVeff = StRest + 3;
+  localparam int unsigned StVq = StVeff + 1;
   localparam int unsigned StPv = StVq + 2;
   localparam int unsigned StLd = LenLat + 2;
   localparam int unsigned StLdNorm = LenLat + 3;
   localparam int unsigned StL2d = StLdNorm + 2;
-  localparam int unsigned StTerms = StL2d + 1;
+  localparam int unsigned StTerms = StPv + 1;
   localparam int unsigned StNorm = StTerms + 2;
-  localparam int unsigned StQ = InvLat + 1;
+  localparam int unsigned StQ = (StNorm >= InvLat) ? StNorm + 1 : InvLat + 1;
   localparam int unsigned StOut = StQ + 3;
 
-  if (StVq <= StMinor || StNorm >= StQ || StOut > OutLat) begin : g_plan_check
+  if (StSquare > StY || StHq > StRest || VarLat > StRest || StL2d > StPv || StVq <= StMinor
+      || StOut > OutLat) begin : g_plan_check
     $error("otf_kf_minor: stage plan does not fit the worker");
   end
 
@@ -206,12 +217,222 @@ module otf_kf_minor
     end
   end
 
-  // Wait for the measurement variance and round it
+  // Square H1
+  logic signed [2*KfJacW:0] h1sq_p;
+  logic signed [KW-1:0] hq_q;
+  logic [KfExpW-1:0] gh_q;
+
+  otf_kf_mul #(
+      .AW(KfJacW),
+      .BW(KfJacW),
+      .CW(2)
+  ) u_h1sq (
+      .clk(clk),
+      .a  (h1),
+      .b  (h1),
+      .c  (2'sd0),
+      .p  (h1sq_p)
+  );
+
+  always_ff @(posedge clk) begin
+    logic [KfExpW-1:0] shift;
+    shift = kf_mant_shift(GW'(h1sq_p));
+    hq_q <= kf_mant(GW'(h1sq_p), shift);
+    gh_q <= shift;
+  end
+
+  // Square U[0][0] against its own mantissa
+  logic signed [KfUW-1:0] u00_q;
+  logic signed [KW-1:0] uq_q;
+  logic [KfExpW-1:0] gu_q;
+  logic signed [KfUW+KW:0] square_p;
+  logic [KfExpW-1:0] gu_d;
+  logic signed [KfCovW-1:0] square_q;
+  logic [KfExpW-1:0] gs_q;
+  logic [KfExpW-1:0] gu_sq;
+
+  always_ff @(posedge clk) begin
+    logic [KfExpW-1:0] shift;
+    shift = kf_mant_shift(GW'(u00));
+    u00_q <= u00;
+    uq_q  <= kf_mant(GW'(u00), shift);
+    gu_q  <= shift;
+  end
+
+  otf_kf_mul #(
+      .AW(KfUW),
+      .BW(KW),
+      .CW(2)
+  ) u_square (
+      .clk(clk),
+      .a  (u00_q),
+      .b  (uq_q),
+      .c  (2'sd0),
+      .p  (square_p)
+  );
+
+  otf_delay #(
+      .W(KfExpW),
+      .N(2)
+  ) u_gu_d (
+      .clk(clk),
+      .d  (gu_q),
+      .q  (gu_d)
+  );
+
+  always_ff @(posedge clk) begin
+    int unsigned len;
+    len = kf_bitlen(GW'(square_p));
+    gs_q <= (len > KfCovW - 1) ? KfExpW'(len - (KfCovW - 1)) : '0;
+    square_q <= KfCovW'((len > KfCovW - 1) ? (GW'(square_p) >>> (len - (KfCovW - 1))) :
+        GW'(square_p));
+    gu_sq <= gu_d;
+  end
+
+  // Look up the reciprocal of S00
+  logic [KfMdW-1:0] s00_md_q;
+  logic signed [KfShiftW-1:0] s00_size_q;
+  logic signed [KfSeedW-1:0] s00_y;
+  logic signed [KfShiftW-1:0] s00_size_y;
+  logic signed [KfCovW-1:0] square_y;
+  logic [KfExpW-1:0] gs_y;
+  logic [KfExpW-1:0] gu_y;
+
+  always_ff @(posedge clk) begin
+    int size;
+    size = int'(kf_bitlen(GW'(s00))) - int'(KfMdW);
+    s00_size_q <= KfShiftW'(size);
+    s00_md_q   <= KfMdW'(shf(GW'(s00), size));
+  end
+
+  otf_kf_recip u_s00_recip (
+      .clk (clk),
+      .frac(s00_md_q[KfMdW-2-:KfFracW]),
+      .y   (s00_y)
+  );
+
+  otf_delay #(
+      .W(KfShiftW),
+      .N(StY - SLat - 1)
+  ) u_size_d (
+      .clk(clk),
+      .d  (s00_size_q),
+      .q  (s00_size_y)
+  );
+
+  otf_delay #(
+      .W(KfCovW + 2 * KfExpW),
+      .N(StY - StSquare)
+  ) u_square_d (
+      .clk(clk),
+      .d  ({square_q, gs_q, gu_sq}),
+      .q  ({square_y, gs_y, gu_y})
+  );
+
+  // Take U00^2 / S00 from P(0, 0)
+  logic signed [KfCovW+KfSeedW:0] taken_p;
+  logic signed [KfShiftW-1:0] taken_shift_q;
+  logic signed [KfShiftW-1:0] taken_shift_d;
+  kf_cov_t p00_rest;
+  logic signed [KfCovW-1:0] rest_q;
+
+  otf_kf_mul #(
+      .AW(KfCovW),
+      .BW(KfSeedW),
+      .CW(2)
+  ) u_taken (
+      .clk(clk),
+      .a  (square_y),
+      .b  (s00_y),
+      .c  (2'sd0),
+      .p  (taken_p)
+  );
+
+  always_ff @(posedge clk) begin
+    taken_shift_q <= KfShiftW'(37 + int'(s00_size_y) - int'(gs_y) - int'(gu_y));
+  end
+
+  otf_delay #(
+      .W(KfShiftW),
+      .N(1)
+  ) u_taken_shift_d (
+      .clk(clk),
+      .d  (taken_shift_q),
+      .q  (taken_shift_d)
+  );
+
+  otf_delay #(
+      .W(KfCovW),
+      .N(StRest - 1)
+  ) u_p00_d (
+      .clk(clk),
+      .d  (cov[kf_tri(0, 0)]),
+      .q  (p00_rest)
+  );
+
+  always_ff @(posedge clk) begin
+    wide_t value;
+    value = GW'($signed(p00_rest)) - place(GW'(taken_p), int'(taken_shift_d));
+    rest_q <= (value < 0) ? '0 : KfCovW'(value);
+  end
+
+  // Add H1^2 times the rest to V1
+  logic signed [KW-1:0] hq_rest;
+  logic [KfExpW-1:0] gh_rest;
+  logic signed [ProdW-1:0] cond_p;
+  logic [KfExpW-1:0] gh_cond;
+  logic [KfVarW-1:0] v1_cond;
+  wide_t veff_q;
+  logic signed [KW-1:0] vq_q;
+  logic [KfExpW-1:0] gv_q;
+
+  otf_delay #(
+      .W(KW + KfExpW),
+      .N(StRest - StHq)
+  ) u_hq_d (
+      .clk(clk),
+      .d  ({hq_q, gh_q}),
+      .q  ({hq_rest, gh_rest})
+  );
+
+  otf_kf_mul #(
+      .AW(KfCovW),
+      .BW(KW),
+      .CW(2)
+  ) u_cond (
+      .clk(clk),
+      .a  (rest_q),
+      .b  (hq_rest),
+      .c  (2'sd0),
+      .p  (cond_p)
+  );
+
+  otf_delay #(
+      .W(KfExpW),
+      .N(2)
+  ) u_gh_d (
+      .clk(clk),
+      .d  (gh_rest),
+      .q  (gh_cond)
+  );
+
+  otf_delay #(
+      .W(KfVarW),
+      .N(StRest + 2 - VarLat)
+  ) u_v1_d (
+      .clk(clk),
+      .d  (v1),
+      .q  (v1_cond)
+  );
+
+  always_ff @(posedge clk) begin
+    veff_q <= GW'(v1_cond) + kf_rshr_var(GW'(cond_p), 40 - int'(gh_cond));
+  end
+
+  // Round the conditioned variance
   kf_cov_t [2:0] words_vq;
   logic [MW-1:0] dm_vq;
   logic [EW-1:0] de_vq;
-  logic signed [KW-1:0] vq_q;
-  logic [KfExpW-1:0] gv_q;
 
   otf_delay #(
       .W(3 * KfCovW),
@@ -233,8 +454,8 @@ module otf_kf_minor
 
   always_ff @(posedge clk) begin
     logic [KfExpW-1:0] shift;
-    shift = kf_mant_shift(GW'(v1));
-    vq_q <= kf_mant(GW'(v1), shift);
+    shift = kf_mant_shift(veff_q);
+    vq_q <= kf_mant(veff_q, shift);
     gv_q <= shift;
   end
 
@@ -353,28 +574,16 @@ module otf_kf_minor
   );
 
   // Align the terms of the three numerators
-  logic signed [ProdW-1:0] pv_t[3];
   logic signed [ProdW-1:0] ld_t;
-  logic [MW-1:0] dm_t;
-  logic [EW-1:0] de_t;
-  logic [KfExpW-1:0] gv_t;
+  logic signed [ProdW-1:0] l2d_t;
   logic [KfExpW-1:0] ld_shift_t;
   wide_t term22_q[2];
   wide_t term23_q[2];
   wide_t term33_q[2];
 
   otf_delay #(
-      .W(3 * ProdW),
-      .N(StL2d - StPv)
-  ) u_pv_t_d (
-      .clk(clk),
-      .d  ({pv_p[0], pv_p[1], pv_p[2]}),
-      .q  ({pv_t[0], pv_t[1], pv_t[2]})
-  );
-
-  otf_delay #(
       .W(ProdW),
-      .N(StL2d - StLd)
+      .N(StPv - StLd)
   ) u_ld_t_d (
       .clk(clk),
       .d  (ld_p),
@@ -382,17 +591,17 @@ module otf_kf_minor
   );
 
   otf_delay #(
-      .W(MW + EW + KfExpW),
-      .N(StL2d - StPv)
-  ) u_minor_t_d (
+      .W(ProdW),
+      .N(StPv - StL2d)
+  ) u_l2d_t_d (
       .clk(clk),
-      .d  ({dm_pv, de_pv, gv_pv}),
-      .q  ({dm_t, de_t, gv_t})
+      .d  (l2d_p),
+      .q  (l2d_t)
   );
 
   otf_delay #(
       .W(KfExpW),
-      .N(StL2d - StLdNorm)
+      .N(StPv - StLdNorm)
   ) u_ld_shift_t_d (
       .clk(clk),
       .d  (ld_shift_q),
@@ -400,12 +609,12 @@ module otf_kf_minor
   );
 
   always_ff @(posedge clk) begin
-    term22_q[0] <= GW'(dm_t) <<< de_t;
-    term22_q[1] <= GW'(pv_t[0]) <<< gv_t;
-    term23_q[0] <= GW'(pv_t[1]) <<< gv_t;
-    term23_q[1] <= place(GW'(ld_t), 14 - int'(de_t));
-    term33_q[0] <= GW'(pv_t[2]) <<< gv_t;
-    term33_q[1] <= shift_up(GW'(l2d_p), 28 - int'(de_t) - int'(ld_shift_t));
+    term22_q[0] <= GW'(dm_pv) <<< de_pv;
+    term22_q[1] <= GW'(pv_p[0]) <<< gv_pv;
+    term23_q[0] <= GW'(pv_p[1]) <<< gv_pv;
+    term23_q[1] <= place(GW'(ld_t), 14 - int'(de_pv));
+    term33_q[0] <= GW'(pv_p[2]) <<< gv_pv;
+    term33_q[1] <= shift_up(GW'(l2d_t), 28 - int'(de_pv) - int'(ld_shift_t));
   end
 
   // Add the terms
@@ -464,14 +673,26 @@ module otf_kf_minor
   );
 
   // Round the inverse of S11 and find the scale of the identities
+  logic signed [KfMantW-1:0] inv11_d;
+  logic [KfExpW-1:0] n_d;
+  logic signed [KfExpW-1:0] e1_d;
   logic signed [KW-1:0] inv_mant_q;
   logic signed [KfShiftW-1:0] base_q;
 
+  otf_delay #(
+      .W(KfMantW + 2 * KfExpW),
+      .N(StQ - InvLat - 1)
+  ) u_inv_d (
+      .clk(clk),
+      .d  ({inv11, n, e1}),
+      .q  ({inv11_d, n_d, e1_d})
+  );
+
   always_ff @(posedge clk) begin
     logic [KfExpW-1:0] shift;
-    shift = kf_mant_shift(GW'(inv11));
-    inv_mant_q <= kf_mant(GW'(inv11), shift);
-    base_q <= KfShiftW'(int'(n) + 2 * int'(e1) - 1 - int'(shift));
+    shift = kf_mant_shift(GW'(inv11_d));
+    inv_mant_q <= kf_mant(GW'(inv11_d), shift);
+    base_q <= KfShiftW'(int'(n_d) + 2 * int'(e1_d) - 1 - int'(shift));
   end
 
   // Divide by S

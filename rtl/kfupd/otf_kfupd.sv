@@ -317,10 +317,9 @@ module otf_kfupd
       .q  ({v0_innov, v1_innov})
   );
 
-  // Decouple the z row from q/pT while the r-z block holds its prior
+  // Carry the regime to the resolve check
   logic prior;
   logic prior_innov;
-  logic signed [KfJacW-1:0] h1_used;
 
   otf_delay #(
       .W(1),
@@ -331,8 +330,6 @@ module otf_kfupd
       .q  (prior_innov)
   );
 
-  assign h1_used = prior_innov ? '0 : h1;
-
   otf_kf_innov #(
       .NP(NP)
   ) u_innov (
@@ -340,7 +337,7 @@ module otf_kfupd
       .h0   (h0),
       .len  (len),
       .lever(lever),
-      .h1   (h1_used),
+      .h1   (h1),
       .cov  (cov_innov),
       .v0 (v0_innov),
       .v1 (v1_innov),
@@ -538,6 +535,8 @@ module otf_kfupd
       .NP    (NP),
       .VarLat(StVar - 1),
       .LenLat(StInnov - 1),
+      .ULat  (StU - 1),
+      .SLat  (StInv - 1),
       .InvLat(StGain - 1),
       .OutLat(StOut - 1)
   ) u_minor (
@@ -547,6 +546,9 @@ module otf_kfupd
       .minor_exp     (state_q.minor_exp),
       .v1            (v1_q),
       .lever_z       (len),
+      .h1            (h1),
+      .u00           (u[0][0]),
+      .s00           (s00),
       .inv11         (inv11),
       .n             (n),
       .e1            (e1),
