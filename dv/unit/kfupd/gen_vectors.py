@@ -35,7 +35,9 @@ COV_EXP = (-18, -3, -13, -5, -14)
 NAMES = ("q/pT", "phiT", "cot", "zT", "d0")
 PRIOR_COT_VAR = 1.0 / 64.0
 
-# Largest z0 difference of the outer-first directed track from the float fit, in sigma of that fit
+# Largest z0 difference of the outer-first directed track from the float fit, in units of the float RMS
+# resolution of z0 on generator tracks
+Z0_RMS = 0.564
 STEEP_Z0_LIMIT = 0.1
 
 # Fields of bank_cfg_t, most significant first
@@ -165,10 +167,11 @@ def seed_bin(qopt, phi0, d0, bank):
 
 
 def fit_track(vec, rng, bank_id, qopt, phi0, cot, z0, d0, gaps=False, errors=None, order=LAYERS,
-              cot_var=None):
+              cot_var=None, finals=None):
     """Seed a candidate from its bin, fit six layers through the model and the float reference.
 
     The layers are taken in the given order, and cot_var replaces the seed variance of cot(theta).
+    With finals, the last integer state and float vector are appended to it.
     """
     bank = vec.banks[bank_id]
     col, row = seed_bin(qopt, phi0, d0, bank)
@@ -189,7 +192,15 @@ def fit_track(vec, rng, bank_id, qopt, phi0, cot, z0, d0, gaps=False, errors=Non
         for j, value in enumerate((state.chi2_rphi, state.chi2_rz)):
             err.append(abs(value / 64.0 - chi2[j]) / max(1.0, chi2[j]))
         errors.append(err)
+    if finals is not None:
+        finals.append((state, x))
     return state
+
+
+def z0_of(par, ref_radius):
+    """z0 in mm of a float state vector at REF_RADIUS."""
+    d0 = par[4] if len(par) > 4 else 0.0
+    return par[3] - par[2] * floatfit.helix(ref_radius / 32.0, par[0], d0)[3]
 
 
 def realistic(vec, rng, count):
@@ -246,10 +257,12 @@ def directed(vec, rng):
                                         z=int(z * 64)), layer, bank_id).state
 
     # A 3 GeV track at eta = 1 with its outermost hit first, where H1 is largest
-    steep = []
-    fit_track(vec, rng, 0, 1.0 / 3.0, 0.02, math.sinh(1.0), 50.0, 0.0, errors=steep, order=OUTER_FIRST)
-    errors += steep
-    steep_z0 = steep[0][3] if steep else float("nan")
+    finals = []
+    fit_track(vec, rng, 0, 1.0 / 3.0, 0.02, math.sinh(1.0), 50.0, 0.0, errors=errors, order=OUTER_FIRST,
+              finals=finals)
+    state, x = finals[0]
+    xi, _ = float_state(state, vec.nump)
+    steep_z0 = abs(z0_of(xi, bank.ref_radius) - z0_of(x, bank.ref_radius)) / Z0_RMS
 
     # Seed variances of cot(theta) on both sides of 2^20 and far below, which the regime does not depend on
     for cot_var in (1, (1 << 20) - 1, 1 << 20):
@@ -424,7 +437,7 @@ def main():
 
         # Check the outer-first 3 GeV track against the float fit
         print("gen_vectors: {} build, 3 GeV track at eta = 1 in layer order 5, 0 to 4, z0 off by {:.4f} "
-              "sigma (limit {})".format(name, steep_z0, STEEP_Z0_LIMIT), flush=True)
+              "of the RMS (limit {})".format(name, steep_z0, STEEP_Z0_LIMIT), flush=True)
         if not steep_z0 <= STEEP_Z0_LIMIT:
             failures.append(name)
     if failures:
