@@ -290,7 +290,8 @@ module otf_kf_minor
   end
 
   // Look up the reciprocal of S00
-  logic [KfMdW-1:0] s00_md_q;
+  // The seed is taken without a Newton step. Its error of 2^-15 moves V by at most 2^-15 H1^2 P(0, 0).
+  logic [KfFracW-1:0] s00_frac_q;
   logic signed [KfShiftW-1:0] s00_size_q;
   logic signed [KfSeedW-1:0] s00_y;
   logic signed [KfShiftW-1:0] s00_size_y;
@@ -302,12 +303,12 @@ module otf_kf_minor
     int size;
     size = int'(kf_bitlen(GW'(s00))) - int'(KfMdW);
     s00_size_q <= KfShiftW'(size);
-    s00_md_q   <= KfMdW'(shf(GW'(s00), size));
+    s00_frac_q <= KfFracW'(shf(GW'(s00), size + KfMdW - 1 - KfFracW));
   end
 
   otf_kf_recip u_s00_recip (
       .clk (clk),
-      .frac(s00_md_q[KfMdW-2-:KfFracW]),
+      .frac(s00_frac_q),
       .y   (s00_y)
   );
 
