@@ -328,8 +328,8 @@ The parent is in the prior regime when every covariance between an r-phi paramet
 r-z parameter (cot(theta), zT) is zero and either its minor mantissa is nonzero or ``P(2, 3)`` is zero. A seed
 is in the regime, and so is the child of its first update, which carries its minor. The child of the second
 update carries none, and its ``P(2, 3)`` is nonzero unless the two hits happen to make it exactly zero, so the
-regime ends there for a seeded candidate, whatever the bank. In the regime the z row is decoupled from q/pT (H1 = 0 below), so the r-phi and the r-z
-parts are two independent scalar updates, and the r-z block is taken from the identities of "Prior regime".
+regime ends there for a seeded candidate, whatever the bank. In the regime the r-z block is taken from the
+identities of "Prior regime", and every other element and every parameter from the normal update.
 
 Measurement variance
 ~~~~~~~~~~~~~~~~~~~~
@@ -445,8 +445,6 @@ derivative of the series term of L:
 
 19. ``H1 = sat(rshr(p[2] * LQ, 22), 18)`` (flag), LSB 2^-7 mm per c/GeV
 
-In the prior regime H1 is then replaced by 0. The flags of steps 18 and 19 still count.
-
 Innovation covariance
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -508,7 +506,8 @@ Steps 7 to 9 are one Newton step, applied to the adjugate rather than to the rec
 one multiply to the chain. The seed of step 6 is within 2^-15 of 2^41 / ``md``, so after the step the inverse
 of the narrow determinant is exact to about 2^-30 before the rounding of step 8. The determinant itself is
 exact to about 2^-16, because ``bn`` and ``cn`` keep 16 or 17 bits of ``b`` and ``c``. s00 approximates
-``b`` 2^(n - 1) / (``a b - c c``), so in the prior regime, where c = 0, s11 approximates 2^(n - 1) / ``b``.
+``b`` 2^(n - 1) / (``a b - c c``) and s11 approximates ``a`` 2^(n - 1) / (``a b - c c``), the reciprocal of
+S11 - S01^2 / S00 in the scale of ``b``.
 
 The gain uses the inverse rounded to narrow mantissas with their own exponents, while the chi-square uses the
 27-bit values:
@@ -588,8 +587,8 @@ updates that would need more set the flag (see "Innovation covariance").
 
 In the prior regime ``P'(2, 2)``, ``P'(2, 3)`` and ``P'(3, 3)`` come from the identities below instead, and the
 clamps of their terms and sums above do not set the flag. The covariances between the r-phi and the r-z
-parameters stay zero, because ``U[j][0]`` is zero for j = 2, 3, and ``kap[i][1]`` is zero for the r-phi
-parameters.
+parameters come from the normal update. They stay zero in the first update from a seed, whose cot(theta) of
+zero gives H1 = 0, and the second update makes them nonzero.
 
 Prior regime
 ~~~~~~~~~~~~
@@ -597,15 +596,24 @@ Prior regime
 The seed's r-z prior (0.5 on cot(theta) and 128 mm on zT with the defaults) is wide against a hit sigma of
 about 1 mm. After the first r-z hit the minor D of the block is 2^-15 to 2^-18 of P(2, 2) P(3, 3), and the
 second update has to resolve it. Every form that starts from the stored words needs products of two 27-bit
-words for that, so the minor is carried in the state instead. With L the lever of the z row, V = V1 and
-S = S11, the decoupled scalar update of the block is
+words for that, so the minor is carried in the state instead.
+
+Because the parent has no cross covariances, the z row acts on the r-z block as a scalar measurement once it
+is conditioned on the phi row. Its variance then includes the part of q/pT that the phi row leaves open:
+
+   V = V1 + H1^2 (P(0, 0) - U[0][0]^2 / S00), S = L^2 P(2, 2) + 2 L P(2, 3) + P(3, 3) + V = S11 - S01^2 / S00
+
+With L the lever of the z row, the exact update of the block is
 
    P'(2, 2) = (D + P(2, 2) V) / S, P'(2, 3) = (P(2, 3) V - L D) / S, P'(3, 3) = (L^2 D + P(3, 3) V) / S,
    D' = D V / S
 
-Every term is a product of positive numbers or of a stored word with an 18-bit factor, so no bits cancel.
-The minor of the new words is (D V (S - V) + V^2 (P(2, 2) P(3, 3) - P(2, 3)^2)) / S^2, which is nonnegative
-whenever D and the parent's minor are, for any rounding of 1 / S. The parameters use the normal state update.
+In the first update from a seed H1 is zero and V is V1. The reciprocal of S is the s11 of "Inverse". Every
+term is a product of positive numbers or of a stored word with an 18-bit factor, so no bits cancel. The minor
+of the new words is (D V (S - V) + V^2 (P(2, 2) P(3, 3) - P(2, 3)^2)) / S^2, which is nonnegative whenever D and
+the parent's minor are, for any rounding of 1 / S. The parameters use the normal state update. Its gains for
+cot(theta) and zT apply (L P(i, 2) + P(i, 3)) / S to the conditioned residual rz - (S01 / S00) rp, which is
+the same update.
 
 The minor of the parent is taken from its field, or from its words when the mantissa is zero:
 
@@ -615,34 +623,46 @@ The minor of the parent is taken from its field, or from its words when the mant
    ``w = max(0, (P(2, 2) * p33) * 2^g33 - (P(2, 3) * p23) * 2^g23)`` and ``(dm, de) = norm(w, 19)``.
    A seed has ``P(2, 3)`` = 0, so its minor is P(2, 2) P(3, 3) rounded to 18 bits
 
-Then, with the narrow V1,
+V is formed from U[0][0], S00 and H1:
 
-3. ``(vq, gv) = mant(V1)``, and the lever times the minor ``ld = L * dm`` with a 27-bit mantissa ``lm`` rounded
+3. ``(uq, gu) = mant(U[0][0])`` and ``(um, su) = norm(U[0][0] * uq, 27)``
+
+4. ``ss = bitlen(S00) - 26``, and ``ys`` is the seed of steps 5 and 6 of "Inverse" taken for
+   ``md = shf(S00, ss)``, about 2^41 / ``md``
+
+5. ``R = max(0, P(0, 0) - place(um * ys, 37 + ss - su - gu))``, the variance of q/pT left after the phi row
+
+6. ``(hq, gh) = mant(H1 * H1)`` and ``V = V1 + rshr(R * hq, 40 - gh)``, with LSB 2^-10 mm^2 and below 2^22
+
+The seed is used without a Newton step, because its error of up to 2^-15 moves V by at most 2^-15 H1^2 P(0, 0)
+and the accuracy targets are met without it. Then
+
+7. ``(vq, gv) = mant(V)``, and the lever times the minor ``ld = L * dm`` with a 27-bit mantissa ``lm`` rounded
    away from zero: sl = max(0, bitlen(ld) - 26), ``lm = up(ld, sl)`` for ld >= 0 and ``lm = ld >> sl``
    otherwise, and lm = 2^25 with sl + 1 when that gives 2^26
 
-4. ``N22 = dm * 2^de + (P(2, 2) * vq) * 2^gv``
+8. ``N22 = dm * 2^de + (P(2, 2) * vq) * 2^gv``
 
    ``N23 = (P(2, 3) * vq) * 2^gv - place(L * dm, 14 - de)``
 
    ``N33 = (P(3, 3) * vq) * 2^gv + up(L * lm, 28 - de - sl)``
 
-5. ``B = n + 2 h1 - 1 - g11``, so that 1 / S is about q11 2^-B
+9. ``B = n + 2 h1 - 1 - g11``, so that 1 / S is about q11 2^-B
 
-6. for each N of step 4, with sn = max(0, bitlen(N) - 26), the mantissa ``nm = up(N, sn)`` for N22 and N33
-   and ``nm = in(N, sn)`` for N23. A mantissa of 2^26 becomes 2^25 with sn + 1. Then
-   ``P'(2, 2) = sat(up(nm * q11, B - sn), 27)``, ``P'(3, 3)`` in the same way and
-   ``P'(2, 3) = sat(in(nm * q11, B - sn), 27)`` (flag). On the diagonal a result below 1 becomes 1 (flag)
+10. for each N of step 8, with sn = max(0, bitlen(N) - 26), the mantissa ``nm = up(N, sn)`` for N22 and N33
+    and ``nm = in(N, sn)`` for N23. A mantissa of 2^26 becomes 2^25 with sn + 1. Then
+    ``P'(2, 2) = sat(up(nm * q11, B - sn), 27)``, ``P'(3, 3)`` in the same way and
+    ``P'(2, 3) = sat(in(nm * q11, B - sn), 27)`` (flag). On the diagonal a result below 1 becomes 1 (flag)
 
-7. ``(mm, sm) = norm(dm * vq, 27)``, ``y = mm * q11``, ``t = B - sm - de - gv``,
-   ``e' = max(0, bitlen(y) - 18 - t)`` and ``m' = shf(y, t + e')``. If e' > 63 the new minor is
-   m' = 2^18 - 1, e' = 63 (flag)
+11. ``(mm, sm) = norm(dm * vq, 27)``, ``y = mm * q11``, ``t = B - sm - de - gv``,
+    ``e' = max(0, bitlen(y) - 18 - t)`` and ``m' = shf(y, t + e')``. If e' > 63 the new minor is
+    m' = 2^18 - 1, e' = 63 (flag)
 
 The child carries (m', e') when the parent's mantissa was zero, which is the first update of the regime, and
-a zero field otherwise. The shifts 14 and 28 of step 4 bring L D and L^2 D to the formats of P(2, 3) V and
+a zero field otherwise. The shifts 14 and 28 of step 8 bring L D and L^2 D to the formats of P(2, 3) V and
 P(3, 3) V.
 
-The roundings of steps 3 and 6 can only raise the minor of the new words. Apart from the rounding of the place
+The roundings of steps 7 and 10 can only raise the minor of the new words. Apart from the rounding of the place
 term of N23, which is far below the LSB of the words, the words then keep a nonnegative minor whenever the
 parent's minor is nonnegative, however small the hit variance. The first update from the default seed of bin
 (16, 32) was run in the model on 1,251 hits at 250 to 263 mm (z of 0, 100 and -200 mm) with HIT_VAR_Z[0] of 1,
@@ -828,8 +848,10 @@ cycles before the inverse is ready, so the increments finish one cycle ahead of 
 Every multiply has one operand of at most 27 bits and the other of at most 18. The determinant takes the
 narrow ``bn`` and ``cn``, the gain takes the narrow inverse, and the state and covariance update take the
 18-bit gain mantissa. The r-z identities of the prior regime run beside the main path. They read the parent's
-words in cycle 1, V1 in cycle 10 and L in cycle 16, form their numerators by cycle 24, and wait for the
-narrow s11 in cycle 34. Their result is held until the update finishes in cycle 42.
+words in cycle 1, L and H1 in cycle 16, U[0][0] in cycle 18 and S00 in cycle 21. The seed of 1 / S00 comes
+in cycle 25 from a fourth copy of the reciprocal ROM (the others serve the inverse and the two radii). V is
+ready in cycle 32 and the numerators in cycle 37, and the narrow s11, which the main path has in cycle 34,
+is delayed to meet them in cycle 38. Their result is held until the update finishes in cycle 42.
 
 .. list-table::
    :header-rows: 1
@@ -860,7 +882,7 @@ narrow s11 in cycle 34. Their result is held until the update finishes in cycle 
      - 34 to 38
      - Narrow inverse in cycle 34, ``kap``, ``f``
    * - Prior regime
-     - 2 to 37
+     - 2 to 41
      - r-z block and minor of the child
    * - Chi-square
      - 32 to 41
@@ -884,30 +906,23 @@ fails the minor check of "Checks" below. None of the updates set the flag for an
      - z0 within 10%
      - Chi-square within 5%
      - All accuracy targets
-   * - Full width, exact reference (the previous worker)
+   * - Full width (the previous worker)
      - 0
      - 100.00%
      - 99.98%
      - 99.71%
      - 99.66%
-   * - Narrow with the prior regime, reference decoupled in its first two updates (this design)
+   * - Narrow with the prior regime and the conditioned V (this design)
      - 0
      - 100.00%
      - 100.00%
-     - 99.70%
-     - 99.68%
-   * - Narrow with the prior regime, exact reference
-     - 0
-     - 99.96%
-     - 99.98%
-     - 98.59%
-     - 98.55%
+     - 99.66%
+     - 99.62%
 
-The third row fails the chi-square target, because the second r-z update of the worker leaves out the
-dependence of z on q/pT, which is still poorly measured at that point. The float reference therefore takes
-the same decoupling (see "Float reference"). Without the prior regime, the narrow arithmetic leaves thousands
-of negative minors on the same kind of events, because the second r-z update cancels up to 18 bits of the
-cot(theta) variance.
+If the second r-z update leaves out H1 and S01 instead of conditioning V, only 98.59% of the chi-squares and
+98.55% of the tracks meet the targets, because q/pT is still poorly measured at that point. Without the
+prior regime, the narrow arithmetic leaves thousands of negative minors on the same kind of events, because
+the second r-z update cancels up to 18 bits of the cot(theta) variance.
 
 Float reference
 ---------------
@@ -917,13 +932,8 @@ with exact real arithmetic (W included when d0 is fitted), V0 / 2 BA^2 and V1 / 
 registers, buckets, q/pT scaling and factor tables, S = H P H' + V, the inverse of S, K = P H' S^-1, x' = x + K r,
 P' = P - K H P and the chi-square split as above. Seed and hits are the same as for the integer filter.
 
-In the first two updates of a candidate the z row of H has no q/pT and no d0 entry, as in the worker's prior
-regime. This is part of the definition of the reference, because the accuracy targets are missed against a
-reference that keeps them (see "Pipeline"). The decoupling does not cost resolution. On 1,500 generator tracks
-fitted in float64 from the default seed with the outermost layer first (layer order 5, 0 to 4), the decoupled
-filter resolves cot(theta) to 0.00127 and zT to 0.337 mm against the truth, and the exact one to 0.00141 and
-0.337 mm. q/pT is resolved 1% worse (7.62e-4 against 7.54e-4 c/GeV). In layer order 0 to 5 the two agree
-within 0.2%.
+The z row of H keeps its q/pT entry in every update, and its d0 entry when d0 is fitted, so the reference is
+the exact float filter also in the prior regime. The worker leaves out only the small d0 entry of the z row.
 
 Checks
 ------
@@ -999,23 +1009,29 @@ standard deviation, is:
      - chi2_rz
    * - Worst case
      - 0.009
-     - 0.009
-     - 0.046
+     - 0.008
+     - 0.062
      - 0.027
-     - 0.014
-     - 3.1%
-     - 3.6%
+     - 0.013
+     - 3.2%
+     - 3.0%
    * - 99th percentile
      - 0.007
-     - 0.005
-     - 0.036
-     - 0.021
+     - 0.006
+     - 0.037
+     - 0.022
      - 0.008
-     - 2.4%
-     - 2.7%
+     - 2.2%
+     - 2.6%
 
 The chi-square differences are relative, with a floor of one unit. The r-z chi-square of a track holds
 only the increments after its second r-z hit, so it is small and its relative difference is the largest.
+
+The directed 3 GeV track at eta = 1 with its outermost hit first (q = +1, phi0 = 0.02 rad, z0 = 50 mm, d0 = 0,
+layer order 5, 0 to 4) checks the coupling of the second r-z update. Its z0 must lie within 0.1 of the float
+RMS resolution of z0 (0.564 mm on generator tracks) from the float fit, or the vector script fails. It
+differs by 0.037 in the four-parameter build and by 0.012 in the five-parameter build. A copy of the model
+that drops H1 and S01 in the prior regime gives 0.37 and 0.34.
 
 The top-level cases ``smoke``, ``random_bp``, ``refit_noise_l1``, ``refit_burst`` and ``sat_track`` pass with
 this worker in the default build. The 2,000 events of the score case were run on the RTL of the whole chain in
@@ -1060,7 +1076,8 @@ undriven or multiply driven net.
 The figures below were taken on the previous worker, whose determinant, gain and update used 27 x 27
 multiplies. The narrow worker has not been synthesized, and its new single-cycle steps have not been timed
 alone: the rounding of a gain mantissa after the leading-bit search, the shift and sum of the two gain terms
-in one stage, and the placing of the identity results. The previous worker was synthesized with
+in one stage, the placing of the identity results, and the subtraction of the placed U[0][0]^2 / S00
+from P(0, 0) in the stage of its shift. The previous worker was synthesized with
 ``FIT_D0`` = 1 by ``scripts/syn.sh synth otf_kfupd`` (831,838 cells, 45 ps of slack at the slow corner before
 wires, see the implementation notes). The single-cycle steps that the 42-stage plan merges were checked alone,
 each between registers. They were synthesized by Yosys with the
