@@ -185,11 +185,15 @@ format of D, so its saturation was not examined.
        V = V1 + H1^2 (P(0, 0) - U[0][0]^2 / S00) and the residual rz - (S01 / S00) rp, which is the exact
        update because the parent has no cross terms. In the integer model this gives 1,500 of 1,500 tracks
        within every target in both layer orders. The float reference then stays exact.
+       The worker takes 1 / S from its s11 and 1 / S00 from the reciprocal seed alone, and the narrow gains of
+       cot(theta) and zT already apply the conditioned residual, so the parameters keep the normal update.
      - ``unit-kfupd``, a directed candidate of pT 3 GeV, q = +1, eta = +1, phi0 = 0.02 rad, z0 = 50 mm and
        d0 = 0 on the default bank, filtered in layer order 5, 0, 1, 2, 3, 4 and compared with the float fit.
        Its z0 differs by 0.39 of the RMS (0.564 mm) under the plan and by 0.03 with the fix. The realistic
        candidates are also run in that layer order.
-     - open
+     - Fixed. ``unit-kfupd`` fails when that candidate's z0 is off by more than 0.1 of the RMS (0.037 and
+       0.012 in the two builds, 0.37 and 0.34 with H1 and S01 dropped), and the model chain of 200 score
+       events meets every target against the exact float fit.
    * - 2
      - The prior regime is entered on P(2, 2) >= 2^20, which is set by SEED_COV[2]. A bank with
        SEED_COV[2] = 0xFFFFF (a cot(theta) sigma just under 1/8) never enters it, so the first two r-z
