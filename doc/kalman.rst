@@ -933,7 +933,7 @@ registers, buckets, q/pT scaling and factor tables, S = H P H' + V, the inverse 
 P' = P - K H P and the chi-square split as above. Seed and hits are the same as for the integer filter.
 
 The z row of H keeps its q/pT entry in every update, and its d0 entry when d0 is fitted, so the reference is
-the exact float filter also in the prior regime. The worker leaves out only the small d0 entry of the z row.
+the exact float filter also in the prior regime.
 
 Checks
 ------
