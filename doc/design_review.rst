@@ -192,8 +192,8 @@ format of D, so its saturation was not examined.
        Its z0 differs by 0.39 of the RMS (0.564 mm) under the plan and by 0.03 with the fix. The realistic
        candidates are also run in that layer order.
      - Fixed. ``unit-kfupd`` fails when that candidate's z0 is off by more than 0.1 of the RMS (0.037 and
-       0.012 in the two builds, 0.37 and 0.34 with H1 and S01 dropped), and the model chain of 200 score
-       events meets every target against the exact float fit.
+       0.012 in the two builds, 0.37 and 0.34 with H1 and S01 dropped). The score case on the RTL of the
+       whole chain meets every target against the exact float fit (99.62% of matched tracks).
    * - 2
      - The prior regime is entered on P(2, 2) >= 2^20, which is set by SEED_COV[2]. A bank with
        SEED_COV[2] = 0xFFFFF (a cot(theta) sigma just under 1/8) never enters it, so the first two r-z

@@ -1033,10 +1033,11 @@ RMS resolution of z0 (0.564 mm on generator tracks) from the float fit, or the v
 differs by 0.037 in the four-parameter build and by 0.012 in the five-parameter build. A copy of the model
 that drops H1 and S01 in the prior regime gives 0.37 and 0.34.
 
-The top-level cases ``smoke``, ``random_bp``, ``refit_noise_l1``, ``refit_burst`` and ``sat_track`` pass with
-this worker in the default build. The 2,000 events of the score case were run on the RTL of the whole chain in
-the default build, bit-exact with the model, and scored by ``dv/model/score.py`` against the float64 fit of the
-same hits (``scripts/run_tests.sh case score`` on a top build, then the scoring script, which is what
+The top-level cases ``smoke``, ``random_bp``, ``refit_noise_l1`` and ``sat_track`` pass with this worker in
+the default build. ``kf_small_var`` still fails on a negative cot(theta)-zT minor after the prior regime, as
+listed in ``dv/tests/known_failures.txt``, and ``refit_burst`` was not run on this worker. The 2,000 events of
+the score case were run on the RTL of the whole chain in the default build, bit-exact with the model, and
+scored by ``dv/model/score.py`` against the exact float64 fit of the same hits (``scripts/run_tests.sh case score`` on a top build, then the scoring script, which is what
 ``make score`` runs).
 
 .. list-table::
@@ -1048,19 +1049,19 @@ same hits (``scripts/run_tests.sh case score`` on a top build, then the scoring 
      - Measured
    * - q/pT, phi0, cot(theta), z0 within 10% of the float RMS
      - 99% of matched tracks
-     - 100.00%, 99.99%, 100.00%, 99.98%
+     - 100.00%, 99.97%, 100.00%, 99.98%
    * - Chi-square within 5%
      - 99%
-     - 99.69%
+     - 99.66%
    * - All of the above together
      - 99%
-     - 99.67%
+     - 99.62%
    * - Efficiency at pT >= 3 GeV, five or more layers
      - 97%
-     - 98.48% (52,699 of 53,511)
+     - 98.48% (52,697 of 53,511)
    * - Fakes
      - at most 5%
-     - 0.00% (0 of 53,112)
+     - 0.00% (0 of 53,115)
    * - Last track of an event
      - at most 1,440 cycles
      - 1,145 cycles (trailer), 934 on average
