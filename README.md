@@ -44,11 +44,14 @@ clock.
 - A scan overlapped with the candidate build, whose header beat carries the first eight hits, the layer
   majority register and the 128-candidate cap.
 - A Kalman scheduler with 256 entries of four states over six lanes, layers filtered in increasing order of
-  hit count, best-four expansion, admission of at most four events, and the refit path, whose bursts go
-  ahead of every other burst of the lane.
+  hit count, best-four expansion, admission of at most four events, each candidate placed in the lane with
+  the fewest updates left to issue, and the refit path, whose bursts go ahead of every other burst of the
+  lane.
 - Six five-parameter fixed-point Kalman workers (q/pT, phiT, cot(theta), zT, d0) with multiple scattering
   scaled by q/pT and the polar angle, a reciprocal table with value and slope refined by one Newton step,
-  upper-triangle covariance and saturation flags, in 42 stages.
+  upper-triangle covariance and saturation flags, in 42 stages. Every multiply is at most 27 x 18 bits over
+  two stages. The state carries the minor of its r-z block through the first two r-z updates of a candidate,
+  whose r-z block is formed from that minor, so no update has to resolve it from the stored words.
 - A refit stage that ranks the hits of a failing six-layer track by their residuals against the final state,
   d0 included, normalised by V - HPH', and sends the track back for one refit without its worst hit.
 - Select with both chi-square cuts, the pT cut, bin-consistency duplicate removal and the overlap flag.
@@ -85,6 +88,7 @@ The specification is `doc/interface.rst`, which includes the unit sections. The 
 | `make synth-top` | Synthesis of the whole block at full size |
 | `make pnr` | Unit layout with the sign-off checks on ASAP7 (needs `FLOW_HOME`) |
 | `make gate` | Unit netlists simulated in Icarus from X through reset, every control output checked for X and Z |
+| `make gate-top` | Top-level `smoke` case on a Yosys gate netlist of a reduced build (no refit, one worker, 64 entries) in Verilator, outside CI (about 2 hours and 10 GB) |
 | `make unit-NAME` | One unit testbench |
 
 `make test` is the test command that CI runs. `.ci/run` runs lint, elab, test, mutants, formal and coverage in
@@ -125,14 +129,15 @@ r-z over the four |eta| bins up to 1, in the RTL and the float fit alike.
 | Coverage of the RTL over `make test` | lines 99.4%, branches 98.9% (target 90% each), 33 of 33 cover points hit | `make coverage`, see `doc/coverage.rst` |
 | Mutation table | 33 deliberate one-line faults: 30 killed by their tests, 2 survive and are waived as equivalent with their reasons in the table, and M37 survives and is proved equivalent by eqy | `make mutants` |
 | Formal proofs | 19 tasks at reduced sizes, all pass, every one bounded (depths 10 to 51), the retirement bound with a refit among them | `make formal`, see `doc/formal.rst` |
-| Refit under load | about 32 refits per event at one event every 240 cycles: worst latency 1,084 cycles | `make test` (`refit_burst`) |
+| Refit under load | about 32 refits per event at one event every 240 cycles: worst latency 1,075 cycles | `make test` (`refit_burst`) |
 | Scan time of an event | 175 to 177 cycles for 100 candidates and 212 for 128, from one buffer release to the next | `make unit-scan` |
-| Scheduler at one 100-candidate event every 240 cycles | 11.7 updates per candidate, 70% of the six workers busy, last track at most 596 cycles after the event's last candidate | `make unit-kfsched` |
+| Scheduler at one 100-candidate event every 240 cycles | 11.7 updates per candidate, 71.7% of the six workers busy, last track at most 468 cycles after the event's last candidate | `make unit-kfsched` |
 | Worker | 42 stages, bit-exact with the model on 8,186 updates of each of the two fits | `make unit-kfupd` |
 | Refit ranking, with d0 in the prediction | of 142 refitted tracks with one displaced hit, the ranking names that hit in 128 (FIT_D0 = 1), and in 138 of 146 in the four-parameter build | `make unit-refit`, `make unit-refit-d0off` |
 | Refit decision latency | 34 cycles from a track's arrival to its command | `make unit-refit` |
-| Unit synthesis at 480 MHz, slow corner, before placement | all 11 units with positive slack, from 45 ps (otf_kfupd, 831,838 cells) and 115 ps (otf_kfsched) to 1,066 ps; every path between units budgeted and met | `make synth`, see `doc/implementation.rst` |
+| Unit synthesis at 480 MHz, slow corner, before placement | all 11 units with positive slack, from 45 ps (otf_kfupd, 831,838 cells, measured before its narrow arithmetic) and 142 ps (otf_kfsched) to 1,066 ps; every path between units budgeted and met. Five rows predate later changes (`doc/implementation.rst` lists them) | `make synth`, see `doc/implementation.rst` |
 | Gate-level start from X | the synthesized netlists of otf_egress, otf_ingress and otf_cfg leave reset with every control output known, in Icarus with the ASAP7 cell models | `make gate` |
+| Gate-level top-level test | `smoke` passes bit-exact on a 1.52-million-cell generic Yosys netlist of the reduced build, not on ASAP7 cells, made from the RTL before the narrow worker | `make gate-top` |
 
 Place and route runs unit by unit, with the Hough array at 8 columns, because several units alone exceed
 40,000 cells. `doc/implementation.rst` gives the flow, the path budgets between units and what was run.
