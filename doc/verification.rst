@@ -343,3 +343,7 @@ column.
    * - M37
      - ``kr`` keeps bits 16 to 33 of the 40-bit ``kr_p``, so the fill bits of the two shifts never reach it
      - Proved equivalent by eqy on ``otf_refit_series`` (1,061 partitions, about two minutes)
+   * - M39
+     - ``xt2`` keeps bits 17 to 34 of ``xt2_p``, so both shifts elaborate to the same bit slice
+     - Listed as a known issue. An eqy run over ``otf_kf_predict`` proved 2,709 of its 36,248 partitions in
+       15 minutes before it was stopped

@@ -147,19 +147,25 @@ Place and route runs unit by unit, with the Hough array at 8 columns, because se
 Targets not met, tests that fail, checks not run and weaknesses found:
 
 - `unit-kfsched-refitload` fails. With one in sixteen six-layer tracks refitted in the scheduler's load phase,
-  about twice the generator's refit rate, the last track of an event leaves up to 853 cycles after the event's
-  last candidate against the plan's 600-cycle filter share, and the four-event limit holds off the scan for
-  338 cycles. A candidate that arrives last and never waits needs 623 cycles with its refit at the
-  testbench's worker latency of 48, and the rest is the age order, in which the last candidates of an event
-  wait behind older entries. At the top level the limit of 1,440 cycles holds at the generator's load
-  (`make score`) and with about 32 refits per event (`refit_burst`, at most 1,084 cycles).
-- The worker multiplies the determinant, the gain and the state and covariance update with 27 x 27 operands,
-  where the requirements allow at most 27 x 18. Only the first two r-z updates of a candidate need them: the
-  first cancels up to 17 bits of the zT and cot(theta) variances against the seed prior, and the second
-  measures cot(theta) over a lever that can span the barrel and cancels up to 18 bits. Every narrow variant
-  run through the model chain missed the accuracy targets (`doc/kalman.rst`, Pipeline, gives the table). An
-  update of the r-z block in a sheared basis met every target in a float emulation of narrow arithmetic but
-  is not built, and it would add about 12 stages.
+  about twice the generator's refit rate, the last track of an event leaves up to 746 cycles after the event's
+  last candidate against the plan's 600-cycle filter share, and the four-event limit holds off the scan for 38
+  cycles. A refitted candidate that never waits for its lane already needs 599 cycles plus its decision time
+  (`doc/kfsched.rst`, Latency of a refitted track), because the plan gives the refit 230 cycles of the share
+  while a refit at the worker's latency adds 293. At the top level the limit of 1,440 cycles holds at the
+  generator's load (`make score`) and with about 32 refits per event (`refit_burst`, at most 1,075 cycles).
+- The top case `kf_small_var` fails. With HIT_VAR_RPHI and HIT_VAR_Z at 1 on every layer, a few narrow updates
+  after the first two r-z updates leave a negative cot(theta)-zT minor, and the testbench's covariance checker
+  stops the run. The model gives the same words (4 such updates in the case). A hit variance of one LSB puts S
+  over V beyond what the worker's 18-bit gain mantissa resolves. The default and realistic variances are not
+  affected (`make score` and the other `kf_` cases pass).
+- The worker mutant M39 (an arithmetic right shift made logical ahead of a truncation in `otf_kf_predict`)
+  survives. Both shifts elaborate to the same bit slice, so it is equivalent, but the table's two waivers are
+  used and an eqy run over the whole module proved only 2,709 of its 36,248 partitions in 15 minutes, so it
+  stays listed in `dv/tests/known_failures.txt`.
+- The worker has not been synthesized since its arithmetic was narrowed. Its new single-cycle steps (leading-bit
+  searches followed by a variable shift, the sums of the identity terms, and the placing of U00^2 / S00 against
+  P(0, 0)) are not timed, and the figures in `doc/implementation.rst` are those of the previous worker. Each
+  worker now holds four copies of the reciprocal table.
 - At the default cuts a refit seldom recovers a track: 2.58 refits per event, of which 0.02 pass the cuts
   (the model's run of the `make score` events). Most refitted tracks are duplicates from a neighbouring bin or
   hit combinations that are not one track.
@@ -175,13 +181,16 @@ Targets not met, tests that fail, checks not run and weaknesses found:
   `fifo_overflow` tolerates this for the first event after a TAG_MISMATCH trailer.
 - The whole block has no synthesis result: the run keeping every module was stopped after 2 hours 48 minutes,
   before technology mapping. The paths across unit boundaries are budgeted from the unit runs
-  (`doc/implementation.rst`). The worker has only 45 ps of slack before wires, on a ripple-carry subtraction that feeds a
-  multiplier in the same stage.
-- `make pnr` does not pass. The `otf_egress` layout was stopped in detailed routing with 6,316 violations
-  after the first pass, most of them on M2 between standard cells. The `otf_hitstore` layout failed in clock
-  tree synthesis, because the ports' minimum input delay of 50 ps ignores the clock insertion delay of the
-  unit's registers (350 to 600 ps), so hold repair runs out of buffers. The constraints have not been
-  changed yet. No other unit was laid out, and no netlist has run a top-level test.
+  (`doc/implementation.rst`), and five unit rows there predate later changes. The previous worker had 45 ps of
+  slack before wires, on a ripple-carry subtraction that feeds a multiplier in the same stage.
+- `make pnr` does not pass. With the ports timed against a virtual clock that carries 400 ps of clock latency,
+  `otf_egress` and `otf_hitstore` pass clock tree synthesis and global routing with setup and hold met.
+  `otf_hitstore` left 11,295 router violations after its first detailed-routing pass, mostly M2 end-of-line
+  rules between standard cells, and its router needed 16.7 GB. `otf_egress` was stopped in detailed routing for
+  lack of memory. No unit has been routed to the end, and no other unit was started.
+- The top-level test on a netlist (`make gate-top`) runs on a generic Yosys gate netlist of a reduced build, not
+  on ASAP7 cells (the flow's synthesis of that build ran out of memory), and it was last run on the RTL before
+  the narrow worker, the scheduler's lane choice by work and geom's step clamp.
 - Formal results are bounded. The retirement bound with a refit is proved in full only for the first
   candidate of each lane with one entry per lane, and with two entries per lane only up to the first refit
   decision. The release-once properties are checked to depths 30 and 24. The full bound is checked by the
