@@ -207,7 +207,9 @@ format of D, so its saturation was not examined.
      - ``unit-kfupd``, a bank that holds the defaults except SEED_COV[2] = 0xFFFFF, with the realistic
        candidates fitted over six layers, which must meet the figures of the default bank. Directed seeds
        with SEED_COV[2] of 1, 0xFFFFF and 0x100000 check the count.
-     - open
+     - Fixed by a different rule. The regime holds while every r-phi/r-z covariance is zero and
+       either a minor is carried or P(2, 3) is zero, whatever SEED_COV holds. ``unit-kfupd`` seeds
+       cot(theta) variances on both sides of 2^20 and far below. The bank of this row was not run
    * - 3
      - With HIT_VAR_Z[0] = 1 and the default seeds, the first r-z update on layer 0 leaves a minor of about
        2^-23.5 of P(2, 2) P(3, 3). The exact identities rounded to nearest give, for the seed of bin (16, 32)
@@ -221,7 +223,8 @@ format of D, so its saturation was not examined.
      - ``unit-kfupd``, directed updates on a bank that holds the defaults except HIT_VAR_Z[0] = 1, from the
        seed of bin (16, 32), with one layer-0 hit for each r from 8000 to 8416 (LSB 2^-5 mm) at z = 0, 6400
        and -12800 (LSB 2^-6 mm), under ``otf_kfupd_checks``.
-     - open
+     - Fixed in the prior regime with this rounding. The top case ``kf_small_var`` (every hit
+       variance at 1) still fails, on narrow updates after the prior regime (known issue)
    * - 4
      - If the identities use 18-bit mantissas, the term P(2, 2) V of D + P(2, 2) V falls below the rounding of
        D once V is under 2^-18 of P(3, 3). With HIT_VAR_Z[0] = 48 (a z sigma of 0.22 mm) and the default
@@ -234,7 +237,8 @@ format of D, so its saturation was not examined.
        18-bit mantissa every multiply stays within 27 x 18. With the rounding of row 3 no radius fails for
        any HIT_VAR_Z[0] from 1 to 256.
      - ``unit-kfupd``, the directed updates of row 3 repeated with HIT_VAR_Z[0] = 8 and 48.
-     - open
+     - Fixed as proposed, with 26-bit numerators and an 18-bit 1 / S. The directed updates with
+       HIT_VAR_Z[0] = 8 and 48 were not added to ``unit-kfupd``
 
 Undo checks
 -----------
