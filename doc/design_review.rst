@@ -2,7 +2,8 @@ Design review
 =============
 
 The architecture was reviewed twice before design work, by reviewers who saw only the requirements and the
-plan and worked concrete cases through it. Each row gives the failing case they showed, its severity, the
+plan and worked concrete cases through it. The later change that carries the r-z minor in the Kalman state
+was reviewed the same way before its RTL was written. Each row gives the failing case they showed, its severity, the
 change made, and the test or run that covers it. A test named here runs under ``make test`` unless the row
 says otherwise (``make score`` and ``make random`` run outside CI). The status column says whether that test
 passed in the latest run, and whether it failed with the fix undone.
