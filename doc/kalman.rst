@@ -846,7 +846,9 @@ following stage. The parent state and U wait in two-port RAMs used as circular b
 because they are needed 37 and 15 cycles after they are formed. The pulls of the chi-square are formed two
 cycles before the inverse is ready, so the increments finish one cycle ahead of the state.
 
-Every multiply has one operand of at most 27 bits and the other of at most 18. The determinant takes the
+Every multiply has one operand of at most 27 bits and the other of at most 18. The multipliers
+``otf_kf_mul`` and ``otf_kf_mul2`` stop elaboration with an error when an instance is wider, so lint and
+elaboration check the rule on every build. The determinant takes the
 narrow ``bn`` and ``cn``, the gain takes the narrow inverse, and the state and covariance update take the
 18-bit gain mantissa. The r-z identities of the prior regime run beside the main path. They read the parent's
 words in cycle 1, L and H1 in cycle 16, U[0][0] in cycle 18 and S00 in cycle 21. The seed of 1 / S00 comes

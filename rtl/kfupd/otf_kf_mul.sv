@@ -14,6 +14,11 @@ module otf_kf_mul #(
     output logic signed [PW-1:0] p
 );
 
+  // Keep every multiply within 27 x 18 bits
+  if (!((AW <= 27 && BW <= 18) || (AW <= 18 && BW <= 27))) begin : g_width_check
+    $error("otf_kf_mul: multiply wider than 27 x 18");
+  end
+
   // Split b into slices of at most nine bits, so that each partial product is at most 27 x 9
   localparam int unsigned NumSlices = (BW + 8) / 9;
   localparam int unsigned SliceW = (BW + NumSlices - 1) / NumSlices;
