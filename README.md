@@ -158,6 +158,10 @@ Targets not met, tests that fail, checks not run and weaknesses found:
   stops the run. The model gives the same words (4 such updates in the case). A hit variance of one LSB puts S
   over V beyond what the worker's 18-bit gain mantissa resolves. The default and realistic variances are not
   affected (`make score` and the other `kf_` cases pass).
+- The top case `kf_ref_radius_scaled` fails in its last setting, REF_RADIUS = 65,535 (2,048 mm), far beyond
+  the outermost layer: a narrow update after the first two r-z updates leaves a negative 2x2 minor and the
+  worker's checker stops the run. Its settings at 0, 1, 150 and 700 mm pass. The previous full-width worker
+  passed this case.
 - The worker mutant M39 (an arithmetic right shift made logical ahead of a truncation in `otf_kf_predict`)
   survives. Both shifts elaborate to the same bit slice, so it is equivalent, but the table's two waivers are
   used and an eqy run over the whole module proved only 2,709 of its 36,248 partitions in 15 minutes, so it
