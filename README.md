@@ -108,31 +108,31 @@ each track.
 | Accuracy q/pT | 99% within 10% of the float fit's RMS resolution | 100.00% | `make score` |
 | Accuracy phi0 | 99% within 10% of RMS | 99.97% | `make score` |
 | Accuracy cot(theta) | 99% within 10% of RMS | 100.00% | `make score` |
-| Accuracy z0 | 99% within 10% of RMS | 100.00% | `make score` |
+| Accuracy z0 | 99% within 10% of RMS | 99.98% | `make score` |
 | Accuracy d0 | no separate target, same rule | 99.99% | `make score` |
-| Accuracy chi-square | 99% within 5% | 99.73% | `make score` |
-| Accuracy, all at once | 99% of matched tracks | 99.70% | `make score` |
-| Finding efficiency | at least 97% of tracks at pT >= 3 GeV with hits in 5 or more layers | 98.48% (52,698 of 53,511) | `make score` |
-| Fakes | at most 5% of output tracks | 0.00% (0 of 53,117) | `make score` |
+| Accuracy chi-square | 99% within 5% | 99.66% | `make score` |
+| Accuracy, all at once | 99% of matched tracks | 99.62% | `make score` |
+| Finding efficiency | at least 97% of tracks at pT >= 3 GeV with hits in 5 or more layers | 98.48% (52,697 of 53,511) | `make score` |
+| Fakes | at most 5% of output tracks | 0.00% (0 of 53,115) | `make score` |
 | Throughput | one event every 240 cycles, no drops | period 240, no event dropped, lost or cut | `make score` |
 | Latency | last track within 1,440 cycles of the event's last hit | at most 1,145 cycles, mean 934 | `make score` |
-| Bit-exact agreement | every output word equals the model's | 55,117 words of 2,000 events, all equal | `make score` |
+| Bit-exact agreement | every output word equals the model's | 55,115 words of 2,000 events, all equal | `make score` |
 
-Of the output tracks, 343 repeat a track already matched in the same event. They are not counted as fakes.
+Of the output tracks, 342 repeat a track already matched in the same event. They are not counted as fakes.
 The refit stage makes 2.58 refits per event (at most 12), and 0.02 refitted tracks per event pass the cuts.
 The mean chi-square per degree of freedom of matched true tracks is 0.44 to 0.46 in r-phi and 0.86 to 0.89 in
 r-z over the four |eta| bins up to 1, in the RTL and the float fit alike.
 
 | Other measurement | Result | Where |
 |---|---|---|
-| Unit and top-level tests | 10 unit tests, the scheduler's refit-load run and 27 top-level cases on the default build, 5 cases on the other three builds: all pass but `unit-kfsched-refitload` (known issue below). Every output word is compared except where the interface specification marks an outcome as timing-dependent | `make test` |
+| Unit and top-level tests | 10 unit tests, the refit stage's four-parameter run, the scheduler's refit-load run and 34 top-level cases on the default build, 5 cases on the other three builds: all pass but `unit-kfsched-refitload`, `kf_small_var` and `kf_ref_radius_scaled` (known issues below). Every output word is compared except where the interface specification marks an outcome as timing-dependent | `make test` |
 | Coverage of the RTL over `make test` | lines 99.4%, branches 98.9% (target 90% each), 33 of 33 cover points hit | `make coverage`, see `doc/coverage.rst` |
 | Mutation table | 33 deliberate one-line faults: 30 killed by their tests, 2 survive and are waived as equivalent with their reasons in the table, and M37 survives and is proved equivalent by eqy | `make mutants` |
 | Formal proofs | 19 tasks at reduced sizes, all pass, every one bounded (depths 10 to 51), the retirement bound with a refit among them | `make formal`, see `doc/formal.rst` |
 | Refit under load | about 32 refits per event at one event every 240 cycles: worst latency 1,075 cycles | `make test` (`refit_burst`) |
 | Scan time of an event | 175 to 177 cycles for 100 candidates and 212 for 128, from one buffer release to the next | `make unit-scan` |
 | Scheduler at one 100-candidate event every 240 cycles | 11.7 updates per candidate, 71.7% of the six workers busy, last track at most 468 cycles after the event's last candidate | `make unit-kfsched` |
-| Worker | 42 stages, bit-exact with the model on 8,186 updates of each of the two fits | `make unit-kfupd` |
+| Worker | 42 stages, every multiply at most 27 x 18 bits, bit-exact with the model on 8,342 updates of each of the two fits | `make unit-kfupd` |
 | Refit ranking, with d0 in the prediction | of 142 refitted tracks with one displaced hit, the ranking names that hit in 128 (FIT_D0 = 1), and in 138 of 146 in the four-parameter build | `make unit-refit`, `make unit-refit-d0off` |
 | Refit decision latency | 34 cycles from a track's arrival to its command | `make unit-refit` |
 | Unit synthesis at 480 MHz, slow corner, before placement | all 11 units with positive slack, from 45 ps (otf_kfupd, 831,838 cells, measured before its narrow arithmetic) and 142 ps (otf_kfsched) to 1,066 ps; every path between units budgeted and met. Five rows predate later changes (`doc/implementation.rst` lists them) | `make synth`, see `doc/implementation.rst` |
