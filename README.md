@@ -115,7 +115,7 @@ each track.
 | Finding efficiency | at least 97% of tracks at pT >= 3 GeV with hits in 5 or more layers | 98.48% (52,697 of 53,511) | `make score` |
 | Fakes | at most 5% of output tracks | 0.00% (0 of 53,115) | `make score` |
 | Throughput | one event every 240 cycles, no drops | period 240, no event dropped, lost or cut | `make score` |
-| Latency | last track within 1,440 cycles of the event's last hit | at most 1,145 cycles, mean 934 | `make score` |
+| Latency | last track within 1,440 cycles of the event's last hit | at most 1,108 cycles, mean 930 | `make score` |
 | Bit-exact agreement | every output word equals the model's | 55,115 words of 2,000 events, all equal | `make score` |
 
 Of the output tracks, 342 repeat a track already matched in the same event. They are not counted as fakes.
@@ -126,8 +126,8 @@ r-z over the four |eta| bins up to 1, in the RTL and the float fit alike.
 | Other measurement | Result | Where |
 |---|---|---|
 | Unit and top-level tests | 10 unit tests, the refit stage's four-parameter run, the scheduler's refit-load run and 34 top-level cases on the default build, 5 cases on the other three builds: all pass but `unit-kfsched-refitload`, `kf_small_var` and `kf_ref_radius_scaled` (known issues below). Every output word is compared except where the interface specification marks an outcome as timing-dependent | `make test` |
-| Coverage of the RTL over `make test` | lines 99.4%, branches 98.9% (target 90% each), 33 of 33 cover points hit | `make coverage`, see `doc/coverage.rst` |
-| Mutation table | 33 deliberate one-line faults: 30 killed by their tests, 2 survive and are waived as equivalent with their reasons in the table, and M37 survives and is proved equivalent by eqy | `make mutants` |
+| Coverage of the RTL over `make test` | lines 99.7%, branches 98.6% (target 90% each), 45 of 45 cover points hit | `make coverage`, see `doc/coverage.rst` |
+| Mutation table | 33 deliberate one-line faults: 29 killed by their tests, M05 and M35 survive and are waived as equivalent with their reasons in the table, M37 survives and is proved equivalent by eqy, and M39 survives as a listed known issue | `make mutants` |
 | Formal proofs | 19 tasks at reduced sizes, all pass, every one bounded (depths 10 to 51), the retirement bound with a refit among them | `make formal`, see `doc/formal.rst` |
 | Refit under load | about 32 refits per event at one event every 240 cycles: worst latency 1,075 cycles | `make test` (`refit_burst`) |
 | Scan time of an event | 175 to 177 cycles for 100 candidates and 212 for 128, from one buffer release to the next | `make unit-scan` |
@@ -199,11 +199,12 @@ Targets not met, tests that fail, checks not run and weaknesses found:
   candidate of each lane with one entry per lane, and with two entries per lane only up to the first refit
   decision. The release-once properties are checked to depths 30 and 24. The full bound is checked by the
   SVA in simulation. abc pdr did not converge on the scheduler or the ingress harnesses.
-- Fourteen branches and blocks of the scheduler, the worker and the refit stage are not hit (see
-  `doc/coverage.rst`).
-- `.ci/run` took 2,553 s (43 minutes) on an eight-core machine shared with other jobs (lint 179 s, formal 799 s, test
-  1,490 s, coverage 2 s, mutants 1,061 s, elab 496 s, in two chains side by side), against the half-hour
-  aim.
+- Sixteen branch and block points of the RTL are not hit by `make test` (`make coverage` lists them in
+  `build/missed.txt`). `doc/coverage.rst` explains the fourteen of an earlier run.
+- `.ci/run` took 1,791 s (30 minutes) on a clean clone on an eight-core machine (lint 115 s, formal 546 s,
+  test 974 s, coverage 1 s, mutants 816 s, elab 326 s, in two chains side by side). That run failed only in
+  the mutation step, on row M28, whose line had moved. The table was then updated and M28 was run alone and
+  killed, and the whole run was not repeated.
 - The model does not predict which beats a full link FIFO discards. The testbench compares the events of the
   link overflow cases under masks, as for the other timing-dependent outcomes.
 - After every dropped event, egress holds its start handshake low for one cycle.
