@@ -21,12 +21,6 @@ module otf_kf_inverse
 
   localparam int unsigned MW = KfMantW;
 
-  // Variable shift right (or left for a negative amount)
-  function automatic logic signed [KfGainW-1:0] shf(input logic signed [KfGainW-1:0] x,
-                                                    input int amount);
-    return (amount >= 0) ? (x >>> amount) : (x <<< (-amount));
-  endfunction
-
   // Scale S so that its diagonal has 25 or 26 bits
   localparam int unsigned KW = KfKapW;
   localparam logic signed [KfGainW-1:0] MantMax = KfGainW'((1 << (KW - 1)) - 1);
@@ -45,14 +39,14 @@ module otf_kf_inverse
   logic signed [KfExpW-1:0] h1_q;
   logic c_flag_q;
 
-  assign b_raw   = shf(KfGainW'(s11), 2 * int'(scale1));
-  assign c_raw   = shf(KfGainW'(s01), int'(scale0) + int'(scale1));
+  assign b_raw   = kf_shf(KfGainW'(s11), 2 * int'(scale1));
+  assign c_raw   = kf_shf(KfGainW'(s01), int'(scale0) + int'(scale1));
   assign c_sat   = kf_clamp(c_raw, MW);
   assign b_round = kf_rshr(b_raw, KfDetShift);
   assign c_round = kf_rshr(c_sat, KfDetShift);
 
   always_ff @(posedge clk) begin
-    a_q <= MW'(shf(KfGainW'(s00), 2 * int'(scale0)));
+    a_q <= MW'(kf_shf(KfGainW'(s00), 2 * int'(scale0)));
     b_q <= MW'(b_raw);
     c_q <= MW'(c_sat);
     b_narrow_q <= KW'((b_round > MantMax) ? MantMax : b_round);
@@ -105,7 +99,7 @@ module otf_kf_inverse
       md_q4 <= KfMdW'(1) << (KfMdW - 1);
     end else begin
       n_q4  <= KfExpW'(kf_bitlen(KfGainW'(det_raw)) + KfDetShift);
-      md_q4 <= KfMdW'(shf(KfGainW'(det_raw), int'(kf_bitlen(KfGainW'(det_raw))) - KfMdW));
+      md_q4 <= KfMdW'(kf_shf(KfGainW'(det_raw), int'(kf_bitlen(KfGainW'(det_raw))) - KfMdW));
     end
     flag_q4 <= flag_d3 || (det_raw < 1);
   end

@@ -64,10 +64,6 @@ module otf_kf_minor
 
   typedef logic signed [GW-1:0] wide_t;
 
-  function automatic wide_t shf(input wide_t x, input int amount);
-    return (amount >= 0) ? (x >>> amount) : (x <<< (-amount));
-  endfunction
-
   // Round half up to the right, or shift left
   function automatic wide_t place(input wide_t x, input int amount);
     if (amount >= 1) return kf_rshr_var(x, amount);
@@ -303,7 +299,7 @@ module otf_kf_minor
     int size;
     size = int'(kf_bitlen(GW'(s00))) - int'(KfMdW);
     s00_size_q <= KfShiftW'(size);
-    s00_frac_q <= KfFracW'(shf(GW'(s00), size + KfMdW - 1 - KfFracW));
+    s00_frac_q <= KfFracW'(kf_shf(GW'(s00), size + KfMdW - 1 - KfFracW));
   end
 
   otf_kf_recip u_s00_recip (
@@ -765,7 +761,7 @@ module otf_kf_minor
       new_mant_q <= '1;
       new_exp_q  <= '1;
     end else begin
-      new_mant_q <= MW'(shf(GW'(quot_p[3]), scale + exp));
+      new_mant_q <= MW'(kf_shf(GW'(quot_p[3]), scale + exp));
       new_exp_q  <= EW'(exp);
     end
     flag_q <= over;

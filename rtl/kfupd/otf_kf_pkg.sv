@@ -127,6 +127,12 @@ package otf_kf_pkg;
     return (x + (KfGainW'(1) <<< (n - 1))) >>> n;
   endfunction
 
+  // Variable shift right, or left for a negative amount
+  function automatic logic signed [KfGainW-1:0] kf_shf(input logic signed [KfGainW-1:0] x,
+                                                       input int amount);
+    return (amount >= 0) ? (x >>> amount) : (x <<< (-amount));
+  endfunction
+
   // Exponent of the narrow mantissa of x
   function automatic logic [KfExpW-1:0] kf_mant_shift(input logic signed [KfGainW-1:0] x);
     int unsigned len;
