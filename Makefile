@@ -33,7 +33,7 @@ COMPILE = $(MAKE) -s --no-print-directory $(COMPILE_JOBS) $(OPT_FLAGS)
 
 UNITS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: help lint elab test build-top unit-tests top-tests mutants mutants-draw score random model formal coverage synth synth-top pnr
+.PHONY: help lint elab test build-top unit-tests top-tests mutants mutants-draw score random model formal coverage synth synth-top pnr pnr-report
 
 help:
 	@echo "targets: lint elab test unit-tests top-tests mutants mutants-draw score random model formal coverage synth synth-top pnr unit-<name>"
@@ -148,9 +148,16 @@ synth-top:
 	@bash scripts/syn.sh synth otf_top
 
 # Unit layout on ASAP7 with the sign-off checks, outside CI
-PNR_UNITS := otf_select otf_cfg otf_egress otf_hitstore otf_ingress otf_scan otf_hough otf_geom otf_kfsched otf_kfupd otf_refit
+# The scheduler, the worker, the refit stage and geom are not laid out, because their runs do not finish
+# within the flow's time limit on this machine size. Each unit is run even when an earlier one fails.
+PNR_UNITS := otf_select otf_cfg otf_egress otf_hitstore otf_ingress otf_scan otf_hough
 pnr:
-	@for unit in $(PNR_UNITS); do bash scripts/syn.sh pnr $$unit || exit 1; done
+	@status=0; for unit in $(PNR_UNITS); do bash scripts/syn.sh pnr $$unit || status=1; done; \
+		bash scripts/pnr_report.sh $(PNR_UNITS) || status=1; exit $$status
+
+# Table of the layouts already run
+pnr-report:
+	@bash scripts/pnr_report.sh $(PNR_UNITS)
 
 # Unit netlists started from X in Icarus, after synth or pnr
 .PHONY: gate

@@ -66,6 +66,10 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Cell area and utilization of the core
+puts $report [format "design area %.1f um2" [expr { [rsz::design_area] * 1e12 }]]
+puts $report [format "utilization %.1f %%" [expr { [rsz::utilization] * 100.0 }]]
+
 if { $failures == 0 } {
   puts $report "signoff: PASS"
 } else {
