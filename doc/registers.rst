@@ -97,8 +97,9 @@ value loaded into both banks at power-on.
      - ID
      - 31:0
      - RO
-     - 0x4F544601
-     - Block identifier
+     - 0x4F544610
+     - Block identifier. Bits 31:8 hold 0x4F5446 ("OTF" in ASCII), bits 7:4 the major and bits 3:0 the minor
+       version of the release (1.0)
    * - 0x004
      - CTRL.ENABLE
      - 0

@@ -5,7 +5,9 @@
 
 #include <stdint.h>
 
-#define OTF_ID_VALUE 0x4F544601u
+#define OTF_ID_VALUE 0x4F544610u
+#define OTF_ID_MAJOR(id) (((id) >> 4) & 0xFu)
+#define OTF_ID_MINOR(id) ((id) & 0xFu)
 
 /* Identification and control */
 #define OTF_ID 0x000u

@@ -44,7 +44,7 @@ package otf_cfg_pkg;
   localparam int unsigned NumCounters = NumEventCounters + 2 * NumLinks;
   localparam int unsigned CounterW = 32;
   localparam int unsigned CounterIdW = $clog2(NumCounters);
-  localparam logic [31:0] IdValue = 32'h4F544601;
+  localparam logic [31:0] IdValue = 32'h4F544610;
 
   // Counter order, event counters first
   typedef enum int unsigned {

@@ -3,7 +3,7 @@
 from . import formats as fmt
 from . import kfupd
 
-ID_VALUE = 0x4F544601
+ID_VALUE = 0x4F544610
 
 ID = 0x000
 CTRL = 0x004
