@@ -380,8 +380,9 @@ sector width in radians, which is 18251 for 3.8 T and 20 degrees. The step of a 
 Step limit
 ~~~~~~~~~~
 
-Every register value is legal, but only some pairs of REF_RADIUS and COL_STEP_SCALE keep the step of every
-hit below the clamp. If your hits lie between r_min and r_max (in r LSBs), no step is clamped when
+REF_RADIUS is clamped to its accepted range in the register map, and every value of COL_STEP_SCALE is legal,
+but only some pairs of REF_RADIUS and COL_STEP_SCALE keep the step of every hit below the clamp. If your hits
+lie between r_min and r_max (in r LSBs), no step is clamped when
 
    (r_max - REF_RADIUS) * COL_STEP_SCALE < 2^28 - 2^15 and (REF_RADIUS - r_min) * COL_STEP_SCALE <= 2^28 - 2^15.
 
@@ -396,13 +397,13 @@ For the default layers, with every hit between 250 and 1,100 mm, this gives the 
      - REF_RADIUS without clamping
    * - 4,600
      - 0.96 T
-     - Any value
+     - Any accepted value
    * - 7,600
      - 1.58 T
-     - 0 to 43,316 (1,353.6 mm)
+     - Any accepted value
    * - 8,800
      - 1.83 T
-     - 4,700 to 38,500 (146.9 to 1,203.1 mm)
+     - Any accepted value
    * - 18,251 (default)
      - 3.8 T
      - 20,494 to 22,706 (640.4 to 709.6 mm)
@@ -417,12 +418,14 @@ Outside these ranges the block keeps working and its invariants hold, but tracki
 whose steps are clamped. A clamped hit marks the line through its own phiT at the left edge of column 16
 (q/pT = 0) with a slope of 4,095, so it drifts from its true line by (\|s\| - 4095) / 4096 rows per column
 away from column 16. Tracks close to column 16 (high pT) keep the hit in their bin, while tracks further away
-lose that layer or are not found at all. REF_RADIUS = 0 with the default scale, for example, gives s = 9,624
-at 1,080 mm.
+lose that layer or are not found at all. REF_RADIUS = 8,000 (250 mm) with the default scale, for example,
+gives s = 7,397 at 1,080 mm.
 
-The top-level case ``kf_ref_radius`` shows the effect with 20 tracks per event and the default scale. At
-600 mm only layer 5 is clamped, by up to 7%, and its two events give 8 and 3 tracks. At 0, 150 mm and
-0xFFFF, which clamp layers 2 to 5, layers 3 to 5 and every layer, no track is found.
+The top-level case ``kf_ref_radius`` shows the effect with 20 tracks per event and the default scale. Its
+writes of 0 and 150 mm are stored as 250 mm, and its write of 0xFFFF as 1,080 mm. At 600 mm only layer 5 is
+clamped, by up to 7%, and its two events give 8 and 3 tracks. At 250 mm, which clamps layers 4 and 5, no
+track is found in four events, and at 1,080 mm, which clamps layers 0 to 2, the two events give one track and
+none.
 
 The BEND_TOL default comes from the project's generator. ``scripts/geom_defaults.py --bend-check`` runs
 3,000 tracks from 3 to 100 GeV through it and finds no hit outside a window of 2 columns either side, against

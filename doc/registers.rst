@@ -29,8 +29,10 @@ Byte strobes
 ~~~~~~~~~~~~
 
 A write changes only the bytes whose ``pstrb`` bit is set. A byte whose strobe is clear keeps its value, and
-command bits in it (CTRL.COMMIT, CTRL.CLEAR_COUNTERS, GEO_CMD) do nothing. A write with ``pstrb`` = 0 to a
-writable register completes without error and changes nothing. Read transfers ignore ``pstrb``.
+command bits in it (CTRL.COMMIT, CTRL.CLEAR_COUNTERS, GEO_CMD) do nothing. The clamp of a register with an
+accepted range (see "Accepted ranges" below) acts after this merge and can change every byte. A write with
+``pstrb`` = 0 to a writable register completes without error and changes nothing. Read transfers ignore
+``pstrb``.
 
 Errors
 ~~~~~~
@@ -207,8 +209,8 @@ value loaded into both banks at power-on.
      - 15:0
      - SH
      - 0x5140
-     - Reference radius rT of the Hough transform (650 mm). The geometry section lists the pairs with
-       COL_STEP_SCALE that leave the phiT step unclamped
+     - Reference radius rT of the Hough transform (650 mm), clamped to its accepted range. The geometry
+       section lists the pairs with COL_STEP_SCALE that leave the phiT step unclamped
    * - 0x210
      - PHI_ROW_SCALE
      - 15:0
@@ -270,13 +272,13 @@ value loaded into both banks at power-on.
      - 15:0
      - SH
      - Kalman default
-     - r-phi hit variance of layer *l* = 0 to 5
+     - r-phi hit variance of layer *l* = 0 to 5, clamped to its accepted range
    * - 0x280 + 4l
      - HIT_VAR_Z[l]
      - 15:0
      - SH
      - Kalman default
-     - z hit variance of layer *l*
+     - z hit variance of layer *l*, clamped to its accepted range
    * - 0x300 + 4k
      - BLOCK_LAYER[k]
      - 2:0
@@ -317,6 +319,54 @@ value loaded into both banks at power-on.
 The meaning and scaling of the geometry and Kalman settings are given in the geometry and Kalman sections.
 A reset value marked Kalman default is listed under Defaults in the Kalman section.
 The cuts and the overlap band are used by select as described in the back-end section.
+
+Accepted ranges
+~~~~~~~~~~~~~~~
+
+REF_RADIUS and the hit variances accept only part of their fields. A write that would leave one of them
+outside its range is clamped to the nearest end of the range. The clamp acts on the value after the byte
+strobes have been merged, the write completes without PSLVERR, and the register then reads back the clamped
+value, which is also the value that a commit copies into the bank. The Kalman worker must keep its
+covariance invariants for every value that its registers accept.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Register
+     - Accepted range
+     - Origin of the range
+   * - REF_RADIUS
+     - 8,000 to 34,560
+     - The radial span of the layers, 250 to 1,080 mm
+   * - SEED_COV[p]
+     - Whole field
+     - The seed state uses at most 2^26 - 1 of it, as the Kalman section describes under Seed
+   * - HIT_VAR_RPHI[l]
+     - 5 to 65,535
+     - 5 is the phi variance of a 10 um r-phi resolution at 1,080 mm (4.78 LSB), rounded up
+   * - HIT_VAR_Z[l]
+     - 1 to 65,535
+     - A write of 0 is stored as 1
+   * - MS_RPHI[l][b]
+     - Whole field
+     -
+   * - MS_Z[l][b]
+     - Whole field
+     -
+   * - CHI2_CUT_RPHI
+     - Whole field
+     -
+   * - CHI2_CUT_RZ
+     - Whole field
+     -
+   * - QOPT_CUT
+     - Whole field
+     -
+
+The layer radii of the default geometry lie between 250 and 1,080 mm, and the phi variance of a given r-phi
+resolution is smallest at the largest radius, so the lower end of HIT_VAR_RPHI holds for every layer. The
+other registers of the map are not clamped.
 
 Counters
 ~~~~~~~~

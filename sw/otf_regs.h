@@ -102,6 +102,14 @@
 #define OTF_OVERLAP_BAND_RESET 0x00B61u
 #define OTF_SEED_COV_RESET 0x1000000u
 
+/* Accepted ranges, a write outside is clamped to the nearest end */
+#define OTF_REF_RADIUS_MIN 8000u
+#define OTF_REF_RADIUS_MAX 34560u
+#define OTF_HIT_VAR_RPHI_MIN 5u
+#define OTF_HIT_VAR_RPHI_MAX 0xFFFFu
+#define OTF_HIT_VAR_Z_MIN 1u
+#define OTF_HIT_VAR_Z_MAX 0xFFFFu
+
 /* Geometry table, written only while disabled and idle */
 #define OTF_BLOCK_LAYER(k) (0x300u + 4u * (uint32_t)(k))
 #define OTF_BLOCK_LAYER_MASK 0x7u

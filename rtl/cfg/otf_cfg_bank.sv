@@ -41,11 +41,21 @@ module otf_cfg_bank (
   logic [LayerW-1:0] sel_layer;
   logic [$clog2(MsBuckets)-1:0] sel_bucket;
   logic [31:0] read_value;
+  logic [RadiusW-1:0] ref_radius_merged;
+  logic [HitVarW-1:0] hit_var_rphi_merged;
+  logic [HitVarW-1:0] hit_var_z_merged;
 
-  assign sel_layer  = sel_index[6:4];
+  assign sel_layer = sel_index[6:4];
   assign sel_bucket = sel_index[3:0];
 
-  // Shadow write
+  // Merge the written bytes of the clamped shadows
+  assign ref_radius_merged = RadiusW'(merge_bytes(32'(shadow_q.ref_radius), wdata, wstrb));
+  assign hit_var_rphi_merged = HitVarW'(merge_bytes(
+      32'(shadow_q.hit_var_rphi[sel_index]), wdata, wstrb
+  ));
+  assign hit_var_z_merged = HitVarW'(merge_bytes(32'(shadow_q.hit_var_z[sel_index]), wdata, wstrb));
+
+  // Shadow write, with REF_RADIUS and the hit variances clamped to their accepted ranges
   always_ff @(posedge clk) begin
     if (!presetn) begin
       shadow_q <= BankDefault;
@@ -58,7 +68,7 @@ module otf_cfg_bank (
         ShSectorPhi:
         shadow_q.sector_phi <= PhiW'(merge_bytes(32'(shadow_q.sector_phi), wdata, wstrb));
         ShRefRadius:
-        shadow_q.ref_radius <= RadiusW'(merge_bytes(32'(shadow_q.ref_radius), wdata, wstrb));
+        shadow_q.ref_radius <= clamp_range(ref_radius_merged, RefRadiusMin, RefRadiusMax);
         ShPhiRowScale:
         shadow_q.phi_row_scale <= 16'(merge_bytes(32'(shadow_q.phi_row_scale), wdata, wstrb));
         ShColStepScale:
@@ -77,13 +87,11 @@ module otf_cfg_bank (
             32'(shadow_q.seed_cov[sel_index]), wdata, wstrb
         ));
         ShHitVarRphi:
-        shadow_q.hit_var_rphi[sel_index] <= HitVarW'(merge_bytes(
-            32'(shadow_q.hit_var_rphi[sel_index]), wdata, wstrb
-        ));
+        shadow_q.hit_var_rphi[sel_index] <= clamp_range(
+            hit_var_rphi_merged, HitVarRphiMin, HitVarMax
+        );
         ShHitVarZ:
-        shadow_q.hit_var_z[sel_index] <= HitVarW'(merge_bytes(
-            32'(shadow_q.hit_var_z[sel_index]), wdata, wstrb
-        ));
+        shadow_q.hit_var_z[sel_index] <= clamp_range(hit_var_z_merged, HitVarZMin, HitVarMax);
         ShMsRphi:
         shadow_q.ms_rphi[sel_layer][sel_bucket] <= MsW'(merge_bytes(
             32'(shadow_q.ms_rphi[sel_layer][sel_bucket]), wdata, wstrb

@@ -30,12 +30,28 @@ module otf_cfg_checks (
   /* verilator lint_off PROCASSINIT */
   bit apb_armed = 1'b0;
   bit dp_armed = 1'b0;
+  bit power_armed = 1'b0;
   /* verilator lint_on PROCASSINIT */
 
   always @(posedge clk) begin
     if (!presetn) apb_armed <= 1'b1;
     if (!rst_n) dp_armed <= 1'b1;
+    if (!presetn && !rst_n) power_armed <= 1'b1;
   end
+
+  // Clamped registers of one bank or of the shadows within their accepted ranges
+  function automatic bit within_ranges(
+      input logic [otf_pkg::RadiusW-1:0] ref_radius,
+      input logic [otf_pkg::NumLayers-1:0][otf_pkg::HitVarW-1:0] hit_var_rphi,
+      input logic [otf_pkg::NumLayers-1:0][otf_pkg::HitVarW-1:0] hit_var_z);
+    bit ok;
+    ok = (ref_radius >= otf_cfg_pkg::RefRadiusMin) && (ref_radius <= otf_cfg_pkg::RefRadiusMax);
+    for (int l = 0; l < otf_pkg::NumLayers; l++) begin
+      ok &= (hit_var_rphi[l] >= otf_cfg_pkg::HitVarRphiMin);
+      ok &= (hit_var_z[l] >= otf_cfg_pkg::HitVarZMin);
+    end
+    return ok;
+  endfunction
 
   // Master side of the protocol
   assert property (@(posedge clk) disable iff (!apb_armed || !presetn)
@@ -84,6 +100,19 @@ module otf_cfg_checks (
         bank_q[b]
     ))
     else $error("cfg: bank %0d changed with events in flight", b);
+  end
+
+  // Every stored REF_RADIUS and hit variance lies within its accepted range
+  assert property (@(posedge clk) disable iff (!apb_armed || !presetn) within_ranges(
+      shadow_q.ref_radius, shadow_q.hit_var_rphi, shadow_q.hit_var_z
+  ))
+  else $error("cfg: a shadow lies outside its accepted range");
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank_range
+    assert property (@(posedge clk) disable iff (!power_armed) within_ranges(
+        bank_q[b].ref_radius, bank_q[b].hit_var_rphi, bank_q[b].hit_var_z
+    ))
+    else $error("cfg: bank %0d holds a value outside its accepted range", b);
   end
 
   // A switch makes the copied shadows active

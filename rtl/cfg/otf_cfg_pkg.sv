@@ -138,6 +138,21 @@ package otf_cfg_pkg;
     return result;
   endfunction
 
+  // Accepted ranges of the clamped shadows
+  localparam logic [RadiusW-1:0] RefRadiusMin = 16'd8000;
+  localparam logic [RadiusW-1:0] RefRadiusMax = 16'd34560;
+  localparam logic [HitVarW-1:0] HitVarRphiMin = 16'd5;
+  localparam logic [HitVarW-1:0] HitVarZMin = 16'd1;
+  localparam logic [HitVarW-1:0] HitVarMax = '1;
+
+  // Limit a written value to its accepted range
+  function automatic logic [15:0] clamp_range(input logic [15:0] value, input logic [15:0] low,
+                                              input logic [15:0] high);
+    if (value < low) return low;
+    if (value > high) return high;
+    return value;
+  endfunction
+
   // Default tables of the Kalman settings
   localparam logic [HitVarW-1:0] HitVarRphiDefault[NumLayers] = '{557, 284, 139, 108, 65, 43};
   localparam logic [HitVarW-1:0] HitVarZDefault[NumLayers] = '{164, 164, 164, 1475, 1475, 1475};

@@ -99,7 +99,7 @@ class Chain:
     def apb_write(self, addr, data):
         data &= 0xFFFFFFFF
         if regs.is_shadow(addr):
-            self.shadows[addr] = data & regs.read_mask(addr)
+            self.shadows[addr] = regs.shadow_value(addr, data)
         elif addr == regs.CTRL:
             if data & regs.CTRL_CLEAR_COUNTERS:
                 self.clear_counters()

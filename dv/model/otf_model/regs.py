@@ -110,6 +110,22 @@ for _l in range(fmt.NUM_LAYERS):
         SHADOWS[MS_Z_BASE + 4 * (16 * _l + _b)] = (("ms_z", _l, _b), 16, MS_Z_DEFAULT[_l][_b])
 
 
+# Accepted ranges of the clamped shadows: address -> (lowest, highest)
+ACCEPTED = {REF_RADIUS: (8000, 34560)}
+for _l in range(fmt.NUM_LAYERS):
+    ACCEPTED[HIT_VAR_RPHI_BASE + 4 * _l] = (5, 0xFFFF)
+    ACCEPTED[HIT_VAR_Z_BASE + 4 * _l] = (1, 0xFFFF)
+
+
+def shadow_value(addr, data):
+    """Value that a full write of data leaves in a shadow: the field, clamped to its accepted range."""
+    value = data & fmt.mask(SHADOWS[addr][1])
+    if addr in ACCEPTED:
+        low, high = ACCEPTED[addr]
+        value = min(max(value, low), high)
+    return value
+
+
 def default_shadows():
     return {addr: spec[2] for addr, spec in SHADOWS.items()}
 
@@ -145,8 +161,3 @@ class Bank:
     def copy(self):
         return Bank(self.values)
 
-
-def read_mask(addr):
-    if addr in SHADOWS:
-        return fmt.mask(SHADOWS[addr][1])
-    return 0xFFFFFFFF

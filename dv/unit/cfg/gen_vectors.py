@@ -52,6 +52,25 @@ def kalman_defaults():
     return seed, hit_var, ms
 
 
+def accepted_ranges(text):
+    """Register name to (low, high) from the accepted ranges, None for a whole field."""
+    ranges = {}
+    for cells in list_rows(text, ".. list-table::\n   :header-rows: 1\n   :widths: 22 30 48"):
+        if cells[0] == "Register":
+            continue
+        name, cell = cells[0], cells[1]
+        if cell == "Whole field":
+            ranges[name] = None
+            continue
+        m = re.fullmatch(r"([\d,]+) to ([\d,]+)", cell)
+        if not m:
+            raise SystemExit("gen_vectors: accepted range of %s not understood: %r" % (name, cell))
+        ranges[name] = tuple(int(v.replace(",", "")) for v in m.groups())
+    if not ranges:
+        raise SystemExit("gen_vectors: no accepted ranges found in the register document")
+    return ranges
+
+
 def expand(addr_text):
     """Addresses named by an address cell, with the index values that produced them."""
     addr_text = addr_text.replace(" ", "")
@@ -74,6 +93,7 @@ def main():
     text = (ROOT / "doc" / "registers.rst").read_text()
     seed, hit_var, ms = kalman_defaults()
     regs = {}
+    names = {}
     current = None
     for cells in list_rows(text, ".. list-table::\n   :header-rows: 1\n   :widths: 10 20 8 10 14 38"):
         if cells[0] == "Address":
@@ -83,6 +103,7 @@ def main():
             current = expand(addr_cell)
         if current is None:
             continue
+        names[name] = [addr for addr, _ in current]
         mask = field_mask(bits)
         for addr, index in current:
             reg = regs.setdefault(addr, {"reset": 0, "rw": 0, "w1": 0, "access": access, "dynamic": 0})
@@ -119,14 +140,32 @@ def main():
             continue
         for addr, _ in expand(cells[0]):
             regs[addr] = {"reset": 0, "rw": 0, "w1": 0, "access": "RO", "dynamic": 0}
+    for reg in regs.values():
+        reg.update(low=0, high=0xFFFFFFFF, ranged=0)
+    clamped = 0
+    for name, limits in accepted_ranges(text).items():
+        if name not in names:
+            raise SystemExit("gen_vectors: %s has an accepted range but is not in the register map" % name)
+        for addr in names[name]:
+            reg = regs[addr]
+            low, high = limits if limits else (0, reg["rw"])
+            if reg["rw"] & (reg["rw"] + 1) or high > reg["rw"] or low > high:
+                raise SystemExit("gen_vectors: accepted range of %s does not fit its field" % name)
+            if not low <= reg["reset"] <= high:
+                raise SystemExit("gen_vectors: reset value of %s is outside its accepted range" % name)
+            reg.update(low=low, high=high, ranged=1)
+            if limits:
+                clamped += 1
     codes = {"RO": 0, "RW": 1, "SH": 1, "WO": 2, "W1": 1}
     with open(out_dir / "regs.vec", "w") as f:
-        f.write("# addr reset rw_mask w1_mask dynamic_mask access (0 RO, 1 RW, 2 WO)\n")
+        f.write("# addr reset rw_mask w1_mask dynamic_mask access (0 RO, 1 RW, 2 WO) range_low range_high ranged\n")
         for addr in sorted(regs):
             r = regs[addr]
-            f.write("%04x %08x %08x %08x %08x %d\n" % (addr, r["reset"], r["rw"], r["w1"], r["dynamic"],
-                                                    codes[r["access"]]))
-    print("gen_vectors: %d registers written to %s" % (len(regs), out_dir / "regs.vec"))
+            f.write("%04x %08x %08x %08x %08x %d %08x %08x %d\n" % (
+                addr, r["reset"], r["rw"], r["w1"], r["dynamic"], codes[r["access"]], r["low"], r["high"],
+                r["ranged"]))
+    print("gen_vectors: %d registers written to %s, %d of them clamped to an accepted range" % (
+        len(regs), out_dir / "regs.vec", clamped))
 
 
 if __name__ == "__main__":

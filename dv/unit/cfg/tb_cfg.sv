@@ -109,6 +109,9 @@ module tb_cfg;
   logic [31:0] reg_w1[MaxRegs];
   logic [31:0] reg_dynamic[MaxRegs];
   int reg_access[MaxRegs];
+  logic [31:0] reg_low[MaxRegs];
+  logic [31:0] reg_high[MaxRegs];
+  bit reg_ranged[MaxRegs];
   int reg_index[int];
 
   task automatic fail(input string reason);
@@ -125,24 +128,39 @@ module tb_cfg;
     logic [31:0] w1;
     logic [31:0] dynamic;
     int access;
+    logic [31:0] low;
+    logic [31:0] high;
+    int ranged;
     fd = $fopen("regs.vec", "r");
     if (fd == 0) fail("regs.vec not found");
     reg_count = 0;
     while ($fgets(line, fd)) begin
       if (line.len() == 0 || line[0] == "#") continue;
-      if ($sscanf(line, "%h %h %h %h %h %d", addr, reset, rw, w1, dynamic, access) != 6) continue;
+      if ($sscanf(line, "%h %h %h %h %h %d %h %h %d", addr, reset, rw, w1, dynamic, access, low, high, ranged) != 9)
+        fail($sformatf("regs.vec line not understood: %s", line));
       reg_addr[reg_count] = addr;
       reg_reset[reg_count] = reset;
       reg_rw[reg_count] = rw;
       reg_w1[reg_count] = w1;
       reg_dynamic[reg_count] = dynamic;
       reg_access[reg_count] = access;
+      reg_low[reg_count] = low;
+      reg_high[reg_count] = high;
+      reg_ranged[reg_count] = (ranged != 0);
       reg_index[addr] = reg_count;
       reg_count++;
     end
     $fclose(fd);
     $display("map: %0d registers from the register document", reg_count);
   endtask
+
+  // Value a write leaves in a register, clamped to its accepted range
+  function automatic logic [31:0] stored_value(input int r, input logic [31:0] value);
+    logic [31:0] field = value & reg_rw[r];
+    if (field < reg_low[r]) return reg_low[r];
+    if (field > reg_high[r]) return reg_high[r];
+    return field;
+  endfunction
 
   // One APB transfer, setup phase starting in the current cycle
   task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] wdata,

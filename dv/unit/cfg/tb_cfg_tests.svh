@@ -8,8 +8,11 @@ localparam logic [15:0] AddrEventsIn = 16'h0100;
 localparam logic [15:0] AddrRefits = 16'h0138;
 localparam logic [15:0] AddrRefitRejected = 16'h013C;
 localparam logic [15:0] AddrCounterEnd = 16'h01B0;
+localparam logic [15:0] AddrRefRadius = 16'h020C;
 localparam logic [15:0] AddrQoptCut = 16'h0228;
 localparam logic [15:0] AddrSeedCov0 = 16'h0240;
+localparam logic [15:0] AddrHitVarRphi0 = 16'h0260;
+localparam logic [15:0] AddrHitVarZ0 = 16'h0280;
 localparam logic [15:0] AddrBlockLayer = 16'h0300;
 localparam logic [15:0] AddrGeoAddr = 16'h0380;
 localparam logic [15:0] AddrGeoData = 16'h0384;
@@ -69,14 +72,14 @@ task automatic check_access_types();
     end else begin
       logic [31:0] pattern = $urandom;
       write_reg(addr, 32'hFFFF_FFFF, 1'b0);
-      check_reg(addr, reg_rw[r], 32'hFFFF_FFFF);
+      check_reg(addr, stored_value(r, 32'hFFFF_FFFF), 32'hFFFF_FFFF);
       write_reg(addr, pattern, 1'b0);
-      check_reg(addr, pattern & reg_rw[r], 32'hFFFF_FFFF);
+      check_reg(addr, stored_value(r, pattern), 32'hFFFF_FFFF);
       write_reg(addr, reg_reset[r], 1'b0);
       check_reg(addr, reg_reset[r], 32'hFFFF_FFFF);
     end
   end
-  $display("access types: every writable register reads back its field mask, read-only writes fail");
+  $display("access types: every writable register reads back its field, clamped to its range, read-only writes fail");
 endtask
 
 // Byte strobes on a 27-bit shadow and a 32-bit staging register

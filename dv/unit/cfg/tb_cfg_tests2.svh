@@ -268,6 +268,101 @@ task automatic check_rst_n_alone();
   $display("rst_n alone: registers kept, STATUS shows the reset, table access refused, pending commit done");
 endtask
 
+// Writes below, at and above both ends of every accepted range, read back
+task automatic check_ranges();
+  int ranged = 0;
+  int clamped = 0;
+  for (int r = 0; r < reg_count; r++) begin
+    logic [15:0] addr = 16'(reg_addr[r]);
+    logic [31:0] values[$];
+    if (!reg_ranged[r]) continue;
+    values = '{32'h0, reg_low[r], reg_low[r] + 1, reg_high[r] - 1, reg_high[r], reg_high[r] + 1, reg_rw[r],
+               32'hFFFF_FFFF};
+    if (reg_low[r] != 0) values.push_back(reg_low[r] - 1);
+    foreach (values[v]) begin
+      write_reg(addr, values[v], 1'b0);
+      check_reg(addr, stored_value(r, values[v]), 32'hFFFF_FFFF);
+    end
+    write_reg(addr, reg_reset[r], 1'b0);
+    ranged++;
+    if (reg_low[r] != 0 || reg_high[r] != reg_rw[r]) clamped++;
+  end
+  if (clamped == 0) fail("the register document gives no clamped range");
+
+  // Ends as the requirements give them
+  write_reg(AddrRefRadius, 32'h0, 1'b0);
+  check_reg(AddrRefRadius, 32'd8000, 32'hFFFF_FFFF);
+  write_reg(AddrRefRadius, 32'hFFFF, 1'b0);
+  check_reg(AddrRefRadius, 32'd34560, 32'hFFFF_FFFF);
+  write_reg(AddrHitVarRphi0 + 16'h14, 32'd4, 1'b0);
+  check_reg(AddrHitVarRphi0 + 16'h14, 32'd5, 32'hFFFF_FFFF);
+  write_reg(AddrHitVarZ0 + 16'h14, 32'd0, 1'b0);
+  check_reg(AddrHitVarZ0 + 16'h14, 32'd1, 32'hFFFF_FFFF);
+
+  // Byte writes whose merged value leaves the range
+  begin
+    logic [15:0] addrs[3] = '{AddrRefRadius, AddrHitVarRphi0 + 16'hC, AddrHitVarZ0 + 16'h8};
+    logic [31:0] starts[3] = '{32'h0000_5140, 32'h0000_0100, 32'h0000_0100};
+    logic [31:0] rdata;
+    bit err;
+    int waits;
+    foreach (addrs[k]) begin
+      int r = reg_index[int'(addrs[k])];
+      logic [31:0] value;
+      write_reg(addrs[k], starts[k], 1'b0);
+      apb(1'b1, addrs[k], 32'h0, 4'b0010, rdata, err, waits);
+      if (err) fail("strobed write to a clamped register failed");
+      check_reg(addrs[k], reg_low[r], 32'hFFFF_FFFF);
+      value = reg_low[r];
+      for (int strb = 0; strb < 16; strb++) begin
+        logic [31:0] data = $urandom;
+        apb(1'b1, addrs[k], data, 4'(strb), rdata, err, waits);
+        if (err) fail("strobed write to a clamped register failed");
+        for (int b = 0; b < 4; b++) if (strb[b]) value[b*8+:8] = data[b*8+:8];
+        value = stored_value(r, value);
+        check_reg(addrs[k], value, 32'hFFFF_FFFF);
+      end
+      write_reg(addrs[k], reg_reset[r], 1'b0);
+    end
+  end
+
+  // A commit copies the clamped values into the bank
+  write_reg(AddrRefRadius, 32'hFFFF_FFFF, 1'b0);
+  for (int l = 0; l < NumLayers; l++) begin
+    write_reg(AddrHitVarRphi0 + 16'(4 * l), 32'h0, 1'b0);
+    write_reg(AddrHitVarZ0 + 16'(4 * l), 32'h0, 1'b0);
+  end
+  commit_and_wait();
+  if (cfg_if.bank[cfg_if.active_bank].ref_radius !== 16'd34560) fail("bank REF_RADIUS not clamped");
+  for (int l = 0; l < NumLayers; l++) begin
+    if (cfg_if.bank[cfg_if.active_bank].hit_var_rphi[l] !== 16'd5 ||
+        cfg_if.bank[cfg_if.active_bank].hit_var_z[l] !== 16'd1) begin
+      fail($sformatf("bank hit variances of layer %0d not clamped", l));
+    end
+  end
+  write_reg(AddrRefRadius, reset_value(AddrRefRadius), 1'b0);
+  for (int l = 0; l < NumLayers; l++) begin
+    write_reg(AddrHitVarRphi0 + 16'(4 * l), reset_value(AddrHitVarRphi0 + 16'(4 * l)), 1'b0);
+    write_reg(AddrHitVarZ0 + 16'(4 * l), reset_value(AddrHitVarZ0 + 16'(4 * l)), 1'b0);
+  end
+  commit_and_wait();
+  $display("ranges: %0d registers written below, at and above their range ends, %0d of them clamped", ranged,
+           clamped);
+  $display("ranges: strobed writes clamped after the merge, a commit copies the clamped values");
+endtask
+
+// Commit and wait for the switch
+task automatic commit_and_wait();
+  bit start_bank = cfg_if.active_bank;
+  int waits = 0;
+  write_reg(AddrCtrl, 32'h2, 1'b0);
+  while (cfg_if.active_bank === start_bank) begin
+    @(posedge clk);
+    #1;
+    if (++waits > 20) fail("commit never switched the bank");
+  end
+endtask
+
 initial begin
   logic [31:0] data;
   logic [31:0] rdata;
@@ -313,6 +408,7 @@ initial begin
   check_counters();
   check_presetn_alone();
   check_rst_n_alone();
+  check_ranges();
 
   // Power-on again restores banks and BLOCK_LAYER
   pulse_resets(1'b1, 1'b1, 4);
