@@ -268,6 +268,9 @@ Several rows were measured on an earlier RTL and have not been repeated.
      - State word 24 bits wider (the r-z minor field)
    * - ``otf_ingress``
      - Link heads, zippers and alignment moved into ``otf_ingress_merge``, with the same logic
+   * - ``otf_cfg``
+     - REF_RADIUS and the hit variances clamped to their accepted ranges in the shadow write, a compare with
+       constants and a select behind the byte merge
 
 The ``otf_geom`` row includes the step clamp, and the ``otf_kfsched`` row the lane choice by remaining work
 and the holding FIFOs.

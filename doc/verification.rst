@@ -93,8 +93,9 @@ unevenly over the layers (one to five blocks each and one unowned block).
        export clamps z0 and sets the saturation flag. The tracks cross all six layers and pass the cuts, so
        they leave with the flag set
    * - ``kf_small_var``
-     - HIT_VAR_RPHI and HIT_VAR_Z of every layer at 1, the smallest nonzero value. Then HIT_VAR_Z returns
-       to its defaults except on layer 0, and last HIT_VAR_Z[0] is the only variance left at 1
+     - HIT_VAR_RPHI and HIT_VAR_Z of every layer written as 1, which leaves HIT_VAR_RPHI at 5, the low end
+       of its range. Then HIT_VAR_Z returns to its defaults except on layer 0, and last HIT_VAR_Z[0] is the
+       only variance left at its low end
    * - ``kf_large_var``
      - HIT_VAR_RPHI and HIT_VAR_Z of every layer at 65,535, then the MS tables at 65,535 as well, with two
        forced 34 GeV tracks at \|eta\| = 1.07 per event so that V1 reaches its clamp of 2^20 - 1
@@ -102,18 +103,24 @@ unevenly over the layers (one to five blocks each and one unowned block).
      - Every SEED_COV entry at 1, at 2^26 - 1 (the largest positive covariance element), at 0 and at
        2^27 - 1 (the largest register value), two events per bank
    * - ``kf_ref_radius``
-     - REF_RADIUS at 0, 150 mm (inside layer 0), 600 mm (between layers 2 and 3) and 0xFFFF (2,047.97 mm,
-       beyond layer 5) with the default COL_STEP_SCALE, two events each
+     - REF_RADIUS written as 0, 150 mm (inside layer 0), 600 mm (between layers 2 and 3) and 0xFFFF
+       (2,047.97 mm, beyond layer 5) with the default COL_STEP_SCALE, two events each. The clamp stores the
+       first two as 250 mm and the last as 1,080 mm
    * - ``kf_ref_radius_scaled``
-     - REF_RADIUS at 0, 1, 150 mm, 700 mm and 0xFFFF with COL_STEP_SCALE at 7,600 for the first two,
-       then 8,800, the default and 4,600, which keeps the phiT step of every hit below one row. At 1 (1/32
-       mm) At saturates, so every update sets sat. BEND_TOL is 7, and four forced tracks of 400 to 800 GeV
-       per event are found in their own bin in spite of the lowered scale
+     - REF_RADIUS written as 0, 1, 150 mm, 700 mm and 0xFFFF with COL_STEP_SCALE at 7,600 for the first
+       two, then 8,800, the default and 4,600, which keeps the phiT step of every hit below one row. The
+       clamp stores the first three as 250 mm and the last as 1,080 mm. BEND_TOL is 7, and four forced tracks
+       of 400 to 800 GeV per event are found in their own bin in spite of the lowered scale
    * - ``kf_ms_edges``
      - Every MS_RPHI and MS_Z entry at 0 for two events, then at 65,535 for two events
    * - ``kf_chi2_cuts``
      - CHI2_CUT_RPHI and CHI2_CUT_RZ at 0 for two events, so that every six-layer track with a nonzero
        chi-square is refitted and every track is rejected unless both its chi-squares are 0, then both at 16,383 for two events
+   * - ``kf_range_ends``
+     - The ends of the accepted ranges. HIT_VAR_RPHI at 5 and HIT_VAR_Z written as 0 (stored as 1) on every
+       layer with every SEED_COV at 2^27 - 1, then both variances at 65,535. Then the defaults return with
+       REF_RADIUS written as 0 (stored as 250 mm) and as 0xFFFF (stored as 1,080 mm), COL_STEP_SCALE at
+       7,600, BEND_TOL at 7 and the four forced tracks of ``kf_ref_radius_scaled``. Two events each
    * - ``refit_noise_l1``
      - The refit case of the second review: a track with five good hits and a noise hit on layer 1, 2 mrad
        off in phi but inside the bin, with a seed covariance of one bin width and 0.2 mrad hit errors. Layer 1
@@ -137,8 +144,8 @@ unevenly over the layers (one to five blocks each and one unowned block).
 
 The ``kf_`` cases change the Kalman registers through COMMIT between runs of two events, so consecutive
 settings use the two banks in turn. Every word must match the model and no checker may fire. In
-``kf_large_var``, ``kf_seed_edges``, ``kf_ref_radius_scaled`` and ``kf_ms_edges`` both chi-square cuts are
-at 16,383, the largest value, so that every fitted track that lands in its own bin is sent and compared.
+``kf_large_var``, ``kf_seed_edges``, ``kf_ref_radius_scaled``, ``kf_ms_edges`` and ``kf_range_ends`` both
+chi-square cuts are at 16,383, the largest value, so that every fitted track that lands in its own bin is sent and compared.
 
 Every case ends by reading STATUS, BUILD, the written shadows, BLOCK_LAYER and the counters, and by making
 ten accesses that must end with PSLVERR. In every case the testbench also fails when ``link_tready`` is low in
@@ -281,7 +288,9 @@ Unit testbenches
        a full drop record queue
    * - ``unit-cfg``
      - Every register's reset value and access type, byte strobes, PSLVERR cases, COMMIT with events in
-       flight, table writes while enabled, first access after each reset
+       flight, table writes while enabled, first access after each reset. Every register of the accepted
+       ranges is written below, at and above both ends of its range and read back, byte writes are clamped
+       after the merge, and a commit copies the clamped values into the bank
 
 Checkers
 --------

@@ -289,7 +289,7 @@ task automatic check_ranges();
   end
   if (clamped == 0) fail("the register document gives no clamped range");
 
-  // Ends as the requirements give them
+  // Clamped range ends as literal values
   write_reg(AddrRefRadius, 32'h0, 1'b0);
   check_reg(AddrRefRadius, 32'd8000, 32'hFFFF_FFFF);
   write_reg(AddrRefRadius, 32'hFFFF, 1'b0);

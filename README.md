@@ -57,8 +57,9 @@ clock.
 - Select with both chi-square cuts, the pT cut, bin-consistency duplicate removal and the overlap flag.
 - Egress with eight event slots, in-order output, trailers, and whole-event drops with run-length drop
   records.
-- APB4 registers with shadows, two banks switched at event boundaries, counters for every error case and for
-  the refits, and the geometry table window. A C header for software is in `sw/otf_regs.h`.
+- APB4 registers with shadows, two banks switched at event boundaries, REF_RADIUS and the hit variances
+  clamped to their accepted ranges, counters for every error case and for the refits, and the geometry table
+  window. A C header for software is in `sw/otf_regs.h`.
 
 All four combinations of the build options FIT_D0 and HIT_DROP_REFIT are shipped builds.
 
@@ -125,7 +126,7 @@ r-z over the four |eta| bins up to 1, in the RTL and the float fit alike.
 
 | Other measurement | Result | Where |
 |---|---|---|
-| Unit and top-level tests | 10 unit tests, the refit stage's four-parameter run, the scheduler's refit-load run and 34 top-level cases on the default build, 5 cases on the other three builds: all pass but `unit-kfsched-refitload`, `kf_small_var` and `kf_ref_radius_scaled` (known issues below). Every output word is compared except where the interface specification marks an outcome as timing-dependent | `make test` |
+| Unit and top-level tests | 10 unit tests, the refit stage's four-parameter run, the scheduler's refit-load run and 35 top-level cases on the default build, 5 cases on the other three builds. At the last full run, before REF_RADIUS and the hit variances were clamped and `kf_range_ends` was added, all passed but `unit-kfsched-refitload`, `kf_small_var` and `kf_ref_radius_scaled`. With the clamps, `unit-cfg` and the top cases `smoke`, `kf_seed_edges`, `kf_ref_radius`, `kf_ref_radius_scaled`, `bank_changes` and `reset_apb` pass, and `kf_small_var` and `kf_range_ends` fail (known issues below). The other cases have not been run since. Every output word is compared except where the interface specification marks an outcome as timing-dependent | `make test` |
 | Coverage of the RTL over `make test` | lines 99.7%, branches 98.6% (target 90% each), 45 of 45 cover points hit | `make coverage`, see `doc/coverage.rst` |
 | Mutation table | 33 deliberate one-line faults: 29 killed by their tests, M05 and M35 survive and are waived as equivalent with their reasons in the table, M37 survives and is proved equivalent by eqy, and M39 survives as a listed known issue | `make mutants` |
 | Formal proofs | 19 tasks at reduced sizes, all pass, every one bounded (depths 10 to 51), the retirement bound with a refit among them | `make formal`, see `doc/formal.rst` |
@@ -135,7 +136,7 @@ r-z over the four |eta| bins up to 1, in the RTL and the float fit alike.
 | Worker | 42 stages, every multiply at most 27 x 18 bits, bit-exact with the model on 8,342 updates of each of the two fits | `make unit-kfupd` |
 | Refit ranking, with d0 in the prediction | of 142 refitted tracks with one displaced hit, the ranking names that hit in 128 (FIT_D0 = 1), and in 138 of 146 in the four-parameter build | `make unit-refit`, `make unit-refit-d0off` |
 | Refit decision latency | 34 cycles from a track's arrival to its command | `make unit-refit` |
-| Unit synthesis at 480 MHz, slow corner, before placement | all 11 units with positive slack, from 45 ps (otf_kfupd, 831,838 cells, measured before its narrow arithmetic) and 142 ps (otf_kfsched) to 1,066 ps; every path between units budgeted and met. Five rows predate later changes (`doc/implementation.rst` lists them) | `make synth`, see `doc/implementation.rst` |
+| Unit synthesis at 480 MHz, slow corner, before placement | all 11 units with positive slack, from 45 ps (otf_kfupd, 831,838 cells, measured before its narrow arithmetic) and 142 ps (otf_kfsched) to 1,066 ps; every path between units budgeted and met. Six rows predate later changes (`doc/implementation.rst` lists them) | `make synth`, see `doc/implementation.rst` |
 | Gate-level start from X | the synthesized netlists of otf_egress, otf_ingress and otf_cfg leave reset with every control output known, in Icarus with the ASAP7 cell models | `make gate` |
 | Gate-level top-level test | `smoke` passes bit-exact on a 1.52-million-cell generic Yosys netlist of the reduced build, not on ASAP7 cells, made from the RTL before the narrow worker | `make gate-top` |
 
@@ -153,15 +154,18 @@ Targets not met, tests that fail, checks not run and weaknesses found:
   (`doc/kfsched.rst`, Latency of a refitted track), because the plan gives the refit 230 cycles of the share
   while a refit at the worker's latency adds 293. At the top level the limit of 1,440 cycles holds at the
   generator's load (`make score`) and with about 32 refits per event (`refit_burst`, at most 1,075 cycles).
-- The top case `kf_small_var` fails. With HIT_VAR_RPHI and HIT_VAR_Z at 1 on every layer, a few narrow updates
-  after the first two r-z updates leave a negative cot(theta)-zT minor, and the testbench's covariance checker
-  stops the run. The model gives the same words (4 such updates in the case). A hit variance of one LSB puts S
-  over V beyond what the worker's 18-bit gain mantissa resolves. The default and realistic variances are not
-  affected (`make score` and the other `kf_` cases pass).
-- The top case `kf_ref_radius_scaled` fails in its last setting, REF_RADIUS = 65,535 (2,048 mm), far beyond
-  the outermost layer: a narrow update after the first two r-z updates leaves a negative 2x2 minor and the
-  worker's checker stops the run. Its settings at 0, 1, 150 and 700 mm pass. The previous full-width worker
-  passed this case.
+- The top case `kf_small_var` fails. With HIT_VAR_RPHI written as 1 on every layer (stored as 5, the low end of
+  its accepted range) and HIT_VAR_Z at 1, a few narrow updates after the first two r-z updates leave a negative
+  cot(theta)-zT minor, and the testbench's covariance checker stops the run. The model gives the same words (8
+  such updates in the case, 5 of them from parents with the saturation flag set). A hit variance this small
+  puts S over V beyond what the worker's 18-bit gain mantissa resolves. The default and realistic variances are
+  not affected (`make score` and the other `kf_` cases but `kf_range_ends` pass).
+- The top case `kf_range_ends` fails in its first setting, HIT_VAR_RPHI at 5 and HIT_VAR_Z at 1 on every layer
+  with every SEED_COV at 2^27 - 1. The worker must keep its covariance invariants over the accepted ranges of
+  its registers, but a narrow update on layer 2 or 3 after the first two r-z updates, from a parent that
+  already carries the saturation flag, leaves a negative cot(theta)-zT minor (3 such updates in the model) and
+  the testbench's covariance checker stops the run in the first event. Its later settings (both variances at
+  65,535, REF_RADIUS at 250 and 1,080 mm) have been run in the model only.
 - The worker mutant M39 (an arithmetic right shift made logical ahead of a truncation in `otf_kf_predict`)
   survives. Both shifts elaborate to the same bit slice, so it is equivalent, but the table's two waivers are
   used and an eqy run over the whole module proved only 2,709 of its 36,248 partitions in 15 minutes, so it
@@ -185,7 +189,7 @@ Targets not met, tests that fail, checks not run and weaknesses found:
   `fifo_overflow` tolerates this for the first event after a TAG_MISMATCH trailer.
 - The whole block has no synthesis result: the run keeping every module was stopped after 2 hours 48 minutes,
   before technology mapping. The paths across unit boundaries are budgeted from the unit runs
-  (`doc/implementation.rst`), and five unit rows there predate later changes. The previous worker had 45 ps of
+  (`doc/implementation.rst`), and six unit rows there predate later changes. The previous worker had 45 ps of
   slack before wires, on a ripple-carry subtraction that feeds a multiplier in the same stage.
 - `make pnr` does not pass. With the ports timed against a virtual clock that carries 400 ps of clock latency,
   `otf_egress` and `otf_hitstore` pass clock tree synthesis and global routing with setup and hold met.
