@@ -156,16 +156,20 @@ Targets not met, tests that fail, checks not run and weaknesses found:
   generator's load (`make score`) and with about 32 refits per event (`refit_burst`, at most 1,075 cycles).
 - The top case `kf_small_var` fails. With HIT_VAR_RPHI written as 1 on every layer (stored as 5, the low end of
   its accepted range) and HIT_VAR_Z at 1, a few narrow updates after the first two r-z updates leave a negative
-  cot(theta)-zT minor, and the testbench's covariance checker stops the run. The model gives the same words (8
-  such updates in the case, 5 of them from parents with the saturation flag set). A hit variance this small
+  cot(theta)-zT minor, and the testbench's covariance checker stops the run. The model shows 8 such updates in
+  the case, 5 of them from parents with the saturation flag set. A hit variance this small
   puts S over V beyond what the worker's 18-bit gain mantissa resolves. The default and realistic variances are
-  not affected (`make score` and the other `kf_` cases but `kf_range_ends` pass).
+  not affected (`make score` and the other `kf_` cases but `kf_range_ends` passed at their last run).
 - The top case `kf_range_ends` fails in its first setting, HIT_VAR_RPHI at 5 and HIT_VAR_Z at 1 on every layer
   with every SEED_COV at 2^27 - 1. The worker must keep its covariance invariants over the accepted ranges of
   its registers, but a narrow update on layer 2 or 3 after the first two r-z updates, from a parent that
   already carries the saturation flag, leaves a negative cot(theta)-zT minor (3 such updates in the model) and
   the testbench's covariance checker stops the run in the first event. Its later settings (both variances at
   65,535, REF_RADIUS at 250 and 1,080 mm) have been run in the model only.
+- The two covariance checks of the worker differ on flagged results. `a_minors` of `otf_kfupd_checks` skips a
+  result whose saturation flag is set, while `a_cov_invariant` of the testbench's `otf_kf_cov_checker` checks
+  every result of a parent with nonnegative minors. The failures of `kf_range_ends` and most of those of
+  `kf_small_var` are seen only by the second.
 - The worker mutant M39 (an arithmetic right shift made logical ahead of a truncation in `otf_kf_predict`)
   survives. Both shifts elaborate to the same bit slice, so it is equivalent, but the table's two waivers are
   used and an eqy run over the whole module proved only 2,709 of its 36,248 partitions in 15 minutes, so it
