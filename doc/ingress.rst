@@ -115,10 +115,67 @@ logic. The last four entries are kept for markers:
 * a hit is written when the occupancy is below 252, and discarded otherwise;
 * a marker is written when the occupancy is below 256, and discarded otherwise.
 
-A discarded beat pulses ``stat.link_full[i]``. The next beat written on that link carries a loss mark, and
-the event that is open when that beat leaves the FIFO gets ``FlagLinkFull``. For a marker, that is the event
-whose close removes it. The loss mark is ignored when the beat leaves during start-up or while the link is
-disabled.
+A discarded beat pulses ``stat.link_full[i]``, and the next beat written on that link carries a loss mark.
+The mark stands for a gap in the link's stream in front of that beat. The gap can hold hits, markers or both.
+A link that lost a marker delivers the hits behind the gap to an event that is older than theirs and then
+keeps its next marker through the closes that come before that marker's tag, as described under Closing. How
+many events a gap touches therefore depends on how many markers it held, which the mark does not record.
+
+Each link has a loss state, which follows the link from its gap until it is back in step:
+
+* The link enters the loss state when a beat with a loss mark reaches the head of its FIFO while the link is
+  running, being resynchronised or catching up. A mark on a beat that leaves the FIFO during start-up, up to
+  and including the link's first marker, is ignored. A mark on a beat behind the first marker counts once the
+  link runs or catches up.
+* The link leaves the loss state at a close that removes its marker with tag *M*. From the next event on, the
+  link delivers its hits to the events they belong to.
+* The loss state is also cleared when the link is disabled, when start-up begins and at ``rst_n``.
+
+A marker that is kept at the head, removed as malformed or removed as older than *M* does not end the loss
+state. Neither does a marker timeout, so the events in which a link in the loss state is resynchronised are
+flagged as well.
+
+Every event that is open while at least one link is in the loss state gets ``FlagLinkFull``. This includes the
+event that is open when the link enters the state, and every later event up to the one whose close removes
+the link's marker with tag *M*. An event is open from its opening until it closes (see Events). A link that
+enters the loss state while no event is open, for example because a flush meets a marked beat after a close,
+flags the next event that opens.
+
+The following cases show the rule for one link *i*, where the other links are in step and the events carry the
+tags *n*, *n* + 1 and so on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Beats discarded on link *i*
+     - Events with ``FlagLinkFull``
+   * - Hits of event *n*, but not its marker
+     - *n*
+   * - Hits at the end of *n* and marker *n*, followed by written hits of *n* + 1
+     - *n* and *n* + 1. The hits of *n* + 1 go to event *n*. Marker *n* + 1 is newer than *M* = *n* and kept,
+       so link *i* sits out *n* + 1 and leaves the loss state at its close. Event *n* also gets
+       ``FlagTagMismatch``.
+   * - Markers *n* and *n* + 1, with or without hits
+     - *n*, *n* + 1 and *n* + 2
+   * - Marker *n*, followed by written marker *n* + 1 with no hit of *n* + 1 written
+     - *n* and *n* + 1. The marked beat is marker *n* + 1, which reaches the head during *n*, is kept at that
+       close and is removed at the close of *n* + 1.
+   * - Marker *n* on every link
+     - The event expected with tag *n* gets the hits of *n* + 1, closes with *M* = *n* + 1 and gets
+       ``FlagTagJump``. No trailer carries tag *n*. The next event is not flagged.
+   * - Beats up to and including the first marker, during start-up
+     - None
+   * - Beats behind the first marker, while the link waits for the others in start-up
+     - From the event that is open when the link reaches the marked beat up to the close that removes its
+       marker with tag *M*, normally the first event alone
+   * - Any beat of a disabled link
+     - None, because a disabled link discards its beats without counting them
+   * - Any beat, followed by ``rst_n``
+     - None. The reset empties the FIFO and clears the loss state.
+
+A gap at the end of a link's stream, with no beat written after it, marks no beat. If it held a marker, the
+event waits for that link until the marker timeout closes it with ``FlagMarkerTimeout``.
 
 A link outside the set of enabled links (see Configuration) discards every arriving beat without counting
 it, and its FIFO is emptied.
@@ -297,7 +354,7 @@ Event record
    * - Flag
      - Set when
    * - ``FlagLinkFull``
-     - A beat with a loss mark left a FIFO during the event
+     - A link was in the loss state while the event was open (see Link FIFOs)
    * - ``FlagHitCap``
      - A hit was cut by the 2,048-hit cap
    * - ``FlagMarkerTimeout``

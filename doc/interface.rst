@@ -288,7 +288,8 @@ set. Events leave in the order in which they arrived, which is tag order.
      - Set when
    * - 0
      - LINK_FULL
-     - A hit of the event was discarded because its link FIFO was full
+     - A full link FIFO discarded a hit or marker of the event, or a link was still out of step after such a
+       discard while the event was open (Ingress, Link FIFOs)
    * - 1
      - HIT_CAP
      - The event reached 2,048 hits and later hits were discarded
