@@ -2,26 +2,37 @@
 
 module otf_ingress_checks
   import otf_pkg::*;
+  import otf_ingress_pkg::*;
 #(
     parameter int unsigned NUM_LINKS = 12
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       go,
-    input logic       [          1:0] busy,
-    input logic       [HitCountW-1:0] count,
-    input logic       [NumLayers-1:0] lane_valid,
-    input lane_hit_t  [NumLayers-1:0] lane_hit,
-    input logic                       lane_eoe,
-    input logic                       ev_valid,
-    input logic                       ev_ready,
-    input event_rec_t                 ev_rec,
-    input logic                       release_valid,
-    input logic                       release_buf,
-    input logic       [NUM_LINKS-1:0] take,
-    input logic       [NUM_LINKS-1:0] consume,
-    input logic       [NUM_LINKS-1:0] parked,
-    input logic                       ev_open
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 go,
+    input logic       [          1:0]           busy,
+    input logic       [HitCountW-1:0]           count,
+    input logic       [NumLayers-1:0]           lane_valid,
+    input lane_hit_t  [NumLayers-1:0]           lane_hit,
+    input logic                                 lane_eoe,
+    input logic                                 ev_valid,
+    input logic                                 ev_ready,
+    input event_rec_t                           ev_rec,
+    input logic                                 release_valid,
+    input logic                                 release_buf,
+    input logic       [NUM_LINKS-1:0]           take,
+    input logic       [NUM_LINKS-1:0]           consume,
+    input logic       [NUM_LINKS-1:0]           parked,
+    input logic                                 ev_open,
+    input link_mode_e [NUM_LINKS-1:0]           mode,
+    input logic       [NUM_LINKS-1:0]           head_valid,
+    input logic       [NUM_LINKS-1:0]           head_loss,
+    input logic       [NUM_LINKS-1:0]           marker_ok,
+    input logic       [NUM_LINKS-1:0][TagW-1:0] marker_tag,
+    input logic       [NUM_LINKS-1:0]           loss,
+    input logic                                 merge_idle,
+    input logic                                 close_valid,
+    input logic       [     TagW-1:0]           close_tag,
+    input logic                                 close_full
 );
 
   // Lane cycles only when the fill allowed them
@@ -81,6 +92,47 @@ module otf_ingress_checks
   assert property (@(posedge clk) disable iff (!rst_n) (consume & ~parked) == '0)
   else $error("ingress: marker consumed from a link that is not parked");
 
+  // Loss state: entered on a marked head, left when the link is back in step or stops running
+  for (genvar i = 0; i < NUM_LINKS; i++) begin : g_loss
+    logic counted;
+    logic in_step;
+
+    assign counted = (mode[i] == ModeRun) || (mode[i] == ModeResync) || (mode[i] == ModeCatchup);
+    assign in_step = consume[i] && marker_ok[i] && (marker_tag[i] == close_tag);
+
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        loss[i]
+    ) |-> $past(
+        head_valid[i] && head_loss[i] && counted
+    ))
+    else $error("ingress: link %0d entered the loss state without a marked beat at its head", i);
+
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(loss[i]) |-> $past(in_step || !counted))
+    else $error("ingress: link %0d left the loss state before its marker matched", i);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (head_valid[i] && head_loss[i] && counted && !in_step) |=> loss[i])
+    else $error("ingress: link %0d reached a marked beat but is not in the loss state", i);
+  end
+
+  // Every event open while a link was in the loss state closes with FlagLinkFull
+  logic open_q;
+  logic loss_seen_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_q      <= 1'b0;
+      loss_seen_q <= 1'b0;
+    end else begin
+      open_q <= ev_open;
+      if (merge_idle) loss_seen_q <= 1'b0;
+      else if (open_q && (loss != '0)) loss_seen_q <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) (close_valid && loss_seen_q) |-> close_full)
+  else $error("ingress: event closed without FlagLinkFull while a link was in the loss state");
+
 endmodule
 
 `ifndef SYNTHESIS
@@ -103,6 +155,16 @@ bind otf_ingress otf_ingress_checks #(
     .take         (take),
     .consume      (consume),
     .parked       (parked),
-    .ev_open      (ev_open)
+    .ev_open      (ev_open),
+    .mode         (mode),
+    .head_valid   (head_valid),
+    .head_loss    (u_merge.marker_loss),
+    .marker_ok    (marker_ok),
+    .marker_tag   (marker_tag),
+    .loss         (u_merge.loss_q),
+    .merge_idle   (merge_idle),
+    .close_valid  (close_valid),
+    .close_tag    (close_tag),
+    .close_full   (close_flags[FlagLinkFull])
 );
 `endif

@@ -27,7 +27,7 @@ module otf_ingress_head
     output logic                   bad_marker,
     output logic                   stale_marker,
     output logic                   flag_bad_marker,
-    output logic                   flag_loss
+    output logic                   marked
 );
 
   hit_word_t hit;
@@ -80,6 +80,8 @@ module otf_ingress_head
 
   assign own_pop = ((mode == ModeStart) && head_valid) || flush_pop || removed || (avail && take);
   assign pop = own_pop || (consume && parked);
-  assign flag_loss = own_pop && head.loss && (mode != ModeStart);
+
+  // A loss mark counts once the link is past its start-up discards
+  assign marked = head_valid && head.loss && ((mode == ModeRun) || (mode == ModeResync) || (mode == ModeCatchup));
 
 endmodule

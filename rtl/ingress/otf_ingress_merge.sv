@@ -57,7 +57,9 @@ module otf_ingress_merge
   logic [NUM_LINKS-1:0] flush_stop;
   logic [NUM_LINKS-1:0] catchup_end;
   logic [NUM_LINKS-1:0] flag_bad_marker;
-  logic [NUM_LINKS-1:0] flag_loss;
+  logic [NUM_LINKS-1:0] marked;
+  logic [NUM_LINKS-1:0] back_in_step;
+  logic [NUM_LINKS-1:0] loss_q;
   logic [EvFlagW-1:0] flag_pulse;
 
   // Link heads
@@ -86,10 +88,30 @@ module otf_ingress_merge
         .bad_marker     (bad_marker[i]),
         .stale_marker   (stale_marker[i]),
         .flag_bad_marker(flag_bad_marker[i]),
-        .flag_loss      (flag_loss[i])
+        .marked         (marked[i])
     );
 
-    assign marker_loss[i] = head[i].loss;
+    assign marker_loss[i]  = head[i].loss;
+
+    // A close that removes the marker with the event's tag puts the link back in step
+    assign back_in_step[i] = consume[i] && marker_ok[i] && (marker_tag[i] == close_tag);
+  end
+
+  // Loss state from a marked beat at the head until the link is back in step
+  // A gap can hold any number of markers, so the state is held until the vote proves the link is in step
+  // again rather than counted down over events.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loss_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NUM_LINKS; i++) begin
+        if (back_in_step[i] || (mode[i] == ModeOff) || (mode[i] == ModeStart) || (mode[i] == ModeWait)) begin
+          loss_q[i] <= 1'b0;
+        end else if (marked[i]) begin
+          loss_q[i] <= 1'b1;
+        end
+      end
+    end
   end
 
   // Zipper per lane
@@ -115,7 +137,7 @@ module otf_ingress_merge
   // Collect flags raised at the link heads
   always_comb begin
     flag_pulse = '0;
-    flag_pulse[FlagLinkFull] = |flag_loss;
+    flag_pulse[FlagLinkFull] = ev_open && (|(loss_q | marked));
     flag_pulse[FlagBadMarker] = |flag_bad_marker;
     flag_pulse[FlagWrongLayer] = |wrong_layer;
     flag_pulse[FlagBadHit] = |bad_hit;

@@ -42,6 +42,7 @@ function automatic void ref_run(logic bank);
   bit found;
   logic [TagW-1:0] newest;
   bit resync_carry;
+  bit loss[NL];
   int ord;
 
   en = start_mask;
@@ -57,6 +58,7 @@ function automatic void ref_run(logic bank);
     exp_stale[i] = 0;
     pos[i] = 0;
     m[i] = RefOff;
+    loss[i] = 0;
   end
 
   // Start-up: discard through the first marker
@@ -123,6 +125,7 @@ function automatic void ref_run(logic bank);
         if (join_hint[ord][i] && !en[i]) begin
           en[i] = 1'b1;
           m[i] = RefCatchup;
+          loss[i] = 0;
         end
       end
     end
@@ -133,14 +136,13 @@ function automatic void ref_run(logic bank);
       while (pos[i] < seg[i].size()) begin
         sbeat_t b;
         b = seg[i][pos[i]];
+        if (b.loss) loss[i] = 1'b1;
         if (!b.last) begin
           pos[i]++;
-          if (b.loss) flags[FlagLinkFull] = 1'b1;
           continue;
         end
         if (!ref_marker_ok(b.data)) begin
           pos[i]++;
-          if (b.loss) flags[FlagLinkFull] = 1'b1;
           if (m[i] == RefResync) begin
             exp_bad_marker[i]++;
             flags[FlagBadMarker] = 1'b1;
@@ -149,7 +151,6 @@ function automatic void ref_run(logic bank);
         end
         if (ref_older(ref_tag(b.data), x)) begin
           pos[i]++;
-          if (b.loss) flags[FlagLinkFull] = 1'b1;
           if (m[i] == RefResync) exp_stale[i]++;
           if ((m[i] == RefCatchup) && (ref_tag(b.data) == x - 1'b1)) begin
             m[i] = RefRun;
@@ -184,7 +185,7 @@ function automatic void ref_run(logic bank);
         b = seg[i][pos[i]];
         h = hit_beat_t'(b.data);
         pos[i]++;
-        if (b.loss) flags[FlagLinkFull] = 1'b1;
+        if (b.loss) loss[i] = 1'b1;
         if (h.btype != BeatHit) begin
           exp_bad_hit[i]++;
           flags[FlagBadHit] = 1'b1;
@@ -197,6 +198,12 @@ function automatic void ref_run(logic bank);
       end
       if (pos[i] >= seg[i].size()) return;
       parked[i] = 1'b1;
+      if (seg[i][pos[i]].loss) loss[i] = 1'b1;
+    end
+
+    // A link stays in the loss state until its marker matches the event tag
+    for (int i = 0; i < NL; i++) begin
+      if (loss[i]) flags[FlagLinkFull] = 1'b1;
     end
 
     // Vote among well-formed markers
@@ -229,15 +236,13 @@ function automatic void ref_run(logic bank);
         pos[i]++;
         exp_bad_marker[i]++;
         flags[FlagBadMarker] = 1'b1;
-        if (b.loss) flags[FlagLinkFull] = 1'b1;
       end else if (ref_tag(b.data) == major) begin
         pos[i]++;
-        if (b.loss) flags[FlagLinkFull] = 1'b1;
+        loss[i] = 0;
       end else if (ref_older(ref_tag(b.data), major)) begin
         pos[i]++;
         exp_stale[i]++;
         flags[FlagTagMismatch] = 1'b1;
-        if (b.loss) flags[FlagLinkFull] = 1'b1;
         m[i] = RefResync;
         older_any = 1;
       end else begin

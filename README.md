@@ -35,6 +35,7 @@ clock.
 ## Features
 
 - Twelve never-stalled hit links with registered inputs and 256-beat FIFOs, markers in reserved entries,
+  LINK_FULL on every event that a FIFO overflow reaches, lost markers included,
   zipper merge per layer, alignment by majority tag with recovery from missing, late, malformed and out-of-step
   markers, the post-reset flush, and the 2,048-hit cap.
 - A 4,096-module geometry table in sixteen blocks owned by layers, local-to-global conversion with a
@@ -180,9 +181,13 @@ Targets not met, tests that fail, checks not run and weaknesses found:
   bin, one every 240 cycles) needs more than 240 cycles per event. Events are dropped whole and lose hits to
   full link FIFOs, all flagged, and their latency exceeds the limit. No event hangs, and no track is lost or
   duplicated. The generator events that follow keep the 1,440-cycle limit.
-- When a link FIFO is completely full and loses markers, the link's later hits join an earlier event, and the
-  event that lost them carries no flag of its own (the earlier event is flagged with TAG_MISMATCH).
-  `fifo_overflow` tolerates this for the first event after a TAG_MISMATCH trailer.
+- A link FIFO overflow flags every event from the one that meets the gap up to the one whose close finds the
+  link back in step (`doc/ingress.rst`, Link FIFOs). A gap at the end of a link's stream, with no beat written
+  after it, marks no beat, so the event that lost the marker closes by the marker timeout with MARKER_TIMEOUT
+  and without LINK_FULL. A marker lost on every link merges its event with the next one, which closes under the
+  next tag with LINK_FULL and TAG_JUMP, and no trailer carries the lost tag. A link that is resynchronised
+  before it is back in step keeps flagging events until its marker matches, so a second fault can flag events
+  that lost nothing to the FIFO.
 - The whole block has no synthesis result: the run keeping every module was stopped after 2 hours 48 minutes,
   before technology mapping. The paths across unit boundaries are budgeted from the unit runs
   (`doc/implementation.rst`), and five unit rows there predate later changes. The previous worker had 45 ps of
@@ -207,7 +212,10 @@ Targets not met, tests that fail, checks not run and weaknesses found:
   killed, and the whole run was not repeated.
 - The model does not predict which beats a full link FIFO discards. The testbench compares the events of the
   link overflow cases under masks, as for the other timing-dependent outcomes.
-- After every dropped event, egress holds its start handshake low for one cycle.
+- After every dropped event, egress holds its start handshake low for one cycle, and longer while trailers of
+  sent events are reported. The gap keeps one drop report at a time and the order that the egress proofs rely
+  on (`doc/backend.rst`, Counters and status). It delays no event in the block, because the scan offers its
+  next start only after a 64-row sweep.
 
 ## Layout
 
