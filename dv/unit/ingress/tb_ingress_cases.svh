@@ -284,6 +284,41 @@ task automatic case_overflow();
   case_end();
 endtask
 
+task automatic case_overflow_markers();
+  int markers;
+  case_begin("link FIFO overflow that loses markers with no hit between them", AllLinks, 0);
+  send_first(8'd9);
+  send_event(8'd10, cycle, AllLinks, 6);
+  wait_records(1);
+
+  // Fill link 4 with hits, then offer only markers, so that the reserve fills and later markers are lost
+  force_stall = 1;
+  send_hits(4, 300, cycle);
+  for (longint t = 11; t < 19; t++) begin
+    send_event(8'(t), cycle, AllLinks & ~(NL'(1) << 4), 3);
+    send_marker(4, 8'(t), cycle);
+  end
+  while (!tx_empty()) @(posedge clk);
+  repeat (20) @(posedge clk);
+  force_stall = 0;
+
+  // The next written marker of link 4 follows the lost ones directly
+  send_event(8'd19, cycle + 100, AllLinks & ~(NL'(1) << 4), 4);
+  send_marker(4, 8'd19, cycle + 100);
+  send_event(8'd20, cycle + 250, AllLinks, 4);
+  send_event(8'd21, cycle + 400, AllLinks, 4);
+  while (!tx_empty()) @(posedge clk);
+
+  markers = 0;
+  foreach (seg[4][k]) if (seg[4][k].last) markers++;
+  $display("  link 4 kept %0d of 13 markers", markers);
+  if (markers >= 13) begin
+    $display("ERROR: %s: link 4 lost no marker", case_name);
+    errors++;
+  end
+  case_end();
+endtask
+
 task automatic case_reset();
   int errors_before;
   case_begin("rst_n in mid-event with the post-reset flush");
@@ -696,6 +731,7 @@ initial begin
     case_timeout();
     case_after_next();
     case_overflow();
+    case_overflow_markers();
     case_reset();
     case_disabled();
     case_removed();
