@@ -199,7 +199,8 @@ Egress reports ``event_out`` with the event's bank in ``event_out_bank`` when th
 is transferred, and ``event_drop`` when it drops an event, with that event's bank in ``event_out_bank``. The
 two never pulse in the same cycle: a drop is reported in the first cycle after its handshake in which no
 trailer is reported, and ``start_ready`` stays low until it has been reported. ``trailer_lost`` pulses with
-``event_drop`` when the trailer is lost.
+``event_drop`` when the trailer is lost. ``idle`` is high when no slot is in use, the queue is empty and no
+word is in the output pipeline.
 
 ``start_ready`` is therefore low for one cycle after every dropped event, and for longer while the trailers
 of sent events are being reported. The gap is kept for two reasons. Because at most one drop report waits,
@@ -207,8 +208,7 @@ its bank and lost flag fit in one register, and no queue of reports is needed. B
 reported before the next start, a lost trailer is always that of the newest event, which the egress proofs
 rely on (Formal verification, Egress, property ``a_drop_blocked``). The gap never delays an event of the
 block, because the scan offers its next start only after it has swept the 64 rows of the event it started,
-dropped or not. ``idle`` is high when no slot is in use, the queue is empty and no
-word is in the output pipeline.
+dropped or not.
 
 Timing-dependent outcomes
 ~~~~~~~~~~~~~~~~~~~~~~~~~
