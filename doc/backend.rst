@@ -202,6 +202,14 @@ trailer is reported, and ``start_ready`` stays low until it has been reported. `
 ``event_drop`` when the trailer is lost. ``idle`` is high when no slot is in use, the queue is empty and no
 word is in the output pipeline.
 
+``start_ready`` is therefore low for one cycle after every dropped event, and for longer while the trailers
+of sent events are being reported. The gap is kept for two reasons. Because at most one drop report waits,
+its bank and lost flag fit in one register, and no queue of reports is needed. Because every drop is
+reported before the next start, a lost trailer is always that of the newest event, which the egress proofs
+rely on (Formal verification, Egress, property ``a_drop_blocked``). The gap never delays an event of the
+block, because the scan offers its next start only after it has swept the 64 rows of the event it started,
+dropped or not.
+
 Timing-dependent outcomes
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
