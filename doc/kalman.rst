@@ -473,7 +473,10 @@ prediction cannot be resolved in the form P - K U'. Such an update sets the flag
    ``S11`` >= ``V1`` * 2^12 outside the prior regime.
 
 Generator candidates reach ratios of 2^14.5 in r-phi, on a first hit on layer 5 with the default registers,
-and at most 2^6 in r-z after the prior regime, on the realistic candidates of the unit testbench.
+and at most 2^6 in r-z after the prior regime, on the realistic candidates of the unit testbench. At the low
+end of HIT_VAR_RPHI, 5 (a 10 um r-phi resolution at 1,080 mm), the first r-phi update of a candidate from the
+default seed has a ratio of about 2^18 and sets the flag, which every later state of the candidate carries.
+The variance of a 10 um resolution at 250 mm (89) keeps a first update on layer 0 at about 2^14.
 
 Inverse
 ~~~~~~~
@@ -575,15 +578,51 @@ Covariance update
 ~~~~~~~~~~~~~~~~~
 
 The covariance uses the standard form P' = P - K H P = P - K U', computed on the upper triangle only. For
-every i <= j < NP:
+every i <= j < NP the two terms have the exponents ``s_k = n + h_k - f[i][k] - 1``. An element is *directed*
+when ``P(i, i)`` < 2^8 or ``P(j, j)`` < 2^8 (signed comparisons of the parent's words), and *nearest*
+otherwise.
 
-   ``u_k = sat(place(kap[i][k] * U[j][k], n + h_k - f[i][k] - 1), 40)`` (flag)
+A nearest element rounds each term half up:
+
+   ``u_k = sat(place(kap[i][k] * U[j][k], s_k), 40)`` (flag)
 
    ``P'(i, j) = sat(P(i, j) - u_0 - u_1, 27)`` (flag)
+
+A directed element rounds each term toward minus infinity and notes whether the shift dropped a nonzero bit:
+
+   ``u_k = sat(shf(kap[i][k] * U[j][k], s_k), 40)`` (flag)
+
+   ``d_k`` = 1 when s_k >= 1 and ``kap[i][k] * U[j][k]`` is not a multiple of 2^s_k, and 0 otherwise
+
+   ``t = P(i, j) - u_0 - u_1``
+
+   on the diagonal ``P'(i, i) = sat(t, 27)`` (flag)
+
+   elsewhere ``P'(i, j) = sat(t, 27)`` when t <= 0 and ``sat(max(0, t - d_0 - d_1), 27)`` when t > 0 (flag)
 
 On the diagonal a result below 1 becomes 1 (flag), so every variance stays positive. The Joseph form is not
 used. Its protection against gain errors is not needed, because the gain is exact to about 2^-16 and the
 updates that would need more set the flag (see "Innovation covariance").
+
+With X(i, j) = P(i, j) minus the two products at their exact binary point, t >= X > t - d_0 - d_1. A directed
+variance is therefore at or above X, and a directed covariance is t when t <= 0, t - d_0 - d_1 when that is
+0 or more, and 0 otherwise: never larger in magnitude than X. A 2 x 2 minor P'(i, i) P'(j, j) - P'(i, j)^2 of
+directed words is then at least the minor of X, so the rounding to the word never lowers it. Rounding half
+up can lower a minor by up to about (P'(i, i) + P'(j, j) + 2 \|P'(i, j)\|) / 2, which matters only when the
+words are small: a cot(theta) variance of 100 LSB (a sigma of 1.2e-3) is typical at the end of a fit, and a
+hit variance of one LSB in z drives P(2, 2) and P(3, 3) down to a few LSB. Elements whose two variances are
+2^8 or more keep rounding half up, because the bias of a directed rounding, about half an LSB per update, moves
+the fit where a pair is strongly correlated (q/pT and phiT): with every element directed, the model met all
+accuracy targets at once on 98.83% of the tracks of 400 score events, against 99.68% with rounding half up
+everywhere and 99.58% with the bound of 2^8.
+
+The directed rounding does not correct X itself. X differs from the exact update of the parent words mostly
+through U, whose column 1 has an LSB of 4 LSB of P(i, 3), and through S11, whose LSB is one LSB of V1. When
+the r-z words are a few LSB, after several hits with HIT_VAR_Z of 1, these errors are a large part of the
+words, and a cot(theta)-zT minor can still come out negative. In two model runs of 24 events each, at
+REF_RADIUS of 250, 500, 750 and 1,080 mm with HIT_VAR_Z of 1 on every layer or on four of them, 6 of 2,068
+updates did so, all with HIT_VAR_Z of 1 and REF_RADIUS of 250 to 750 mm. The top-level ``kf_`` cases, the unit
+vectors and the other range ends that were run give none (see "Verification").
 
 In the prior regime ``P'(2, 2)``, ``P'(2, 3)`` and ``P'(3, 3)`` come from the identities below instead, and the
 clamps of their terms and sums above do not set the flag. The covariances between the r-phi and the r-z
@@ -662,7 +701,8 @@ The child carries (m', e') when the parent's mantissa was zero, which is the fir
 a zero field otherwise. The shifts 14 and 28 of step 8 bring L D and L^2 D to the formats of P(2, 3) V and
 P(3, 3) V.
 
-The roundings of steps 7 and 10 can only raise the minor of the new words. Apart from the rounding of the place
+These roundings are directed as in "Covariance update": the variances are rounded up and the covariance
+toward zero. The roundings of steps 7 and 10 can only raise the minor of the new words. Apart from the rounding of the place
 term of N23, which is far below the LSB of the words, the words then keep a nonnegative minor whenever the
 parent's minor is nonnegative, however small the hit variance. The first update from the default seed of bin
 (16, 32) was run in the model on 1,251 hits at 250 to 263 mm (z of 0, 100 and -200 mm) with HIT_VAR_Z[0] of 1,
@@ -842,7 +882,10 @@ Pipeline
 Every multiply takes two stages. Its second operand is split into slices of at most nine bits, the partial
 products are registered, and the second stage adds them with the addend of the step (a rounding constant,
 another term or a second product). Rounding shifts and clamps of a product are done at the start of the
-following stage. The parent state and U wait in two-port RAMs used as circular buffers (``otf_hold``),
+following stage. In the covariance update (cycles 39 to 42) the choice between a nearest and a directed
+element is made from the parent's variances in cycle 38 and carried with the products. The shift of a
+directed term in cycle 41 truncates and ORs the dropped bits instead of adding a rounding constant, and the
+final stage forms t, t - d_0 - d_1 and the choice between t, that value and 0 beside the clamp. The parent state and U wait in two-port RAMs used as circular buffers (``otf_hold``),
 because they are needed 37 and 15 cycles after they are formed. The pulls of the chi-square are formed two
 cycles before the inverse is ready, so the increments finish one cycle ahead of the state.
 
@@ -959,8 +1002,9 @@ Verification
 The unit testbench (``make unit-kfupd``) runs two workers side by side, one built with ``FIT_D0`` = 0 and
 one with ``FIT_D0`` = 1, each on its own vectors from the bit-exact model of this page, and the seed and the
 export of each build. The requests come back to back with occasional gaps, from both banks. Bank 0 holds
-the defaults and bank 1 random values of every Kalman register and a different REF_RADIUS. The cases below
-are run for each build.
+the defaults and bank 1 random values of every Kalman register and a different REF_RADIUS. For the range
+ends below, bank 1 of each worker takes other values between phases of the requests (file ``phase.vec``),
+once the updates in flight have finished. The cases below are run for each build.
 
 .. list-table::
    :header-rows: 1
@@ -981,6 +1025,16 @@ are run for each build.
        A saturated at r = 50 mm, r = 0, d0 = -256 mm
      - 242 updates
      - Bit-exact, covariance checks hold
+   * - Register range ends, on bank 1: HIT_VAR_Z of 1 with HIT_VAR_RPHI of 5 on every layer (a 10 um r-phi
+       resolution at 1,080 mm), the default variances and the largest SEED_COV (2^26 - 1), each at REF_RADIUS
+       of 250 and 1,080 mm, and HIT_VAR_Z[0] of 8 and 48 with the default HIT_VAR_RPHI and with 5. On each,
+       8 realistic candidates, a steep track at eta = 0.99, a 3 GeV track, a 3 GeV track at eta = -1 with its
+       outermost hit first, three first r-z updates from the seed on layer 0 and a residual beyond the range
+       of rp
+     - 700 updates
+     - Bit-exact, covariance checks hold, no negative minor in the model. 282 results have ``sat``: every
+       update at HIT_VAR_RPHI of 5 after the first r-phi update of a candidate, which the resolve check flags,
+       and the saturating update of each setting
    * - Random states with a positive definite covariance, random and on-layer hits
      - 1,500 updates
      - Bit-exact, covariance checks hold, unresolved updates flagged
@@ -991,7 +1045,7 @@ are run for each build.
      - 1
      - No result after the reset
    * - Seeds and exports
-     - 300 and 8,342
+     - 300 and 9,042
      - Bit-exact
 
 The realistic candidates on the default bank (about 800 of them, the others use bank 1) are also fitted in
@@ -1011,21 +1065,21 @@ standard deviation, is:
      - chi2_rphi
      - chi2_rz
    * - Worst case
-     - 0.009
+     - 0.021
      - 0.008
-     - 0.062
-     - 0.027
-     - 0.013
-     - 3.2%
-     - 3.0%
+     - 0.060
+     - 0.029
+     - 0.014
+     - 2.8%
+     - 4.7%
    * - 99th percentile
      - 0.007
-     - 0.006
-     - 0.037
-     - 0.022
+     - 0.005
+     - 0.040
+     - 0.020
      - 0.008
      - 2.2%
-     - 2.6%
+     - 2.3%
 
 The chi-square differences are relative, with a floor of one unit. The r-z chi-square of a track holds
 only the increments after its second r-z hit, so it is small and its relative difference is the largest.
@@ -1033,14 +1087,21 @@ only the increments after its second r-z hit, so it is small and its relative di
 The directed 3 GeV track at eta = 1 with its outermost hit first (q = +1, phi0 = 0.02 rad, z0 = 50 mm, d0 = 0,
 layer order 5, 0 to 4) checks the coupling of the second r-z update. Its z0 must lie within 0.1 of the float
 RMS resolution of z0 (0.564 mm on generator tracks) from the float fit, or the vector script fails. It
-differs by 0.037 in the four-parameter build and by 0.012 in the five-parameter build. A copy of the model
+differs by 0.018 in the four-parameter build and by 0.020 in the five-parameter build. A copy of the model
 that drops H1 and S01 in the prior regime gives 0.37 and 0.34.
 
-The top-level cases ``smoke``, ``random_bp``, ``refit_noise_l1`` and ``sat_track`` pass with this worker in
-the default build. ``kf_small_var`` still fails on a negative cot(theta)-zT minor after the prior regime, as
-listed in ``dv/tests/known_failures.txt``, and ``refit_burst`` was not run on this worker. The 2,000 events of
-the score case were run on the RTL of the whole chain in the default build, bit-exact with the model, and
-scored by ``dv/model/score.py`` against the exact float64 fit of the same hits (``scripts/run_tests.sh case score`` on a top build, then the scoring script, which is what
+The top-level cases ``smoke``, ``refit_noise_l1``, ``sat_track``, ``kf_large_var``, ``kf_seed_edges``,
+``kf_ref_radius``, ``kf_ref_radius_scaled`` (REF_RADIUS up to 2,048 mm), ``kf_ms_edges`` and ``kf_chi2_cuts``
+pass with this worker in the default build. ``kf_small_var`` still fails, as listed in
+``dv/tests/known_failures.txt``: its testbench checker tests every update, flagged or not, and at HIT_VAR_RPHI
+of 1 (below the supported floor of 5) one update descends from an r-phi update that the resolve check flagged.
+That parent keeps nonnegative 2 x 2 minors but is not positive semidefinite, so even the exact update of its
+words has a negative q/pT-phiT minor. ``python3 dv/model/minor_count.py CASE DIR`` counts such updates in the
+model. The same happens at the low range ends, always in a candidate that an earlier update flagged: with
+HIT_VAR_RPHI of 5 (or 43) on every layer and HIT_VAR_Z of 1 on some or all layers (the stress cases in
+``dv/model/stress``), 5 to 17 updates per run of 6 to 24 events break an invariant, and none with
+HIT_VAR_RPHI of a 10 um resolution at each layer's radius (89, 46, 22, 12, 7, 5). The 2,000 events of the
+score case were run on the RTL of the whole chain in the default build, bit-exact with the model, and scored by ``dv/model/score.py`` against the exact float64 fit of the same hits (``scripts/run_tests.sh case score`` on a top build, then the scoring script, which is what
 ``make score`` runs).
 
 .. list-table::

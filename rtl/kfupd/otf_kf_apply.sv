@@ -49,6 +49,33 @@ module otf_kf_apply
     return {over, KfTermW'(kf_clamp(value, KfTermW))};
   endfunction
 
+  // Place a covariance product rounding toward minus infinity, with the flag of nonzero dropped bits
+  function automatic logic [KfTermW+1:0] place_down(input logic signed [PW-1:0] p,
+                                                    input logic signed [KfShiftW-1:0] sh);
+    logic signed [KfGainW-1:0] value;
+    logic [KfGainW-1:0] low;
+    int unsigned left;
+    logic over;
+    logic dropped;
+    over = 1'b0;
+    dropped = 1'b0;
+    if (sh >= 1) begin
+      value = KfGainW'(p) >>> int'(sh);
+      low = ~({KfGainW{1'b1}} << int'(sh));
+      dropped = |(KfGainW'(p) & low);
+    end else begin
+      left = unsigned'(-int'(sh));
+      if (p != 0 && kf_bitlen(KfGainW'(p)) + left > KfTermW - 1) begin
+        over  = 1'b1;
+        value = p[PW-1] ? -(KfGainW'(1) <<< (KfTermW - 1)) : (KfGainW'(1) <<< (KfTermW - 1));
+      end else begin
+        value = KfGainW'(p) <<< left;
+      end
+    end
+    over = over || kf_over(value, KfTermW);
+    return {dropped, over, KfTermW'(kf_clamp(value, KfTermW))};
+  endfunction
+
   // Elements of the r-z block, which the prior regime takes from the identities
   function automatic logic rz_block(input int i, input int j);
     return (i == 2 || i == 3) && (j == 2 || j == 3);
@@ -78,6 +105,27 @@ module otf_kf_apply
           .clk(clk),
           .d  ({sh_state_c[i][k], sh_cov_c[i][k]}),
           .q  ({sh_state_d2[i][k], sh_cov_d2[i][k]})
+      );
+    end
+  end
+
+  // Elements whose parent has a variance below KfDirectedBelow on their row or column are rounded in the
+  // direction that cannot lower a 2 x 2 minor: up on the diagonal, toward zero elsewhere
+  logic directed_c[NP][NP];
+  logic directed_d2[NP][NP];
+
+  for (genvar i = 0; i < NP; i++) begin : g_directed
+    for (genvar j = i; j < NP; j++) begin : g_col
+      assign directed_c[i][j] = ($signed(cov[kf_tri(i, i)]) < KfCovW'(KfDirectedBelow))
+          || ($signed(cov[kf_tri(j, j)]) < KfCovW'(KfDirectedBelow));
+
+      otf_delay #(
+          .W(1),
+          .N(2)
+      ) u_directed_d (
+          .clk(clk),
+          .d  (directed_c[i][j]),
+          .q  (directed_d2[i][j])
       );
     end
   end
@@ -119,12 +167,15 @@ module otf_kf_apply
   // Place every term in its destination format
   logic signed [KfTermW-1:0] state_t[NP][KfMeasW];
   logic signed [KfTermW-1:0] cov_t[NP][NP][KfMeasW];
+  logic cov_drop[NP][NP][KfMeasW];
+  logic cov_directed[NP][NP];
   logic [NumTerms-1:0] term_over;
   logic [NumTerms-1:0] term_rz;
 
   always_ff @(posedge clk) begin
     int unsigned t;
     logic [KfTermW:0] placed;
+    logic [KfTermW+1:0] placed_down;
     t = 0;
     for (int i = 0; i < NP; i++) begin
       for (int k = 0; k < KfMeasW; k++) begin
@@ -134,10 +185,17 @@ module otf_kf_apply
         term_rz[t]    <= 1'b0;
         t++;
         for (int j = i; j < NP; j++) begin
-          placed = place(cov_p[i][j][k], sh_cov_d2[i][k]);
-          cov_t[i][j][k] <= placed[KfTermW-1:0];
-          term_over[t]   <= placed[KfTermW];
-          term_rz[t]     <= rz_block(i, j);
+          if (directed_d2[i][j]) begin
+            placed_down = place_down(cov_p[i][j][k], sh_cov_d2[i][k]);
+          end else begin
+            placed = place(cov_p[i][j][k], sh_cov_d2[i][k]);
+            placed_down = {1'b0, placed};
+          end
+          cov_t[i][j][k]     <= placed_down[KfTermW-1:0];
+          cov_drop[i][j][k]  <= placed_down[KfTermW+1];
+          term_over[t]       <= placed_down[KfTermW];
+          cov_directed[i][j] <= directed_d2[i][j];
+          term_rz[t]         <= rz_block(i, j);
           t++;
         end
       end
@@ -157,8 +215,11 @@ module otf_kf_apply
       .q  ({par_d3, cov_d3})
   );
 
+  // A rounded-down term leaves a variance at or above its exact value. A covariance keeps that sum when it
+  // is at most 0, takes the sum with its dropped terms rounded up when that is at least 0, and 0 otherwise
   always_ff @(posedge clk) begin
     logic signed [KfGainW-1:0] sum;
+    logic signed [KfGainW-1:0] sum_up;
     logic over;
     logic over_rz;
     logic elem_over;
@@ -172,6 +233,8 @@ module otf_kf_apply
       par_out[i] <= KfParW'(kf_clamp(sum, KfParW));
       for (int j = i; j < NP; j++) begin
         sum = KfGainW'(cov_d3[kf_tri(i, j)]) - KfGainW'(cov_t[i][j][0]) - KfGainW'(cov_t[i][j][1]);
+        sum_up = sum - KfGainW'({1'b0, cov_drop[i][j][0]}) - KfGainW'({1'b0, cov_drop[i][j][1]});
+        if (i != j && sum > 0 && cov_directed[i][j]) sum = sum_up[KfGainW-1] ? '0 : sum_up;
         elem_over = kf_over(sum, KfCovW);
         sum = kf_clamp(sum, KfCovW);
         if (i == j && sum < 1) begin

@@ -45,6 +45,10 @@ package otf_kf_pkg;
   localparam int unsigned KfDetNarrowW = 46;
   localparam int unsigned KfDetShift = 9;
 
+  // Covariance elements with a parent variance below this bound on their row or column are rounded in
+  // the direction that cannot lower a 2 x 2 minor
+  localparam int KfDirectedBelow = 256;
+
   // Largest S over V that the narrow gain resolves, as powers of two in the S formats
   localparam int unsigned KfResolveRphi = 21;
   localparam int unsigned KfResolveRz = 12;

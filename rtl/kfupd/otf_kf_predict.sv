@@ -137,7 +137,7 @@ module otf_kf_predict
 
   // Square x twice
   logic signed [2*XW:0] x2_p;
-  logic signed [2*XW:0] xt2_p;
+  /* verilator lint_off UNUSEDSIGNAL */ logic signed [2*XW:0] xt2_p; /* verilator lint_on UNUSEDSIGNAL */
   logic signed [XW-1:0] x2;
   logic signed [XW-1:0] xt2;
 
@@ -166,7 +166,7 @@ module otf_kf_predict
   );
 
   assign x2  = XW'(x2_p >>> 17);
-  assign xt2 = XW'(xt2_p >>> 17);
+  assign xt2 = xt2_p[17+:XW];
 
   logic signed [ 2*XW:0] x4_p;
   logic signed [ 2*XW:0] xt4_p;

@@ -26,6 +26,10 @@ PRIOR_COT_VAR = 1 << 20
 RESOLVE_RPHI = 16
 RESOLVE_RZ = 12
 
+# Covariance elements with a parent variance below this bound on their row or column are rounded in the
+# direction that cannot lower a 2 x 2 minor
+DIRECTED_BELOW = 1 << 8
+
 # Narrow operands: signed mantissas of MANT_W bits, and the largest r-z minor exponent
 MANT_W = 18
 MANT_MAX = (1 << (MANT_W - 1)) - 1
@@ -399,6 +403,27 @@ def prior_block(cov, code, veff, length, q11, g11, n, h1, clamp):
     return out, minor_code(mant, exp)
 
 
+def place_down(x, n):
+    """place() rounded toward minus infinity, and whether the shift dropped nonzero bits."""
+    if n >= 1:
+        return x >> n, 1 if x & ((1 << n) - 1) else 0
+    return shf(x, n), 0
+
+
+def directed_element(parent, prods, shifts, diagonal, clamp):
+    """Covariance element P - u_0 - u_1 rounded up on the diagonal and toward zero elsewhere.
+
+    The terms are placed rounding down, which gives a sum at or above the exact one. A variance keeps it.
+    A covariance takes that sum when it is at most 0, the sum with every dropped term rounded up instead
+    when that is at least 0, and 0 otherwise, so its magnitude never exceeds the exact value of the terms.
+    """
+    terms = [place_down(prods[k], shifts[k]) for k in range(2)]
+    value = parent - clamp(terms[0][0], 40) - clamp(terms[1][0], 40)
+    if not diagonal and value > 0:
+        value = max(0, value - terms[0][1] - terms[1][1])
+    return clamp(value, STATE_W)
+
+
 def update(req, bank, fit_d0=None):
     """One worker update; req is a Request or a packed kf_req_t, bank a configuration bank."""
     if isinstance(req, int):
@@ -519,9 +544,13 @@ def update(req, bank, fit_d0=None):
     for i in range(nump):
         for j in range(i, nump):
             check = unused if prior and i in (2, 3) and j in (2, 3) else clamp
-            terms = [check(place(kap[i][k] * u[j][k], n + h[k] - shift[i][k] - 1), 40)
-                     for k in range(2)]
-            value = check(_cov(cov, i, j) - terms[0] - terms[1], STATE_W)
+            prods = [kap[i][k] * u[j][k] for k in range(2)]
+            shifts = [n + h[k] - shift[i][k] - 1 for k in range(2)]
+            if min(_cov(cov, i, i), _cov(cov, j, j)) < DIRECTED_BELOW:
+                value = directed_element(_cov(cov, i, j), prods, shifts, i == j, check)
+            else:
+                terms = [check(place(prods[k], shifts[k]), 40) for k in range(2)]
+                value = check(_cov(cov, i, j) - terms[0] - terms[1], STATE_W)
             if i == j and value < 1:
                 value = 1
                 check.flag = True

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 # Kalman worker unit vectors
 
+import copy
 import math
 import sys
 from pathlib import Path
@@ -34,6 +35,15 @@ PAR_LSB = (-25, -9, -23, -14, -18)
 COV_EXP = (-18, -3, -13, -5, -14)
 NAMES = ("q/pT", "phiT", "cot", "zT", "d0")
 PRIOR_COT_VAR = 1.0 / 64.0
+
+# Ends of the register ranges that the worker supports: REF_RADIUS over the layers' radial span, the
+# variance of a 10 um r-phi resolution at 1,080 mm (2 (0.01 / 1080 / BA)^2 = 4.78, rounded up) and the
+# largest seed variance
+REF_RADIUS_MIN = 250 * 32
+REF_RADIUS_MAX = 1080 * 32
+RPHI_VAR_MIN = 5
+SEED_COV_MAX = (1 << 26) - 1
+RANGE_TRACKS = 8
 
 # Largest z0 difference of the outer-first directed track from the float fit, in units of the float RMS
 # resolution of z0 on generator tracks
@@ -136,7 +146,13 @@ class Vectors:
         self.nump = 5 if fit_d0 else 4
         self.requests = []
         self.results = []
+        self.phases = []
         self.tag = 0
+
+    def use_bank1(self, bank):
+        """Give bank 1 new values for the requests that follow."""
+        self.phases.append((len(self.requests), bank))
+        self.banks = [self.banks[0], bank]
 
     def add(self, state, hit, layer, bank, gap=0):
         req = kf.Request(self.tag & 0xFFFF, layer, bank, state, fmt.GPOS.pack(**hit))
@@ -312,6 +328,73 @@ def directed(vec, rng):
     return len(vec.requests) - first, errors, steep_z0
 
 
+def range_bank(base, ref_radius=None, var_z=None, var_rphi=None, seed_cov=None):
+    """A copy of a bank with some Kalman registers replaced."""
+    bank = copy.deepcopy(base)
+    if ref_radius is not None:
+        bank.ref_radius = ref_radius
+    if var_z is not None:
+        bank.hit_var_z = list(var_z)
+    if var_rphi is not None:
+        bank.hit_var_rphi = list(var_rphi)
+    if seed_cov is not None:
+        bank.seed_cov = [seed_cov] * 5
+    return bank
+
+
+def range_ends(vec, rng):
+    """Candidates on bank 1 at the ends of the register ranges that the worker supports."""
+    default = regs.Bank()
+    original = vec.banks[1]
+    first = len(vec.requests)
+    low_z = [1] * 6
+    low_rphi = [RPHI_VAR_MIN] * 6
+    settings = []
+    for radius in (REF_RADIUS_MIN, REF_RADIUS_MAX):
+        settings.append(range_bank(default, radius, low_z, low_rphi))
+        settings.append(range_bank(default, radius))
+        settings.append(range_bank(default, radius, seed_cov=SEED_COV_MAX))
+    for var_z0 in (8, 48):
+        settings.append(range_bank(default, var_z=[var_z0] + default.hit_var_z[1:]))
+        settings.append(range_bank(default, var_z=[var_z0] + default.hit_var_z[1:], var_rphi=low_rphi))
+    for bank in settings:
+        vec.use_bank1(bank)
+        for _ in range(RANGE_TRACKS):
+            inv_pt = rng.uniform(1.0 / 100.0, 1.0 / 3.0)
+            fit_track(vec, rng, 1, inv_pt * rng.choice((-1.0, 1.0)), rng.uniform(-0.17, 0.17),
+                      math.sinh(rng.uniform(-1.0, 1.0)), rng.normal(0.0, 50.0),
+                      rng.normal(0.0, D0_SIGMA) if vec.fit_d0 else 0.0)
+        # A steep track near |eta| = 1, a 3 GeV track, and one with its outermost hit first
+        fit_track(vec, rng, 1, 0.12, 0.05, math.sinh(0.99), rng.normal(0.0, 50.0),
+                  0.2 if vec.fit_d0 else 0.0)
+        fit_track(vec, rng, 1, -1.0 / 3.0, -0.06, math.sinh(0.4), 15.0, -0.1 if vec.fit_d0 else 0.0)
+        fit_track(vec, rng, 1, 1.0 / 3.0, 0.02, math.sinh(-1.0), -30.0, 0.0, order=OUTER_FIRST)
+        # The first r-z update from the seed on the innermost layer
+        for z in (0.0, 100.0, -200.0):
+            state = kf.seed(16, 32, bank, fit_d0=vec.fit_d0)
+            vec.add(state, dict(r=int(RADII[0] * 32) + int(rng.integers(0, 400)), phi=0, z=int(z * 64)), 0, 1)
+        # A saturating update, a residual beyond the range of rp
+        state = kf.seed(16, 32, bank, fit_d0=vec.fit_d0)
+        vec.add(state, dict(r=int(RADII[3] * 32), phi=(1 << 19) - 1, z=0), 3, 1)
+    vec.use_bank1(original)
+    return len(vec.requests) - first, len(settings)
+
+
+def negative_minors(vec):
+    """Results without sat whose parent had positive variances and nonnegative minors, and that have not."""
+    def clean(cov):
+        var = [cov[fmt.COV_INDEX[(i, i)]] for i in range(vec.nump)]
+        if min(var) < 1:
+            return False
+        return all(var[i] * var[j] >= cov[fmt.COV_INDEX[(i, j)]] ** 2
+                   for i in range(vec.nump) for j in range(i + 1, vec.nump))
+    count = 0
+    for (_, req), result in zip(vec.requests, vec.results):
+        if not req.state.sat and clean(req.state.cov) and not result.state.sat and not clean(result.state.cov):
+            count += 1
+    return count
+
+
 def random_psd_state(rng, nump):
     """A state with a positive definite covariance spread over the formats."""
     state = kf.State()
@@ -387,6 +470,9 @@ def write_build(out_dir, suffix, vec, rng):
     with open(out_dir / "res{}.vec".format(suffix), "w", encoding="ascii") as handle:
         for result in vec.results:
             handle.write(hexw(result.pack(), kf.RES.width) + "\n")
+    with open(out_dir / "phase{}.vec".format(suffix), "w", encoding="ascii") as handle:
+        for at, bank in vec.phases:
+            handle.write("{} {}\n".format(at, hexw(pack_bank(bank), bank_width())))
     with open(out_dir / "seed{}.vec".format(suffix), "w", encoding="ascii") as handle:
         for _ in range(NUM_SEEDS):
             col, row, bank = int(rng.integers(0, 32)), int(rng.integers(0, 64)), int(rng.integers(0, 2))
@@ -429,11 +515,20 @@ def main():
         realistic_count = len(vec.requests)
         print("gen_vectors: {} build, directed updates".format(name), flush=True)
         directed_count, directed_errors, steep_z0 = directed(vec, rng)
+        print("gen_vectors: {} build, register range ends".format(name), flush=True)
+        range_count, range_banks = range_ends(vec, rng)
         print("gen_vectors: {} build, random states".format(name), flush=True)
         random_states(vec, rng)
         print("gen_vectors: {} build, seeds and exports".format(name), flush=True)
         write_build(out_dir, suffix, vec, rng)
         report(name, vec, realistic_count, directed_count, errors + directed_errors, sat_tracks)
+        range_sat = sum(1 for r in vec.results[realistic_count + directed_count:][:range_count] if r.state.sat)
+        negative = negative_minors(vec)
+        print("gen_vectors: {} build, {} updates on {} banks at the register range ends ({} with sat set), "
+              "{} results with a negative minor or variance from a clean parent without sat".format(
+                  name, range_count, range_banks, range_sat, negative), flush=True)
+        if negative:
+            failures.append(name)
 
         # Check the outer-first 3 GeV track against the float fit
         print("gen_vectors: {} build, 3 GeV track at eta = 1 in layer order 5, 0 to 4, z0 off by {:.4f} "
@@ -441,7 +536,7 @@ def main():
         if not steep_z0 <= STEEP_Z0_LIMIT:
             failures.append(name)
     if failures:
-        raise SystemExit("gen_vectors: outer-first track beyond the limit in the {} build".format(
+        raise SystemExit("gen_vectors: outer-first track beyond the limit or a negative minor in the {} build".format(
             " and ".join(failures)))
 
 

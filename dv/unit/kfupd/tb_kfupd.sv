@@ -5,6 +5,7 @@ module tb_kfupd;
   import otf_kf_pkg::*;
 
   localparam int unsigned MaxReqs = 16384;
+  localparam int unsigned MaxPhases = 64;
   localparam int unsigned NumBuilds = 2;
   localparam int unsigned BurstReqs = 20;
   localparam int unsigned ExportFieldW = 16 + 18 + 16 + 16 + 16 + 14 + 14 + 1 + ColW + RowW + 1 + PhiW;
@@ -14,9 +15,8 @@ module tb_kfupd;
 
   always #1 clk = ~clk;
 
-  otf_cfg_if cfg ();
-
   bank_cfg_t banks[2];
+  logic banks_loaded = 1'b0;
   string dir;
   logic start_updates = 1'b0;
   logic start_burst = 1'b0;
@@ -60,6 +60,18 @@ module tb_kfupd;
 
     otf_kf_if kf ();
 
+    // Each build has its own banks, so that its bank 1 can change between phases of its requests
+    otf_cfg_if cfg ();
+
+    initial begin
+      wait (banks_loaded);
+      cfg.bank[0] = banks[0];
+      cfg.bank[1] = banks[1];
+      cfg.enable = 1'b1;
+      cfg.active_bank = 1'b0;
+      cfg.blk_layer = '0;
+    end
+
     otf_kfupd #(
         .FIT_D0(FitD0)
     ) dut (
@@ -72,6 +84,10 @@ module tb_kfupd;
     int unsigned gaps[MaxReqs];
     kf_req_t reqs[MaxReqs];
     kf_res_t exp_res[MaxReqs];
+    int unsigned phase_at[MaxPhases];
+    bank_cfg_t phase_bank[MaxPhases];
+    int unsigned num_phases;
+    int unsigned phase;
     int unsigned num_reqs;
     int unsigned num_res;
     int unsigned results_seen = 0;
@@ -109,6 +125,23 @@ module tb_kfupd;
       end
       $fclose(fd);
       if (num_reqs == 0 || num_reqs != num_res) fail("request and result counts differ");
+
+      // Bank 1 of the requests from each listed index on
+      num_phases = 0;
+      fd = $fopen({dir, "/phase", Suffix, ".vec"}, "r");
+      if (fd != 0) begin
+        int unsigned at;
+        bank_cfg_t bank;
+        while ($fscanf(
+            fd, "%d %h\n", at, bank
+        ) == 2) begin
+          if (num_phases >= MaxPhases) fail("too many phases");
+          phase_at[num_phases] = at;
+          phase_bank[num_phases] = bank;
+          num_phases++;
+        end
+        $fclose(fd);
+      end
       $display("kfupd %s: %0d requests loaded", Name, num_reqs);
     endtask
 
@@ -330,8 +363,16 @@ module tb_kfupd;
       load_vectors();
       @(negedge clk);
 
-      // Issue the requests back to back, with the gaps of the vectors
+      // Issue the requests back to back, with the gaps of the vectors, and change bank 1 between
+      // phases once the updates in flight have finished
+      phase = 0;
       for (int unsigned k = 0; k < num_reqs; k++) begin
+        while (phase < num_phases && phase_at[phase] == k) begin
+          kf.req_valid = 1'b0;
+          repeat (KfLatency + 2) @(negedge clk);
+          cfg.bank[1] = phase_bank[phase];
+          phase++;
+        end
         repeat (gaps[k]) begin
           kf.req_valid = 1'b0;
           kf.req = reqs[k];
@@ -374,11 +415,7 @@ module tb_kfupd;
       if ($fscanf(fd, "%h\n", banks[b]) != 1) fail("banks.vec short");
     end
     $fclose(fd);
-    cfg.bank[0] = banks[0];
-    cfg.bank[1] = banks[1];
-    cfg.enable = 1'b1;
-    cfg.active_bank = 1'b0;
-    cfg.blk_layer = '0;
+    banks_loaded = 1'b1;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);

@@ -1,0 +1,67 @@
+#!/usr/bin/env python3
+# Count the worker updates of a top-level case that break a covariance invariant in the model
+
+import contextlib
+import importlib.util
+import io
+import json
+import os
+import sys
+from collections import Counter
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+
+from otf_model import kfsched, kfupd  # noqa: E402
+
+COV = kfupd.COV
+
+
+def broken(cov, nump):
+    """Pairs (i, i) with a variance below 1 and (i, j) with a negative 2 x 2 principal minor."""
+    pairs = [(i, i) for i in range(nump) if cov[COV[(i, i)]] < 1]
+    for i in range(nump):
+        for j in range(i + 1, nump):
+            if cov[COV[(i, i)]] * cov[COV[(j, j)]] < cov[COV[(i, j)]] ** 2:
+                pairs.append((i, j))
+    return pairs
+
+
+def main():
+    if len(sys.argv) != 3:
+        raise SystemExit("usage: minor_count.py <case name or json> <out dir>")
+    stats = Counter()
+    update = kfupd.update
+
+    # The worker's checker counts a child without sat whose parent had no sat and kept the invariants
+    def counted(req, bank, fit_d0=None):
+        result = update(req, bank, fit_d0)
+        nump = kfupd.num_params(fit_d0)
+        parent, child = req.state, result.state
+        stats["updates"] += 1
+        stats["sat"] += child.sat
+        if not broken(parent.cov, nump):
+            pairs = broken(child.cov, nump)
+            # The top-level checker tests every update; the worker's own checker only those without sat
+            stats["broken any"] += bool(pairs)
+            if not parent.sat and not child.sat:
+                stats["broken"] += bool(pairs)
+                for i, j in pairs:
+                    stats["pair {}{}".format(i, j)] += 1
+        return result
+
+    kfupd.update = counted
+    kfsched.kfupd.update = counted
+    spec = importlib.util.spec_from_file_location("make_case", os.path.join(HERE, "make_case.py"))
+    make_case = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(make_case)
+    sys.argv = sys.argv[:3]
+    with contextlib.redirect_stdout(io.StringIO()):
+        make_case.main()
+    print("minor_count: {} updates, {} with sat, {} break an invariant ({} of them without sat) {}".format(
+        stats["updates"], stats["sat"], stats["broken any"], stats["broken"],
+        json.dumps({k: v for k, v in sorted(stats.items()) if k.startswith("pair")})))
+
+
+if __name__ == "__main__":
+    main()

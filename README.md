@@ -51,7 +51,9 @@ clock.
   scaled by q/pT and the polar angle, a reciprocal table with value and slope refined by one Newton step,
   upper-triangle covariance and saturation flags, in 42 stages. Every multiply is at most 27 x 18 bits over
   two stages. The state carries the minor of its r-z block through the first two r-z updates of a candidate,
-  whose r-z block is formed from that minor, so no update has to resolve it from the stored words.
+  whose r-z block is formed from that minor, so no update has to resolve it from the stored words. Covariance
+  elements next to a variance below 256 LSB are rounded up on the diagonal and toward zero elsewhere, so that
+  the rounding to the stored word never lowers a 2x2 minor.
 - A refit stage that ranks the hits of a failing six-layer track by their residuals against the final state,
   d0 included, normalised by V - HPH', and sends the track back for one refit without its worst hit.
 - Select with both chi-square cuts, the pT cut, bin-consistency duplicate removal and the overlap flag.
@@ -125,14 +127,14 @@ r-z over the four |eta| bins up to 1, in the RTL and the float fit alike.
 
 | Other measurement | Result | Where |
 |---|---|---|
-| Unit and top-level tests | 10 unit tests, the refit stage's four-parameter run, the scheduler's refit-load run and 34 top-level cases on the default build, 5 cases on the other three builds: all pass but `unit-kfsched-refitload`, `kf_small_var` and `kf_ref_radius_scaled` (known issues below). Every output word is compared except where the interface specification marks an outcome as timing-dependent | `make test` |
+| Unit and top-level tests | 10 unit tests, the refit stage's four-parameter run, the scheduler's refit-load run and 34 top-level cases on the default build, 5 cases on the other three builds: all pass but `unit-kfsched-refitload`, `kf_small_var` and `kf_ref_radius_scaled` (known issues below), measured before the worker's directed rounding. On this worker `unit-kfupd` and the cases `kf_small_var`, `kf_ref_radius_scaled`, `kf_large_var`, `kf_seed_edges`, `kf_ref_radius`, `kf_ms_edges`, `kf_chi2_cuts`, `sat_track`, `smoke` and `refit_noise_l1` were rerun: all pass but `kf_small_var`. Every output word is compared except where the interface specification marks an outcome as timing-dependent | `make test` |
 | Coverage of the RTL over `make test` | lines 99.7%, branches 98.6% (target 90% each), 45 of 45 cover points hit | `make coverage`, see `doc/coverage.rst` |
-| Mutation table | 33 deliberate one-line faults: 29 killed by their tests, M05 and M35 survive and are waived as equivalent with their reasons in the table, M37 survives and is proved equivalent by eqy, and M39 survives as a listed known issue | `make mutants` |
+| Mutation table | 33 deliberate one-line faults: 29 killed by their tests, M05 and M35 survive and are waived as equivalent with their reasons in the table, M37 survives and is proved equivalent by eqy, and M39 survived because its line in `otf_kf_predict` was a shift cut to the bits where both shifts agree; that line is now written as the bit slice it is, and the table's row for it is to be redrawn | `make mutants` (figures of the previous table) |
 | Formal proofs | 19 tasks at reduced sizes, all pass, every one bounded (depths 10 to 51), the retirement bound with a refit among them | `make formal`, see `doc/formal.rst` |
 | Refit under load | about 32 refits per event at one event every 240 cycles: worst latency 1,075 cycles | `make test` (`refit_burst`) |
 | Scan time of an event | 175 to 177 cycles for 100 candidates and 212 for 128, from one buffer release to the next | `make unit-scan` |
 | Scheduler at one 100-candidate event every 240 cycles | 11.7 updates per candidate, 71.7% of the six workers busy, last track at most 468 cycles after the event's last candidate | `make unit-kfsched` |
-| Worker | 42 stages, every multiply at most 27 x 18 bits, bit-exact with the model on 8,342 updates of each of the two fits | `make unit-kfupd` |
+| Worker | 42 stages, every multiply at most 27 x 18 bits, bit-exact with the model on 9,042 updates of each of the two fits, 700 of them at the ends of the register ranges | `make unit-kfupd` |
 | Refit ranking, with d0 in the prediction | of 142 refitted tracks with one displaced hit, the ranking names that hit in 128 (FIT_D0 = 1), and in 138 of 146 in the four-parameter build | `make unit-refit`, `make unit-refit-d0off` |
 | Refit decision latency | 34 cycles from a track's arrival to its command | `make unit-refit` |
 | Unit synthesis at 480 MHz, slow corner, before placement | all 11 units with positive slack, from 45 ps (otf_kfupd, 831,838 cells, measured before its narrow arithmetic) and 142 ps (otf_kfsched) to 1,066 ps; every path between units budgeted and met. Five rows predate later changes (`doc/implementation.rst` lists them) | `make synth`, see `doc/implementation.rst` |
@@ -153,23 +155,33 @@ Targets not met, tests that fail, checks not run and weaknesses found:
   (`doc/kfsched.rst`, Latency of a refitted track), because the plan gives the refit 230 cycles of the share
   while a refit at the worker's latency adds 293. At the top level the limit of 1,440 cycles holds at the
   generator's load (`make score`) and with about 32 refits per event (`refit_burst`, at most 1,075 cycles).
-- The top case `kf_small_var` fails. With HIT_VAR_RPHI and HIT_VAR_Z at 1 on every layer, a few narrow updates
-  after the first two r-z updates leave a negative cot(theta)-zT minor, and the testbench's covariance checker
-  stops the run. The model gives the same words (4 such updates in the case). A hit variance of one LSB puts S
-  over V beyond what the worker's 18-bit gain mantissa resolves. The default and realistic variances are not
-  affected (`make score` and the other `kf_` cases pass).
-- The top case `kf_ref_radius_scaled` fails in its last setting, REF_RADIUS = 65,535 (2,048 mm), far beyond
-  the outermost layer: a narrow update after the first two r-z updates leaves a negative 2x2 minor and the
-  worker's checker stops the run. Its settings at 0, 1, 150 and 700 mm pass. The previous full-width worker
-  passed this case.
-- The worker mutant M39 (an arithmetic right shift made logical ahead of a truncation in `otf_kf_predict`)
-  survives. Both shifts elaborate to the same bit slice, so it is equivalent, but the table's two waivers are
-  used and an eqy run over the whole module proved only 2,709 of its 36,248 partitions in 15 minutes, so it
-  stays listed in `dv/tests/known_failures.txt`.
-- The worker has not been synthesized since its arithmetic was narrowed. Its new single-cycle steps (leading-bit
-  searches followed by a variable shift, the sums of the identity terms, and the placing of U00^2 / S00 against
-  P(0, 0)) are not timed, and the figures in `doc/implementation.rst` are those of the previous worker. Each
-  worker now holds four copies of the reciprocal table.
+- The top case `kf_small_var` fails. Its testbench checker tests every worker update, flagged or not, and with
+  HIT_VAR_RPHI of 1 on every layer (below the supported floor of 5, a 10 um r-phi resolution at 1,080 mm) one
+  update descends from an r-phi update whose S over V exceeded 2^16 and was flagged. That parent keeps
+  nonnegative 2x2 minors but is not positive semidefinite, so even the exact update of its words gives a
+  negative q/pT-phiT minor. The four negative cot(theta)-zT minors of the previous worker in this case are gone
+  (directed rounding, `doc/kalman.rst`, Covariance update), and with HIT_VAR_RPHI of 5 the model gives no
+  failing update in the case.
+- At the low ends of the register ranges the worker does not keep its covariance invariants in every update.
+  With HIT_VAR_RPHI of 5 on the layer of a candidate's first hit, the first r-phi update has S over V of about
+  2^18, above the resolve bound of 2^16, and sets `sat`, so every such candidate is flagged (276 of the 280
+  updates of the unit test's four settings with that variance). With HIT_VAR_RPHI of 5 (or 43) on every layer
+  and HIT_VAR_Z of 1 on some or all layers, the model's stress runs in `dv/model/stress` give 5 to 17 updates
+  per run that break an invariant, all in candidates an earlier update flagged, which the top-level checker
+  tests and the worker's own checker does not; with HIT_VAR_RPHI at a 10 um resolution for each layer's radius
+  they give none. Without `sat`, HIT_VAR_Z of 1 on every layer still gives 6 negative cot(theta)-zT minors in
+  the 2,068 updates of `range_z1_a.json` and `range_z1_b.json` (all in the first, at REF_RADIUS 250 to 750
+  mm): the r-z words fall to a few LSB, where the
+  errors of U (whose LSB is 4 LSB of P(i, 3)) and of S11 (whose LSB is one LSB of V1) are a large part of them.
+  Removing these causes needs U and S formed with an exponent taken from the parent's words instead of fixed
+  LSBs, and a first r-phi update that does not cancel (for example the identities of the prior regime applied
+  to the seed's r-phi block). `python3 dv/model/minor_count.py CASE DIR` counts the failing updates of a case
+  in the model.
+- The worker has not been synthesized since its arithmetic was narrowed. Its new single-cycle steps
+  (leading-bit searches followed by a variable shift, the sums of the identity terms, the placing of U00^2 /
+  S00 against P(0, 0), and the choice of a directed covariance element after its sum) are not timed, and the
+  figures in `doc/implementation.rst` are those of the previous worker. Each worker now holds four copies of
+  the reciprocal table.
 - At the default cuts a refit seldom recovers a track: 2.58 refits per event, of which 0.02 pass the cuts
   (the model's run of the `make score` events). Most refitted tracks are duplicates from a neighbouring bin or
   hit combinations that are not one track.
