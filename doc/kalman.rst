@@ -605,24 +605,25 @@ used. Its protection against gain errors is not needed, because the gain is exac
 updates that would need more set the flag (see "Innovation covariance").
 
 With X(i, j) = P(i, j) minus the two products at their exact binary point, t >= X > t - d_0 - d_1. A directed
-variance is therefore at or above X, and a directed covariance is t when t <= 0, t - d_0 - d_1 when that is
-0 or more, and 0 otherwise: never larger in magnitude than X. A 2 x 2 minor P'(i, i) P'(j, j) - P'(i, j)^2 of
-directed words is then at least the minor of X, so the rounding to the word never lowers it. Rounding half
-up can lower a minor by up to about (P'(i, i) + P'(j, j) + 2 \|P'(i, j)\|) / 2, which matters only when the
-words are small: a cot(theta) variance of 100 LSB (a sigma of 1.2e-3) is typical at the end of a fit, and a
-hit variance of one LSB in z drives P(2, 2) and P(3, 3) down to a few LSB. Elements whose two variances are
-2^8 or more keep rounding half up, because the bias of a directed rounding, about half an LSB per update, moves
-the fit where a pair is strongly correlated (q/pT and phiT): with every element directed, the model met all
-accuracy targets at once on 98.83% of the tracks of 400 score events, against 99.68% with rounding half up
-everywhere and 99.58% with the bound of 2^8.
+variance is therefore at or above X, and a directed covariance is t when t <= 0, t - d_0 - d_1 when that is 0
+or more, and 0 otherwise: never larger in magnitude than X. A 2 x 2 minor P'(i, i) P'(j, j) - P'(i, j)^2 of
+directed words is then at least the minor of X, so the rounding to the word never lowers it. Rounding half up
+can lower a minor by up to about (P'(i, i) + P'(j, j) + 2 \|P'(i, j)\|) / 2, which matters only when the words
+are small: a cot(theta) variance of 100 LSB (a sigma of 1.2e-3) is typical at the end of a fit, and a hit
+variance of one LSB in z drives P(2, 2) and P(3, 3) down to a few LSB. Elements whose two variances are 2^8 or
+more keep rounding half up, because the bias of a directed rounding, about half an LSB per update, moves the
+fit where a pair is strongly correlated (most likely q/pT and phiT): with every element directed, the model
+met all accuracy targets at once on 98.83% of the tracks of 400 score events, against 99.68% with rounding
+half up everywhere and 99.58% with the bound of 2^8.
 
 The directed rounding does not correct X itself. X differs from the exact update of the parent words mostly
 through U, whose column 1 has an LSB of 4 LSB of P(i, 3), and through S11, whose LSB is one LSB of V1. When
 the r-z words are a few LSB, after several hits with HIT_VAR_Z of 1, these errors are a large part of the
 words, and a cot(theta)-zT minor can still come out negative. In two model runs of 24 events each, at
 REF_RADIUS of 250, 500, 750 and 1,080 mm with HIT_VAR_Z of 1 on every layer or on four of them, 6 of 2,068
-updates did so, all with HIT_VAR_Z of 1 and REF_RADIUS of 250 to 750 mm. The top-level ``kf_`` cases, the unit
-vectors and the other range ends that were run give none (see "Verification").
+updates did so without ``sat``, all with HIT_VAR_Z of 1 and REF_RADIUS of 250 to 750 mm. The top-level ``kf_``
+cases, the unit vectors and the other range ends that were run give none. Updates of candidates that an
+earlier update flagged are not covered either (see "Verification").
 
 In the prior regime ``P'(2, 2)``, ``P'(2, 3)`` and ``P'(3, 3)`` come from the identities below instead, and the
 clamps of their terms and sums above do not set the flag. The covariances between the r-phi and the r-z
@@ -958,12 +959,63 @@ fails the minor check of "Checks" below. None of the updates set the flag for an
      - 99.98%
      - 99.71%
      - 99.66%
-   * - Narrow with the prior regime and the conditioned V (this design)
+   * - Narrow with the prior regime and the conditioned V (the previous narrow worker)
      - 0
      - 100.00%
      - 100.00%
      - 99.66%
      - 99.62%
+
+The rounding of the covariance update was then chosen on the first 400 events of the score seed (222,611
+updates, ``python3 dv/model/minor_count.py`` and the scoring script on the model's words), with the top-level
+``kf_`` cases and the stress cases of ``dv/model/stress`` for the negative minors:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 12 12 12 12
+
+   * - Rounding of the covariance elements
+     - Negative minors in kf_small_var and kf_ref_radius_scaled
+     - cot(theta) within 10%
+     - z0 within 10%
+     - Chi-square within 5%
+     - All accuracy targets
+   * - Half up everywhere (the previous narrow worker)
+     - 4 and 2
+     - 100.00%
+     - 100.00%
+     - 99.71%
+     - 99.68%
+   * - Directed everywhere
+     - 0 and 0
+     - 99.96%
+     - 99.45%
+     - 99.34%
+     - 98.83%
+   * - Directed on the diagonal only
+     - 2 and 0
+     - 100.00%
+     - 99.93%
+     - 99.67%
+     - 99.58%
+   * - Directed off the diagonal only
+     - 0 and 0
+     - 99.99%
+     - 99.84%
+     - 99.52%
+     - 99.34%
+   * - Directed next to a variance below 2^8 (this design)
+     - 0 and 0
+     - 100.00%
+     - 99.93%
+     - 99.68%
+     - 99.58%
+
+The negative minors here are those the worker's own checker tests (parent and child without ``sat``). Directed
+off the diagonal only still leaves 2 in a stress case with HIT_VAR_Z of 1, and a bound of 2^5 instead of 2^8
+leaves 3 and 2 in the two cases. A bound of 2^12 leaves none in them but meets all targets on only 98.77% of
+the tracks (z0 99.39%, chi-square 99.33%), most likely because it also directs elements of the strongly
+correlated q/pT-phiT pair (not isolated further).
 
 If the second r-z update leaves out H1 and S01 instead of conditioning V, only 98.59% of the chi-squares and
 98.55% of the tracks meet the targets, because q/pT is still poorly measured at that point. Without the
