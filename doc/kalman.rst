@@ -622,8 +622,9 @@ the r-z words are a few LSB, after several hits with HIT_VAR_Z of 1, these error
 words, and a cot(theta)-zT minor can still come out negative. In two model runs of 24 events each, at
 REF_RADIUS of 250, 500, 750 and 1,080 mm with HIT_VAR_Z of 1 on every layer or on four of them, 6 of 2,068
 updates did so without ``sat``, all with HIT_VAR_Z of 1 and REF_RADIUS of 250 to 750 mm. The top-level ``kf_``
-cases, the unit vectors and the other range ends that were run give none. Updates of candidates that an
-earlier update flagged are not covered either (see "Verification").
+cases, the unit vectors and the other range ends that were run give none. A copy of the model with 4 or 8 more
+fraction bits in U (and S formed from them) leaves 1 and 2 of the 6, so the LSB of S11 counts too. Updates of
+candidates that an earlier update flagged are not covered either (see "Verification").
 
 In the prior regime ``P'(2, 2)``, ``P'(2, 3)`` and ``P'(3, 3)`` come from the identities below instead, and the
 clamps of their terms and sums above do not set the flag. The covariances between the r-phi and the r-z
