@@ -1152,10 +1152,10 @@ That parent keeps nonnegative 2 x 2 minors but is not positive semidefinite, so 
 words has a negative q/pT-phiT minor. ``python3 dv/model/minor_count.py CASE DIR`` counts such updates in the
 model. The same happens at the low range ends, always in a candidate that an earlier update flagged: with
 HIT_VAR_RPHI of 5 (or 43) on every layer and HIT_VAR_Z of 1 on some or all layers (the stress cases in
-``dv/model/stress``), 5 to 17 updates per run of 6 to 24 events break an invariant, and none with
-HIT_VAR_RPHI of a 10 um resolution at each layer's radius (89, 46, 22, 12, 7, 5). The 2,000 events of the
-score case were run on the RTL of the whole chain in the default build, bit-exact with the model, and scored by ``dv/model/score.py`` against the exact float64 fit of the same hits (``scripts/run_tests.sh case score`` on a top build, then the scoring script, which is what
-``make score`` runs).
+``dv/model/stress``), 5 to 17 updates per run of 6 to 24 events break an invariant, and none with HIT_VAR_RPHI
+of a 10 um resolution at each layer's radius (89, 46, 22, 12, 7, 5). The 2,000 events of the score case were
+run by ``make score`` on the RTL of the whole chain in the default build with this worker, bit-exact with the
+model (55,115 words), and scored by ``dv/model/score.py`` against the exact float64 fit of the same hits.
 
 .. list-table::
    :header-rows: 1
@@ -1166,22 +1166,22 @@ score case were run on the RTL of the whole chain in the default build, bit-exac
      - Measured
    * - q/pT, phi0, cot(theta), z0 within 10% of the float RMS
      - 99% of matched tracks
-     - 100.00%, 99.97%, 100.00%, 99.98%
+     - 100.00%, 99.97%, 100.00%, 99.93%
    * - Chi-square within 5%
      - 99%
-     - 99.66%
+     - 99.63%
    * - All of the above together
      - 99%
-     - 99.62%
+     - 99.54%
    * - Efficiency at pT >= 3 GeV, five or more layers
      - 97%
-     - 98.48% (52,697 of 53,511)
+     - 98.48% (52,698 of 53,511)
    * - Fakes
      - at most 5%
      - 0.00% (0 of 53,115)
    * - Last track of an event
      - at most 1,440 cycles
-     - 1,145 cycles (trailer), 934 on average
+     - 1,108 cycles (trailer), 930 on average
 
 The chi-square per degree of freedom of matched tracks is 0.44 to 0.46 in r-phi and 0.86 to 0.89 in r-z,
 flat in \|eta\|. The r-phi value is low because the scattering variance of each layer is added as if it
@@ -1195,7 +1195,7 @@ The figures below were taken on the previous worker, whose determinant, gain and
 multiplies. The narrow worker has not been synthesized, and its new single-cycle steps have not been timed
 alone: the rounding of a gain mantissa after the leading-bit search, the shift and sum of the two gain terms
 in one stage, the placing of the identity results, and the subtraction of the placed U[0][0]^2 / S00
-from P(0, 0) in the stage of its shift. The previous worker was synthesized with
+from P(0, 0) in the stage of its shift, and the choice of a directed covariance element after its sum. The previous worker was synthesized with
 ``FIT_D0`` = 1 by ``scripts/syn.sh synth otf_kfupd`` (831,838 cells, 45 ps of slack at the slow corner before
 wires, see the implementation notes). The single-cycle steps that the 42-stage plan merges were checked alone,
 each between registers. They were synthesized by Yosys with the

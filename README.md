@@ -103,24 +103,25 @@ The requirements' targets are scored on 2,000 events of the seeded generator (10
 with multiple scattering, hit smearing and noise hits) by `make score`. It runs the events through `otf_top`
 (default build) in Verilator, requires every output word to match the bit-exact model, and then scores the
 output against the generator's truth and against a float64 Kalman fit of exactly the hits the model chose for
-each track.
+each track. The figures below were measured on the worker with the directed rounding of its small covariance
+elements.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Accuracy q/pT | 99% within 10% of the float fit's RMS resolution | 100.00% | `make score` |
 | Accuracy phi0 | 99% within 10% of RMS | 99.97% | `make score` |
 | Accuracy cot(theta) | 99% within 10% of RMS | 100.00% | `make score` |
-| Accuracy z0 | 99% within 10% of RMS | 99.98% | `make score` |
+| Accuracy z0 | 99% within 10% of RMS | 99.93% | `make score` |
 | Accuracy d0 | no separate target, same rule | 99.99% | `make score` |
-| Accuracy chi-square | 99% within 5% | 99.66% | `make score` |
-| Accuracy, all at once | 99% of matched tracks | 99.62% | `make score` |
-| Finding efficiency | at least 97% of tracks at pT >= 3 GeV with hits in 5 or more layers | 98.48% (52,697 of 53,511) | `make score` |
+| Accuracy chi-square | 99% within 5% | 99.63% | `make score` |
+| Accuracy, all at once | 99% of matched tracks | 99.54% | `make score` |
+| Finding efficiency | at least 97% of tracks at pT >= 3 GeV with hits in 5 or more layers | 98.48% (52,698 of 53,511) | `make score` |
 | Fakes | at most 5% of output tracks | 0.00% (0 of 53,115) | `make score` |
 | Throughput | one event every 240 cycles, no drops | period 240, no event dropped, lost or cut | `make score` |
 | Latency | last track within 1,440 cycles of the event's last hit | at most 1,108 cycles, mean 930 | `make score` |
 | Bit-exact agreement | every output word equals the model's | 55,115 words of 2,000 events, all equal | `make score` |
 
-Of the output tracks, 342 repeat a track already matched in the same event. They are not counted as fakes.
+Of the output tracks, 341 repeat a track already matched in the same event. They are not counted as fakes.
 The refit stage makes 2.58 refits per event (at most 12), and 0.02 refitted tracks per event pass the cuts.
 The mean chi-square per degree of freedom of matched true tracks is 0.44 to 0.46 in r-phi and 0.86 to 0.89 in
 r-z over the four |eta| bins up to 1, in the RTL and the float fit alike.
