@@ -1194,8 +1194,8 @@ undriven or multiply driven net.
 The figures below were taken on the previous worker, whose determinant, gain and update used 27 x 27
 multiplies. The narrow worker has not been synthesized, and its new single-cycle steps have not been timed
 alone: the rounding of a gain mantissa after the leading-bit search, the shift and sum of the two gain terms
-in one stage, the placing of the identity results, and the subtraction of the placed U[0][0]^2 / S00 from P(0,
-0) in the stage of its shift, and the choice of a directed covariance element after its sum. The previous
+in one stage, the placing of the identity results, the subtraction of the placed U[0][0]^2 / S00 from
+P(0, 0) in the stage of its shift, and the choice of a directed covariance element after its sum. The previous
 worker was synthesized with ``FIT_D0`` = 1 by ``scripts/syn.sh synth otf_kfupd`` (831,838 cells, 45 ps of
 slack at the slow corner before wires, see the implementation notes). The single-cycle steps that the 42-stage
 plan merges were checked alone, each between registers. They were synthesized by Yosys with the flow's ABC
