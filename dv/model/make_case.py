@@ -170,10 +170,12 @@ def build_scenario(name, case):
             timing = vec.Timing(**phase.get("timing", {}))
             stalls = [tuple(s) for s in phase.get("stalls", [])]
             mid_writes = {int(k): register_writes(v) for k, v in phase.get("mid_writes", {}).items()}
+            discards = {int(number): {int(link): list(positions) for link, positions in links.items()}
+                        for number, links in phase.get("discards", {}).items()}
             phases.append(vec.Events(events, timing=timing, stalls=stalls,
                                      backpressure=phase.get("backpressure"),
                                      dropped=phase.get("dropped"), drain=phase.get("drain", True),
-                                     mid_writes=mid_writes))
+                                     mid_writes=mid_writes, discards=discards))
         elif kind == "reset":
             reset = vec.Reset(datapath=phase.get("datapath", True), apb=phase.get("apb", False))
             phases.append(reset)

@@ -705,6 +705,60 @@ def test_ingress():
     indices = sorted(h.idx for lane in model.results[0].record.lanes for h in lane)
     check(indices == list(range(2048)), "indices 0 to 2,047 given once")
 
+    # Full link FIFO: one link loses beats, the positions count from the primer marker
+    full = 1 << Flag.LINK_FULL
+    mismatch = 1 << Flag.TAG_MISMATCH
+
+    def overflow(events, link, positions):
+        model = new_chain({}, blk_layer)
+        words = model.run_events(streams_of(events, 0), discards={link: set(positions)})
+        return model, trailers(words)
+
+    def flags_of(tail):
+        return [t["flags"] for t in tail]
+
+    hits_on_two = [event(0), event(1, [(2, hit(1, k)) for k in range(3)]), event(2), event(3)]
+    model, tail = overflow(hits_on_two, 2, [3])
+    check(flags_of(tail) == [0, full, 0, 0] and tail[1]["hit_count"] == 2,
+          "lost hit flags its own event only")
+    check(model.link_counter_values()[regs.LINK_FULL_BASE + 8] == 1, "LINK_FULL[2] counts the lost hit")
+
+    spill = [event(0), event(1, [(2, hit(1, 1)), (2, hit(1, 2))]), event(2, [(2, hit(1, 3))]),
+             event(3), event(4)]
+    model, tail = overflow(spill, 2, [3, 4])
+    check([t["tag"] for t in tail] == [0, 1, 2, 3, 4], "tags kept after a lost marker")
+    check(flags_of(tail) == [0, full | mismatch, full, 0, 0],
+          "lost hit and marker flag the event and the next one")
+    check(tail[1]["hit_count"] == 2 and tail[2]["hit_count"] == 0,
+          "hits behind the lost marker join the older event")
+    check(model.link_counter_values()[regs.LINK_FULL_BASE + 8] == 2, "LINK_FULL[2] counts the marker")
+
+    model, tail = overflow([event(0), event(1), event(2), event(3, [(2, hit(1, 4))]), event(4)],
+                           2, [2, 3])
+    check(flags_of(tail) == [0, full | mismatch, full | mismatch, full, 0],
+          "two lost markers flag three events")
+    check(tail[1]["hit_count"] == 1 and tail[3]["hit_count"] == 0, "link back in step after the gap")
+
+    model, tail = overflow([event(0), event(1), event(2), event(3)], 2, [2])
+    check(flags_of(tail) == [0, full | mismatch, full, 0],
+          "lost marker before a written marker flags two events")
+
+    model = new_chain({}, blk_layer)
+    every = {link: {2} for link in range(1, fmt.NUM_LINKS)}
+    every[0] = {3}
+    words = model.run_events(streams_of([event(0), event(1, [(0, hit(0, 1))]),
+                                         event(2, [(0, hit(0, 2))]), event(3)], 0), discards=every)
+    tail = trailers(words)
+    check([t["tag"] for t in tail] == [0, 2, 3] and tail[1]["hit_count"] == 2,
+          "marker lost on every link merges two events")
+    check(flags_of(tail) == [0, full | (1 << Flag.TAG_JUMP), 0], "merged event flagged, next clean")
+
+    model = new_chain({}, blk_layer)
+    words = model.run_events(streams_of([event(0), event(1)], 0), discards={4: {0}})
+    tail = trailers(words)
+    check([t["tag"] for t in tail] == [1] and flags_of(tail) == [0],
+          "lost start-up marker moves start-up on and leaves no flag")
+
 
 def test_vectors():
     section("vectors")

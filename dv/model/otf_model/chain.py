@@ -230,16 +230,17 @@ class Chain:
             refit_unit.journal.append(decision)
         return refitted, decision
 
-    def run_events(self, streams, dropped=(), actions=None, late=None, lost=()):
+    def run_events(self, streams, dropped=(), actions=None, late=None, lost=(), discards=None):
         """Feed link beat streams; return the expected output words of the complete events.
 
         dropped holds the numbers of the events that find no event slot, actions maps an event
         number to register writes made before it opens, and late maps an event number to the mask
         of links that miss its marker timeout. lost holds the dropped events whose trailer finds
-        the drop record queue full.
+        the drop record queue full. discards maps a link to the positions in its stream of the beats
+        that a full FIFO drops.
         """
         self.egress = egress_unit.Egress()
-        self.ingress.push(streams)
+        self.ingress.push(streams, discards)
         dropped = set(dropped)
         actions = actions or {}
         late = late or {}

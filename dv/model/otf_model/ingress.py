@@ -24,6 +24,16 @@ def marker_tag(tdata):
     return beat["tag"]
 
 
+class MarkedBeat(tuple):
+    """A written beat that follows a gap left by a full FIFO."""
+
+    loss = True
+
+
+def is_marked(beat):
+    return getattr(beat, "loss", False)
+
+
 class LaneHit:
     __slots__ = ("layer", "link", "module_id", "u", "v", "bend", "idx")
 
@@ -77,7 +87,11 @@ NORMAL = "normal"
 
 
 class Ingress:
-    """Event formation from the link contents; no FIFO overflows, and timeouts only where named."""
+    """Event formation from the link contents.
+
+    FIFO overflows happen only where the caller names the discarded beats, and timeouts only where
+    named.
+    """
 
     def __init__(self, counters=None):
         self.fifo = [deque() for _ in range(fmt.NUM_LINKS)]
@@ -88,10 +102,24 @@ class Ingress:
         self.pending_flags = 0
         self.link_set = None
         self.counters = counters or Counters()
+        self.gap = [False] * fmt.NUM_LINKS
+        self.loss = [False] * fmt.NUM_LINKS
+        self.open_record = None
 
-    def push(self, streams):
+    def push(self, streams, discards=None):
+        """Append link beats; discards maps a link to the positions in its stream that a full FIFO drops."""
+        discards = discards or {}
         for link, beats in enumerate(streams):
-            self.fifo[link].extend(beats)
+            dropped = discards.get(link, ())
+            for position, beat in enumerate(beats):
+                if position in dropped:
+                    self.counters.link_full[link] += 1
+                    self.gap[link] = True
+                    continue
+                if self.gap[link]:
+                    beat = MarkedBeat(beat)
+                    self.gap[link] = False
+                self.fifo[link].append(beat)
 
     def disable(self):
         """ENABLE low or a data path reset: links empty, start-up on the next enable."""
@@ -100,6 +128,23 @@ class Ingress:
         self.state = [STARTUP] * fmt.NUM_LINKS
         self.started = False
         self.link_set = None
+        self.gap = [False] * fmt.NUM_LINKS
+        self.loss = [False] * fmt.NUM_LINKS
+
+    # Loss state
+    def _pop(self, link):
+        """Take the head beat; a loss mark on the beat behind it puts the link in the loss state."""
+        beat = self.fifo[link].popleft()
+        self._arrive(link)
+        return beat
+
+    def _arrive(self, link):
+        fifo = self.fifo[link]
+        if self.state[link] == STARTUP or not fifo or not is_marked(fifo[0]):
+            return
+        self.loss[link] = True
+        if self.open_record is not None:
+            self.open_record.set_flag(Flag.LINK_FULL)
 
     # Start-up
     def _startup(self, enabled):
@@ -112,6 +157,7 @@ class Ingress:
                     return False
             recorded = {}
             for link in links:
+                self.loss[link] = False
                 while True:
                     tlast, tdata = self.fifo[link].popleft()
                     if tlast:
@@ -131,6 +177,8 @@ class Ingress:
             self.expected = (newest + 1) & fmt.TAG_MASK
             for link in links:
                 self.state[link] = NORMAL if recorded.get(link) == newest else CATCHUP
+                # spec: a mark behind the first marker counts once the link runs or catches up
+                self._arrive(link)
             self.started = True
             return True
 
@@ -140,14 +188,14 @@ class Ingress:
         while fifo:
             tlast, tdata = fifo[0]
             if not tlast:
-                fifo.popleft()
+                self._pop(link)
                 continue
             tag = marker_tag(tdata)
             if tag is None or older(tag, previous):
-                fifo.popleft()
+                self._pop(link)
                 continue
             if tag == previous:
-                fifo.popleft()
+                self._pop(link)
             self.state[link] = NORMAL
             return True
         return False
@@ -158,16 +206,16 @@ class Ingress:
             tlast, tdata = fifo[0]
             # spec: hits and bad hits flushed by a resynchronisation are neither counted nor flagged
             if not tlast:
-                fifo.popleft()
+                self._pop(link)
                 continue
             tag = marker_tag(tdata)
             if tag is None:
-                fifo.popleft()
+                self._pop(link)
                 self.counters.bad_marker[link] += 1
                 self.pending_flags |= 1 << Flag.BAD_MARKER
                 continue
             if older(tag, self.expected):
-                fifo.popleft()
+                self._pop(link)
                 self.counters.stale_marker += 1
                 continue
             self.state[link] = NORMAL
@@ -182,6 +230,8 @@ class Ingress:
             if not enabled >> link & 1:
                 self.fifo[link].clear()
                 self.state[link] = STARTUP
+                self.gap[link] = False
+                self.loss[link] = False
             elif self.link_set is not None and not self.link_set >> link & 1 and self.started:
                 self.state[link] = CATCHUP
         self.link_set = enabled
@@ -216,6 +266,9 @@ class Ingress:
         record = EventRecord()
         record.flags = self.pending_flags
         self.pending_flags = 0
+        if any(self.loss[link] for link in links):
+            record.set_flag(Flag.LINK_FULL)
+        self.open_record = record
         record.bank = bank
         record.hbuf = self.event_count & 1
         self.event_count += 1
@@ -227,7 +280,7 @@ class Ingress:
             layer = link // 2
             fifo = self.fifo[link]
             while not fifo[0][0]:
-                _, tdata = fifo.popleft()
+                _, tdata = self._pop(link)
                 beat = fmt.HIT_BEAT.unpack(tdata)
                 if beat["btype"] != fmt.BEAT_HIT:
                     self.counters.bad_hit += 1
@@ -288,20 +341,24 @@ class Ingress:
                 tag = next(t for link, t in voters if t in tied)
         record.tag = tag
 
-        # Marker actions
+        # Marker actions, after which no event is open
+        self.open_record = None
         mismatch = False
         started_resync = False
         for link, marker in voters:
             if marker is None:
-                self.fifo[link].popleft()
+                self._pop(link)
                 self.counters.bad_marker[link] += 1
                 record.set_flag(Flag.BAD_MARKER)
             elif marker == tag:
+                # spec: only the removal of a marker with tag M ends the loss state
                 self.fifo[link].popleft()
+                self.loss[link] = False
+                self._arrive(link)
             elif newer(marker, tag):
                 mismatch = True
             else:
-                self.fifo[link].popleft()
+                self._pop(link)
                 self.counters.stale_marker += 1
                 mismatch = True
                 self.state[link] = RESYNC

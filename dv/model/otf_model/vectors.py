@@ -43,7 +43,8 @@ class Events:
     """A run of events on the links, with output stalls during it."""
 
     def __init__(self, events, timing=None, stalls=None, backpressure=None,
-                 dropped=None, drain=True, mid_writes=None, late=None, lost=None, primer=None):
+                 dropped=None, drain=True, mid_writes=None, late=None, lost=None, primer=None,
+                 discards=None):
         self.events = list(events)
         self.timing = timing or Timing()
         self.stalls = list(stalls or [])
@@ -54,6 +55,8 @@ class Events:
         self.late = dict(late or {})
         self.lost = set(lost or [])
         self.primer = dict(primer or {})
+        # Event number to link to beat positions in that event, -1 for the marker
+        self.discards = dict(discards or {})
 
 
 class Reset:
@@ -230,11 +233,15 @@ class _Writer:
     def events(self, phase):
         last = self.beats(phase)
         streams = self.primed
-        for event in phase.events:
+        discards = {}
+        for number, event in enumerate(phase.events):
             for link in range(fmt.NUM_LINKS):
-                streams[link].extend(event.links[link])
+                beats = event.links[link]
+                for position in phase.discards.get(number, {}).get(link, ()):
+                    discards.setdefault(link, set()).add(len(streams[link]) + position % len(beats))
+                streams[link].extend(beats)
         words = self.model.run_events(streams, dropped=phase.dropped, actions=phase.mid_writes,
-                                      late=phase.late, lost=phase.lost)
+                                      late=phase.late, lost=phase.lost, discards=discards)
         if self.model.leftover:
             # Beats left on the links would open an event that only a timeout can close
             raise ValueError("{}: {} beats remain on the links after the run".format(
