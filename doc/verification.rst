@@ -44,7 +44,14 @@ unevenly over the layers (one to five blocks each and one unowned block).
    * - ``fifo_overflow``
      - A link FIFO overflow in mid-stream, with markers lost while the other link of the lane is held back.
        The ten events around it are load events, and every later event must match the model, flags
-       included (first review, finding 1)
+       included. Every event in the loss window of a discarded beat must carry LINK_FULL, and no other
+       event may (first review, finding 1)
+   * - ``marker_loss``
+     - Link 4 is held back for 1,320 cycles while link 5 carries 251 hits and then markers alone, so
+       link 5's FIFO fills and loses exactly the marker of tag 7. Two clean events follow. Then link 6 is
+       held back for 1,560 cycles and link 7 loses the markers of tags 16 and 17 in a row, and four clean
+       events end the case. The case names the three discarded markers, so the model predicts every word,
+       LINK_FULL on tags 7, 8 and 16 to 18 and LINK_FULL[5] = 1 and LINK_FULL[7] = 2 included
    * - ``tag_resync``
      - A skipped tag upstream and the expected tag reloaded from the vote (first review, finding 2)
    * - ``late_link``
@@ -162,14 +169,37 @@ of a load event until its trailer and then checks it as follows.
   A dropped event must have no track words and zero counts. Any other event must have track_count equal to
   its track words, candidate ids that rise strictly and stay below cand_count, at most 128 candidates and at
   most 2,048 hits.
-* A link that kept a newer marker at a close has given the hits in front of it to earlier events. The first
-  event after a trailer with TAG_MISMATCH may therefore miss hits without a flag. It is compared word for
-  word when it matches, and otherwise checked as above with no more hits than the model's.
 * An event whose markers were all discarded leaves no trailer. This is accepted only when the next trailer
   carries LINK_FULL and a newer tag.
 
 The counters EVENTS_IN, EVENTS_OUT and EVENTS_DROPPED are then compared with the trailers seen, the other
 counters are not checked, and the closing register reads wait until the last expected word has left.
+
+Link FIFO losses
+~~~~~~~~~~~~~~~~
+
+In every case the testbench checks LINK_FULL of every trailer against the beats that the link FIFOs
+discard, independently of the model. It records each beat taken at the link ports with its cycle and the
+tag of the marker that ends its event on that link, and it records every pulse of ``stat.link_full`` of
+``otf_top``. The specification gives no delay from a transfer to its pulse, so at the end of the run the
+testbench tries the delays of 1 to 4 cycles and keeps those under which every pulse falls on a beat of its
+link. If no delay fits, the case fails.
+
+For each fitting delay, the discarded beats of a link form gaps between written beats. Beats up to and
+including a link's first marker after ``rst_n`` are left out, as start-up ignores their loss. The loss window
+of a gap runs from the event of its first discarded beat to the tag of the first marker written after it,
+which is the close that ends the loss state when the other links are in step. Then:
+
+* every trailer whose tag lies in a window under every fitting delay must carry LINK_FULL. The first
+  trailer of that tag after the gap's first beat counts, within 50,000 cycles;
+* a trailer that carries LINK_FULL must lie in a window under some fitting delay, unless it is a drop record,
+  whose flags are those of all its events;
+* a window tag without a trailer fails the case, unless a later trailer carries TAG_JUMP or TRAILER_LOST.
+
+A gap at the end of a link's stream marks no beat and is only reported. The check sees the beats at the
+ports and the pulses, not the FIFO itself, so it cannot tell whether the loss state began before the event of
+the first discarded beat. Its windows assume that the link was in step before the gap, and it follows
+neither an ENABLE rise nor a change of LINK_ENABLE. These do not occur in any case that overflows a FIFO.
 
 Full load
 ~~~~~~~~~

@@ -149,10 +149,11 @@ module tb_top
   longint load_link_full;
   longint load_dropped;
   longint load_lost;
-  longint load_taken;
-  bit load_kept_marker;
   longint min_dropped;
   longint tally[tally_e];
+
+  // Beats lost by full link FIFOs
+  LinkLossCheck loss_check;
 
   // Link handshake while out of reset
   longint tready_low;
@@ -248,6 +249,22 @@ module tb_top
       apb_q.push_back(op);
     end
     apb_total = longint'(apb_q.size());
+
+    // Give each beat the tag of the marker that ends its event
+    foreach (link_q[i]) begin
+      logic [7:0] tag;
+      logic ended;
+      ended = 1'b0;
+      tag   = '0;
+      for (int k = link_q[i].size() - 1; k >= 0; k--) begin
+        if (link_q[i][k].last) begin
+          tag   = link_q[i][k].data[7:0];
+          ended = 1'b1;
+        end
+        link_q[i][k].tag   = tag;
+        link_q[i][k].ended = ended;
+      end
+    end
 
     vf = new();
     if (!vf.open({case_dir, "/ctrl.vec"})) status.error("cannot open ctrl.vec");
@@ -389,6 +406,7 @@ module tb_top
       load_trailers++;
     end
     tally[TallyEventsIn]++;
+    loss_check.trailer(cycle, data);
     if (has_flag(data, BitDropped)) tally[TallyEventsDropped]++;
     else tally[TallyEventsOut]++;
     if (!event_open.exists(tag)) return;
@@ -429,7 +447,6 @@ module tb_top
     logic [7:0] seen_tag;
     logic [7:0] want_tag;
     bit skip;
-    bit taken;
 
     seen_tag = trailer_tag(data);
     forever begin
@@ -461,13 +478,8 @@ module tb_top
       return;
     end
 
-    // A link that kept a newer marker gave the hits before it to earlier events, so the event that
-    // removes the marker can miss them without a flag of its own
-    taken = lost_flags == 0 && load_kept_marker && !group_matches(data, last_index);
-    load_kept_marker = has_flag(data, BitTagMismatch);
-
     // Compare word for word when nothing was lost
-    if (lost_flags == 0 && !taken) begin
+    if (lost_flags == 0) begin
       load_exact++;
       foreach (load_tracks[k]) compare_word(load_tracks[k], 1'b0);
       compare_word(data, 1'b1);
@@ -475,32 +487,11 @@ module tb_top
     end
 
     for (int k = 0; k <= last_index; k++) void'(expect_q.pop_front());
-    if (taken) begin
-      load_taken++;
-      if (data[102:91] > expected[102:91])
-        status.error($sformatf(
-                     "[%0d] load event tag %02h: %0d hits, the model has %0d",
-                     cycle,
-                     seen_tag,
-                     data[102:91],
-                     expected[102:91]
-                     ));
-    end
-    check_degraded(data, expected, taken);
+    check_degraded(data, expected);
   endtask
 
-  // The held words and the trailer equal the expected group
-  function automatic bit group_matches(logic [127:0] data, int last_index);
-    if (last_index != load_tracks.size()) return 1'b0;
-    foreach (load_tracks[k]) begin
-      if (expect_q[k].kind != ExpTrack) return 1'b0;
-      if (load_tracks[k] != expect_q[k].word) return 1'b0;
-    end
-    return (data & expect_q[last_index].mask) == (expect_q[last_index].word & expect_q[last_index].mask);
-  endfunction
-
   // Check an event that lost hits or was dropped, from its own words
-  task automatic check_degraded(logic [127:0] data, logic [127:0] expected, bit taken);
+  task automatic check_degraded(logic [127:0] data, logic [127:0] expected);
     int tracks;
     int cands;
     int hits;
@@ -531,7 +522,7 @@ module tb_top
       return;
     end
 
-    if (!taken) load_link_full++;
+    load_link_full++;
     if (tracks != load_tracks.size())
       status.error($sformatf(
                    "%s: track_count %0d with %0d track words", what, tracks, load_tracks.size()));
@@ -547,8 +538,7 @@ module tb_top
             "%s: track of candidate %0d after %0d, %0d candidates", what, cand, previous, cands));
       previous = cand;
     end
-    if (taken) $display("%s without hits taken earlier: %s", what, describe_word(data));
-    else $display("%s lost hits: %s", what, describe_word(data));
+    $display("%s lost hits: %s", what, describe_word(data));
   endtask
 
   // Compare one output word with the next expected one
@@ -758,6 +748,7 @@ module tb_top
       status.error($sformatf("[%0d] pready while the APB side is in reset", cycle));
 
     if (!rst_n) begin
+      loss_check.reset();
       if (dp_low_edge != cycle - 1 || cycle == 1) dp_resets++;
       dp_low_edge = cycle;
     end
@@ -785,6 +776,7 @@ module tb_top
         beat_t b;
         b = link_q[i].pop_front();
         beats_sent++;
+        loss_check.beat(i, cycle, b);
         if (dp_resets > 1 && cycle - dp_low_edge == 4 && first_beat_edge != cycle) begin
           first_beat_edge = cycle;
           first_beat_resets++;
@@ -809,6 +801,14 @@ module tb_top
         link_tdata[i]  <= '0;
         link_tlast[i]  <= 1'b0;
       end
+    end
+  endtask
+
+  // Note the discards that the link FIFOs report
+  task automatic step_losses();
+    if (!rst_n) return;
+    for (int i = 0; i < Links; i++) begin
+      if (u_dut.cfg_if.stat.link_full[i]) loss_check.pulse(i, cycle);
     end
   endtask
 
@@ -873,6 +873,7 @@ module tb_top
 
   task automatic finish_run();
     $fclose(out_fd);
+    loss_check.finish(status);
     if (trailers_seen > 1) begin
       $display("[%0d] %0d trailers, %0.1f cycles per event from the first trailer to the last",
                cycle, trailers_seen,
@@ -888,9 +889,9 @@ module tb_top
       $display("[%0d] worst latency outside load events %0d, limit %0d", cycle, latency_checked,
                latency_limit);
     end
-    if (load_exact + load_link_full + load_taken + load_dropped + load_lost > 0) begin
-      $display("[%0d] load events: %0d exact, %0d with lost hits, %0d without hits taken earlier",
-               cycle, load_exact, load_link_full, load_taken);
+    if (load_exact + load_link_full + load_dropped + load_lost > 0) begin
+      $display("[%0d] load events: %0d exact, %0d with lost hits", cycle, load_exact,
+               load_link_full);
       $display("[%0d] load events: %0d dropped, %0d lost on the links", cycle, load_dropped,
                load_lost);
     end
@@ -919,6 +920,7 @@ module tb_top
   initial begin
     int seed;
     status = new();
+    loss_check = new(StaleCycles);
     cycle = 0;
     beats_total = 0;
     beats_sent = 0;
@@ -954,8 +956,6 @@ module tb_top
     load_link_full = 0;
     load_dropped = 0;
     load_lost = 0;
-    load_taken = 0;
-    load_kept_marker = 1'b0;
     min_dropped = 0;
     tally[TallyEventsIn] = 0;
     tally[TallyEventsOut] = 0;
@@ -1018,6 +1018,7 @@ module tb_top
   always @(posedge clk) begin
     cycle = cycle + 1;
     check_resets();
+    step_losses();
     step_links();
     step_output();
     apb_step();
