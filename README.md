@@ -125,7 +125,7 @@ r-z over the four |eta| bins up to 1, in the RTL and the float fit alike.
 
 | Other measurement | Result | Where |
 |---|---|---|
-| Unit and top-level tests | 10 unit tests, the refit stage's four-parameter run, the scheduler's refit-load run and 34 top-level cases on the default build, 5 cases on the other three builds: all pass but `unit-kfsched-refitload`, `kf_small_var` and `kf_ref_radius_scaled` (known issues below). Every output word is compared except where the interface specification marks an outcome as timing-dependent | `make test` |
+| Unit and top-level tests | 10 unit tests, the refit stage's four-parameter run, the scheduler's refit-load run and 35 top-level cases on the default build, 5 cases on the other three builds: all pass but `unit-kfsched-refitload`, `kf_small_var` and `kf_ref_radius_scaled` (known issues below). Every output word is compared except where the interface specification marks an outcome as timing-dependent | `make test` |
 | Coverage of the RTL over `make test` | lines 99.7%, branches 98.6% (target 90% each), 45 of 45 cover points hit | `make coverage`, see `doc/coverage.rst` |
 | Mutation table | 33 deliberate one-line faults: 29 killed by their tests, M05 and M35 survive and are waived as equivalent with their reasons in the table, M37 survives and is proved equivalent by eqy, and M39 survives as a listed known issue | `make mutants` |
 | Formal proofs | 19 tasks at reduced sizes, all pass, every one bounded (depths 10 to 51), the retirement bound with a refit among them | `make formal`, see `doc/formal.rst` |
@@ -180,9 +180,13 @@ Targets not met, tests that fail, checks not run and weaknesses found:
   bin, one every 240 cycles) needs more than 240 cycles per event. Events are dropped whole and lose hits to
   full link FIFOs, all flagged, and their latency exceeds the limit. No event hangs, and no track is lost or
   duplicated. The generator events that follow keep the 1,440-cycle limit.
-- When a link FIFO is completely full and loses markers, the link's later hits join an earlier event, and the
-  event that lost them carries no flag of its own (the earlier event is flagged with TAG_MISMATCH).
-  `fifo_overflow` tolerates this for the first event after a TAG_MISMATCH trailer.
+- A link FIFO overflow flags every event from the one that meets the gap up to the one whose close finds the
+  link back in step (`doc/ingress.rst`, Link FIFOs). A gap at the end of a link's stream, with no beat written
+  after it, marks no beat, so the event that lost the marker closes by the marker timeout with MARKER_TIMEOUT
+  and without LINK_FULL. A marker lost on every link merges its event with the next one, which closes under the
+  next tag with LINK_FULL and TAG_JUMP, and no trailer carries the lost tag. A link that is resynchronised
+  before it is back in step keeps flagging events until its marker matches, so a second fault can flag events
+  that lost nothing to the FIFO.
 - The whole block has no synthesis result: the run keeping every module was stopped after 2 hours 48 minutes,
   before technology mapping. The paths across unit boundaries are budgeted from the unit runs
   (`doc/implementation.rst`), and five unit rows there predate later changes. The previous worker had 45 ps of
@@ -205,8 +209,10 @@ Targets not met, tests that fail, checks not run and weaknesses found:
   test 974 s, coverage 1 s, mutants 816 s, elab 326 s, in two chains side by side). That run failed only in
   the mutation step, on row M28, whose line had moved. The table was then updated and M28 was run alone and
   killed, and the whole run was not repeated.
-- The model does not predict which beats a full link FIFO discards. The testbench compares the events of the
-  link overflow cases under masks, as for the other timing-dependent outcomes.
+- The model predicts which beats a full link FIFO discards only where a case names them, as `marker_loss` does.
+  The testbench compares the events of the other link overflow cases under masks, as for the other
+  timing-dependent outcomes, and checks LINK_FULL of every trailer against the FIFO-full pulses it sees
+  (`doc/verification.rst`, Link FIFO losses).
 - After every dropped event, egress holds its start handshake low for one cycle.
 
 ## Layout
