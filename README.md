@@ -209,10 +209,10 @@ Targets not met, tests that fail, checks not run and weaknesses found:
   test 974 s, coverage 1 s, mutants 816 s, elab 326 s, in two chains side by side). That run failed only in
   the mutation step, on row M28, whose line had moved. The table was then updated and M28 was run alone and
   killed, and the whole run was not repeated.
-- The model predicts which beats a full link FIFO discards only where a case names them, as `marker_loss` does.
-  The testbench compares the events of the other link overflow cases under masks, as for the other
-  timing-dependent outcomes, and checks LINK_FULL of every trailer against the FIFO-full pulses it sees
-  (`doc/verification.rst`, Link FIFO losses).
+- The model predicts which beats a full link FIFO discards only where a case names them (`marker_loss`). The
+  testbench checks LINK_FULL of every trailer against the FIFO-full pulses it sees (`doc/verification.rst`,
+  Link FIFO losses), and it compares the events of the other
+  link overflow cases under masks, as for the other timing-dependent outcomes.
 - After every dropped event, egress holds its start handshake low for one cycle.
 
 ## Layout
