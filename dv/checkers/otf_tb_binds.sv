@@ -28,3 +28,6 @@ bind otf_top otf_cover_points u_cover_points (
     .out_ready(trk_tready),
     .out_data (trk_tdata)
 );
+
+// The gate-level build has no stat bus, so the testbench reads the pulses through this tap
+bind otf_top otf_link_full_tap u_link_full_tap (.stat(cfg_if.stat));

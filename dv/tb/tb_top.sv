@@ -808,7 +808,7 @@ module tb_top
   task automatic step_losses();
     if (!rst_n) return;
     for (int i = 0; i < Links; i++) begin
-      if (u_dut.cfg_if.stat.link_full[i]) loss_check.pulse(i, cycle);
+      if (link_full_pulses[i]) loss_check.pulse(i, cycle);
     end
   endtask
 

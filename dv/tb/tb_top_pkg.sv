@@ -230,6 +230,10 @@ package tb_top_pkg;
 
   endclass
 
+  // FIFO-full pulses of otf_top, driven by a bound tap where the stat bus exists
+  bit [otf_pkg::NumLinks-1:0] link_full_pulses;
+  bit link_full_tapped;
+
   // Link beats as taken at the ports
   typedef struct {
     longint taken;
@@ -446,6 +450,10 @@ package tb_top_pkg;
       bit may[$];
       int lags[$];
       int count;
+
+      // Without the stat bus no trailer may carry the flag
+      if (!link_full_tapped)
+        $display("[loss] no stat bus, LINK_FULL must be clear in every trailer");
 
       // Find the pulse delay
       count = 0;
