@@ -178,12 +178,12 @@ counters are not checked, and the closing register reads wait until the last exp
 Link FIFO losses
 ~~~~~~~~~~~~~~~~
 
-In every case the testbench checks LINK_FULL of every trailer against the beats that the link FIFOs
-discard, independently of the model. It records each beat taken at the link ports with its cycle and the
-tag of the marker that ends its event on that link, and it records every pulse of ``stat.link_full`` of
-``otf_top``. The specification gives no delay from a transfer to its pulse, so at the end of the run the
-testbench tries the delays of 1 to 4 cycles and keeps those under which every pulse falls on a beat of its
-link. If no delay fits, the case fails.
+In every case the testbench checks LINK_FULL of every trailer against the beats that the link FIFOs discard,
+independently of the model. It records each beat taken at the link ports with its cycle and the tag of the
+marker that ends its event on that link, and it records every pulse of ``stat.link_full``, which a tap bound
+into ``otf_top`` passes on. The specification gives no delay from a transfer to its pulse, so at the end of
+the run the testbench tries the delays of 1 to 4 cycles and keeps those under which every pulse falls on a
+beat of its link. If no delay fits, the case fails.
 
 For each fitting delay, the discarded beats of a link form gaps between written beats. Beats up to and
 including a link's first marker after ``rst_n`` are left out, as start-up ignores their loss. The loss window
@@ -200,6 +200,8 @@ A gap at the end of a link's stream marks no beat and is only reported. The chec
 ports and the pulses, not the FIFO itself, so it cannot tell whether the loss state began before the event of
 the first discarded beat. Its windows assume that the link was in step before the gap, and it follows
 neither an ENABLE rise nor a change of LINK_ENABLE. These do not occur in any case that overflows a FIFO.
+The gate-level netlist has no stat bus, so in ``make gate-top`` the check only requires LINK_FULL to be clear
+in every trailer.
 
 Full load
 ~~~~~~~~~
