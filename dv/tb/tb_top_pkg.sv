@@ -263,12 +263,14 @@ package tb_top_pkg;
     localparam int unsigned LagMax = 4;
     // A window holds at most this many tags, the rest of the tag circle being older
     localparam int unsigned MaxSpan = 127;
+    localparam int unsigned ShownGaps = 20;
 
     sent_beat_t sent[Links][$];
     longint pulses[Links][$];
     trailer_note_t trailers[$];
     bit marker_seen[Links];
     longint stale_cycles;
+    int gaps;
 
     function new(longint stale);
       stale_cycles = stale;
@@ -383,7 +385,8 @@ package tb_top_pkg;
             end
           end
           if (last + 1 >= sent[link].size()) begin
-            if (show)
+            if (show) gaps++;
+            if (show && gaps <= ShownGaps)
               $display(
                   "[loss] link %0d: %0d hits and %0d markers lost at the end of its stream, no beat marked",
                   link,
@@ -410,7 +413,8 @@ package tb_top_pkg;
                          ));
             continue;
           end
-          if (show)
+          if (show) gaps++;
+          if (show && gaps <= ShownGaps)
             $display(
                 "[loss] link %0d: %0d hits and %0d markers lost, cycles %0d to %0d, tags %02h to %02h flagged",
                 link,
@@ -482,6 +486,7 @@ package tb_top_pkg;
       end
 
       // Keep what every fitting delay requires and what any of them allows
+      gaps = 0;
       foreach (trailers[k]) begin
         need.push_back(1'b0);
         allow.push_back(1'b0);
@@ -495,6 +500,9 @@ package tb_top_pkg;
           may[k] |= allow[k];
         end
       end
+
+      if (gaps > ShownGaps)
+        $display("[loss] %0d gaps in all, the first %0d shown", gaps, ShownGaps);
 
       foreach (trailers[k]) begin
         bit flagged;
