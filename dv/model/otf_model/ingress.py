@@ -250,6 +250,9 @@ class Ingress:
             if not self._startup(enabled):
                 return None
         links = [i for i in range(fmt.NUM_LINKS) if enabled >> i & 1]
+        # A marked beat can reach an empty head between runs of beats without a pop
+        for link in links:
+            self._arrive(link)
         for link in links:
             if self.state[link] == CATCHUP and not self._catch_up(link):
                 return None
