@@ -130,7 +130,7 @@ r-z over the four |eta| bins up to 1, in the RTL and the float fit alike.
 
 | Other measurement | Result | Where |
 |---|---|---|
-| Unit and top-level tests | 10 unit tests, the refit stage's four-parameter run, the scheduler's refit-load run and 35 top-level cases on the default build, 5 cases on the other three builds. RESULTS-PENDING Every output word is compared except where the interface specification marks an outcome as timing-dependent | `make test` |
+| Unit and top-level tests | 10 unit tests, the refit stage's four-parameter run, the scheduler's refit-load run and 36 top-level cases on the default build, 5 cases on the other three builds. RESULTS-PENDING Every output word is compared except where the interface specification marks an outcome as timing-dependent | `make test` |
 | Coverage of the RTL over `make test` | lines 99.7%, branches 98.6% (target 90% each), 45 of 45 cover points hit | `make coverage`, see `doc/coverage.rst` |
 | Mutation table | 33 deliberate one-line faults: 29 killed by their tests, M05 and M35 survive and are waived as equivalent with their reasons in the table, M37 survives and is proved equivalent by eqy, and M39 survived because its line in `otf_kf_predict` was a shift cut to the bits where both shifts agree; that line is now written as the bit slice it is, and the table's row for it is to be redrawn | `make mutants` (figures of the previous table) |
 | Formal proofs | 19 tasks at reduced sizes, all pass, every one bounded (depths 10 to 51), the retirement bound with a refit among them | `make formal`, see `doc/formal.rst` |
@@ -234,7 +234,9 @@ Targets not met, tests that fail, checks not run and weaknesses found:
   test 974 s, coverage 1 s, mutants 816 s, elab 326 s, in two chains side by side). That run failed only in
   the mutation step, on row M28, whose line had moved. The table was then updated and M28 was run alone and
   killed, and the whole run was not repeated.
-- The model does not predict which beats a full link FIFO discards. The testbench compares the events of the
+- The model predicts which beats a full link FIFO discards only where a case names them (`marker_loss`). The
+  testbench checks LINK_FULL of every trailer against the FIFO-full pulses it sees (`doc/verification.rst`,
+  Link FIFO losses), and it compares the events of the other
   link overflow cases under masks, as for the other timing-dependent outcomes.
 - After every dropped event, egress holds its start handshake low for one cycle, and longer while trailers of
   sent events are reported. The gap keeps one drop report at a time and the order that the egress proofs rely
