@@ -433,7 +433,7 @@ a per-link pulse vector advances by the number of links that pulse in one cycle.
      - Refitted tracks (``refit`` flag set) that select rejects, whichever of its conditions fails
    * - 0x140 + 4i
      - LINK_FULL[i]
-     - Hits of link *i* = 0 to 11 discarded because its FIFO was full
+     - Beats of link *i* = 0 to 11, hits and markers, discarded because its FIFO was full
    * - 0x180 + 4i
      - BAD_MARKER[i]
      - Malformed markers on link *i*
