@@ -13,6 +13,7 @@ rtl/kfsched/otf_kfsched_lane_checks.sv
 rtl/kfupd/otf_kfupd_checks.sv
 rtl/refit/otf_refit_checks.sv
 rtl/refit/otf_refit_queue_checks.sv
+rtl/refit/otf_refit_feed_checks.sv
 rtl/scan/otf_scan_chk.sv
 rtl/scan/otf_scan_fifo_chk.sv
 rtl/select/otf_select_checks.sv

@@ -19,14 +19,19 @@ module otf_refit
   localparam int unsigned Chi2WordMax = 16383;
   localparam int unsigned BucketW = $clog2(MsBuckets);
   localparam int unsigned EgW = 40;
-  localparam int unsigned LastStage = RefitLatency - 1;
+  localparam int unsigned TotalStage = 31;
+  localparam int unsigned ReleaseCountW = $clog2(RefitReleases + 1);
+
+  typedef struct packed {
+    logic [LayerW-1:0] layer;
+    logic [WorkerIdW-1:0] lane;
+    logic [EntryIdW-1:0] entry;
+  } meta_t;
 
   typedef struct packed {
     logic [WorkerIdW-1:0] lane;
-    logic [EntryIdW-1:0] entry;
-    logic [RefitSlotW-1:0] slot;
-    logic refit;
-  } meta_t;
+    logic [EntryIdW-1:0]  entry;
+  } release_t;
 
   // Fields held from cycle 1 to cycle 13
   typedef struct packed {
@@ -36,7 +41,7 @@ module otf_refit
     logic signed [KfCovW-1:0] cov23;
     logic signed [KfCovW-1:0] cov33;
     logic signed [KfParW-1:0] p4;
-    logic [NumLayers-1:0][RefitRW-1:0] dr;
+    logic [RefitRW-1:0] dr;
   } hold_a_t;
 
   // Fields held from cycle 2 to cycle 16
@@ -49,10 +54,10 @@ module otf_refit
     logic signed [KfCovW-1:0] cov04;
     logic signed [KfCovW-1:0] cov14;
     logic signed [KfCovW-1:0] cov44;
-    logic [NumLayers-1:0][PhiW-1:0] phi;
-    logic [NumLayers-1:0][ZW-1:0] z;
-    logic [NumLayers-1:0][RefitVarW-1:0] var_rphi;
-    logic [NumLayers-1:0][RefitVarW-1:0] var_z;
+    logic [PhiW-1:0] phi;
+    logic [ZW-1:0] z;
+    logic [RefitVarW-1:0] var_rphi;
+    logic [RefitVarW-1:0] var_z;
   } hold_b_t;
 
   typedef struct packed {
@@ -60,26 +65,12 @@ module otf_refit
     logic [LayerW-1:0] layer;
   } rank_t;
 
-  logic take;
-  logic slot_free;
-  logic [RefitSlotW-1:0] slot;
   logic fail;
   logic refit_wanted;
-
-  // Control pipeline
-  logic [LastStage:1] valid_q;
-  meta_t meta_q[LastStage:1];
-
-  // Capture, cycle 1
-  logic [KfParMax-1:0][KfParW-1:0] par_raw_q;
-  logic [KfCovMax-1:0][KfCovW-1:0] cov_raw_q;
-  gpos_t [NumLayers-1:0] hit_q;
-  logic bank_q;
-  logic [RadiusW-1:0] rt_q;
-
-  // Take a track from the first cycle after reset, since every slot is free then
-  assign track_in.ready = rst_n && slot_free;
-  assign take = track_in.valid && track_in.ready;
+  logic take;
+  logic forward_free;
+  logic rank_free;
+  refit_rank_t rank_in;
 
   // Apply select's chi-square comparison to the track word values
   always_comb begin
@@ -94,70 +85,149 @@ module otf_refit
     refit_wanted = (track_in.trk.layer_mask == '1) && !track_in.trk.refit && fail;
   end
 
+  // Hold off only a failing track while the queue of failing tracks is full. The ready depends on the
+  // track, so a passing track at the input is taken even then.
+  assign track_in.ready = rst_n && (refit_wanted ? rank_free : forward_free);
+  assign take = track_in.valid && track_in.ready;
+
+  // Forwarded tracks
+  logic forward_empty;
+
+  otf_refit_queue u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (take && !refit_wanted),
+      .push_trk (track_in.trk),
+      .free     (forward_free),
+      .out_valid(track_out.valid),
+      .out_ready(track_out.ready),
+      .out_trk  (track_out.trk),
+      .empty    (forward_empty)
+  );
+
+  // Read d0 and its covariance as zero in a four-parameter build
+  function automatic logic signed [KfCovW-1:0] cov_of(input logic [KfCovMax-1:0][KfCovW-1:0] cov,
+                                                      input int unsigned i, input int unsigned j);
+    if (!FIT_D0 && (i == 4 || j == 4)) return '0;
+    return $signed(cov[refit_tri(i, j)]);
+  endfunction
+
+  always_comb begin
+    rank_in.lane = track_in.trk.lane;
+    rank_in.entry = track_in.trk.entry;
+    rank_in.bank = track_in.trk.bank;
+    rank_in.p0 = $signed(track_in.trk.state.par[0]);
+    rank_in.p1 = $signed(track_in.trk.state.par[1]);
+    rank_in.p2 = $signed(track_in.trk.state.par[2]);
+    rank_in.p3 = $signed(track_in.trk.state.par[3]);
+    rank_in.p4 = FIT_D0 ? $signed(track_in.trk.state.par[4]) : '0;
+    rank_in.cov00 = cov_of(track_in.trk.state.cov, 0, 0);
+    rank_in.cov01 = cov_of(track_in.trk.state.cov, 0, 1);
+    rank_in.cov11 = cov_of(track_in.trk.state.cov, 1, 1);
+    rank_in.cov04 = cov_of(track_in.trk.state.cov, 0, 4);
+    rank_in.cov14 = cov_of(track_in.trk.state.cov, 1, 4);
+    rank_in.cov44 = cov_of(track_in.trk.state.cov, 4, 4);
+    rank_in.cov22 = cov_of(track_in.trk.state.cov, 2, 2);
+    rank_in.cov23 = cov_of(track_in.trk.state.cov, 2, 3);
+    rank_in.cov33 = cov_of(track_in.trk.state.cov, 3, 3);
+    rank_in.hit_pos = track_in.trk.hit_pos;
+  end
+
+  // Failing tracks, fed to the ranking one layer per cycle
+  logic issue_valid;
+  logic [LayerW-1:0] issue_layer;
+  refit_rank_t issue;
+  logic rank_empty;
+
+  otf_refit_feed u_feed (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (take && refit_wanted),
+      .push_trk   (rank_in),
+      .free       (rank_free),
+      .issue_valid(issue_valid),
+      .issue_layer(issue_layer),
+      .issue_trk  (issue),
+      .empty      (rank_empty)
+  );
+
+  // Control pipeline of the layers
+  logic [TotalStage:1] valid_q;
+  meta_t meta_q[TotalStage:1];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[LastStage-1:1], take};
+      valid_q <= {valid_q[TotalStage-1:1], issue_valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    meta_q[1] <= '{
-        lane: track_in.trk.lane,
-        entry: track_in.trk.entry,
-        slot: slot,
-        refit: refit_wanted
-    };
-    for (int s = 2; s <= LastStage; s++) meta_q[s] <= meta_q[s-1];
+    meta_q[1] <= '{layer: issue_layer, lane: issue.lane, entry: issue.entry};
+    for (int s = 2; s <= TotalStage; s++) meta_q[s] <= meta_q[s-1];
   end
+
+  // Capture the layer's hit and the state, cycle 1
+  logic signed [KfParW-1:0] p0_c;
+  logic signed [KfParW-1:0] p1_c;
+  logic signed [KfParW-1:0] p2_c;
+  logic signed [KfParW-1:0] p3_c;
+  logic signed [KfParW-1:0] p4_c;
+  logic signed [KfCovW-1:0] cov00_c;
+  logic signed [KfCovW-1:0] cov01_c;
+  logic signed [KfCovW-1:0] cov11_c;
+  logic signed [KfCovW-1:0] cov04_c;
+  logic signed [KfCovW-1:0] cov14_c;
+  logic signed [KfCovW-1:0] cov44_c;
+  logic signed [KfCovW-1:0] cov22_c;
+  logic signed [KfCovW-1:0] cov23_c;
+  logic signed [KfCovW-1:0] cov33_c;
+  gpos_t hit_q;
+  logic bank_q;
+  logic [RadiusW-1:0] rt_q;
+  logic [BucketW-1:0] bucket_q;
 
   always_ff @(posedge clk) begin
-    par_raw_q <= track_in.trk.state.par;
-    cov_raw_q <= track_in.trk.state.cov;
-    hit_q   <= track_in.trk.hit_pos;
-    bank_q  <= track_in.trk.bank;
-    rt_q    <= cfg.bank[track_in.trk.bank].ref_radius;
+    logic [KfParW-1:0] qopt_mag;
+    qopt_mag = issue.p0[KfParW-1] ? KfParW'(-issue.p0) : KfParW'(issue.p0);
+    bucket_q <= ((qopt_mag >> 20) > KfParW'(MsBuckets - 1)) ? BucketW'(MsBuckets - 1) :
+        BucketW'(qopt_mag >> 20);
+    p0_c <= issue.p0;
+    p1_c <= issue.p1;
+    p2_c <= issue.p2;
+    p3_c <= issue.p3;
+    p4_c <= issue.p4;
+    cov00_c <= issue.cov00;
+    cov01_c <= issue.cov01;
+    cov11_c <= issue.cov11;
+    cov04_c <= issue.cov04;
+    cov14_c <= issue.cov14;
+    cov44_c <= issue.cov44;
+    cov22_c <= issue.cov22;
+    cov23_c <= issue.cov23;
+    cov33_c <= issue.cov33;
+    hit_q <= issue.hit_pos[issue_layer];
+    bank_q <= issue.bank;
+    rt_q <= cfg.bank[issue.bank].ref_radius;
   end
 
-  // Bucket, variances and the reference terms, cycle 1
-  logic signed [KfParW-1:0] par_q[KfParMax];
-  logic signed [KfCovW-1:0] cov_q[KfParMax][KfParMax];
-  logic [KfParW-1:0] qopt_mag;
-  logic [BucketW-1:0] bucket;
+  // Measurement variances of the layer, cycle 2
+  logic [LayerW-1:0] layer_c;
   logic signed [RefitJacW-1:0] qh;
-  logic [NumLayers-1:0][RefitVarW-1:0] var_rphi_q;
-  logic [NumLayers-1:0][RefitVarW-1:0] var_z_q;
-  logic [NumLayers-1:0][RefitRW-1:0] dr;
+  logic [RefitVarW-1:0] var_rphi_q;
+  logic [RefitVarW-1:0] var_z_q;
+  logic [RefitRW-1:0] dr;
 
-  // Read d0 and its covariance as zero in a four-parameter build
-  always_comb begin
-    for (int i = 0; i < KfParMax; i++) begin
-      par_q[i] = (FIT_D0 || i < 4) ? $signed(par_raw_q[i]) : '0;
-      for (int j = 0; j < KfParMax; j++) begin
-        cov_q[i][j] = (FIT_D0 || (i < 4 && j < 4)) ? $signed(cov_raw_q[refit_tri(i, j)]) : '0;
-      end
-    end
-  end
-
-  assign qopt_mag = par_q[0][KfParW-1] ? KfParW'(-par_q[0]) : KfParW'(par_q[0]);
-  assign bucket = (qopt_mag >> 20) > KfParW'(MsBuckets - 1) ? BucketW'(MsBuckets - 1) :
-      BucketW'(qopt_mag >> 20);
-  assign qh = RefitJacW'(par_q[0] >>> 9);
+  assign layer_c = meta_q[1].layer;
+  assign qh = RefitJacW'(p0_c >>> 9);
+  assign dr = $signed({1'b0, hit_q.r}) - $signed({1'b0, rt_q});
 
   always_ff @(posedge clk) begin
-    for (int l = 0; l < NumLayers; l++) begin
-      var_rphi_q[l] <= RefitVarW'(cfg.bank[bank_q].hit_var_rphi[l]) +
-          RefitVarW'(cfg.bank[bank_q].ms_rphi[l][bucket]);
-      var_z_q[l] <= RefitVarW'(cfg.bank[bank_q].hit_var_z[l]) +
-          RefitVarW'(cfg.bank[bank_q].ms_z[l][bucket]);
-    end
-  end
-
-  always_comb begin
-    for (int l = 0; l < NumLayers; l++) begin
-      dr[l] = $signed({1'b0, hit_q[l].r}) - $signed({1'b0, rt_q});
-    end
+    var_rphi_q <= RefitVarW'(cfg.bank[bank_q].hit_var_rphi[layer_c]) +
+        RefitVarW'(cfg.bank[bank_q].ms_rphi[layer_c][bucket_q]);
+    var_z_q <= RefitVarW'(cfg.bank[bank_q].hit_var_z[layer_c]) +
+        RefitVarW'(cfg.bank[bank_q].ms_z[layer_c][bucket_q]);
   end
 
   // Terms at the reference radius, the lever in cycle 12 and rT times the series in cycle 13
@@ -189,15 +259,15 @@ module otf_refit
   hold_b_t hold_b_in;
   hold_b_t hold_b_out;
 
-  always_comb begin
-    hold_a_in.p0 = par_q[0];
-    hold_a_in.p2 = par_q[2];
-    hold_a_in.cov22 = cov_q[2][2];
-    hold_a_in.cov23 = cov_q[2][3];
-    hold_a_in.cov33 = cov_q[3][3];
-    hold_a_in.p4 = par_q[4];
-    hold_a_in.dr = dr;
-  end
+  assign hold_a_in = '{
+          p0: p0_c,
+          p2: p2_c,
+          cov22: cov22_c,
+          cov23: cov23_c,
+          cov33: cov33_c,
+          p4: p4_c,
+          dr: dr
+      };
 
   otf_hold #(
       .W($bits(hold_a_t)),
@@ -227,22 +297,20 @@ module otf_refit
   logic signed [KfCovW-1:0] cov04_q;
   logic signed [KfCovW-1:0] cov14_q;
   logic signed [KfCovW-1:0] cov44_q;
-  logic [NumLayers-1:0][PhiW-1:0] phi_q;
-  logic [NumLayers-1:0][ZW-1:0] z_q;
+  logic [PhiW-1:0] phi_q;
+  logic [ZW-1:0] z_q;
 
   always_ff @(posedge clk) begin
-    p1_q <= par_q[1];
-    p3_q <= par_q[3];
-    cov00_q <= cov_q[0][0];
-    cov01_q <= cov_q[0][1];
-    cov11_q <= cov_q[1][1];
-    cov04_q <= cov_q[0][4];
-    cov14_q <= cov_q[1][4];
-    cov44_q <= cov_q[4][4];
-    for (int l = 0; l < NumLayers; l++) begin
-      phi_q[l] <= hit_q[l].phi;
-      z_q[l]   <= hit_q[l].z;
-    end
+    p1_q <= p1_c;
+    p3_q <= p3_c;
+    cov00_q <= cov00_c;
+    cov01_q <= cov01_c;
+    cov11_q <= cov11_c;
+    cov04_q <= cov04_c;
+    cov14_q <= cov14_c;
+    cov44_q <= cov44_c;
+    phi_q <= hit_q.phi;
+    z_q <= hit_q.z;
   end
 
   assign hold_b_in = '{
@@ -270,83 +338,109 @@ module otf_refit
       .q    (hold_b_out)
   );
 
-  // Ranking totals of the six layers in cycle 31
-  logic [RefitTotalW-1:0] total[NumLayers];
+  // Ranking total of the layer in cycle 31
+  logic [RefitTotalW-1:0] total;
 
-  for (genvar l = 0; l < NumLayers; l++) begin : g_layer
-    otf_refit_layer #(
-        .FIT_D0(FIT_D0)
-    ) u_layer (
-        .clk     (clk),
-        .r       (hit_q[l].r),
-        .qh      (qh),
-        .rt_lever(rt_lever),
-        .rt_g    (rt_g),
-        .rt_gp   (rt_gp),
-        .dr      (hold_a_out.dr[l]),
-        .p0      (p0_q),
-        .p2      (p2_q),
-        .cov22   (cov22_q),
-        .cov23   (cov23_q),
-        .cov33   (cov33_q),
-        .p4      (p4_q),
-        .p1      (hold_b_out.p1),
-        .p3      (hold_b_out.p3),
-        .cov00   (hold_b_out.cov00),
-        .cov01   (hold_b_out.cov01),
-        .cov11   (hold_b_out.cov11),
-        .cov04   (hold_b_out.cov04),
-        .cov14   (hold_b_out.cov14),
-        .cov44   (hold_b_out.cov44),
-        .phi     (hold_b_out.phi[l]),
-        .z       (hold_b_out.z[l]),
-        .var_rphi(hold_b_out.var_rphi[l]),
-        .var_z   (hold_b_out.var_z[l]),
-        .total   (total[l])
-    );
+  otf_refit_layer #(
+      .FIT_D0(FIT_D0)
+  ) u_layer (
+      .clk     (clk),
+      .r       (hit_q.r),
+      .qh      (qh),
+      .rt_lever(rt_lever),
+      .rt_g    (rt_g),
+      .rt_gp   (rt_gp),
+      .dr      (hold_a_out.dr),
+      .p0      (p0_q),
+      .p2      (p2_q),
+      .cov22   (cov22_q),
+      .cov23   (cov23_q),
+      .cov33   (cov33_q),
+      .p4      (p4_q),
+      .p1      (hold_b_out.p1),
+      .p3      (hold_b_out.p3),
+      .cov00   (hold_b_out.cov00),
+      .cov01   (hold_b_out.cov01),
+      .cov11   (hold_b_out.cov11),
+      .cov04   (hold_b_out.cov04),
+      .cov14   (hold_b_out.cov14),
+      .cov44   (hold_b_out.cov44),
+      .phi     (hold_b_out.phi),
+      .z       (hold_b_out.z),
+      .var_rphi(hold_b_out.var_rphi),
+      .var_z   (hold_b_out.var_z),
+      .total   (total)
+  );
+
+  // Keep the largest total of the track so far, the lower layer on a tie
+  meta_t done;
+  rank_t best_q;
+  rank_t best;
+  logic  rank_done;
+
+  assign done = meta_q[TotalStage];
+
+  always_comb begin
+    if ((done.layer == '0) || (total > best_q.total)) best = '{total: total, layer: done.layer};
+    else best = best_q;
   end
-
-  // Pick the largest total, the lower layer on a tie
-  function automatic rank_t pick(input rank_t low, input rank_t high);
-    return (high.total > low.total) ? high : low;
-  endfunction
-
-  rank_t pair_q[3];
-  rank_t quad_q;
-  rank_t last_pair_q;
 
   always_ff @(posedge clk) begin
-    for (int k = 0; k < 3; k++) begin
-      pair_q[k] <= pick(
-          '{total: total[2*k], layer: LayerW'(2 * k)},
-          '{total: total[2*k+1], layer: LayerW'(2 * k + 1)}
-      );
-    end
-    quad_q <= pick(pair_q[0], pair_q[1]);
-    last_pair_q <= pair_q[2];
+    if (valid_q[TotalStage]) best_q <= best;
   end
 
-  // Command and queue decision
+  assign rank_done = valid_q[TotalStage] && (done.layer == LayerW'(RefitLayerCycles - 1));
+
+  // Releases wait while a refit command takes the port
+  release_t release_q[RefitReleases];
+  logic [RefitReleaseW-1:0] release_wr_q;
+  logic [RefitReleaseW-1:0] release_rd_q;
+  logic [ReleaseCountW-1:0] release_count_q;
+  logic release_push;
+  logic release_pop;
+
+  assign release_push = take && !refit_wanted;
+  assign release_pop  = (release_count_q != '0) && !rank_done;
+
+  always_ff @(posedge clk) begin
+    if (release_push) begin
+      release_q[release_wr_q] <= '{lane: track_in.trk.lane, entry: track_in.trk.entry};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_wr_q <= '0;
+      release_rd_q <= '0;
+      release_count_q <= '0;
+    end else begin
+      if (release_push) release_wr_q <= release_wr_q + 1'b1;
+      if (release_pop) release_rd_q <= release_rd_q + 1'b1;
+      release_count_q <= release_count_q + ReleaseCountW'(release_push) -
+          ReleaseCountW'(release_pop);
+    end
+  end
+
+  // Command port, a refit first
   logic cmd_valid_q;
   refit_cmd_t cmd_q;
-  meta_t last;
-  logic [LayerW-1:0] drop_layer;
-
-  assign last = meta_q[LastStage];
-  assign drop_layer = (last_pair_q.total > quad_q.total) ? last_pair_q.layer : quad_q.layer;
 
   always_ff @(posedge clk) begin
     if (!rst_n) cmd_valid_q <= 1'b0;
-    else cmd_valid_q <= valid_q[LastStage];
+    else cmd_valid_q <= rank_done || release_pop;
   end
 
   always_ff @(posedge clk) begin
-    cmd_q <= '{
-        lane: last.lane,
-        entry: last.entry,
-        refit: last.refit,
-        drop_layer: last.refit ? drop_layer : '0
-    };
+    if (rank_done) begin
+      cmd_q <= '{lane: done.lane, entry: done.entry, refit: 1'b1, drop_layer: best.layer};
+    end else begin
+      cmd_q <= '{
+          lane: release_q[release_rd_q].lane,
+          entry: release_q[release_rd_q].entry,
+          refit: 1'b0,
+          drop_layer: '0
+      };
+    end
   end
 
   assign refit.valid = cmd_valid_q;
@@ -358,24 +452,7 @@ module otf_refit
     stat.refit = cmd_valid_q && cmd_q.refit;
   end
 
-  logic queue_empty;
-
-  otf_refit_queue u_queue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_take    (take),
-      .in_trk     (track_in.trk),
-      .in_free    (slot_free),
-      .in_slot    (slot),
-      .decide     (valid_q[LastStage]),
-      .decide_keep(!last.refit),
-      .decide_slot(last.slot),
-      .out_valid  (track_out.valid),
-      .out_ready  (track_out.ready),
-      .out_trk    (track_out.trk),
-      .empty      (queue_empty)
-  );
-
-  assign idle = queue_empty && !cmd_valid_q;
+  assign idle = forward_empty && rank_empty && (valid_q == '0) && (release_count_q == '0) &&
+      !cmd_valid_q;
 
 endmodule

@@ -3,41 +3,53 @@
 module otf_refit_checks
   import otf_pkg::*;
 #(
-    parameter int unsigned LATENCY = 34,
-    parameter int unsigned SLOTS   = 64
+    parameter int unsigned LATENCY  = 128,
+    parameter int unsigned HOLD     = 7,
+    parameter int unsigned SLOTS    = 64,
+    parameter int unsigned RELEASES = 32
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              in_valid,
-    input logic              in_ready,
-    input track_t            in_trk,
-    input logic       [13:0] cut_rphi,
-    input logic       [13:0] cut_rz,
-    input logic              out_valid,
-    input logic              out_ready,
-    input track_t            out_trk,
-    input logic              cmd_valid,
-    input refit_cmd_t        cmd,
-    input logic              idle
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                in_valid,
+    input logic                                in_ready,
+    input track_t                              in_trk,
+    input logic       [                  13:0] cut_rphi,
+    input logic       [                  13:0] cut_rz,
+    input logic                                out_valid,
+    input logic                                out_ready,
+    input track_t                              out_trk,
+    input logic                                cmd_valid,
+    input refit_cmd_t                          cmd,
+    input logic                                release_push,
+    input logic                                release_pop,
+    input logic       [$clog2(RELEASES+1)-1:0] release_count,
+    input logic                                idle
 );
 
   localparam int unsigned PtrW = $clog2(SLOTS);
   localparam int unsigned CountW = PtrW + 1;
+  localparam int unsigned Lanes = 1 << WorkerIdW;
+  localparam int unsigned Entries = 1 << EntryIdW;
   localparam logic [15:0] Chi2WordMax = 16'd16383;
 
   logic take;
   logic sent;
   logic eligible;
-  logic [LATENCY-1:0] taken_q;
-  track_t track_q[LATENCY];
-  logic eligible_q[LATENCY];
+  logic [31:0] cycle_q;
+  logic [Lanes-1:0][Entries-1:0] owed_q;
+  logic [Lanes-1:0][Entries-1:0] eligible_q;
+  logic [31:0] stamp_q[Lanes][Entries];
+  logic [15:0] owed_count_q;
+  logic [31:0] held_off_q;
   track_t forward_q[SLOTS];
   logic [PtrW-1:0] forward_rd_q;
   logic [PtrW-1:0] forward_wr_q;
   logic [CountW-1:0] forward_count_q;
-  logic [7:0] pending_q;
-  track_t due;
-  logic forward;
+  logic [31:0] age;
+  logic [31:0] longest_refit_q;
+  logic [31:0] longest_release_q;
+  logic [31:0] longest_hold_q;
+  logic [31:0] fullest_releases_q;
 
   assign take = in_valid && in_ready;
   assign sent = out_valid && out_ready;
@@ -52,27 +64,44 @@ module otf_refit_checks
         ((chi2_rphi > {2'b0, cut_rphi}) || (chi2_rz > {2'b0, cut_rz}));
   end
 
-  // Follow every track to its command
-  always_ff @(posedge clk) begin
-    if (!rst_n) taken_q <= '0;
-    else taken_q <= {taken_q[LATENCY-2:0], take};
-  end
+  // Follow every track to its command by its lane and entry
+  assign age = cycle_q - stamp_q[cmd.lane][cmd.entry];
 
   always_ff @(posedge clk) begin
-    track_q[0] <= in_trk;
-    eligible_q[0] <= eligible;
-    for (int s = 1; s < LATENCY; s++) begin
-      track_q[s] <= track_q[s-1];
-      eligible_q[s] <= eligible_q[s-1];
+    if (!rst_n) begin
+      cycle_q <= '0;
+      owed_q <= '0;
+      owed_count_q <= '0;
+      held_off_q <= '0;
+      longest_refit_q <= '0;
+      longest_release_q <= '0;
+      longest_hold_q <= '0;
+      fullest_releases_q <= '0;
+    end else begin
+      cycle_q <= cycle_q + 1'b1;
+      if (cmd_valid) owed_q[cmd.lane][cmd.entry] <= 1'b0;
+      if (take) begin
+        owed_q[in_trk.lane][in_trk.entry] <= 1'b1;
+        eligible_q[in_trk.lane][in_trk.entry] <= eligible;
+        stamp_q[in_trk.lane][in_trk.entry] <= cycle_q;
+      end
+      owed_count_q <= owed_count_q + 16'(take) - 16'(cmd_valid);
+
+      // Cycles a failing track has been held off at the input
+      if (in_valid && !in_ready && eligible) held_off_q <= held_off_q + 1'b1;
+      else held_off_q <= '0;
+
+      // Figures reported at the end of the run
+      if (cmd_valid && cmd.refit && (age > longest_refit_q)) longest_refit_q <= age;
+      if (cmd_valid && !cmd.refit && (age > longest_release_q)) longest_release_q <= age;
+      if (held_off_q > longest_hold_q) longest_hold_q <= held_off_q;
+      if (32'(release_count) > fullest_releases_q) fullest_releases_q <= 32'(release_count);
     end
   end
 
-  assign due = track_q[LATENCY-1];
-  assign forward = cmd_valid && !cmd.refit;
-
-  // Forwarded tracks in order
+  // Forwarded tracks in the order taken
   always_ff @(posedge clk) begin
-    if (forward) forward_q[forward_wr_q] <= due;
+    if (take && !eligible) forward_q[forward_wr_q] <= in_trk;
   end
 
   always_ff @(posedge clk) begin
@@ -80,30 +109,54 @@ module otf_refit_checks
       forward_rd_q <= '0;
       forward_wr_q <= '0;
       forward_count_q <= '0;
-      pending_q <= '0;
     end else begin
-      if (forward) forward_wr_q <= forward_wr_q + 1'b1;
+      if (take && !eligible) forward_wr_q <= forward_wr_q + 1'b1;
       if (sent) forward_rd_q <= forward_rd_q + 1'b1;
-      forward_count_q <= forward_count_q + CountW'(forward) - CountW'(sent);
-      pending_q <= pending_q + 8'(take) - 8'(cmd_valid);
+      forward_count_q <= forward_count_q + CountW'(take && !eligible) - CountW'(sent);
     end
   end
 
-  // One command per track, at the fixed latency
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid == taken_q[LATENCY-1])
-  else $error("refit: command out of step with its track");
+  // One command per track, naming its lane and entry, within the decision bound
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> !owed_q[in_trk.lane][in_trk.entry])
+  else
+    $error(
+        "refit: track for lane %0d entry %0d, whose command is still owed",
+        in_trk.lane,
+        in_trk.entry
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> owed_q[cmd.lane][cmd.entry])
+  else $error("refit: command for lane %0d entry %0d without a track", cmd.lane, cmd.entry);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_valid |-> (cmd.lane == due.lane) && (cmd.entry == due.entry))
-  else $error("refit: command names another lane or entry");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_valid && cmd.refit |-> eligible_q[LATENCY-1])
-  else $error("refit: refit requested for a track that is not eligible");
+      cmd_valid |-> cmd.refit == eligible_q[cmd.lane][cmd.entry])
+  else
+    $error(
+        "refit: refit %0d for lane %0d entry %0d, whose track is %0s",
+        cmd.refit,
+        cmd.lane,
+        cmd.entry,
+        eligible_q[cmd.lane][cmd.entry] ? "eligible" : "not eligible"
+    );
 
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid && !cmd.refit |-> cmd.drop_layer == '0)
   else $error("refit: release with a drop layer");
+
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> age <= LATENCY)
+  else $error("refit: command %0d cycles after its track, bound %0d", age, LATENCY);
+
+  // A failing track waits at the input at most until the queue frees a slot
+  assert property (@(posedge clk) disable iff (!rst_n) held_off_q <= HOLD)
+  else $error("refit: failing track held off for %0d cycles, bound %0d", held_off_q, HOLD);
+
+  // Releases never overflow their FIFO
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_push && !release_pop |-> 32'(release_count) < RELEASES)
+  else $error("refit: release FIFO overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) release_pop |-> release_count != '0)
+  else $error("refit: release from an empty FIFO");
 
   // Output handshake and order
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -113,37 +166,52 @@ module otf_refit_checks
   else $error("refit: output track withdrawn or changed");
 
   assert property (@(posedge clk) disable iff (!rst_n) sent |-> forward_count_q != '0)
-  else $error("refit: output track without a release");
+  else $error("refit: output track that was not forwarded");
 
   assert property (@(posedge clk) disable iff (!rst_n) sent |-> out_trk == forward_q[forward_rd_q])
   else $error("refit: output track differs from the forwarded one");
 
   // Occupancy and idle
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(pending_q) + 32'(forward_count_q) <= SLOTS)
-  else $error("refit: more tracks held than slots");
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(forward_count_q) <= SLOTS)
+  else $error("refit: more tracks forwarded than slots");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      idle |-> (pending_q == '0) && (forward_count_q == '0))
+      idle |-> (owed_count_q == '0) && (forward_count_q == '0))
   else $error("refit: idle while a track is held");
+
+`ifndef SYNTHESIS
+  final begin
+    $display(
+        "refit checks: longest decision %0d cycles for a refit and %0d for a release, bound %0d",
+        longest_refit_q, longest_release_q, LATENCY);
+    $display(
+        "refit checks: failing track held off at most %0d cycles, at most %0d releases waiting",
+        longest_hold_q, fullest_releases_q);
+  end
+`endif
 
 endmodule
 
 bind otf_refit otf_refit_checks #(
-    .LATENCY(otf_refit_pkg::RefitLatency),
-    .SLOTS  (otf_refit_pkg::RefitSlots)
+    .LATENCY (otf_refit_pkg::RefitRankLatency + otf_refit_pkg::RefitWaitMax),
+    .HOLD    (otf_refit_pkg::RefitHoldMax),
+    .SLOTS   (otf_refit_pkg::RefitSlots),
+    .RELEASES(otf_refit_pkg::RefitReleases)
 ) u_checks (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (track_in.valid),
-    .in_ready (track_in.ready),
-    .in_trk   (track_in.trk),
-    .cut_rphi (cfg.bank[track_in.trk.bank].chi2_cut_rphi),
-    .cut_rz   (cfg.bank[track_in.trk.bank].chi2_cut_rz),
-    .out_valid(track_out.valid),
-    .out_ready(track_out.ready),
-    .out_trk  (track_out.trk),
-    .cmd_valid(refit.valid),
-    .cmd      (refit.cmd),
-    .idle     (idle)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .in_valid     (track_in.valid),
+    .in_ready     (track_in.ready),
+    .in_trk       (track_in.trk),
+    .cut_rphi     (cfg.bank[track_in.trk.bank].chi2_cut_rphi),
+    .cut_rz       (cfg.bank[track_in.trk.bank].chi2_cut_rz),
+    .out_valid    (track_out.valid),
+    .out_ready    (track_out.ready),
+    .out_trk      (track_out.trk),
+    .cmd_valid    (refit.valid),
+    .cmd          (refit.cmd),
+    .release_push (release_push),
+    .release_pop  (release_pop),
+    .release_count(release_count_q),
+    .idle         (idle)
 );

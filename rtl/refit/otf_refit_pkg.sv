@@ -3,10 +3,25 @@
 package otf_refit_pkg;
   import otf_pkg::*;
 
-  // Decision latency and queue size
-  localparam int unsigned RefitLatency = 34;
+  // Ranking of one failing track, one layer per cycle
+  localparam int unsigned RefitLayerCycles = NumLayers;
+  localparam int unsigned RefitRankLatency = 39;
+
+  // Queue of failing tracks, the track being ranked included
+  localparam int unsigned RefitQueue = 16;
+  localparam int unsigned RefitQueueW = $clog2(RefitQueue);
+  localparam int unsigned RefitWaitMax = RefitLayerCycles * (RefitQueue - 1) - 1;
+  localparam int unsigned RefitHoldMax = RefitLayerCycles + 1;
+
+  // Longest decision time that the scheduler's retirement bound allows for, with the hold-off of the
+  // failing track and of the track ahead of it in the scheduler's output FIFO
+  localparam int unsigned RefitLatency = RefitRankLatency + RefitWaitMax + 2 * RefitHoldMax;
+
+  // Forwarded tracks and releases waiting for the command port
   localparam int unsigned RefitSlots = 64;
   localparam int unsigned RefitSlotW = $clog2(RefitSlots);
+  localparam int unsigned RefitReleases = 32;
+  localparam int unsigned RefitReleaseW = $clog2(RefitReleases);
 
   // Helix constants of the Kalman formats
   localparam int unsigned RefitKr = 76451;
@@ -27,6 +42,28 @@ package otf_refit_pkg;
   localparam int unsigned RefitTotalW = RefitScoreW + 1;
   localparam int unsigned RefitRecipW = 17;
   localparam int unsigned RefitLeverW = 20;
+
+  // Fields of a failing track that the ranking reads
+  typedef struct packed {
+    logic [WorkerIdW-1:0] lane;
+    logic [EntryIdW-1:0] entry;
+    logic bank;
+    logic signed [KfParW-1:0] p0;
+    logic signed [KfParW-1:0] p1;
+    logic signed [KfParW-1:0] p2;
+    logic signed [KfParW-1:0] p3;
+    logic signed [KfParW-1:0] p4;
+    logic signed [KfCovW-1:0] cov00;
+    logic signed [KfCovW-1:0] cov01;
+    logic signed [KfCovW-1:0] cov11;
+    logic signed [KfCovW-1:0] cov04;
+    logic signed [KfCovW-1:0] cov14;
+    logic signed [KfCovW-1:0] cov44;
+    logic signed [KfCovW-1:0] cov22;
+    logic signed [KfCovW-1:0] cov23;
+    logic signed [KfCovW-1:0] cov33;
+    gpos_t [NumLayers-1:0] hit_pos;
+  } refit_rank_t;
 
   // Shifts of the two views from the residual and variance LSBs
   localparam int unsigned RefitShiftPhi = 44;

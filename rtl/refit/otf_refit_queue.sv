@@ -1,102 +1,70 @@
-// Track slots between the refit input and select
+// Forwarded tracks between the refit input and select
 
 module otf_refit_queue
   import otf_pkg::*;
   import otf_refit_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    // Tracks taken
-    input  logic                    in_take,
-    input  track_t                  in_trk,
-    output logic                    in_free,
-    output logic   [RefitSlotW-1:0] in_slot,
-    // Decisions in track order
-    input  logic                    decide,
-    input  logic                    decide_keep,
-    input  logic   [RefitSlotW-1:0] decide_slot,
+    input  logic   clk,
+    input  logic   rst_n,
+    // Tracks released
+    input  logic   push,
+    input  track_t push_trk,
+    output logic   free,
     // Forwarded tracks
-    output logic                    out_valid,
-    input  logic                    out_ready,
-    output track_t                  out_trk,
-    output logic                    empty
+    output logic   out_valid,
+    input  logic   out_ready,
+    output track_t out_trk,
+    output logic   empty
 );
 
   localparam int unsigned CountW = $clog2(RefitSlots + 1);
 
-  logic [RefitSlots-1:0] busy_q;
-  logic [RefitSlotW-1:0] wr_slot_q;
-  logic [RefitSlotW-1:0] kept_q[RefitSlots];
-  logic [RefitSlotW-1:0] kept_rd_q;
-  logic [RefitSlotW-1:0] kept_wr_q;
-  logic [CountW-1:0] kept_count_q;
+  logic [RefitSlotW-1:0] wr_ptr_q;
+  logic [RefitSlotW-1:0] rd_ptr_q;
+  logic [CountW-1:0] unread_q;
+  logic [CountW-1:0] held_q;
   logic out_valid_q;
-  logic [RefitSlotW-1:0] out_slot_q;
   logic read;
   logic sent;
 
-  // Take the next slot in turn once it is free
-  assign in_free = !busy_q[wr_slot_q];
-  assign in_slot = wr_slot_q;
+  // A slot stays held until its track leaves the output register
+  assign free = (held_q != CountW'(RefitSlots));
 
-  // Read the oldest kept track when the output register is free or leaving
+  // Read the oldest track when the output register is free or leaving
   assign sent = out_valid_q && out_ready;
-  assign read = (kept_count_q != '0) && (!out_valid_q || out_ready);
+  assign read = (unread_q != '0) && (!out_valid_q || out_ready);
 
   otf_ram_1r1w #(
       .Depth(RefitSlots),
       .Width($bits(track_t))
   ) u_ram (
       .clk  (clk),
-      .we   (in_take),
-      .waddr(wr_slot_q),
-      .wdata(in_trk),
+      .we   (push),
+      .waddr(wr_ptr_q),
+      .wdata(push_trk),
       .re   (read),
-      .raddr(kept_q[kept_rd_q]),
+      .raddr(rd_ptr_q),
       .rdata(out_trk)
   );
 
-  // Queue of kept slots in track order
-  always_ff @(posedge clk) begin
-    if (decide && decide_keep) kept_q[kept_wr_q] <= decide_slot;
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      kept_rd_q <= '0;
-      kept_wr_q <= '0;
-      kept_count_q <= '0;
-    end else begin
-      if (decide && decide_keep) kept_wr_q <= kept_wr_q + 1'b1;
-      if (read) kept_rd_q <= kept_rd_q + 1'b1;
-      kept_count_q <= kept_count_q + CountW'(decide && decide_keep) - CountW'(read);
-    end
-  end
-
-  // Slot ownership and the output register
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      busy_q <= '0;
-      wr_slot_q <= '0;
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      unread_q <= '0;
+      held_q <= '0;
       out_valid_q <= 1'b0;
-      out_slot_q <= '0;
     end else begin
-      if (in_take) begin
-        busy_q[wr_slot_q] <= 1'b1;
-        wr_slot_q <= wr_slot_q + 1'b1;
-      end
-      if (decide && !decide_keep) busy_q[decide_slot] <= 1'b0;
-      if (sent) busy_q[out_slot_q] <= 1'b0;
-      if (read) begin
-        out_valid_q <= 1'b1;
-        out_slot_q  <= kept_q[kept_rd_q];
-      end else if (sent) begin
-        out_valid_q <= 1'b0;
-      end
+      if (push) wr_ptr_q <= wr_ptr_q + 1'b1;
+      if (read) rd_ptr_q <= rd_ptr_q + 1'b1;
+      unread_q <= unread_q + CountW'(push) - CountW'(read);
+      held_q   <= held_q + CountW'(push) - CountW'(sent);
+      if (read) out_valid_q <= 1'b1;
+      else if (sent) out_valid_q <= 1'b0;
     end
   end
 
   assign out_valid = out_valid_q;
-  assign empty = (busy_q == '0);
+  assign empty = (held_q == '0);
 
 endmodule

@@ -8,4 +8,5 @@ rtl/refit/otf_refit_contrib.sv
 rtl/refit/otf_refit_view.sv
 rtl/refit/otf_refit_layer.sv
 rtl/refit/otf_refit_queue.sv
+rtl/refit/otf_refit_feed.sv
 rtl/refit/otf_refit.sv

@@ -5,6 +5,7 @@ The fitted states come from the scheduler and worker models, and every expected 
 model. The operations file tells the testbench when to hold off the output and when to reset.
 """
 
+import copy
 import math
 import sys
 from pathlib import Path
@@ -23,6 +24,8 @@ from otf_model.scan import Candidate  # noqa: E402
 SEED = 20261221
 NUM_REALISTIC = 600
 NUM_RANDOM = 600
+QUEUE_FILL = 24
+PASS_WHILE_FULL = 12
 
 BA = 2.0 * math.pi / (1 << 20)
 K_CURV = 0.5 * 0.299792458e-3 * 3.8
@@ -354,6 +357,26 @@ def main():
 
     for track in cases:
         send(track, gap=3)
+    ops.append("W 0 0")
+
+    # Failing tracks back to back until the queue is full, then passing tracks that must go through
+    failing = [t for t in traffic if rf.command(t, banks[t.bank])[0] == 1][:QUEUE_FILL]
+    passing = [t for t in traffic if rf.command(t, banks[t.bank])[0] == 0][:PASS_WHILE_FULL]
+    if len(failing) < QUEUE_FILL or len(passing) < PASS_WHILE_FULL:
+        raise SystemExit("gen_vectors: too few failing or passing tracks for the queue case")
+    print("gen_vectors: queue case with {} failing and {} passing tracks".format(
+        len(failing), len(passing)), flush=True)
+    for track in failing:
+        track = copy.copy(track)
+        track.label = "queue fill"
+        track.displaced = None
+        send(track)
+    for track in passing:
+        track = copy.copy(track)
+        track.label = "passing while full"
+        track.displaced = None
+        send(track)
+        ops[-1] = "P" + ops[-1][1:]
     ops.append("W 0 0")
     for track in traffic[:20]:
         send(track)

@@ -1,4 +1,5 @@
 rtl/kfupd/otf_kf_recip_rom.sv
 rtl/refit/otf_refit_checks.sv
 rtl/refit/otf_refit_queue_checks.sv
+rtl/refit/otf_refit_feed_checks.sv
 dv/unit/refit/tb_refit.sv

@@ -64,20 +64,31 @@ module tb_refit #(
   int unsigned num_ops;
   string dir;
 
-  // Scoreboard
-  int unsigned pending_idx[$];
-  longint unsigned pending_cycle[$];
+  // Scoreboard, with the tracks owed a command by lane and entry
+  int unsigned owed_idx[int unsigned];
+  longint unsigned owed_cycle[int unsigned];
   int unsigned forward_idx[$];
   int unsigned errors = 0;
   int unsigned commands = 0;
   int unsigned refits = 0;
   int unsigned forwarded = 0;
-  int unsigned input_stalls = 0;
+  int unsigned passing_stalls = 0;
+  int unsigned failing_stalls = 0;
   int unsigned output_holds = 0;
   int unsigned max_held = 0;
+  int unsigned passed_while_full = 0;
+  longint unsigned refit_latency_min = '1;
+  longint unsigned refit_latency_max = 0;
+  longint unsigned release_latency_min = '1;
+  longint unsigned release_latency_max = 0;
   longint unsigned hold_until = 0;
   int unsigned current_track = 0;
+  bit current_must_pass = 1'b0;
   int unsigned reset_cycles = 0;
+
+  function automatic int unsigned key_of(input logic [WorkerIdW-1:0] lane, input logic [EntryIdW-1:0] entry);
+    return {lane, entry};
+  endfunction
 
   task automatic fail(input string reason);
     $display("TEST FAILED: %s", reason);
@@ -104,8 +115,7 @@ module tb_refit #(
     if (code != 1) fail("build.vec short");
     $fclose(fd);
     if (a != int'(FIT_D0)) begin
-      fail($sformatf("vectors made for FIT_D0 = %0d, testbench built with FIT_D0 = %0d", a, FIT_D0
-           ));
+      fail($sformatf("vectors made for FIT_D0 = %0d, testbench built with FIT_D0 = %0d", a, FIT_D0));
     end
     $display("tb_refit: FIT_D0 = %0d", FIT_D0);
 
@@ -164,33 +174,39 @@ module tb_refit #(
   // Monitor
   always @(posedge clk) begin
     if (!rst_n) begin
-      pending_idx.delete();
-      pending_cycle.delete();
+      owed_idx.delete();
+      owed_cycle.delete();
       forward_idx.delete();
       if (in_if.ready) error("track_in.ready high during reset");
     end else begin
-      if (in_if.valid && !in_if.ready) input_stalls++;
+      if (in_if.valid && !in_if.ready) begin
+        if (exp_refit[current_track]) failing_stalls++;
+        else passing_stalls++;
+        if (current_must_pass) error($sformatf("passing track %0d held off", current_track));
+      end
       if (out_if.valid && !out_if.ready) output_holds++;
       if (in_if.valid && in_if.ready) begin
-        pending_idx.push_back(current_track);
-        pending_cycle.push_back(cycle);
+        int unsigned key;
+        key = key_of(tracks[current_track].lane, tracks[current_track].entry);
+        if (owed_idx.exists(key)) error($sformatf("track %0d taken while its entry is owed a command", current_track));
+        owed_idx[key]   = current_track;
+        owed_cycle[key] = cycle;
+        if (!exp_refit[current_track]) forward_idx.push_back(current_track);
+        if (current_must_pass && u_dut.u_feed.held_q == RefitQueue) passed_while_full++;
       end
       if (cmd_if.valid) begin
-        if (pending_idx.size() == 0) begin
-          error("command without a track");
+        int unsigned key;
+        key = key_of(cmd_if.cmd.lane, cmd_if.cmd.entry);
+        if (!owed_idx.exists(key)) begin
+          error($sformatf("command for lane %0d entry %0d without a track", cmd_if.cmd.lane, cmd_if.cmd.entry));
         end else begin
           int unsigned idx;
-          longint unsigned taken;
-          idx   = pending_idx.pop_front();
-          taken = pending_cycle.pop_front();
+          longint unsigned latency;
+          idx = owed_idx[key];
+          latency = cycle - owed_cycle[key];
+          owed_idx.delete(key);
+          owed_cycle.delete(key);
           commands++;
-          if (cycle - taken != RefitLatency)
-            error($sformatf("track %0d: command after %0d cycles", idx, cycle - taken));
-          if (cmd_if.cmd.lane != tracks[idx].lane || cmd_if.cmd.entry != tracks[idx].entry)
-            error(
-                $sformatf(
-                "track %0d: command for lane %0d entry %0d", idx, cmd_if.cmd.lane, cmd_if.cmd.entry
-                ));
           if (cmd_if.cmd.refit != exp_refit[idx] || cmd_if.cmd.drop_layer != exp_drop[idx])
             error($sformatf(
                   "track %0d (%s): refit %0d drop %0d, expected refit %0d drop %0d",
@@ -201,20 +217,28 @@ module tb_refit #(
                   exp_refit[idx],
                   exp_drop[idx]
                   ));
-          if (labels[idx] != "realistic" && labels[idx] != "random")
+          if (labels[idx] != "realistic" && labels[idx] != "random" && labels[idx] != "queue fill"
+              && labels[idx] != "passing while full")
             $display(
-                "tb_refit: %s: refit %0d drop %0d",
+                "tb_refit: %s: refit %0d drop %0d after %0d cycles",
                 labels[idx],
                 cmd_if.cmd.refit,
-                cmd_if.cmd.drop_layer
+                cmd_if.cmd.drop_layer,
+                latency
             );
-          if (cmd_if.cmd.refit) refits++;
-          else forward_idx.push_back(idx);
+          if (cmd_if.cmd.refit) begin
+            refits++;
+            if (latency < refit_latency_min) refit_latency_min = latency;
+            if (latency > refit_latency_max) refit_latency_max = latency;
+          end else begin
+            if (latency < release_latency_min) release_latency_min = latency;
+            if (latency > release_latency_max) release_latency_max = latency;
+          end
         end
       end
       if (out_if.valid && out_if.ready) begin
         if (forward_idx.size() == 0) begin
-          error("output track without a release");
+          error("output track that was not forwarded");
         end else begin
           int unsigned idx;
           idx = forward_idx.pop_front();
@@ -222,19 +246,19 @@ module tb_refit #(
           if (out_if.trk != tracks[idx]) error($sformatf("track %0d forwarded changed", idx));
         end
       end
-      if (pending_idx.size() + forward_idx.size() > max_held)
-        max_held = pending_idx.size() + forward_idx.size();
+      if (owed_idx.size() + forward_idx.size() > max_held) max_held = owed_idx.size() + forward_idx.size();
     end
   end
 
   // Driver
 
-  task automatic send(input int unsigned idx, input int unsigned gap);
+  task automatic send(input int unsigned idx, input int unsigned gap, input bit must_pass = 1'b0);
     longint unsigned wait_start;
     repeat (gap) @(negedge clk);
     in_if.valid = 1'b1;
     in_if.trk = tracks[idx];
     current_track = idx;
+    current_must_pass = must_pass;
     if (reset_cycles != 0) begin
       // Reset with tracks in flight while this track waits, then take it in the first cycle
       rst_n = 1'b0;
@@ -253,15 +277,17 @@ module tb_refit #(
     end
     @(negedge clk);
     in_if.valid = 1'b0;
+    current_must_pass = 1'b0;
   endtask
 
   task automatic drain();
     longint unsigned start;
     start = cycle;
-    while (pending_idx.size() != 0 || forward_idx.size() != 0 || !idle) begin
+    while (owed_idx.size() != 0 || forward_idx.size() != 0 || !idle) begin
       @(posedge clk);
       if (cycle - start > Watchdog) fail("refit stage did not drain");
     end
+    @(negedge clk);
   endtask
 
   initial begin
@@ -281,6 +307,7 @@ module tb_refit #(
     for (int unsigned k = 0; k < num_ops; k++) begin
       case (op_kind[k])
         "T": send(op_track[k], op_arg[k]);
+        "P": send(op_track[k], op_arg[k], 1'b1);
         "W": drain();
         "R": reset_cycles = op_arg[k];
         "S": begin
@@ -293,10 +320,18 @@ module tb_refit #(
     drain();
 
     $display("tb_refit: %0d commands, %0d refits, %0d forwarded", commands, refits, forwarded);
+    $display("tb_refit: decision latency %0d to %0d cycles for a refit, %0d to %0d for a release", refit_latency_min,
+             refit_latency_max, release_latency_min, release_latency_max);
     $display(
-        "tb_refit: %0d input stall cycles, %0d output hold-off cycles, %0d tracks held at most",
-        input_stalls, output_holds, max_held);
-    if (input_stalls == 0) error("the output hold-off never reached the input");
+        "tb_refit: input held off %0d cycles for passing and %0d for failing tracks, %0d output hold-off cycles, %0d tracks held at most",
+        passing_stalls, failing_stalls, output_holds, max_held);
+    $display("tb_refit: %0d passing tracks taken at once while the queue held %0d failing tracks", passed_while_full,
+             RefitQueue);
+    if (passing_stalls == 0) error("the output hold-off never reached the input");
+    if (failing_stalls == 0) error("the queue of failing tracks never held off the input");
+    if (passed_while_full == 0) error("no passing track went through a full queue");
+    if (refit_latency_min != RefitRankLatency)
+      error($sformatf("shortest refit decision %0d cycles, expected %0d", refit_latency_min, RefitRankLatency));
     if (errors != 0) fail($sformatf("%0d errors", errors));
     $display("TEST PASSED");
     $finish;

@@ -1,0 +1,71 @@
+// Failing-track queue checks
+
+module otf_refit_feed_checks #(
+    parameter int unsigned SLOTS  = 16,
+    parameter int unsigned LAYERS = 6
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   push,
+    input logic                   read,
+    input logic                   last,
+    input logic                   issue_valid,
+    input logic [            2:0] layer,
+    input logic [$clog2(SLOTS):0] unread,
+    input logic [$clog2(SLOTS):0] held
+);
+
+  logic [31:0] fullest_q;
+
+  // Fullest queue of the run
+  always_ff @(posedge clk) begin
+    if (!rst_n) fullest_q <= '0;
+    else if (32'(held) > fullest_q) fullest_q <= 32'(held);
+  end
+
+`ifndef SYNTHESIS
+  final begin
+    $display("refit checks: at most %0d of %0d failing tracks queued", fullest_q, SLOTS);
+  end
+`endif
+
+  // Written only while a slot is free, read only while written
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> 32'(held) < SLOTS)
+  else $error("refit feed: write into a full queue");
+
+  assert property (@(posedge clk) disable iff (!rst_n) read |-> unread != '0)
+  else $error("refit feed: read from an empty queue");
+
+  // Every held track is unread or being issued
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(held) == 32'(unread) + 32'(issue_valid))
+  else $error("refit feed: held count out of step");
+
+  // Layers issue in order, one per cycle, with no gap inside a track
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && !last |=> issue_valid && (layer == $past(
+      layer
+  ) + 3'd1))
+  else $error("refit feed: layer skipped or repeated");
+
+  assert property (@(posedge clk) disable iff (!rst_n) read |=> issue_valid && (layer == '0))
+  else $error("refit feed: track read without its first layer");
+
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> 32'(layer) < LAYERS)
+  else $error("refit feed: layer number out of range");
+
+endmodule
+
+bind otf_refit_feed otf_refit_feed_checks #(
+    .SLOTS (otf_refit_pkg::RefitQueue),
+    .LAYERS(otf_refit_pkg::RefitLayerCycles)
+) u_checks (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .push       (push),
+    .read       (read),
+    .last       (last),
+    .issue_valid(issue_valid_q),
+    .layer      (layer_q),
+    .unread     (unread_q),
+    .held       (held_q)
+);
