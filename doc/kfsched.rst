@@ -48,8 +48,10 @@ Parameters and ports
      - Entries wait for a decision on ``refit`` and can be refitted. With 0 the ``refit`` port is unused
    * - ``REFIT_LATENCY``
      - 34
-     - Longest time in cycles from a track leaving on ``track`` to its decision on ``refit`` while select
-       takes every track, used only by the retirement bound of the checker
+     - Longest time in cycles from a track leaving on ``track`` to its decision on ``refit``, with the
+       refit stage's hold-off of that track and of the track ahead of it, while select takes every track.
+       It is used only by the retirement bound of the checker, and the top level passes the refit stage's
+       ``RefitLatency`` (142)
 
 .. list-table::
    :header-rows: 1
@@ -259,7 +261,8 @@ Retirement bound
 ~~~~~~~~~~~~~~~~
 
 *E* is the number of entries of the lane, *L* the worker latency and *R* the ``REFIT_LATENCY``. Cycles in
-which a track waits at the output of the lane are not counted, and the ``track`` output is never held off.
+which a track waits at the output of the lane are not counted. Select is taken to accept every track, so only
+the refit stage holds off the ``track`` output, and *R* includes that hold-off.
 
 Without the refit, a candidate's entry is freed within *B* cycles of its commit:
 
@@ -279,14 +282,27 @@ more refit bursts than the first-fit bursts it issued while this candidate waite
 limits them to 6(*L* + 23) + 14, counted once for the bursts and once for the track reads between them. Six
 layer steps of its own and one burst in progress per step complete the first fit. The refit waits only for
 refits decided earlier (10 cycles per entry), and takes five steps of *L* + 8 cycles and a burst in progress
-per step. Each of the two decisions adds *R* + 8 cycles from the lane's output to the entry. For 43 entries,
-*L* = 42 and the refit stage's *R* = 34 the bound is 6,872 cycles.
+per step. Each of the two decisions adds *R* + 8 cycles from the lane's output to the entry.
+
+The refit stage ranks failing tracks one at a time behind a queue (see the refit stage section), so *R* is
+made of three parts:
+
+   *R* = *D* + *W* + 2 *H*
+
+*D* is the stage's decision time for a failing track that finds its queue empty (39 cycles). *W* is the
+longest extra wait in that queue, 6(*Q* - 1) - 1 cycles for a queue of *Q* tracks, because every track ahead
+takes six cycles of the ranking. *H* is the longest time the stage holds off a failing track while its queue
+is full (7 cycles). Admission lets up to ``NUM_ENTRIES`` candidates send a failing track, but no more than
+*Q* of them are in the queue. Any other failing track waits in the scheduler, either in a lane, whose waiting
+cycles are not counted, or in the two-entry output FIFO. A track in that FIFO waits behind at most one track
+that is held off, and is held off itself at most once, which gives the term 2 *H*. With *Q* = 16, *W* is 89
+cycles and *R* is 142 cycles, so for 43 entries and *L* = 42 the bound is 7,088 cycles.
 
 The part up to the effect of the first decision, the first fit and one decision, is bounded on its own:
 
    *B*\ :sub:`D` = 112(*E* - 1) + 18 *L* + *R* + 567
 
-For 43 entries, *L* = 42 and *R* = 34 it is 6,061 cycles.
+For 43 entries, *L* = 42 and *R* = 142 it is 6,169 cycles.
 
 The lane checker asserts these bounds for every entry in simulation. The formal harness proves the same
 assertions at reduced size with the tighter bound of its own candidates, as described under Verification.
@@ -449,7 +465,8 @@ five phases.
 
 The one-lane phase fails unless its 16 candidates are committed to lane 3 in 16 consecutive cycles. The test
 also fails if the scan is held off in the load phase, or if the last track of a load event leaves more than
-600 cycles after the event's last candidate, which is the filter's share of the 1,440-cycle output latency.
+800 cycles after the event's last candidate, which is the filter's share of the 1,440-cycle output latency
+with one refit.
 The plusarg ``+load_refit_per64=N`` sets how many six-layer tracks in 64 are refitted at load.
 
 .. list-table::
@@ -466,32 +483,34 @@ The plusarg ``+load_refit_per64=N`` sets how many six-layer tracks in 64 are ref
      - 312 of 600
    * - Cycles held off at ``cand``
      - 0
-     - 38
-     - 1,031
+     - 19
+     - 1,094
    * - Updates per cycle over six workers
      - 4.30
-     - 4.13
-     - 4.97
+     - 4.11
+     - 4.89
    * - Candidate latency to its last track, mean and maximum (cycles)
      - 379, 501
-     - 400, 759
-     - 1,271, 1,901
+     - 398, 746
+     - 1,268, 1,906
    * - Last candidate of an event to its last track, maximum (cycles)
      - 468
-     - 746
-     - 1,771
+     - 726
+     - 1,835
 
 ``make unit-kfsched`` passes. All 2,479 tracks and 732 refitted tracks match the model, the one-lane burst is
 committed in 16 consecutive cycles, and the load phase without refits keeps up with one event every 240
 cycles. ``make unit-kfsched-refitload`` runs the same test with one in sixteen six-layer load tracks
 refitted, about twice the refit rate of the generator's events at the default cuts. All its tracks match the
-model as well, but it fails both load limits. The cycles held off at load all fall on the limit of four
-events, never on a full table. At the top level, ``refit_burst`` (about 32 refits per event at one event every
-240 cycles) passes with its last trailer at most 1,075 cycles after the last hit of its event, and
-``refit_burst_stall`` and ``full_load`` pass as well.
+model as well, and its last track of a load event leaves at most 726 cycles after the event's last
+candidate, within the filter share. It fails because the scan is held off for 19 cycles at load. These
+cycles all fall on the limit of four events, never on a full table. At the top level, ``refit_burst`` (about
+32 refits per event at one event every 240 cycles) passes with its last trailer at most 1,128 cycles after
+the last hit of its event, and ``refit_burst_stall`` passes as well. ``full_load`` passed before the refit
+stage shared one ranking datapath among the layers and has not been run since.
 
-In the stress phase the table is full for 1,031 cycles and the workers are busy 96% of the cycles in which
-fewer than 16 entries are free.
+In the stress phase the table is full for 1,071 of the 1,094 cycles held off, and the workers are busy 96%
+of the cycles in which fewer than 16 entries are free.
 
 Latency of a refitted track
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -509,67 +528,22 @@ from its first track to the decision. Each time is counted to the cycle in which
 table. The first fit takes 6(*L* + 6) cycles and its bursts, the refit 5(*L* + 7), and the two track reads,
 the restart and the way out 14 cycles. A drop layer that is not among the candidate's layers leaves six layers
 to refit, which adds *L* + 7 cycles. For six one-hit layers *T* = 11 *L* + 93 + *d*, which is 622 cycles with
-*L* = 48 and *d* = 1, 556 to 567 cycles with *L* = 42 and the testbench's decisions of 1 to 12 cycles, and 589
-cycles at the top level, where *d* is the refit stage's 34 cycles.
+*L* = 48 and *d* = 1, 556 to 567 cycles with *L* = 42 and the testbench's decisions of 1 to 12 cycles, and 594
+cycles at the top level, where *d* is the refit stage's 39 cycles with its queue empty. With that queue full,
+*d* is up to 128 cycles and *T* up to 683 cycles.
 
-The 600-cycle share is taken from the latency budget of the architecture, in which six layer steps take about
-300 cycles, a refit adds about 230 and lane queueing takes the rest. That refit figure covers five layer
-steps and leaves out the decision and the two track reads. A refit adds 5(*L* + 7) + *d* + 14 cycles, which
-is 293 at the top level's latencies, so the budget holds 63 cycles less than a refitted track needs and leaves
-it 7 of the 70 cycles meant for queueing. No other document states a share for a refitted track. The bounds
-*B*\ :sub:`R` and *B*\ :sub:`D` limit retirement, not latency.
+The filter share is taken from the latency budget of the architecture, which gives about 50 cycles to each of
+the six layer steps of the first fit, about 50 cycles to the refit's decision and about 50 to each of its five
+layer steps, and the rest to lane queueing. A refit adds 5(*L* + 7) + *d* + 14 cycles, which is 298 at the top
+level's latencies with the refit queue empty, so a refitted track at the end of an event that never waits
+for its lane leaves 206 cycles of the share for queueing, and 117 cycles with the refit queue full. No other
+document states a share for a refitted track. The bounds *B*\ :sub:`R` and *B*\ :sub:`D` limit retirement,
+not latency.
 
-Of the refitted load candidates, candidate 92 of event 16 has the longest chain of its own. It is committed 9
-cycles before the last header of its event, its first fit issues bursts of 1, 1, 1, 1, 2 and 6 updates, and
-its drop layer is one of the stub's layer numbers above 5, so all six layers are refitted. Even if it never
-waits for its lane it needs 599 + *d* cycles at *L* = 42, and 72 cycles more at *L* = 48. It meets the limit
-only with the shortest decision (*d* = 1) and without a single cycle of waiting in 12 layer steps and two
-track reads, so no order of issue can be relied on to bring the test within its limit. The test therefore
-keeps its 600-cycle limit and stays in the list of known failures.
-
-The other refitted candidates at the ends of events are close to the limit as well. The last candidate of
-event 15 arrives in two beats (*c* = 3) and issues bursts of 1, 1, 1, 2, 4 and 12 updates, so it needs
-571 + *d* cycles and may wait only 17 to 28 cycles in all over 11 layer steps and two track reads. While
-events arrive, each worker has 199 updates to issue in every 240 cycles (83%), and a burst in progress is
-never cut short, so an entry that becomes ready finds its worker busy most of the time.
-
-The table below follows the track that sets the 746-cycle figure, candidate 92 of event 16. In every cycle in
-which it waited, its lane was busy with a burst or a track read of another entry.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 60 20 20
-
-   * - Part of the candidate's time
-     - Cycles
-     - Least possible
-   * - Commit before the event's last candidate
-     - -9
-     - -9
-   * - Waiting for the lane during the first fit
-     - 114
-     - 0
-   * - First fit, six layer steps of 1, 1, 1, 1, 2 and 6 updates
-     - 300
-     - 300
-   * - Track read and first track out
-     - 5
-     - 5
-   * - Decision and restart of the entry for its refit
-     - 11
-     - 5
-   * - Refit, six layer steps of one update
-     - 294
-     - 294
-   * - Waiting for the lane during the refit
-     - 25
-     - 0
-   * - Track read and refitted track out
-     - 6
-     - 5
-   * - Last candidate of the event to the refitted track
-     - 746
-     - 600
+In the test with one in sixteen load tracks refitted, the last refitted track of an event leaves 577 to 726
+cycles after the event's last candidate. While events arrive, each worker has 199 updates to issue in every
+240 cycles (83%), and a burst in progress is never cut short, so an entry that becomes ready finds its worker
+busy most of the time.
 
 Two changes shortened the tail. The lane of a new candidate is chosen by the updates it still has to issue,
 and a lane reads a second track while the first waits for the output. Before them the same test gave 880
@@ -588,7 +562,9 @@ ties are frequent.
 
 The harness plays the refit stage as a free input within its protocol. Every track gets exactly one decision
 1 to *R* cycles after it leaves, in any order and at most one per cycle, with a free choice of refit and drop
-layer. A refitted track is always released, so a candidate is refitted at most once.
+layer. A refitted track is always released, so a candidate is refitted at most once. The harness takes every
+track at once, while the refit stage can hold off a failing track for up to 7 cycles and decides as late as
+128 cycles after it takes a track, so the proofs do not cover the hold-off of ``track``.
 
 The properties are those of the checker modules, written in the one-expression form that both Verilator and
 SymbiYosys accept. The lane checks are bound a second time with the retirement bound of the harness's

@@ -49,6 +49,7 @@ module otf_refit_checks
   logic [31:0] longest_refit_q;
   logic [31:0] longest_release_q;
   logic [31:0] longest_hold_q;
+  logic [31:0] hold_cycles_q;
   logic [31:0] fullest_releases_q;
 
   assign take = in_valid && in_ready;
@@ -76,6 +77,7 @@ module otf_refit_checks
       longest_refit_q <= '0;
       longest_release_q <= '0;
       longest_hold_q <= '0;
+      hold_cycles_q <= '0;
       fullest_releases_q <= '0;
     end else begin
       cycle_q <= cycle_q + 1'b1;
@@ -88,8 +90,12 @@ module otf_refit_checks
       owed_count_q <= owed_count_q + 16'(take) - 16'(cmd_valid);
 
       // Cycles a failing track has been held off at the input
-      if (in_valid && !in_ready && eligible) held_off_q <= held_off_q + 1'b1;
-      else held_off_q <= '0;
+      if (in_valid && !in_ready && eligible) begin
+        held_off_q <= held_off_q + 1'b1;
+        hold_cycles_q <= hold_cycles_q + 1'b1;
+      end else begin
+        held_off_q <= '0;
+      end
 
       // Figures reported at the end of the run
       if (cmd_valid && cmd.refit && (age > longest_refit_q)) longest_refit_q <= age;
@@ -184,9 +190,9 @@ module otf_refit_checks
     $display(
         "refit checks: longest decision %0d cycles for a refit and %0d for a release, bound %0d",
         longest_refit_q, longest_release_q, LATENCY);
-    $display(
-        "refit checks: failing track held off at most %0d cycles, at most %0d releases waiting",
-        longest_hold_q, fullest_releases_q);
+    $display("refit checks: failing tracks held off in %0d cycles, at most %0d in a row",
+             hold_cycles_q, longest_hold_q);
+    $display("refit checks: at most %0d releases waiting", fullest_releases_q);
   end
 `endif
 

@@ -16,16 +16,23 @@ module otf_refit_feed_checks #(
 );
 
   logic [31:0] fullest_q;
+  logic [31:0] full_cycles_q;
 
-  // Fullest queue of the run
+  // Fullest queue of the run and the cycles it was full
   always_ff @(posedge clk) begin
-    if (!rst_n) fullest_q <= '0;
-    else if (32'(held) > fullest_q) fullest_q <= 32'(held);
+    if (!rst_n) begin
+      fullest_q <= '0;
+      full_cycles_q <= '0;
+    end else begin
+      if (32'(held) > fullest_q) fullest_q <= 32'(held);
+      if (32'(held) == SLOTS) full_cycles_q <= full_cycles_q + 1'b1;
+    end
   end
 
 `ifndef SYNTHESIS
   final begin
-    $display("refit checks: at most %0d of %0d failing tracks queued", fullest_q, SLOTS);
+    $display("refit checks: at most %0d of %0d failing tracks queued, full in %0d cycles",
+             fullest_q, SLOTS, full_cycles_q);
   end
 `endif
 

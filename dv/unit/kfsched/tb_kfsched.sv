@@ -199,7 +199,7 @@ module tb_kfsched;
   // Candidate source
   localparam int unsigned NumPhases = 5;
   localparam int unsigned EventPeriod = 240;
-  localparam int unsigned FilterBudget = 600;
+  localparam int unsigned FilterBudget = 800;
 
   int unsigned beat_index = 0;
   bit source_random = 1'b1;

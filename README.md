@@ -53,7 +53,9 @@ clock.
   two stages. The state carries the minor of its r-z block through the first two r-z updates of a candidate,
   whose r-z block is formed from that minor, so no update has to resolve it from the stored words.
 - A refit stage that ranks the hits of a failing six-layer track by their residuals against the final state,
-  d0 included, normalised by V - HPH', and sends the track back for one refit without its worst hit.
+  d0 included, normalised by V - HPH', and sends the track back for one refit without its worst hit. One
+  ranking datapath serves the six layers of each failing track in turn, one layer per cycle, behind a queue
+  of 16 failing tracks, while every other track is released and forwarded at one per cycle.
 - Select with both chi-square cuts, the pT cut, bin-consistency duplicate removal and the overlap flag.
 - Egress with eight event slots, in-order output, trailers, and whole-event drops with run-length drop
   records.
@@ -133,8 +135,8 @@ r-z over the four |eta| bins up to 1, in the RTL and the float fit alike.
 | Scan time of an event | 175 to 177 cycles for 100 candidates and 212 for 128, from one buffer release to the next | `make unit-scan` |
 | Scheduler at one 100-candidate event every 240 cycles | 11.7 updates per candidate, 71.7% of the six workers busy, last track at most 468 cycles after the event's last candidate | `make unit-kfsched` |
 | Worker | 42 stages, every multiply at most 27 x 18 bits, bit-exact with the model on 8,342 updates of each of the two fits | `make unit-kfupd` |
-| Refit ranking, with d0 in the prediction | of 142 refitted tracks with one displaced hit, the ranking names that hit in 128 (FIT_D0 = 1), and in 138 of 146 in the four-parameter build | `make unit-refit`, `make unit-refit-d0off` |
-| Refit decision latency | 34 cycles from a track's arrival to its command | `make unit-refit` |
+| Refit ranking, with d0 in the prediction | of 142 refitted tracks with one displaced hit, the ranking names that hit in 130 (FIT_D0 = 1), and in 138 of 146 in the four-parameter build | `make unit-refit`, `make unit-refit-d0off` |
+| Refit decision latency | 39 cycles from a failing track's arrival to its refit command with the queue empty, 127 at most with the queue full (bound 128), and a release after 2 to 6 cycles | `make unit-refit` |
 | Unit synthesis at 480 MHz, slow corner, before placement | all 11 units with positive slack, from 45 ps (otf_kfupd, 831,838 cells, measured before its narrow arithmetic) and 142 ps (otf_kfsched) to 1,066 ps; every path between units budgeted and met. Five rows predate later changes (`doc/implementation.rst` lists them) | `make synth`, see `doc/implementation.rst` |
 | Gate-level start from X | the synthesized netlists of otf_egress, otf_ingress and otf_cfg leave reset with every control output known, in Icarus with the ASAP7 cell models | `make gate` |
 | Gate-level top-level test | `smoke` passes bit-exact on a 1.52-million-cell generic Yosys netlist of the reduced build, not on ASAP7 cells, made from the RTL before the narrow worker | `make gate-top` |
@@ -147,12 +149,10 @@ Place and route runs unit by unit, with the Hough array at 8 columns, because se
 Targets not met, tests that fail, checks not run and weaknesses found:
 
 - `unit-kfsched-refitload` fails. With one in sixteen six-layer tracks refitted in the scheduler's load phase,
-  about twice the generator's refit rate, the last track of an event leaves up to 746 cycles after the event's
-  last candidate against the plan's 600-cycle filter share, and the four-event limit holds off the scan for 38
-  cycles. A refitted candidate that never waits for its lane already needs 599 cycles plus its decision time
-  (`doc/kfsched.rst`, Latency of a refitted track), because the plan gives the refit 230 cycles of the share
-  while a refit at the worker's latency adds 293. At the top level the limit of 1,440 cycles holds at the
-  generator's load (`make score`) and with about 32 refits per event (`refit_burst`, at most 1,075 cycles).
+  about twice the generator's refit rate, the four-event limit holds off the scan for 19 cycles. The last track
+  of an event leaves at most 726 cycles after the event's last candidate, within the 800-cycle filter share with
+  one refit (`doc/kfsched.rst`). At the top level the limit of 1,440 cycles holds with about 32 refits per event
+  (`refit_burst`, at most 1,128 cycles).
 - The top case `kf_small_var` fails. With HIT_VAR_RPHI and HIT_VAR_Z at 1 on every layer, a few narrow updates
   after the first two r-z updates leave a negative cot(theta)-zT minor, and the testbench's covariance checker
   stops the run. The model gives the same words (4 such updates in the case). A hit variance of one LSB puts S
