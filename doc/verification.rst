@@ -272,8 +272,9 @@ Unit testbenches
      - The same test with one in sixteen six-layer tracks refitted in the load phase
    * - ``unit-refit``
      - Ranking and decisions of the refit stage against the model: the noise hit on layer 1, the worst hit
-       on layer 5, ties, passing, five-layer and refitted tracks, output held off, and a reset in mid-traffic
-       with a transfer in the first cycle after it
+       on layer 5, ties, passing, five-layer and refitted tracks, output held off, a reset in mid-traffic
+       with a transfer in the first cycle after it, and failing tracks back to back until the queue is full
+       with passing tracks taken while it is full
    * - ``unit-refit-d0off``
      - The same test on the four-parameter build (FIT_D0 = 0), with its own vectors
    * - ``unit-egress``
