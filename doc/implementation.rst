@@ -263,7 +263,9 @@ Several rows were measured on an earlier RTL and have not been repeated.
        minor and the seed limit
    * - ``otf_refit``
      - Series and radius products moved into ``otf_refit_terms``, radian seed from the worker's reciprocal
-       ROM, state word 24 bits wider
+       ROM, state word 24 bits wider, and one ranking layer shared by the six layers of a failing track
+       behind a queue of 16 failing tracks in place of six ranking layers. A run of the shared ranking
+       reached the one-hour synthesis limit of ``scripts/syn.sh`` while mapping its modules one by one
    * - ``otf_kfsched``, ``otf_select``
      - State word 24 bits wider (the r-z minor field)
    * - ``otf_ingress``
@@ -476,6 +478,12 @@ scan. Egress drives ``slot.start_ready`` with 348 ps of logic at most (1110 ps
 of output-side slack), the scan adds 92 ps, and ingress takes at most 601 ps
 after ``ev.ready`` (857 ps of input-side slack), so the path needs at most
 1041 ps of the 2065 ps available.
+
+The refit stage's ``track_in.ready`` depends on the track offered, through the
+chi-square comparison with the cuts of the track's bank, so a path runs from the
+scheduler's output FIFO through the refit stage and back into the FIFO's pop
+logic without a register in the refit stage. The rows of ``otf_refit`` in the
+tables above predate this path, and it has not been timed.
 
 The ports of the block carry the same 625 ps budgets. The link inputs are
 registered at the top, ``trk_tready`` enters egress with 942 ps of input-side

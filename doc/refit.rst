@@ -8,7 +8,7 @@ other track is forwarded to select unchanged. The stage answers each track it ta
 command on its ``refit`` port, which names the track's lane and entry:
 
 * ``refit`` = 0 (release) when the track is forwarded to select. The scheduler can free the entry, because
-  the track is already held in the stage's queue;
+  the track is already held in the stage's output queue;
 * ``refit`` = 1 with ``drop_layer`` when the track is to be refitted. Such a track is not forwarded.
 
 The hit to drop is the one with the largest contribution to the fit, measured by its residual against the
@@ -17,7 +17,10 @@ while filtering (``dchi2``) are not used. A noise hit accepted on an inner layer
 the early state toward it, so the good hit of the next layer gets a large increment, while the final state
 lies on the good hits and shows the noise hit as the outlier.
 
-The stage takes one track per cycle. Tracks leave toward select in the order in which they arrived.
+A track that is forwarded is released at once, and the stage takes such tracks at one per cycle. Only a
+track that is refitted is ranked. One ranking datapath serves its six layers in turn, one layer per cycle,
+and failing tracks wait for it in a queue of their own. Tracks leave toward select in the order in which they
+arrived.
 
 Ports and parameters
 --------------------
@@ -37,16 +40,19 @@ Ports and parameters
      - Banks, read for REF_RADIUS, CHI2_CUT_RPHI, CHI2_CUT_RZ, HIT_VAR_* and MS_* of the track's bank
    * - ``track_in``
      - ``otf_track_if.dst``
-     - Fitted tracks from the scheduler, valid/ready
+     - Fitted tracks from the scheduler, valid/ready. ``ready`` depends on the track offered
    * - ``track_out``
      - ``otf_track_if.src``
      - Forwarded tracks toward select, valid/ready
    * - ``refit``
      - ``otf_refit_if.src``
-     - One command per track taken, never held off
+     - One command per track taken, at most one per cycle, never held off
+   * - ``stat``
+     - output
+     - ``stat.refit`` is high with every command that has ``refit`` = 1
    * - ``idle``
      - output
-     - No track held, in the pipeline or waiting for a command
+     - No track held, queued, ranked or waiting for its command
    * - ``FIT_D0``
      - parameter
      - 1 (default) when the workers fit d0, so that the ranking predicts with it
@@ -58,12 +64,27 @@ Ports and parameters
    * - Constant (``otf_refit_pkg``)
      - Value
      - Meaning
+   * - ``RefitRankLatency``
+     - 39
+     - Cycles from the handshake of a failing track to its command when the queue is empty
+   * - ``RefitQueue``
+     - 16
+     - Failing tracks held, the one being ranked included
+   * - ``RefitWaitMax``
+     - 89
+     - Longest extra wait of a failing track in the queue, 6(``RefitQueue`` - 1) - 1
+   * - ``RefitHoldMax``
+     - 7
+     - Longest hold-off of a failing track while the queue is full
    * - ``RefitLatency``
-     - 34
-     - REFIT_LATENCY, cycles from the handshake of a track on ``track_in`` to its command
+     - 142
+     - REFIT_LATENCY of the scheduler, ``RefitRankLatency`` + ``RefitWaitMax`` + 2 ``RefitHoldMax``
    * - ``RefitSlots``
      - 64
-     - Tracks held between ``track_in`` and ``track_out``
+     - Forwarded tracks held between ``track_in`` and ``track_out``
+   * - ``RefitReleases``
+     - 32
+     - Releases waiting for the command port
 
 Decision
 --------
@@ -78,8 +99,7 @@ same state:
 The clamp at 16,383 matters when a cut is set to 16,383, because select then keeps a track with a larger
 chi-square. The track is refitted when ``layer_mask`` is 0x3F, its ``refit`` flag is clear and it fails.
 Its command then carries ``refit`` = 1 and the layer chosen by the ranking below. Every other track is
-forwarded with ``refit`` = 0 and ``drop_layer`` = 0. The ranking is computed for every track, but only a
-refitted track uses it.
+forwarded with ``refit`` = 0 and ``drop_layer`` = 0. The ranking is computed only for a refitted track.
 
 Ranking
 -------
@@ -214,27 +234,87 @@ largest total, and among equal totals the lowest layer number.
 Timing
 ------
 
-A track is taken in a cycle in which ``track_in.valid`` and ``track_in.ready`` are both high. Its command
-appears with ``refit.valid`` exactly ``RefitLatency`` (34) cycles later, whatever the state of ``track_out``,
-so the commands keep the order of the tracks and come at most one per cycle. ``refit.valid`` is high for one
-cycle and has no ready.
+A track is taken in a cycle in which ``track_in.valid`` and ``track_in.ready`` are both high. The stage
+applies the decision rule above to the track offered in that cycle, and ``ready`` follows from the result:
 
-Every track taken is written into one of ``RefitSlots`` slots of a queue RAM. A refitted track's slot is
-freed with its command. A forwarded track waits in its slot until select takes it, and forwarded tracks
-leave in the order in which they were taken. ``track_in.ready`` is high when the next slot in turn is free,
-so the input is held off only when you hold off ``track_out`` long enough for the queue to wrap around to a
-track still waiting. With ``track_out.ready`` high, a forwarded track is offered to select one cycle
-after its command, and the stage takes and forwards one track per cycle.
+* a track that is forwarded is taken when the output queue has a free slot;
+* a track that is refitted (a failing track) is taken when the queue of failing tracks has a free slot.
 
-REF_RADIUS and the chi-square cuts are read in the cycle in which a track is taken, and the hit and
-multiple-scattering variances in the next cycle. Select reads the cuts again when its export of the track is
-done, so a change of CHI2_CUT_* of the track's bank while the track is between the two units can make them
-disagree.
+Every command appears on ``refit`` with ``refit.valid`` high for one cycle, at most one per cycle, and has no
+ready. Commands do not keep the order of the tracks, because a failing track is ranked while later tracks
+are released.
 
-The cycles below count from the handshake (cycle 0). A multiply takes two cycles, and the rounding shift
-and clamp of a product are done at the start of the cycle that uses it. The series, the lever product and
-the two radius products of one radius are formed by ``otf_refit_terms``. The stage holds one instance for
-rT, and each ranking layer (``otf_refit_layer``) holds one for its hit.
+Forwarded tracks
+~~~~~~~~~~~~~~~~
+
+A forwarded track is written into one of ``RefitSlots`` slots of the output queue and leaves toward select in
+the order in which it was taken. With ``track_out.ready`` high it is offered to select two cycles after its
+handshake. Its slot is freed when select takes it, so the stage holds off forwarded tracks only when you hold
+off ``track_out`` until the output queue is full.
+
+The release command of a forwarded track is written into a FIFO of ``RefitReleases`` entries and appears two
+cycles after the handshake, unless refit commands take the port. A refit command goes first, and the
+releases behind it wait one cycle. The FIFO grows only in a cycle in which a refit command meets a new
+release, and it shrinks in every other cycle in which it is not empty and no release arrives. Every refit
+command belongs to a failing track, whose own handshake brought no release, so while the FIFO is not empty it
+grows by no more than the number of failing tracks held when it started to fill: 16 in the queue and 6 in
+the datapath. It therefore never holds more than 23 releases.
+
+Failing tracks
+~~~~~~~~~~~~~~
+
+A failing track is written into the queue of ``RefitQueue`` tracks, which keeps only the fields the ranking
+reads: the state and the nine covariance elements of the ranking, the six hits, the bank, the lane and the
+entry. The oldest track is read from the queue, and its layers 0 to 5 enter the ranking datapath in six
+consecutive cycles. The next track is read as the last layer of the current one enters, so the datapath
+takes a new track every six cycles. A slot is freed when the last layer of its track enters the datapath,
+because the RAM holds the track's fields on its read port until then.
+
+The six totals of a track leave the datapath in consecutive cycles. A running maximum keeps the largest
+total and its layer, replacing it only with a strictly larger total, so the lower layer wins a tie. The
+command follows in the cycle after the total of layer 5. With the queue empty, a failing track is read in the
+cycle after its handshake, its layer 0 enters in the next, and its command comes ``RefitRankLatency`` (39)
+cycles after the handshake.
+
+The queue is sized from the load. Each failing track takes six cycles of the datapath, so the stage ranks up to
+40 tracks per event at one event every 240 cycles. The generator's events bring 2.58 failing tracks on
+average and at most 12, and ``refit_burst`` about 32 per event, which keeps the datapath busy 80% of the
+time. The scheduler sends the tracks of an event as its candidates finish, up to one per cycle, so the
+failing tracks arrive in bursts. A queue of 16 tracks holds 96 cycles of ranking. In ``refit_burst`` it was
+full in 88 cycles of the run and held off failing tracks in 62 cycles, at most 5 in a row. The same case run
+with 32 slots queued at most 24 tracks and held off none, and its latencies were the same to the cycle
+(worst 1,128 cycles, mean 1,043), because the ranking itself sets the pace. The queue RAM is one macro deep up
+to 32 tracks, so a longer queue would need no more RAM, but every slot adds 12 cycles to the scheduler's
+retirement bound, and 16 slots were kept.
+
+While the queue is full, a failing track offered on ``track_in`` is held off until the track being ranked
+enters its last layer, which takes at most ``RefitHoldMax`` (7) cycles. A forwarded track offered while the
+queue is full is taken at once. The scheduler offers its tracks in one stream through its two-entry output
+FIFO, so a track behind a held failing track waits with it, and the stage cannot take it first. With only
+failing tracks offered, the stage takes one track every six cycles, and each track waits at most its own
+hold-off and that of the track ahead of it. A failing track waits in the queue for at most
+``RefitWaitMax`` (89) cycles beyond ``RefitRankLatency``, so its command comes at most 128 cycles after its
+handshake. The scheduler's retirement bound takes ``RefitLatency`` = 128 + 2 x 7 = 142 cycles (Kalman
+scheduler section, Retirement bound).
+
+Configuration
+~~~~~~~~~~~~~
+
+The chi-square cuts are read in the cycle in which a track is taken. REF_RADIUS is read as each layer of a
+failing track enters the datapath, and the hit and multiple-scattering variances of the layer in the next
+cycle. A change of these fields of the track's bank while the track waits in the queue or is ranked changes
+its ranking. Select reads the cuts again when its export of a forwarded track is done, so a change of
+CHI2_CUT_* of the track's bank while the track is between the two units can make them disagree.
+
+Datapath
+~~~~~~~~
+
+The cycles below count from the cycle in which a layer's fields are read from the queue RAM (cycle 0). A
+multiply takes two cycles, and the rounding shift and clamp of a product are done at the start of the cycle
+that uses it. The series, the lever product and the two radius products of one radius are formed by
+``otf_refit_terms``. The stage holds one instance for rT and one inside the ranking layer
+(``otf_refit_layer``) for the hit, and both take a new layer every cycle. Fields that are used late are
+carried through two RAM delay lines.
 
 .. list-table::
    :header-rows: 1
@@ -243,12 +323,15 @@ rT, and each ranking layer (``otf_refit_layer``) holds one for its hit.
    * - Step
      - Cycles
      - Result
-   * - Track capture, cuts
+   * - Layer fields from the queue, bucket
      - 0
-     - State, hits, pass or fail
-   * - Bucket and measurement variance
+     - State, hit of the layer, multiple-scattering bucket
+   * - Capture, REF_RADIUS
      - 1
-     - V0, V1 per layer
+     - rT, ``dr``
+   * - Measurement variance
+     - 1
+     - V0, V1 of the layer
    * - Series at the hit and at rT
      - 1 to 10
      - ``g``, ``gp``, ``gt``, ``gpt``
@@ -267,46 +350,59 @@ rT, and each ranking layer (``otf_refit_layer``) holds one for its hit.
    * - Contribution
      - 21 to 29
      - ``c0``, ``c1``
-   * - Total and ranking
-     - 30 to 33
-     - Dropped layer
+   * - Total
+     - 30
+     - ``c0 + c1`` of the layer
+   * - Running maximum
+     - 31
+     - Dropped layer, with the total of layer 5
    * - Command
-     - 34
-     - ``refit.valid``
+     - 32
+     - ``refit.valid``, after layer 5
 
 Reset
 -----
 
-``rst_n`` empties the queue and every pipeline stage. No command follows a track taken before the reset
-ended. ``track_in.ready`` is low while ``rst_n`` is low, and ``track_out.valid`` and ``refit.valid`` are low
-from the first clock edge at which it is sampled low. A track can be taken in the first cycle after the
-reset, because every slot is free then. The scheduler
-must be reset together with the stage, because its entries would otherwise wait for commands that never
-come. The queue RAM is not cleared, because a slot is written before it is read.
+``rst_n`` empties both queues, the release FIFO and every pipeline stage. No command follows a track taken
+before the reset ended. ``track_in.ready`` is low while ``rst_n`` is low, and ``track_out.valid`` and
+``refit.valid`` are low from the first clock edge at which it is sampled low. A track can be taken in the
+first cycle after the reset, because every slot is free then. The scheduler must be reset together with the
+stage, because its entries would otherwise wait for commands that never come. The queue RAMs and the delay
+lines are not cleared, because every word is written before it is read.
 
 Checks
 ------
 
-The bound checker ``otf_refit_checks`` asserts the following:
+The bound checkers ``otf_refit_checks``, ``otf_refit_feed_checks`` and ``otf_refit_queue_checks`` assert
+the following:
 
-* every track taken is followed by exactly one command, ``RefitLatency`` cycles later, with the track's lane
-  and entry, and no command comes without a track;
-* a command with ``refit`` = 1 is given only for a track with all six layers, a clear ``refit`` flag and a
-  failing chi-square;
+* every track taken is followed by exactly one command with the track's lane and entry, within
+  ``RefitRankLatency`` + ``RefitWaitMax`` (128) cycles, and no command comes without a track;
+* a command has ``refit`` = 1 exactly when its track has all six layers, a clear ``refit`` flag and a
+  failing chi-square, and a release has ``drop_layer`` = 0;
+* a failing track is held off for at most ``RefitHoldMax`` cycles;
+* the release FIFO never overflows;
 * ``track_out`` holds its valid and its track until select takes it;
 * the tracks on ``track_out`` are the forwarded tracks in the order taken, each unchanged;
-* no slot is written while it holds a track, and no more tracks are queued than slots;
+* both queues are written only while a slot is free and read only while a track is unread, and their counts
+  agree with their contents;
+* the layers of a failing track enter the datapath in order, one per cycle, without a gap;
 * ``idle`` is low while any track is held.
+
+At the end of a run the checkers print the longest decision time of a refit and of a release, the longest
+hold-off, and the largest number of failing tracks queued and of releases waiting.
 
 Verification
 ------------
 
 The unit testbench (``make unit-refit``) runs the stage against the bit-exact refit model. The fitted
 tracks come from the scheduler and worker models, and the expected command of every track from the model
-of this section. Every command is checked for its cycle, lane, entry, ``refit`` and ``drop_layer``, and
-every forwarded track is compared in full and in order. ``track_out`` is held off in 25% of the cycles at
-random. The testbench has its own FIT_D0 parameter, and it stops if the vectors were made for the other
-build. ``make unit-refit-d0off`` runs the four-parameter build, and ``make test`` runs both.
+of this section. Every command is matched to its track by lane and entry and checked for ``refit`` and
+``drop_layer``, and every forwarded track is compared in full and in order. The testbench reports the
+shortest and longest decision times, and it fails if the shortest refit decision is not
+``RefitRankLatency``. ``track_out`` is held off in 25% of the cycles at random. The testbench has its own
+FIT_D0 parameter, and it stops if the vectors were made for the other build. ``make unit-refit-d0off`` runs
+the four-parameter build, and ``make test`` runs both.
 
 .. list-table::
    :header-rows: 1
@@ -336,10 +432,15 @@ build. ``make unit-refit-d0off`` runs the four-parameter build, and ``make test`
    * - Reset with 20 tracks in flight, the next track presented during the reset
      - No command for the 20, the next track taken in the first cycle after the reset
    * - ``track_out`` held off for 200 cycles in a stream of back-to-back tracks
-     - The input is held off once the queue wraps, no track is lost
+     - The input is held off once the output queue is full, no track is lost
+   * - 24 failing tracks back to back, then 12 passing tracks back to back
+     - The queue fills and holds off the failing tracks beyond 16. Every passing track is taken in the cycle
+       it is offered, and at least one while the queue is full
 
 Both builds pass. The results are given below, where a displaced track is a refitted generator track
-with exactly one displaced hit.
+with exactly one displaced hit. Tracks released just before the reset are emptied from the output queue
+by it, so one or two fewer tracks are forwarded than released. Because 60% of the generator tracks and most
+random tracks fail, the stream is faster than the ranking, and the queue is full for much of the run.
 
 .. list-table::
    :header-rows: 1
@@ -353,19 +454,45 @@ with exactly one displaced hit.
      - Ranking names the displaced layer
      - Largest increment on the displaced layer
    * - 1
-     - 1,194
-     - 639
-     - 555
+     - 1,246
+     - 663
+     - 581
      - 142
-     - 128
+     - 130
      - 14
    * - 0
-     - 1,194
-     - 645
-     - 549
+     - 1,245
+     - 669
+     - 575
      - 146
      - 138
      - 29
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Timing result (both builds)
+     - Measured
+     - Bound
+   * - Refit decision, handshake to command
+     - 39 to 127 cycles
+     - 39 to 128
+   * - Release, handshake to command
+     - 2 to 6 cycles
+     - 2 to 30
+   * - Failing tracks queued
+     - 16 (full)
+     - 16
+   * - Hold-off of a failing track
+     - 5 cycles at most
+     - 7
+   * - Releases waiting
+     - 4 at most
+     - 23
+   * - Passing tracks taken while the queue was full
+     - 5
+     - at least 1
 
 With FIT_D0 = 1 and the d0 terms left out of the ranking, the same generator named the displaced layer in
 only 40 of 143 displaced tracks.
@@ -381,7 +508,10 @@ multiply driven net.
 The stage is synthesised on its own with ``scripts/syn.sh synth otf_refit``, through the wrapper
 ``otf_syn_refit``, which gives it flat ports and ties off the configuration fields it does not read. The
 run maps the stage module by module and times the netlist by OpenSTA at the ASAP7 slow corner at 2,083 ps,
-with an ideal clock and no repair or placement. The ports carry a budget of 30% of the period.
+with an ideal clock and no repair or placement. The ports carry a budget of 30% of the period. The results
+below were measured on the earlier stage with six ranking layers, which ranked every track. The stage with
+one shared ranking layer has no synthesis result, because its run reached the script's one-hour synthesis
+limit while mapping the 75th of its modules.
 
 .. list-table::
    :header-rows: 1
@@ -406,7 +536,7 @@ For a closer look, one ranking layer (``otf_refit_layer`` with FIT_D0 = 1, which
 both contributions) was synthesised flat by Yosys with the Kogge-Stone adder map and the flow's ABC speed
 script for the ASAP7 RVT slow corner, and timed by OpenSTA at 2,083 ps with an ideal clock, without repair or
 placement. Its inputs come from registers of the parent and were timed as register outputs (60 ps). The
-stage holds six layers.
+stage holds one such layer, which every layer of a failing track passes through.
 
 .. list-table::
    :header-rows: 1

@@ -117,7 +117,7 @@ each track.
 | Finding efficiency | at least 97% of tracks at pT >= 3 GeV with hits in 5 or more layers | 98.48% (52,697 of 53,511) | `make score` |
 | Fakes | at most 5% of output tracks | 0.00% (0 of 53,115) | `make score` |
 | Throughput | one event every 240 cycles, no drops | period 240, no event dropped, lost or cut | `make score` |
-| Latency | last track within 1,440 cycles of the event's last hit | at most 1,108 cycles, mean 930 | `make score` |
+| Latency | last track within 1,440 cycles of the event's last hit | at most 1,108 cycles, mean 930, measured before the refit ranking was shared (known issues) | `make score` |
 | Bit-exact agreement | every output word equals the model's | 55,115 words of 2,000 events, all equal | `make score` |
 
 Of the output tracks, 342 repeat a track already matched in the same event. They are not counted as fakes.
@@ -127,11 +127,11 @@ r-z over the four |eta| bins up to 1, in the RTL and the float fit alike.
 
 | Other measurement | Result | Where |
 |---|---|---|
-| Unit and top-level tests | 10 unit tests, the refit stage's four-parameter run, the scheduler's refit-load run and 34 top-level cases on the default build, 5 cases on the other three builds: all pass but `unit-kfsched-refitload`, `kf_small_var` and `kf_ref_radius_scaled` (known issues below). Every output word is compared except where the interface specification marks an outcome as timing-dependent | `make test` |
+| Unit and top-level tests | 10 unit tests, the refit stage's four-parameter run, the scheduler's refit-load run and 34 top-level cases on the default build, 5 cases on the other three builds: all pass but `unit-kfsched-refitload`, `kf_small_var` and `kf_ref_radius_scaled` (known issues below). Every output word is compared except where the interface specification marks an outcome as timing-dependent. The whole run predates the shared refit ranking, on which the tests listed under known issues were run | `make test` |
 | Coverage of the RTL over `make test` | lines 99.7%, branches 98.6% (target 90% each), 45 of 45 cover points hit | `make coverage`, see `doc/coverage.rst` |
 | Mutation table | 33 deliberate one-line faults: 29 killed by their tests, M05 and M35 survive and are waived as equivalent with their reasons in the table, M37 survives and is proved equivalent by eqy, and M39 survives as a listed known issue | `make mutants` |
 | Formal proofs | 19 tasks at reduced sizes, all pass, every one bounded (depths 10 to 51), the retirement bound with a refit among them | `make formal`, see `doc/formal.rst` |
-| Refit under load | about 32 refits per event at one event every 240 cycles: worst latency 1,075 cycles | `make test` (`refit_burst`) |
+| Refit under load | about 32 refits per event at one event every 240 cycles: worst latency 1,128 cycles (mean 1,043), and 1,967 cycles with 40% output backpressure and a 1,500-cycle output stall, which has no limit. The queue of failing tracks filled in 88 cycles and held off failing tracks in 62 cycles, at most 5 in a row | `make test` (`refit_burst`, `refit_burst_stall`) |
 | Scan time of an event | 175 to 177 cycles for 100 candidates and 212 for 128, from one buffer release to the next | `make unit-scan` |
 | Scheduler at one 100-candidate event every 240 cycles | 11.7 updates per candidate, 71.7% of the six workers busy, last track at most 468 cycles after the event's last candidate | `make unit-kfsched` |
 | Worker | 42 stages, every multiply at most 27 x 18 bits, bit-exact with the model on 8,342 updates of each of the two fits | `make unit-kfupd` |
@@ -153,6 +153,21 @@ Targets not met, tests that fail, checks not run and weaknesses found:
   of an event leaves at most 726 cycles after the event's last candidate, within the 800-cycle filter share with
   one refit (`doc/kfsched.rst`). At the top level the limit of 1,440 cycles holds with about 32 refits per event
   (`refit_burst`, at most 1,128 cycles).
+- The refit stage was changed to one ranking datapath shared by the layers after the last runs of `make test`,
+  `make score`, `make random`, `make coverage`, `make mutants` and `make formal`, which were not repeated. On the
+  new stage `make lint`, `unit-refit`, `unit-refit-d0off`, `unit-kfsched`, `unit-kfsched-refitload`, the top
+  cases `smoke`, `refit_noise_l1`, `refit_fail_again`, `refit_burst` and `refit_burst_stall`, and the refit
+  mutation rows M35 and M40 were run. The stage's decisions are unchanged, and a failing track's command comes
+  39 cycles after it arrives (34 before), or up to 128 with the queue full, so the latency figures of
+  `make score` and the coverage figures are those of the previous stage.
+- While the refit stage's queue of failing tracks is full, a failing track is held off at the stage's input for
+  up to 7 cycles, and the tracks behind it in the scheduler's output FIFO wait with it, passing tracks
+  included, because the scheduler offers its tracks in one stream. Only a passing track at the head of that
+  stream goes through a full queue.
+- The refit stage's `track_in.ready` depends on the offered track through the chi-square comparison, so a
+  combinational path runs from the scheduler's output FIFO through the stage and back to the FIFO's pop logic.
+- The scheduler's formal harness takes every track at once and decides within its own short refit latency, so
+  the proofs do not cover the refit stage's hold-off of the scheduler's output.
 - The top case `kf_small_var` fails. With HIT_VAR_RPHI and HIT_VAR_Z at 1 on every layer, a few narrow updates
   after the first two r-z updates leave a negative cot(theta)-zT minor, and the testbench's covariance checker
   stops the run. The model gives the same words (4 such updates in the case). A hit variance of one LSB puts S
@@ -183,6 +198,10 @@ Targets not met, tests that fail, checks not run and weaknesses found:
 - When a link FIFO is completely full and loses markers, the link's later hits join an earlier event, and the
   event that lost them carries no flag of its own (the earlier event is flagged with TAG_MISMATCH).
   `fifo_overflow` tolerates this for the first event after a TAG_MISMATCH trailer.
+- The refit stage with its shared ranking layer has no synthesis result. Its run with the settings of
+  `make synth` reached the one-hour synthesis limit of `scripts/syn.sh` while mapping the 75th of its modules
+  one by one, so the stage's target of a quarter of the 914,320 cells of the six-layer stage and positive slack
+  at 480 MHz is not shown, and its row in `doc/implementation.rst` is that of the six-layer stage.
 - The whole block has no synthesis result: the run keeping every module was stopped after 2 hours 48 minutes,
   before technology mapping. The paths across unit boundaries are budgeted from the unit runs
   (`doc/implementation.rst`), and five unit rows there predate later changes. The previous worker had 45 ps of
