@@ -506,8 +506,7 @@ model as well, and its last track of a load event leaves at most 726 cycles afte
 candidate, within the filter share. It fails because the scan is held off for 19 cycles at load. These
 cycles all fall on the limit of four events, never on a full table. At the top level, ``refit_burst`` (about
 32 refits per event at one event every 240 cycles) passes with its last trailer at most 1,128 cycles after
-the last hit of its event, and ``refit_burst_stall`` passes as well. ``full_load`` passed before the refit
-stage shared one ranking datapath among the layers and has not been run since.
+the last hit of its event, and ``refit_burst_stall`` and ``full_load`` pass as well.
 
 In the stress phase the table is full for 1,071 of the 1,094 cycles held off, and the workers are busy 96%
 of the cycles in which fewer than 16 entries are free.

@@ -155,11 +155,14 @@ Targets not met, tests that fail, checks not run and weaknesses found:
   (`refit_burst`, at most 1,128 cycles).
 - The refit stage was changed to one ranking datapath shared by the layers after the last runs of `make test`,
   `make score`, `make random`, `make coverage`, `make mutants` and `make formal`, which were not repeated. On the
-  new stage `make lint`, `unit-refit`, `unit-refit-d0off`, `unit-kfsched`, `unit-kfsched-refitload`, the top
-  cases `smoke`, `refit_noise_l1`, `refit_fail_again`, `refit_burst` and `refit_burst_stall`, and the refit
-  mutation rows M35 and M40 were run. The stage's decisions are unchanged, and a failing track's command comes
-  39 cycles after it arrives (34 before), or up to 128 with the queue full, so the latency figures of
-  `make score` and the coverage figures are those of the previous stage.
+  new stage `make lint`, the elaboration checks of the two builds with the refit stage, `unit-refit`,
+  `unit-refit-d0off`, `unit-kfsched`, `unit-kfsched-refitload`, the top cases `smoke`, `refit_noise_l1`,
+  `refit_fail_again`, `refit_burst`, `refit_burst_stall` and `full_load` on the default build, `smoke` and
+  `random_bp` on the four-parameter build with the refit stage, and the refit mutation rows M35 and M40 were
+  run. All these tests pass but `unit-kfsched-refitload`, M40 is killed and M35 survives under its waiver. The
+  stage's decisions are unchanged, and a failing track's command comes 39 cycles after it arrives (34 before),
+  or up to 128 with the queue full, so the latency figures of `make score` and the coverage figures are those
+  of the previous stage.
 - While the refit stage's queue of failing tracks is full, a failing track is held off at the stage's input for
   up to 7 cycles, and the tracks behind it in the scheduler's output FIFO wait with it, passing tracks
   included, because the scheduler offers its tracks in one stream. Only a passing track at the head of that
