@@ -389,8 +389,10 @@ the following:
 * the layers of a failing track enter the datapath in order, one per cycle, without a gap;
 * ``idle`` is low while any track is held.
 
-At the end of a run the checkers print the longest decision time of a refit and of a release, the longest
-hold-off, and the largest number of failing tracks queued and of releases waiting.
+At the end of a run the checkers print, for the time since the last reset, the longest decision time of a
+refit and of a release, the cycles in which a failing track was held off and the longest hold-off, the
+largest number of failing tracks queued and the cycles the queue was full, and the largest number of
+releases waiting.
 
 Verification
 ------------
