@@ -56,7 +56,9 @@ clock.
   elements next to a variance below 256 LSB are rounded up on the diagonal and toward zero elsewhere, so that
   the rounding to the stored word never lowers a 2x2 minor.
 - A refit stage that ranks the hits of a failing six-layer track by their residuals against the final state,
-  d0 included, normalised by V - HPH', and sends the track back for one refit without its worst hit.
+  d0 included, normalised by V - HPH', and sends the track back for one refit without its worst hit. One
+  ranking datapath serves the six layers of each failing track in turn, one layer per cycle, behind a queue
+  of 16 failing tracks, while every other track is released and forwarded at one per cycle.
 - Select with both chi-square cuts, the pT cut, bin-consistency duplicate removal and the overlap flag.
 - Egress with eight event slots, in-order output, trailers, and whole-event drops with run-length drop
   records.
@@ -120,7 +122,7 @@ elements.
 | Finding efficiency | at least 97% of tracks at pT >= 3 GeV with hits in 5 or more layers | 98.48% (52,698 of 53,511) | `make score` |
 | Fakes | at most 5% of output tracks | 0.00% (0 of 53,115) | `make score` |
 | Throughput | one event every 240 cycles, no drops | period 240, no event dropped, lost or cut | `make score` |
-| Latency | last track within 1,440 cycles of the event's last hit | at most 1,108 cycles, mean 930 | `make score` |
+| Latency | last track within 1,440 cycles of the event's last hit | at most 1,108 cycles, mean 930, measured before the refit ranking was shared (known issues) | `make score` |
 | Bit-exact agreement | every output word equals the model's | 55,115 words of 2,000 events, all equal | `make score` |
 
 Of the output tracks, 341 repeat a track already matched in the same event. They are not counted as fakes.
@@ -134,12 +136,12 @@ r-z over the four |eta| bins up to 1, in the RTL and the float fit alike.
 | Coverage of the RTL over `make test` | lines 99.7%, branches 98.6% (target 90% each), 45 of 45 cover points hit | `make coverage`, see `doc/coverage.rst` |
 | Mutation table | 33 deliberate one-line faults: 29 killed by their tests, M05 and M35 survive and are waived as equivalent with their reasons in the table, M37 survives and is proved equivalent by eqy, and M39 survived because its line in `otf_kf_predict` was a shift cut to the bits where both shifts agree; that line is now written as the bit slice it is, and the table's row for it is to be redrawn | `make mutants` (figures of the previous table) |
 | Formal proofs | 19 tasks at reduced sizes, all pass, every one bounded (depths 10 to 51), the retirement bound with a refit among them | `make formal`, see `doc/formal.rst` |
-| Refit under load | about 32 refits per event at one event every 240 cycles: worst latency 1,075 cycles | `make test` (`refit_burst`) |
+| Refit under load | about 32 refits per event at one event every 240 cycles: worst latency 1,128 cycles (mean 1,043), and 1,967 cycles with 40% output backpressure and a 1,500-cycle output stall, which has no limit. The queue of failing tracks filled in 88 cycles and held off failing tracks in 62 cycles, at most 5 in a row | `make test` (`refit_burst`, `refit_burst_stall`) |
 | Scan time of an event | 175 to 177 cycles for 100 candidates and 212 for 128, from one buffer release to the next | `make unit-scan` |
 | Scheduler at one 100-candidate event every 240 cycles | 11.7 updates per candidate, 71.7% of the six workers busy, last track at most 468 cycles after the event's last candidate | `make unit-kfsched` |
 | Worker | 42 stages, every multiply at most 27 x 18 bits, bit-exact with the model on 9,042 updates of each of the two fits, 700 of them at the ends of the register ranges | `make unit-kfupd` |
-| Refit ranking, with d0 in the prediction | of 142 refitted tracks with one displaced hit, the ranking names that hit in 128 (FIT_D0 = 1), and in 138 of 146 in the four-parameter build | `make unit-refit`, `make unit-refit-d0off` |
-| Refit decision latency | 34 cycles from a track's arrival to its command | `make unit-refit` |
+| Refit ranking, with d0 in the prediction | of 142 refitted tracks with one displaced hit, the ranking names that hit in 130 (FIT_D0 = 1), and in 138 of 146 in the four-parameter build | `make unit-refit`, `make unit-refit-d0off` |
+| Refit decision latency | 39 cycles from a failing track's arrival to its refit command with the queue empty, 127 at most with the queue full (bound 128), and a release after 2 to 6 cycles | `make unit-refit` |
 | Unit synthesis at 480 MHz, slow corner, before placement | all 11 units with positive slack, from 45 ps (otf_kfupd, 831,838 cells, measured before its narrow arithmetic) and 142 ps (otf_kfsched) to 1,066 ps; every path between units budgeted and met. Six rows predate later changes (`doc/implementation.rst` lists them) | `make synth`, see `doc/implementation.rst` |
 | Gate-level start from X | the synthesized netlists of otf_egress, otf_ingress and otf_cfg leave reset with every control output known, in Icarus with the ASAP7 cell models | `make gate` |
 | Gate-level top-level test | `smoke` passes bit-exact on a 1.52-million-cell generic Yosys netlist of the reduced build, not on ASAP7 cells, made from the RTL before the narrow worker | `make gate-top` |
@@ -152,12 +154,28 @@ Place and route runs unit by unit, with the Hough array at 8 columns, because se
 Targets not met, tests that fail, checks not run and weaknesses found:
 
 - `unit-kfsched-refitload` fails. With one in sixteen six-layer tracks refitted in the scheduler's load phase,
-  about twice the generator's refit rate, the last track of an event leaves up to 746 cycles after the event's
-  last candidate against the plan's 600-cycle filter share, and the four-event limit holds off the scan for 38
-  cycles. A refitted candidate that never waits for its lane already needs 599 cycles plus its decision time
-  (`doc/kfsched.rst`, Latency of a refitted track), because the plan gives the refit 230 cycles of the share
-  while a refit at the worker's latency adds 293. At the top level the limit of 1,440 cycles holds at the
-  generator's load (`make score`) and with about 32 refits per event (`refit_burst`, at most 1,075 cycles).
+  about twice the generator's refit rate, the four-event limit holds off the scan for 19 cycles. The last track
+  of an event leaves at most 726 cycles after the event's last candidate, within the 800-cycle filter share with
+  one refit (`doc/kfsched.rst`). At the top level the limit of 1,440 cycles holds with about 32 refits per event
+  (`refit_burst`, at most 1,128 cycles).
+- The refit stage was changed to one ranking datapath shared by the layers after the last runs of `make test`,
+  `make score`, `make random`, `make coverage`, `make mutants` and `make formal`, which were not repeated. On the
+  new stage `make lint`, the elaboration checks of the two builds with the refit stage, `unit-refit`,
+  `unit-refit-d0off`, `unit-kfsched`, `unit-kfsched-refitload`, the top cases `smoke`, `refit_noise_l1`,
+  `refit_fail_again`, `refit_burst`, `refit_burst_stall` and `full_load` on the default build, `smoke` and
+  `random_bp` on the four-parameter build with the refit stage, and the refit mutation rows M35 and M40 were
+  run. All these tests pass but `unit-kfsched-refitload`, M40 is killed and M35 survives under its waiver. The
+  stage's decisions are unchanged, and a failing track's command comes 39 cycles after it arrives (34 before),
+  or up to 128 with the queue full, so the latency figures of `make score` and the coverage figures are those
+  of the previous stage.
+- While the refit stage's queue of failing tracks is full, a failing track is held off at the stage's input for
+  up to 7 cycles, and the tracks behind it in the scheduler's output FIFO wait with it, passing tracks
+  included, because the scheduler offers its tracks in one stream. Only a passing track at the head of that
+  stream goes through a full queue.
+- The refit stage's `track_in.ready` depends on the offered track through the chi-square comparison, so a
+  combinational path runs from the scheduler's output FIFO through the stage and back to the FIFO's pop logic.
+- The scheduler's formal harness takes every track at once and decides within its own short refit latency, so
+  the proofs do not cover the refit stage's hold-off of the scheduler's output.
 - The top case `kf_small_var` fails. Its testbench checker tests every worker update, flagged or not, and with
   HIT_VAR_RPHI of 1 on every layer (below the supported floor of 5, a 10 um r-phi resolution at 1,080 mm) one
   update descends from an r-phi update whose S over V exceeded 2^16 and was flagged. That parent keeps
@@ -212,6 +230,10 @@ Targets not met, tests that fail, checks not run and weaknesses found:
   next tag with LINK_FULL and TAG_JUMP, and no trailer carries the lost tag. A link that is resynchronised
   before it is back in step keeps flagging events until its marker matches, so a second fault can flag events
   that lost nothing to the FIFO.
+- The refit stage with its shared ranking layer has no synthesis result. Its run with the settings of
+  `make synth` reached the one-hour synthesis limit of `scripts/syn.sh` while mapping the 75th of its modules
+  one by one, so the stage's target of a quarter of the 914,320 cells of the six-layer stage and positive slack
+  at 480 MHz is not shown, and its row in `doc/implementation.rst` is that of the six-layer stage.
 - The whole block has no synthesis result: the run keeping every module was stopped after 2 hours 48 minutes,
   before technology mapping. The paths across unit boundaries are budgeted from the unit runs
   (`doc/implementation.rst`), and six unit rows there predate later changes. The previous worker had 45 ps of
