@@ -2,11 +2,13 @@ Design review
 =============
 
 The architecture was reviewed twice before design work, by reviewers who saw only the requirements and the
-plan and worked concrete cases through it. The later change that carries the r-z minor in the Kalman state
-was reviewed the same way before its RTL was written. Each row gives the failing case they showed, its severity, the
-change made, and the test or run that covers it. A test named here runs under ``make test`` unless the row
-says otherwise (``make score`` and ``make random`` run outside CI). The status column says whether that test
-passed in the latest run, and whether it failed with the fix undone.
+plan and worked concrete cases through it. The later change that carries the r-z minor in the Kalman state was
+reviewed the same way before its RTL was written. The queue in front of the refit ranking and the loss state
+of the ingress links were reviewed the same way from their specification text. Each row gives the failing case
+they showed, its severity, the change made, and the test or run that covers it. A test named here runs under
+``make test`` unless the row says otherwise (``make score`` and ``make random`` run outside CI). The status
+column says whether that test passed in the latest run, and whether it failed with the fix undone. A fix that
+has not been made yet is marked proposed, and its test is the one it needs.
 
 Where its test could run, each fix was undone on a copy of the design, one line at a time, to show that the
 test fails without it. These undo checks are probes run once on the copy. None of them is in the mutation
@@ -240,6 +242,103 @@ format of D, so its saturation was not examined.
      - ``unit-kfupd``, the directed updates of row 3 repeated with HIT_VAR_Z[0] = 8 and 48.
      - Fixed as proposed, with 26-bit numerators and an 18-bit 1 / S. The directed updates with
        HIT_VAR_Z[0] = 8 and 48 were not added to ``unit-kfupd``
+
+Review of the refit queue and the link loss state
+-------------------------------------------------
+
+This review covers two changes. In the first, the refit stage ranks a failing six-layer track one layer per
+cycle behind a queue of 16 failing tracks while passing tracks are released at once, and the scheduler takes
+the queue into its REFIT_LATENCY and its filter share of 800 cycles. In the second, a link that loses a beat
+to its full FIFO holds a loss state from the marked beat at its head to the close that removes its marker
+with the event's tag, and egress keeps its start handshake low after a dropped event for the reasons it
+states. The cases were worked from the specification text of the scheduler, ingress, egress and the
+interface. The RTL was not part of the review.
+
+These checks showed no fault. With R = 142 the retirement bounds recompute to 7,088 and 6,169 cycles. A
+failing track taken in the cycle in which a slot frees, with the next track in the ranking at its first
+layer and 14 more queued, gets its command 127 cycles after its handshake, within D + W = 128. While the
+queue is full a failing track is held off until the track being ranked reaches its last layer, at most 7
+cycles, and the second track of the scheduler's output FIFO waits at most twice that, which is the term
+2H. Every row of the case table of the loss state was worked through the closing rules and gives the events
+listed. A marker lost behind the first marker in start-up is met by the catch-up and flags the first event.
+A long hold that costs seven of the twelve links marker n closes the event expected as n with M = n + 1,
+FlagTagJump and FlagLinkFull, and the five links still in step are resynchronised and flag the next event
+with FlagLinkResync. In egress a drop report waits only while trailers of sent events are transferred. Sent
+events are issued at least four cycles apart, so trailers leave back to back only from the four-word FIFO
+and the output register after the output was held off, five at most. ``start_ready`` is then low for at
+most six cycles, against the 64-row sweep that comes before the scan's next start.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 27 22 10
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - 1
+     - With the refit queue full, the scheduler's latency section takes a refitted candidate's decision as
+       at most 128 cycles, which gives T up to 683 cycles and leaves 117 of the 800-cycle filter share. Its
+       own R is 142, because the first track can be held off behind a held failing track in the output
+       FIFO. Take the load of ``refit_burst`` with the queue full, two failing tracks in the output FIFO, a
+       failing track at the output of each of lanes 1 to 5 and the round-robin pointer just past lane 0.
+       A first track of lane 0 is taken after the seven tracks ahead of it and its own hold-off, up to
+       7 + 6 x 7 = 49 cycles, and its command comes up to 128 cycles later, so d is up to 177. Its
+       refitted track is never held off itself but waits behind the same seven tracks, up to 43 cycles
+       more. The last candidate of an event, in two beats (c = 3) with two hits on every layer (bursts 2,
+       4, 8, 8, 8 and 8), never waiting for its lane, then leaves T = 588 + 177 + 43 = 808 cycles after the
+       event's last header, over the share. With six one-hit layers T is 775 cycles, which leaves 25 cycles
+       for lane queueing. The 1,440-cycle limit still holds in the budget (100 + 200 + 808 + 130). The unit
+       test cannot show this, because its refit player decides in 1 to 12 cycles and never holds off
+       ``track``.
+     - low
+     - Count the hold-offs and the arbiter in the latency of a refitted track. With the queue full, d is up
+       to 128 + 7 + 6(``NUM_WORKERS`` + 1) = 177 cycles, and the refitted track can wait up to
+       7 + 6 ``NUM_WORKERS`` = 43 cycles on its way out. State that the 800-cycle share holds while the
+       queue does not fill, which covers the generator's events with their few failing tracks, and that at
+       the load of ``refit_burst`` the share can be exceeded by the figures above.
+     - New ``unit-kfsched-refitqueue``, the load phase with one six-layer track in four refitted and a refit
+       player that keeps the stage's timing (39 cycles, six cycles per failing track queued ahead, 16
+       queued, hold-off of ``track`` while full), against the 800-cycle limit. The top case
+       ``refit_burst`` also reports the last candidate to the last track of each event.
+     - proposed
+   * - 2
+     - A link that is late after its FIFO overflowed moves ``FlagLinkFull`` to the wrong event. Link 5's
+       FIFO is at 252 while the front end is held, and the last 20 hits of event n on link 5 are discarded
+       (``stat.link_full[5]`` pulses 20 times). Its marker n arrives only after the FIFO has drained and
+       MARKER_TIMEOUT has passed, so link 5 is late with an empty FIFO and no marked beat has reached its
+       head. Event n closes with ``FlagMarkerTimeout`` and late link 5 but without ``FlagLinkFull``. Marker
+       n is then written with the loss mark and reaches the head while link 5 is resynchronised, so event
+       n + 1 gets ``FlagLinkFull``, although the full FIFO discarded none of its beats. The interface sets
+       LINK_FULL on the event whose hit or marker was discarded, which is n. The gap at the end of a link's
+       stream that the Link FIFOs section describes (a lost marker, then no beat) gives event n the same
+       trailer.
+     - medium
+     - A link that becomes late while its FIFO holds a pending loss mark (a beat discarded and none written
+       since) enters the loss state in the event being closed, so that event gets ``FlagLinkFull``. The mark
+       is still given to the next beat written. Event n then carries ``FlagLinkFull`` and
+       ``FlagMarkerTimeout``, and event n + 1 ``FlagLinkFull`` and ``FlagLinkResync``.
+     - ``unit-ingress``, new case in which one link loses hits of event n to its full FIFO and its marker n
+       arrives after the marker timeout, and a second case in which the marker n is lost and the link
+       sends nothing more. The overflow cases run with the timeout off and the timeout cases never fill a
+       FIFO, so no present case covers it.
+     - proposed
+   * - 3
+     - The pending loss mark outlives a disable. Link 7 floods, and the last beat it sends before you take
+       it out is a hit that its full FIFO discards. The bank you commit clears link 7 in LINK_ENABLE, so at
+       the next event boundary the link is disabled and its FIFO emptied with the mark pending, and only the
+       loss state is cleared. When a later commit enables link 7 again, the first beat written carries the
+       mark and reaches the head while link 7 catches up. The open event gets ``FlagLinkFull``, and so does every event up to the close that
+       removes link 7's marker with the event's tag, although none of their beats was discarded.
+     - low
+     - Clear the pending loss mark whenever the FIFO is emptied (the link leaves the set, ``cfg.enable``
+       is low, ``rst_n``), and say so in the Link FIFOs section.
+     - ``unit-ingress``, new case in which a link is disabled between events while its full FIFO discards,
+       then enabled again. No event after the enable may carry ``FlagLinkFull``. The present case with
+       disabled links never fills a FIFO.
+     - proposed
 
 Undo checks
 -----------
