@@ -249,24 +249,27 @@ Review of the refit queue and the link loss state
 This review covers two changes. In the first, the refit stage ranks a failing six-layer track one layer per
 cycle behind a queue of 16 failing tracks while passing tracks are released at once, and the scheduler takes
 the queue into its REFIT_LATENCY and its filter share of 800 cycles. In the second, a link that loses a beat
-to its full FIFO holds a loss state from the marked beat at its head to the close that removes its marker
-with the event's tag, and egress keeps its start handshake low after a dropped event for the reasons it
-states. The cases were worked from the specification text of the scheduler, ingress, egress and the
+to its full FIFO holds a loss state from the marked beat at its head to the close that removes its marker with
+the event's tag, and egress keeps its start handshake low after a dropped event for the reasons it states. The
+cases were worked from the specification text of the scheduler, the refit stage, ingress, egress and the
 interface. The RTL was not part of the review.
 
 These checks showed no fault. With R = 142 the retirement bounds recompute to 7,088 and 6,169 cycles. A
-failing track taken in the cycle in which a slot frees, with the next track in the ranking at its first
-layer and 14 more queued, gets its command 127 cycles after its handshake, within D + W = 128. While the
-queue is full a failing track is held off until the track being ranked reaches its last layer, at most 7
-cycles, and the second track of the scheduler's output FIFO waits at most twice that, which is the term
-2H. Every row of the case table of the loss state was worked through the closing rules and gives the events
-listed. A marker lost behind the first marker in start-up is met by the catch-up and flags the first event.
-A long hold that costs seven of the twelve links marker n closes the event expected as n with M = n + 1,
-FlagTagJump and FlagLinkFull, and the five links still in step are resynchronised and flag the next event
-with FlagLinkResync. In egress a drop report waits only while trailers of sent events are transferred. Sent
-events are issued at least four cycles apart, so trailers leave back to back only from the four-word FIFO
-and the output register after the output was held off, five at most. ``start_ready`` is then low for at
-most six cycles, against the 64-row sweep that comes before the scan's next start.
+failing track taken in the cycle in which a slot frees, with the next track in the ranking at its first layer
+and 14 more queued, gets its command 127 cycles after its handshake, within D + W = 128. While the queue is
+full a failing track is held off until the track being ranked reaches its last layer, at most 7 cycles, and
+the second track of the scheduler's output FIFO waits at most twice that, which is the term 2H. The release
+FIFO grows only when a refit command meets a new release, and each refit command belongs to a failing track
+that was held when the FIFO began to fill or was taken since, in a cycle that brought no release. With 16
+failing tracks queued and 6 in the datapath it holds at most 23 of its 32 releases. Every row of the case
+table of the loss state was worked through the closing rules and gives the events listed. A marker lost behind
+the first marker in start-up is met by the catch-up and flags the first event. A long hold that costs seven of
+the twelve links marker n closes the event expected as n with M = n + 1, FlagTagJump and FlagLinkFull, and the
+five links still in step are resynchronised and flag the next event with FlagLinkResync. In egress a drop
+report waits only while trailers of sent events are transferred. Sent events are issued at least four cycles
+apart, so trailers leave back to back only from the four-word FIFO and the output register after the output
+was held off, five at most. ``start_ready`` is then low for at most six cycles, against the 64-row sweep that
+comes before the scan's next start.
 
 .. list-table::
    :header-rows: 1
