@@ -333,8 +333,9 @@ comes before the scan's next start.
        it out is a hit that its full FIFO discards. The bank you commit clears link 7 in LINK_ENABLE, so at
        the next event boundary the link is disabled and its FIFO emptied with the mark pending, and only the
        loss state is cleared. When a later commit enables link 7 again, the first beat written carries the
-       mark and reaches the head while link 7 catches up. The open event gets ``FlagLinkFull``, and so does every event up to the close that
-       removes link 7's marker with the event's tag, although none of their beats was discarded.
+       mark and reaches the head while link 7 catches up. The event then open, or the next to open, gets
+       ``FlagLinkFull``, and so does every later event up to the close that removes link 7's marker with the
+       event's tag, although none of their beats was discarded.
      - low
      - Clear the pending loss mark whenever the FIFO is emptied (the link leaves the set, ``cfg.enable``
        is low, ``rst_n``), and say so in the Link FIFOs section.
