@@ -293,9 +293,9 @@ comes before the scan's next start.
        more. The last candidate of an event, in two beats (c = 3) with two hits on every layer (bursts 2,
        4, 8, 8, 8 and 8), never waiting for its lane, then leaves T = 588 + 177 + 43 = 808 cycles after the
        event's last header, over the share. With six one-hit layers T is 775 cycles, which leaves 25 cycles
-       for lane queueing. The 1,440-cycle limit still holds in the budget (100 + 200 + 808 + 130). The unit
-       test cannot show this, because its refit player decides in 1 to 12 cycles and never holds off
-       ``track``.
+       for lane queueing. The 1,440-cycle limit still holds in the budget (100 + 200 + 808 + 130). The load
+       phase of the unit test cannot show this, because its refit player takes every track at once and
+       decides in 1 to 12 cycles.
      - low
      - Count the hold-offs and the arbiter in the latency of a refitted track. With the queue full, d is up
        to 128 + 7 + 6(``NUM_WORKERS`` + 1) = 177 cycles, and the refitted track can wait up to
