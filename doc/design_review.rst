@@ -316,8 +316,9 @@ comes before the scan's next start.
        n is then written with the loss mark and reaches the head while link 5 is resynchronised, so event
        n + 1 gets ``FlagLinkFull``, although the full FIFO discarded none of its beats. The interface sets
        LINK_FULL on the event whose hit or marker was discarded, which is n. The gap at the end of a link's
-       stream that the Link FIFOs section describes (a lost marker, then no beat) gives event n the same
-       trailer.
+       stream (a lost marker, then no beat) gives event n the same trailer. The Link FIFOs section and the
+       known issues accept that case, but the interface table still promises LINK_FULL for it, and the
+       case above is not the end of a stream.
      - medium
      - A link that becomes late while its FIFO holds a pending loss mark (a beat discarded and none written
        since) enters the loss state in the event being closed, so that event gets ``FlagLinkFull``. The mark
