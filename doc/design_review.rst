@@ -287,13 +287,13 @@ comes before the scan's next start.
        own R is 142, because the first track can be held off behind a held failing track in the output
        FIFO. Take the load of ``refit_burst`` with the queue full, two failing tracks in the output FIFO, a
        failing track at the output of each of lanes 1 to 5 and the round-robin pointer just past lane 0.
-       A first track of lane 0 is taken after the seven tracks ahead of it and its own hold-off, up to
-       7 + 6 x 7 = 49 cycles, and its command comes up to 128 cycles later, so d is up to 177. Its
-       refitted track is never held off itself but waits behind the same seven tracks, up to 43 cycles
-       more. The last candidate of an event, in two beats (c = 3) with two hits on every layer (bursts 2,
-       4, 8, 8, 8 and 8), never waiting for its lane, then leaves T = 588 + 177 + 43 = 808 cycles after the
-       event's last header, over the share. With six one-hit layers T is 775 cycles, which leaves 25 cycles
-       for lane queueing. The 1,440-cycle limit still holds in the budget (100 + 200 + 808 + 130). The load
+       Lane 0 offers the first track of the event's last candidate, which came in two beats (c = 3) with two
+       hits on every layer (bursts 2, 4, 8, 8, 8 and 8) and never waits for its lane. That track is taken
+       after the seven tracks ahead of it and its own hold-off, up to 7 + 6 x 7 = 49 cycles, and its
+       command comes up to 128 cycles later, so d is up to 177. Its refitted track is never held off itself
+       but waits behind the same seven tracks, up to 43 cycles more. The refitted track then leaves
+       T = 3 + 11 x 42 + 85 + 38 + 177 + 43 = 808 cycles after the event's last header, over the share.
+       With six one-hit layers T is 775 cycles, which leaves 25 cycles for lane queueing. The 1,440-cycle limit still holds in the budget (100 + 200 + 808 + 130). The load
        phase of the unit test cannot show this, because its refit player takes every track at once and
        decides in 1 to 12 cycles.
      - low
