@@ -293,9 +293,9 @@ comes before the scan's next start.
        command comes up to 128 cycles later, so d is up to 177. Its refitted track is never held off itself
        but waits behind the same seven tracks, up to 43 cycles more. The refitted track then leaves
        T = 3 + 11 x 42 + 85 + 38 + 177 + 43 = 808 cycles after the event's last header, over the share.
-       With six one-hit layers T is 775 cycles, which leaves 25 cycles for lane queueing. The 1,440-cycle limit still holds in the budget (100 + 200 + 808 + 130). The load
-       phase of the unit test cannot show this, because its refit player takes every track at once and
-       decides in 1 to 12 cycles.
+       With six one-hit layers T is 775 cycles, which leaves 25 cycles for lane queueing. The 1,440-cycle
+       limit still holds in the budget (100 + 200 + 808 + 130). The load phase of the unit test cannot show
+       this, because its refit player takes every track at once and decides in 1 to 12 cycles.
      - low
      - Count the hold-offs and the arbiter in the latency of a refitted track. With the queue full, d is up
        to 128 + 7 + 6(``NUM_WORKERS`` + 1) = 177 cycles, and the refitted track can wait up to
