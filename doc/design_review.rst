@@ -327,7 +327,9 @@ comes before the scan's next start.
      - ``unit-ingress``, new case in which one link loses hits of event n to its full FIFO and its marker n
        arrives after the marker timeout, and a second case in which the marker n is lost and the link
        sends nothing more. The overflow cases run with the timeout off and the timeout cases never fill a
-       FIFO, so no present case covers it.
+       FIFO, so no present case covers it. A top case with the same beats is checked by the LINK_FULL check
+       of the top testbench (Link FIFO losses) once its loss window runs to the close that removes the
+       link's marker, because the link is out of step after the timeout.
      - proposed
    * - 3
      - The pending loss mark outlives a disable. Link 7 floods, and the last beat it sends before you take
