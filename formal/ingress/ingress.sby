@@ -6,8 +6,8 @@ record_after counts mapped
 unit mapped
 
 [options]
-align: mode bmc
-align: depth 40
+align: mode prove
+align: depth 4
 align_cover: mode cover
 align_cover: depth 30
 alloc: mode bmc
@@ -19,7 +19,7 @@ unit: depth 14
 multiclock off
 
 [engines]
-align: abc bmc3
+align: smtbmc yices
 align_cover: smtbmc yices
 alloc: abc bmc3
 record_after: abc bmc3

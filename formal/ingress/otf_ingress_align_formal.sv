@@ -193,4 +193,81 @@ module otf_ingress_align_formal
       .stat       ('0)
   );
 
+  // Strengthening invariants for the induction
+  // Alignment state as numbered in otf_ingress_align: Off 0, Start 1, Scan 2, Settle 3, Idle 4, Open 5, Vote 6,
+  // Close 7. The vote pipeline has six stages.
+  logic [2:0] align_state;
+  logic [5:0] vote_stage;
+  logic [NUM_LINKS-1:0] marker_held;
+  logic [NUM_LINKS-1:0] marker_owed;
+
+  assign align_state = u_merge.u_align.state;
+  assign vote_stage  = u_merge.u_align.u_vote.valid_q;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_LINKS; i++) begin
+      marker_held[i] = held_valid_q[i] && held_q[i].last && (mode[i] == ModeRun);
+      marker_owed[i] = (vote_stage[0] && u_merge.u_align.u_vote.snap_q[0].parked[i])
+          || (vote_stage[1] && u_merge.u_align.u_vote.snap_q[1].parked[i])
+          || (vote_stage[2] && u_merge.u_align.u_vote.snap_q[2].parked[i])
+          || (vote_stage[3] && u_merge.u_align.u_vote.snap_q[3].parked[i])
+          || (vote_stage[4] && u_merge.u_align.u_vote.snap_q[4].parked[i])
+          || (vote_stage[5] && u_merge.u_align.u_vote.out_consume[i])
+          || ((align_state == 3'd7) && u_merge.u_align.consume_q[i]);
+    end
+  end
+
+  // A vote runs only in the vote state, one event at a time
+  a_lemma_vote :
+  assert property (@(posedge clk) !rst_n || ((align_state == 3'd6)
+      ? ((vote_stage != '0) && ((vote_stage & (vote_stage - 1'b1)) == '0)) : (vote_stage == '0)));
+
+  // Every marker counted by the vote stays whole at its head until the close consumes it
+  a_lemma_marker :
+  assert property (@(posedge clk) !rst_n || ((marker_owed & ~marker_held) == '0));
+
+  // From the trigger to the close, every enabled link keeps its marker at its head or is listed as late
+  logic closing_state;
+
+  assign closing_state = (align_state == 3'd6) || (align_state == 3'd7);
+
+  a_lemma_close :
+  assert property (@(posedge clk) !rst_n || !closing_state
+      || ((link_enable & ~marker_held & ~u_merge.u_align.late_q) == '0));
+
+  // Late links only after the marker timeout has run out, and the close records them as a timeout
+  a_lemma_expired :
+  assert property (@(posedge clk) !rst_n || ((!u_merge.u_align.expired || (u_merge.u_align.timeout_q != '0))
+      && ((u_merge.u_align.late_acc == '0) || u_merge.u_align.expired)));
+
+  a_lemma_late :
+  assert property (@(posedge clk) !rst_n || !closing_state
+      || ((u_merge.u_align.timed_out_q == (u_merge.u_align.late_q != '0))
+          && ((u_merge.u_align.late_q == '0) || (marker_timeout != '0))));
+
+  a_lemma_flag :
+  assert property (@(posedge clk) !rst_n || (align_state != 3'd7)
+      || (close_flags[FlagMarkerTimeout] == u_merge.u_align.timed_out_q));
+
+  // Both copies of the marker timeout follow the configuration once start-up has begun
+  a_lemma_timeout :
+  assert property (@(posedge clk) !rst_n || (align_state == 3'd0)
+      || ((u_merge.u_align.timeout_q == marker_timeout) && (u_props.timeout_q == marker_timeout)));
+
+  // Only consumed markers are older than the event
+  a_lemma_older :
+  assert property (@(posedge clk) !rst_n
+      || (((u_merge.u_align.u_vote.out_older & ~u_merge.u_align.u_vote.out_consume) == '0)
+          && ((u_merge.u_align.older_q & ~u_merge.u_align.consume_q) == '0)));
+
+  // A link outside the link set stays off, and the set is the configured one once start-up has begun
+  logic [NUM_LINKS-1:0] link_off;
+
+  for (genvar i = 0; i < NUM_LINKS; i++) begin : g_off
+    assign link_off[i] = (mode[i] == ModeOff);
+  end
+
+  a_lemma_mask :
+  assert property (@(posedge clk) !rst_n || (((~link_enable & ~link_off) == '0)
+      && ((align_state == 3'd0) || (u_merge.u_align.mask_q == link_enable))));
 endmodule
