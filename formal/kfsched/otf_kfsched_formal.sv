@@ -207,6 +207,206 @@ module otf_kfsched_formal
   a_lemma_avail :
   assert property (@(posedge clk) !rst_n || (4'(u_dut.u_admit.avail_q) + promised == free_total));
 
+  // Strengthening invariants of entry ownership, lane by lane. The requests of a burst are listed from the oldest
+  // (insert stage) through the worker to the newest (operation register). Each listed request belongs to a busy
+  // entry, and only the newest request of an entry is marked last, so a layer step ends only for a busy entry.
+  // A retiring entry has exactly one track read or held track, and a waiting entry exactly one track or
+  // decision on its way back to it. Status values are those of otf_kfsched_pkg.
+  localparam int unsigned Items = WORKER_LATENCY + 6;
+  localparam int unsigned FlightAddrW = $clog2(2 ** $clog2(WORKER_LATENCY + 8));
+
+  // Admission follows the harness's view of the beats, and decisions reach at most one lane per cycle
+  logic [NUM_WORKERS-1:0] decide_first;
+  logic [NUM_WORKERS-1:0] decide_second;
+
+  for (genvar w = 0; w < NUM_WORKERS; w++) begin : g_decide_stage
+    assign decide_first[w]  = u_dut.g_lane[w].u_lane.g_refit.u_decide.cmd_valid_q;
+    assign decide_second[w] = u_dut.g_lane[w].u_lane.g_refit.u_decide.decide_valid_q;
+  end
+
+  a_lemma_admit :
+  assert property (@(posedge clk) !rst_n || ((in_cand_q == u_dut.u_admit.in_cand_q)
+      && !(u_dut.u_admit.in_cand_q && u_dut.u_admit.done_q)
+      && ((decide_first & (decide_first - 1'b1)) == '0) && ((decide_second & (decide_second - 1'b1)) == '0)));
+
+  // Decisions on their way from the refit port to the lanes
+  a_lemma_cmd :
+  assert property (@(posedge clk) !rst_n || !u_dut.cmd_valid_q
+      || ((u_dut.cmd_q.lane < WorkerIdW'(NUM_WORKERS)) && (u_dut.cmd_q.entry < EntryIdW'(LaneEntries))));
+
+  // Tracks in the output FIFO name an existing entry
+  logic [1:0] out_valid_slots;
+  track_t [1:0] out_slot_track;
+
+  always_comb begin
+    for (int unsigned j = 0; j < 2; j++) begin
+      out_slot_track[j] = track_t'(u_dut.u_out.u_fifo.store_q[j]);
+      out_valid_slots[j] = (u_dut.u_out.u_fifo.count_q == 2'd2)
+          || ((u_dut.u_out.u_fifo.count_q == 2'd1) && (u_dut.u_out.u_fifo.rd_ptr_q == 1'(j)));
+    end
+  end
+
+  a_lemma_out_fifo :
+  assert property (@(posedge clk) !rst_n || ((u_dut.u_out.u_fifo.count_q <= 2'd2)
+      && (u_dut.u_out.u_fifo.wr_ptr_q == (u_dut.u_out.u_fifo.rd_ptr_q ^ u_dut.u_out.u_fifo.count_q[0]))
+      && (!out_valid_slots[0] || ((out_slot_track[0].lane < WorkerIdW'(NUM_WORKERS))
+          && (out_slot_track[0].entry < EntryIdW'(LaneEntries))))
+      && (!out_valid_slots[1] || ((out_slot_track[1].lane < WorkerIdW'(NUM_WORKERS))
+          && (out_slot_track[1].entry < EntryIdW'(LaneEntries))))));
+
+  for (genvar w = 0; w < NUM_WORKERS; w++) begin : g_own
+    logic [Items-1:0] item_valid;
+    logic [Items-1:0][0:0] item_entry;
+    logic [Items-1:0] item_last;
+    logic [FlightAddrW:0] in_flight;
+    logic items_busy;
+    logic items_last;
+    logic [1:0] hold_valid_slots;
+    track_t [1:0] hold_slot_track;
+    logic [LaneEntries-1:0][2:0] retire_tokens;
+    logic [LaneEntries-1:0][2:0] wait_tokens;
+    logic [LaneEntries-1:0] decision_pending;
+    logic [1:0] retire_reads;
+    logic tokens_ok;
+    logic commit_ok;
+
+    // Requests of bursts, oldest first
+    always_comb begin
+      logic [FlightAddrW:0] flight_index;
+      otf_kfsched_pkg::kfs_flight_t record;
+
+      item_valid[0] = u_dut.g_lane[w].u_lane.ins_valid_q;
+      item_entry[0] = u_dut.g_lane[w].u_lane.ins_entry_q;
+      item_last[0] = u_dut.g_lane[w].u_lane.ins_last_q;
+      item_valid[1] = u_dut.g_lane[w].u_lane.res_valid_q;
+      item_entry[1] = u_dut.g_lane[w].u_lane.res_q.tag[otf_kfsched_pkg::ChildW];
+      item_last[1] = u_dut.g_lane[w].u_lane.flight_out.last;
+
+      flight_index = u_dut.g_lane[w].u_lane.flight_rd_q;
+      for (int unsigned k = 0; k <= WORKER_LATENCY; k++) begin
+        // Worker stages from the oldest, then the request register
+        if (k < WORKER_LATENCY) begin
+          item_valid[2+k] = g_worker[w].pipe_valid_q[WORKER_LATENCY-1-k];
+          item_entry[2+k] = g_worker[w].pipe_tag_q[WORKER_LATENCY-1-k][otf_kfsched_pkg::ChildW];
+        end else begin
+          item_valid[2+k] = kf_if[w].req_valid;
+          item_entry[2+k] = kf_if[w].req.tag[otf_kfsched_pkg::ChildW];
+        end
+        record = otf_kfsched_pkg::kfs_flight_t'(u_dut.g_lane[w].u_lane.u_flight_ram.mem[flight_index[FlightAddrW-1:0]]);
+        item_last[2+k] = record.last;
+        if (item_valid[2+k]) flight_index = flight_index + 1'b1;
+      end
+      in_flight = flight_index - u_dut.g_lane[w].u_lane.flight_rd_q;
+
+      item_valid[WORKER_LATENCY+3] = u_dut.g_lane[w].u_lane.rd_valid_q && !u_dut.g_lane[w].u_lane.rd_retire_q;
+      item_entry[WORKER_LATENCY+3] = u_dut.g_lane[w].u_lane.rd_entry_q;
+      item_last[WORKER_LATENCY+3] = u_dut.g_lane[w].u_lane.rd_last_q;
+      item_valid[WORKER_LATENCY+4] = u_dut.g_lane[w].u_lane.fetch_valid_q && !u_dut.g_lane[w].u_lane.fetch_retire_q;
+      item_entry[WORKER_LATENCY+4] = u_dut.g_lane[w].u_lane.fetch_entry_q;
+      item_last[WORKER_LATENCY+4] = u_dut.g_lane[w].u_lane.fetch_last_q;
+      item_valid[WORKER_LATENCY+5] = u_dut.g_lane[w].u_lane.op_valid_q && !u_dut.g_lane[w].u_lane.op_retire_q;
+      item_entry[WORKER_LATENCY+5] = u_dut.g_lane[w].u_lane.op_entry_q;
+      item_last[WORKER_LATENCY+5] = u_dut.g_lane[w].u_lane.op_last;
+
+      items_busy = 1'b1;
+      items_last = 1'b1;
+      for (int unsigned i = 0; i < Items; i++) begin
+        if (item_valid[i] && ((LaneEntries == 1) ? (item_entry[i] != '0)
+            : (u_dut.g_lane[w].u_lane.status[item_entry[i]] != otf_kfsched_pkg::EntryBusy))) begin
+          items_busy = 1'b0;
+        end
+        for (int unsigned j = i + 1; j < Items; j++) begin
+          if (item_valid[i] && item_valid[j] && item_last[i] && (item_entry[i] == item_entry[j])) items_last = 1'b0;
+        end
+      end
+    end
+
+    a_lemma_burst :
+    assert property (@(posedge clk) !rst_n || (items_busy && items_last
+        && (u_dut.g_lane[w].u_lane.flight_wr_q == u_dut.g_lane[w].u_lane.flight_rd_q + in_flight)));
+
+    // Track reads and held tracks, and the decisions on their way to the entry
+    always_comb begin
+      for (int unsigned j = 0; j < 2; j++) begin
+        hold_slot_track[j] = track_t'(u_dut.g_lane[w].u_lane.u_hold.store_q[j]);
+        hold_valid_slots[j] = (u_dut.g_lane[w].u_lane.u_hold.count_q == 2'd2)
+            || ((u_dut.g_lane[w].u_lane.u_hold.count_q == 2'd1) && (u_dut.g_lane[w].u_lane.u_hold.rd_ptr_q == 1'(j)));
+      end
+      retire_reads = 2'(u_dut.g_lane[w].u_lane.op_valid_q && u_dut.g_lane[w].u_lane.op_retire_q)
+          + 2'(u_dut.g_lane[w].u_lane.fetch_valid_q && u_dut.g_lane[w].u_lane.fetch_retire_q)
+          + 2'(u_dut.g_lane[w].u_lane.rd_valid_q && u_dut.g_lane[w].u_lane.rd_retire_q);
+      tokens_ok = 1'b1;
+      for (int unsigned e = 0; e < LaneEntries; e++) begin
+        retire_tokens[e] = 3'(u_dut.g_lane[w].u_lane.op_valid_q && u_dut.g_lane[w].u_lane.op_retire_q
+                              && (u_dut.g_lane[w].u_lane.op_entry_q == 1'(e)))
+            + 3'(u_dut.g_lane[w].u_lane.fetch_valid_q && u_dut.g_lane[w].u_lane.fetch_retire_q
+                 && (u_dut.g_lane[w].u_lane.fetch_entry_q == 1'(e)))
+            + 3'(u_dut.g_lane[w].u_lane.rd_valid_q && u_dut.g_lane[w].u_lane.rd_retire_q
+                 && (u_dut.g_lane[w].u_lane.rd_entry_q == 1'(e)))
+            + 3'(hold_valid_slots[0] && (hold_slot_track[0].entry == EntryIdW'(e)))
+            + 3'(hold_valid_slots[1] && (hold_slot_track[1].entry == EntryIdW'(e)));
+        decision_pending[e] =
+            (u_dut.g_lane[w].u_lane.g_refit.u_decide.cmd_valid_q && (u_dut.g_lane[w].u_lane.g_refit.u_decide.cmd_entry_q == 1'(e)))
+            || (u_dut.g_lane[w].u_lane.g_refit.u_decide.decide_valid_q
+                && (u_dut.g_lane[w].u_lane.g_refit.u_decide.decide_entry_q == 1'(e)));
+        wait_tokens[e] = 3'(out_valid_slots[0] && (out_slot_track[0].lane == WorkerIdW'(w))
+                            && (out_slot_track[0].entry == EntryIdW'(e)))
+            + 3'(out_valid_slots[1] && (out_slot_track[1].lane == WorkerIdW'(w))
+                 && (out_slot_track[1].entry == EntryIdW'(e)))
+            + 3'(waiting_q[w][e])
+            + 3'(u_dut.cmd_valid_q && (u_dut.cmd_q.lane == WorkerIdW'(w)) && (u_dut.cmd_q.entry == EntryIdW'(e)))
+            + 3'(u_dut.g_lane[w].u_lane.g_refit.u_decide.cmd_valid_q
+                 && (u_dut.g_lane[w].u_lane.g_refit.u_decide.cmd_entry_q == 1'(e)))
+            + 3'(u_dut.g_lane[w].u_lane.g_refit.u_decide.decide_valid_q
+                 && (u_dut.g_lane[w].u_lane.g_refit.u_decide.decide_entry_q == 1'(e)));
+        if (retire_tokens[e] != 3'((u_dut.g_lane[w].u_lane.status[e] == otf_kfsched_pkg::EntryRetire))) begin
+          tokens_ok = 1'b0;
+        end
+        if (wait_tokens[e] != 3'((u_dut.g_lane[w].u_lane.status[e] == otf_kfsched_pkg::EntryWait))) tokens_ok = 1'b0;
+        if (u_dut.g_lane[w].u_lane.u_checks.decision_q[e] != decision_pending[e]) tokens_ok = 1'b0;
+        if (u_dut.g_lane[w].u_lane.u_formal_checks.decision_q[e] != decision_pending[e]) tokens_ok = 1'b0;
+      end
+      for (int unsigned j = 0; j < 2; j++) begin
+        if (hold_valid_slots[j] && ((hold_slot_track[j].lane != WorkerIdW'(w))
+            || (hold_slot_track[j].entry >= EntryIdW'(LaneEntries)))) begin
+          tokens_ok = 1'b0;
+        end
+      end
+    end
+
+    a_lemma_tokens :
+    assert property (@(posedge clk) !rst_n || (tokens_ok && (u_dut.g_lane[w].u_lane.u_hold.count_q <= 2'd2)
+        && (u_dut.g_lane[w].u_lane.u_hold.wr_ptr_q
+            == (u_dut.g_lane[w].u_lane.u_hold.rd_ptr_q ^ u_dut.g_lane[w].u_lane.u_hold.count_q[0]))
+        && (u_dut.g_lane[w].u_lane.hold_used_q == 2'(u_dut.g_lane[w].u_lane.u_hold.count_q) + retire_reads)));
+
+    // A commit goes to the free entry registered for it, and the entry is taken in the next cycle
+    always_comb begin
+      commit_ok = (u_dut.commit_lanes[w] == (u_dut.g_lane[w].u_lane.u_ctx.commit_sel_q != '0));
+      for (int unsigned e = 0; e < LaneEntries; e++) begin
+        if (u_dut.g_lane[w].u_lane.u_ctx.commit_sel_q[e] && ((u_dut.g_lane[w].u_lane.status[e] != otf_kfsched_pkg::EntryFree)
+            || (u_dut.g_lane[w].u_lane.first_free != 1'(e)))) begin
+          commit_ok = 1'b0;
+        end
+        for (int unsigned f = e + 1; f < LaneEntries; f++) begin
+          if (u_dut.g_lane[w].u_lane.u_ctx.commit_sel_q[e] && u_dut.g_lane[w].u_lane.u_ctx.commit_sel_q[f]) commit_ok = 1'b0;
+        end
+      end
+      if (u_dut.g_lane[w].u_lane.u_checks.commit_valid_q
+          && (u_dut.g_lane[w].u_lane.status[u_dut.g_lane[w].u_lane.u_checks.commit_entry_q] == otf_kfsched_pkg::EntryFree)) begin
+        commit_ok = 1'b0;
+      end
+      if (u_dut.g_lane[w].u_lane.u_formal_checks.commit_valid_q
+          && (u_dut.g_lane[w].u_lane.status[u_dut.g_lane[w].u_lane.u_formal_checks.commit_entry_q]
+              == otf_kfsched_pkg::EntryFree)) begin
+        commit_ok = 1'b0;
+      end
+    end
+
+    a_lemma_commit :
+    assert property (@(posedge clk) !rst_n || commit_ok);
+  end
+
   // Reach a retirement after a filtered candidate, and a third admission after three results, which with one
   // entry per lane and at most two results per candidate reuses the entry of a filtered candidate
   logic [1:0] headers_q;
