@@ -8,7 +8,7 @@ module otf_kfsched_formal
     parameter int unsigned NUM_EVENTS = 2,
     parameter int unsigned MAX_BURST = 2,
     parameter int unsigned WORKER_LATENCY = 3,
-    parameter int unsigned REFIT_LATENCY = 2
+    parameter int unsigned REFIT_WAIT_MAX = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,7 +29,7 @@ module otf_kfsched_formal
 );
 
   localparam int unsigned LaneEntries = NUM_ENTRIES / NUM_WORKERS;
-  localparam int unsigned AgeW = $clog2(REFIT_LATENCY + 1);
+  localparam int unsigned AgeW = $clog2(REFIT_WAIT_MAX + 1);
 
   otf_cfg_if cfg_if ();
   otf_cand_if cand_if ();
@@ -56,7 +56,7 @@ module otf_kfsched_formal
       .WORKER_LATENCY(WORKER_LATENCY),
       .MAX_BURST     (MAX_BURST),
       .HIT_DROP_REFIT(1'b1),
-      .REFIT_LATENCY (REFIT_LATENCY)
+      .REFIT_LATENCY (REFIT_WAIT_MAX)
   ) u_dut (
       .clk  (clk),
       .rst_n(rst_n),
@@ -68,7 +68,7 @@ module otf_kfsched_formal
       .idle (idle)
   );
 
-  // Refit stage: one decision per track after 1 to REFIT_LATENCY cycles, in any order, at most one per cycle.
+  // Refit stage: one decision per track after 1 to REFIT_WAIT_MAX cycles, in any order, at most one per cycle.
   // A refitted track is always released.
   logic [NUM_WORKERS-1:0][LaneEntries-1:0] waiting_q;
   logic [NUM_WORKERS-1:0][LaneEntries-1:0] again_q;
@@ -85,7 +85,7 @@ module otf_kfsched_formal
     due_entry = 1'b0;
     for (int unsigned w = 0; w < NUM_WORKERS; w++) begin
       for (int unsigned e = 0; e < LaneEntries; e++) begin
-        if (waiting_q[w][e] && (wait_age_q[w][e] == AgeW'(REFIT_LATENCY))) begin
+        if (waiting_q[w][e] && (wait_age_q[w][e] == AgeW'(REFIT_WAIT_MAX))) begin
           due_valid = 1'b1;
           due_lane  = 1'(w);
           due_entry = 1'(e);
@@ -311,8 +311,8 @@ module otf_kfsched_formal
       items_busy = 1'b1;
       items_last = 1'b1;
       for (int unsigned i = 0; i < Items; i++) begin
-        if (item_valid[i] && ((LaneEntries == 1) ? (item_entry[i] != '0)
-            : (u_dut.g_lane[w].u_lane.status[item_entry[i]] != otf_kfsched_pkg::EntryBusy))) begin
+        if (item_valid[i] && ((int'(item_entry[i]) >= LaneEntries)
+            || (u_dut.g_lane[w].u_lane.status[item_entry[i]] != otf_kfsched_pkg::EntryBusy))) begin
           items_busy = 1'b0;
         end
         for (int unsigned j = i + 1; j < Items; j++) begin
@@ -365,6 +365,20 @@ module otf_kfsched_formal
         if (wait_tokens[e] != 3'((u_dut.g_lane[w].u_lane.status[e] == otf_kfsched_pkg::EntryWait))) tokens_ok = 1'b0;
         if (u_dut.g_lane[w].u_lane.u_checks.decision_q[e] != decision_pending[e]) tokens_ok = 1'b0;
         if (u_dut.g_lane[w].u_lane.u_formal_checks.decision_q[e] != decision_pending[e]) tokens_ok = 1'b0;
+      end
+      if ((u_dut.g_lane[w].u_lane.op_valid_q && (int'(u_dut.g_lane[w].u_lane.op_entry_q) >= LaneEntries))
+          || (u_dut.g_lane[w].u_lane.fetch_valid_q && (int'(u_dut.g_lane[w].u_lane.fetch_entry_q) >= LaneEntries))
+          || (u_dut.g_lane[w].u_lane.rd_valid_q && (int'(u_dut.g_lane[w].u_lane.rd_entry_q) >= LaneEntries))
+          || (int'(u_dut.g_lane[w].u_lane.first_free) >= LaneEntries)
+          || (u_dut.g_lane[w].u_lane.u_checks.commit_valid_q
+              && (int'(u_dut.g_lane[w].u_lane.u_checks.commit_entry_q) >= LaneEntries))
+          || (u_dut.g_lane[w].u_lane.u_formal_checks.commit_valid_q
+              && (int'(u_dut.g_lane[w].u_lane.u_formal_checks.commit_entry_q) >= LaneEntries))
+          || (u_dut.g_lane[w].u_lane.g_refit.u_decide.cmd_valid_q
+              && (int'(u_dut.g_lane[w].u_lane.g_refit.u_decide.cmd_entry_q) >= LaneEntries))
+          || (u_dut.g_lane[w].u_lane.g_refit.u_decide.decide_valid_q
+              && (int'(u_dut.g_lane[w].u_lane.g_refit.u_decide.decide_entry_q) >= LaneEntries))) begin
+        tokens_ok = 1'b0;
       end
       for (int unsigned j = 0; j < 2; j++) begin
         if (hold_valid_slots[j] && ((hold_slot_track[j].lane != WorkerIdW'(w))
