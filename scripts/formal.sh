@@ -75,8 +75,8 @@ run_task() {
     echo "$code" > "$dir.rc"
 }
 
-# Start the tasks, all at once unless FORMAL_JOBS limits them
-parallel=${FORMAL_JOBS:-${#runs[@]}}
+# Start the tasks, one per core unless FORMAL_JOBS says otherwise
+parallel=${FORMAL_JOBS:-$(nproc 2> /dev/null || echo 4)}
 echo "formal: ${#runs[@]} tasks, $parallel at a time, limit ${limit} s each"
 begin=$(date +%s)
 for run in "${runs[@]}"; do
@@ -113,9 +113,9 @@ for run in "${runs[@]}"; do
     case "$mode" in
         prove)
             if [ "$engine" = "abc pdr" ]; then
-                what="unbounded, abc pdr"
+                what="prove, abc pdr"
             else
-                what="k-induction depth ${depth:-20}"
+                what="prove, k-induction length ${depth:-20}"
             fi
             ;;
         cover) what="cover depth ${depth:-20}" ;;
@@ -140,6 +140,19 @@ for run in "${runs[@]}"; do
     if [ "${checks:-0}" -eq 0 ] && [ "$code" -eq 0 ]; then
         code=1
         status="no $kind statement"
+    fi
+
+    # A prove task passes only on a proof. An undecided induction, a failed base case or a pass that the log
+    # does not show as a proof all fail.
+    if [ "$mode" = prove ]; then
+        if grep -q 'returned FAIL for induction' "$dir.log" 2> /dev/null; then
+            status="UNKNOWN, induction failed"
+        elif grep -q 'returned FAIL for basecase' "$dir.log" 2> /dev/null; then
+            status="FAIL in the base case"
+        elif [ "$status" = PASS ] && ! grep -q -e 'successful proof by k-induction' -e '(abc pdr) returned pass' \
+            "$dir.log" 2> /dev/null; then
+            status="PASS without a proof in the log"
+        fi
     fi
 
     cpu=$(grep -o 'Elapsed process time \[H:MM:SS (secs)\]: [0-9:]* ([0-9]*)' "$dir.log" |

@@ -5,6 +5,7 @@ bound single retire
 bound_two two_single decision_only
 bound_reach reach_single reach
 cover small
+own two own
 
 [options]
 one_entry: mode bmc
@@ -20,6 +21,8 @@ bound_reach: depth 40
 bound_reach: expect fail
 cover: mode cover
 cover: depth 30
+own: mode prove
+own: depth 3
 multiclock off
 
 [engines]
@@ -29,6 +32,7 @@ bound: abc bmc3
 bound_two: abc bmc3
 bound_reach: abc bmc3
 cover: smtbmc yices
+own: smtbmc yices
 
 [script]
 small: read_slang -DSYNTHESIS -DFORMAL -G NUM_ENTRIES=2 --top otf_kfsched_formal otf_pkg.sv otf_cand_if.sv otf_kf_if.sv otf_track_if.sv otf_refit_if.sv otf_cfg_if.sv otf_ram_1r1w.sv otf_kfsched_pkg.sv otf_kfsched_order.sv otf_kfsched_admit.sv otf_kfsched_ctx.sv otf_kfsched_decide.sv otf_kfsched_best4.sv otf_kfsched_fifo.sv otf_kfsched_lane.sv otf_kfsched_out.sv otf_kfsched.sv otf_kfsched_checks.sv otf_kfsched_lane_checks.sv otf_kfsched_fifo_checks.sv otf_kf_pkg.sv otf_kf_seed.sv otf_kfsched_formal.sv
@@ -42,6 +46,10 @@ cutpoint w:*u_state_ram.rdata w:*u_hit_ram.rdata
 retire: chformal -assert -remove t:$check n:*u_formal_checks*a_retire n:*u_formal_checks*a_decision %u %d
 decision_only: chformal -assert -remove t:$check n:*u_formal_checks*a_decision %d
 reach: chformal -assert -remove t:$check n:*a_reach_refit %d
+one_entry: chformal -assert -remove n:*a_lemma_cmd n:*a_lemma_out_fifo n:*a_lemma_admit n:*a_lemma_wait n:*a_lemma_burst n:*a_lemma_tokens n:*a_lemma_commit
+two_entries: chformal -assert -remove n:*a_lemma_cmd n:*a_lemma_out_fifo n:*a_lemma_admit n:*a_lemma_wait n:*a_lemma_burst n:*a_lemma_tokens n:*a_lemma_commit
+cover: chformal -assert -remove n:*a_lemma_cmd n:*a_lemma_out_fifo n:*a_lemma_admit n:*a_lemma_wait n:*a_lemma_burst n:*a_lemma_tokens n:*a_lemma_commit
+own: chformal -assert -remove t:$check n:*a_own_* n:*a_cmd_wait %u n:*a_decide_wait %u n:*a_lemma_* %u %d
 opt_clean
 memory -nomap
 

@@ -122,6 +122,15 @@ module otf_kfsched_formal
     end
   end
 
+  // A waiting track gets its decision by the end of its wait
+  for (genvar w = 0; w < NUM_WORKERS; w++) begin : g_wait_lemma
+    for (genvar e = 0; e < LaneEntries; e++) begin : g_entry
+      a_lemma_wait :
+      assert property (@(posedge clk) !rst_n || !waiting_q[w][e]
+          || ((wait_age_q[w][e] != '0) && (wait_age_q[w][e] <= AgeW'(REFIT_WAIT_MAX))));
+    end
+  end
+
   // Stub workers: fixed latency, free chi-squares
   for (genvar w = 0; w < NUM_WORKERS; w++) begin : g_worker
     logic [WORKER_LATENCY-1:0] pipe_valid_q;
