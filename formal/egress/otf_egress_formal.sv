@@ -184,9 +184,10 @@ module otf_egress_formal
   );
 
   // Strengthening invariants for the induction
-  // The trailers still due are listed in order: the output register, the output FIFO, the issue stage, and the
-  // order queue from its head, where a drop record stands for one trailer per event. The emit states are
-  // numbered as in otf_egress_emit: Idle 0, Load 1, Seek 2, Tracks 3, Trailer 4, Drop 5.
+  // The trailers still due are the output register, the output FIFO, the issue stage and the order queue, in
+  // that order, where a drop record stands for one trailer per event. Each part is summed over its physical
+  // places with their rank from the read pointer, so that a pop leaves the other places and their order alone.
+  // The emit states are numbered as in otf_egress_emit: Idle 0, Load 1, Seek 2, Tracks 3, Trailer 4, Drop 5.
   localparam int unsigned QueueDepth = 2 * NUM_SLOTS + 1;
   localparam int unsigned QueuePtrW = $clog2(QueueDepth);
   localparam int unsigned OutDepth = 4;
@@ -196,6 +197,9 @@ module otf_egress_formal
   logic [2:0] emit_state;
   logic [Segments-1:0][CountW-1:0] seg_len;
   logic [Segments-1:0][TagW-1:0] seg_tag;
+  logic [Segments-1:0][1:0] seg_part;
+  logic [Segments-1:0][QueuePtrW-1:0] seg_rank;
+  logic [Segments-1:0][CountW-1:0] seg_base;
   logic [CountW-1:0] due_total;
   logic [TagW-1:0] due_tag;
   logic [QueueDepth-1:0] queue_valid;
@@ -209,22 +213,29 @@ module otf_egress_formal
 
   always_comb begin
     trailer_word_t word;
-    logic [CountW-1:0] base;
 
     // Output register, output FIFO and issue stage
     word = trailer_word_t'(out_tdata);
     seg_len[0] = CountW'(out_tvalid && out_tlast);
     seg_tag[0] = word.tag;
-    for (int unsigned k = 0; k < OutDepth; k++) begin
-      word = trailer_word_t'(u_dut.u_out.fifo_q[2'(u_dut.u_out.rd_ptr_q + 2'(k))]);
-      seg_len[1+k] = CountW'((3'(k) < u_dut.u_out.count_q) && word.is_trailer);
-      seg_tag[1+k] = word.tag;
+    seg_part[0] = 2'd0;
+    seg_rank[0] = '0;
+    for (int unsigned j = 0; j < OutDepth; j++) begin
+      logic [1:0] rank;
+      rank = 2'(2'(j) - u_dut.u_out.rd_ptr_q);
+      word = trailer_word_t'(u_dut.u_out.fifo_q[j]);
+      seg_len[1+j] = CountW'((3'(rank) < u_dut.u_out.count_q) && word.is_trailer);
+      seg_tag[1+j] = word.tag;
+      seg_part[1+j] = 2'd1;
+      seg_rank[1+j] = QueuePtrW'(rank);
     end
     word = trailer_word_t'(u_dut.u_emit.trailer_q);
     seg_len[1+OutDepth] = CountW'(u_dut.issue_q && u_dut.issue_trailer_q);
     seg_tag[1+OutDepth] = word.tag;
+    seg_part[1+OutDepth] = 2'd2;
+    seg_rank[1+OutDepth] = '0;
 
-    // Order queue, the head of a drop record less the trailers already issued
+    // Order queue by place, the head of a drop record less the trailers already issued
     slot_entries = '0;
     drop_entries = '0;
     records_ok = 1'b1;
@@ -234,31 +245,45 @@ module otf_egress_formal
       if (p >= QueueDepth) p = p - QueueDepth;
       queue_ptr[k] = QueuePtrW'(p);
       queue_valid[k] = (QueuePtrW'(k) < u_dut.u_queue.count_q);
-      seg_len[2+OutDepth+k] = '0;
-      seg_tag[2+OutDepth+k] = u_dut.u_queue.entry_q[p].tag;
-      if (queue_valid[k]) begin
+    end
+    for (int unsigned p = 0; p < QueueDepth; p++) begin
+      logic [QueuePtrW:0] rank;
+      logic live;
+      rank = (QueuePtrW + 1)'(p + QueueDepth) - (QueuePtrW + 1)'(u_dut.u_queue.rd_ptr_q);
+      if (rank >= (QueuePtrW + 1)'(QueueDepth)) rank = rank - (QueuePtrW + 1)'(QueueDepth);
+      live = (rank < u_dut.u_queue.count_q);
+      seg_part[2+OutDepth+p] = 2'd3;
+      seg_rank[2+OutDepth+p] = QueuePtrW'(rank);
+      seg_len[2+OutDepth+p] = '0;
+      seg_tag[2+OutDepth+p] = u_dut.u_queue.entry_q[p].tag;
+      if (live) begin
         if (u_dut.u_queue.entry_q[p].is_drop) begin
           drop_entries = drop_entries + 1'b1;
-          seg_len[2+OutDepth+k] = CountW'(u_dut.u_queue.entry_q[p].last_index) + 1'b1;
-          if ((k == 0) && (emit_state == 3'd5)) begin
-            seg_len[2+OutDepth+k] = seg_len[2+OutDepth+k] - CountW'(u_dut.u_emit.index_q);
-            seg_tag[2+OutDepth+k] = u_dut.u_queue.entry_q[p].tag + u_dut.u_emit.index_q;
+          seg_len[2+OutDepth+p] = CountW'(u_dut.u_queue.entry_q[p].last_index) + 1'b1;
+          if ((rank == '0) && (emit_state == 3'd5)) begin
+            seg_len[2+OutDepth+p] = seg_len[2+OutDepth+p] - CountW'(u_dut.u_emit.index_q);
+            seg_tag[2+OutDepth+p] = u_dut.u_queue.entry_q[p].tag + u_dut.u_emit.index_q;
           end
         end else begin
-          seg_len[2+OutDepth+k] = CountW'(1);
+          seg_len[2+OutDepth+p] = CountW'(1);
           slot_entries[u_dut.u_queue.entry_q[p].slot] = slot_entries[u_dut.u_queue.entry_q[p].slot] + 1'b1;
           if (u_dut.rec_q[u_dut.u_queue.entry_q[p].slot].tag != u_dut.u_queue.entry_q[p].tag) records_ok = 1'b0;
         end
       end
     end
 
-    // Total and the tag at the watched position
+    // Trailers ahead of each place, the total, and the tag at the watched position
     due_total = '0;
     due_tag = '0;
     for (int unsigned k = 0; k < Segments; k++) begin
-      base = due_total;
-      if ((u_order.ahead_q >= base) && (u_order.ahead_q - base < seg_len[k])) begin
-        due_tag = seg_tag[k] + TagW'(u_order.ahead_q - base);
+      seg_base[k] = '0;
+      for (int unsigned m = 0; m < Segments; m++) begin
+        if ((seg_part[m] < seg_part[k]) || ((seg_part[m] == seg_part[k]) && (seg_rank[m] < seg_rank[k]))) begin
+          seg_base[k] = seg_base[k] + seg_len[m];
+        end
+      end
+      if ((u_order.ahead_q >= seg_base[k]) && (u_order.ahead_q - seg_base[k] < seg_len[k])) begin
+        due_tag = seg_tag[k] + TagW'(u_order.ahead_q - seg_base[k]);
       end
       due_total = due_total + seg_len[k];
     end
