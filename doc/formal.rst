@@ -4,8 +4,8 @@ Formal verification
 The ordering and accounting rules that simulation misses most easily are checked with SymbiYosys. Each
 unit with such rules has a folder under ``formal/`` holding a harness, a checker module with the properties
 and a ``.sby`` file with one task per group of properties. The harness drives the unit from free inputs
-under assumptions that follow the interface contract, so the solver explores every legal input sequence up
-to the stated depth.
+under assumptions that follow the interface contract. A bounded run checks every legal input sequence up to
+its stated depth, and a proof covers every state that the harness can reach, however long the run.
 
 Every property is written twice in the checker module. The proof uses a single clocked expression per
 property, which is the form the Yosys front end accepts, and simulation uses the same condition as
@@ -24,20 +24,41 @@ You run every task of every ``formal/*/*.sby`` with::
 
 The script behind it, ``scripts/formal.sh``, starts the tasks in parallel in ``build/formal/`` (or in
 ``formal/`` under the folder named by ``BUILD``), each under a time limit of ``FORMAL_TIMEOUT`` seconds
-(1,800 by default). ``FORMAL_JOBS`` limits how many tasks run at once, and by default all of them do. The
-script prints one line per task with PASS or FAIL, the mode and depth and the wall-clock time of the task,
+(1,800 by default). ``FORMAL_JOBS`` sets how many tasks run at once. It defaults to the number of cores, and
+you should set it lower on a shared machine (``FORMAL_JOBS=3 make formal``). The script prints one line per
+task with PASS or FAIL, the mode, the depth or induction length and the wall-clock and CPU time of the task,
 then the total time and ``N passed, N failed``, and it exits with a nonzero status when any task failed.
 
 A task passes only when SymbiYosys returns PASS, or FAIL for a reachability task that expects its
 counterexample. A failed property, a timeout, an undecided result (UNKNOWN), an error in elaboration, a task
 that leaves no status and a missing tool all count as failures, and so does a task whose model holds no
 assertion (no cover statement for a cover task), which would otherwise pass without checking anything. A
-cover task passes only when every cover statement is reached.
+cover task passes only when every cover statement is reached. A prove task passes only when its log also
+shows the proof (``successful proof by k-induction``, or a pass of ``abc pdr``). An induction step that
+fails is reported as ``UNKNOWN, induction failed`` and a base case that fails as ``FAIL in the base case``.
+Some prove tasks carry a ``timeout`` option of their own, which is shorter than ``FORMAL_TIMEOUT``.
+
+Proofs and bounded runs
+-----------------------
+
+Prove tasks use k-induction (``smtbmc`` with yices). The base case checks the first *k* cycles from reset,
+and the induction step shows that any *k* consecutive cycles in which every assertion holds are followed by
+a cycle in which every assertion holds again, from any state and not only a reachable one. The properties
+alone are seldom inductive, because an unreachable state can break them in one step. Each harness therefore
+adds strengthening invariants, named ``a_lemma_*``, over the harness's own registers and the unit's
+registers. They are asserted and proved together with the properties, so they need no separate trust. The
+induction length *k* of a task is given with its result.
+
+The egress proof is split into two tasks. The first proves the invariants of the unit's own queue, emitter
+and output stages, and the second assumes them while it proves the order properties and their counting
+invariants. This is sound because the first task proves its invariants without the second task's
+assumptions.
 
 Bounded runs use ``abc bmc3``. A bound of *k* steps means that every input sequence of *k* clock cycles,
 the first of which is the reset cycle, was checked. Cover and reachability tasks show that the harness
-reaches the interesting cases within the bound, so that a bounded pass is not vacuous. The ingress cover
-task uses ``smtbmc`` with yices. The egress reachability tasks are described with the egress properties.
+reaches the interesting cases within the bound, so that neither a bounded pass nor a proof is vacuous. The
+ingress cover task uses ``smtbmc`` with yices. The egress reachability tasks are described with the egress
+properties.
 
 Egress
 ------
@@ -60,7 +81,8 @@ eight sent trailers come first. The environment obeys the slot and retirement co
 * every candidate retires at most once, in any order, before or after the done, and never at an id at or
   above the count;
 * an accepted retirement carries a track word with ``is_trailer`` = 0 and its own candidate id;
-* ``out_tready`` is free in every cycle.
+* ``out_tready`` is free in every cycle, and so is ``watch_pick``, which picks the event that the order
+  checker watches.
 
 Two reductions keep the proof small. The region RAMs are replaced by a model
 (``otf_ram_1r1w_abstract.sv``) that stores only the four lowest words and returns a free value for any
@@ -127,6 +149,70 @@ yet and expects a counterexample, which shows in one trace that the bound reache
 trace has a sent trailer with two tracks, a slot granted again, a dropped event's trailer and a lost trailer
 by step 20. With eight slots it has a sent trailer with two tracks and a slot granted again by step 15. The
 same cases are cover points in simulation.
+
+Trailer order proof
+~~~~~~~~~~~~~~~~~~~
+
+The event list of ``otf_egress_props`` is too large for an induction, so the order of the trailers is also
+stated by a smaller checker, ``otf_egress_order``, which needs no list. It counts the events due (one more
+at every start, one less at every trailer and at every lost trailer) and watches one event. The harness
+picks the watched event with its free input ``watch_pick`` at any start while no other event is watched,
+so every event can be the watched one. At that start the checker records the event's tag and the number of
+events due before it, and it counts that number down with every trailer. A watched event that is the newest
+one when its trailer is reported lost is dropped from the watch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Property
+     - Statement
+   * - ``a_order_due``
+     - A trailer leaves only while some event is due
+   * - ``a_order_tag``
+     - The trailer that leaves when no event is due ahead of the watched one carries the watched tag
+
+Together they state that the *n*-th trailer carries the tag of the *n*-th event started, not counting
+events whose trailer was lost, which is the start order and the tag order. In simulation the checker is
+bound to ``otf_egress`` and watches the next event whenever it watches none.
+
+The induction needs invariants that tie the checker's counts to the unit. The harness lists the trailers
+that are due in the unit in the order in which they will leave: the output register, the output FIFO, the
+issue stage and the order queue, where a drop record stands for one trailer per event from its next index
+on. Each place is summed with its rank from its read pointer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Invariant
+     - Statement
+   * - ``a_lemma_queue``
+     - The queue count and pointers agree, the drop records counted equal ``drop_count_q``, and every slot
+       event in the queue has the tag of its slot's record
+   * - ``a_lemma_slot``
+     - A slot is in use exactly when one slot event for it is in the queue
+   * - ``a_lemma_tail``
+     - An open tail record is the newest entry, has room for another event and expects the tag after its
+       last one
+   * - ``a_lemma_emit``, ``a_lemma_emit_kind``
+     - The emitter's copy equals the queue head, a drop record is emitted only in the drop state and only
+       from an index within the record, and the index is zero before it
+   * - ``a_lemma_out``
+     - The output FIFO never holds more than four words with the issue stage counted, its pointers agree,
+       and the output register and issue stage mark trailers by the top bit
+   * - ``a_lemma_track``
+     - Only accepted candidates below three are read, and a stored or read track word never has the top
+       bit set
+   * - ``a_lemma_pending``
+     - The checker's events due equal the trailers due in the unit, plus a lost trailer not yet reported
+   * - ``a_lemma_newest``
+     - A watched event that is the newest one has every other due event ahead of it
+   * - ``a_lemma_watch``
+     - The watched event is due in the unit at the position the checker counts, with the watched tag
+
+``small_order_state`` proves the first six at two slots. ``small_order_prove`` assumes them and attempts
+``a_order_due``, ``a_order_tag`` and the last three.
 
 Ingress
 -------
@@ -199,6 +285,49 @@ Properties
      - A record is offered no earlier than its end-of-event cycle
    * - ``a_take_count``
      - The hits taken from the links for an event equal the hits issued for it, unless the cap cut it
+
+Alignment proof
+~~~~~~~~~~~~~~~
+
+The alignment properties (``a_marker_pop``, ``a_consume_close``, ``a_close_ready``, ``a_late_timeout`` and
+``a_consume_marker``) are proved on ``otf_ingress_align_formal`` by induction. Together they state that
+alignment never consumes a partial marker: a marker leaves a link head by the close only when the whole
+marker beat is at the head of a running link, only in the closing cycle, and every enabled link is then
+either at its marker or listed as late. The harness adds these invariants, where the alignment states are
+read from ``otf_ingress_align``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Invariant
+     - Statement
+   * - ``a_lemma_vote``
+     - The vote pipeline holds exactly one event in the vote state and none in any other state
+   * - ``a_lemma_marker``
+     - Every link that the vote counts as parked, and every link to be consumed at the close, keeps a
+       marker at its head (the harness's held beat) and stays running
+   * - ``a_lemma_close``
+     - From the trigger to the close, every enabled link holds its marker or is in ``late_q``
+   * - ``a_lemma_expired``
+     - The timeout expires only with a nonzero MARKER_TIMEOUT, and late links only after it has expired
+   * - ``a_lemma_late``
+     - In the vote and close states the timeout flag of the close agrees with ``late_q``, which is empty
+       when MARKER_TIMEOUT is zero
+   * - ``a_lemma_flag``
+     - In the close state ``FlagMarkerTimeout`` of the close equals that timeout flag
+   * - ``a_lemma_timeout``
+     - After start-up both copies of MARKER_TIMEOUT equal the configured value
+   * - ``a_lemma_older``
+     - Only consumed markers are marked older than the event
+   * - ``a_lemma_mask``
+     - A link outside the link set is off, and after start-up the link set is the configured one
+
+Kalman scheduler
+----------------
+
+The scheduler's harness and its bounded tasks are described in the Kalman scheduler document, section
+Verification. Its entry ownership is proved there by induction with invariants of the lane pipeline.
 
 Results
 -------

@@ -33,6 +33,7 @@ small_order_state: mode prove
 small_order_state: depth 2
 small_order_prove: mode prove
 small_order_prove: depth 2
+small_order_prove: timeout 300
 multiclock off
 
 [engines]
