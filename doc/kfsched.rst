@@ -588,7 +588,9 @@ ties are frequent.
 
 The harness plays the refit stage as a free input within its protocol. Every track gets exactly one decision
 1 to *R* cycles after it leaves, in any order and at most one per cycle, with a free choice of refit and drop
-layer. A refitted track is always released, so a candidate is refitted at most once.
+layer, where *R* is the harness parameter ``REFIT_WAIT_MAX``. The harness passes it to the scheduler as
+``REFIT_LATENCY``, so every bound below follows when you change it. A refitted track is always released, so
+a candidate is refitted at most once.
 
 The properties are those of the checker modules, written in the one-expression form that both Verilator and
 SymbiYosys accept. The lane checks are bound a second time with the retirement bound of the harness's
@@ -639,6 +641,10 @@ the free entries.
      - Cover points
      - A refit decision at step 12, a track after a filtered candidate at step 14, an entry restarted for
        its refit at step 15, and an entry reused by a third candidate at step 26
+   * - ``own``
+     - As ``two_entries``
+     - Ownership and decision properties of the lane checks, with the invariants below
+     - Proved by 3-induction
 
 These are bounded proofs, so each holds for every input sequence of its length. Step 0 is the reset cycle,
 the first candidate is committed at step 4 at the earliest, and an entry held past a bound *B* fails its
@@ -659,14 +665,54 @@ The bound tasks hold only the bound properties, because solver time grows quickl
 exceeded and the other properties make every step from about 25 on several times slower. On the ``bound``
 harness, ``a_retire`` and ``a_decision`` together reach step 30 in 4 seconds, while ``a_own_leave``,
 ``a_own_release`` or ``a_release_held`` alone take 30 to 70 seconds and ``a_track_owed`` alone takes 77
-seconds to step 26, all measured under load. That a candidate is released at most once is therefore proved
-only to the depths of ``one_entry`` and ``two_entries``, which end before a candidate with a layer step can
-be released after its refit.
+seconds to step 26, all measured under load. That an entry is released only while it waits for its
+decision, and so at most once per candidate, is proved unbounded by the ``own`` task below.
 
 The ``bound_reach`` task shows that the ``bound`` harness reaches the release of a refitted candidate. It
 claims that no refitted entry of lane 0 is released after a layer step and expects the counterexample. In
 the trace a one-hit candidate is committed at step 4, takes its layer step, is refitted without that layer
 and is released at step 33.
+
+The ``own`` task proves that no entry is ever owned twice, unbounded, at two lanes with two entries each.
+Its properties are ``a_own_commit``, ``a_own_next``, ``a_own_both``, ``a_own_leave``, ``a_own_release``,
+``a_cmd_wait`` and ``a_decide_wait`` of both lane checkers. The harness adds these invariants, which the task
+proves with them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Invariant
+     - Statement
+   * - ``a_lemma_lane_free``, ``a_lemma_avail``
+     - The admission counters agree with the free entries, as above
+   * - ``a_lemma_admit``
+     - Admission and the harness agree on whether a candidate is open, a candidate is never both open and
+       finished, and decisions reach at most one lane in each stage of the decision pipeline
+   * - ``a_lemma_cmd``, ``a_lemma_out_fifo``
+     - Decisions and tracks in the output FIFO name an existing lane and entry, and the output FIFO's count
+       and pointers agree
+   * - ``a_lemma_burst``
+     - Every request of a burst, from the operation register through the worker to the insert stage,
+       belongs to a busy entry, only the newest request of an entry is marked last, and the flight memory
+       holds one record per request in the worker
+   * - ``a_lemma_tokens``
+     - A retiring entry has exactly one track read or held track, a waiting entry exactly one track or
+       decision on its way back (output FIFO, harness, decision register or decision pipeline) and no other
+       entry has any, the checkers' decision flags match the decision pipeline, and the holding FIFO's count
+       agrees with ``hold_used_q``
+   * - ``a_lemma_commit``
+     - A commit goes to the one free entry registered for it, and the entry of the previous commit is no
+       longer free
+   * - ``a_lemma_wait``
+     - A waiting track's wait is from 1 to ``REFIT_WAIT_MAX`` cycles
+
+The retirement bound stays bounded. With the invariants above and the bound properties, 46-induction on the
+``bound`` harness (one entry per lane, *B*\ :sub:`F` = 42) had worked down to step 20 of its induction and
+step 25 of its base case after 35 minutes and was stopped. An induction for an age bound must reach back
+past the whole bound, because only then does the assumed history force the entry to have been freed, and
+each of those steps costs minutes. A shorter induction would need an invariant that gives, for every
+pipeline state of an entry and of the entries ahead of it, the most cycles it can still need.
 
 Unbounded proofs were tried with the engines of ABC and did not converge, because the bound needs invariants
 that tie each entry's age to its pipeline state. On the ``bound`` model with only the retirement properties,
@@ -674,7 +720,9 @@ PDR stalled at frame 19 and was stopped after six minutes, ``dprove`` returned u
 and interpolation (``int``) stalled at its fifth iteration and was stopped after 20 minutes. On the whole
 model PDR proved 17 of the 59 properties in ten minutes, none of them a retirement bound. The retirement bound
 with a refit is therefore proved for the first candidates only, and the full-size bound *B*\ :sub:`R` is
-checked in simulation, where every entry of the unit test retired within it.
+checked in simulation, where every entry of the unit test retired within it. PDR on the ownership properties
+of the ``two_entries`` harness had not converged after 15 minutes either, before the invariants were
+written.
 
 Reset
 -----
