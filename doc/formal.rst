@@ -434,15 +434,51 @@ Ingress specification then offered it from the cycle after. The specification no
 the end-of-event cycle on, which the scan accepts because it waits for the fill to complete, and the
 property was relaxed to match.
 
-The bounds are shallow, because the solver time roughly doubles with every step past about 14. With eight
-egress slots, a dropped event's trailer cannot leave within the bound, because eight sent trailers come
-first, so drop records and lost trailers are covered by the two-slot configuration and by simulation.
+Of the four properties that the requirements ask to be proved unbounded at the reduced size, two are.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Property
+     - Status
+     - Task
+   * - No entry (state slot) of the scheduler is owned twice
+     - Proved
+     - ``kfsched`` own, 3-induction, two lanes of two entries
+   * - Every admitted candidate retires exactly once within its bound, with refits
+     - Bounded
+     - ``kfsched`` bound, 51 steps, and bound_two, 42 steps, for the first candidates of each lane
+   * - Events leave in tag order
+     - Bounded
+     - ``egress`` small_order, 20 steps, and order, 15 steps. The prove task small_order_prove fails
+   * - Link alignment never consumes a partial marker
+     - Proved
+     - ``ingress`` align, 4-induction, four links
+
+The egress order proof does not close. Its structural invariants are proved (``small_order_state``), but no
+solver decided the induction step of the order invariants. With every invariant in one task, yices had not
+decided it after 15 minutes and bitwuzla after 12. With the structural invariants assumed, yices, boolector
+and bitwuzla were each stopped undecided after 3 to 10 minutes, and ``abc pdr`` had not converged after 19
+minutes. ``a_lemma_pending`` alone, the count of the trailers due, was still undecided after 8 minutes
+(yices) and 6 minutes (bitwuzla), so the solver time goes into the sums over the queue rather than into the
+watched position. These runs shared the machine with other jobs at a load average of 20 to 35. ``small_order_prove`` stays in ``make formal`` with a time limit of 300 seconds and fails with a
+timeout. Tag order is therefore checked to 20 steps at two slots and to 15 steps at eight, and in
+simulation, where the order checker is bound in the egress testbench.
+
+The retirement bound stays bounded, for the reason given in the Kalman scheduler document: an induction for
+an age bound must reach back past the whole bound (46 steps at the harness's bound of 42 cycles), and that
+run did not finish in 35 minutes. It is proved over its whole depth only for the first candidate of each
+lane, with one entry per lane, and with two entries per lane only up to the refit decision. Candidates
+admitted later, and the full-size bound, are checked in simulation.
+
+The bounds of the bounded tasks are shallow, because the solver time roughly doubles with every step past
+about 14. With eight egress slots, a dropped event's trailer cannot leave within the bound, because eight
+sent trailers come first, so drop records and lost trailers are covered by the two-slot configuration and
+by simulation.
 
 The ingress FIFO depth is the package constant ``FifoDepth`` and not a parameter, so no bounded run
 reaches a full FIFO. ``a_input`` and the loss marks are therefore exercised only in simulation.
 
-The scheduler's harness and properties are described in the Kalman scheduler document. Its retirement bound
-with a refit is proved over its whole depth only for the first candidate of each lane, with one entry per
-lane, because every step past the point where an entry can exceed the bound costs minutes of solver time.
-With two entries per lane only the part before the refit is proved. Candidates admitted later, and the
-full-size bound, are checked in simulation.
+The invariants of the proofs are asserted only in the formal harnesses. The properties that they support
+are written in both forms in the checker modules and run in simulation.

@@ -167,7 +167,6 @@ module otf_egress_formal
       (!ret.word[OutW-1] && (ret.word[OutW-2-:CandIdW] == ret.cand)));
 
   // Trailer order of a watched event
-  logic [OutW-1:0] out_word;
   trailer_word_t out_trailer;
 
   assign out_trailer = trailer_word_t'(out_tdata);

@@ -355,7 +355,8 @@ module otf_kfsched_formal
             + 3'(hold_valid_slots[0] && (hold_slot_track[0].entry == EntryIdW'(e)))
             + 3'(hold_valid_slots[1] && (hold_slot_track[1].entry == EntryIdW'(e)));
         decision_pending[e] =
-            (u_dut.g_lane[w].u_lane.g_refit.u_decide.cmd_valid_q && (u_dut.g_lane[w].u_lane.g_refit.u_decide.cmd_entry_q == 1'(e)))
+            (u_dut.g_lane[w].u_lane.g_refit.u_decide.cmd_valid_q
+             && (u_dut.g_lane[w].u_lane.g_refit.u_decide.cmd_entry_q == 1'(e)))
             || (u_dut.g_lane[w].u_lane.g_refit.u_decide.decide_valid_q
                 && (u_dut.g_lane[w].u_lane.g_refit.u_decide.decide_entry_q == 1'(e)));
         wait_tokens[e] = 3'(out_valid_slots[0] && (out_slot_track[0].lane == WorkerIdW'(w))
@@ -407,16 +408,20 @@ module otf_kfsched_formal
     always_comb begin
       commit_ok = (u_dut.commit_lanes[w] == (u_dut.g_lane[w].u_lane.u_ctx.commit_sel_q != '0));
       for (int unsigned e = 0; e < LaneEntries; e++) begin
-        if (u_dut.g_lane[w].u_lane.u_ctx.commit_sel_q[e] && ((u_dut.g_lane[w].u_lane.status[e] != otf_kfsched_pkg::EntryFree)
-            || (u_dut.g_lane[w].u_lane.first_free != 1'(e)))) begin
+        if (u_dut.g_lane[w].u_lane.u_ctx.commit_sel_q[e]
+            && ((u_dut.g_lane[w].u_lane.status[e] != otf_kfsched_pkg::EntryFree)
+                || (u_dut.g_lane[w].u_lane.first_free != 1'(e)))) begin
           commit_ok = 1'b0;
         end
         for (int unsigned f = e + 1; f < LaneEntries; f++) begin
-          if (u_dut.g_lane[w].u_lane.u_ctx.commit_sel_q[e] && u_dut.g_lane[w].u_lane.u_ctx.commit_sel_q[f]) commit_ok = 1'b0;
+          if (u_dut.g_lane[w].u_lane.u_ctx.commit_sel_q[e] && u_dut.g_lane[w].u_lane.u_ctx.commit_sel_q[f]) begin
+            commit_ok = 1'b0;
+          end
         end
       end
       if (u_dut.g_lane[w].u_lane.u_checks.commit_valid_q
-          && (u_dut.g_lane[w].u_lane.status[u_dut.g_lane[w].u_lane.u_checks.commit_entry_q] == otf_kfsched_pkg::EntryFree)) begin
+          && (u_dut.g_lane[w].u_lane.status[u_dut.g_lane[w].u_lane.u_checks.commit_entry_q]
+              == otf_kfsched_pkg::EntryFree)) begin
         commit_ok = 1'b0;
       end
       if (u_dut.g_lane[w].u_lane.u_formal_checks.commit_valid_q
