@@ -10,8 +10,9 @@ its stated depth, and a proof covers every state that the harness can reach, how
 Every property is written twice in the checker module. The proof uses a single clocked expression per
 property, which is the form the Yosys front end accepts, and simulation uses the same condition as
 concurrent SVA with an implication and a message. The checker binds itself to the unit, so listing
-``formal/egress/otf_egress_props.sv`` or ``formal/ingress/otf_ingress_props.sv`` in a testbench file list
-runs the properties in that testbench. The egress unit testbench passes with its checker bound. The
+``formal/egress/otf_egress_props.sv``, ``formal/egress/otf_egress_order.sv`` or
+``formal/ingress/otf_ingress_props.sv`` in a testbench file list runs the properties in that testbench. The
+egress unit testbench passes with both of its checkers bound. The
 ingress unit testbench stops at the first event record, for the reason given under Known failures and
 limits, and passes its other cases with that one assertion left out.
 

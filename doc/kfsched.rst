@@ -675,8 +675,9 @@ and is released at step 33.
 
 The ``own`` task proves that no entry is ever owned twice, unbounded, at two lanes with two entries each.
 Its properties are ``a_own_commit``, ``a_own_next``, ``a_own_both``, ``a_own_leave``, ``a_own_release``,
-``a_cmd_wait`` and ``a_decide_wait`` of both lane checkers. The harness adds these invariants, which the task
-proves with them.
+``a_cmd_wait`` and ``a_decide_wait`` of both lane checkers. As in every task of this harness, the ``track``
+output is never held off, so the proof does not cover backpressure from the refit stage. The harness adds
+these invariants, which the task proves with them.
 
 .. list-table::
    :header-rows: 1
