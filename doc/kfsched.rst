@@ -706,7 +706,7 @@ these invariants, which the task proves with them.
      - A commit goes to the one free entry registered for it, and the entry of the previous commit is no
        longer free
    * - ``a_lemma_wait``
-     - A waiting track's wait is from 1 to ``REFIT_WAIT_MAX`` cycles
+     - A waiting track has waited from 1 to ``REFIT_WAIT_MAX`` cycles, and no two waiting tracks equally long
 
 The retirement bound stays bounded. With the invariants above and the bound properties, 46-induction on the
 ``bound`` harness (one entry per lane, *B*\ :sub:`F` = 42) had worked down to step 20 of its induction and

@@ -122,14 +122,28 @@ module otf_kfsched_formal
     end
   end
 
-  // A waiting track gets its decision by the end of its wait
-  for (genvar w = 0; w < NUM_WORKERS; w++) begin : g_wait_lemma
-    for (genvar e = 0; e < LaneEntries; e++) begin : g_entry
-      a_lemma_wait :
-      assert property (@(posedge clk) !rst_n || !waiting_q[w][e]
-          || ((wait_age_q[w][e] != '0) && (wait_age_q[w][e] <= AgeW'(REFIT_WAIT_MAX))));
+  // A waiting track gets its decision by the end of its wait. Tracks leave one per cycle, so no two waiting
+  // tracks have waited equally long, and only one of them is ever due.
+  logic waits_ok;
+
+  always_comb begin
+    waits_ok = 1'b1;
+    for (int unsigned i = 0; i < NUM_WORKERS * LaneEntries; i++) begin
+      if (waiting_q[i/LaneEntries][i%LaneEntries] && ((wait_age_q[i/LaneEntries][i%LaneEntries] == '0)
+          || (wait_age_q[i/LaneEntries][i%LaneEntries] > AgeW'(REFIT_WAIT_MAX)))) begin
+        waits_ok = 1'b0;
+      end
+      for (int unsigned j = i + 1; j < NUM_WORKERS * LaneEntries; j++) begin
+        if (waiting_q[i/LaneEntries][i%LaneEntries] && waiting_q[j/LaneEntries][j%LaneEntries]
+            && (wait_age_q[i/LaneEntries][i%LaneEntries] == wait_age_q[j/LaneEntries][j%LaneEntries])) begin
+          waits_ok = 1'b0;
+        end
+      end
     end
   end
+
+  a_lemma_wait :
+  assert property (@(posedge clk) !rst_n || waits_ok);
 
   // Stub workers: fixed latency, free chi-squares
   for (genvar w = 0; w < NUM_WORKERS; w++) begin : g_worker
