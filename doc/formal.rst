@@ -333,10 +333,16 @@ Verification. Its entry ownership is proved there by induction with invariants o
 Results
 -------
 
-The table lists the last run of ``make formal``. It ran all 19 tasks at once on an eight-core machine shared
-with other jobs, at a load average of 25 to 45, so each task had a fraction of a core. The time of each task
-is its wall-clock time, followed by its CPU time in parentheses. The whole run took 1,391 s (23 minutes). The
-CPU times add up to 1,831 s and the longest is 285 s.
+The table lists the last run of ``make formal``. It ran with ``FORMAL_JOBS=3`` on an eight-core machine
+shared with other jobs, at a load average of 20 to 35, so each task had a fraction of a core. The time of
+each task is its wall-clock time, followed by its CPU time in parentheses. The CPU time of a task stopped by
+its time limit leaves out the solver that was stopped. The whole run took 2,265 s (38 minutes). The CPU
+times add up to 2,508 s and the longest is 434 s (``small_order``). On eight free cores with the default
+``FORMAL_JOBS`` the run is therefore bound by its longest task, at about 8 minutes, which was not measured.
+
+In that run ``own`` failed its induction on ``a_lemma_wait``, which then lacked the rule that no two
+waiting tracks have waited equally long. With the rule added, ``own`` passed when run alone, as the table
+shows, and the other tasks are unchanged by it.
 
 .. list-table::
    :header-rows: 1
@@ -346,86 +352,95 @@ CPU times add up to 1,831 s and the longest is 285 s.
      - Properties
      - Result
      - Mode, depth and time
-   * - ``egress`` small_order
-     - ``a_owned`` to ``a_trailer_kind``, ``a_capacity``
-     - PASS
-     - bmc, 20 steps, 1,387 s (285 s)
-   * - ``egress`` small_tracks
-     - ``a_trailer_counts`` to ``a_track_data``
-     - PASS
-     - bmc, 17 steps, 1,198 s (175 s)
-   * - ``egress`` small_progress
-     - ``a_progress``, ``a_hold``
-     - PASS
-     - bmc, 24 steps, 339 s (23 s)
-   * - ``egress`` small_reach
-     - reachability, two slots
-     - PASS
-     - trace at step 20, 385 s (26 s)
    * - ``egress`` order
-     - ``a_owned`` to ``a_trailer_kind``, ``a_capacity``
+     - ``a_owned`` to ``a_trailer_kind``, ``a_capacity``, eight slots
      - PASS
-     - bmc, 15 steps, 756 s (67 s)
+     - bmc, 15 steps, 252 s (83 s)
    * - ``egress`` tracks
-     - ``a_trailer_counts`` to ``a_track_data``
+     - ``a_trailer_counts`` to ``a_track_data``, eight slots
      - PASS
-     - bmc, 15 steps, 808 s (77 s)
+     - bmc, 15 steps, 284 s (96 s)
    * - ``egress`` progress
-     - ``a_progress``, ``a_hold``
+     - ``a_progress``, ``a_hold``, eight slots
      - PASS
-     - bmc, 20 steps, 313 s (22 s)
+     - bmc, 20 steps, 99 s (30 s)
    * - ``egress`` reach
      - reachability, eight slots
      - PASS
-     - trace at step 15, 376 s (28 s)
-   * - ``ingress`` align
-     - ``a_marker_pop`` to ``a_consume_marker``
+     - bmc, trace at step 15, 100 s (35 s)
+   * - ``egress`` small_order
+     - ``a_owned`` to ``a_trailer_kind``, ``a_capacity``, two slots
      - PASS
-     - bmc, 40 steps, 1,094 s (140 s)
+     - bmc, 20 steps, 1,068 s (434 s)
+   * - ``egress`` small_tracks
+     - ``a_trailer_counts`` to ``a_track_data``, two slots
+     - PASS
+     - bmc, 17 steps, 490 s (201 s)
+   * - ``egress`` small_progress
+     - ``a_progress``, ``a_hold``, two slots
+     - PASS
+     - bmc, 24 steps, 88 s (31 s)
+   * - ``egress`` small_reach
+     - reachability, two slots
+     - PASS
+     - bmc, trace at step 20, 132 s (50 s)
+   * - ``egress`` small_order_state
+     - queue, emitter, output and track word invariants, two slots
+     - PASS
+     - prove, k = 2, 13 s (6 s)
+   * - ``egress`` small_order_prove
+     - ``a_order_due``, ``a_order_tag`` and their counting invariants, two slots
+     - FAIL (timeout)
+     - prove, k = 2, 302 s (4 s)
+   * - ``ingress`` align
+     - ``a_marker_pop`` to ``a_consume_marker`` with the alignment invariants
+     - PASS
+     - prove, k = 4, 7 s (3 s)
    * - ``ingress`` align_cover
      - late close, full close, resynchronising marker
      - PASS
-     - cover, reached by step 21, 70 s (5 s)
+     - cover, reached by step 21, 15 s (8 s)
    * - ``ingress`` alloc
      - ``a_index``, ``a_record``, ``a_record_count``, ``a_take_count``
      - PASS
-     - bmc, 30 steps, 796 s (71 s)
+     - bmc, 30 steps, 219 s (91 s)
    * - ``ingress`` record_after
      - ``a_record_after``
      - PASS
-     - bmc, 10 steps, 14 s (0 s)
+     - bmc, 10 steps, 2 s (0 s)
    * - ``ingress`` unit
      - every ingress property but ``a_record_after``
      - PASS
-     - bmc, 14 steps, 948 s (110 s)
+     - bmc, 14 steps, 296 s (139 s)
    * - ``kfsched`` one_entry
      - every scheduler property, one entry per lane
      - PASS
-     - bmc, 30 steps, 919 s (98 s)
+     - bmc, 30 steps, 770 s (312 s)
    * - ``kfsched`` two_entries
      - every scheduler property, two entries per lane
      - PASS
-     - bmc, 24 steps, 802 s (74 s)
+     - bmc, 24 steps, 868 s (335 s)
    * - ``kfsched`` bound
      - ``a_retire``, ``a_decision``, one entry per lane, one-hit candidates
      - PASS
-     - bmc, 51 steps, 1,349 s (248 s)
+     - bmc, 51 steps, 550 s (220 s)
    * - ``kfsched`` bound_two
      - ``a_decision``, two entries per lane, one-hit candidates
      - PASS
-     - bmc, 42 steps, 886 s (91 s)
+     - bmc, 42 steps, 143 s (61 s)
    * - ``kfsched`` bound_reach
      - reachability, refitted candidate released
      - PASS
-     - trace at step 36, 732 s (66 s)
+     - bmc, trace at step 35, 206 s (83 s)
    * - ``kfsched`` cover
      - filtered track, entry reuse, refit decision and restart
      - PASS
-     - cover, reached by step 27, 1,309 s (225 s)
+     - cover, reached by step 26, 358 s (260 s)
+   * - ``kfsched`` own
+     - ownership and decision properties with the lane invariants, two entries per lane
+     - PASS
+     - prove, k = 3, 32 s (28 s), run alone
 
-No property is proved unbounded. ``abc pdr`` was tried on the alignment and allocation harnesses and had
-not converged after 20 minutes, and it stalled on the scheduler's bound harness as well, so every result
-above is bounded.
 
 Known failures and limits
 -------------------------
