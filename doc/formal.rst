@@ -476,11 +476,12 @@ The egress order proof does not close. Its structural invariants are proved (``s
 solver decided the induction step of the order invariants. With every invariant in one task, yices had not
 decided it after 15 minutes and bitwuzla after 12. With the structural invariants assumed, yices, boolector
 and bitwuzla were each stopped undecided after 3 to 10 minutes, and ``abc pdr`` had not converged after 19
-minutes. ``a_lemma_pending`` alone, the count of the trailers due, was still undecided after 8 minutes
-(yices) and 6 minutes (bitwuzla), so the solver time goes into the sums over the queue rather than into the
-watched position. These runs shared the machine with other jobs at a load average of 20 to 35. ``small_order_prove`` stays in ``make formal`` with a time limit of 300 seconds and fails with a
-timeout. Tag order is therefore checked to 20 steps at two slots and to 15 steps at eight, and in
-simulation, where the order checker is bound in the egress testbench.
+minutes. ``a_lemma_pending`` alone, the count of the trailers due, was still undecided after 8 minutes (yices)
+and 6 minutes (bitwuzla), so the solver time goes into the sums over the queue rather than into the watched
+position. These runs shared the machine with other jobs at a load average of 20 to 35. ``small_order_prove``
+stays in ``make formal`` with a time limit of 300 seconds and fails with a timeout. Tag order is therefore
+checked to 20 steps at two slots and to 15 steps at eight, and in simulation, where the order checker is bound
+in the egress testbench.
 
 The retirement bound stays bounded, for the reason given in the Kalman scheduler document: an induction for
 an age bound must reach back past the whole bound (46 steps at the harness's bound of 42 cycles), and that
