@@ -710,7 +710,8 @@ these invariants, which the task proves with them.
 
 The retirement bound stays bounded. With the invariants above and the bound properties, 46-induction on the
 ``bound`` harness (one entry per lane, *B*\ :sub:`F` = 42) had worked down to step 20 of its induction and
-step 25 of its base case after 35 minutes and was stopped. An induction for an age bound must reach back
+step 25 of its base case after 35 minutes and was stopped. That run had ``a_lemma_wait`` without its rule
+on equal waits. An induction for an age bound must reach back
 past the whole bound, because only then does the assumed history force the entry to have been freed, and
 each of those steps costs minutes. A shorter induction would need an invariant that gives, for every
 pipeline state of an entry and of the entries ahead of it, the most cycles it can still need.
