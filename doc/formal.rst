@@ -334,15 +334,11 @@ Results
 -------
 
 The table lists the last run of ``make formal``. It ran with ``FORMAL_JOBS=3`` on an eight-core machine
-shared with other jobs, at a load average of 20 to 35, so each task had a fraction of a core. The time of
+shared with other jobs, at a load average of 20 to 26, so each task had a fraction of a core. The time of
 each task is its wall-clock time, followed by its CPU time in parentheses. The CPU time of a task stopped by
-its time limit leaves out the solver that was stopped. The whole run took 2,265 s (38 minutes). The CPU
-times add up to 2,508 s and the longest is 434 s (``small_order``). On eight free cores with the default
-``FORMAL_JOBS`` the run is therefore bound by its longest task, at about 8 minutes, which was not measured.
-
-In that run ``own`` failed its induction on ``a_lemma_wait``, which then lacked the rule that no two
-waiting tracks have waited equally long. With the rule added, ``own`` passed when run alone, as the table
-shows, and the other tasks are unchanged by it.
+its time limit leaves out the solver that was stopped. The whole run took 1,914 s (32 minutes). The CPU
+times add up to 2,265 s and the longest is 396 s (``small_order``). On eight free cores with the default
+``FORMAL_JOBS`` the run is therefore bound by its longest task, at about 7 minutes, which was not measured.
 
 .. list-table::
    :header-rows: 1
@@ -355,92 +351,91 @@ shows, and the other tasks are unchanged by it.
    * - ``egress`` order
      - ``a_owned`` to ``a_trailer_kind``, ``a_capacity``, eight slots
      - PASS
-     - bmc, 15 steps, 252 s (83 s)
+     - bmc, 15 steps, 280 s (89 s)
    * - ``egress`` tracks
      - ``a_trailer_counts`` to ``a_track_data``, eight slots
      - PASS
-     - bmc, 15 steps, 284 s (96 s)
+     - bmc, 15 steps, 320 s (99 s)
    * - ``egress`` progress
      - ``a_progress``, ``a_hold``, eight slots
      - PASS
-     - bmc, 20 steps, 99 s (30 s)
+     - bmc, 20 steps, 106 s (34 s)
    * - ``egress`` reach
      - reachability, eight slots
      - PASS
-     - bmc, trace at step 15, 100 s (35 s)
+     - bmc, trace at step 15, 101 s (37 s)
    * - ``egress`` small_order
      - ``a_owned`` to ``a_trailer_kind``, ``a_capacity``, two slots
      - PASS
-     - bmc, 20 steps, 1,068 s (434 s)
+     - bmc, 20 steps, 867 s (396 s)
    * - ``egress`` small_tracks
      - ``a_trailer_counts`` to ``a_track_data``, two slots
      - PASS
-     - bmc, 17 steps, 490 s (201 s)
+     - bmc, 17 steps, 492 s (205 s)
    * - ``egress`` small_progress
      - ``a_progress``, ``a_hold``, two slots
      - PASS
-     - bmc, 24 steps, 88 s (31 s)
+     - bmc, 24 steps, 92 s (31 s)
    * - ``egress`` small_reach
      - reachability, two slots
      - PASS
-     - bmc, trace at step 20, 132 s (50 s)
+     - bmc, trace at step 20, 139 s (53 s)
    * - ``egress`` small_order_state
      - queue, emitter, output and track word invariants, two slots
      - PASS
-     - prove, k = 2, 13 s (6 s)
+     - prove, k = 2, 14 s (6 s)
    * - ``egress`` small_order_prove
      - ``a_order_due``, ``a_order_tag`` and their counting invariants, two slots
      - FAIL (timeout)
-     - prove, k = 2, 302 s (4 s)
+     - prove, k = 2, 303 s (4 s)
    * - ``ingress`` align
      - ``a_marker_pop`` to ``a_consume_marker`` with the alignment invariants
      - PASS
-     - prove, k = 4, 7 s (3 s)
+     - prove, k = 4, 6 s (3 s)
    * - ``ingress`` align_cover
      - late close, full close, resynchronising marker
      - PASS
-     - cover, reached by step 21, 15 s (8 s)
+     - cover, reached by step 21, 13 s (6 s)
    * - ``ingress`` alloc
      - ``a_index``, ``a_record``, ``a_record_count``, ``a_take_count``
      - PASS
-     - bmc, 30 steps, 219 s (91 s)
+     - bmc, 30 steps, 103 s (65 s)
    * - ``ingress`` record_after
      - ``a_record_after``
      - PASS
-     - bmc, 10 steps, 2 s (0 s)
+     - bmc, 10 steps, 3 s (0 s)
    * - ``ingress`` unit
      - every ingress property but ``a_record_after``
      - PASS
-     - bmc, 14 steps, 296 s (139 s)
+     - bmc, 14 steps, 204 s (118 s)
    * - ``kfsched`` one_entry
      - every scheduler property, one entry per lane
      - PASS
-     - bmc, 30 steps, 770 s (312 s)
+     - bmc, 30 steps, 494 s (254 s)
    * - ``kfsched`` two_entries
      - every scheduler property, two entries per lane
      - PASS
-     - bmc, 24 steps, 868 s (335 s)
+     - bmc, 24 steps, 651 s (281 s)
    * - ``kfsched`` bound
      - ``a_retire``, ``a_decision``, one entry per lane, one-hit candidates
      - PASS
-     - bmc, 51 steps, 550 s (220 s)
+     - bmc, 51 steps, 380 s (185 s)
    * - ``kfsched`` bound_two
      - ``a_decision``, two entries per lane, one-hit candidates
      - PASS
-     - bmc, 42 steps, 143 s (61 s)
+     - bmc, 42 steps, 142 s (55 s)
    * - ``kfsched`` bound_reach
      - reachability, refitted candidate released
      - PASS
-     - bmc, trace at step 35, 206 s (83 s)
+     - bmc, trace at step 35, 198 s (76 s)
    * - ``kfsched`` cover
      - filtered track, entry reuse, refit decision and restart
      - PASS
-     - cover, reached by step 26, 358 s (260 s)
+     - cover, reached by step 26, 371 s (242 s)
    * - ``kfsched`` own
      - ownership and decision properties with the lane invariants, two entries per lane
      - PASS
-     - prove, k = 3, 32 s (28 s), run alone
-
+     - prove, k = 3, 69 s (26 s)
 
 Known failures and limits
 -------------------------

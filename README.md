@@ -128,7 +128,7 @@ r-z over the four |eta| bins up to 1, in the RTL and the float fit alike.
 | Unit and top-level tests | 10 unit tests, the refit stage's four-parameter run, the scheduler's refit-load run and 34 top-level cases on the default build, 5 cases on the other three builds: all pass but `unit-kfsched-refitload`, `kf_small_var` and `kf_ref_radius_scaled` (known issues below). Every output word is compared except where the interface specification marks an outcome as timing-dependent | `make test` |
 | Coverage of the RTL over `make test` | lines 99.7%, branches 98.6% (target 90% each), 45 of 45 cover points hit | `make coverage`, see `doc/coverage.rst` |
 | Mutation table | 33 deliberate one-line faults: 29 killed by their tests, M05 and M35 survive and are waived as equivalent with their reasons in the table, M37 survives and is proved equivalent by eqy, and M39 survives as a listed known issue | `make mutants` |
-| Formal proofs | 22 tasks at reduced sizes: 21 pass, and `small_order_prove` fails with a timeout (known issues below). Proved unbounded by k-induction: the scheduler's entry ownership (3-induction, two lanes of two entries), marker consumption by link alignment (4-induction, four links) and the egress queue's own invariants. Bounded: tag order (20 steps) and the retirement bound with a refit (51 steps). The run took 2,265 s with `FORMAL_JOBS=3` on a shared machine, 2,508 s of CPU in all | `make formal`, see `doc/formal.rst` |
+| Formal proofs | 22 tasks at reduced sizes: 21 pass, and `small_order_prove` fails with a timeout (known issues below). Proved unbounded by k-induction: the scheduler's entry ownership (3-induction, two lanes of two entries), marker consumption by link alignment (4-induction, four links) and the egress queue's own invariants. Bounded: tag order (20 steps) and the retirement bound with a refit (51 steps). The run took 1,914 s with `FORMAL_JOBS=3` on a shared machine, 2,265 s of CPU in all | `make formal`, see `doc/formal.rst` |
 | Refit under load | about 32 refits per event at one event every 240 cycles: worst latency 1,075 cycles | `make test` (`refit_burst`) |
 | Scan time of an event | 175 to 177 cycles for 100 candidates and 212 for 128, from one buffer release to the next | `make unit-scan` |
 | Scheduler at one 100-candidate event every 240 cycles | 11.7 updates per candidate, 71.7% of the six workers busy, last track at most 468 cycles after the event's last candidate | `make unit-kfsched` |
