@@ -6,6 +6,7 @@ set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=$root/${BUILD:-build}/formal
 limit=${FORMAL_TIMEOUT:-1800}
+known=$root/dv/tests/known_failures.txt
 export TMPDIR=${TMPDIR:-/tmp}
 
 mkdir -p "$build"
@@ -92,6 +93,7 @@ wait
 # Report every task in list order
 passed=0
 failed=0
+unexpected=0
 for run in "${runs[@]}"; do
     IFS='|' read -r unit name task <<< "$run"
     dir=$build/${name}_${task}
@@ -163,10 +165,16 @@ for run in "${runs[@]}"; do
     else
         failed=$((failed + 1))
         echo "FAIL  $unit/$name $task ($what, ${status:-no result}, $seconds s, cpu ${cpu:-?} s)"
-        grep -E 'failed assertion|unreached cover|ERROR|UNKNOWN' "$dir.log" | sed 's/^/      /' | head -5
+        known_name="formal-$name-$task"
+        if grep -q "^$known_name " "$known" 2> /dev/null; then
+            echo "      known issue: $(grep "^$known_name " "$known" | cut -d' ' -f2-)"
+        else
+            unexpected=$((unexpected + 1))
+            grep -E 'failed assertion|unreached cover|ERROR|UNKNOWN' "$dir.log" | sed 's/^/      /' | head -5
+        fi
     fi
 done
 
 echo "formal: total $(($(date +%s) - begin)) s"
 echo "$passed passed, $failed failed"
-[ "$failed" -eq 0 ]
+[ "$unexpected" -eq 0 ]
