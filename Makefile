@@ -100,6 +100,11 @@ build-top-%:
 unit-kfsched-refitload:
 	@$(MAKE) --no-print-directory unit-kfsched BUILD=$(BUILD)/refitload UNIT_ARGS=+load_refit_per64=4
 
+# Scheduler load phase with one in four six-layer tracks refitted, decided at the refit stage's timing
+unit-kfsched-refitqueue:
+	@$(MAKE) --no-print-directory unit-kfsched BUILD=$(BUILD)/refitqueue VEXTRA="$(VEXTRA) -GREFIT_LATENCY=142" \
+		UNIT_ARGS="+load_refit_per64=16 +refit_queue"
+
 # Refit stage of the four-parameter build
 unit-refit-d0off:
 	@OTF_FIT_D0=0 $(MAKE) --no-print-directory unit-refit BUILD=$(BUILD)/refit-d0off VEXTRA="$(VEXTRA) -GFIT_D0=0"

@@ -436,6 +436,18 @@ a hash of its chi-squares and candidate id says so, and drops the layer with the
 layer on a tie) or, one time in eight, any layer number from 0 to 7. The model computes the drop layer with
 the same rule from its own track.
 
+With the plusarg ``+refit_queue`` the testbench keeps the refit stage's timing instead, and the tracks it
+refits stand for the stage's failing tracks. The one-lane phase keeps the decisions above, because the table
+state that its burst waits for is not reached at the stage's timing. A failing track is ranked behind the
+failing tracks queued ahead of it. Its layer 0 enters two cycles after its handshake at the earliest and six
+cycles after that of the track ahead, and its refit decision comes 37 cycles after that, which is 39 cycles
+after the handshake with the queue empty. Up to 16 failing tracks are queued, each until its last layer
+enters. While all 16 are queued, ``track.ready`` is held low for a failing track, and every other track is
+taken at once. Releases come two cycles after the handshake, behind the refit decisions. This build passes
+``REFIT_LATENCY`` = 142 to the scheduler, as the top level does, and the test stops if it is lower. The
+testbench reports, per phase, the longest refit decision, the largest number of failing tracks queued, the
+cycles the queue was full and the cycles and longest run in which a failing track was held off.
+
 The test starts with a reset while the first candidates are in the filter, checks that ``cand.ready`` and
 ``track.valid`` stay low during it, presents the first beat again in the first cycle after it, and then runs
 five phases.
@@ -454,8 +466,9 @@ five phases.
        held off 20% of the time and half of the tracks refitted
    * - Load
      - Twelve events of 100 candidates at the mix of a five-of-six majority (11.7 updates per candidate), one
-       event every 240 cycles, no track refitted (``make unit-kfsched``), or one in sixteen six-layer
-       tracks refitted (``make unit-kfsched-refitload``)
+       event every 240 cycles, no track refitted (``make unit-kfsched``), one in sixteen six-layer tracks
+       refitted (``make unit-kfsched-refitload``), or one in four refitted at the refit stage's timing
+       (``make unit-kfsched-refitqueue``)
    * - Stress
      - Six events of 100 candidates of 6 to 18 hits (32.9 updates per candidate), sent as fast as admitted,
        half of the tracks refitted
@@ -468,34 +481,43 @@ also fails if the scan is held off in the load phase, or if the last track of a 
 800 cycles after the event's last candidate, which is the filter's share of the 1,440-cycle output latency
 with one refit.
 The plusarg ``+load_refit_per64=N`` sets how many six-layer tracks in 64 are refitted at load.
+``make unit-kfsched-refitqueue`` runs with ``+load_refit_per64=16 +refit_queue``, so its load phase checks
+the 800-cycle share at four times the refit rate of ``make unit-kfsched-refitload`` and with the stage's
+decision times.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 32 17 17 17 17
 
    * - Result
      - Load
      - Load, one in sixteen refitted
+     - Load, one in four refitted at the stage's timing
      - Stress
    * - Candidates refitted
      - 0
      - 65 of 1,200
+     - 209 of 1,200
      - 312 of 600
    * - Cycles held off at ``cand``
      - 0
      - 19
+     - 341
      - 1,094
    * - Updates per cycle over six workers
      - 4.30
      - 4.11
+     - 4.15
      - 4.89
    * - Candidate latency to its last track, mean and maximum (cycles)
      - 379, 501
      - 398, 746
+     - 459, 877
      - 1,268, 1,906
    * - Last candidate of an event to its last track, maximum (cycles)
      - 468
      - 726
+     - 872
      - 1,835
 
 ``make unit-kfsched`` passes. All 2,479 tracks and 732 refitted tracks match the model, the one-lane burst is
@@ -508,6 +530,15 @@ cycles all fall on the limit of four events, never on a full table. At the top l
 32 refits per event at one event every 240 cycles) passes with its last trailer at most 1,128 cycles after
 the last hit of its event, and ``refit_burst_stall`` and ``full_load`` pass as well.
 
+``make unit-kfsched-refitqueue`` refits one in four six-layer load tracks at the refit stage's timing, and all
+its tracks match the model as well. It fails, because the last track of a load event leaves 668 to 872 cycles
+after the event's last candidate, over the 800-cycle share in two of the twelve events, and the scan is held
+off for 341 cycles, again all on the limit of four events. The refit queue held at most 4 failing tracks and
+never filled, so no track was held off at ``track``, and the longest refit decision took 55 cycles. The same
+load with the stub's decisions of 1 to 12 cycles gives at most 793 cycles and 220 cycles held off, so at this
+load the share is exceeded only with the stage's decision times. The test does not reach the case of a full
+refit queue, which the next section bounds.
+
 In the stress phase the table is full for 1,071 of the 1,094 cycles held off, and the workers are busy 96%
 of the cycles in which fewer than 16 entries are free.
 
@@ -519,25 +550,67 @@ decision, five layer steps of the refit and a second track read. Take a refitted
 event, whose first fit issues bursts of *n*\ :sub:`1` to *n*\ :sub:`6` updates and that never waits for its
 lane. Its refitted track leaves
 
-   *T* = *c* + 11 *L* + 85 + (*n*\ :sub:`1` + ... + *n*\ :sub:`6`) + *d*
+   *T* = *c* + 11 *L* + 85 + (*n*\ :sub:`1` + ... + *n*\ :sub:`6`) + *d* + *a*
 
 cycles after the last header of the event, where *c* is the time from that header to the candidate's commit
-(two cycles if the candidate is that one-beat header, negative if it is committed before it) and *d* the time
-from its first track to the decision. Each time is counted to the cycle in which the step shows in the entry
+(two cycles if the candidate is that one-beat header, negative if it is committed before it), *d* the time
+from its first track's read to the decision, including any wait of that track at the output, and *a* the time
+its refitted track waits at the output. Each time is counted to the cycle in which the step shows in the entry
 table. The first fit takes 6(*L* + 6) cycles and its bursts, the refit 5(*L* + 7), and the two track reads,
 the restart and the way out 14 cycles. A drop layer that is not among the candidate's layers leaves six layers
-to refit, which adds *L* + 7 cycles. For six one-hit layers *T* = 11 *L* + 93 + *d*, which is 622 cycles with
-*L* = 48 and *d* = 1, 556 to 567 cycles with *L* = 42 and the testbench's decisions of 1 to 12 cycles, and 594
-cycles at the top level, where *d* is the refit stage's 39 cycles with its queue empty. With that queue full,
-*d* is up to 128 cycles and *T* up to 683 cycles.
+to refit, which adds *L* + 7 cycles.
+
+A track at the output of its lane can find up to ``NUM_WORKERS`` + 1 tracks ahead of it, two in the output
+FIFO and one at the output of each other lane. While the refit queue has a free slot, the refit stage takes
+every track in the cycle it is offered, so each track ahead costs one cycle. With the queue full, the tracks
+ahead can all be failing tracks. The first of them is held off for up to 7 cycles and the stage then takes one
+every six cycles, so they leave within 7 + 6 ``NUM_WORKERS`` = 43 cycles. The candidate's first track is a
+failing track as well and is taken up to six cycles later, and its decision comes up to 128 cycles after its
+handshake, so *d* is up to 128 + 7 + 6(``NUM_WORKERS`` + 1) = 177 cycles. The refitted track is forwarded and
+never held off itself, but it waits behind the same tracks, so *a* is up to 43 cycles. The table gives the
+chain for six one-hit layers, where *T* = 11 *L* + 93 + *d* + *a*, with *L* = 42. The first two rows take the
+output as free. With *L* = 48 and *d* = 1 the chain is 622 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Decisions
+     - *d*
+     - *a*
+     - *T*
+   * - Unit testbench stub, 1 to 12 cycles
+     - 1 to 12
+     - 0
+     - 556 to 567
+   * - Refit stage, queue empty
+     - 39
+     - 0
+     - 594
+   * - Refit stage, queue not full
+     - up to 135
+     - up to 7
+     - up to 697
+   * - Refit stage, queue full
+     - up to 177
+     - up to 43
+     - up to 775
 
 The filter share is taken from the latency budget of the architecture, which gives about 50 cycles to each of
 the six layer steps of the first fit, about 50 cycles to the refit's decision and about 50 to each of its five
-layer steps, and the rest to lane queueing. A refit adds 5(*L* + 7) + *d* + 14 cycles, which is 298 at the top
-level's latencies with the refit queue empty, so a refitted track at the end of an event that never waits
-for its lane leaves 206 cycles of the share for queueing, and 117 cycles with the refit queue full. No other
-document states a share for a refitted track. The bounds *B*\ :sub:`R` and *B*\ :sub:`D` limit retirement,
-not latency.
+layer steps, and the rest to lane queueing. A refit adds 5(*L* + 7) + *d* + *a* + 14 cycles, which is 298 at the
+top level's latencies with the refit queue empty. A refitted track of six one-hit layers at the end of an
+event that never waits for its lane then leaves 206 cycles of the share for queueing, and 103 cycles while the
+refit queue does not fill. The generator's events bring at most 12 failing tracks, which the queue of 16
+holds, so the share holds for them unless lane queueing takes more than that. No other document states a
+share for a refitted track. The bounds *B*\ :sub:`R` and *B*\ :sub:`D` limit retirement, not latency.
+
+With the refit queue full, as at the load of ``refit_burst`` (about 32 failing tracks per event), the share can
+be exceeded without any lane queueing. Six one-hit layers leave 25 cycles. The last candidate of an event sent
+in two beats (*c* = 3) with two hits on every layer (bursts of 2, 4, 8, 8, 8 and 8) gives *T* = 808 cycles,
+and one of 24 hits sent in three beats (*c* = 4, bursts of 4 and five of 16) gives 855 cycles. The 800-cycle
+share is the target and is not met in this case. The 1,440-cycle limit is checked at the top level, where
+``refit_burst`` passes (see Verification).
 
 In the test with one in sixteen load tracks refitted, the last refitted track of an event leaves 577 to 726
 cycles after the event's last candidate. While events arrive, each worker has 199 updates to issue in every

@@ -309,6 +309,9 @@ Unit testbenches
        full state table (second review, cases 1 and 3)
    * - ``unit-kfsched-refitload``
      - The same test with one in sixteen six-layer tracks refitted in the load phase
+   * - ``unit-kfsched-refitqueue``
+     - The same test with one in four six-layer tracks refitted in the load phase and refit decisions at the
+       refit stage's timing, with its queue of 16 failing tracks and its hold-off of ``track``
    * - ``unit-refit``
      - Ranking and decisions of the refit stage against the model: the noise hit on layer 1, the worst hit
        on layer 5, ties, passing, five-layer and refitted tracks, output held off, a reset in mid-traffic

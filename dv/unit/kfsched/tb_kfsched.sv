@@ -1,13 +1,15 @@
 // Kalman scheduler testbench
 
-module tb_kfsched;
+module tb_kfsched #(
+    parameter int unsigned REFIT_LATENCY = 12
+);
   import otf_pkg::*;
 
   localparam int unsigned Workers = 6;
   localparam int unsigned Entries = 256;
   localparam int unsigned Events = 4;
   localparam int unsigned Latency = otf_kf_pkg::KfLatency;
-  localparam int unsigned RefitLatency = 12;
+  localparam int unsigned StubLatency = 12;
   localparam int unsigned MaxBeats = 20000;
   localparam int unsigned MaxTracks = 4000;
   localparam int unsigned PhaseLoad = 2;
@@ -43,7 +45,7 @@ module tb_kfsched;
       .NUM_EVENTS    (Events),
       .WORKER_LATENCY(Latency),
       .HIT_DROP_REFIT(1'b1),
-      .REFIT_LATENCY (RefitLatency)
+      .REFIT_LATENCY (REFIT_LATENCY)
   ) u_dut (
       .clk  (clk),
       .rst_n(rst_n),
@@ -336,16 +338,12 @@ module tb_kfsched;
     end
   end
 
-  // Track sink with backpressure in the first phases
-  always @(negedge clk) begin
-    track_if.ready = !rst_n ? 1'b0 : (!source_random || ($urandom_range(99) < 80));
-  end
-
-  // Refit stub: one decision per track, each after 1 to RefitLatency cycles, at most one per cycle
+  // Refit stub: one decision per track, each after 1 to StubLatency cycles, at most one per cycle
   typedef struct {
     logic [WorkerIdW-1:0] lane;
     logic [EntryIdW-1:0] entry;
     bit refit;
+    bit ranked;
     logic [LayerW-1:0] drop;
     longint unsigned ready_at;
     longint unsigned deadline;
@@ -392,6 +390,83 @@ module tb_kfsched;
     return ((x >> 4) & 32'h1) == 1;
   endfunction
 
+  // Refit stage timing with +refit_queue
+  localparam int unsigned StageLatency = 142;
+  localparam int unsigned RankLatency = 39;
+  localparam int unsigned RankCycles = 6;
+  localparam int unsigned RankSlots = 16;
+  localparam int unsigned ReleaseLatency = 2;
+  localparam int unsigned ReleaseMax = 30;
+
+  bit refit_queue = 1'b0;
+  bit stage_full = 1'b0;
+  bit stage_hold = 1'b0;
+  longint unsigned rank_free[$];
+  longint unsigned rank_next = 0;
+  longint unsigned hold_run = 0;
+  longint unsigned stage_decision_max[NumPhases];
+  int unsigned stage_queued_max[NumPhases];
+  longint unsigned stage_full_cycles[NumPhases];
+  longint unsigned stage_hold_cycles[NumPhases];
+  longint unsigned stage_hold_max[NumPhases];
+
+  function automatic int unsigned rank_queued();
+    int unsigned count = 0;
+    foreach (rank_free[i]) if (rank_free[i] > cycle) count++;
+    return count;
+  endfunction
+
+  // Keep the stub's decisions in the one-lane phase, because the table state that its burst waits for is not
+  // reached at the stage's timing
+  function automatic bit stage_timing(int unsigned phase);
+    return refit_queue && (phase != PhaseLane);
+  endfunction
+
+  // The tracks that the stub refits stand for the failing tracks of the stage
+  function automatic bit stage_failing(track_t trk);
+    int unsigned event_num;
+    event_num = slot_event[trk.slot];
+    if (trk.refit || !event_phase.exists(event_num) || !stage_timing(event_phase[event_num])) return 1'b0;
+    return stub_refit(trk, event_phase[event_num]);
+  endfunction
+
+  // Queue a failing track and return the cycle of its command. Its layer 0 enters two cycles after the
+  // handshake at the earliest and six cycles after that of the track ahead, and its slot frees as its last
+  // layer enters.
+  function automatic longint unsigned rank_failing();
+    longint unsigned start;
+    int unsigned queued;
+    while (rank_free.size() != 0 && rank_free[0] <= cycle) void'(rank_free.pop_front());
+    queued = rank_free.size() + 1;
+    if (queued > stage_queued_max[current_phase]) stage_queued_max[current_phase] = queued;
+    start = (rank_next > cycle + 2) ? rank_next : cycle + 2;
+    rank_next = start + RankCycles;
+    rank_free.push_back(start + RankCycles - 1);
+    if (start + RankLatency - 2 - cycle > stage_decision_max[current_phase]) begin
+      stage_decision_max[current_phase] = start + RankLatency - 2 - cycle;
+    end
+    return start + RankLatency - 2;
+  endfunction
+
+  // Queue and hold-off figures
+  always @(posedge clk) begin
+    if (rst_n && stage_full) stage_full_cycles[current_phase]++;
+    if (rst_n && stage_hold) begin
+      hold_run++;
+      stage_hold_cycles[current_phase]++;
+      if (hold_run > stage_hold_max[current_phase]) stage_hold_max[current_phase] = hold_run;
+    end else begin
+      hold_run = 0;
+    end
+  end
+
+  // Track sink with backpressure in the first phases and the stage's hold-off of a failing track
+  always @(negedge clk) begin
+    stage_full = rst_n && refit_queue && (rank_queued() >= RankSlots);
+    stage_hold = stage_full && track_if.valid && stage_failing(track_if.trk);
+    track_if.ready = !rst_n ? 1'b0 : (!source_random || ($urandom_range(99) < 80)) && !stage_hold;
+  end
+
   task automatic check_track(logic [TrackW-1:0] want_word, track_t got, int unsigned event_num, string what);
     track_t want;
     if (((want_word ^ TrackW'(got)) & TimingMask) == '0) return;
@@ -417,11 +492,17 @@ module tb_kfsched;
       if (!expect_track.exists(event_num) || !expect_refit[event_num].exists(cand)) begin
         $fatal(1, "TEST FAILED: unexpected track slot %0d cand %0d", got.slot, got.cand);
       end
-      decision.lane = got.lane;
-      decision.entry = got.entry;
-      decision.drop = '0;
-      decision.ready_at = cycle + longint'($urandom_range(RefitLatency, 1));
-      decision.deadline = cycle + RefitLatency;
+      decision.lane   = got.lane;
+      decision.entry  = got.entry;
+      decision.drop   = '0;
+      decision.ranked = 1'b0;
+      if (stage_timing(phase)) begin
+        decision.ready_at = cycle + ReleaseLatency;
+        decision.deadline = cycle + ReleaseMax;
+      end else begin
+        decision.ready_at = cycle + longint'($urandom_range(StubLatency, 1));
+        decision.deadline = cycle + StubLatency;
+      end
       decision.event_num = event_num;
       if (!got.refit) begin
         if (!expect_track[event_num].exists(cand)) begin
@@ -435,6 +516,11 @@ module tb_kfsched;
         decision.refit = stub_refit(got, phase);
         if (decision.refit) begin
           decision.drop = stub_drop(got);
+          if (stage_timing(phase)) begin
+            decision.ranked   = 1'b1;
+            decision.ready_at = rank_failing();
+            decision.deadline = decision.ready_at;
+          end
           refit_sent[event_num][cand] = 1'b1;
           num_refits++;
           phase_refits[phase]++;
@@ -469,29 +555,33 @@ module tb_kfsched;
     end
   end
 
-  // Send the oldest decision that is due, which meets every deadline because tracks leave one per cycle
+  // Send the oldest decision that is due, which meets every deadline because tracks leave one per cycle. At
+  // the stage's timing a refit command goes ahead of the releases, as in the stage.
   always @(negedge clk) begin
+    int pick;
     refit_if.valid = 1'b0;
     refit_if.cmd   = '0;
     if (rst_n) begin
       foreach (decisions[i]) begin
         if (decisions[i].deadline < cycle) $fatal(1, "TEST FAILED: refit stub missed a deadline");
       end
+      pick = -1;
       foreach (decisions[i]) begin
-        if (decisions[i].ready_at <= cycle) begin
-          refit_if.valid = 1'b1;
-          refit_if.cmd.lane = decisions[i].lane;
-          refit_if.cmd.entry = decisions[i].entry;
-          refit_if.cmd.refit = decisions[i].refit;
-          refit_if.cmd.drop_layer = decisions[i].drop;
-          if (!decisions[i].refit) begin
-            if (!released_count.exists(decisions[i].event_num)) released_count[decisions[i].event_num] = 0;
-            released_count[decisions[i].event_num]++;
-            num_released++;
-          end
-          decisions.delete(i);
-          break;
+        if (decisions[i].ready_at > cycle) continue;
+        if (pick < 0 || (decisions[i].ranked && !decisions[pick].ranked)) pick = i;
+      end
+      if (pick >= 0) begin
+        refit_if.valid = 1'b1;
+        refit_if.cmd.lane = decisions[pick].lane;
+        refit_if.cmd.entry = decisions[pick].entry;
+        refit_if.cmd.refit = decisions[pick].refit;
+        refit_if.cmd.drop_layer = decisions[pick].drop;
+        if (!decisions[pick].refit) begin
+          if (!released_count.exists(decisions[pick].event_num)) released_count[decisions[pick].event_num] = 0;
+          released_count[decisions[pick].event_num]++;
+          num_released++;
         end
+        decisions.delete(pick);
       end
     end
   end
@@ -551,6 +641,13 @@ module tb_kfsched;
         "tb_kfsched: %s: %0.2f cycles per candidate, latency mean %0.1f max %0d, last candidate to last track max %0d",
         name, real'(cycles) / real'(phase_cands[phase]), real'(phase_latency_sum[phase]) / real'(phase_cands[phase]),
         phase_latency_max[phase], drain_max(phase));
+    if (refit_queue) begin
+      $display(
+          "tb_kfsched: %s: refit decision max %0d cycles, %0d failing tracks queued at most, queue full %0d cycles",
+          name, stage_decision_max[phase], stage_queued_max[phase], stage_full_cycles[phase]);
+      $display("tb_kfsched: %s: failing track held off %0d cycles, %0d at most in a row", name,
+               stage_hold_cycles[phase], stage_hold_max[phase]);
+    end
   endtask
 
   task automatic clear_stats();
@@ -567,7 +664,15 @@ module tb_kfsched;
       phase_latency_sum[p] = 0;
       phase_latency_max[p] = 0;
       phase_events[p] = 0;
+      stage_decision_max[p] = 0;
+      stage_queued_max[p] = 0;
+      stage_full_cycles[p] = 0;
+      stage_hold_cycles[p] = 0;
+      stage_hold_max[p] = 0;
     end
+    rank_free.delete();
+    rank_next = 0;
+    hold_run  = 0;
   endtask
 
   // Run
@@ -579,6 +684,16 @@ module tb_kfsched;
     load_failed = 1'b0;
     if (!$value$plusargs("load_refit_per64=%d", load_refit_per64)) load_refit_per64 = 0;
     $display("tb_kfsched: %0d in 64 six-layer tracks refitted at load", load_refit_per64);
+    refit_queue = $test$plusargs("refit_queue");
+    if (refit_queue && REFIT_LATENCY < StageLatency) begin
+      $fatal(1, "TEST FAILED: REFIT_LATENCY %0d is below the refit stage's %0d", REFIT_LATENCY, StageLatency);
+    end
+    if (refit_queue) begin
+      $display("tb_kfsched: refit decisions at the refit stage's timing, queue of %0d, REFIT_LATENCY %0d", RankSlots,
+               REFIT_LATENCY);
+    end else begin
+      $display("tb_kfsched: refit decisions after 1 to %0d cycles", StubLatency);
+    end
     clear_stats();
     read_vectors();
     repeat (4) @(negedge clk);

@@ -158,6 +158,13 @@ Targets not met, tests that fail, checks not run and weaknesses found:
   of an event leaves at most 726 cycles after the event's last candidate, within the 800-cycle filter share with
   one refit (`doc/kfsched.rst`). At the top level the limit of 1,440 cycles holds with about 32 refits per event
   (`refit_burst`, at most 1,128 cycles).
+- `unit-kfsched-refitqueue` fails. With one in four six-layer tracks refitted in the scheduler's load phase and
+  the refit decisions at the refit stage's timing, the last track of an event leaves up to 872 cycles after the
+  event's last candidate, over the 800-cycle filter share, and the four-event limit holds off the scan for 341
+  cycles. The refit queue never fills in this test (4 failing tracks at most), so the queue-full case is covered
+  only by the analysis in `doc/kfsched.rst`. With the queue full, as at the load of `refit_burst`, a refitted
+  last candidate with two hits on every layer can leave 808 cycles after its event's last header, and one of 24
+  hits 855 cycles, without lane queueing. The 1,440-cycle limit holds in `refit_burst`.
 - The refit stage was changed to one ranking datapath shared by the layers after the last runs of `make test`,
   `make score`, `make random`, `make coverage`, `make mutants` and `make formal`, which were not repeated. On the
   new stage `make lint`, the elaboration checks of the two builds with the refit stage, `unit-refit`,
