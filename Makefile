@@ -55,15 +55,18 @@ lint:
 	@echo "lint: clean"
 
 # Yosys reads the whole design and checks its structure
+# Each run takes about 3 GB, so ELAB_JOBS can hold fewer of them at once.
+ELAB_JOBS ?= 4
 elab:
 	@mkdir -p $(BUILD)/elab
-	@pids=""; for b in $(BUILDS); do \
+	@pids=""; status=0; for b in $(BUILDS); do \
 		d0=$${b%/*}; rf=$${b#*/}; \
+		while [ "$$(jobs -rp | wc -l)" -ge $(ELAB_JOBS) ]; do wait -n || status=1; done; \
 		echo "elab: yosys FIT_D0=$$d0 HIT_DROP_REFIT=$$rf"; \
 		$(YOSYS) -q -l $(BUILD)/elab/yosys-$$d0$$rf.log -p "read_slang -f rtl/otf.f --top otf_top -D SYNTHESIS \
 			-G FIT_D0=$$d0 -G HIT_DROP_REFIT=$$rf; script syn/elab.ys" > /dev/null 2>&1 & pids="$$pids $$!"; \
 	done; \
-	status=0; for p in $$pids; do wait $$p || status=1; done; \
+	for p in $$pids; do wait $$p || status=1; done; \
 	if [ $$status != 0 ]; then grep -h -i "error\|assert" $(BUILD)/elab/yosys-*.log | head -20; exit 1; fi
 	@echo "elab: clean"
 

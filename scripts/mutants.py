@@ -19,6 +19,8 @@ BUILD = ROOT / os.environ.get("BUILD", "build")
 WORK = BUILD / "mutants"
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
 TOTAL = 30
+# Peak memory of one unit build with its compile, with room to spare
+JOB_MEMORY = 1536 * 1024 * 1024
 SEED = "otoro-tf mutants"
 
 # Fault operators in a fixed order: pattern, replacement
@@ -168,9 +170,7 @@ def draw(args):
     print(f"draw: {len(rows)} rows in {TABLE.relative_to(ROOT)}")
 
 
-def run_one(row):
-    """Apply one fault to a copy of the tree and run its test there."""
-    work = WORK / row["id"]
+def copy_tree(work):
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
@@ -180,6 +180,27 @@ def run_one(row):
             shutil.copytree(src, work / item)
         elif src.exists():
             shutil.copy2(src, work / item)
+
+
+def build_env():
+    """Build in the copy's own folder with one compile job, against the main compiler cache."""
+    return dict(os.environ, MAKEFLAGS="", BUILD="build", NPROC="1", CCACHE_DIR=str(BUILD.resolve() / "ccache"))
+
+
+def build_base(unit):
+    """Build one unit testbench unchanged in a copy, so that every fault of the unit finds its other objects cached."""
+    work = WORK / f"base-{unit}"
+    copy_tree(work)
+    proc = subprocess.run(["make", "--no-print-directory", f"build-unit-{unit}"], cwd=work, env=build_env(),
+                          capture_output=True, text=True)
+    (work / "result.log").write_text(proc.stdout + proc.stderr)
+    return unit, proc.returncode == 0
+
+
+def run_one(row):
+    """Apply one fault to a copy of the tree and run its test there."""
+    work = WORK / row["id"]
+    copy_tree(work)
     path = work / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     number = int(row["line"])
@@ -189,8 +210,7 @@ def run_one(row):
     lines[number - 1] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
     test = row["test"]
-    # Build in the copy's own folder with one compile job, against the main compiler cache
-    env = dict(os.environ, MAKEFLAGS="", BUILD="build", NPROC="1", CCACHE_DIR=str(BUILD.resolve() / "ccache"))
+    env = build_env()
     try:
         if test.startswith("unit-"):
             proc = subprocess.run(["make", "--no-print-directory", test], cwd=work, env=env,
@@ -232,6 +252,19 @@ def prove(row, work):
     return row, "survived", "the equivalence proof failed"
 
 
+def job_limit(count):
+    """Rows at a time: NPROC, fewer when the available memory cannot hold that many unit builds."""
+    jobs = max(1, int(os.environ.get("NPROC") or os.cpu_count() or 2))
+    try:
+        with open("/proc/meminfo") as meminfo:
+            fields = dict(line.split(":", 1) for line in meminfo)
+        available = int(fields["MemAvailable"].split()[0]) * 1024
+        jobs = min(jobs, max(1, available // JOB_MEMORY))
+    except (OSError, KeyError, ValueError):
+        pass
+    return max(1, min(jobs, count))
+
+
 def run(args):
     rows = read_table()
     if not rows:
@@ -240,15 +273,40 @@ def run(args):
     enabled = set()
     if ENABLED.exists():
         enabled = {l.split()[0] for l in ENABLED.read_text().splitlines() if l.strip() and not l.startswith("#")}
-    chosen = [r for r in rows if r["unit"] in enabled]
-    skipped = len(rows) - len(chosen)
-    print(f"mutants: {len(chosen)} of {len(rows)} rows enabled, {skipped} wait for their unit's tests")
+    if args.ids:
+        unknown = set(args.ids) - {r["id"] for r in rows}
+        if unknown:
+            print(f"mutants: no row {' '.join(sorted(unknown))} in the table")
+            return 1
+        chosen = [r for r in rows if r["id"] in args.ids]
+        print(f"mutants: {len(chosen)} of {len(rows)} rows chosen by name")
+    else:
+        chosen = [r for r in rows if r["unit"] in enabled]
+        skipped = len(rows) - len(chosen)
+        print(f"mutants: {len(chosen)} of {len(rows)} rows enabled, {skipped} wait for their unit's tests")
     known = KNOWN.read_text() if KNOWN.exists() else ""
-    jobs = max(1, int(os.environ.get("NPROC") or os.cpu_count() or 2))
+    jobs = job_limit(len(chosen))
     print(f"mutants: {jobs} at a time")
+
+    # Build each unchanged unit testbench ahead of its rows
+    # A fault touches the objects of one module, and the others then come from the cache instead of being
+    # compiled again by every row. The test step shares the cache, so whichever builds a unit first serves the
+    # other.
+    waiting = {}
+    for row in chosen:
+        unit = row["test"][5:] if row["test"].startswith("unit-") else ""
+        waiting.setdefault(unit if (ROOT / "dv" / "unit" / unit).is_dir() and unit else "", []).append(row)
+    units = sorted(u for u in waiting if u)
+    print(f"mutants: building {len(units)} unit testbenches unchanged before their rows")
     results = []
+    futures = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run_one, row) for row in chosen]
+        futures.extend(pool.submit(run_one, row) for row in waiting.get("", []))
+        bases = [pool.submit(build_base, unit) for unit in units]
+        for base in concurrent.futures.as_completed(bases):
+            unit, built = base.result()
+            print(f"mutants: unit-{unit} {'built' if built else 'does not build unchanged'}")
+            futures.extend(pool.submit(run_one, row) for row in waiting[unit])
         for future in concurrent.futures.as_completed(futures):
             row, status, note = future.result()
             results.append((row, status, note))
@@ -281,7 +339,8 @@ def main():
     drawer.add_argument("--count", type=int, help="with --unit, draw this many rows in place of rows whose line is gone")
     drawer.add_argument("--kind", choices=("control", "data"), default="data", help="kind of the rows drawn with --count")
     sub.add_parser("update")
-    sub.add_parser("run")
+    runner = sub.add_parser("run")
+    runner.add_argument("ids", nargs="*", help="run only these rows, enabled or not")
     args = parser.parse_args()
     return {"draw": draw, "update": update, "run": run}[args.cmd](args) or 0
 
