@@ -347,3 +347,18 @@ column.
      - ``xt2`` keeps bits 17 to 34 of ``xt2_p``, so both shifts elaborate to the same bit slice
      - Listed as a known issue. An eqy run over ``otf_kf_predict`` proved 2,709 of its 36,248 partitions in
        15 minutes before it was stopped
+
+Continuous integration
+----------------------
+
+``.ci/run`` runs every check on a clean clone in three chains side by side. The test chain runs ``make test``
+and then ``make coverage`` at the normal priority, because the top-level builds and their longest cases set the
+length of the whole run. The mutation chain waits until the test step has built and run its unit testbenches,
+and then runs ``make mutants`` at a lower priority on the cores that the top-level builds leave idle. The third
+chain runs ``make lint`` and ``make formal``, and then ``make elab`` with two Yosys runs at a time. It holds
+elab while the test step runs and less than 7 GB is available, because each Yosys run takes about 3 GB.
+
+``make mutants`` first builds every unit testbench named by an enabled row from an unchanged copy of the tree.
+A fault changes the objects of one module, so each row then compiles only those and takes the others from the
+compiler cache, which the test step fills as well. It runs ``NPROC`` rows at a time, or fewer when less than
+1.5 GB of memory is available for each. ``scripts/mutants.py run M01 M10`` runs only the rows named.

@@ -92,7 +92,8 @@ The specification is `doc/interface.rst`, which includes the unit sections. The 
 | `make unit-NAME` | One unit testbench |
 
 `make test` is the test command that CI runs. `.ci/run` runs lint, elab, test, mutants, formal and coverage in
-two chains side by side. `NPROC` sets the number of jobs (the machine's core count by default), and the
+three chains side by side: test then coverage, the mutants once the test step has built its unit testbenches,
+and lint, formal and elab. `NPROC` sets the number of jobs (the machine's core count by default), and the
 Verilator builds use ccache when it is installed, with the cache in `build/ccache`.
 
 ## Measured results
