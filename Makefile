@@ -26,10 +26,15 @@ VFLAGS := --cc --exe --main --timing --assert -Wno-fatal --x-assign unique --x-i
 	--output-groups 8 lint/verilator.vlt $(VEXTRA)
 COVERAGE_FLAGS := --coverage-line --coverage-user
 OPT_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+# Build the unit testbenches without optimization
+# Each runs for seconds, so its compile costs far more than the time that -O1 would save, and the simulation
+# is the same.
+UNIT_OPT_FLAGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 # Share the jobserver of a parallel make, or take NPROC jobs when run alone
 COMPILE_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(NPROC))
 COMPILE = $(MAKE) -s --no-print-directory $(COMPILE_JOBS) $(OPT_FLAGS)
+COMPILE_UNIT = $(MAKE) -s --no-print-directory $(COMPILE_JOBS) $(UNIT_OPT_FLAGS)
 
 UNITS := $(notdir $(wildcard dv/unit/*))
 
@@ -78,7 +83,7 @@ build-unit-%:
 	@echo "unit-$*: compiling"
 	@$(VERILATOR) $(VFLAGS) -f rtl/common/common.f $(foreach f,$(wildcard rtl/$*/$*.f),-f $(f)) \
 		-f dv/unit/$*/tb.f --top-module tb_$* -Mdir $(BUILD)/unit-$*/obj > $(BUILD)/unit-$*/build.log 2>&1 \
-		&& $(COMPILE) -C $(BUILD)/unit-$*/obj -f Vtb_$*.mk >> $(BUILD)/unit-$*/build.log 2>&1 \
+		&& $(COMPILE_UNIT) -C $(BUILD)/unit-$*/obj -f Vtb_$*.mk >> $(BUILD)/unit-$*/build.log 2>&1 \
 		|| { tail -40 $(BUILD)/unit-$*/build.log; exit 1; }
 
 unit-%: build-unit-%
