@@ -23,10 +23,12 @@ You run every task of every ``formal/*/*.sby`` with::
     make formal
 
 The script behind it, ``scripts/formal.sh``, starts the tasks in parallel in ``build/formal/`` (or in
-``formal/`` under the folder named by ``BUILD``), each under a time limit of ``FORMAL_TIMEOUT`` seconds
-(1,800 by default). ``FORMAL_JOBS`` limits how many tasks run at once, and by default all of them do. The
-script prints one line per task with PASS or FAIL, the mode and depth and the wall-clock time of the task,
-then the total time and ``N passed, N failed``, and it exits with a nonzero status when any task failed.
+``formal/`` under the folder named by ``BUILD``), each under a time limit of ``FORMAL_TIMEOUT`` seconds (1,800
+by default). ``FORMAL_JOBS`` limits how many tasks run at once, and by default all of them do. CI runs
+``NPROC`` tasks at a time, because the limit is on wall-clock time and a task started beside every other one
+on a small machine can run out of it. The script prints one line per task with PASS or FAIL, the mode and
+depth and the wall-clock time of the task, then the total time and ``N passed, N failed``, and it exits with a
+nonzero status when any task failed.
 
 A task passes only when SymbiYosys returns PASS, or FAIL for a reachability task that expects its
 counterexample. A failed property, a timeout, an undecided result (UNKNOWN), an error in elaboration, a task
