@@ -60,7 +60,7 @@ lint:
 	@echo "lint: clean"
 
 # Yosys reads the whole design and checks its structure
-# Each run takes about 3 GB, so ELAB_JOBS can hold fewer of them at once.
+# Each run peaks at about 5 GB, so ELAB_JOBS can hold fewer of them at once.
 ELAB_JOBS ?= 4
 elab:
 	@mkdir -p $(BUILD)/elab

@@ -355,7 +355,7 @@ Continuous integration
 and then ``make coverage``. The mutation chain waits until the test step has built and run its unit
 testbenches, and then runs ``make mutants`` beside the top-level cases. The third chain runs ``make lint``,
 ``make formal`` with ``NPROC`` tasks at a time, and then ``make elab`` with two Yosys runs at a time. It holds
-elab while the test step runs and less than 7 GB is available, because each Yosys run takes about 3 GB.
+elab while the test step runs and less than 11 GB is available, because each Yosys run peaks at about 5 GB.
 
 ``make mutants`` first builds every unit testbench named by an enabled row from an unchanged copy of the tree.
 A fault changes the objects of one module, so each row then compiles only those and takes the others from the
