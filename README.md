@@ -202,10 +202,22 @@ Targets not met, tests that fail, checks not run and weaknesses found:
   SVA in simulation. abc pdr did not converge on the scheduler or the ingress harnesses.
 - Sixteen branch and block points of the RTL are not hit by `make test` (`make coverage` lists them in
   `build/missed.txt`). `doc/coverage.rst` explains the fourteen of an earlier run.
-- `.ci/run` took 1,791 s (30 minutes) on a clean clone on an eight-core machine (lint 115 s, formal 546 s,
-  test 974 s, coverage 1 s, mutants 816 s, elab 326 s, in two chains side by side). That run failed only in
-  the mutation step, on row M28, whose line had moved. The table was then updated and M28 was run alone and
-  killed, and the whole run was not repeated.
+- `.ci/run` took 1,791 s (30 minutes) on a clean clone on an eight-core machine in its earlier arrangement,
+  with the mutants after the test step (lint 115 s, formal 546 s, test 974 s, coverage 1 s, mutants 816 s,
+  elab 326 s). That run failed only in the mutation step, on row M28, whose line had moved. M28 was then run
+  alone and killed, and the whole run was not repeated.
+- The present arrangement of three chains has no complete measured run. One run on a clean tree with
+  `NPROC=2`, pinned to two cores of an eight-core machine that other jobs were also using, was stopped after
+  86 minutes, while the test step was still building the top-level models. By then lint had passed in 463 s
+  (297 s of CPU), elab had passed in 1,978 s (1,274 s of CPU) with two Yosys runs at a time, and formal had
+  failed after 1,818 s (1,592 s of CPU), because seven of its nineteen tasks ran out of time with all nineteen
+  started at once. CI has run `NPROC` formal tasks at a time since then, which has not been measured. These
+  times are upper bounds for two cores, since the cores were shared (the Verilator front end of the top-level
+  model took 802 s there for 95 s of CPU).
+- An eight-core run of the present arrangement is estimated at 21 to 25 minutes from the CPU time of the
+  steps, about 9,800 s in all (the top-level model takes 95 s of CPU in the Verilator front end and 610 s to
+  compile at `-O1`, and each of the four builds needs both). This is an estimate, and no measured run shows
+  the 30-minute aim met.
 - The model does not predict which beats a full link FIFO discards. The testbench compares the events of the
   link overflow cases under masks, as for the other timing-dependent outcomes.
 - After every dropped event, egress holds its start handshake low for one cycle.
