@@ -357,6 +357,9 @@ testbenches, and then runs ``make mutants`` beside the top-level cases. The thir
 ``make formal`` with ``NPROC`` tasks at a time, and then ``make elab`` with two Yosys runs at a time. It holds
 elab while the test step runs and less than 11 GB is available, because each Yosys run peaks at about 5 GB.
 
+The unit testbenches are compiled at ``-O0`` and the top-level testbench at ``-O1``. A unit test runs for
+seconds, so optimizing its model would cost more compile time than it saves in simulation.
+
 ``make mutants`` first builds every unit testbench named by an enabled row from an unchanged copy of the tree.
 A fault changes the objects of one module, so each row then compiles only those and takes the others from the
 compiler cache, which the test step fills as well. It runs ``NPROC`` rows at a time, or fewer when less than

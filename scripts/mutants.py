@@ -294,8 +294,10 @@ def run(args):
     # other.
     waiting = {}
     for row in chosen:
-        unit = row["test"][5:] if row["test"].startswith("unit-") else ""
-        waiting.setdefault(unit if (ROOT / "dv" / "unit" / unit).is_dir() and unit else "", []).append(row)
+        unit = row["test"].removeprefix("unit-")
+        if not row["test"].startswith("unit-") or not (ROOT / "dv" / "unit" / unit).is_dir():
+            unit = ""
+        waiting.setdefault(unit, []).append(row)
     units = sorted(u for u in waiting if u)
     print(f"mutants: building {len(units)} unit testbenches unchanged before their rows")
     results = []
