@@ -26,9 +26,12 @@ You run every task of every ``formal/*/*.sby`` with::
 The script behind it, ``scripts/formal.sh``, starts the tasks in parallel in ``build/formal/`` (or in
 ``formal/`` under the folder named by ``BUILD``), each under a time limit of ``FORMAL_TIMEOUT`` seconds
 (1,800 by default). ``FORMAL_JOBS`` sets how many tasks run at once. It defaults to the number of cores, and
-you should set it lower on a shared machine (``FORMAL_JOBS=3 make formal``). The script prints one line per
-task with PASS or FAIL, the mode, the depth or induction length and the wall-clock and CPU time of the task,
-then the total time and ``N passed, N failed``, and it exits with a nonzero status when any task failed.
+you should set it lower on a shared machine (``FORMAL_JOBS=3 make formal``). CI runs ``NPROC`` tasks at a
+time, because the limit is on wall-clock time and a task started beside every other one on a small machine
+can run out of it. The script prints one line per task with PASS or FAIL, the mode, the depth or induction
+length and the wall-clock and CPU time of the task, then the total time and ``N passed, N failed``. It exits
+with a nonzero status when a task failed that is not listed in ``dv/tests/known_failures.txt`` (as
+``formal-<file>-<task>``).
 
 A task passes only when SymbiYosys returns PASS, or FAIL for a reachability task that expects its
 counterexample. A failed property, a timeout, an undecided result (UNKNOWN), an error in elaboration, a task

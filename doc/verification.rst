@@ -392,3 +392,20 @@ column.
      - ``xt2`` keeps bits 17 to 34 of ``xt2_p``, so both shifts elaborate to the same bit slice
      - Listed as a known issue. An eqy run over ``otf_kf_predict`` proved 2,709 of its 36,248 partitions in
        15 minutes before it was stopped
+
+Continuous integration
+----------------------
+
+``.ci/run`` runs every check on a clean clone in three chains side by side. The test chain runs ``make test``
+and then ``make coverage``. The mutation chain waits until the test step has built and run its unit
+testbenches, and then runs ``make mutants`` beside the top-level cases. The third chain runs ``make lint``,
+``make formal`` with ``NPROC`` tasks at a time, and then ``make elab`` with two Yosys runs at a time. It holds
+elab while the test step runs and less than 11 GB is available, because each Yosys run peaks at about 5 GB.
+
+The unit testbenches are compiled at ``-O0`` and the top-level testbench at ``-O1``. A unit test runs for
+seconds, so optimizing its model would cost more compile time than it saves in simulation.
+
+``make mutants`` first builds every unit testbench named by an enabled row from an unchanged copy of the tree.
+A fault changes the objects of one module, so each row then compiles only those and takes the others from the
+compiler cache, which the test step fills as well. It runs ``NPROC`` rows at a time, or fewer when less than
+1.5 GB of memory is available for each. ``scripts/mutants.py run M01 M10`` runs only the rows named.
