@@ -5,11 +5,17 @@
 #        scripts/syn.sh time <unit>|otf_top
 #        scripts/syn.sh pnr <unit>
 # Runs go to build/syn/<unit>. FLOW_HOME must point to the OpenROAD flow scripts.
+# NUM_COLS sizes the Hough array and the scan (default 8). Other sizes go to
+# build/syn/<unit>_<columns>, and "synth all" runs both 8 and 32 columns.
 
 set -euo pipefail
 
 ROOT=$(cd "$(dirname "$0")/.." && pwd)
 UNITS="otf_cfg otf_egress otf_select otf_hitstore otf_ingress otf_scan otf_hough otf_geom otf_kfsched otf_kfupd otf_refit"
+SIZED_UNITS="otf_scan otf_hough"
+LAYOUT_COLS=8
+FULL_COLS=32
+NUM_COLS=${NUM_COLS:-$LAYOUT_COLS}
 SYNTH_TIMEOUT=${SYNTH_TIMEOUT:-3600}
 PNR_TIMEOUT=${PNR_TIMEOUT:-14400}
 
@@ -26,14 +32,27 @@ fail() {
 # Run one flow target for one unit
 flow() {
   local unit=$1 target=$2 limit=$3
+  unit_dirs "$unit"
   timeout "$limit" make -C "$FLOW_HOME" DESIGN_CONFIG="$ROOT/syn/config.mk" UNIT="$unit" \
-    WORK_HOME="$ROOT/build/syn/$unit" "$target"
+    NUM_COLS="$NUM_COLS" WORK_HOME="$WORK" "$target"
 }
 
-# Paths under the flow's work folder
+# Units with a column count
+sized() {
+  case " $SIZED_UNITS " in
+    *" $1 "*) return 0 ;;
+    *) return 1 ;;
+  esac
+}
+
+# Run name and paths under the flow's work folder
 unit_dirs() {
   local unit=$1
-  WORK=$ROOT/build/syn/$unit
+  RUN=$unit
+  if sized "$unit"; then
+    [ "$NUM_COLS" = "$LAYOUT_COLS" ] || RUN=${unit}_$NUM_COLS
+  fi
+  WORK=$ROOT/build/syn/$RUN
   RESULTS=$WORK/results/asap7/$unit/base
   REPORTS=$WORK/reports/asap7/$unit/base
   LOGS=$WORK/logs/asap7/$unit/base
@@ -44,7 +63,7 @@ synth_unit() {
   local unit=$1
   unit_dirs "$unit"
   mkdir -p "$WORK"
-  echo "syn: synthesizing $unit"
+  echo "syn: synthesizing $RUN"
   flow "$unit" synth "$SYNTH_TIMEOUT" > "$WORK/synth.log" 2>&1 \
     || fail "$unit synthesis (see $WORK/synth.log)"
 
@@ -55,12 +74,12 @@ synth_unit() {
 time_unit() {
   local unit=$1
   unit_dirs "$unit"
-  [ -f "$RESULTS/1_synth.odb" ] || fail "$unit has no synthesized netlist in $RESULTS"
-  echo "syn: timing $unit at the slow corner"
+  [ -f "$RESULTS/1_synth.odb" ] || fail "$RUN has no synthesized netlist in $RESULTS"
+  echo "syn: timing $RUN at the slow corner"
   UNIT="$unit" RESULTS_DIR="$RESULTS" REPORT="$WORK/timing.rpt" \
     timeout 1800 make -C "$FLOW_HOME" DESIGN_CONFIG="$ROOT/syn/config.mk" UNIT="$unit" \
-    WORK_HOME="$WORK" run RUN_SCRIPT="$ROOT/syn/sta_synth.tcl" > "$WORK/sta.log" 2>&1 \
-    || fail "$unit timing (see $WORK/sta.log)"
+    NUM_COLS="$NUM_COLS" WORK_HOME="$WORK" run RUN_SCRIPT="$ROOT/syn/sta_synth.tcl" \
+    > "$WORK/sta.log" 2>&1 || fail "$RUN timing (see $WORK/sta.log)"
 
   summarize "$unit"
 }
@@ -75,10 +94,11 @@ summarize() {
   slack=$(awk '/^worst setup slack/ {print $NF}' "$WORK/timing.rpt")
   in_slack=$(awk '/^worst input-side slack/ {print $NF}' "$WORK/timing.rpt")
   out_slack=$(awk '/^worst output-side slack/ {print $NF}' "$WORK/timing.rpt")
-  [ -n "$slack" ] || fail "$unit has no slack in its timing report"
-  echo "syn: $unit cells $cells macros $macros area ${area} um2 worst setup slack ${slack} ps" \
+  [ -n "$slack" ] || fail "$RUN has no slack in its timing report"
+  [ -n "$in_slack" ] && [ -n "$out_slack" ] || fail "$RUN has no port-side slack in its timing report"
+  echo "syn: $RUN cells $cells macros $macros area ${area} um2 worst setup slack ${slack} ps" \
     "(input side ${in_slack}, output side ${out_slack})"
-  echo "$unit $cells $macros $area $slack $in_slack $out_slack" > "$WORK/summary.txt"
+  echo "$RUN $cells $macros $area $slack $in_slack $out_slack" > "$WORK/summary.txt"
 }
 
 # Full flow to a routed block, then the sign-off checks
@@ -106,7 +126,14 @@ case "${1:-}" in
   synth)
     [ -n "${2:-}" ] || fail "no unit given"
     if [ "$2" = all ]; then
-      for unit in $UNITS; do synth_unit "$unit"; done
+      for unit in $UNITS; do
+        if sized "$unit"; then
+          NUM_COLS=$LAYOUT_COLS synth_unit "$unit"
+          NUM_COLS=$FULL_COLS synth_unit "$unit"
+        else
+          synth_unit "$unit"
+        fi
+      done
     else
       synth_unit "$2"
     fi

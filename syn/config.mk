@@ -29,9 +29,11 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export VERILOG_DEFINES = -DOTF_ASAP7_MACROS
 
-# Place-and-route sizes of the Hough array and the scan
+# Column count of the Hough array and the scan, 8 for layout and 32 for the
+# full build
+NUM_COLS ?= 8
 ifneq ($(filter hough scan,$(UNIT_NAME)),)
-export VERILOG_TOP_PARAMS = NUM_COLS 8
+export VERILOG_TOP_PARAMS = NUM_COLS $(NUM_COLS)
 endif
 
 # The two configuration banks are read whole every cycle, so they stay flops.
