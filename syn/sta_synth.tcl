@@ -12,12 +12,55 @@ foreach port {rst_n presetn} {
 }
 
 # Worst slack of a group of paths, or none
+#
+# The paths come back one path group after another (clk, then clk_io), so the
+# first path is not always the worst one.
 proc group_slack { args } {
   set paths [find_timing_paths -path_delay max -corner WC {*}$args]
   if { [llength $paths] == 0 } {
     return none
   }
-  return [format "%.0f" [get_property [lindex $paths 0] slack]]
+  set worst [get_property [lindex $paths 0] slack]
+  foreach path $paths {
+    set worst [expr {min($worst, [get_property $path slack])}]
+  }
+  return [format "%.0f" $worst]
+}
+
+# Register or port name without its bit index and cell suffix
+proc path_node { pin } {
+  set name [get_full_name $pin]
+  regsub {/[^/]+$} $name {} name
+  regsub {\$_[A-Z0-9_]+_$} $name {} name
+  regsub {(\[[0-9]+\])+$} $name {} name
+  return $name
+}
+
+# Worst paths with a distinct start and end, one line each
+proc report_distinct_paths { channel count } {
+  set paths [find_timing_paths -path_delay max -corner WC -group_path_count 5000 \
+    -endpoint_path_count 1]
+  set rows {}
+  foreach path $paths {
+    set start [get_property $path startpoint]
+    set end [get_property $path endpoint]
+    lappend rows [list [get_property $path slack] [path_node $start] [path_node $end]]
+  }
+  set seen [dict create]
+  set listed 0
+  puts $channel "worst distinct paths (slack ps, start, end)"
+  foreach row [lsort -real -index 0 $rows] {
+    lassign $row slack start end
+    if { [dict exists $seen "$start $end"] } {
+      continue
+    }
+    dict set seen "$start $end" 1
+    puts $channel [format "path %.0f %s %s" $slack $start $end]
+    incr listed
+    if { $listed == $count } {
+      break
+    }
+  }
 }
 
 # Report the worst setup path and its slack
@@ -29,6 +72,7 @@ puts $report [format "worst setup slack %.0f" $slack]
 set inputs [all_inputs -no_clocks]
 puts $report "worst input-side slack [group_slack -from $inputs]"
 puts $report "worst output-side slack [group_slack -to [all_outputs]]"
+report_distinct_paths $report 10
 close $report
 report_checks -path_delay max -corner WC -fields {fanout} -digits 0 >> $::env(REPORT)
 report_checks -path_delay max -corner WC -from $inputs -fields {fanout} -digits 0 >> $::env(REPORT)
