@@ -7,6 +7,7 @@
 # Runs go to build/syn/<unit>. FLOW_HOME must point to the OpenROAD flow scripts.
 # NUM_COLS sizes the Hough array and the scan (default 8). Other sizes go to
 # build/syn/<unit>_<columns>, and "synth all" runs both 8 and 32 columns.
+# SYNTH_TIMEOUT, STA_TIMEOUT and PNR_TIMEOUT bound each step in seconds.
 
 set -euo pipefail
 
@@ -17,6 +18,7 @@ LAYOUT_COLS=8
 FULL_COLS=32
 NUM_COLS=${NUM_COLS:-$LAYOUT_COLS}
 SYNTH_TIMEOUT=${SYNTH_TIMEOUT:-3600}
+STA_TIMEOUT=${STA_TIMEOUT:-3600}
 PNR_TIMEOUT=${PNR_TIMEOUT:-14400}
 
 export TMPDIR=/tmp
@@ -77,7 +79,7 @@ time_unit() {
   [ -f "$RESULTS/1_synth.odb" ] || fail "$RUN has no synthesized netlist in $RESULTS"
   echo "syn: timing $RUN at the slow corner"
   UNIT="$unit" RESULTS_DIR="$RESULTS" REPORT="$WORK/timing.rpt" \
-    timeout 1800 make -C "$FLOW_HOME" DESIGN_CONFIG="$ROOT/syn/config.mk" UNIT="$unit" \
+    timeout "$STA_TIMEOUT" make -C "$FLOW_HOME" DESIGN_CONFIG="$ROOT/syn/config.mk" UNIT="$unit" \
     NUM_COLS="$NUM_COLS" WORK_HOME="$WORK" run RUN_SCRIPT="$ROOT/syn/sta_synth.tcl" \
     > "$WORK/sta.log" 2>&1 || fail "$RUN timing (see $WORK/sta.log)"
 

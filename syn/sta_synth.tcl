@@ -1,7 +1,15 @@
 # Slow-corner timing of a synthesized unit
 
+set start_time [clock seconds]
+
+# Print one step with the time since the start
+proc progress { step } {
+  puts "sta: $step after [expr {[clock seconds] - $::start_time}] s"
+}
+
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
+progress "design loaded"
 
 # Reset nets are buffered by the floorplan, so only data pins are timed here
 foreach port {rst_n presetn} {
@@ -65,6 +73,7 @@ proc report_distinct_paths { channel count } {
 
 # Report the worst setup path and its slack
 set slack [sta::worst_slack -corner WC -max]
+progress "worst slack found"
 set report [open $::env(REPORT) w]
 puts $report [format "worst setup slack %.0f" $slack]
 
@@ -72,9 +81,12 @@ puts $report [format "worst setup slack %.0f" $slack]
 set inputs [all_inputs -no_clocks]
 puts $report "worst input-side slack [group_slack -from $inputs]"
 puts $report "worst output-side slack [group_slack -to [all_outputs]]"
+progress "port sides timed"
 report_distinct_paths $report 10
 close $report
+progress "distinct paths listed"
 report_checks -path_delay max -corner WC -fields {fanout} -digits 0 >> $::env(REPORT)
 report_checks -path_delay max -corner WC -from $inputs -fields {fanout} -digits 0 >> $::env(REPORT)
 report_checks -path_delay max -corner WC -to [all_outputs] -fields {fanout} -digits 0 >> $::env(REPORT)
 report_tns -digits 0 >> $::env(REPORT)
+progress "paths reported"
