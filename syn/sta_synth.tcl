@@ -19,20 +19,26 @@ foreach port {rst_n presetn} {
   }
 }
 
-# Worst slack of a group of paths, or none
+# Worst path of a group, as its slack and its report
 #
 # The paths come back one path group after another (clk, then clk_io), so the
-# first path is not always the worst one.
-proc group_slack { args } {
+# first path is not always the worst one. The report is taken at once, because
+# the next search with another filter frees the paths of this one.
+proc group_worst { args } {
   set paths [find_timing_paths -path_delay max -corner WC {*}$args]
   if { [llength $paths] == 0 } {
-    return none
+    return [list none ""]
   }
-  set worst [get_property [lindex $paths 0] slack]
+  set worst [lindex $paths 0]
   foreach path $paths {
-    set worst [expr {min($worst, [get_property $path slack])}]
+    if { [get_property $path slack] < [get_property $worst slack] } {
+      set worst $path
+    }
   }
-  return [format "%.0f" $worst]
+  sta::redirect_string_begin
+  sta::report_path_ends [list $worst]
+  set text [sta::redirect_string_end]
+  return [list [format "%.0f" [get_property $worst slack]] $text]
 }
 
 # Register or port name without its bit index and cell suffix
@@ -71,22 +77,31 @@ proc report_distinct_paths { channel count } {
   }
 }
 
-# Report the worst setup path and its slack
+# Worst setup path of every path group
 set slack [sta::worst_slack -corner WC -max]
+sta::redirect_string_begin
+report_checks -path_delay max -corner WC -fields {fanout} -digits 0
+set worst_text [sta::redirect_string_end]
 progress "worst slack found"
-set report [open $::env(REPORT) w]
-puts $report [format "worst setup slack %.0f" $slack]
 
 # Port sides separately, for budgeting paths that cross a unit boundary
-set inputs [all_inputs -no_clocks]
-puts $report "worst input-side slack [group_slack -from $inputs]"
-puts $report "worst output-side slack [group_slack -to [all_outputs]]"
-progress "port sides timed"
+lassign [group_worst -from [all_inputs -no_clocks]] in_slack in_text
+progress "input side timed"
+lassign [group_worst -to [all_outputs]] out_slack out_text
+progress "output side timed"
+
+# Summary lines first, then the path reports
+set report [open $::env(REPORT) w]
+puts $report [format "worst setup slack %.0f" $slack]
+puts $report "worst input-side slack $in_slack"
+puts $report "worst output-side slack $out_slack"
 report_distinct_paths $report 10
-close $report
 progress "distinct paths listed"
-report_checks -path_delay max -corner WC -fields {fanout} -digits 0 >> $::env(REPORT)
-report_checks -path_delay max -corner WC -from $inputs -fields {fanout} -digits 0 >> $::env(REPORT)
-report_checks -path_delay max -corner WC -to [all_outputs] -fields {fanout} -digits 0 >> $::env(REPORT)
+puts $report $worst_text
+puts $report "Worst path from an input"
+puts $report $in_text
+puts $report "Worst path to an output"
+puts $report $out_text
+close $report
 report_tns -digits 0 >> $::env(REPORT)
 progress "paths reported"
