@@ -5,8 +5,9 @@ Otoro-TF is implemented on ASAP7 with the stock OpenROAD flow scripts, one unit
 at a time, at the single 480 MHz clock (2083 ps). Every unit is synthesized and
 timed from the same flow configuration (``syn/config.mk``) and the same
 constraints (``syn/constraints.sdc``). The unit is chosen by the ``UNIT``
-variable. The Hough array and the scan are built with ``NUM_COLS`` = 8, and
-every other unit with the parameters of the full build. The whole block
+variable. The Hough array and the scan are synthesized at 32 columns, the size
+of the full build, and at 8 columns, the size used for layout. Every other unit
+is built with the parameters of the full build. The whole block
 (``otf_top``) has a full-size run of its own, which times the paths between
 units as well (see Whole block).
 
@@ -31,8 +32,12 @@ must point to their ``flow`` folder. Every run writes to ``build/syn/<unit>``.
    * - ``scripts/syn.sh synth <unit>``
      - Synthesis, then slow-corner timing of the netlist
        (``timing.rpt``, ``summary.txt``)
-   * - ``scripts/syn.sh synth all``
-     - The same for all eleven units in turn
+   * - ``NUM_COLS=32 scripts/syn.sh synth otf_hough``
+     - The same for the Hough array or the scan at another column count, in
+       ``build/syn/<unit>_<columns>``
+   * - ``scripts/syn.sh synth all`` (``make synth``)
+     - The same for all eleven units in turn, with the Hough array and the
+       scan at both 8 and 32 columns
    * - ``scripts/syn.sh time <unit>``
      - Slow-corner timing of a finished synthesis run alone
    * - ``make synth-top``
@@ -44,13 +49,22 @@ must point to their ``flow`` folder. Every run writes to ``build/syn/<unit>``.
 
 ``<unit>`` is one of ``otf_ingress``, ``otf_geom``, ``otf_hitstore``,
 ``otf_hough``, ``otf_scan``, ``otf_kfupd``, ``otf_kfsched``, ``otf_refit``,
-``otf_select``, ``otf_egress`` and ``otf_cfg``. The script prints one line per step and ends
+``otf_select``, ``otf_egress`` and ``otf_cfg``. ``NUM_COLS`` (default 8) applies
+to ``otf_hough`` and ``otf_scan`` only, and the 8-column runs keep the folder
+``build/syn/<unit>`` that layout and the gate-level checks use. The script prints one line per step and ends
 with a ``FAIL`` line and a non-zero exit code when a step fails, times out or
 leaves no result. The last line of a synthesis run gives the cells, the RAM
 macros, the area and the worst setup slack, with the worst slack of the paths
 from the inputs and of the paths to the outputs in parentheses.
-``SYNTH_TIMEOUT`` (default 3600 s) and ``PNR_TIMEOUT`` (default 14400 s) bound
-each run.
+``SYNTH_TIMEOUT`` (default 3600 s), ``STA_TIMEOUT`` (default 3600 s) and
+``PNR_TIMEOUT`` (default 14400 s) bound each step.
+
+Besides the three slacks, ``timing.rpt`` lists the ten worst paths with a
+distinct start and end (bit indices dropped), then the worst path of each path
+group, the worst path from an input and the worst path to an output. A
+register that Yosys has merged or renamed is listed by its cell name (such as
+``_153883_``). The timing run prints the time of each of its steps to
+``sta.log``.
 
 A place-and-route run passes when every signal net is routed, the detailed
 router leaves no DRC violation, and the worst setup and hold slack are not

@@ -84,8 +84,12 @@ report_checks -path_delay max -corner WC -fields {fanout} -digits 0
 set worst_text [sta::redirect_string_end]
 progress "worst slack found"
 
-# Port sides separately, for budgeting paths that cross a unit boundary
-lassign [group_worst -from [all_inputs -no_clocks]] in_slack in_text
+# Port sides separately, for budgeting paths that cross a unit boundary.
+#
+# Paths from the inputs are found by their launch clock, because a filter on
+# several thousand input pins took more than 15 minutes on the 32-column scan.
+# Every data input is timed against clk_io, and no register is clocked by it.
+lassign [group_worst -from [get_clocks clk_io]] in_slack in_text
 progress "input side timed"
 lassign [group_worst -to [all_outputs]] out_slack out_text
 progress "output side timed"
