@@ -150,7 +150,8 @@ Synthesis results
 -----------------
 
 Each unit row was measured with ``scripts/syn.sh synth <unit>``, which ``make
-synth`` runs for every unit. The cell count includes the RAM macros, which are
+synth`` runs for every unit. The RTL column gives the commit whose ``rtl`` and
+``syn/wrappers`` folders were synthesized. The cell count includes the RAM macros, which are
 also given on their own. The area is the Yosys cell area. The slacks are setup
 slacks at the slow corner (SS, 0.63 V, 100 C) on the synthesized netlist
 without wires: the worst of all paths, of the paths that start at an input and
@@ -167,6 +168,7 @@ of the paths that end at an output.
      - Input side (ps)
      - Output side (ps)
      - Worst path
+     - RTL
    * - ``otf_ingress``
      - 27,348
      - 24
@@ -192,21 +194,34 @@ of the paths that end at an output.
      - 1108
      - ``geo_idx`` to ``wr_data_q``
    * - ``otf_hough`` (8 columns)
-     - 94,847
+     - 94,849
      - 102
      - 37,763
      - 999
      - 999
      - 1110
      - ``geo_eoe`` to ``u_lane.u_fifo.ram_count_q``
+     - 43538b9
+   * - ``otf_hough`` (32 columns)
+     - HOUGH32
    * - ``otf_scan`` (8 columns)
-     - 88,721
+     - 88,723
      - 0
      - 11,196
      - 787
      - 787
      - 787
      - ``slot_start_ready`` to ``ev_ready`` (combinational)
+     - 43538b9
+   * - ``otf_scan`` (32 columns)
+     - 128,603
+     - 0
+     - 16,511
+     - 741
+     - 741
+     - 741
+     - ``slot_start_ready`` to ``ev_ready`` (combinational)
+     - 43538b9
    * - ``otf_kfsched``
      - 382,527
      - 330
@@ -216,13 +231,14 @@ of the paths that end at an output.
      - 518
      - ``cand_beat`` to ``u_admit.counts_q``
    * - ``otf_select``
-     - 57,453
+     - 56,033
      - 0
-     - 8,530
-     - 398
-     - 848
+     - 8,336
+     - 417
+     - 860
      - 937
-     - ``u_export.u_predict.rp`` to ``u_export.u_phi0.part_q``
+     - ``u_export.rt_q`` to ``u_export.u_predict.u_e.part_q``
+     - 43538b9
    * - ``otf_egress``
      - 22,267
      - 16
@@ -326,8 +342,10 @@ registered the same way. The worst geom path is now inside the unit, from the CO
 the radius multiplier, and the worst path from an input runs from
 ``cfg_ref_radius`` into the radius difference.
 
-In select, a register-to-register step of the track export (``u_phi0``, the phi0
-partial product) takes 1666 ps of the 2064 ps available after setup.
+In select, the worst path is a register-to-register step of the track export.
+It runs from ``u_export.rt_q`` into the first partial product of the
+multiplier ``u_export.u_predict.u_e`` and takes 1647 ps of the 2064 ps
+available after setup.
 
 In ``otf_scan`` and ``otf_cfg`` the worst path runs straight from an input to an
 output, so it carries both port budgets (1250 ps). The scan's
