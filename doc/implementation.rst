@@ -202,8 +202,6 @@ of the paths that end at an output.
      - 1110
      - ``geo_eoe`` to ``u_lane.u_fifo.ram_count_q``
      - 43538b9
-   * - ``otf_hough`` (32 columns)
-     - HOUGH32
    * - ``otf_scan`` (8 columns)
      - 88,723
      - 0
