@@ -177,6 +177,7 @@ of the paths that end at an output.
      - 857
      - 999
      - ``cfg_active_bank`` to ``u_merge.u_align.mode``
+     - earlier
    * - ``otf_geom``
      - 166,586
      - 16
@@ -185,6 +186,7 @@ of the paths that end at an output.
      - 579
      - 1020
      - ``u_cordic.x_out`` to ``u_radius_mul.prod_low``
+     - earlier
    * - ``otf_hitstore``
      - 13,881
      - 32
@@ -193,6 +195,7 @@ of the paths that end at an output.
      - 1066
      - 1108
      - ``geo_idx`` to ``wr_data_q``
+     - earlier
    * - ``otf_hough`` (8 columns)
      - 94,849
      - 102
@@ -228,6 +231,7 @@ of the paths that end at an output.
      - 142
      - 518
      - ``cand_beat`` to ``u_admit.counts_q``
+     - earlier
    * - ``otf_select``
      - 56,033
      - 0
@@ -245,14 +249,16 @@ of the paths that end at an output.
      - 942
      - 1110
      - ``slot_start_rec`` to ``u_queue.entry_q``
+     - earlier
    * - ``otf_cfg``
-     - 63,916
+     - 63,526
      - 0
-     - 8,979
+     - 8,962
      - 806
      - 806
      - 806
      - ``apb_rst_done`` to ``pslverr`` (combinational)
+     - 43538b9
    * - ``otf_kfupd``
      - 831,838
      - 30
@@ -261,6 +267,7 @@ of the paths that end at an output.
      - 829
      - 1304
      - ``hit_q`` to ``u_predict.u_e.part_q``
+     - earlier
    * - ``otf_refit``
      - 914,320
      - 39
@@ -269,6 +276,7 @@ of the paths that end at an output.
      - 372
      - 803
      - ``u_queue.in_slot`` to ``u_queue.busy_q``
+     - earlier
 
 The macros are 24 ``fakeregfile_128x64`` in ``otf_ingress``, 16
 ``fakeram_256x128`` in ``otf_geom``, 32 ``fakeram7_128x64`` in ``otf_hitstore``,
@@ -279,7 +287,10 @@ The macros are 24 ``fakeregfile_128x64`` in ``otf_ingress``, 16
 ``fakeregfile_64x64`` in ``otf_refit``. Every unit in the table meets 480 MHz
 at the slow corner before placement.
 
-Several rows were measured on an earlier RTL and have not been repeated.
+Rows marked "earlier" were measured on an earlier RTL and have not been
+repeated on 43538b9. The table below gives the known changes since. The rows of
+``otf_geom``, ``otf_hitstore`` and ``otf_egress`` predate no change to their own
+RTL.
 
 .. list-table:: Rows taken before a later change
    :header-rows: 1
@@ -292,7 +303,7 @@ Several rows were measured on an earlier RTL and have not been repeated.
    * - ``otf_refit``
      - Series and radius products moved into ``otf_refit_terms``, radian seed from the worker's reciprocal
        ROM, state word 24 bits wider
-   * - ``otf_kfsched``, ``otf_select``
+   * - ``otf_kfsched``
      - State word 24 bits wider (the r-z minor field)
    * - ``otf_ingress``
      - Link heads, zippers and alignment moved into ``otf_ingress_merge``, with the same logic
@@ -302,8 +313,11 @@ and the holding FIFOs.
 
 ``otf_kfsched`` keeps every module (see Flow settings), because its flat run
 did not finish technology mapping within the one-hour limit. The hierarchical
-synthesis takes 30 to 75 minutes, depending on the load of the machine. Its
-modules are mapped one by one and the timing runs across them, but logic is not
+synthesis takes 30 to 75 minutes, depending on the load of the machine. A run
+on 43538b9 under a load average of about 40 was stopped after 47 minutes in
+technology mapping. It had mapped 19 modules and was mapping the last of the
+six lane contexts (``u_ctx``, three to four minutes each), with the six lane
+modules still to come. The modules are mapped one by one and the timing runs across them, but logic is not
 optimized across module boundaries. The scheduler is synthesized with its refit
 path, and the wrapper brings the decision port out as the inputs
 ``refit_valid`` and ``refit_cmd``.
@@ -790,8 +804,8 @@ output and has no testbench.
      - ``1_2_yosys.v``
      - PASS
    * - ``otf_cfg``
-     - ``1_2_yosys.v``
-     - PASS (63,526 cells, a few minutes)
+     - ``1_2_yosys.v`` of 43538b9
+     - PASS (63,526 cells, about 3 minutes)
 
 To confirm that the check can fail, a copy of the ``otf_egress`` netlist with
 its ``rst_n`` input replaced by a constant 1 was simulated. Five of the seven
