@@ -361,8 +361,9 @@ available after setup.
 
 In ``otf_scan`` and ``otf_cfg`` the worst path runs straight from an input to an
 output, so it carries both port budgets (1250 ps). The scan's
-``slot.start_ready`` to ``ev.ready`` path takes 92 ps and the configuration
-unit's ``apb_rst_done`` to ``pslverr`` path 27 ps.
+``slot.start_ready`` to ``ev.ready`` path takes 46 ps at 8 columns and 92 ps
+at 32 columns, where the ready signal has more loads to drive. The
+configuration unit's ``apb_rst_done`` to ``pslverr`` path takes 27 ps.
 
 Paths between units
 ~~~~~~~~~~~~~~~~~~~
@@ -371,7 +372,10 @@ A path between two units is met at the top level when the output-side slack of
 the sending unit and the input-side slack of the receiving unit add up to at
 least 833 ps (see Constraints). The table applies this to every connection of
 ``otf_top``, using the worst slack of each side, so every path of a connection
-is covered. The Hough array and the scan enter with their 8-column builds.
+is covered. The scan enters with its 32-column run, the size of ``otf_top``,
+and the Hough array with its 8-column run, because no 32-column run of it has
+been timed. The sums use the rows of the results table, including the rows
+marked "earlier".
 
 .. list-table:: Slack sums across unit boundaries (ps, met at 833 or more)
    :header-rows: 1
@@ -394,8 +398,8 @@ is covered. The Hough array and the scan enter with their 8-column builds.
    * - ``otf_ingress``
      - ``otf_geom``
      - 999
-     - 573
-     - 1572
+     - 579
+     - 1578
    * - ``otf_ingress``
      - ``otf_scan``
      - 999
@@ -413,14 +417,14 @@ is covered. The Hough array and the scan enter with their 8-column builds.
      - 1967
    * - ``otf_geom``
      - ``otf_hitstore``
-     - 1011
+     - 1020
      - 1066
-     - 2077
+     - 2086
    * - ``otf_geom``
      - ``otf_hough``
-     - 1011
+     - 1020
      - 999
-     - 2010
+     - 2019
    * - ``otf_scan``
      - ``otf_hough``
      - 741
@@ -464,8 +468,8 @@ is covered. The Hough array and the scan enter with their 8-column builds.
    * - ``otf_kfsched``
      - ``otf_select``
      - 518
-     - 848
-     - 1366
+     - 860
+     - 1378
    * - ``otf_select``
      - ``otf_kfsched``
      - 937
@@ -479,8 +483,8 @@ is covered. The Hough array and the scan enter with their 8-column builds.
    * - ``otf_egress``
      - ``otf_select``
      - 1110
-     - 848
-     - 1958
+     - 860
+     - 1970
    * - ``otf_kfsched``
      - ``otf_refit``
      - 518
@@ -494,8 +498,8 @@ is covered. The Hough array and the scan enter with their 8-column builds.
    * - ``otf_refit``
      - ``otf_select``
      - 803
-     - 848
-     - 1651
+     - 860
+     - 1663
    * - ``otf_kfsched``
      - ``otf_kfupd``
      - 518
@@ -512,12 +516,13 @@ is covered. The Hough array and the scan enter with their 8-column builds.
      - 142
      - 1446
 
+
 The scheduler's tracks go to ``otf_select`` directly only in the builds without
 the refit stage. In the default build they pass through ``otf_refit``.
 
 The ready path from egress through the scan to ingress has no register in the
 scan. Egress drives ``slot.start_ready`` with 348 ps of logic at most (1110 ps
-of output-side slack), the scan adds 92 ps, and ingress takes at most 601 ps
+of output-side slack), the 32-column scan adds 92 ps, and ingress takes at most 601 ps
 after ``ev.ready`` (857 ps of input-side slack), so the path needs at most
 1041 ps of the 2065 ps available.
 
