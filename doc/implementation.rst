@@ -362,7 +362,8 @@ available after setup.
 In ``otf_scan`` and ``otf_cfg`` the worst path runs straight from an input to an
 output, so it carries both port budgets (1250 ps). The scan's
 ``slot.start_ready`` to ``ev.ready`` path takes 46 ps at 8 columns and 92 ps
-at 32 columns, where the ready signal has more loads to drive. The
+at 32 columns, where synthesis places a buffer on the path for its larger
+fanout. The
 configuration unit's ``apb_rst_done`` to ``pslverr`` path takes 27 ps.
 
 Paths between units
