@@ -344,6 +344,12 @@ of the multiplier ``u_predict.u_e``. Layout will need that subtraction
 registered or mapped to a faster adder. The refit stage's worst path runs from
 the queue's write slot (``in_slot``) into its busy flags (``busy_q``).
 
+The worker with its narrow arithmetic (43538b9, FIT_D0 = 1) has no result yet.
+Its run under a load average of 20 to 50 spent 1 hour 27 minutes in the coarse
+passes and was still in technology mapping after 2 hours 26 minutes, with 140
+modules mapped. The module of the state and covariance update (``u_apply``)
+alone took about 20 minutes.
+
 In geom, the bank-selected ``phi_row_scale`` used to go from the configuration
 port through the bank multiplexer straight into the low partial product of the
 row multiplier, 1363 ps of logic after the 625 ps input budget, which left 76
@@ -947,6 +953,11 @@ Not run
 
 The following checks were not run:
 
+* Synthesis on 43538b9 of ``otf_kfsched`` (stopped in technology mapping, see
+  Synthesis results), ``otf_kfupd`` (still in technology mapping, see Synthesis results), ``otf_geom``,
+  ``otf_hitstore``, ``otf_ingress``, ``otf_egress``, ``otf_refit`` and the
+  Hough array at 32 columns. Their rows, where they have one, come from an
+  earlier RTL.
 * Synthesis of the whole block to a result (see Whole block).
 * A layout that passes ``signoff.rpt``. ``otf_egress`` was stopped in pin
   access and ``otf_hitstore`` after the first pass of detailed routing (see

@@ -135,7 +135,7 @@ r-z over the four |eta| bins up to 1, in the RTL and the float fit alike.
 | Worker | 42 stages, every multiply at most 27 x 18 bits, bit-exact with the model on 8,342 updates of each of the two fits | `make unit-kfupd` |
 | Refit ranking, with d0 in the prediction | of 142 refitted tracks with one displaced hit, the ranking names that hit in 128 (FIT_D0 = 1), and in 138 of 146 in the four-parameter build | `make unit-refit`, `make unit-refit-d0off` |
 | Refit decision latency | 34 cycles from a track's arrival to its command | `make unit-refit` |
-| Unit synthesis at 480 MHz, slow corner, before placement | all 11 units with positive slack, from 45 ps (otf_kfupd, 831,838 cells, measured before its narrow arithmetic) and 142 ps (otf_kfsched) to 1,066 ps; every path between units budgeted and met. Five rows predate later changes (`doc/implementation.rst` lists them) | `make synth`, see `doc/implementation.rst` |
+| Unit synthesis at 480 MHz, slow corner, before placement | all 11 units with positive slack, from 45 ps (otf_kfupd, 831,838 cells, measured before its narrow arithmetic) and 142 ps (otf_kfsched) to 1,066 ps. On the present RTL (43538b9) the scan at 8 and 32 columns (787 and 741 ps), the Hough array at 8 columns (999 ps), otf_select (417 ps) and otf_cfg (806 ps) were measured again. Every path between units is budgeted and met, the tightest with 883 ps against 833 (otf_scan to otf_kfsched). Four rows predate later changes (`doc/implementation.rst` lists them) | `make synth`, see `doc/implementation.rst` |
 | Gate-level start from X | the synthesized netlists of otf_egress, otf_ingress and otf_cfg leave reset with every control output known, in Icarus with the ASAP7 cell models | `make gate` |
 | Gate-level top-level test | `smoke` passes bit-exact on a 1.52-million-cell generic Yosys netlist of the reduced build, not on ASAP7 cells, made from the RTL before the narrow worker | `make gate-top` |
 
@@ -168,7 +168,8 @@ Targets not met, tests that fail, checks not run and weaknesses found:
   stays listed in `dv/tests/known_failures.txt`.
 - The worker has not been synthesized since its arithmetic was narrowed. Its new single-cycle steps (leading-bit
   searches followed by a variable shift, the sums of the identity terms, and the placing of U00^2 / S00 against
-  P(0, 0)) are not timed, and the figures in `doc/implementation.rst` are those of the previous worker. Each
+  P(0, 0)) are not timed, and the figures in `doc/implementation.rst` are those of the previous worker. A run on
+  the present RTL was still in technology mapping after 2 hours 26 minutes. Each
   worker now holds four copies of the reciprocal table.
 - At the default cuts a refit seldom recovers a track: 2.58 refits per event, of which 0.02 pass the cuts
   (the model's run of the `make score` events). Most refitted tracks are duplicates from a neighbouring bin or
@@ -185,7 +186,7 @@ Targets not met, tests that fail, checks not run and weaknesses found:
   `fifo_overflow` tolerates this for the first event after a TAG_MISMATCH trailer.
 - The whole block has no synthesis result: the run keeping every module was stopped after 2 hours 48 minutes,
   before technology mapping. The paths across unit boundaries are budgeted from the unit runs
-  (`doc/implementation.rst`), and five unit rows there predate later changes. The previous worker had 45 ps of
+  (`doc/implementation.rst`), and four unit rows there predate later changes. The previous worker had 45 ps of
   slack before wires, on a ripple-carry subtraction that feeds a multiplier in the same stage.
 - `make pnr` does not pass. With the ports timed against a virtual clock that carries 400 ps of clock latency,
   `otf_egress` and `otf_hitstore` pass clock tree synthesis and global routing with setup and hold met.
