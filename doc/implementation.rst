@@ -51,7 +51,8 @@ must point to their ``flow`` folder. Every run writes to ``build/syn/<unit>``.
 ``otf_hough``, ``otf_scan``, ``otf_kfupd``, ``otf_kfsched``, ``otf_refit``,
 ``otf_select``, ``otf_egress`` and ``otf_cfg``. ``NUM_COLS`` (default 8) applies
 to ``otf_hough`` and ``otf_scan`` only, and the 8-column runs keep the folder
-``build/syn/<unit>`` that layout and the gate-level checks use. The script prints one line per step and ends
+``build/syn/<unit>`` that layout and the gate-level checks use. The script
+prints one line per step and ends
 with a ``FAIL`` line and a non-zero exit code when a step fails, times out or
 leaves no result. The last line of a synthesis run gives the cells, the RAM
 macros, the area and the worst setup slack, with the worst slack of the paths
@@ -151,10 +152,10 @@ Synthesis results
 
 Each unit row was measured with ``scripts/syn.sh synth <unit>``, which ``make
 synth`` runs for every unit. The RTL column gives the commit whose ``rtl`` and
-``syn/wrappers`` folders were synthesized. The cell count includes the RAM macros, which are
-also given on their own. The area is the Yosys cell area. The slacks are setup
-slacks at the slow corner (SS, 0.63 V, 100 C) on the synthesized netlist
-without wires: the worst of all paths, of the paths that start at an input and
+``syn/wrappers`` folders were synthesized. The cell count includes the RAM
+macros, which are also given on their own. The area is the Yosys cell area.
+The slacks are setup slacks at the slow corner (SS, 0.63 V, 100 C) on the
+synthesized netlist without wires: the worst of all paths, of the paths that start at an input and
 of the paths that end at an output.
 
 .. list-table:: Synthesis and slow-corner timing at 480 MHz
@@ -288,9 +289,9 @@ The macros are 24 ``fakeregfile_128x64`` in ``otf_ingress``, 16
 at the slow corner before placement.
 
 Rows marked "earlier" were measured on an earlier RTL and have not been
-repeated on 43538b9. The table below gives the known changes since. The rows of
-``otf_geom``, ``otf_hitstore`` and ``otf_egress`` predate no change to their own
-RTL.
+repeated on 43538b9. The table below gives the known changes since. The unit
+folders of ``otf_geom``, ``otf_hitstore`` and ``otf_egress`` have not changed
+since their runs.
 
 .. list-table:: Rows taken before a later change
    :header-rows: 1
@@ -317,10 +318,10 @@ synthesis takes 30 to 75 minutes, depending on the load of the machine. A run
 on 43538b9 under a load average of about 40 was stopped after 47 minutes in
 technology mapping. It had mapped 19 modules and was mapping the last of the
 six lane contexts (``u_ctx``, three to four minutes each), with the six lane
-modules still to come. The modules are mapped one by one and the timing runs across them, but logic is not
-optimized across module boundaries. The scheduler is synthesized with its refit
-path, and the wrapper brings the decision port out as the inputs
-``refit_valid`` and ``refit_cmd``.
+modules still to come. The modules are mapped one by one and the timing runs
+across them, but logic is not optimized across module boundaries. The
+scheduler is synthesized with its refit path, and the wrapper brings the
+decision port out as the inputs ``refit_valid`` and ``refit_cmd``.
 
 The worst path of the scheduler runs from ``cand_beat`` through the ranking of
 the hits of a beat into ``u_admit.counts_q``. The worst register-to-register
@@ -369,8 +370,7 @@ In ``otf_scan`` and ``otf_cfg`` the worst path runs straight from an input to an
 output, so it carries both port budgets (1250 ps). The scan's
 ``slot.start_ready`` to ``ev.ready`` path takes 46 ps at 8 columns and 92 ps
 at 32 columns, where synthesis places a buffer on the path for its larger
-fanout. The
-configuration unit's ``apb_rst_done`` to ``pslverr`` path takes 27 ps.
+fanout. The configuration unit's ``apb_rst_done`` to ``pslverr`` path takes 27 ps.
 
 Paths between units
 ~~~~~~~~~~~~~~~~~~~
@@ -529,8 +529,8 @@ the refit stage. In the default build they pass through ``otf_refit``.
 
 The ready path from egress through the scan to ingress has no register in the
 scan. Egress drives ``slot.start_ready`` with 348 ps of logic at most (1110 ps
-of output-side slack), the 32-column scan adds 92 ps, and ingress takes at most 601 ps
-after ``ev.ready`` (857 ps of input-side slack), so the path needs at most
+of output-side slack), the 32-column scan adds 92 ps, and ingress takes at
+most 601 ps after ``ev.ready`` (857 ps of input-side slack), so the path needs at most
 1041 ps of the 2065 ps available.
 
 The ports of the block carry the same 625 ps budgets. The link inputs are
@@ -953,9 +953,8 @@ Not run
 
 The following checks were not run:
 
-* Synthesis on 43538b9 of ``otf_kfsched`` (stopped in technology mapping, see
-  Synthesis results), ``otf_kfupd`` (still in technology mapping, see Synthesis results), ``otf_geom``,
-  ``otf_hitstore``, ``otf_ingress``, ``otf_egress``, ``otf_refit`` and the
+* Synthesis on 43538b9 of ``otf_kfsched`` (stopped in technology mapping),
+  ``otf_kfupd`` (still in technology mapping), ``otf_geom``, ``otf_hitstore``, ``otf_ingress``, ``otf_egress``, ``otf_refit`` and the
   Hough array at 32 columns. Their rows, where they have one, come from an
   earlier RTL.
 * Synthesis of the whole block to a result (see Whole block).
