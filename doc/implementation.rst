@@ -347,7 +347,7 @@ the queue's write slot (``in_slot``) into its busy flags (``busy_q``).
 
 The worker with its narrow arithmetic (43538b9, FIT_D0 = 1) has no result yet.
 Its run under a load average of 20 to 50 spent 1 hour 27 minutes in the coarse
-passes and was still in technology mapping after 2 hours 26 minutes, with 140
+passes and was still in technology mapping after 2 hours 45 minutes, with 181
 modules mapped. The module of the state and covariance update (``u_apply``)
 alone took about 20 minutes.
 

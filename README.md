@@ -169,7 +169,7 @@ Targets not met, tests that fail, checks not run and weaknesses found:
 - The worker has not been synthesized since its arithmetic was narrowed. Its new single-cycle steps (leading-bit
   searches followed by a variable shift, the sums of the identity terms, and the placing of U00^2 / S00 against
   P(0, 0)) are not timed, and the figures in `doc/implementation.rst` are those of the previous worker. A run on
-  the present RTL was still in technology mapping after 2 hours 26 minutes. Each
+  the present RTL was still in technology mapping after 2 hours 45 minutes. Each
   worker now holds four copies of the reciprocal table.
 - At the default cuts a refit seldom recovers a track: 2.58 refits per event, of which 0.02 pass the cuts
   (the model's run of the `make score` events). Most refitted tracks are duplicates from a neighbouring bin or
