@@ -5,8 +5,9 @@ Otoro-TF is implemented on ASAP7 with the stock OpenROAD flow scripts, one unit
 at a time, at the single 480 MHz clock (2083 ps). Every unit is synthesized and
 timed from the same flow configuration (``syn/config.mk``) and the same
 constraints (``syn/constraints.sdc``). The unit is chosen by the ``UNIT``
-variable. The Hough array and the scan are built with ``NUM_COLS`` = 8, and
-every other unit with the parameters of the full build. The whole block
+variable. The Hough array and the scan are synthesized at 32 columns, the size
+of the full build, and at 8 columns, the size used for layout. Every other unit
+is built with the parameters of the full build. The whole block
 (``otf_top``) has a full-size run of its own, which times the paths between
 units as well (see Whole block).
 
@@ -31,8 +32,12 @@ must point to their ``flow`` folder. Every run writes to ``build/syn/<unit>``.
    * - ``scripts/syn.sh synth <unit>``
      - Synthesis, then slow-corner timing of the netlist
        (``timing.rpt``, ``summary.txt``)
-   * - ``scripts/syn.sh synth all``
-     - The same for all eleven units in turn
+   * - ``NUM_COLS=32 scripts/syn.sh synth otf_hough``
+     - The same for the Hough array or the scan at another column count, in
+       ``build/syn/<unit>_<columns>``
+   * - ``scripts/syn.sh synth all`` (``make synth``)
+     - The same for all eleven units in turn, with the Hough array and the
+       scan at both 8 and 32 columns
    * - ``scripts/syn.sh time <unit>``
      - Slow-corner timing of a finished synthesis run alone
    * - ``make synth-top``
@@ -44,13 +49,23 @@ must point to their ``flow`` folder. Every run writes to ``build/syn/<unit>``.
 
 ``<unit>`` is one of ``otf_ingress``, ``otf_geom``, ``otf_hitstore``,
 ``otf_hough``, ``otf_scan``, ``otf_kfupd``, ``otf_kfsched``, ``otf_refit``,
-``otf_select``, ``otf_egress`` and ``otf_cfg``. The script prints one line per step and ends
+``otf_select``, ``otf_egress`` and ``otf_cfg``. ``NUM_COLS`` (default 8) applies
+to ``otf_hough`` and ``otf_scan`` only, and the 8-column runs keep the folder
+``build/syn/<unit>`` that layout and the gate-level checks use. The script
+prints one line per step and ends
 with a ``FAIL`` line and a non-zero exit code when a step fails, times out or
 leaves no result. The last line of a synthesis run gives the cells, the RAM
 macros, the area and the worst setup slack, with the worst slack of the paths
 from the inputs and of the paths to the outputs in parentheses.
-``SYNTH_TIMEOUT`` (default 3600 s) and ``PNR_TIMEOUT`` (default 14400 s) bound
-each run.
+``SYNTH_TIMEOUT`` (default 3600 s), ``STA_TIMEOUT`` (default 3600 s) and
+``PNR_TIMEOUT`` (default 14400 s) bound each step.
+
+Besides the three slacks, ``timing.rpt`` lists the ten worst paths with a
+distinct start and end (bit indices dropped), then the worst path of each path
+group, the worst path from an input and the worst path to an output. A
+register that Yosys has merged or renamed is listed by its cell name (such as
+``_153883_``). The timing run prints the time of each of its steps to
+``sta.log``.
 
 A place-and-route run passes when every signal net is routed, the detailed
 router leaves no DRC violation, and the worst setup and hold slack are not
@@ -136,10 +151,11 @@ Synthesis results
 -----------------
 
 Each unit row was measured with ``scripts/syn.sh synth <unit>``, which ``make
-synth`` runs for every unit. The cell count includes the RAM macros, which are
-also given on their own. The area is the Yosys cell area. The slacks are setup
-slacks at the slow corner (SS, 0.63 V, 100 C) on the synthesized netlist
-without wires: the worst of all paths, of the paths that start at an input and
+synth`` runs for every unit. The RTL column gives the commit whose ``rtl`` and
+``syn/wrappers`` folders were synthesized. The cell count includes the RAM
+macros, which are also given on their own. The area is the Yosys cell area.
+The slacks are setup slacks at the slow corner (SS, 0.63 V, 100 C) on the
+synthesized netlist without wires: the worst of all paths, of the paths that start at an input and
 of the paths that end at an output.
 
 .. list-table:: Synthesis and slow-corner timing at 480 MHz
@@ -153,6 +169,7 @@ of the paths that end at an output.
      - Input side (ps)
      - Output side (ps)
      - Worst path
+     - RTL
    * - ``otf_ingress``
      - 27,348
      - 24
@@ -161,6 +178,7 @@ of the paths that end at an output.
      - 857
      - 999
      - ``cfg_active_bank`` to ``u_merge.u_align.mode``
+     - earlier
    * - ``otf_geom``
      - 166,586
      - 16
@@ -169,6 +187,7 @@ of the paths that end at an output.
      - 579
      - 1020
      - ``u_cordic.x_out`` to ``u_radius_mul.prod_low``
+     - earlier
    * - ``otf_hitstore``
      - 13,881
      - 32
@@ -177,22 +196,34 @@ of the paths that end at an output.
      - 1066
      - 1108
      - ``geo_idx`` to ``wr_data_q``
+     - earlier
    * - ``otf_hough`` (8 columns)
-     - 94,847
+     - 94,849
      - 102
      - 37,763
      - 999
      - 999
      - 1110
      - ``geo_eoe`` to ``u_lane.u_fifo.ram_count_q``
+     - 43538b9
    * - ``otf_scan`` (8 columns)
-     - 88,721
+     - 88,723
      - 0
      - 11,196
      - 787
      - 787
      - 787
      - ``slot_start_ready`` to ``ev_ready`` (combinational)
+     - 43538b9
+   * - ``otf_scan`` (32 columns)
+     - 128,603
+     - 0
+     - 16,511
+     - 741
+     - 741
+     - 741
+     - ``slot_start_ready`` to ``ev_ready`` (combinational)
+     - 43538b9
    * - ``otf_kfsched``
      - 382,527
      - 330
@@ -201,14 +232,16 @@ of the paths that end at an output.
      - 142
      - 518
      - ``cand_beat`` to ``u_admit.counts_q``
+     - earlier
    * - ``otf_select``
-     - 57,453
+     - 56,033
      - 0
-     - 8,530
-     - 398
-     - 848
+     - 8,336
+     - 417
+     - 860
      - 937
-     - ``u_export.u_predict.rp`` to ``u_export.u_phi0.part_q``
+     - ``u_export.rt_q`` to ``u_export.u_predict.u_e.part_q``
+     - 43538b9
    * - ``otf_egress``
      - 22,267
      - 16
@@ -217,14 +250,16 @@ of the paths that end at an output.
      - 942
      - 1110
      - ``slot_start_rec`` to ``u_queue.entry_q``
+     - earlier
    * - ``otf_cfg``
-     - 63,916
+     - 63,526
      - 0
-     - 8,979
+     - 8,962
      - 806
      - 806
      - 806
      - ``apb_rst_done`` to ``pslverr`` (combinational)
+     - 43538b9
    * - ``otf_kfupd``
      - 831,838
      - 30
@@ -233,6 +268,7 @@ of the paths that end at an output.
      - 829
      - 1304
      - ``hit_q`` to ``u_predict.u_e.part_q``
+     - earlier
    * - ``otf_refit``
      - 914,320
      - 39
@@ -241,6 +277,7 @@ of the paths that end at an output.
      - 372
      - 803
      - ``u_queue.in_slot`` to ``u_queue.busy_q``
+     - earlier
 
 The macros are 24 ``fakeregfile_128x64`` in ``otf_ingress``, 16
 ``fakeram_256x128`` in ``otf_geom``, 32 ``fakeram7_128x64`` in ``otf_hitstore``,
@@ -251,7 +288,10 @@ The macros are 24 ``fakeregfile_128x64`` in ``otf_ingress``, 16
 ``fakeregfile_64x64`` in ``otf_refit``. Every unit in the table meets 480 MHz
 at the slow corner before placement.
 
-Several rows were measured on an earlier RTL and have not been repeated.
+Rows marked "earlier" were measured on an earlier RTL and have not been
+repeated on 43538b9. The table below gives the known changes since. The unit
+folders of ``otf_geom``, ``otf_hitstore`` and ``otf_egress`` have not changed
+since their runs.
 
 .. list-table:: Rows taken before a later change
    :header-rows: 1
@@ -266,7 +306,7 @@ Several rows were measured on an earlier RTL and have not been repeated.
        ROM, state word 24 bits wider, and one ranking layer shared by the six layers of a failing track
        behind a queue of 16 failing tracks in place of six ranking layers. A run of the shared ranking
        reached the one-hour synthesis limit of ``scripts/syn.sh`` while mapping its modules one by one
-   * - ``otf_kfsched``, ``otf_select``
+   * - ``otf_kfsched``
      - State word 24 bits wider (the r-z minor field)
    * - ``otf_ingress``
      - Link heads, zippers and alignment moved into ``otf_ingress_merge``, with the same logic
@@ -279,11 +319,14 @@ and the holding FIFOs.
 
 ``otf_kfsched`` keeps every module (see Flow settings), because its flat run
 did not finish technology mapping within the one-hour limit. The hierarchical
-synthesis takes 30 to 75 minutes, depending on the load of the machine. Its
-modules are mapped one by one and the timing runs across them, but logic is not
-optimized across module boundaries. The scheduler is synthesized with its refit
-path, and the wrapper brings the decision port out as the inputs
-``refit_valid`` and ``refit_cmd``.
+synthesis takes 30 to 75 minutes, depending on the load of the machine. A run
+on 43538b9 under a load average of about 40 was stopped after 47 minutes in
+technology mapping. It had mapped 19 modules and was mapping the last of the
+six lane contexts (``u_ctx``, three to four minutes each), with the six lane
+modules still to come. The modules are mapped one by one and the timing runs
+across them, but logic is not optimized across module boundaries. The
+scheduler is synthesized with its refit path, and the wrapper brings the
+decision port out as the inputs ``refit_valid`` and ``refit_cmd``.
 
 The worst path of the scheduler runs from ``cand_beat`` through the ranking of
 the hits of a beat into ``u_admit.counts_q``. The worst register-to-register
@@ -307,6 +350,12 @@ of the multiplier ``u_predict.u_e``. Layout will need that subtraction
 registered or mapped to a faster adder. The refit stage's worst path runs from
 the queue's write slot (``in_slot``) into its busy flags (``busy_q``).
 
+The worker with its narrow arithmetic (43538b9, FIT_D0 = 1) has no result yet.
+Its run under a load average of 20 to 50 spent 1 hour 27 minutes in the coarse
+passes and was still in technology mapping after 2 hours 45 minutes, with 181
+modules mapped. The module of the state and covariance update (``u_apply``)
+alone took about 20 minutes.
+
 In geom, the bank-selected ``phi_row_scale`` used to go from the configuration
 port through the bank multiplexer straight into the low partial product of the
 row multiplier, 1363 ps of logic after the 625 ps input budget, which left 76
@@ -317,13 +366,16 @@ registered the same way. The worst geom path is now inside the unit, from the CO
 the radius multiplier, and the worst path from an input runs from
 ``cfg_ref_radius`` into the radius difference.
 
-In select, a register-to-register step of the track export (``u_phi0``, the phi0
-partial product) takes 1666 ps of the 2064 ps available after setup.
+In select, the worst path is a register-to-register step of the track export.
+It runs from ``u_export.rt_q`` into the first partial product of the
+multiplier ``u_export.u_predict.u_e`` and takes 1647 ps of the 2064 ps
+available after setup.
 
 In ``otf_scan`` and ``otf_cfg`` the worst path runs straight from an input to an
 output, so it carries both port budgets (1250 ps). The scan's
-``slot.start_ready`` to ``ev.ready`` path takes 92 ps and the configuration
-unit's ``apb_rst_done`` to ``pslverr`` path 27 ps.
+``slot.start_ready`` to ``ev.ready`` path takes 46 ps at 8 columns and 92 ps
+at 32 columns, where synthesis places a buffer on the path for its larger
+fanout. The configuration unit's ``apb_rst_done`` to ``pslverr`` path takes 27 ps.
 
 Paths between units
 ~~~~~~~~~~~~~~~~~~~
@@ -332,7 +384,10 @@ A path between two units is met at the top level when the output-side slack of
 the sending unit and the input-side slack of the receiving unit add up to at
 least 833 ps (see Constraints). The table applies this to every connection of
 ``otf_top``, using the worst slack of each side, so every path of a connection
-is covered. The Hough array and the scan enter with their 8-column builds.
+is covered. The scan enters with its 32-column run, the size of ``otf_top``,
+and the Hough array with its 8-column run, because no 32-column run of it has
+been timed. The sums use the rows of the results table, including the rows
+marked "earlier".
 
 .. list-table:: Slack sums across unit boundaries (ps, met at 833 or more)
    :header-rows: 1
@@ -355,8 +410,8 @@ is covered. The Hough array and the scan enter with their 8-column builds.
    * - ``otf_ingress``
      - ``otf_geom``
      - 999
-     - 573
-     - 1572
+     - 579
+     - 1578
    * - ``otf_ingress``
      - ``otf_scan``
      - 999
@@ -374,14 +429,14 @@ is covered. The Hough array and the scan enter with their 8-column builds.
      - 1967
    * - ``otf_geom``
      - ``otf_hitstore``
-     - 1011
+     - 1020
      - 1066
-     - 2077
+     - 2086
    * - ``otf_geom``
      - ``otf_hough``
-     - 1011
+     - 1020
      - 999
-     - 2010
+     - 2019
    * - ``otf_scan``
      - ``otf_hough``
      - 741
@@ -425,8 +480,8 @@ is covered. The Hough array and the scan enter with their 8-column builds.
    * - ``otf_kfsched``
      - ``otf_select``
      - 518
-     - 848
-     - 1366
+     - 860
+     - 1378
    * - ``otf_select``
      - ``otf_kfsched``
      - 937
@@ -440,8 +495,8 @@ is covered. The Hough array and the scan enter with their 8-column builds.
    * - ``otf_egress``
      - ``otf_select``
      - 1110
-     - 848
-     - 1958
+     - 860
+     - 1970
    * - ``otf_kfsched``
      - ``otf_refit``
      - 518
@@ -455,8 +510,8 @@ is covered. The Hough array and the scan enter with their 8-column builds.
    * - ``otf_refit``
      - ``otf_select``
      - 803
-     - 848
-     - 1651
+     - 860
+     - 1663
    * - ``otf_kfsched``
      - ``otf_kfupd``
      - 518
@@ -473,13 +528,14 @@ is covered. The Hough array and the scan enter with their 8-column builds.
      - 142
      - 1446
 
+
 The scheduler's tracks go to ``otf_select`` directly only in the builds without
 the refit stage. In the default build they pass through ``otf_refit``.
 
 The ready path from egress through the scan to ingress has no register in the
 scan. Egress drives ``slot.start_ready`` with 348 ps of logic at most (1110 ps
-of output-side slack), the scan adds 92 ps, and ingress takes at most 601 ps
-after ``ev.ready`` (857 ps of input-side slack), so the path needs at most
+of output-side slack), the 32-column scan adds 92 ps, and ingress takes at
+most 601 ps after ``ev.ready`` (857 ps of input-side slack), so the path needs at most
 1041 ps of the 2065 ps available.
 
 The refit stage's ``track_in.ready`` depends on the track offered, through the
@@ -771,8 +827,8 @@ output and has no testbench.
      - ``1_2_yosys.v``
      - PASS
    * - ``otf_cfg``
-     - ``1_2_yosys.v``
-     - PASS (63,526 cells, a few minutes)
+     - ``1_2_yosys.v`` of 43538b9
+     - PASS (63,526 cells, about 3 minutes)
 
 To confirm that the check can fail, a copy of the ``otf_egress`` netlist with
 its ``rst_n`` input replaced by a constant 1 was simulated. Five of the seven
@@ -908,6 +964,10 @@ Not run
 
 The following checks were not run:
 
+* Synthesis on 43538b9 of ``otf_kfsched`` (stopped in technology mapping),
+  ``otf_kfupd`` (still in technology mapping), ``otf_geom``, ``otf_hitstore``, ``otf_ingress``, ``otf_egress``, ``otf_refit`` and the
+  Hough array at 32 columns. Their rows, where they have one, come from an
+  earlier RTL.
 * Synthesis of the whole block to a result (see Whole block).
 * A layout that passes ``signoff.rpt``. ``otf_egress`` was stopped in pin
   access and ``otf_hitstore`` after the first pass of detailed routing (see

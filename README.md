@@ -143,7 +143,7 @@ r-z over the four |eta| bins up to 1, in the RTL and the float fit alike.
 | Worker | 42 stages, every multiply at most 27 x 18 bits, bit-exact with the model on 9,042 updates of each of the two fits, 700 of them at the ends of the register ranges | `make unit-kfupd` |
 | Refit ranking, with d0 in the prediction | of 142 refitted tracks with one displaced hit, the ranking names that hit in 130 (FIT_D0 = 1), and in 138 of 146 in the four-parameter build | `make unit-refit`, `make unit-refit-d0off` |
 | Refit decision latency | 39 cycles from a failing track's arrival to its refit command with the queue empty, 127 at most with the queue full (bound 128), and a release after 2 to 6 cycles | `make unit-refit` |
-| Unit synthesis at 480 MHz, slow corner, before placement | all 11 units with positive slack, from 45 ps (otf_kfupd, 831,838 cells, measured before its narrow arithmetic) and 142 ps (otf_kfsched) to 1,066 ps; every path between units budgeted and met. Six rows predate later changes (`doc/implementation.rst` lists them) | `make synth`, see `doc/implementation.rst` |
+| Unit synthesis at 480 MHz, slow corner, before placement | all 11 units with positive slack, from 45 ps (otf_kfupd, 831,838 cells, measured before its narrow arithmetic) and 142 ps (otf_kfsched) to 1,066 ps. On the present RTL (43538b9) the scan at 8 and 32 columns (787 and 741 ps), the Hough array at 8 columns (999 ps), otf_select (417 ps) and otf_cfg (806 ps) were measured again. Every path between units is budgeted and met, the tightest with 883 ps against 833 (otf_scan to otf_kfsched). Four rows predate later changes (`doc/implementation.rst` lists them) | `make synth`, see `doc/implementation.rst` |
 | Gate-level start from X | the synthesized netlists of otf_egress, otf_ingress and otf_cfg leave reset with every control output known, in Icarus with the ASAP7 cell models | `make gate` |
 | Gate-level top-level test | `smoke` passes bit-exact on a 1.52-million-cell generic Yosys netlist of the reduced build, not on ASAP7 cells, made from the RTL before the narrow worker | `make gate-top` |
 
