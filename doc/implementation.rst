@@ -300,7 +300,7 @@ since their runs.
      - Changes made after the run
    * - ``otf_kfupd``
      - Narrow arithmetic (the determinant, gain and update multiplied 27 x 27 operands), the carried r-z
-       minor and the seed limit
+       minor, the seed limit and the directed rounding of small covariance elements
    * - ``otf_refit``
      - Series and radius products moved into ``otf_refit_terms``, radian seed from the worker's reciprocal
        ROM, state word 24 bits wider, and one ranking layer shared by the six layers of a failing track
@@ -309,7 +309,8 @@ since their runs.
    * - ``otf_kfsched``
      - State word 24 bits wider (the r-z minor field)
    * - ``otf_ingress``
-     - Link heads, zippers and alignment moved into ``otf_ingress_merge``, with the same logic
+     - Link heads, zippers and alignment moved into ``otf_ingress_merge``, with the same logic, and the
+       per-link loss state of the link FIFOs
    * - ``otf_cfg``
      - REF_RADIUS and the hit variances clamped to their accepted ranges in the shadow write, a compare with
        constants and a select behind the byte merge
