@@ -32,6 +32,15 @@ clock.
                                           128-bit track stream
 ```
 
+## Release 1.0
+
+Release 1.0 is the default build with every feature of the requirements, the five-parameter fit (FIT_D0) and
+the hit-drop refit (HIT_DROP_REFIT) included, and the three other combinations of those options. The ID
+register reads 0x4F544610, whose low byte gives the version. The release contains the RTL with its file lists
+and bound checkers, the Python bit-exact model and float64 fit, the Verilator testbenches and cases, the
+SymbiYosys harnesses, the ASAP7 flow set-up, the register header and the specification. The targets it meets
+and the checks it does not yet pass are listed below under Measured results and Known issues.
+
 ## Features
 
 - Twelve never-stalled hit links with registered inputs and 256-beat FIFOs, markers in reserved entries,
@@ -92,7 +101,8 @@ The specification is `doc/interface.rst`, which includes the unit sections. The 
 | `make score` | 2,000 generator events, scored against the requirements' targets |
 | `make synth` | Unit synthesis and slow-corner timing on ASAP7 (needs `FLOW_HOME`) |
 | `make synth-top` | Synthesis of the whole block at full size |
-| `make pnr` | Unit layout with the sign-off checks on ASAP7 (needs `FLOW_HOME`) |
+| `make pnr` | Unit layout with the sign-off checks on ASAP7 (needs `FLOW_HOME`), one row per unit at the end |
+| `make pnr-report` | The rows of the layouts already run |
 | `make gate` | Unit netlists simulated in Icarus from X through reset, every control output checked for X and Z |
 | `make gate-top` | Top-level `smoke` case on a Yosys gate netlist of a reduced build (no refit, one worker, 64 entries) in Verilator, outside CI (about 2 hours and 10 GB) |
 | `make unit-NAME` | One unit testbench |
@@ -108,8 +118,7 @@ The requirements' targets are scored on 2,000 events of the seeded generator (10
 with multiple scattering, hit smearing and noise hits) by `make score`. It runs the events through `otf_top`
 (default build) in Verilator, requires every output word to match the bit-exact model, and then scores the
 output against the generator's truth and against a float64 Kalman fit of exactly the hits the model chose for
-each track. The figures below were measured on the worker with the directed rounding of its small covariance
-elements.
+each track. The figures below were measured on the RTL of this release before the last changes to the link loss state, which the generator events do not reach.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -123,7 +132,7 @@ elements.
 | Finding efficiency | at least 97% of tracks at pT >= 3 GeV with hits in 5 or more layers | 98.48% (52,698 of 53,511) | `make score` |
 | Fakes | at most 5% of output tracks | 0.00% (0 of 53,115) | `make score` |
 | Throughput | one event every 240 cycles, no drops | period 240, no event dropped, lost or cut | `make score` |
-| Latency | last track within 1,440 cycles of the event's last hit | at most 1,108 cycles, mean 930, measured before the refit ranking was shared (known issues) | `make score` |
+| Latency | last track within 1,440 cycles of the event's last hit | at most 1,100 cycles, mean 902 | `make score` |
 | Bit-exact agreement | every output word equals the model's | 55,115 words of 2,000 events, all equal | `make score` |
 
 Of the output tracks, 341 repeat a track already matched in the same event. They are not counted as fakes.
@@ -133,94 +142,91 @@ r-z over the four |eta| bins up to 1, in the RTL and the float fit alike.
 
 | Other measurement | Result | Where |
 |---|---|---|
-| Unit and top-level tests | 10 unit tests, the refit stage's four-parameter run, the scheduler's refit-load run and 36 top-level cases on the default build, 5 cases on the other three builds. RESULTS-PENDING Every output word is compared except where the interface specification marks an outcome as timing-dependent | `make test` |
-| Coverage of the RTL over `make test` | lines 99.7%, branches 98.6% (target 90% each), 45 of 45 cover points hit | `make coverage`, see `doc/coverage.rst` |
-| Mutation table | 33 deliberate one-line faults: 29 killed by their tests, M05 and M35 survive and are waived as equivalent with their reasons in the table, M37 survives and is proved equivalent by eqy, and M39 survived because its line in `otf_kf_predict` was a shift cut to the bits where both shifts agree; that line is now written as the bit slice it is, and the table's row for it is to be redrawn | `make mutants` (figures of the previous table) |
-| Formal proofs | 22 tasks at reduced sizes: 21 pass, and `small_order_prove` fails with a timeout (known issues below). Proved unbounded by k-induction: the scheduler's entry ownership (3-induction, two lanes of two entries), marker consumption by link alignment (4-induction, four links) and the egress queue's own invariants. Bounded: tag order (20 steps) and the retirement bound with a refit (51 steps). The run took 1,914 s with `FORMAL_JOBS=3` on a shared machine, 2,265 s of CPU in all | `make formal`, see `doc/formal.rst` |
-| Refit under load | about 32 refits per event at one event every 240 cycles: worst latency 1,128 cycles (mean 1,043), and 1,967 cycles with 40% output backpressure and a 1,500-cycle output stall, which has no limit. The queue of failing tracks filled in 88 cycles and held off failing tracks in 62 cycles, at most 5 in a row | `make test` (`refit_burst`, `refit_burst_stall`) |
+| Unit and top-level tests | 12 unit runs (the nine unit testbenches, the refit stage's four-parameter run and the scheduler's refit-load and refit-queue runs) and 36 top-level cases on the default build, with 5 cases on the other three builds. On the RTL of this release before the last changes to the link loss state, `make test` gave 55 passed and 1 failed, the failure being the listed `unit-kfsched-refitload`; `unit-kfsched-refitqueue` was added after that run and fails as listed. Every output word is compared except where the interface specification marks an outcome as timing-dependent | `make test` |
+| Coverage of the RTL over `make test` | lines 99.7%, branches 98.5% (target 90% each), 45 of 45 cover points hit, from the same run | `make coverage`, see `doc/coverage.rst` |
+| Mutation table | 33 deliberate one-line faults, drawn by `scripts/mutants.py`. M05 and M35 survive and are waived as equivalent with their reasons in the table, and M37 and M41 survive and are proved equivalent by eqy. M40 was drawn in place of M34 and M41 in place of M39, whose lines are gone | `make mutants` |
+| Formal proofs | 22 tasks at reduced sizes (4 links, 8 bins, 2 workers or smaller where `doc/formal.rst` says so). Proved unbounded by k-induction: no scheduler entry is owned twice (3-induction) and link alignment never consumes a partial marker (4-induction), and the egress queue's own invariants. Bounded: tag order at egress (20 steps) and the retirement bound with a refit (51 steps for the first candidate of each lane, 42 with two entries per lane). `small_order_prove` fails by its time limit and is listed. The last full run took 1,914 s with `FORMAL_JOBS=3` on a shared machine, 2,265 s of CPU in all | `make formal`, see `doc/formal.rst` |
+| Refit under load | about 32 refits per event at one event every 240 cycles: worst latency 1,128 cycles (mean 1,043), and 1,967 cycles with 40% output backpressure and a 1,500-cycle output stall, which has no limit | `make test` (`refit_burst`, `refit_burst_stall`) |
 | Scan time of an event | 175 to 177 cycles for 100 candidates and 212 for 128, from one buffer release to the next | `make unit-scan` |
 | Scheduler at one 100-candidate event every 240 cycles | 11.7 updates per candidate, 71.7% of the six workers busy, last track at most 468 cycles after the event's last candidate | `make unit-kfsched` |
 | Worker | 42 stages, every multiply at most 27 x 18 bits, bit-exact with the model on 9,042 updates of each of the two fits, 700 of them at the ends of the register ranges | `make unit-kfupd` |
 | Refit ranking, with d0 in the prediction | of 142 refitted tracks with one displaced hit, the ranking names that hit in 130 (FIT_D0 = 1), and in 138 of 146 in the four-parameter build | `make unit-refit`, `make unit-refit-d0off` |
 | Refit decision latency | 39 cycles from a failing track's arrival to its refit command with the queue empty, 127 at most with the queue full (bound 128), and a release after 2 to 6 cycles | `make unit-refit` |
-| Unit synthesis at 480 MHz, slow corner, before placement | all 11 units with positive slack, from 45 ps (otf_kfupd, 831,838 cells, measured before its narrow arithmetic) and 142 ps (otf_kfsched) to 1,066 ps. On the present RTL (43538b9) the scan at 8 and 32 columns (787 and 741 ps), the Hough array at 8 columns (999 ps), otf_select (417 ps) and otf_cfg (806 ps) were measured again. Every path between units is budgeted and met, the tightest with 883 ps against 833 (otf_scan to otf_kfsched). Four rows predate later changes (`doc/implementation.rst` lists them) | `make synth`, see `doc/implementation.rst` |
+| Unit synthesis at 480 MHz, slow corner, before placement | every unit row has positive slack, from 45 ps (otf_kfupd, measured before its narrow arithmetic) to 1,066 ps. otf_scan at 8 and 32 columns (787 and 741 ps), otf_hough at 8 columns (999 ps), otf_select (417 ps) and otf_cfg (806 ps) were measured on the RTL before this release's last changes, and otf_kfupd, otf_refit, otf_kfsched, otf_ingress and otf_cfg have rows that predate later changes (`doc/implementation.rst` lists them). Every path between units is budgeted and met, the tightest with 883 ps against 833 (otf_scan to otf_kfsched) | `make synth`, see `doc/implementation.rst` |
 | Gate-level start from X | the synthesized netlists of otf_egress, otf_ingress and otf_cfg leave reset with every control output known, in Icarus with the ASAP7 cell models | `make gate` |
-| Gate-level top-level test | `smoke` passes bit-exact on a 1.52-million-cell generic Yosys netlist of the reduced build, not on ASAP7 cells, made from the RTL before the narrow worker | `make gate-top` |
+| Gate-level top-level test | `smoke` passes bit-exact on a 1.52-million-cell generic Yosys netlist of the reduced build, not on ASAP7 cells, made from an earlier RTL | `make gate-top` |
+| CI time | CI_RESULT | `.ci/run` |
 
-Place and route runs unit by unit, with the Hough array at 8 columns, because several units alone exceed
-40,000 cells. `doc/implementation.rst` gives the flow, the path budgets between units and what was run.
+### Layout
+
+Place and route runs unit by unit, with the Hough array and the scan at 8 columns, because several units
+alone exceed 40,000 cells. `make pnr` lays out otf_select, otf_cfg, otf_egress, otf_hitstore, otf_ingress,
+otf_scan and otf_hough in turn and prints one row per unit from its sign-off report (`make pnr-report` prints
+the rows alone). No unit has yet been routed to the end, so no row passes.
+
+| Unit | Cells (synthesis) | Layout |
+|---|---|---|
+| otf_egress | 22,267 | Three runs. The last passed clock tree synthesis and global routing with setup met and 250 hold buffers after global routing, and was in its first detailed-routing pass when it was stopped (3,533 router violations at 80% of that pass, 10.7 GB). The first of its two tries there was ended by the kernel for lack of memory at 9.6 GB, while other jobs shared the machine |
+| otf_hitstore | 13,881 | Two runs. Clock tree synthesis and global routing with setup and hold met, 11,295 router violations after the first detailed-routing pass (16.7 GB), stopped by its time limit |
+| otf_select, otf_cfg, otf_ingress, otf_scan, otf_hough | 56,033, 63,526, 27,348, 88,723, 94,849 | not started, one layout a session on this machine size |
+| otf_geom, otf_kfsched, otf_kfupd, otf_refit | 166,586, 382,527, 831,838, 914,320 (rows before later changes) | not laid out: a layout of more than about 150,000 cells does not finish within the time of one run here |
+
+`doc/implementation.rst` gives the flow, the constraints, the path budgets between units and what was run.
 
 ## Known issues
 
 Targets not met, tests that fail, checks not run and weaknesses found:
 
-- `unit-kfsched-refitload` fails. With one in sixteen six-layer tracks refitted in the scheduler's load phase,
-  about twice the generator's refit rate, the four-event limit holds off the scan for 19 cycles. The last track
-  of an event leaves at most 726 cycles after the event's last candidate, within the 800-cycle filter share with
-  one refit (`doc/kfsched.rst`). At the top level the limit of 1,440 cycles holds with about 32 refits per event
-  (`refit_burst`, at most 1,128 cycles).
-- `unit-kfsched-refitqueue` fails. With one in four six-layer tracks refitted in the scheduler's load phase and
-  the refit decisions at the refit stage's timing, the last track of an event leaves up to 872 cycles after the
-  event's last candidate, over the 800-cycle filter share, and the four-event limit holds off the scan for 341
-  cycles. The refit queue never fills in this test (4 failing tracks at most), so the queue-full case is covered
-  only by the analysis in `doc/kfsched.rst`. With the queue full, as at the load of `refit_burst`, a refitted
-  last candidate with two hits on every layer can leave 808 cycles after its event's last header, and one of 24
-  hits 855 cycles, without lane queueing. The 1,440-cycle limit holds in `refit_burst`.
-- The refit stage was changed to one ranking datapath shared by the layers after the last runs of `make test`,
-  `make score`, `make random`, `make coverage`, `make mutants` and `make formal`, which were not repeated. On the
-  new stage `make lint`, the elaboration checks of the two builds with the refit stage, `unit-refit`,
-  `unit-refit-d0off`, `unit-kfsched`, `unit-kfsched-refitload`, the top cases `smoke`, `refit_noise_l1`,
-  `refit_fail_again`, `refit_burst`, `refit_burst_stall` and `full_load` on the default build, `smoke` and
-  `random_bp` on the four-parameter build with the refit stage, and the refit mutation rows M35 and M40 were
-  run. All these tests pass but `unit-kfsched-refitload`, M40 is killed and M35 survives under its waiver. The
-  stage's decisions are unchanged, and a failing track's command comes 39 cycles after it arrives (34 before),
-  or up to 128 with the queue full, so the latency figures of `make score` and the coverage figures are those
-  of the previous stage.
-- While the refit stage's queue of failing tracks is full, a failing track is held off at the stage's input for
-  up to 7 cycles, and the tracks behind it in the scheduler's output FIFO wait with it, passing tracks
-  included, because the scheduler offers its tracks in one stream. Only a passing track at the head of that
-  stream goes through a full queue.
-- The refit stage's `track_in.ready` depends on the offered track through the chi-square comparison, so a
-  combinational path runs from the scheduler's output FIFO through the stage and back to the FIFO's pop logic.
-- The scheduler's formal harness takes every track at once and decides within its own short refit latency, so
-  the proofs do not cover the refit stage's hold-off of the scheduler's output.
-- The top case `kf_small_var` fails. Its testbench checker tests every worker update, flagged or not, and with
-  HIT_VAR_RPHI of 1 on every layer (below the supported floor of 5, a 10 um r-phi resolution at 1,080 mm) one
-  update descends from an r-phi update whose S over V exceeded 2^16 and was flagged. That parent keeps
-  nonnegative 2x2 minors but is not positive semidefinite, so even the exact update of its words gives a
-  negative q/pT-phiT minor. The four negative cot(theta)-zT minors of the previous worker in this case are gone
-  (directed rounding, `doc/kalman.rst`, Covariance update), and with HIT_VAR_RPHI of 5 the model gives no
-  failing update in the case.
-- At the low ends of the register ranges the worker does not keep its covariance invariants in every update.
-  With HIT_VAR_RPHI of 5 on the layer of a candidate's first hit, the first r-phi update has S over V of about
-  2^18, above the resolve bound of 2^16, and sets `sat`, so every such candidate is flagged (276 of the 280
-  updates of the unit test's four settings with that variance). With HIT_VAR_RPHI of 5 (or 43) on every layer
-  and HIT_VAR_Z of 1 on some or all layers, the model's stress runs in `dv/model/stress` give 5 to 17 updates
-  per run that break an invariant, all in candidates an earlier update flagged, which the top-level checker
-  tests and the worker's own checker does not; with HIT_VAR_RPHI at a 10 um resolution for each layer's radius
-  they give none. Without `sat`, HIT_VAR_Z of 1 on every layer still gives 6 negative cot(theta)-zT minors in
-  the 2,068 updates of `range_z1_a.json` and `range_z1_b.json` (all in the first, at REF_RADIUS 250 to 750
-  mm): the r-z words fall to a few LSB, where the
-  errors of U (whose LSB is 4 LSB of P(i, 3)) and of S11 (whose LSB is one LSB of V1) are a large part of them.
-  Removing these causes needs U and S formed with an exponent taken from the parent's words instead of fixed
-  LSBs, and a first r-phi update that does not cancel (for example the identities of the prior regime applied
-  to the seed's r-phi block). `python3 dv/model/minor_count.py CASE DIR` counts the failing updates of a case
-  in the model.
-- The worker has not been synthesized since its arithmetic was narrowed. Its new single-cycle steps
-  (leading-bit searches followed by a variable shift, the sums of the identity terms, the placing of U00^2 /
-  S00 against P(0, 0), and the choice of a directed covariance element after its sum) are not timed, and the
-  figures in `doc/implementation.rst` are those of the previous worker. Each worker now holds four copies of
-  the reciprocal table.
-- The top case `kf_range_ends` fails in its first setting, HIT_VAR_RPHI at 5 and HIT_VAR_Z at 1 on every layer
-  with every SEED_COV at 2^27 - 1. The worker must keep its covariance invariants over the accepted ranges of
-  its registers, but a narrow update on layer 2 or 3 after the first two r-z updates, from a parent that
-  already carries the saturation flag, leaves a negative cot(theta)-zT minor (3 such updates in the model) and
-  the testbench's covariance checker stops the run in the first event. Its later settings (both variances at
-  65,535, REF_RADIUS at 250 and 1,080 mm) have been run in the model only.
+- The worker does not keep its covariance invariants in every update over the whole accepted ranges of its
+  registers. The top cases at the range ends pass (`kf_small_var`, `kf_ref_radius_scaled`, `kf_range_ends`),
+  and so do the unit vectors at the range ends, but the model's stress runs in `dv/model/stress` still show
+  failing updates. With HIT_VAR_RPHI of 5 (10 um at 1,080 mm) on the layer of a candidate's first hit, the
+  first r-phi update has S over V of about 2^18, above the resolve bound of 2^16, so it sets `sat`, and later
+  updates of such candidates can break an invariant (5 to 17 per stress run with HIT_VAR_Z of 1 on some or
+  all layers). Without `sat`, HIT_VAR_Z of 1 on every layer still gives 6 negative cot(theta)-zT minors in
+  2,068 updates at REF_RADIUS of 250 to 750 mm. The directed rounding of small covariance elements
+  (`doc/kalman.rst`, Covariance update) removed the failures of the top cases but not their cause, the fixed
+  LSBs of U and S11 against r-z words of a few LSB. `python3 dv/model/minor_count.py CASE DIR` counts the
+  failing updates of a case in the model.
 - The two covariance checks of the worker differ on flagged results. `a_minors` of `otf_kfupd_checks` skips a
   result whose saturation flag is set, while `a_cov_invariant` of the testbench's `otf_kf_cov_checker` checks
-  every result of a parent with nonnegative minors. The failures of `kf_range_ends` and most of those of
-  `kf_small_var` are seen only by the second.
+  every result of a parent with nonnegative minors.
+- `unit-kfsched-refitload` fails. With one in sixteen six-layer tracks refitted in the scheduler's load phase,
+  about twice the generator's refit rate, the four-event limit holds off the scan for 19 cycles. The last track
+  of an event leaves at most 726 cycles after the event's last candidate, within the 800-cycle filter share
+  with one refit (`doc/kfsched.rst`).
+- `unit-kfsched-refitqueue` fails. With one in four six-layer tracks refitted and the refit decisions at the
+  refit stage's timing, the last track of an event leaves up to 872 cycles after the event's last candidate,
+  over the 800-cycle filter share, and the four-event limit holds off the scan for 341 cycles. With the refit
+  queue full, as at the load of `refit_burst`, a refitted last candidate can leave 808 to 855 cycles after its
+  event's last header without lane queueing (`doc/kfsched.rst`, Latency of a refitted track). The 1,440-cycle
+  limit holds in `refit_burst` (at most 1,128 cycles).
+- While the refit stage's queue of failing tracks is full, a failing track is held off at the stage's input for
+  up to 7 cycles, and the tracks behind it in the scheduler's output FIFO wait with it, passing tracks
+  included. The stage's `track_in.ready` depends on the offered track through the chi-square comparison, so a
+  combinational path runs from the scheduler's output FIFO through the stage and back, and it has not been
+  timed. The scheduler's formal harness takes every track at once, so the proofs do not cover this hold-off.
+  The stage reads REF_RADIUS and the hit variances when a track is ranked, not when it arrives.
+- Several synthesis results are missing or old. The narrow worker (otf_kfupd) has never been synthesized: its
+  run on the present arithmetic was still in technology mapping after 2 hours 45 minutes when it was ended, so
+  its new single-cycle steps (leading-bit searches followed by a variable shift, the sums of the identity terms,
+  the placing of U00^2 / S00 and the choice of a directed covariance element after its sum) are untimed, and its
+  row is that of the previous worker (45 ps before wires). The refit stage with its shared ranking layer has no
+  result (its run reached the one-hour limit of `scripts/syn.sh`), so its target of a quarter of the 914,320
+  cells of the six-layer stage is not shown. otf_kfsched (stopped after 47 minutes), otf_hough at 32 columns,
+  otf_geom and otf_hitstore were not run again. The whole block has no synthesis result.
+- `make pnr` does not pass. No unit has been routed to the end (see Layout above). The router's M2 violations
+  of otf_hitstore and otf_egress have not been brought down by a change of the set-up, and each unit still
+  has one shared configuration and constraint file rather than port budgets from its own neighbours.
+- Two of the four properties that the requirements ask to be proved stay bounded. Tag order at egress is
+  checked to 20 steps at two slots: its prove task `small_order_prove` fails by its time limit, because no
+  solver decided the induction step of the invariants that count the trailers due. The retirement bound with a
+  refit is proved in full only for the first candidate of each lane with one entry per lane, and with two
+  entries per lane only up to the first refit decision. The full bound is checked by the SVA in simulation.
+- The present CI arrangement, three chains side by side, has CI_KNOWN
+- The top-level test on a netlist (`make gate-top`) runs on a generic Yosys gate netlist of a reduced build,
+  not on ASAP7 cells (the flow's synthesis of that build ran out of memory), and it was last run on an RTL
+  before the narrow worker, the refit queue and the link loss state.
 - At the default cuts a refit seldom recovers a track: 2.58 refits per event, of which 0.02 pass the cuts
   (the model's run of the `make score` events). Most refitted tracks are duplicates from a neighbouring bin or
   hit combinations that are not one track.
@@ -238,57 +244,19 @@ Targets not met, tests that fail, checks not run and weaknesses found:
   next tag with LINK_FULL and TAG_JUMP, and no trailer carries the lost tag. A link that is resynchronised
   before it is back in step keeps flagging events until its marker matches, so a second fault can flag events
   that lost nothing to the FIFO.
-- The refit stage with its shared ranking layer has no synthesis result. Its run with the settings of
-  `make synth` reached the one-hour synthesis limit of `scripts/syn.sh` while mapping the 75th of its modules
-  one by one, so the stage's target of a quarter of the 914,320 cells of the six-layer stage and positive slack
-  at 480 MHz is not shown, and its row in `doc/implementation.rst` is that of the six-layer stage.
-- The whole block has no synthesis result: the run keeping every module was stopped after 2 hours 48 minutes,
-  before technology mapping. The paths across unit boundaries are budgeted from the unit runs
-  (`doc/implementation.rst`), and six unit rows there predate later changes. The previous worker had 45 ps of
-  slack before wires, on a ripple-carry subtraction that feeds a multiplier in the same stage.
-- `make pnr` does not pass. With the ports timed against a virtual clock that carries 400 ps of clock latency,
-  `otf_egress` and `otf_hitstore` pass clock tree synthesis and global routing with setup and hold met.
-  `otf_hitstore` left 11,295 router violations after its first detailed-routing pass, mostly M2 end-of-line
-  rules between standard cells, and its router needed 16.7 GB. `otf_egress` was stopped in detailed routing for
-  lack of memory. No unit has been routed to the end, and no other unit was started.
-- The top-level test on a netlist (`make gate-top`) runs on a generic Yosys gate netlist of a reduced build, not
-  on ASAP7 cells (the flow's synthesis of that build ran out of memory), and it was last run on the RTL before
-  the narrow worker, the scheduler's lane choice by work and geom's step clamp.
-- Two of the four properties that the requirements ask to be proved unbounded stay bounded. Tag order at
-  egress is checked to 20 steps at two slots: its prove task `small_order_prove` fails with a timeout,
-  because no solver decided the induction step of the invariants that count the trailers due. The retirement
-  bound with a refit is proved in full only for the first candidate of each lane with one entry per lane, and
-  with two entries per lane only up to the first refit decision: a 46-induction did not finish in 35 minutes.
-  The full bound is checked by the SVA in simulation. Entry ownership and marker consumption are proved
-  unbounded (`doc/formal.rst`, Known failures and limits).
-- Sixteen branch and block points of the RTL are not hit by `make test` (`make coverage` lists them in
-  `build/missed.txt`). `doc/coverage.rst` explains the fourteen of an earlier run.
-- `.ci/run` took 1,791 s (30 minutes) on a clean clone on an eight-core machine in its earlier arrangement,
-  with the mutants after the test step (lint 115 s, formal 546 s, test 974 s, coverage 1 s, mutants 816 s,
-  elab 326 s). That run failed only in the mutation step, on row M28, whose line had moved. M28 was then run
-  alone and killed, and the whole run was not repeated.
-- The present arrangement of three chains has no complete measured run. One run on a clean tree with
-  `NPROC=2`, pinned to two cores of an eight-core machine that other jobs were also using, was stopped after
-  86 minutes, while the test step was still building the top-level models. By then lint had passed in 463 s
-  (297 s of CPU), elab had passed in 1,978 s (1,274 s of CPU) with two Yosys runs at a time, and formal had
-  failed after 1,818 s (1,592 s of CPU), because seven of its nineteen tasks ran out of time with all nineteen
-  started at once. CI has run `NPROC` formal tasks at a time since then, which has not been measured. These
-  times are upper bounds for two cores, since the cores were shared (the Verilator front end of the top-level
-  model took 802 s there for 95 s of CPU).
-- An eight-core run of the present arrangement is estimated at 21 to 25 minutes from the CPU time of the
-  steps, about 9,800 s in all (the top-level model takes 95 s of CPU in the Verilator front end and 610 s to
-  compile at `-O1`, and each of the four builds needs both). This is an estimate, and no measured run shows
-  the 30-minute aim met.
 - The model predicts which beats a full link FIFO discards only where a case names them (`marker_loss`). The
   testbench checks LINK_FULL of every trailer against the FIFO-full pulses it sees (`doc/verification.rst`,
-  Link FIFO losses), and it compares the events of the other
-  link overflow cases under masks, as for the other timing-dependent outcomes.
+  Link FIFO losses), and it compares the events of the other link overflow cases under masks, as for the other
+  timing-dependent outcomes.
 - After every dropped event, egress holds its start handshake low for one cycle, and longer while trailers of
   sent events are reported. The gap keeps one drop report at a time and the order that the egress proofs rely
   on (`doc/backend.rst`, Counters and status). It delays no event in the block, because the scan offers its
   next start only after a 64-row sweep.
+- REF_RADIUS is limited to the radial span of the default layers (250 to 1,080 mm), so a geometry with other
+  layer radii cannot set it outside that span.
+- Three rows of the review of the r-z minor (`doc/design_review.rst`) have no fix-undone result.
 
-## Layout
+## Folders
 
 | Folder | Contents |
 |---|---|
