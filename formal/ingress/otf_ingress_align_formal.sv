@@ -13,6 +13,7 @@ module otf_ingress_align_formal
     input logic        [  NUM_LINKS-1:0] head_valid,
     input fifo_entry_t [  NUM_LINKS-1:0] head,
     input logic        [  NUM_LINKS-1:0] fifo_empty,
+    input logic        [  NUM_LINKS-1:0] loss_pending,
     input logic        [NUM_LINKS/2-1:0] stage_pop,
     input logic                          eoe_go
 );
@@ -115,6 +116,7 @@ module otf_ingress_align_formal
       .head_valid       (head_valid),
       .head             (head),
       .fifo_empty       (fifo_empty),
+      .loss_pending     (loss_pending),
       .mode             (mode),
       .pop              (pop),
       .take             (take),

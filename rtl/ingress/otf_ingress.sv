@@ -34,6 +34,7 @@ module otf_ingress
   link_mode_e [NUM_LINKS-1:0] mode;
   logic [NUM_LINKS-1:0] full_drop;
   logic [NUM_LINKS-1:0] fifo_empty;
+  logic [NUM_LINKS-1:0] loss_pending;
   logic [NUM_LINKS-1:0] head_valid;
   fifo_entry_t [NUM_LINKS-1:0] head;
   logic [NUM_LINKS-1:0] pop;
@@ -98,18 +99,19 @@ module otf_ingress
         .LAYER(i / 2),
         .DEPTH(FIFO_DEPTH)
     ) u_fifo (
-        .clk       (clk),
-        .blk_layer (blk_layer_q),
-        .rst_n     (rst_n),
-        .clear     (mode[i] == ModeOff),
-        .wr_valid  (link_valid[i]),
-        .wr_last   (link_tlast[i]),
-        .wr_data   (link_tdata[i]),
-        .full_drop (full_drop[i]),
-        .empty     (fifo_empty[i]),
-        .head_valid(head_valid[i]),
-        .head      (head[i]),
-        .pop       (pop[i])
+        .clk         (clk),
+        .blk_layer   (blk_layer_q),
+        .rst_n       (rst_n),
+        .clear       (mode[i] == ModeOff),
+        .wr_valid    (link_valid[i]),
+        .wr_last     (link_tlast[i]),
+        .wr_data     (link_tdata[i]),
+        .full_drop   (full_drop[i]),
+        .empty       (fifo_empty[i]),
+        .loss_pending(loss_pending[i]),
+        .head_valid  (head_valid[i]),
+        .head        (head[i]),
+        .pop         (pop[i])
     );
   end
 
@@ -126,6 +128,7 @@ module otf_ingress
       .head_valid       (head_valid),
       .head             (head),
       .fifo_empty       (fifo_empty),
+      .loss_pending     (loss_pending),
       .mode             (mode),
       .pop              (pop),
       .take             (take),

@@ -26,6 +26,9 @@ module otf_ingress_checks
     input link_mode_e [NUM_LINKS-1:0]           mode,
     input logic       [NUM_LINKS-1:0]           head_valid,
     input logic       [NUM_LINKS-1:0]           head_loss,
+    input logic       [NUM_LINKS-1:0]           fifo_empty,
+    input logic       [NUM_LINKS-1:0]           loss_pending,
+    input logic       [NUM_LINKS-1:0]           late,
     input logic       [NUM_LINKS-1:0]           marker_ok,
     input logic       [NUM_LINKS-1:0][TagW-1:0] marker_tag,
     input logic       [NUM_LINKS-1:0]           loss,
@@ -92,18 +95,20 @@ module otf_ingress_checks
   assert property (@(posedge clk) disable iff (!rst_n) (consume & ~parked) == '0)
   else $error("ingress: marker consumed from a link that is not parked");
 
-  // Loss state: entered on a marked head, left when the link is back in step or stops running
+  // Loss state: entered on a marked head or a gap at the head, left when the link is back in step or stops
   for (genvar i = 0; i < NUM_LINKS; i++) begin : g_loss
     logic counted;
     logic in_step;
+    logic gap_at_head;
 
     assign counted = (mode[i] == ModeRun) || (mode[i] == ModeResync) || (mode[i] == ModeCatchup);
     assign in_step = consume[i] && marker_ok[i] && (marker_tag[i] == close_tag);
+    assign gap_at_head = fifo_empty[i] && loss_pending[i];
 
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
         loss[i]
     ) |-> $past(
-        head_valid[i] && head_loss[i] && counted
+        ((head_valid[i] && head_loss[i]) || gap_at_head) && counted
     ))
     else $error("ingress: link %0d entered the loss state without a marked beat at its head", i);
 
@@ -113,7 +118,25 @@ module otf_ingress_checks
     assert property (@(posedge clk) disable iff (!rst_n)
         (head_valid[i] && head_loss[i] && counted && !in_step) |=> loss[i])
     else $error("ingress: link %0d reached a marked beat but is not in the loss state", i);
+
+    assert property (@(posedge clk) disable iff (!rst_n) (gap_at_head && counted) |=> loss[i])
+    else $error("ingress: link %0d has an empty FIFO and a pending loss mark but is not in the loss state", i);
+
+    // Emptying the FIFO drops its pending mark
+    assert property (@(posedge clk) disable iff (!rst_n) (mode[i] == ModeOff) |=> !loss_pending[i])
+    else $error("ingress: link %0d kept a pending loss mark while disabled", i);
   end
+
+  // A link late with a pending loss mark flags the event it was late in
+  logic late_gap_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || merge_idle) late_gap_q <= 1'b0;
+    else if ((late & fifo_empty & loss_pending) != '0) late_gap_q <= 1'b1;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) (close_valid && late_gap_q) |-> close_full)
+  else $error("ingress: event closed without FlagLinkFull after a link went late with a pending loss mark");
 
   // Every event open while a link was in the loss state closes with FlagLinkFull
   logic open_q;
@@ -159,6 +182,9 @@ bind otf_ingress otf_ingress_checks #(
     .mode         (mode),
     .head_valid   (head_valid),
     .head_loss    (u_merge.marker_loss),
+    .fifo_empty   (fifo_empty),
+    .loss_pending (loss_pending),
+    .late         (u_merge.u_align.late_now),
     .marker_ok    (marker_ok),
     .marker_tag   (marker_tag),
     .loss         (u_merge.loss_q),

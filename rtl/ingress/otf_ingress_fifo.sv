@@ -15,6 +15,7 @@ module otf_ingress_fifo
     input  logic        [     otf_pkg::LinkW-1:0]                      wr_data,
     output logic                                                       full_drop,
     output logic                                                       empty,
+    output logic                                                       loss_pending,
     output logic                                                       head_valid,
     output fifo_entry_t                                                head,
     input  logic                                                       pop
@@ -151,6 +152,7 @@ module otf_ingress_fifo
   end
 
   assign empty = (occupancy == '0);
+  assign loss_pending = lost;
   assign head_valid = (head_count != '0);
   assign head = head_q[head_rd];
 

@@ -7,6 +7,8 @@ module otf_ingress_head
     input  link_mode_e             mode,
     input  logic                   head_valid,
     input  fifo_entry_t            head,
+    input  logic                   empty,
+    input  logic                   loss_pending,
     input  logic                   ev_open,
     input  logic        [TagW-1:0] expect_tag,
     input  logic                   expect_hold,
@@ -44,6 +46,7 @@ module otf_ingress_head
   logic flushing;
   logic flush_pop;
   logic own_pop;
+  logic counted;
 
   // Classify the head beat
   assign hit = hit_word_t'(head.payload);
@@ -82,6 +85,9 @@ module otf_ingress_head
   assign pop = own_pop || (consume && parked);
 
   // A loss mark counts once the link is past its start-up discards
-  assign marked = head_valid && head.loss && ((mode == ModeRun) || (mode == ModeResync) || (mode == ModeCatchup));
+  // A pending mark on an empty FIFO counts as well, because the gap itself is then at the head. Without it a
+  // link that goes late before its marked beat is written would flag the event after the one that lost.
+  assign counted = (mode == ModeRun) || (mode == ModeResync) || (mode == ModeCatchup);
+  assign marked = counted && ((head_valid && head.loss) || (empty && loss_pending));
 
 endmodule

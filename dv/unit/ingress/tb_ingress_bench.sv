@@ -117,6 +117,8 @@ module tb_ingress_bench #(
 
   logic [NL-1:0] late_hint[int];
   logic [NL-1:0] join_hint[int];
+  logic [NL-1:0] leave_hint[int];
+  logic [NL-1:0] drained_hint[int];
   bit check_counts;
 
   int cnt_bad_hit[NL];
@@ -247,6 +249,10 @@ module tb_ingress_bench #(
         $display("ERROR: link %0d reported a discard without a beat", i);
         errors++;
       end
+
+      // A link outside the set has its FIFO emptied, and its pending loss mark with it
+      if (!seg_mask[i]) lossflag[i] = 1'b0;
+
       if (rst_n && link_valid[i] && seg_mask[i]) begin
         pend[i]   = '{last: link_tlast[i], loss: 1'b0, data: link_tdata[i]};
         pend_v[i] = 1'b1;

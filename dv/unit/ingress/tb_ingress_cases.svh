@@ -26,6 +26,8 @@ task automatic new_segment();
   rec_q.delete();
   late_hint.delete();
   join_hint.delete();
+  leave_hint.delete();
+  drained_hint.delete();
   check_counts = 1;
   start_mask = mask;
 endtask
@@ -316,6 +318,84 @@ task automatic case_overflow_markers();
     $display("ERROR: %s: link 4 lost no marker", case_name);
     errors++;
   end
+  case_end();
+endtask
+
+// Hits lost to a full FIFO, then the marker only after the link is late
+task automatic case_late_loss();
+  case_begin("late marker after hits lost to a full link FIFO", AllLinks, 300);
+  send_first(8'd179);
+  send_event(8'd180, cycle, AllLinks, 6);
+  wait_records(1);
+
+  // Hold the fill while link 5 overruns its FIFO with hits of event 181 and sends no marker
+  force_stall = 1;
+  send_event(8'd181, cycle, AllLinks & ~(NL'(1) << 5), 6);
+  send_hits(5, 272, cycle);
+  while (!tx_empty()) @(posedge clk);
+  repeat (20) @(posedge clk);
+  $display("  link 5 discarded %0d of 272 hits", drops[5]);
+  if (drops[5] == 0) begin
+    $display("ERROR: %s: link 5 discarded no hit", case_name);
+    errors++;
+  end
+
+  // Link 5 drains and goes late with the loss mark pending
+  force_stall = 0;
+  late_hint[1] = NL'(1) << 5;
+  drained_hint[1] = NL'(1) << 5;
+  wait_records(2);
+
+  // Marker 181 is written with the mark while link 5 is resynchronised
+  send_marker(5, 8'd181, cycle);
+  send_event(8'd182, cycle + 20, AllLinks, 6);
+  send_event(8'd183, cycle + 200, AllLinks, 6);
+  case_end();
+endtask
+
+// A link taken out of the set while its full FIFO discards, then enabled again
+task automatic case_disable_loss();
+  case_begin("link disabled while its full FIFO discards, then enabled again", AllLinks, 0);
+  send_first(8'd189);
+  send_event(8'd190, cycle, AllLinks, 6);
+  wait_records(1);
+
+  // Link 7 overruns its FIFO in event 191 and loses the hits it sends behind marker 191
+  force_stall = 1;
+  send_event(8'd191, cycle, AllLinks & ~(NL'(1) << 7), 6);
+  send_hits(7, 280, cycle);
+  send_marker(7, 8'd191, cycle);
+  send_hits(7, 12, cycle);
+  while (!tx_empty()) @(posedge clk);
+  repeat (20) @(posedge clk);
+  $display("  link 7 discarded %0d of 293 beats", drops[7]);
+  if (!lossflag[7]) begin
+    $display("ERROR: %s: link 7 has no pending loss mark", case_name);
+    errors++;
+  end
+
+  // Take link 7 out while event 191 is open, so that it leaves at the close
+  mask = mask & ~(NL'(1) << 7);
+  cfg.bank[0].link_enable = NumLinks'(mask);
+  cfg.bank[1].link_enable = NumLinks'(mask);
+  leave_hint[2] = NL'(1) << 7;
+  force_stall = 0;
+  wait_records(2);
+  seg_mask[7] = 0;
+  send_event(8'd192, cycle, mask, 6);
+  send_event(8'd193, cycle + 150, mask, 6);
+  drain();
+
+  // Link 7 joins again and catches up through marker 193
+  mask = mask | (NL'(1) << 7);
+  cfg.bank[0].link_enable = NumLinks'(mask);
+  cfg.bank[1].link_enable = NumLinks'(mask);
+  repeat (4) @(posedge clk);
+  seg_mask[7] = 1;
+  join_hint[4] = NL'(1) << 7;
+  send_hits(7, 4, cycle);
+  send_marker(7, 8'd193, cycle);
+  for (longint t = 194; t < 197; t++) send_event(8'(t), cycle + 20 + 150 * (t - 194), mask, 6);
   case_end();
 endtask
 
@@ -732,6 +812,8 @@ initial begin
     case_after_next();
     case_overflow();
     case_overflow_markers();
+    case_late_loss();
+    case_disable_loss();
     case_reset();
     case_disabled();
     case_removed();

@@ -108,6 +108,7 @@ function automatic void ref_run(logic bank);
     exp_event e;
     logic [EvFlagW-1:0] flags;
     logic [NL-1:0] late;
+    logic [NL-1:0] drained;
     logic [NL-1:0] parked;
     field_t hits[NL][$];
     int votes[NL];
@@ -118,6 +119,17 @@ function automatic void ref_run(logic bank);
 
     flags = '0;
     if (resync_carry) flags[FlagLinkResync] = 1'b1;
+
+    // Links leaving the set are disabled, the case leaves them only with an empty FIFO
+    if (leave_hint.exists(ord)) begin
+      for (int i = 0; i < NL; i++) begin
+        if (leave_hint[ord][i] && en[i]) begin
+          en[i] = 1'b0;
+          m[i] = RefOff;
+          loss[i] = 0;
+        end
+      end
+    end
 
     // Links joining the set catch up
     if (join_hint.exists(ord)) begin
@@ -171,11 +183,16 @@ function automatic void ref_run(logic bank);
     if (!any_open) break;
 
     late = late_hint.exists(ord) ? late_hint[ord] : '0;
+    drained = drained_hint.exists(ord) ? drained_hint[ord] : '0;
 
-    // Hits up to each link's marker
+    // Hits up to each link's marker, none from a late link unless the case drained it first
     parked = '0;
     for (int i = 0; i < NL; i++) begin
-      if (!en[i] || late[i]) continue;
+      if (!en[i]) continue;
+      if (late[i] && !drained[i]) begin
+        if ((pos[i] < seg[i].size()) ? seg[i][pos[i]].loss : lossflag[i]) loss[i] = 1'b1;
+        continue;
+      end
       if (m[i] != RefRun) begin
         return;
       end
@@ -195,6 +212,12 @@ function automatic void ref_run(logic bank);
         end else begin
           hits[i].push_back({h.module_id, h.u, h.v, h.bend});
         end
+      end
+
+      // A late link has an empty FIFO, so a mark on the next beat it writes was already pending
+      if (late[i]) begin
+        if ((pos[i] < seg[i].size()) ? seg[i][pos[i]].loss : lossflag[i]) loss[i] = 1'b1;
+        continue;
       end
       if (pos[i] >= seg[i].size()) return;
       parked[i] = 1'b1;
