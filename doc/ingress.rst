@@ -121,12 +121,17 @@ A link that lost a marker delivers the hits behind the gap to an event that is o
 keeps its next marker through the closes that come before that marker's tag, as described under Closing. How
 many events a gap touches therefore depends on how many markers it held, which the mark does not record.
 
+From the first discarded beat until the next beat is written, the link has a pending loss mark. Whenever the
+FIFO is emptied, because the link is disabled or by ``rst_n``, the pending mark is cleared with it, so the first
+beat written after the link is enabled again carries no mark.
+
 Each link has a loss state, which follows the link from its gap until it is back in step:
 
 * The link enters the loss state when a beat with a loss mark reaches the head of its FIFO while the link is
-  running, being resynchronised or catching up. A mark on a beat that leaves the FIFO during start-up, up to
-  and including the link's first marker, is ignored. A mark on a beat behind the first marker counts once the
-  link runs or catches up.
+  running, being resynchronised or catching up. A pending loss mark counts in the same way while the FIFO is
+  empty, because the gap itself is then at the head. A mark on a beat that leaves the FIFO during start-up, up
+  to and including the link's first marker, is ignored. A mark on a beat behind the first marker counts once
+  the link runs or catches up.
 * The link leaves the loss state at a close that removes its marker with tag *M*. From the next event on, the
   link delivers its hits to the events they belong to.
 * The loss state is also cleared when the link is disabled, when start-up begins and at ``rst_n``.
@@ -140,6 +145,11 @@ event that is open when the link enters the state, and every later event up to t
 the link's marker with tag *M*. An event is open from its opening until it closes (see Events). A link that
 enters the loss state while no event is open, for example because a flush meets a marked beat after a close,
 flags the next event that opens.
+
+A late link (see Marker timeout) always has an empty FIFO. If its loss mark is pending at that moment, it
+enters the loss state in the event that is being closed, so that event gets ``FlagLinkFull`` together with
+``FlagMarkerTimeout``. The link is then resynchronised and leaves the loss state at the close that removes its
+marker with tag *M*, so the events in between are flagged as well.
 
 The following cases show the rule for one link *i*, where the other links are in step and the events carry the
 tags *n*, *n* + 1 and so on.
@@ -161,6 +171,14 @@ tags *n*, *n* + 1 and so on.
    * - Marker *n*, followed by written marker *n* + 1 with no hit of *n* + 1 written
      - *n* and *n* + 1. The marked beat is marker *n* + 1, which reaches the head during *n*, is kept at that
        close and is removed at the close of *n* + 1.
+   * - The last hits of *n*, with marker *n* written only after link *i* was late
+     - *n* and *n* + 1. Event *n* also gets ``FlagMarkerTimeout``. The resynchronisation discards the marked
+       marker *n* as older than *X* = *n* + 1 and stops at marker *n* + 1, which is removed at the close of
+       *n* + 1. Event *n* + 1 also gets ``FlagLinkResync``.
+   * - Marker *n*, with no beat written on link *i* afterwards and the marker timeout on
+     - *n* and every later event until link *i* sends again and a close removes its marker with tag *M*.
+       Link *i* is late in each of them, so each also gets ``FlagMarkerTimeout``, and each after *n* gets
+       ``FlagLinkResync``.
    * - Marker *n* on every link
      - The event expected with tag *n* gets the hits of *n* + 1, closes with *M* = *n* + 1 and gets
        ``FlagTagJump``. No trailer carries tag *n*. The next event is not flagged.
@@ -171,11 +189,14 @@ tags *n*, *n* + 1 and so on.
        marker with tag *M*, normally the first event alone
    * - Any beat of a disabled link
      - None, because a disabled link discards its beats without counting them
+   * - Beats behind the last written marker, followed by the link leaving the set of enabled links
+     - None. The FIFO is emptied and the pending mark cleared.
    * - Any beat, followed by ``rst_n``
-     - None. The reset empties the FIFO and clears the loss state.
+     - None. The reset empties the FIFO and clears the pending mark and the loss state.
 
-A gap at the end of a link's stream, with no beat written after it, marks no beat. If it held a marker, the
-event waits for that link until the marker timeout closes it with ``FlagMarkerTimeout``.
+A gap at the end of a link's stream marks no beat, but its pending mark counts once the FIFO has drained. If
+the gap held a marker and MARKER_TIMEOUT is 0, the open event waits for that link with ``FlagLinkFull`` until a
+beat is written.
 
 A link outside the set of enabled links (see Configuration) discards every arriving beat without counting
 it, and its FIFO is emptied.

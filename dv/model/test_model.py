@@ -759,6 +759,13 @@ def test_ingress():
     check([t["tag"] for t in tail] == [1] and flags_of(tail) == [0],
           "lost start-up marker moves start-up on and leaves no flag")
 
+    model = new_chain({}, blk_layer)
+    words = model.run_events(streams_of([event(0), event(1, [(7, hit(3, 1))])], 0), late={1: 1 << 7},
+                             discards={7: {2, 3}})
+    tail = trailers(words)
+    check(flags_of(tail) == [0, full | (1 << Flag.MARKER_TIMEOUT)],
+          "late link with its loss mark pending flags the event it is late in")
+
 
 def test_vectors():
     section("vectors")

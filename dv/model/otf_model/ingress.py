@@ -140,7 +140,10 @@ class Ingress:
 
     def _arrive(self, link):
         fifo = self.fifo[link]
-        if self.state[link] == STARTUP or not fifo or not is_marked(fifo[0]):
+        if self.state[link] == STARTUP:
+            return
+        # spec: a pending loss mark on an empty FIFO counts as a marked beat at the head
+        if not (is_marked(fifo[0]) if fifo else self.gap[link]):
             return
         self.loss[link] = True
         if self.open_record is not None:

@@ -224,12 +224,11 @@ Targets not met, tests that fail, checks not run and weaknesses found:
   full link FIFOs, all flagged, and their latency exceeds the limit. No event hangs, and no track is lost or
   duplicated. The generator events that follow keep the 1,440-cycle limit.
 - A link FIFO overflow flags every event from the one that meets the gap up to the one whose close finds the
-  link back in step (`doc/ingress.rst`, Link FIFOs). A gap at the end of a link's stream, with no beat written
-  after it, marks no beat, so the event that lost the marker closes by the marker timeout with MARKER_TIMEOUT
-  and without LINK_FULL. A marker lost on every link merges its event with the next one, which closes under the
-  next tag with LINK_FULL and TAG_JUMP, and no trailer carries the lost tag. A link that is resynchronised
-  before it is back in step keeps flagging events until its marker matches, so a second fault can flag events
-  that lost nothing to the FIFO.
+  link back in step (`doc/ingress.rst`, Link FIFOs). A marker lost on every link merges its event with the
+  next one, which closes under the next tag with LINK_FULL and TAG_JUMP, and no trailer carries the lost tag. A
+  link that is resynchronised before it is back in step keeps flagging events until its marker matches, so a
+  second fault can flag events that lost nothing to the FIFO. A link that goes late with its loss mark pending
+  flags the event after the timeout in the same way, although all of that event's beats were written.
 - The refit stage with its shared ranking layer has no synthesis result. Its run with the settings of
   `make synth` reached the one-hour synthesis limit of `scripts/syn.sh` while mapping the 75th of its modules
   one by one, so the stage's target of a quarter of the 914,320 cells of the six-layer stage and positive slack
