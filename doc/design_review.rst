@@ -320,17 +320,18 @@ comes before the scan's next start.
        known issues accept that case, but the interface table still promises LINK_FULL for it, and the
        case above is not the end of a stream.
      - medium
-     - A link that becomes late while its FIFO holds a pending loss mark (a beat discarded and none written
-       since) enters the loss state in the event being closed, so that event gets ``FlagLinkFull``. The mark
-       is still given to the next beat written. Event n then carries ``FlagLinkFull`` and
-       ``FlagMarkerTimeout``, and event n + 1 ``FlagLinkFull`` and ``FlagLinkResync``.
-     - ``unit-ingress``, new case in which one link loses hits of event n to its full FIFO and its marker n
-       arrives after the marker timeout, and a second case in which the marker n is lost and the link
-       sends nothing more. The overflow cases run with the timeout off and the timeout cases never fill a
-       FIFO, so no present case covers it. A top case with the same beats is checked by the LINK_FULL check
-       of the top testbench (Link FIFO losses) once its loss window runs to the close that removes the
-       link's marker, because the link is out of step after the timeout.
-     - proposed
+     - A pending loss mark (a beat discarded and none written since) counts as a marked beat at the head
+       while the FIFO is empty, because the gap itself is then at the head. A late link always has an empty
+       FIFO, so with its mark pending it enters the loss state in the event being closed. The mark is still
+       given to the next beat written. Event n then carries ``FlagLinkFull`` and ``FlagMarkerTimeout``, and
+       event n + 1 ``FlagLinkFull`` and ``FlagLinkResync``. The same rule flags the event that a gap at the
+       end of a link's stream reaches.
+     - ``unit-ingress``, case in which link 5 loses 19 of 272 hits of event 181 to its full FIFO and its
+       marker 181 arrives after the marker timeout, under the bound checks on the loss state. The gap at the
+       end of a stream is covered only by the model's self-test (``make model``), not by a unit case. No top
+       case has these beats, and the LINK_FULL check of the top testbench (Link FIFO losses) would still
+       end the loss window at marker n.
+     - Fixed. Passes, fails when undone
    * - 3
      - The pending loss mark outlives a disable. Link 7 floods, and the last beat it sends before you take
        it out is a hit that its full FIFO discards. The bank you commit clears link 7 in LINK_ENABLE, so at
@@ -341,11 +342,13 @@ comes before the scan's next start.
        event's tag, although none of their beats was discarded.
      - low
      - Clear the pending loss mark whenever the FIFO is emptied (the link leaves the set, ``cfg.enable``
-       is low, ``rst_n``), and say so in the Link FIFOs section.
-     - ``unit-ingress``, new case in which a link is disabled between events while its full FIFO discards,
-       then enabled again. No event after the enable may carry ``FlagLinkFull``. The present case with
-       disabled links never fills a FIFO.
-     - proposed
+       is low, ``rst_n``), and say so in the Link FIFOs section. The link FIFO already cleared the mark
+       with its contents, so the RTL is unchanged. The section now states the rule, and the ingress checker
+       asserts that a disabled link holds no pending mark.
+     - ``unit-ingress``, case in which link 7 loses 39 beats, the last 12 of them behind marker 191, is
+       taken out at the close of event 191 and is enabled again for event 194. No event after the enable
+       carries ``FlagLinkFull``.
+     - Fixed. Passes, fails when undone
 
 Undo checks
 -----------
@@ -438,3 +441,15 @@ review, row 5).
      - ``make_case: refit_noise_l1 keeps no refitted track without layer 1``, after ``6 refits, 0 kept with the
        refit flag, 6 discarded``. This check was made while the case still set SEED_COV[4] to 0x10000 and
        the ranking left d0 out, and it was not repeated after both changed
+   * - 4.2
+     - ``otf_ingress_head.sv``: a pending loss mark on an empty FIFO does not count (``marked`` is
+       ``counted && head_valid && head.loss``)
+     - ``unit-ingress``
+     - ``ingress: event closed without FlagLinkFull after a link went late with a pending loss mark``, from
+       the ingress checker in the late-marker case
+   * - 4.3
+     - ``otf_ingress_fifo.sv``: the pending loss mark is cleared by ``rst_n`` only, not while the FIFO is
+       cleared for a disabled link
+     - ``unit-ingress``
+     - ``ingress: link 7 kept a pending loss mark while disabled``, from the ingress checker in the disable
+       case
