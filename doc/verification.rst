@@ -203,7 +203,10 @@ which is the close that ends the loss state when the other links are in step. Th
   whose flags are those of all its events;
 * a window tag without a trailer fails the case, unless a later trailer carries TAG_JUMP or TRAILER_LOST.
 
-A gap at the end of a link's stream marks no beat and is only reported. The check sees the beats at the
+A gap at the end of a link's stream marks no beat and is only reported, although its pending loss mark flags
+the events from its first beat on once the FIFO has drained. The window of a link that goes late with its mark
+pending ends one close too early, because the resynchronisation discards the first marker written after the
+gap. No case has either. The check sees the beats at the
 ports and the pulses, not the FIFO itself, so it cannot tell whether the loss state began before the event of
 the first discarded beat. Its windows assume that the link was in step before the gap, and it follows
 neither an ENABLE rise nor a change of LINK_ENABLE. These do not occur in any case that overflows a FIFO.
