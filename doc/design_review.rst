@@ -445,8 +445,8 @@ review, row 5).
      - ``otf_ingress_head.sv``: a pending loss mark on an empty FIFO does not count (``marked`` is
        ``counted && head_valid && head.loss``)
      - ``unit-ingress``
-     - ``ingress: event closed without FlagLinkFull after a link went late with a pending loss mark``, from
-       the ingress checker in the late-marker case
+     - ``ingress: link 5 has an empty FIFO and a pending loss mark but is not in the loss state``, from the
+       ingress checker in the late-marker case
    * - 4.3
      - ``otf_ingress_fifo.sv``: the pending loss mark is cleared by ``rst_n`` only, not while the FIFO is
        cleared for a disabled link

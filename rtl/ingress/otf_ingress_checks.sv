@@ -119,7 +119,9 @@ module otf_ingress_checks
         (head_valid[i] && head_loss[i] && counted && !in_step) |=> loss[i])
     else $error("ingress: link %0d reached a marked beat but is not in the loss state", i);
 
-    assert property (@(posedge clk) disable iff (!rst_n) (gap_at_head && counted) |=> loss[i])
+    // Written out on the ports, because Verilator missed this check when it read the local nets
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (fifo_empty[i] && loss_pending[i] && (mode[i] inside {ModeRun, ModeResync, ModeCatchup})) |=> loss[i])
     else $error("ingress: link %0d has an empty FIFO and a pending loss mark but is not in the loss state", i);
 
     // Emptying the FIFO drops its pending mark
