@@ -238,12 +238,17 @@ Targets not met, tests that fail, checks not run and weaknesses found:
   full link FIFOs, all flagged, and their latency exceeds the limit. No event hangs, and no track is lost or
   duplicated. The generator events that follow keep the 1,440-cycle limit.
 - A link FIFO overflow flags every event from the one that meets the gap up to the one whose close finds the
-  link back in step (`doc/ingress.rst`, Link FIFOs). A gap at the end of a link's stream, with no beat written
-  after it, marks no beat, so the event that lost the marker closes by the marker timeout with MARKER_TIMEOUT
-  and without LINK_FULL. A marker lost on every link merges its event with the next one, which closes under the
-  next tag with LINK_FULL and TAG_JUMP, and no trailer carries the lost tag. A link that is resynchronised
-  before it is back in step keeps flagging events until its marker matches, so a second fault can flag events
-  that lost nothing to the FIFO.
+  link back in step (`doc/ingress.rst`, Link FIFOs). A marker lost on every link merges its event with the
+  next one, which closes under the next tag with LINK_FULL and TAG_JUMP, and no trailer carries the lost tag. A
+  link that is resynchronised before it is back in step keeps flagging events until its marker matches, so a
+  second fault can flag events that lost nothing to the FIFO. A link that goes late with its loss mark pending
+  flags the event after the timeout in the same way, although all of that event's beats were written.
+- The top-level testbench's LINK_FULL window check does not follow the late-link rule of the loss state: it
+  ends a late link's window one close too early and makes no window for a gap at the end of a link's stream.
+  No top case has such beats yet, and `unit-ingress` covers both. One assertion of the ingress checker
+  (a link that reached a marked beat is in the loss state) is written on local nets of the checker like
+  another check that did not fire in Verilator until it was written on the ports, and it has not been shown to
+  fire.
 - The model predicts which beats a full link FIFO discards only where a case names them (`marker_loss`). The
   testbench checks LINK_FULL of every trailer against the FIFO-full pulses it sees (`doc/verification.rst`,
   Link FIFO losses), and it compares the events of the other link overflow cases under masks, as for the other
