@@ -168,7 +168,7 @@ the rows alone). No unit has yet been routed to the end, so no row passes.
 |---|---|---|
 | otf_egress | 22,267 | Three runs. The last passed clock tree synthesis and global routing with setup met and 250 hold buffers after global routing, and was in its first detailed-routing pass when it was stopped (3,533 router violations at 80% of that pass, 10.7 GB). The first of its two tries there was ended by the kernel for lack of memory at 9.6 GB, while other jobs shared the machine |
 | otf_hitstore | 13,881 | Two runs. Clock tree synthesis and global routing with setup and hold met, 11,295 router violations after the first detailed-routing pass (16.7 GB), stopped by its time limit |
-| otf_select, otf_cfg, otf_ingress, otf_scan, otf_hough | 56,033, 63,526, 27,348, 88,723, 94,849 | not started, one layout a session on this machine size |
+| otf_select, otf_cfg, otf_ingress, otf_scan, otf_hough | 56,033, 63,526, 27,348, 88,723, 94,849 | not started, because only one layout at a time fits the 24 GB machine beside other work |
 | otf_geom, otf_kfsched, otf_kfupd, otf_refit | 166,586, 382,527, 831,838, 914,320 (rows before later changes) | not laid out: a layout of more than about 150,000 cells does not finish within the time of one run here |
 
 `doc/implementation.rst` gives the flow, the constraints, the path budgets between units and what was run.
