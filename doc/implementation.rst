@@ -704,6 +704,15 @@ report with locations exists yet, because neither run finished a second pass.
 The next run of either unit needs several hours and about 17 GB for its router,
 alone on the machine.
 
+A later run of ``otf_egress`` with ``NUM_CORES=6`` and the same settings
+reached detailed routing 75 minutes after it started, with no setup violation
+and 250 hold buffers inserted after global routing. Its router was ended by the
+kernel for lack of memory at 40 % of the first pass (9.6 GB), while other
+builds shared the machine. Resumed from global routing, the first pass reached
+80 % with 3,533 violations in 39 minutes at 10.7 GB, and the run was then
+stopped so that the release checks could have the machine. No pass finished, so
+this run also leaves no report with locations.
+
 Clock latency and hold on inputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
