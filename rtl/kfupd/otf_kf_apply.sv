@@ -164,6 +164,23 @@ module otf_kf_apply
     end
   end
 
+  // Place the covariance terms, rounded down where directed
+  // The placement is built per element here rather than in the loop below, because the bit searches of both
+  // roundings for every term exceed the front end's unroll limit inside one procedural loop.
+  logic [KfTermW+1:0] cov_placed[NP][NP][KfMeasW];
+
+  for (genvar i = 0; i < NP; i++) begin : g_place
+    for (genvar j = i; j < NP; j++) begin : g_col
+      for (genvar k = 0; k < KfMeasW; k++) begin : g_meas
+        logic [KfTermW:0] nearest;
+
+        assign nearest = place(cov_p[i][j][k], sh_cov_d2[i][k]);
+        assign cov_placed[i][j][k] = directed_d2[i][j] ?
+            place_down(cov_p[i][j][k], sh_cov_d2[i][k]) : {1'b0, nearest};
+      end
+    end
+  end
+
   // Place every term in its destination format
   logic signed [KfTermW-1:0] state_t[NP][KfMeasW];
   logic signed [KfTermW-1:0] cov_t[NP][NP][KfMeasW];
@@ -185,12 +202,7 @@ module otf_kf_apply
         term_rz[t]    <= 1'b0;
         t++;
         for (int j = i; j < NP; j++) begin
-          if (directed_d2[i][j]) begin
-            placed_down = place_down(cov_p[i][j][k], sh_cov_d2[i][k]);
-          end else begin
-            placed = place(cov_p[i][j][k], sh_cov_d2[i][k]);
-            placed_down = {1'b0, placed};
-          end
+          placed_down = cov_placed[i][j][k];
           cov_t[i][j][k]     <= placed_down[KfTermW-1:0];
           cov_drop[i][j][k]  <= placed_down[KfTermW+1];
           term_over[t]       <= placed_down[KfTermW];
