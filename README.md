@@ -142,7 +142,7 @@ r-z over the four |eta| bins up to 1, in the RTL and the float fit alike.
 
 | Other measurement | Result | Where |
 |---|---|---|
-| Unit and top-level tests | 12 unit runs (the nine unit testbenches, the refit stage's four-parameter run and the scheduler's refit-load and refit-queue runs) and 36 top-level cases on the default build, with 5 cases on the other three builds. On the RTL of this release before the last changes to the link loss state, `make test` gave 55 passed and 1 failed, the failure being the listed `unit-kfsched-refitload`; `unit-kfsched-refitqueue` was added after that run and fails as listed. Every output word is compared except where the interface specification marks an outcome as timing-dependent | `make test` |
+| Unit and top-level tests | 12 unit runs (the nine unit testbenches, the refit stage's four-parameter run and the scheduler's refit-load and refit-queue runs) and 36 top-level cases on the default build, with 5 cases on the other three builds. In the last CI run, on the RTL of this release before the worker's covariance placement was moved into per-element logic (the same function, checked by `unit-kfupd`), `make test` gave 55 passed and 2 failed, the failures being the listed `unit-kfsched-refitload` and `unit-kfsched-refitqueue`. Every output word is compared except where the interface specification marks an outcome as timing-dependent | `make test` |
 | Coverage of the RTL over `make test` | lines 99.7%, branches 98.5% (target 90% each), 45 of 45 cover points hit, from the same run | `make coverage`, see `doc/coverage.rst` |
 | Mutation table | 33 deliberate one-line faults, drawn by `scripts/mutants.py`. M05 and M35 survive and are waived as equivalent with their reasons in the table, and M37 and M41 survive and are proved equivalent by eqy. M40 was drawn in place of M34 and M41 in place of M39, whose lines are gone | `make mutants` |
 | Formal proofs | 22 tasks at reduced sizes (4 links, 8 bins, 2 workers or smaller where `doc/formal.rst` says so). Proved unbounded by k-induction: no scheduler entry is owned twice (3-induction) and link alignment never consumes a partial marker (4-induction), and the egress queue's own invariants. Bounded: tag order at egress (20 steps) and the retirement bound with a refit (51 steps for the first candidate of each lane, 42 with two entries per lane). `small_order_prove` fails by its time limit and is listed. The last full run took 1,914 s with `FORMAL_JOBS=3` on a shared machine, 2,265 s of CPU in all | `make formal`, see `doc/formal.rst` |
@@ -155,7 +155,7 @@ r-z over the four |eta| bins up to 1, in the RTL and the float fit alike.
 | Unit synthesis at 480 MHz, slow corner, before placement | every unit row has positive slack, from 45 ps (otf_kfupd, measured before its narrow arithmetic) to 1,066 ps. otf_scan at 8 and 32 columns (787 and 741 ps), otf_hough at 8 columns (999 ps), otf_select (417 ps) and otf_cfg (806 ps) were measured on the RTL before this release's last changes, and otf_kfupd, otf_refit, otf_kfsched, otf_ingress and otf_cfg have rows that predate later changes (`doc/implementation.rst` lists them). Every path between units is budgeted and met, the tightest with 883 ps against 833 (otf_scan to otf_kfsched) | `make synth`, see `doc/implementation.rst` |
 | Gate-level start from X | the synthesized netlists of otf_egress, otf_ingress and otf_cfg leave reset with every control output known, in Icarus with the ASAP7 cell models | `make gate` |
 | Gate-level top-level test | `smoke` passes bit-exact on a 1.52-million-cell generic Yosys netlist of the reduced build, not on ASAP7 cells, made from an earlier RTL | `make gate-top` |
-| CI time | CI_RESULT | `.ci/run` |
+| CI time | 1,221 s (20 minutes) on a clean clone with an empty HOME on an eight-core machine: lint 96 s, formal 621 s, test 1,187 s, coverage 3 s, mutants 475 s and elab 499 s in three chains side by side. In that run elab failed on the two five-parameter builds (the front end's unroll limit in the worker's covariance placement), which was then fixed; those two elab runs, lint and `unit-kfupd` were repeated and pass, and the whole run was not repeated. The same run gave test 55 passed and 2 failed (both listed), mutants 29 killed, 2 waived and 2 proved equivalent, formal 21 passed and the listed `small_order_prove` | `.ci/run` |
 
 ### Layout
 
@@ -223,7 +223,10 @@ Targets not met, tests that fail, checks not run and weaknesses found:
   solver decided the induction step of the invariants that count the trailers due. The retirement bound with a
   refit is proved in full only for the first candidate of each lane with one entry per lane, and with two
   entries per lane only up to the first refit decision. The full bound is checked by the SVA in simulation.
-- The present CI arrangement, three chains side by side, has CI_KNOWN
+- No CI run with `NPROC=2` has finished, so the time on a two-core machine is not known. One run pinned to
+  two cores of the shared machine was stopped after 86 minutes, while the test step was still building the
+  top-level models (lint had passed in 463 s and elab in 1,978 s, and formal had failed with all its tasks
+  started at once, which CI no longer does).
 - The top-level test on a netlist (`make gate-top`) runs on a generic Yosys gate netlist of a reduced build,
   not on ASAP7 cells (the flow's synthesis of that build ran out of memory), and it was last run on an RTL
   before the narrow worker, the refit queue and the link loss state.
