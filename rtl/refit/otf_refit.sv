@@ -93,7 +93,10 @@ module otf_refit
   // Forwarded tracks
   logic forward_empty;
 
-  otf_refit_queue u_queue (
+  otf_refit_queue #(
+      .DEPTH(RefitSlots),
+      .WIDTH($bits(track_t))
+  ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (take && !refit_wanted),

@@ -6,12 +6,10 @@ module otf_refit_feed_checks #(
 ) (
     input logic                   clk,
     input logic                   rst_n,
-    input logic                   push,
     input logic                   read,
     input logic                   last,
     input logic                   issue_valid,
     input logic [            2:0] layer,
-    input logic [$clog2(SLOTS):0] unread,
     input logic [$clog2(SLOTS):0] held
 );
 
@@ -36,17 +34,6 @@ module otf_refit_feed_checks #(
   end
 `endif
 
-  // Written only while a slot is free, read only while written
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> 32'(held) < SLOTS)
-  else $error("refit feed: write into a full queue");
-
-  assert property (@(posedge clk) disable iff (!rst_n) read |-> unread != '0)
-  else $error("refit feed: read from an empty queue");
-
-  // Every held track is unread or being issued
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(held) == 32'(unread) + 32'(issue_valid))
-  else $error("refit feed: held count out of step");
-
   // Layers issue in order, one per cycle, with no gap inside a track
   assert property (@(posedge clk) disable iff (!rst_n)
       issue_valid && !last |=> issue_valid && (layer == $past(
@@ -68,11 +55,9 @@ bind otf_refit_feed otf_refit_feed_checks #(
 ) u_checks (
     .clk        (clk),
     .rst_n      (rst_n),
-    .push       (push),
-    .read       (read),
-    .last       (last),
-    .issue_valid(issue_valid_q),
+    .read       (u_queue.read),
+    .last       (issue_valid && last),
+    .issue_valid(issue_valid),
     .layer      (layer_q),
-    .unread     (unread_q),
-    .held       (held_q)
+    .held       (u_queue.held_q)
 );

@@ -9,7 +9,6 @@ package otf_refit_pkg;
 
   // Queue of failing tracks, the track being ranked included
   localparam int unsigned RefitQueue = 16;
-  localparam int unsigned RefitQueueW = $clog2(RefitQueue);
   localparam int unsigned RefitWaitMax = RefitLayerCycles * (RefitQueue - 1) - 1;
   localparam int unsigned RefitHoldMax = RefitLayerCycles + 1;
 
@@ -19,7 +18,6 @@ package otf_refit_pkg;
 
   // Forwarded tracks and releases waiting for the command port
   localparam int unsigned RefitSlots = 64;
-  localparam int unsigned RefitSlotW = $clog2(RefitSlots);
   localparam int unsigned RefitReleases = 32;
   localparam int unsigned RefitReleaseW = $clog2(RefitReleases);
 

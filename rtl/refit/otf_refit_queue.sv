@@ -1,26 +1,27 @@
-// Forwarded tracks between the refit input and select
+// Refit track FIFO
 
-module otf_refit_queue
-  import otf_pkg::*;
-  import otf_refit_pkg::*;
-(
-    input  logic   clk,
-    input  logic   rst_n,
-    // Tracks released
-    input  logic   push,
-    input  track_t push_trk,
-    output logic   free,
-    // Forwarded tracks
-    output logic   out_valid,
-    input  logic   out_ready,
-    output track_t out_trk,
-    output logic   empty
+module otf_refit_queue #(
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned WIDTH = 1
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    // Tracks written
+    input  logic             push,
+    input  logic [WIDTH-1:0] push_trk,
+    output logic             free,
+    // Oldest track, held until it leaves
+    output logic             out_valid,
+    input  logic             out_ready,
+    output logic [WIDTH-1:0] out_trk,
+    output logic             empty
 );
 
-  localparam int unsigned CountW = $clog2(RefitSlots + 1);
+  localparam int unsigned PtrW = $clog2(DEPTH);
+  localparam int unsigned CountW = $clog2(DEPTH + 1);
 
-  logic [RefitSlotW-1:0] wr_ptr_q;
-  logic [RefitSlotW-1:0] rd_ptr_q;
+  logic [PtrW-1:0] wr_ptr_q;
+  logic [PtrW-1:0] rd_ptr_q;
   logic [CountW-1:0] unread_q;
   logic [CountW-1:0] held_q;
   logic out_valid_q;
@@ -28,15 +29,15 @@ module otf_refit_queue
   logic sent;
 
   // A slot stays held until its track leaves the output register
-  assign free = (held_q != CountW'(RefitSlots));
+  assign free = (held_q != CountW'(DEPTH));
 
   // Read the oldest track when the output register is free or leaving
   assign sent = out_valid_q && out_ready;
   assign read = (unread_q != '0) && (!out_valid_q || out_ready);
 
   otf_ram_1r1w #(
-      .Depth(RefitSlots),
-      .Width($bits(track_t))
+      .Depth(DEPTH),
+      .Width(WIDTH)
   ) u_ram (
       .clk  (clk),
       .we   (push),

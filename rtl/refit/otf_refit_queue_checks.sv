@@ -30,7 +30,7 @@ module otf_refit_queue_checks #(
 endmodule
 
 bind otf_refit_queue otf_refit_queue_checks #(
-    .SLOTS(otf_refit_pkg::RefitSlots)
+    .SLOTS(DEPTH)
 ) u_checks (
     .clk      (clk),
     .rst_n    (rst_n),

@@ -192,7 +192,7 @@ module tb_refit #(
         owed_idx[key]   = current_track;
         owed_cycle[key] = cycle;
         if (!exp_refit[current_track]) forward_idx.push_back(current_track);
-        if (current_must_pass && u_dut.u_feed.held_q == RefitQueue) passed_while_full++;
+        if (current_must_pass && u_dut.u_feed.u_queue.held_q == RefitQueue) passed_while_full++;
       end
       if (cmd_if.valid) begin
         int unsigned key;
