@@ -28,31 +28,11 @@ module otf_kf_apply
   localparam int unsigned NumTerms = KfMeasW * (NP + NumCov);
 
   // Place a product with its rounding shift, or shift it left, and saturate to the term width
-  function automatic logic [KfTermW:0] place(input logic signed [PW-1:0] p,
-                                             input logic signed [KfShiftW-1:0] sh);
+  // A directed term is rounded toward minus infinity instead, with a flag of nonzero dropped bits.
+  function automatic logic [KfTermW+1:0] place(input logic signed [PW-1:0] p,
+                                               input logic signed [KfShiftW-1:0] sh, input logic down);
     logic signed [KfGainW-1:0] value;
-    int unsigned left;
-    logic over;
-    over = 1'b0;
-    if (sh >= 1) begin
-      value = kf_rshr_var(KfGainW'(p), int'(sh));
-    end else begin
-      left = unsigned'(-int'(sh));
-      if (p != 0 && kf_bitlen(KfGainW'(p)) + left > KfTermW - 1) begin
-        over  = 1'b1;
-        value = p[PW-1] ? -(KfGainW'(1) <<< (KfTermW - 1)) : (KfGainW'(1) <<< (KfTermW - 1));
-      end else begin
-        value = KfGainW'(p) <<< left;
-      end
-    end
-    over = over || kf_over(value, KfTermW);
-    return {over, KfTermW'(kf_clamp(value, KfTermW))};
-  endfunction
-
-  // Place a covariance product rounding toward minus infinity, with the flag of nonzero dropped bits
-  function automatic logic [KfTermW+1:0] place_down(input logic signed [PW-1:0] p,
-                                                    input logic signed [KfShiftW-1:0] sh);
-    logic signed [KfGainW-1:0] value;
+    logic signed [KfGainW-1:0] half;
     logic [KfGainW-1:0] low;
     int unsigned left;
     logic over;
@@ -60,9 +40,10 @@ module otf_kf_apply
     over = 1'b0;
     dropped = 1'b0;
     if (sh >= 1) begin
-      value = KfGainW'(p) >>> int'(sh);
+      half = down ? '0 : (KfGainW'(1) <<< (int'(sh) - 1));
+      value = (KfGainW'(p) + half) >>> int'(sh);
       low = ~({KfGainW{1'b1}} << int'(sh));
-      dropped = |(KfGainW'(p) & low);
+      dropped = down && (|(KfGainW'(p) & low));
     end else begin
       left = unsigned'(-int'(sh));
       if (p != 0 && kf_bitlen(KfGainW'(p)) + left > KfTermW - 1) begin
@@ -165,18 +146,14 @@ module otf_kf_apply
   end
 
   // Place the covariance terms, rounded down where directed
-  // The placement is built per element here rather than in the loop below, because the bit searches of both
-  // roundings for every term exceed the front end's unroll limit inside one procedural loop.
+  // The placement is built per element here rather than in the loop below, because the bit searches for every
+  // term exceed the front end's unroll limit inside one procedural loop.
   logic [KfTermW+1:0] cov_placed[NP][NP][KfMeasW];
 
   for (genvar i = 0; i < NP; i++) begin : g_place
     for (genvar j = i; j < NP; j++) begin : g_col
       for (genvar k = 0; k < KfMeasW; k++) begin : g_meas
-        logic [KfTermW:0] nearest;
-
-        assign nearest = place(cov_p[i][j][k], sh_cov_d2[i][k]);
-        assign cov_placed[i][j][k] = directed_d2[i][j] ?
-            place_down(cov_p[i][j][k], sh_cov_d2[i][k]) : {1'b0, nearest};
+        assign cov_placed[i][j][k] = place(cov_p[i][j][k], sh_cov_d2[i][k], directed_d2[i][j]);
       end
     end
   end
@@ -191,21 +168,19 @@ module otf_kf_apply
 
   always_ff @(posedge clk) begin
     int unsigned t;
-    logic [KfTermW:0] placed;
-    logic [KfTermW+1:0] placed_down;
+    logic [KfTermW+1:0] placed;
     t = 0;
     for (int i = 0; i < NP; i++) begin
       for (int k = 0; k < KfMeasW; k++) begin
-        placed = place(state_p[i][k], sh_state_d2[i][k]);
+        placed = place(state_p[i][k], sh_state_d2[i][k], 1'b0);
         state_t[i][k] <= placed[KfTermW-1:0];
         term_over[t]  <= placed[KfTermW];
         term_rz[t]    <= 1'b0;
         t++;
         for (int j = i; j < NP; j++) begin
-          placed_down = cov_placed[i][j][k];
-          cov_t[i][j][k]     <= placed_down[KfTermW-1:0];
-          cov_drop[i][j][k]  <= placed_down[KfTermW+1];
-          term_over[t]       <= placed_down[KfTermW];
+          cov_t[i][j][k]     <= cov_placed[i][j][k][KfTermW-1:0];
+          cov_drop[i][j][k]  <= cov_placed[i][j][k][KfTermW+1];
+          term_over[t]       <= cov_placed[i][j][k][KfTermW];
           cov_directed[i][j] <= directed_d2[i][j];
           term_rz[t]         <= rz_block(i, j);
           t++;
