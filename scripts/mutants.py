@@ -114,23 +114,32 @@ def write_table(rows):
 
 
 def update(_args):
-    """Follow moved lines and drop the rows whose line is gone."""
+    """Follow moved lines. A row whose line cannot be found stays in the table and fails the update.
+
+    A line whose text now appears more than once is followed to the place nearest its recorded line. A row is
+    never dropped here: its fault must be put by hand on the line that now does the same job, because a fault
+    that leaves the table with its logic still in the design would be lost.
+    """
     rows = read_table()
-    kept = []
+    lost = 0
     for row in rows:
         path = ROOT / row["file"]
         text = path.read_text().splitlines() if path.exists() else []
         places = [n for n, line in enumerate(text, start=1) if line.strip() == row["old"]]
         if str(row["line"]) in map(str, places):
-            kept.append(row)
-        elif len(places) == 1:
-            print(f"update: {row['id']} {row['file']} line {row['line']} moved to {places[0]}")
-            row["line"] = places[0]
-            kept.append(row)
+            continue
+        if places:
+            nearest = min(places, key=lambda n: abs(n - int(row["line"])))
+            print(f"update: {row['id']} {row['file']} line {row['line']} moved to {nearest}"
+                  + (f" (nearest of {len(places)} equal lines)" if len(places) > 1 else ""))
+            row["line"] = nearest
         else:
-            print(f"update: {row['id']} {row['file']}:{row['line']} leaves the table, its line is gone")
-    write_table(kept)
-    print(f"update: {len(kept)} rows in {TABLE.relative_to(ROOT)}")
+            lost += 1
+            print(f"update: {row['id']} {row['file']}:{row['line']} is gone; put its fault on the line that now "
+                  "does its job")
+    write_table(rows)
+    print(f"update: {len(rows)} rows in {TABLE.relative_to(ROOT)}, {lost} to place by hand")
+    return 1 if lost else 0
 
 
 def draw(args):
