@@ -19,6 +19,7 @@ BUILD = ROOT / os.environ.get("BUILD", "build")
 WORK = BUILD / "mutants"
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
 TOTAL = 30
+MAX_WAIVED = 2
 # Peak memory of one unit build with its compile, with room to spare
 JOB_MEMORY = 1536 * 1024 * 1024
 SEED = "otoro-tf mutants"
@@ -279,6 +280,10 @@ def run(args):
     if not rows:
         print("mutants: no table")
         return 1
+    waived = [r["id"] for r in rows if r["waiver"]]
+    if len(waived) > MAX_WAIVED:
+        print(f"mutants: {len(waived)} rows waived ({' '.join(waived)}), at most {MAX_WAIVED} may be")
+        return 1
     enabled = set()
     if ENABLED.exists():
         enabled = {l.split()[0] for l in ENABLED.read_text().splitlines() if l.strip() and not l.startswith("#")}
@@ -323,21 +328,26 @@ def run(args):
             results.append((row, status, note))
             print(f"mutants: {row['id']} {row['file']}:{row['line']} {status} {note}".rstrip())
     results.sort(key=lambda result: int(result[0]["id"][1:]))
-    bad = 0
-    killed = 0
-    proved = 0
+    counts = {"killed": 0, "proved": 0, "waived": 0, "known": 0, "unlisted": 0}
     for row, status, note in results:
         if status == "killed":
-            killed += 1
+            counts["killed"] += 1
         elif status == "equivalent":
-            proved += 1
+            counts["proved"] += 1
             print(f"mutants: {row['id']} survives, proved equivalent by eqy")
-        elif status == "survived" and (row["waiver"] or f"mutant-{row['id']} " in known):
-            print(f"mutants: {row['id']} survives, listed: {row['waiver'] or 'known issue'}")
+        elif status == "survived" and row["waiver"]:
+            counts["waived"] += 1
+            print(f"mutants: {row['id']} survives, waived: {row['waiver']}")
+        elif status == "survived" and f"mutant-{row['id']} " in known:
+            counts["known"] += 1
+            print(f"mutants: {row['id']} survives, listed as a known issue")
         else:
-            bad += 1
-    print(f"mutants: {killed} killed, {proved} proved equivalent, {len(results) - killed - proved} not killed, "
-          f"{bad} of them unlisted")
+            counts["unlisted"] += 1
+            print(f"mutants: {row['id']} {status}, not listed")
+    bad = counts["unlisted"]
+    print(f"mutants: {len(results)} rows run of {len(rows)}: {counts['killed']} killed, "
+          f"{counts['proved']} proved equivalent, {counts['waived']} waived, {counts['known']} known survivors, "
+          f"{bad} unlisted")
     return 1 if bad else 0
 
 
