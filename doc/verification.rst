@@ -415,22 +415,25 @@ waiting. ``make coverage`` fails when any cover point is not hit.
 Mutation runs
 -------------
 
-``dv/mutants/mutants.tsv`` holds thirty-three deliberate test bugs: one-line faults in the RTL, each with its old
+``dv/mutants/mutants.tsv`` holds forty deliberate test bugs: one-line faults in the RTL, each with its old
 text, its new text and the test that must catch it. ``scripts/mutants.py draw`` drew the lines once with
 ``shuf`` on a fixed random source, half of them in control logic, and took each fault from a fixed list of
 operators. ``make mutants`` applies every fault to a copy of the tree under ``build/mutants/`` and runs its
 test there. The design itself is never changed. A fault is killed when its test fails, through a check or the
-testbench's cycle watchdog. A fault whose copy does not build, or whose line has changed, fails the run and
-its row must leave the table. ``scripts/mutants.py update`` follows a line that moved and removes a row whose
-line is gone. Later draws only add rows: ``draw`` refills the table to thirty, and ``draw --unit NAME`` adds
-the share of a unit built after the first draw. A unit's faults run in CI once its own tests pass, as listed
-in ``dv/mutants/enabled.txt``.
+testbench's cycle watchdog. A fault whose copy does not build, or whose line no longer matches, fails the run.
+``scripts/mutants.py update`` follows a line that moved, to the nearest copy when the text now appears more
+than once. A row whose line cannot be found stays in the table and fails the update, and its fault must be
+put by hand on the line that now does the same job. Later draws only add rows: ``draw`` refills the table to
+thirty, and ``draw --unit NAME`` adds the share of a unit built after the first draw. A unit's faults run in
+CI once its own tests pass, as listed in ``dv/mutants/enabled.txt``. Every unit with rows is listed, so CI runs
+the whole table, and the run ends with one line that counts the rows killed, proved equivalent, waived,
+listed as known and unlisted.
 
 A fault that survives its test can be shown equivalent to the design. When ``dv/mutants/eqy/<id>.eqy``
 exists, ``make mutants`` runs that eqy configuration on the surviving copy against the original tree, and
 the row counts as proved equivalent only when eqy passes. A proof that fails, cannot start or runs past 30
-minutes leaves the row a survivor. At most two rows are waived instead by a reason in the table's last
-column.
+minutes leaves the row a survivor. At most two rows may be waived instead by a reason in the table's last
+column, and the run fails when more are.
 
 .. list-table:: Survivors
    :header-rows: 1
@@ -441,17 +444,73 @@ column.
      - Handling
    * - M05
      - Every element of ``increment`` is assigned after the changed default in the same block
-     - Waived
+     - Proved equivalent by eqy on ``otf_cfg_counters``
+   * - M19
+     - The cast keeps bits 15 to 48 of the 50-bit ``s01_p``, so the fill bits of the two shifts never reach it
+     - Proved equivalent by eqy on ``otf_kf_innov``, with its multipliers and delay lines as black boxes
    * - M35
      - With ``chi2_rz`` at 16,383 both arms of the clamp give 16,383
-     - Waived
+     - Waived. An eqy run over the refit stage's wrapper split it into about 34,000 partitions and was
+       stopped after 20 minutes
    * - M37
      - ``kr`` keeps bits 16 to 33 of the 40-bit ``kr_p``, so the fill bits of the two shifts never reach it
-     - Proved equivalent by eqy on ``otf_refit_series`` (1,061 partitions, about two minutes)
+     - Proved equivalent by eqy on ``otf_refit_series``
    * - M39
-     - ``xt2`` keeps bits 17 to 34 of ``xt2_p``, so both shifts elaborate to the same bit slice
-     - Listed as a known issue. An eqy run over ``otf_kf_predict`` proved 2,709 of its 36,248 partitions in
-       15 minutes before it was stopped
+     - ``xt2`` keeps bits 17 to 34 of ``xt2_p``, so the fill bits of the logical shift never reach it
+     - Proved equivalent by eqy on ``otf_kf_predict``, with its multipliers, delay lines, lever and slope as
+       black boxes
+   * - M41
+     - ``xt4`` keeps bits 17 to 34 of ``xt4_p``, for the same reason as M39
+     - Proved equivalent by eqy on ``otf_kf_predict``, as M39
+
+Rows that left and came back
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Earlier versions of ``update`` removed a row whose line could not be found, and a new draw took its place.
+Seven of those rows lost a line whose logic was still in the design, so they are back in the table under their
+own numbers, each with its original fault on the line that now does the same job. The rows drawn in their
+place stay as well. M34 (the refit queue's free test) was killed before its line went and is not back.
+
+.. list-table:: Restored rows
+   :header-rows: 1
+   :widths: 8 42 30 20
+
+   * - Row
+     - Why it left
+     - Fault now
+     - Result
+   * - M17
+     - The rounding term of ``x_addend`` moved, and the same text stands on the ``y_addend`` line as well
+     - ``LocalShift - 1`` made ``LocalShift + 1`` in ``x_addend``, unchanged
+     - Killed by ``unit-geom``
+   * - M19
+     - ``s01_raw`` became a choice between the coarse and the fine product
+     - ``>>>`` made ``>>`` on the coarse product ``s01_p``, the operand of the original fault
+     - Proved equivalent by eqy
+   * - M24
+     - The leading-bit count ``n_d7`` became ``n_d5`` when the chi-square stage was shortened
+     - ``- 30`` made ``+ 30``, unchanged
+     - Killed by ``unit-kfupd``
+   * - M31
+     - The determinant's negated cross term moved from ``c_q`` on the first operand to the narrow
+       ``c_narrow_q`` on the second
+     - The negated operand cast to one bit below its own width, as the original fault did to ``c_q``
+     - Killed by ``unit-kfupd``
+   * - M32
+     - The gain's exponent sum gained the shifts of the inverse and of U
+     - ``4 - e0`` made ``4 + e0`` in the first term, unchanged
+     - Killed by ``unit-kfupd``
+   * - M36
+     - The residual clamp took the package's ``refit_clamp`` in place of a local function
+     - ``>>>`` made ``>>``, unchanged
+     - Killed by ``unit-refit``
+   * - M39
+     - ``xt2`` became a bit slice of ``xt2_p``
+     - The slice replaced by the logical shift ``XW'(xt2_p >> 17)``
+     - Proved equivalent by eqy
+
+The rows drawn in place of lost ones are M31, M32 and M33 for M17, M19 and M24, M37 for M36, M38 and M39 for
+M31 and M32, M40 for M34 and M41 for M39. M34, M35 and M36 are the refit stage's first share.
 
 Continuous integration
 ----------------------
