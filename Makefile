@@ -22,8 +22,10 @@ export OBJCACHE CCACHE_DIR
 # Verilator front end and C++ compile
 # The group count is fixed rather than taken from NPROC, because a unit split into other groups in a
 # mutant copy would miss the cache. Only the top-level model is large enough to be grouped.
+# Every testbench ends through the verdict package, whose DPI-C function counts the failed assertions.
+TB_VERDICT := dv/common/otf_tb_verdict_pkg.sv dv/common/otf_tb_verdict.cpp
 VFLAGS := --cc --exe --main --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
-	--output-groups 8 lint/verilator.vlt $(VEXTRA)
+	--output-groups 8 lint/verilator.vlt $(TB_VERDICT) $(VEXTRA)
 COVERAGE_FLAGS := --coverage-line --coverage-user
 OPT_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 # Build the unit testbenches without optimization
@@ -86,8 +88,13 @@ build-unit-%:
 		&& $(COMPILE_UNIT) -C $(BUILD)/unit-$*/obj -f Vtb_$*.mk >> $(BUILD)/unit-$*/build.log 2>&1 \
 		|| { tail -40 $(BUILD)/unit-$*/build.log; exit 1; }
 
+# SIM_ARGS adds plusargs to every simulation run, units and top-level cases (as +verilator+error+limit+100)
+SIM_ARGS ?=
+export SIM_ARGS
+
 unit-%: build-unit-%
-	@cd $(BUILD)/unit-$* && ./obj/Vtb_$* +verilator+rand+reset+2 +verilator+seed+1 $(UNIT_ARGS) | tee run.log
+	@cd $(BUILD)/unit-$* && ./obj/Vtb_$* +verilator+rand+reset+2 +verilator+seed+1 $(UNIT_ARGS) $(SIM_ARGS) \
+		| tee run.log
 	@grep -q "^TEST PASSED" $(BUILD)/unit-$*/run.log
 
 # Top-level testbench: the default build, or FIT_D0 and HIT_DROP_REFIT as two digits (build-top-01)

@@ -14,6 +14,18 @@ random register and RAM contents (``+verilator+rand+reset+2``) on a fixed seed, 
 bound checker modules enabled. The design's checkers are held off until both resets have reached every leaf
 of their trees, because before that the logic has not been reset.
 
+A failed assertion reports through ``$error``, and Verilator stops the run at the first one unless it is
+given ``+verilator+error+limit+N``. Every Verilator testbench ends through the shared package
+``dv/common/otf_tb_verdict_pkg.sv``: once its own checks have passed, it asks Verilator through a DPI-C
+function (``dv/common/otf_tb_verdict.cpp``) how many errors the run has reported, counting every failed
+assertion, ``$error`` and ``$stop``, also those the error limit let pass. It prints TEST PASSED only when there
+were none, and otherwise ``TEST FAILED: N failed assertions or $error messages`` and ends with ``$fatal``. A
+top-level case that fails its own checks gives the count beside its error count. The Makefile compiles both
+files into every Verilator build, and ``scripts/gate_top.sh`` into its build on the netlist, and the Icarus
+testbenches of ``dv/gate`` do not use them. ``SIM_ARGS`` adds plusargs to every unit and top-level run, as in
+``make unit-geom SIM_ARGS=+verilator+error+limit+100`` or ``SIM_ARGS=+verilator+error+limit+100 bash
+scripts/run_tests.sh case smoke`` (after ``make build-top``).
+
 Top-level cases
 ---------------
 
@@ -187,10 +199,10 @@ is sent and compared. ``kf_reg_sweep`` and ``kf_reg_clamp`` also set QOPT_CUT to
 their tracks of 2 to 3 GeV are compared too.
 
 A failing assertion stops the simulation, so a run shows only the first update that breaks an invariant. To
-see every one, you can run the case folder with ``+verilator+error+limit+100000`` and count the assertion
-messages, and ``python3 dv/model/minor_count.py --list CASE DIR`` lists the model's failing updates with
-their tag, bin, layer and hit. Note that with an error limit the testbench can print TEST PASSED after
-failed assertions, because its verdict does not count them.
+see every one, you can run the case folder with ``+verilator+error+limit+100000`` (or ``SIM_ARGS``) and count
+the assertion messages, and ``python3 dv/model/minor_count.py --list CASE DIR`` lists the model's failing
+updates with their tag, bin, layer and hit. Such a run still prints TEST FAILED with the number of failed
+assertions, as described at the top of this page.
 
 Every case ends by reading STATUS, BUILD, the written shadows, BLOCK_LAYER and the counters, and by making
 ten accesses that must end with PSLVERR. In every case the testbench also fails when ``link_tready`` is low in
@@ -392,8 +404,11 @@ Checkers
 --------
 
 The bound checker modules in ``rtl/*/`` hold the handshake, FIFO and invariant assertions of each unit. The
-testbench adds two more in ``dv/checkers/``. One checks after every worker update that every covariance
-diagonal is positive and every 2x2 principal minor is nonnegative, in exact integer arithmetic. The other
+testbench adds two more in ``dv/checkers/``. One checks after every worker update from a parent with
+positive variances and nonnegative 2x2 principal minors that every covariance diagonal of the child is
+positive and, unless the child's saturation flag is set, that every 2x2 principal minor is nonnegative, in
+exact integer arithmetic. This is the rule of the worker's specification (``doc/kalman.rst``, Checks) and of
+``a_minors`` in the worker's own checker, because a flagged clamp of a variance can lower a minor. The other
 checks that every hit index of an event enters the Hough array exactly once.
 
 Other builds

@@ -90,15 +90,16 @@ compile() {
   [ ${#models[@]} = 5 ] || fail "syn/models does not hold the five macro models"
 
   # Reuse the Verilator output when no input is newer, because verilating the netlist takes about 25 minutes
-  if [ -f "$obj/Vtb_top.mk" ] && [ -z "$(find "$NETLIST" "$ROOT/dv/tb" "$ROOT/dv/gate" "$ROOT/syn/models" \
-    "$ROOT/rtl/common/otf_pkg.sv" -newer "$obj/Vtb_top.mk" -type f)" ]; then
+  if [ -f "$obj/Vtb_top.mk" ] && [ -z "$(find "$NETLIST" "$ROOT/dv/tb" "$ROOT/dv/common" "$ROOT/dv/gate" \
+    "$ROOT/syn/models" "$ROOT/rtl/common/otf_pkg.sv" -newer "$obj/Vtb_top.mk" -type f)" ]; then
     echo "gate-top: Verilator output is up to date"
   else
     echo "gate-top: verilating testbench and netlist"
     rm -rf "$obj"
     (cd "$ROOT" && measure verilator verilator --cc --exe --main --timing -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique -GFIT_D0=$FIT_D0 -GHIT_DROP_REFIT=$HIT_DROP_REFIT \
-      --top-module tb_top -Mdir "$obj" rtl/common/otf_pkg.sv dv/tb/tb_top_pkg.sv "${models[@]}" "$NETLIST" \
+      --top-module tb_top -Mdir "$obj" rtl/common/otf_pkg.sv dv/common/otf_tb_verdict_pkg.sv \
+      dv/common/otf_tb_verdict.cpp dv/tb/tb_top_pkg.sv "${models[@]}" "$NETLIST" \
       dv/gate/otf_gate_top.sv dv/tb/tb_top.sv > "$BUILD/top/build.log" 2>&1) ||
       fail "verilator (see $BUILD/top/build.log)"
     report verilator
@@ -129,7 +130,7 @@ for tool in yosys verilator python3 make /usr/bin/time; do
   command -v "$tool" > /dev/null || fail "$tool is not available"
 done
 for file in syn/gate_top.ys dv/gate/otf_gate_top.sv dv/gate/gate_top_build.py dv/tb/tb_top.sv \
-  rtl/common/otf_pkg.sv rtl/otf.f; do
+  dv/common/otf_tb_verdict_pkg.sv dv/common/otf_tb_verdict.cpp rtl/common/otf_pkg.sv rtl/otf.f; do
   [ -f "$ROOT/$file" ] || fail "$file is missing"
 done
 mkdir -p "$BUILD"

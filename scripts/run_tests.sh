@@ -69,7 +69,9 @@ simulate_top() {
   log=$(top_log "$variant")-$name
   echo "$log: running"
   {
-    (cd "$dir" && ../obj/Vtb_top +case=. +verilator+rand+reset+2 +verilator+seed+1 > tb.log 2>&1)
+    # SIM_ARGS adds plusargs, split on spaces (as SIM_ARGS=+verilator+error+limit+100)
+    # shellcheck disable=SC2086
+    (cd "$dir" && ../obj/Vtb_top +case=. +verilator+rand+reset+2 +verilator+seed+1 ${SIM_ARGS:-} > tb.log 2>&1)
     status=$?
     tail -5 "$dir/tb.log" 2> /dev/null
     [ $status = 0 ] && grep -q "^TEST PASSED" "$dir/tb.log"

@@ -908,10 +908,10 @@ module tb_top
         "[%0d] beats %0d, APB accesses %0d, words %0d (%0d not compared), trailers %0d, resets %0d/%0d",
         cycle, beats_sent, apb_done, words_seen, skipped, trailers_seen, dp_resets, apb_resets);
     if (status.errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
+      otf_tb_verdict_pkg::pass();
     end else begin
-      $display("TEST FAILED: %s (%0d errors)", status.first, status.errors);
+      $display("TEST FAILED: %s (%0d errors, %0d failed assertions or $error messages)", status.first,
+               status.errors, otf_tb_verdict_pkg::failed_checks());
       $fatal(1, "top-level test failed");
     end
   endtask

@@ -417,6 +417,5 @@ initial begin
   if (cfg_if.active_bank !== 1'b0 || cfg_if.bank[0] !== cfg_if.bank[1]) fail("banks not restored");
   if (cfg_if.bank[0].qopt_cut !== 16'(reset_value(AddrQoptCut))) fail("bank not at its reset value");
 
-  $display("TEST PASSED");
-  $finish;
+  otf_tb_verdict_pkg::pass();
 end

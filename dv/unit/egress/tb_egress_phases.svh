@@ -200,6 +200,5 @@ initial begin
   drain(20000);
   check_stats("reset");
 
-  $display("TEST PASSED");
-  $finish;
+  otf_tb_verdict_pkg::pass();
 end

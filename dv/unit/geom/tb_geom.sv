@@ -352,8 +352,7 @@ module tb_geom;
       $display("TEST FAILED: nothing was checked");
       $fatal(1);
     end
-    $display("TEST PASSED");
-    $finish;
+    otf_tb_verdict_pkg::pass();
   end
 
 endmodule

@@ -578,8 +578,7 @@ module tb_hough;
     if (cases_passed != NamedCases) begin
       fail($sformatf("%0d named cases passed, expected %0d", cases_passed, NamedCases));
     end
-    $display("TEST PASSED");
-    $finish;
+    otf_tb_verdict_pkg::pass();
   end
 
   initial begin

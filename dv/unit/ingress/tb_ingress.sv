@@ -29,8 +29,7 @@ module tb_ingress;
     full_start = 1'b1;
     wait (full_done && small_done);
     if ((full_errors == 0) && (small_errors == 0)) begin
-      $display("TEST PASSED: twelve-link and four-link builds");
-      $finish;
+      otf_tb_verdict_pkg::pass("twelve-link and four-link builds");
     end else begin
       $display("TEST FAILED: %0d errors with twelve links, %0d with four", full_errors,
                small_errors);

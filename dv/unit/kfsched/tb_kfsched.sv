@@ -758,8 +758,7 @@ module tb_kfsched #(
       load_failed = 1'b1;
     end
     if (load_failed) $fatal(1, "TEST FAILED: load figures out of budget");
-    $display("TEST PASSED");
-    $finish;
+    otf_tb_verdict_pkg::pass();
   end
 
 endmodule

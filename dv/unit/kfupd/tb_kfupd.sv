@@ -442,9 +442,8 @@ module tb_kfupd;
       fail($sformatf(
            "%0d mismatches with FIT_D0=0, %0d with FIT_D0=1", g_build[0].errors, g_build[1].errors
            ));
-    $display("TEST PASSED: %0d and %0d updates of the two builds, seeds and exports bit-exact",
-             g_build[0].results_seen, g_build[1].results_seen);
-    $finish;
+    otf_tb_verdict_pkg::pass($sformatf("%0d and %0d updates of the two builds, seeds and exports bit-exact",
+                                       g_build[0].results_seen, g_build[1].results_seen));
   end
 
   // Watchdog

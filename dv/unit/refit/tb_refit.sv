@@ -379,8 +379,7 @@ module tb_refit #(
     if (refit_latency_min != RefitRankLatency)
       error($sformatf("shortest refit decision %0d cycles, expected %0d", refit_latency_min, RefitRankLatency));
     if (errors != 0) fail($sformatf("%0d errors", errors));
-    $display("TEST PASSED");
-    $finish;
+    otf_tb_verdict_pkg::pass();
   end
 
 endmodule

@@ -542,8 +542,7 @@ module tb_scan;
     if (resets != 1) fail("reset in mid-event not exercised");
     check_cases();
     if (stat_cap != 1) fail($sformatf("cand_cap pulsed %0d times, expected once", stat_cap));
-    $display("TEST PASSED");
-    $finish;
+    otf_tb_verdict_pkg::pass();
   end
 
   initial begin

@@ -114,7 +114,10 @@ The specification is `doc/interface.rst`, which includes the unit sections. The 
 `make test` is the test command that CI runs. `.ci/run` runs lint, elab, test, mutants, formal and coverage in
 three chains side by side: test then coverage, the mutants once the test step has built its unit testbenches,
 and lint, formal and elab. `NPROC` sets the number of jobs (the machine's core count by default), and the
-Verilator builds use ccache when it is installed, with the cache in `build/ccache`.
+Verilator builds use ccache when it is installed, with the cache in `build/ccache`. `SIM_ARGS` adds plusargs
+to every unit and top-level simulation, as `make unit-geom SIM_ARGS=+verilator+error+limit+100`. Every
+testbench fails when any assertion or `$error` fired during its run, with the count, also when an error
+limit let the run go on (`doc/verification.rst`).
 
 ## Measured results
 
@@ -205,8 +208,6 @@ Targets not met, tests that fail, checks not run and weaknesses found:
   direction than the exact update, up to about 2^7 V at the largest SEED_COV with HIT_VAR_RPHI of 5, so such
   fits are less precise than the float fit. With the default registers none of the 55,743 updates of the
   first 100 events of the score seed reaches the ratio.
-- The testbench's verdict does not count failed assertions. A run stops at the first one, which fails the case,
-  but a run with `+verilator+error+limit` can print TEST PASSED after failed assertions.
 - The two covariance checks of the worker differ on flagged results. `a_minors` of `otf_kfupd_checks` skips a
   result whose saturation flag is set, while `a_cov_invariant` of the testbench's `otf_kf_cov_checker` checks
   every result of a parent with nonnegative minors. No register value of the stress runs sets the flag any
