@@ -1190,11 +1190,14 @@ The 36 top-level cases of the default build pass with this worker, among them ``
 ``kf_small_var``, ``kf_ref_radius_scaled`` (REF_RADIUS up to 2,048 mm), ``kf_range_ends``, ``kf_large_var``,
 ``kf_seed_edges``, ``kf_ms_edges`` and ``kf_chi2_cuts``, and so do the five cases of the other three builds
 (``smoke`` and ``random_bp`` on both four-parameter builds, ``smoke`` on the five-parameter build with
-``HIT_DROP_REFIT`` = 0). Their testbench checker tests the invariants of every update, flagged or not.
+``HIT_DROP_REFIT`` = 0). Their testbench checker (``dv/checkers/otf_kf_cov_checker.sv``) applies the rule of
+"Checks" above to every update: positive variances in every child of a parent that keeps the invariants,
+and nonnegative minors in those of its children whose ``sat`` is clear.
 
 The stress runs of the model (``python3 dv/model/minor_count.py CASE DIR`` on each case of
 ``dv/model/stress``) put the candidates of generator events through the worker at the ends of the accepted
-register ranges. A failing update breaks an invariant from a parent that keeps them, flagged or not.
+register ranges. A failing update breaks an invariant from a parent that keeps them, flagged or not, so the
+count is stricter than the checkers for a flagged child.
 
 .. list-table::
    :header-rows: 1

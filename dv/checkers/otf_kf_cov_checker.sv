@@ -27,21 +27,28 @@ module otf_kf_cov_checker
     return i * KfParMax - (i * (i - 1)) / 2 + (j - i);
   endfunction
 
-  // Positive variances and nonnegative 2x2 principal minors, exact on the integers
-  function automatic logic cov_ok(kf_state_t state);
+  // Positive variances
+  function automatic logic var_ok(kf_state_t state);
+    var_ok = 1'b1;
+    for (int unsigned i = 0; i < NumPar; i++) begin
+      if (cov_t'(state.cov[cov_index(i, i)]) <= 0) var_ok = 1'b0;
+    end
+  endfunction
+
+  // Nonnegative 2x2 principal minors, exact on the integers
+  function automatic logic minors_ok(kf_state_t state);
     cov_t  a;
     cov_t  b;
     cov_t  c;
     prod_t minor;
-    cov_ok = 1'b1;
+    minors_ok = 1'b1;
     for (int unsigned i = 0; i < NumPar; i++) begin
       a = cov_t'(state.cov[cov_index(i, i)]);
-      if (a <= 0) cov_ok = 1'b0;
       for (int unsigned j = i + 1; j < NumPar; j++) begin
         b = cov_t'(state.cov[cov_index(j, j)]);
         c = cov_t'(state.cov[cov_index(i, j)]);
         minor = prod_t'(a) * prod_t'(b) - prod_t'(c) * prod_t'(c);
-        if (minor < 0) cov_ok = 1'b0;
+        if (minor < 0) minors_ok = 1'b0;
       end
     end
   endfunction
@@ -71,7 +78,7 @@ module otf_kf_cov_checker
       parent_ok_q <= '0;
       parent_valid_q <= '0;
     end else begin
-      parent_ok_q <= {parent_ok_q[Latency-2:0], req_valid && cov_ok(req.state)};
+      parent_ok_q <= {parent_ok_q[Latency-2:0], req_valid && var_ok(req.state) && minors_ok(req.state)};
       parent_valid_q <= {parent_valid_q[Latency-2:0], req_valid};
     end
   end
@@ -83,10 +90,12 @@ module otf_kf_cov_checker
   assert property (@(posedge clk) disable iff (!rst_n || !armed) res_valid == parent_valid_q[Latency-1])
   else $error("worker result out of step with its request");
 
+  // The rule of the worker's specification (doc/kalman.rst, Checks), as a_minors of otf_kfupd_checks: a
+  // child of a parent that keeps the invariants keeps its variances positive, and its minors nonnegative
+  // unless its saturation flag is set, because a flagged clamp of a variance can lower a minor.
   a_cov_invariant :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) res_valid && parent_ok |-> cov_ok(
-      res.state
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      res_valid && parent_ok |-> var_ok(res.state) && (res.state.sat || minors_ok(res.state)))
   else $error("covariance lost a positive variance or a nonnegative 2x2 minor, tag %0h", res.tag);
 
   if (!FitD0) begin : g_d0

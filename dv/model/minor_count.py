@@ -78,7 +78,7 @@ def main():
         stats["sat"] += child.sat
         if not broken(parent.cov, nump):
             pairs = broken(child.cov, nump)
-            # The top-level checker tests every update; the worker's own checker only those without sat
+            # Both covariance checkers test the minors only without sat; the first count also takes flagged updates
             stats["broken any"] += bool(pairs)
             if pairs and listing:
                 failures.append(describe(where, req, result.state, pairs))

@@ -208,10 +208,11 @@ Targets not met, tests that fail, checks not run and weaknesses found:
   direction than the exact update, up to about 2^7 V at the largest SEED_COV with HIT_VAR_RPHI of 5, so such
   fits are less precise than the float fit. With the default registers none of the 55,743 updates of the
   first 100 events of the score seed reaches the ratio.
-- The two covariance checks of the worker differ on flagged results. `a_minors` of `otf_kfupd_checks` skips a
-  result whose saturation flag is set, while `a_cov_invariant` of the testbench's `otf_kf_cov_checker` checks
-  every result of a parent with nonnegative minors. No register value of the stress runs sets the flag any
-  longer, so the difference concerns only the other clamps of the flag.
+- The worker's covariance checks skip the minors of a result whose saturation flag is set, as the
+  specification allows (`doc/kalman.rst`, Checks): `a_minors` of `otf_kfupd_checks` and `a_cov_invariant`
+  of the testbench's `otf_kf_cov_checker` apply the same rule, and both still require positive variances. A
+  flagged clamp of a variance can lower a minor, so a flagged track's covariance is not checked to be positive
+  semidefinite. No register value of the stress runs sets the flag.
 - `unit-kfsched-refitload` fails. With one in sixteen six-layer tracks refitted in the scheduler's load phase,
   about twice the generator's refit rate, the four-event limit holds off the scan for 19 cycles. The last track
   of an event leaves at most 726 cycles after the event's last candidate, within the 800-cycle filter share
