@@ -90,9 +90,8 @@ module otf_kf_cov_checker
   assert property (@(posedge clk) disable iff (!rst_n || !armed) res_valid == parent_valid_q[Latency-1])
   else $error("worker result out of step with its request");
 
-  // The rule of the worker's specification (doc/kalman.rst, Checks), as a_minors of otf_kfupd_checks: a
-  // child of a parent that keeps the invariants keeps its variances positive, and its minors nonnegative
-  // unless its saturation flag is set, because a flagged clamp of a variance can lower a minor.
+  // Skip the minors of a flagged child, as a_minors of otf_kfupd_checks does, because a flagged clamp of a
+  // variance can lower a minor
   a_cov_invariant :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       res_valid && parent_ok |-> var_ok(res.state) && (res.state.sat || minors_ok(res.state)))

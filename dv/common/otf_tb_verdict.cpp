@@ -1,6 +1,6 @@
-// Error count of the running simulation, for the verdict of the Verilator testbenches
+// Simulation error count
 
 #include "verilated.h"
 
-// Every failed assertion, $error and $stop of the run so far, also those that +verilator+error+limit+N lets pass
+// Return the failed assertions, $error and $stop calls of the run so far
 extern "C" int otf_tb_error_count() { return Verilated::threadContextp()->errorCount(); }

@@ -1,12 +1,8 @@
-// Verdict shared by the Verilator testbenches
-//
-// A failed assertion reports through $error, which stops a Verilator run at the first one by default. A run
-// given +verilator+error+limit+N goes on past them, so a testbench asks for the count before it passes.
-// The Makefile compiles this package and otf_tb_verdict.cpp into every Verilator build, and the Icarus gate
-// testbenches do not use it.
+// Testbench verdict
 
 package otf_tb_verdict_pkg;
 
+  // Count errors through DPI, because +verilator+error+limit+N lets a run go on past failed assertions
 `ifdef VERILATOR
   import "DPI-C" function int otf_tb_error_count();
 `endif

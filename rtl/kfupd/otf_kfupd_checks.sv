@@ -101,8 +101,6 @@ module otf_kfupd_checks
   assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> diag_ok(res.state))
   else $error("variance not positive, tag %0h", res.tag);
 
-  // A flagged child may break the minors (doc/kalman.rst, Checks), and the testbench's a_cov_invariant skips
-  // them on the same rule
   a_minors :
   assert property (@(posedge clk) disable iff (!rst_n)
       res_valid && parent_ok_q[KfLatency-1] && !res.state.sat |-> minors_ok(
