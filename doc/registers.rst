@@ -441,8 +441,8 @@ a per-link pulse vector advances by the number of links that pulse in one cycle.
 Commit
 ~~~~~~
 
-Writing 1 to CTRL.COMMIT sets STATUS.COMMIT_PENDING at the edge that ends the first access-phase cycle. While
-The block counts the events in flight per bank. An event is counted from the cycle in which ingress reports it
+Writing 1 to CTRL.COMMIT sets STATUS.COMMIT_PENDING at the edge that ends the first access-phase cycle. The
+block counts the events in flight per bank. An event is counted from the cycle in which ingress reports it
 open until its trailer leaves the output, or until egress drops it. The first cycle in which COMMIT_PENDING is
 set and the count of the inactive bank reads zero decides the copy. At the second edge after that cycle, the
 shadows are copied into the inactive bank, the bank becomes active and COMMIT_PENDING clears. The copy takes the
