@@ -359,7 +359,7 @@ Memories
      - Words x bits
      - Contents
    * - State
-     - 4 *E* x 687
+     - 4 *E* x 711
      - Four records per entry (``kf_state_t``, chosen flags, hit numbers and increments per layer)
    * - Hits
      - 6 of *E* x 260
