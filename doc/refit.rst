@@ -529,13 +529,11 @@ noise hit in d0 and every refitted track was discarded.
 Yosys elaborates the top level built with HIT_DROP_REFIT = 1 with no latch, combinational loop, undriven or
 multiply driven net.
 
-The stage is synthesised on its own with ``scripts/syn.sh synth otf_refit``, through the wrapper
-``otf_syn_refit``, which gives it flat ports and ties off the configuration fields it does not read. The
-run maps the stage module by module and times the netlist by OpenSTA at the ASAP7 slow corner at 2,083 ps,
-with an ideal clock and no repair or placement. The ports carry a budget of 30% of the period. The results
-below were measured on the earlier stage with six ranking layers, which ranked every track. The stage with
-one shared ranking layer has no synthesis result, because its run reached the script's one-hour synthesis
-limit while mapping the 75th of its modules.
+The stage is synthesised on its own by ``make synth`` (``scripts/syn.sh synth otf_refit``), through the
+wrapper ``otf_syn_refit``, which gives it flat ports and ties off the configuration fields it does not read.
+The run maps the stage module by module and times the netlist by OpenSTA at the ASAP7 slow corner at
+2,083 ps, with an ideal clock and no repair or placement, against the port budgets of
+``syn/sdc/otf_refit.sdc``. The implementation notes give the budgets and the other units.
 
 .. list-table::
    :header-rows: 1
@@ -544,23 +542,24 @@ limit while mapping the 75th of its modules.
    * - Result (FIT_D0 = 1)
      - Value
    * - Cells, including submodules
-     - 914,320
+     - 203,222, against 914,320 for the earlier stage with six ranking layers
    * - RAM macros
-     - 39 (21 fakeregfile_32x46 in the two holds, 18 fakeregfile_64x64 in the queue)
+     - 45 (27 fakeregfile_32x46 and 18 fakeregfile_64x64)
    * - Area
-     - 118,979 um2, 13% of it in flops
+     - 31,246 um2
    * - Worst setup slack
-     - +366 ps, from the queue's slot number to its busy flags
+     - +25 ps, from the bank's chi-square cut (``cfg_chi2_cut_rz``) through the comparison of the offered
+       track into the write of the queue of failing tracks
    * - Worst input-side slack
-     - +372 ps
+     - +25 ps
    * - Worst output-side slack
-     - +803 ps
+     - +586 ps
 
-For a closer look, one ranking layer (``otf_refit_layer`` with FIT_D0 = 1, which holds the series, the lever, both views and
-both contributions) was synthesised flat by Yosys with the Kogge-Stone adder map and the flow's ABC speed
-script for the ASAP7 RVT slow corner, and timed by OpenSTA at 2,083 ps with an ideal clock, without repair or
-placement. Its inputs come from registers of the parent and were timed as register outputs (60 ps). The
-stage holds one such layer, which every layer of a failing track passes through.
+For a closer look, one ranking layer (``otf_refit_layer`` with FIT_D0 = 1, which holds the series, the lever,
+both views and both contributions) was synthesised flat by Yosys with the Kogge-Stone adder map and the flow's
+ABC speed script for the ASAP7 RVT slow corner, and timed by OpenSTA at 2,083 ps with an ideal clock, without
+repair or placement. Its inputs come from registers of the parent and were timed as register outputs (60 ps).
+The stage holds one such layer, which every layer of a failing track passes through.
 
 .. list-table::
    :header-rows: 1
