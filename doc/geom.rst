@@ -526,8 +526,8 @@ synthesized on its own with Yosys and ABC against the ASAP7 RVT slow-corner libr
 OpenSTA before placement. Its longest path is 1.52 ns of the 2.083 ns period, and it holds 3,560 flip-flops
 in about 20,000 cells. The table blocks were not part of that run.
 
-With the step clamp in place, the whole unit was synthesized with ``scripts/syn.sh synth otf_geom`` and
-timed at the slow corner before placement, with these results.
+With the step clamp in place, the whole unit was synthesized by ``make synth`` (``scripts/syn.sh synth
+otf_geom``) and timed at the slow corner before placement against its own port budgets, with these results.
 
 .. list-table::
    :header-rows: 1
@@ -536,8 +536,8 @@ timed at the slow corner before placement, with these results.
    * - Measure
      - Result
    * - Cells
-     - 166,586 and the 16 table macros
+     - 166,586, the 16 table macros included
    * - Worst setup slack
-     - 494 ps, on the partial products of the radius multiplier
+     - 470 ps, from ``cfg_ref_radius`` into the radius difference of a lane
    * - Stage 30 (step clamp and phit saturation)
      - 717 ps slack, 1.357 ns arrival
