@@ -465,7 +465,7 @@ clean event.
    * - ``make unit-scan``
      - passes with 17 events, 1,184 beats and the five named cases
 
-.. list-table:: Hough array timing (``NUM_COLS`` = 32, measured)
+.. list-table:: Hough array timing (``NUM_COLS`` = 32, measured with ``make unit-hough``)
    :header-rows: 1
 
    * - Case
