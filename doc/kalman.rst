@@ -1186,11 +1186,12 @@ RMS resolution of z0 (0.564 mm on generator tracks) from the float fit, or the v
 differs by 0.028 in the four-parameter build and by 0.014 in the five-parameter build. A copy of the model
 that drops H1 and S01 in the prior regime gives 0.37 and 0.34.
 
-The 36 top-level cases of the default build pass with this worker, among them ``sat_track``,
-``kf_small_var``, ``kf_ref_radius_scaled`` (REF_RADIUS up to 2,048 mm), ``kf_range_ends``, ``kf_large_var``,
-``kf_seed_edges``, ``kf_ms_edges`` and ``kf_chi2_cuts``, and so do the five cases of the other three builds
-(``smoke`` and ``random_bp`` on both four-parameter builds, ``smoke`` on the five-parameter build with
-``HIT_DROP_REFIT`` = 0). Their testbench checker tests the invariants of every update, flagged or not.
+In ``make test`` the 38 top-level cases of the default build pass with this worker, among them ``sat_track``,
+``kf_small_var``, ``kf_ref_radius_scaled`` (REF_RADIUS from 250 to 1,080 mm), ``kf_range_ends``,
+``kf_large_var``, ``kf_seed_edges``, ``kf_ms_edges`` and ``kf_chi2_cuts``, and so do the five cases of the
+other three builds (``smoke`` and ``random_bp`` on both four-parameter builds, ``smoke`` on the five-parameter
+build with ``HIT_DROP_REFIT`` = 0). Their testbench checker tests the invariants of every update, flagged or
+not.
 
 The stress runs of the model (``python3 dv/model/minor_count.py CASE DIR`` on each case of
 ``dv/model/stress``) put the candidates of generator events through the worker at the ends of the accepted
