@@ -8,13 +8,11 @@ under assumptions that follow the interface contract. A bounded run checks every
 its stated depth, and a proof covers every state that the harness can reach, however long the run.
 
 Every property is written twice in the checker module. The proof uses a single clocked expression per
-property, which is the form the Yosys front end accepts, and simulation uses the same condition as
-concurrent SVA with an implication and a message. The checker binds itself to the unit, so listing
+property, which is the form the Yosys front end accepts, and simulation uses the same condition as concurrent
+SVA with an implication and a message. The checker binds itself to the unit, so listing
 ``formal/egress/otf_egress_props.sv``, ``formal/egress/otf_egress_order.sv`` or
 ``formal/ingress/otf_ingress_props.sv`` in a testbench file list runs the properties in that testbench. The
-egress unit testbench passes with both of its checkers bound. The
-ingress unit testbench stops at the first event record, for the reason given under Known failures and
-limits, and passes its other cases with that one assertion left out.
+egress unit testbench passes with both of its checkers bound, and the ingress unit testbench with its own.
 
 Running the proofs
 ------------------
@@ -534,8 +532,8 @@ about 14. With eight egress slots, a dropped event's trailer cannot leave within
 sent trailers come first, so drop records and lost trailers are covered by the two-slot configuration and
 by simulation.
 
-The ingress FIFO depth is the package constant ``FifoDepth`` and not a parameter, so no bounded run
-reaches a full FIFO. ``a_input`` and the loss marks are therefore exercised only in simulation.
+The ingress harnesses keep the FIFO depth of 256 beats (``FIFO_DEPTH`` at its default ``FifoDepth``), so no
+bounded run reaches a full FIFO. ``a_input`` and the loss marks are therefore exercised only in simulation.
 
 The invariants of the proofs are asserted only in the formal harnesses. The properties that they support
 are written in both forms in the checker modules and run in simulation.

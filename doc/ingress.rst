@@ -27,8 +27,8 @@ Parameters and ports
        with zeros.
    * - ``FIFO_DEPTH``
      - 256
-     - Beats per link FIFO, a power of two. Only reduced formal harnesses change it, and the figures
-       below are for the default.
+     - Beats per link FIFO, a power of two. Every build and harness keeps the default, for which the
+       figures below are given.
 
 .. list-table::
    :header-rows: 1
