@@ -60,9 +60,12 @@ waiver left behind by a change of the RTL is found at once.
 Results
 -------
 
-The figures below are from the ``make coverage`` step of one ``.ci/run`` of this release on an eight-core
-machine, after ``make test`` had passed with one known failure (``unit-kfsched-refitload``). The top row
-counts the few points of ``otf_top`` itself. Excluded points are left out of both columns.
+The last ``.ci/run`` of this release, on an eight-core machine with the two known failures of ``make test``
+(``unit-kfsched-refitload`` and ``unit-kfsched-refitqueue``), gave 99.7 % of the lines and 98.4 % of the
+branches, and every one of its 45 cover points was hit. Its figures by unit are not given here. The table
+below is from the ``make coverage`` step of an earlier ``.ci/run``, before the worker's symmetric covariance
+update and the two register cases, when ``make test`` had one known failure (``unit-kfsched-refitload``).
+The top row counts the few points of ``otf_top`` itself. Excluded points are left out of both columns.
 
 .. list-table::
    :header-rows: 1
@@ -114,11 +117,13 @@ counts the few points of ``otf_top`` itself. Excluded points are left out of bot
      - 99.4 %
      - 98.9 %
 
-Seven waivers exclude nine points. Both line and branch targets are met, and all 33 cover points are hit
-(``c_flag_sat`` by the top case ``sat_track``).
+In that run seven waivers excluded nine points, both line and branch targets were met, and all 33 cover
+points of the tree at the time were hit (``c_flag_sat`` by the top case ``sat_track``).
 
 Points not hit
 --------------
+
+The points below were not hit in the earlier run of the table above.
 
 .. list-table::
    :header-rows: 1
