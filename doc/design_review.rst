@@ -1,14 +1,14 @@
 Design review
 =============
 
-The architecture was reviewed twice before design work, by reviewers who saw only the requirements and the
-plan and worked concrete cases through it. The later change that carries the r-z minor in the Kalman state was
-reviewed the same way before its RTL was written. The queue in front of the refit ranking and the loss state
-of the ingress links were reviewed the same way from their specification text. Each row gives the failing case
-they showed, its severity, the change made, and the test or run that covers it. A test named here runs under
-``make test`` unless the row says otherwise (``make score`` and ``make random`` run outside CI). The status
-column says whether that test passed in the latest run, and whether it failed with the fix undone. A fix that
-has not been made yet is marked proposed, and its test is the one it needs.
+The architecture was reviewed twice before design work, from the requirements and the architecture description
+alone, by working concrete cases through it. The later change that carries the r-z minor in the Kalman state
+was reviewed the same way before its RTL was written. The queue in front of the refit ranking and the loss
+state of the ingress links were reviewed the same way from their specification text. Each row gives the
+failing case that the review showed, its severity, the change made, and the test or run that covers it. A test
+named here runs under ``make test`` unless the row says otherwise (``make score`` and ``make random`` run
+outside CI). The status column says whether that test passed in the latest run, and whether it failed with the
+fix undone. A fix that has not been made yet is marked proposed, and its test is the one it needs.
 
 Where its test could run, each fix was undone on a copy of the design, one line at a time, to show that the
 test fails without it. These undo checks are probes run once on the copy. None of them is in the mutation
