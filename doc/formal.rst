@@ -368,13 +368,13 @@ Verification. Its entry ownership is proved there by induction with invariants o
 Results
 -------
 
-The ingress and scheduler rows are from the last run of ``make formal``. It ran with ``FORMAL_JOBS=3`` on an
-eight-core machine shared with other jobs, at a load average of 20 to 26, so each task had a fraction of a
-core. The whole run took 1,914 s (32 minutes), its CPU times added up to 2,265 s, and its longest was 396 s
+The ingress and scheduler rows are from an earlier full run of ``make formal``. It ran with ``FORMAL_JOBS=3``
+on an eight-core machine shared with other jobs, at a load average of 20 to 26, so each task had a fraction of
+a core. The whole run took 1,914 s (32 minutes), its CPU times added up to 2,265 s, and its longest was 396 s
 (``small_order``). The egress rows are from a later run of the eleven egress tasks alone, as two runs of
 ``scripts/formal.sh`` side by side with ``FORMAL_JOBS=1`` each, at a load average of about 25. The eight
-bounded tasks took 1,488 s and the three order proofs 586 s. A full run of ``make formal`` with the new egress
-tasks has not been made. The time of each task is its wall-clock time, followed by its CPU time in
+bounded tasks took 1,488 s and the three order proofs 586 s. The last ``.ci/run`` ran all 23 tasks beside its
+other chains, and every one passed, in 1,312 s in all. Its times by task are not given here. The time of each task is its wall-clock time, followed by its CPU time in
 parentheses. The CPU time of a task stopped by its time limit leaves out the solver that was stopped. On
 eight free cores with the default ``FORMAL_JOBS`` a full run would be bound by its longest task, at about 7
 minutes, which was not measured.
