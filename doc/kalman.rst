@@ -1137,11 +1137,20 @@ once the updates in flight have finished. The cases below are run for each build
    * - Random bit patterns in every state field
      - 600 updates
      - Bit-exact, saturation and clamps exercised
+   * - 150 realistic candidates on a bank with the defaults except SEED_COV[2] = 0xFFFFF, and candidates
+       seeded from banks with SEED_COV[2] of 1, 0xFFFFF and 0x100000
+     - 936 updates
+     - Bit-exact, 149 and 148 candidates compared with the float fit, all within 0.1 of its sigma and 5% of
+       its chi-squares
+   * - First r-z updates from the seed of bin (16, 32), one layer-0 hit for every eighth r from 8000 to 8416
+       at z of 0, 6400 and -12800, with HIT_VAR_Z[0] of 1, 8 and 48
+     - 477 updates
+     - Bit-exact, covariance checks hold, the minor of the new words within 0.43 of its rounding bound from D'
    * - Reset with 20 updates in flight
      - 1
      - No result after the reset
    * - Seeds and exports
-     - 300 and 9,070
+     - 300 and 10,483
      - Bit-exact
 
 The realistic candidates on the default bank (about 800 of them, the others use bank 1) are also fitted in
