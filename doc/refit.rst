@@ -479,7 +479,7 @@ random tracks fail, the stream is faster than the ranking, and the queue is full
      - 663
      - 581
      - 142
-     - 130
+     - 129
      - 14
    * - 0
      - 1,245
