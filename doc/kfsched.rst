@@ -304,8 +304,9 @@ The part up to the effect of the first decision, the first fit and one decision,
 
 For 43 entries, *L* = 42 and *R* = 142 it is 6,169 cycles.
 
-The lane checker asserts these bounds for every entry in simulation. The formal harness proves the same
-assertions at reduced size with the tighter bound of its own candidates, as described under Verification.
+The lane checker asserts these bounds for every entry in simulation. The formal harness checks the same
+assertions at reduced size in bounded runs, with the tighter bound of its own candidates, as described under
+Verification.
 
 Lane pipeline
 -------------
@@ -372,8 +373,9 @@ Memories
      - Per entry, the slot, the number of layers and the layer order, read by a refit decision (refit only)
 
 The entry table (status, header fields, remaining layers, kept list, refit flag), the age matrix and the
-two-track holding FIFO are held in flops. The first refit burst reads the hit numbers from the first fit's best record, and every refit
-child carries them forward, so the refit needs no storage beyond the order memory.
+two-track holding FIFO are held in flops. The first refit burst reads the hit numbers from the first fit's
+best record, and every refit child carries them forward, so the refit needs no storage beyond the order
+memory.
 
 Checks
 ------
