@@ -131,8 +131,8 @@ updates of the fit used:
 Prediction at the hit
 ~~~~~~~~~~~~~~~~~~~~~
 
-The final state is evaluated at the hit's radius with the helix series to fifth order, exactly as in the
-worker section at the time of writing:
+The final state is evaluated at the hit's radius with the helix series to fifth order, as in the worker
+section, except that x and xt are clamped by ``sat`` where the worker uses ``ssat``:
 
 1. ``qh = p[0] >> 9``, ``dr = r - rt``
 
