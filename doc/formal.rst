@@ -8,13 +8,11 @@ under assumptions that follow the interface contract. A bounded run checks every
 its stated depth, and a proof covers every state that the harness can reach, however long the run.
 
 Every property is written twice in the checker module. The proof uses a single clocked expression per
-property, which is the form the Yosys front end accepts, and simulation uses the same condition as
-concurrent SVA with an implication and a message. The checker binds itself to the unit, so listing
+property, which is the form the Yosys front end accepts, and simulation uses the same condition as concurrent
+SVA with an implication and a message. The checker binds itself to the unit, so listing
 ``formal/egress/otf_egress_props.sv``, ``formal/egress/otf_egress_order.sv`` or
 ``formal/ingress/otf_ingress_props.sv`` in a testbench file list runs the properties in that testbench. The
-egress unit testbench passes with both of its checkers bound. The
-ingress unit testbench stops at the first event record, for the reason given under Known failures and
-limits, and passes its other cases with that one assertion left out.
+egress unit testbench passes with both of its checkers bound, and the ingress unit testbench with its own.
 
 Running the proofs
 ------------------
@@ -370,13 +368,13 @@ Verification. Its entry ownership is proved there by induction with invariants o
 Results
 -------
 
-The ingress and scheduler rows are from the last run of ``make formal``. It ran with ``FORMAL_JOBS=3`` on an
-eight-core machine shared with other jobs, at a load average of 20 to 26, so each task had a fraction of a
-core. The whole run took 1,914 s (32 minutes), its CPU times added up to 2,265 s, and its longest was 396 s
+The ingress and scheduler rows are from an earlier full run of ``make formal``. It ran with ``FORMAL_JOBS=3``
+on an eight-core machine shared with other jobs, at a load average of 20 to 26, so each task had a fraction of
+a core. The whole run took 1,914 s (32 minutes), its CPU times added up to 2,265 s, and its longest was 396 s
 (``small_order``). The egress rows are from a later run of the eleven egress tasks alone, as two runs of
 ``scripts/formal.sh`` side by side with ``FORMAL_JOBS=1`` each, at a load average of about 25. The eight
-bounded tasks took 1,488 s and the three order proofs 586 s. A full run of ``make formal`` with the new egress
-tasks has not been made. The time of each task is its wall-clock time, followed by its CPU time in
+bounded tasks took 1,488 s and the three order proofs 586 s. The last ``.ci/run`` ran all 23 tasks beside its
+other chains, and every one passed, in 1,312 s in all. Its times by task are not given here. The time of each task is its wall-clock time, followed by its CPU time in
 parentheses. The CPU time of a task stopped by its time limit leaves out the solver that was stopped. On
 eight free cores with the default ``FORMAL_JOBS`` a full run would be bound by its longest task, at about 7
 minutes, which was not measured.
@@ -534,8 +532,8 @@ about 14. With eight egress slots, a dropped event's trailer cannot leave within
 sent trailers come first, so drop records and lost trailers are covered by the two-slot configuration and
 by simulation.
 
-The ingress FIFO depth is the package constant ``FifoDepth`` and not a parameter, so no bounded run
-reaches a full FIFO. ``a_input`` and the loss marks are therefore exercised only in simulation.
+The ingress harnesses keep the FIFO depth of 256 beats (``FIFO_DEPTH`` at its default ``FifoDepth``), so no
+bounded run reaches a full FIFO. ``a_input`` and the loss marks are therefore exercised only in simulation.
 
 The invariants of the proofs are asserted only in the formal harnesses. The properties that they support
 are written in both forms in the checker modules and run in simulation.

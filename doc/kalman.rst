@@ -1137,11 +1137,20 @@ once the updates in flight have finished. The cases below are run for each build
    * - Random bit patterns in every state field
      - 600 updates
      - Bit-exact, saturation and clamps exercised
+   * - 150 realistic candidates on a bank with the defaults except SEED_COV[2] = 0xFFFFF, and candidates
+       seeded from banks with SEED_COV[2] of 1, 0xFFFFF and 0x100000
+     - 936 updates
+     - Bit-exact, 149 and 148 candidates compared with the float fit, all within 0.1 of its sigma and 5% of
+       its chi-squares
+   * - First r-z updates from the seed of bin (16, 32), one layer-0 hit for every eighth r from 8000 to 8416
+       at z of 0, 6400 and -12800, with HIT_VAR_Z[0] of 1, 8 and 48
+     - 477 updates
+     - Bit-exact, covariance checks hold, the minor of the new words within 0.43 of its rounding bound from D'
    * - Reset with 20 updates in flight
      - 1
      - No result after the reset
    * - Seeds and exports
-     - 300 and 9,070
+     - 300 and 10,483
      - Bit-exact
 
 The realistic candidates on the default bank (about 800 of them, the others use bank 1) are also fitted in
@@ -1186,13 +1195,13 @@ RMS resolution of z0 (0.564 mm on generator tracks) from the float fit, or the v
 differs by 0.028 in the four-parameter build and by 0.014 in the five-parameter build. A copy of the model
 that drops H1 and S01 in the prior regime gives 0.37 and 0.34.
 
-The 36 top-level cases of the default build pass with this worker, among them ``sat_track``,
-``kf_small_var``, ``kf_ref_radius_scaled`` (REF_RADIUS up to 2,048 mm), ``kf_range_ends``, ``kf_large_var``,
-``kf_seed_edges``, ``kf_ms_edges`` and ``kf_chi2_cuts``, and so do the five cases of the other three builds
-(``smoke`` and ``random_bp`` on both four-parameter builds, ``smoke`` on the five-parameter build with
-``HIT_DROP_REFIT`` = 0). Their testbench checker (``dv/checkers/otf_kf_cov_checker.sv``) applies the rule of
-"Checks" above to every update: positive variances in every child of a parent that keeps the invariants,
-and nonnegative minors in those of its children whose ``sat`` is clear.
+In ``make test`` the 38 top-level cases of the default build pass with this worker, among them ``sat_track``,
+``kf_small_var``, ``kf_ref_radius_scaled`` (REF_RADIUS from 250 to 1,080 mm), ``kf_range_ends``,
+``kf_large_var``, ``kf_seed_edges``, ``kf_ms_edges`` and ``kf_chi2_cuts``, and so do the five cases of the
+other three builds (``smoke`` and ``random_bp`` on both four-parameter builds, ``smoke`` on the five-parameter
+build with ``HIT_DROP_REFIT`` = 0). Their testbench checker (``dv/checkers/otf_kf_cov_checker.sv``) applies the
+rule of "Checks" above to every update: positive variances in every child of a parent that keeps the
+invariants, and nonnegative minors in those of its children whose ``sat`` is clear.
 
 The stress runs of the model (``python3 dv/model/minor_count.py CASE DIR`` on each case of
 ``dv/model/stress``) put the candidates of generator events through the worker at the ends of the accepted
