@@ -950,8 +950,8 @@ not depend on.
      - 88 ``PDN-0110`` warnings (no via between M4 and M5 at a macro edge)
 
 The inputs carry the 135 ps spread as hold uncertainty, and before clock tree
-synthesis they are checked against an ideal clock at 360 ps at both corners. After clock tree synthesis the BC check sees the faster BC tree, and
-the WC check keeps the spread, so the inputs will still need hold buffers at
+synthesis they are checked against an ideal clock at 360 ps at both corners.
+After clock tree synthesis the BC check sees the faster BC tree, and the WC check keeps the spread, so the inputs will still need hold buffers at
 WC. Whether the earlier runs had the same power grid warnings is not known,
 because their logs were not kept.
 
@@ -1212,9 +1212,9 @@ is fitted. The one field that does change is the worker count in the
 expected ``BUILD`` read and keeps the other fields from the model. A case that
 runs out of entries or workers would drop an event, and the testbench checks
 the drop flag of every trailer, so such a case fails instead of passing with
-fewer words. The RTL of the reduced build, run once by hand from a copy of
-``otf_top`` with these defaults, passes ``smoke`` in 15,171 cycles with every
-checker bound, and no event of the case is dropped. Note that the default 256
+fewer words. The RTL of the reduced build (``otf_top`` with these parameters)
+passed ``smoke`` in 15,171 cycles with every checker bound and no event
+dropped, in a run that no make target repeats. Note that the default 256
 entries are not kept, because the age matrix of a single 256-entry lane held
 Yosys in process pruning for more than 15 minutes.
 
@@ -1250,7 +1250,7 @@ netlist is missing, when a step fails, or when the case fails.
 
 The results below are from one run of each step on a shared machine under
 heavy load, so the times are wall-clock times under that load. The netlist
-was first made with the same Yosys commands by hand, and a later run of the
+was first made with the same Yosys commands outside the script, and a later run of the
 ``synth`` mode (26.5 minutes, 3.7 GB) wrote the same file byte for byte. The
 Verilator build was resumed once after 2 minutes of compiling, and the
 compile time below includes both parts. The netlist passes ``smoke`` with the

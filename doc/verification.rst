@@ -31,7 +31,7 @@ Top-level cases
 
 Each case is described in ``dv/tests/cases/`` or by a scenario of the model, and is built by
 ``python3 dv/model/make_case.py NAME DIR``. The geometry is the generator's, with the sixteen blocks split
-unevenly over the layers (one to five blocks each and one unowned block).
+unevenly over the layers (one to five blocks each, every block owned).
 
 .. list-table::
    :header-rows: 1
@@ -134,7 +134,8 @@ unevenly over the layers (one to five blocks each and one unowned block).
      - Every MS_RPHI and MS_Z entry at 0 for two events, then at 65,535 for two events
    * - ``kf_chi2_cuts``
      - CHI2_CUT_RPHI and CHI2_CUT_RZ at 0 for two events, so that every six-layer track with a nonzero
-       chi-square is refitted and every track is rejected unless both its chi-squares are 0, then both at 16,383 for two events
+       chi-square is refitted and every track is rejected unless both its chi-squares are 0, then both at
+       16,383 for two events
    * - ``kf_range_ends``
      - The ends of the accepted ranges. HIT_VAR_RPHI at 5 and HIT_VAR_Z written as 0 (stored as 1) on every
        layer with every SEED_COV at 2^27 - 1, then both variances at 65,535. Then the defaults return with
@@ -165,10 +166,7 @@ unevenly over the layers (one to five blocks each and one unowned block).
        followed by its commit, a read-back of every written shadow at the value that the case states and that
        the model's clamp gives, and two generator events fitted on the clamped bank. In-range values next to
        the ends (REF_RADIUS of 8,001 and 34,559, HIT_VAR_RPHI of 6, HIT_VAR_Z of 2 and 65,534) must read back
-       unchanged. The bank with HIT_VAR_RPHI clamped to 5 on four layers comes last. A
-       copy of the model with one end of a range moved by one LSB (HIT_VAR_RPHI from 5 to 4, HIT_VAR_Z from 1
-       to 0, REF_RADIUS from 8,000 to 7,999 or from 34,560 to 34,561) changes 34, 33, 15 and 17 of the 125
-       output words
+       unchanged. The bank with HIT_VAR_RPHI clamped to 5 on four layers comes last
    * - ``refit_noise_l1``
      - The refit case of the second review: a track with five good hits and a noise hit on layer 1, 2 mrad
        off in phi but inside the bin, with a seed covariance of one bin width and 0.2 mrad hit errors. Layer 1
@@ -211,8 +209,8 @@ the last trailer and the worst latency from the last hit of an event to its trai
 latest hit beat, over all links, before the markers that carry the event's tag, or the latest such marker
 when the event has no hits. A bound tap also reports the worst and mean time from an event's last candidate
 at the scheduler to its last track at select, and how many events exceed the 800-cycle filter share. An
-event is counted once select has retired every candidate that the scan reported for it. A run ends with a watchdog error when the expected words have not all been seen
-by the END cycle of the case.
+event is counted once select has retired every candidate that the scan reported for it. A run ends with a
+watchdog error when the expected words have not all been seen by the END cycle of the case.
 
 Load events
 ~~~~~~~~~~~
@@ -372,7 +370,7 @@ Unit testbenches
        backpressure and a reset in mid-event. Events of 100 candidates and the capped event fail when more
        than 240 cycles pass between the releases of consecutive events (first review, finding 7)
    * - ``unit-kfupd``
-     - 8,100 updates, seeds and exports against the model, saturation, the five-parameter build, the
+     - 10,483 updates, seeds and exports against the model, saturation, the five-parameter build, the
        covariance invariants and a reset with updates in flight
    * - ``unit-kfsched``
      - Expansion and best-four order against an independent model, refits decided by a stub refit stage,

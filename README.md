@@ -144,10 +144,10 @@ is not part of any output word, and `unit-kfupd` and the top cases pass on the f
 | Latency | last track within 1,440 cycles of the event's last hit | at most 1,134 cycles, mean 902 | `make score` |
 | Bit-exact agreement | every output word equals the model's | 55,117 words of 2,000 events, all equal | `make score` |
 
-Of the output tracks, 341 repeat a track already matched in the same event. They are not counted as fakes.
-The refit stage makes 2.58 refits per event (at most 12), and 0.02 refitted tracks per event pass the cuts.
-The mean chi-square per degree of freedom of matched true tracks is 0.44 to 0.46 in r-phi and 0.86 to 0.89 in
-r-z over the four |eta| bins up to 1, in the RTL and the float fit alike.
+In the same `make score` run, 341 output tracks repeat a track already matched in the same event. They are not
+counted as fakes. The refit stage makes 2.58 refits per event (at most 12), and 0.02 refitted tracks per event
+pass the cuts. The mean chi-square per degree of freedom of matched true tracks is 0.44 to 0.46 in r-phi and
+0.86 to 0.89 in r-z over the four |eta| bins up to 1, in the RTL and the float fit alike.
 
 | Other measurement | Result | Where |
 |---|---|---|
@@ -159,7 +159,7 @@ r-z over the four |eta| bins up to 1, in the RTL and the float fit alike.
 | Scan time of an event | 175 to 177 cycles for 100 candidates and 212 for 128, from one buffer release to the next | `make unit-scan` |
 | Scheduler at one 100-candidate event every 240 cycles | 11.7 updates per candidate, 71.7% of the six workers busy, last track at most 468 cycles after the event's last candidate | `make unit-kfsched` |
 | Worker | 42 stages, every multiply at most 27 x 18 bits, bit-exact with the model on 10,483 updates of each of the two fits, 700 of them at the ends of the register ranges and 28 from the stress runs of the model. Every realistic candidate compared with the float fit lies within 0.1 of its sigma and 5% of its chi-squares, on the default bank (795 and 797 candidates in the two builds) and with SEED_COV[2] = 0xFFFFF (149 and 148). The register sweep `kf_reg_sweep` (59 banks over the accepted ranges, 49,610 updates) and the clamp case `kf_reg_clamp` pass, and a run of the sweep to the end fails no covariance check | `make unit-kfupd`, `make test` |
-| Refit ranking, with d0 in the prediction | of 142 refitted tracks with one displaced hit, the ranking names that hit in 130 (FIT_D0 = 1), and in 139 of 146 in the four-parameter build | `make unit-refit`, `make unit-refit-d0off` |
+| Refit ranking, with d0 in the prediction | of 142 refitted tracks with one displaced hit, the ranking names that hit in 129 (FIT_D0 = 1), and in 139 of 146 in the four-parameter build | `make unit-refit`, `make unit-refit-d0off` |
 | Refit decision latency | 39 cycles from a failing track's arrival to its refit command with the queue empty, 127 at most with the queue full (bound 128), and a release after 2 to 5 cycles | `make unit-refit` |
 | Unit synthesis at 480 MHz, slow corner, before placement | every unit of the release at full size and the default parameters (FIT_D0 = 1), the Hough array and the scan at 8 and 32 columns, has positive slack against the port budgets of its own constraint file: from 25 ps (otf_refit) and 27 ps (otf_kfupd, 869,163 cells, measured before the worker's last step, the zero test of the cross covariances on its result path) to 679 ps (otf_ingress). The refit stage has 203,222 cells, 22% of the 914,320 of the stage with six ranking layers. The budgets of every connection between units add up to the clock period, so every path between units is met | `make synth`, see `doc/implementation.rst` |
 | Gate-level start from X | the synthesized netlists of otf_egress, otf_ingress and otf_cfg of the release leave reset with every control output known, in Icarus with the ASAP7 cell models | `make gate` |
@@ -189,7 +189,7 @@ unit through clock tree synthesis or routing.
 | otf_hitstore | 13,881 | Two runs. Clock tree synthesis and global routing with setup and hold met, 11,295 router violations after the first detailed-routing pass (16.7 GB), stopped by its time limit |
 | otf_ingress | 26,873 | One run. Clock tree synthesis and global routing with setup met, and 4 ps of hold violation left on outputs after 125 hold buffers. The first detailed-routing pass reached 30% with 1,324 router violations at 12.8 GB after 1 hour 50 minutes of flow and was stopped to free memory for the worker's synthesis |
 | otf_select, otf_cfg, otf_scan, otf_hough | 69,885, 64,484, 88,723, 94,849 | not started, because only one layout at a time fits the 24 GB machine beside other work |
-| otf_geom, otf_kfsched, otf_kfupd, otf_refit | 166,586, 388,517, 869,163, 203,222 | not laid out: a layout of more than about 150,000 cells does not finish within the time of one run here |
+| otf_geom, otf_kfsched, otf_kfupd, otf_refit | 166,586, 388,517, 869,163, 203,222 | not laid out: a layout of more than about 150,000 cells does not finish within the four-hour limit of a `make pnr` run (`PNR_TIMEOUT`) |
 
 `doc/implementation.rst` gives the flow, the constraints, the path budgets between units and what was run.
 
@@ -207,7 +207,7 @@ Targets not met, tests that fail, checks not run and weaknesses found:
   by taking an inverse reduced by 2^-15. This leaves about 2^-15 of H P H' more variance along the measured
   direction than the exact update, up to about 2^7 V at the largest SEED_COV with HIT_VAR_RPHI of 5, so such
   fits are less precise than the float fit. With the default registers none of the 55,743 updates of the
-  first 100 events of the score seed reaches the ratio.
+  first 100 events of the score seed reached the ratio, in a count with the model that no make target repeats.
 - The worker's covariance checks skip the minors of a result whose saturation flag is set, as the
   specification allows (`doc/kalman.rst`, Checks): `a_minors` of `otf_kfupd_checks` and `a_cov_invariant`
   of the testbench's `otf_kf_cov_checker` apply the same rule, and both still require positive variances. A
