@@ -153,8 +153,8 @@ pass the cuts. The mean chi-square per degree of freedom of matched true tracks 
 |---|---|---|
 | Unit and top-level tests | 12 unit runs (the nine unit testbenches, the refit stage's four-parameter run and the scheduler's refit-load and refit-queue runs) and 38 top-level cases on the default build, with 5 cases on the other three builds. In the last CI run `make test` gave 57 passed and 2 failed, the failures being the listed `unit-kfsched-refitload` and `unit-kfsched-refitqueue`. Every output word is compared except where the interface specification marks an outcome as timing-dependent | `make test` |
 | Coverage of the RTL over `make test` | lines 99.7%, branches 98.4% (target 90% each), 45 of 45 cover points hit, from the same run | `make coverage`, see `doc/coverage.rst` |
-| Mutation table | 33 deliberate one-line faults, drawn by `scripts/mutants.py`. M05 and M35 survive and are waived as equivalent with their reasons in the table, and M37 and M41 survive and are proved equivalent by eqy. M40 was drawn in place of M34 and M41 in place of M39, whose lines are gone | `make mutants` |
-| Formal proofs | 23 tasks at reduced sizes (4 links, 8 bins, 2 workers or smaller where `doc/formal.rst` says so). Proved unbounded by k-induction: no scheduler entry is owned twice (3-induction), link alignment never consumes a partial marker (4-induction), and events leave egress in tag order, at two slots with 4-bit tags (three 2-induction tasks, at most 177 s of CPU each). Bounded: tag order at 8-bit tags (20 steps at two slots, 15 at eight) and the retirement bound with a refit (51 steps for the first candidate of each lane, 42 with two entries per lane). The last full run took 1,914 s with `FORMAL_JOBS=3` on a shared machine, 2,265 s of CPU in all, before the order proof closed, and only the egress tasks were run since | `make formal`, see `doc/formal.rst` |
+| Mutation table | 40 deliberate one-line faults, drawn by `scripts/mutants.py`, all run by CI. Seven rows that had left the table with their logic still in the design (M17, M19, M24, M31, M32, M36 and M39) are back, each with its original fault on the line that now does the same job (`doc/verification.rst`, Rows that left and came back). Of the seven, M17, M24, M31, M32 and M36 are killed, and M19 and M39 survive and are proved equivalent by eqy. Of the whole table, five survivors are proved equivalent by eqy (M05, M19, M37, M39 and M41) and one is waived with its reason in the table (M35, a clamp whose two arms agree at the changed point). The run of the whole table is given under CI time | `make mutants` |
+| Formal proofs | 23 tasks at reduced sizes (4 links, 8 bins, 2 workers or smaller where `doc/formal.rst` says so). Proved unbounded by k-induction: no scheduler entry is owned twice (3-induction), link alignment never consumes a partial marker (4-induction), and events leave egress in tag order, at two slots with 4-bit tags (three 2-induction tasks, at most 177 s of CPU each). Bounded: tag order at 8-bit tags (20 steps at two slots, 15 at eight) and the retirement bound with a refit (51 steps for the first candidate of each lane, 42 with two entries per lane). Every task passes in the CI runs given under CI time | `make formal`, see `doc/formal.rst` |
 | Refit under load | about 32 refits per event at one event every 240 cycles: worst latency 1,128 cycles (mean 1,043), the last track at most 776 cycles after its event's last candidate (mean 704) with the refit queue full, and 1,967 cycles with 40% output backpressure and a 1,500-cycle output stall, which has no limit | `make test` (`refit_burst`, `refit_burst_stall`) |
 | Scan time of an event | 175 to 177 cycles for 100 candidates and 212 for 128, from one buffer release to the next | `make unit-scan` |
 | Scheduler at one 100-candidate event every 240 cycles | 11.7 updates per candidate, 71.7% of the six workers busy, last track at most 468 cycles after the event's last candidate | `make unit-kfsched` |
