@@ -521,10 +521,7 @@ output cycle, the end-of-event tokens, ``idle`` and the read-back data, with the
    * - Accesses to the unowned block
      - Directed
 
-The generator script fails when any of these cases is missing from its vectors. The lane was also
-synthesized on its own with Yosys and ABC against the ASAP7 RVT slow-corner libraries and timed with
-OpenSTA before placement. Its longest path is 1.52 ns of the 2.083 ns period, and it holds 3,560 flip-flops
-in about 20,000 cells. The table blocks were not part of that run.
+The generator script fails when any of these cases is missing from its vectors.
 
 With the step clamp in place, the whole unit was synthesized by ``make synth`` (``scripts/syn.sh synth
 otf_geom``) and timed at the slow corner before placement against its own port budgets, with these results.
@@ -539,5 +536,6 @@ otf_geom``) and timed at the slow corner before placement against its own port b
      - 166,586, the 16 table macros included
    * - Worst setup slack
      - 470 ps, from ``cfg_ref_radius`` into the radius difference of a lane
-   * - Stage 30 (step clamp and phit saturation)
-     - 717 ps slack, 1.357 ns arrival
+
+The worst slack covers every path, so the stage that clamps the step and saturates phit meets the period as
+well.
