@@ -628,11 +628,12 @@ cycles after the event's last candidate. While events arrive, each worker has 19
 busy most of the time.
 
 Two changes shortened the tail. The lane of a new candidate is chosen by the updates it still has to issue,
-and a lane reads a second track while the first waits for the output. Before them the same test gave 880
-cycles from the last candidate to the last track and 180 cycles held off, with workers of latency 42. A
-pick that serves the candidate with the most layer steps left first within its event was also tried. It gave
-724 cycles and 12 cycles held off but was not kept, because it lets later candidates of an event pass an
-earlier one, which the retirement bound does not allow for.
+and a lane reads a second track while the first waits for the output. On the earlier RTL without them, the
+same test gave 880 cycles from the last candidate to the last track and 180 cycles held off, with workers of
+latency 42. A pick that serves the candidate with the most layer steps left first within its event was also
+tried in a copy of the scheduler. It gave 724 cycles and 12 cycles held off but was not kept, because it lets
+later candidates of an event pass an earlier one, which the retirement bound does not allow for. Both are
+design-time measurements that no target repeats.
 
 The formal harness (``formal/kfsched``) runs the scheduler with the refit, two lanes and two events, with
 one or two entries per lane. Candidates have at most two hits, both on one layer, so a candidate takes one
@@ -714,16 +715,15 @@ The ``bound`` task proves the whole retirement bound with a refit for the first 
 (commits at steps 4 and 5), for every sequence of decisions, and the part before the refit for every candidate
 committed by step 26. The ``bound_two`` task proves the part before the refit for the first candidate of each
 lane, which a later candidate can join in the lane's second entry. The whole bound with two entries per lane
-(54 cycles, 62 steps) was tried twice with ``a_retire`` alone and had not finished step 61 after 30 and 50
-minutes. Later candidates are checked only for the part of their bound that ends by the last step. In
+(54 cycles, 62 steps) was tried at design time with ``a_retire`` alone and had not finished step 61 after 50
+minutes. No target repeats that run. Later candidates are checked only for the part of their bound that ends by the last step. In
 ``one_entry`` and ``two_entries`` neither bound is reached (48 and 60 cycles with a refit, 24 and 36 before
 it), and these tasks check the ownership, decision and accounting properties.
 
 The bound tasks hold only the bound properties, because solver time grows quickly once a bound can be
-exceeded and the other properties make every step from about 25 on several times slower. On the ``bound``
-harness, ``a_retire`` and ``a_decision`` together reach step 30 in 4 seconds, while ``a_own_leave``,
-``a_own_release`` or ``a_release_held`` alone take 30 to 70 seconds and ``a_track_owed`` alone takes 77
-seconds to step 26, all measured under load. That an entry is released only while it waits for its
+exceeded. In design-time runs of the ``bound`` harness, which no target repeats, each of the other properties
+made every step from about 25 on several times slower than ``a_retire`` and ``a_decision`` together. That an
+entry is released only while it waits for its
 decision, and so at most once per candidate, is proved unbounded by the ``own`` task below.
 
 The ``bound_reach`` task shows that the ``bound`` harness reaches the release of a refitted candidate. It
@@ -766,23 +766,18 @@ these invariants, which the task proves with them.
    * - ``a_lemma_wait``
      - A waiting track has waited from 1 to ``REFIT_WAIT_MAX`` cycles, and no two waiting tracks equally long
 
-The retirement bound stays bounded. With the invariants above and the bound properties, 46-induction on the
-``bound`` harness (one entry per lane, *B*\ :sub:`F` = 42) had worked down to step 20 of its induction and
-step 25 of its base case after 35 minutes and was stopped. That run had ``a_lemma_wait`` without its rule
-on equal waits. An induction for an age bound must reach back
-past the whole bound, because only then does the assumed history force the entry to have been freed, and
-each of those steps costs minutes. A shorter induction would need an invariant that gives, for every
+The retirement bound stays bounded. An induction for an age bound must reach back past the whole bound,
+because only then does the assumed history force the entry to have been freed, and each of those steps costs
+minutes. A design-time 46-induction on the ``bound`` harness (one entry per lane, *B*\ :sub:`F` = 42), with
+the bound properties and an earlier form of the invariants above in which ``a_lemma_wait`` had no rule on
+equal waits, was stopped after 35 minutes. No target repeats it. A shorter induction would need an invariant that gives, for every
 pipeline state of an entry and of the entries ahead of it, the most cycles it can still need.
 
-Unbounded proofs were tried with the engines of ABC and did not converge, because the bound needs invariants
-that tie each entry's age to its pipeline state. On the ``bound`` model with only the retirement properties,
-PDR stalled at frame 19 and was stopped after six minutes, ``dprove`` returned undecided after ten minutes,
-and interpolation (``int``) stalled at its fifth iteration and was stopped after 20 minutes. On the whole
-model PDR proved 17 of the 59 properties in ten minutes, none of them a retirement bound. The retirement bound
-with a refit is therefore proved for the first candidates only, and the full-size bound *B*\ :sub:`R` is
-checked in simulation, where every entry of the unit test retired within it. PDR on the ownership properties
-of the ``two_entries`` harness had not converged after 15 minutes either, before the invariants were
-written.
+Unbounded proofs with the engines of ABC (PDR, ``dprove`` and interpolation) did not converge on the
+``bound`` model either, because the bound needs invariants that tie each entry's age to its pipeline state.
+These too were design-time runs that no target repeats, and each ended undecided after 6 to 20 minutes. The
+retirement bound with a refit is therefore proved for the first candidates only, and the full-size bound
+*B*\ :sub:`R` is checked in simulation, where every entry of the unit test retired within it.
 
 Reset
 -----

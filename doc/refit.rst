@@ -282,12 +282,12 @@ to 40 tracks per event at one event every 240 cycles. The generator's events bri
 average and at most 12, and ``refit_burst`` about 32 per event, which keeps the datapath busy 80% of the time.
 The scheduler sends the tracks of an event as its candidates finish, up to one per cycle, so the failing
 tracks arrive in bursts. A queue of 16 tracks holds 96 cycles of ranking. In ``refit_burst`` it was full in 73
-cycles of the run and held off tracks in 69 cycles, at most 5 in a row. The same case run with 32 slots queued
-at most 24 tracks and held off none, and its latencies were the same to the cycle (worst 1,128 cycles, mean
-1,043), because the ranking itself sets the pace. That run was made before the stage held off passing tracks,
-which makes no difference to a queue that never fills. The queue RAM is one macro deep up to 32 tracks, so a
-longer queue would need no more RAM, but every slot adds 12 cycles to the scheduler's retirement bound, and 16
-slots were kept.
+cycles of the run and held off tracks in 69 cycles, at most 5 in a row. A design-time run of the same case on
+a copy of an earlier stage with 32 slots, which held off only failing tracks, queued at most 24 tracks and
+held off none. Its latencies were the same to the cycle (worst 1,128 cycles, mean 1,043), because the ranking
+itself sets the pace, and the earlier hold-off makes no difference to a queue that never fills. No target
+repeats that run. The queue RAM is one macro deep up to 32 tracks, so a longer queue would need no more RAM,
+but every slot adds 12 cycles to the scheduler's retirement bound, and 16 slots were kept.
 
 While the queue is full, any track offered on ``track_in`` is held off until the track being ranked enters its
 last layer, which takes at most ``RefitHoldMax`` (7) cycles. A track that would be forwarded is held off as
@@ -518,8 +518,8 @@ random tracks fail, the stream is faster than the ranking, and the queue is full
      - 3,735 and 3,770, of them 2,410 and 2,445 with the queue full (FIT_D0 = 1 and 0), no difference
      - no difference
 
-With FIT_D0 = 1 and the d0 terms left out of the ranking, the same generator named the displaced layer in
-only 40 of 143 displaced tracks.
+On an earlier RTL whose ranking left out the d0 terms, a design-time run with FIT_D0 = 1 and the same
+generator named the displaced layer in only 40 of 143 displaced tracks. No target repeats that run.
 
 The top case ``refit_noise_l1`` runs with the default d0 seed variance. Its six refits all drop layer 1,
 and one refitted track is kept in each of the three events, while the largest recorded increment is on
@@ -554,26 +554,3 @@ The run maps the stage module by module and times the netlist by OpenSTA at the 
      - +25 ps
    * - Worst output-side slack
      - +586 ps
-
-For a closer look, one ranking layer (``otf_refit_layer`` with FIT_D0 = 1, which holds the series, the lever,
-both views and both contributions) was synthesised flat by Yosys with the Kogge-Stone adder map and the flow's
-ABC speed script for the ASAP7 RVT slow corner, and timed by OpenSTA at 2,083 ps with an ideal clock, without
-repair or placement. Its inputs come from registers of the parent and were timed as register outputs (60 ps).
-The stage holds one such layer, which every layer of a failing track passes through.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Module
-     - Worst setup slack
-     - Area
-   * - ``otf_refit_layer``
-     - +171 ps
-     - 9,052 um2
-   * - ``otf_refit_view`` (phi, with the lever)
-     - +370 ps
-     - 2,922 um2
-   * - ``otf_refit_radian``
-     - +1,229 ps
-     - 359 um2
