@@ -639,12 +639,11 @@ can lower a minor by up to about (P'(i, i) + P'(j, j) + 2 \|P'(i, j)\|) / 2, whi
 are small: a cot(theta) variance of 100 LSB (a sigma of 1.2e-3) is typical at the end of a fit, and a hit
 variance of one LSB in z drives P(2, 2) and P(3, 3) down to a few LSB. Elements whose two variances are 2^8 or
 more keep rounding half up, because the bias of a directed rounding, about half an LSB per update, moves the
-fit where a pair is strongly correlated (most likely q/pT and phiT): with every element directed, the model
-met all accuracy targets at once on 98.83% of the tracks of 400 score events, against 99.68% with rounding
-half up everywhere and 99.58% with the bound of 2^8. The r-z variances are always directed, because a
+fit where a pair is strongly correlated (most likely q/pT and phiT). With every element directed, fewer
+tracks met all accuracy targets at once in the selection runs under "Pipeline". The r-z variances are always directed, because a
 cot(theta)-zT pair is strongly correlated and a nearest variance of a few LSB can lower its minor below zero.
-Directing the whole r-z block on the previous arithmetic left 98.74% of the tracks of the 400 score events
-within all targets at once, so the r-z covariance is directed only on a wide ratio.
+Directing the whole r-z block on the previous arithmetic left 98.74% of the tracks within all targets at once
+in the same runs, so the r-z covariance is directed only on a wide ratio.
 
 In the prior regime ``P'(2, 2)``, ``P'(2, 3)`` and ``P'(3, 3)`` come from the identities below instead, and the
 clamps of their terms and sums above do not set the flag. The covariances between the r-phi and the r-z
@@ -730,10 +729,10 @@ P(3, 3) V.
 These roundings are directed as in "Covariance update": the variances are rounded up and the covariance
 toward zero. The roundings of steps 7 and 10 can only raise the minor of the new words. Apart from the rounding of the place
 term of N23, which is far below the LSB of the words, the words then keep a nonnegative minor whenever the
-parent's minor is nonnegative, however small the hit variance. The first update from the default seed of bin
-(16, 32) was run in the model on 1,251 hits at 250 to 263 mm (z of 0, 100 and -200 mm) with HIT_VAR_Z[0] of 1,
-8, 48 and 164, and no child has a negative minor. With every rounding to nearest, 492 of them do when
-HIT_VAR_Z[0] is 1.
+parent's minor is nonnegative, however small the hit variance. In a design-time run of the model, which no
+target repeats, the first update from the default seed of bin (16, 32) on 1,251 hits at 250 to 263 mm (z of
+0, 100 and -200 mm) with HIT_VAR_Z[0] of 1, 8, 48 and 164 left no child with a negative minor. A copy of the
+model with every rounding to nearest left 492 when HIT_VAR_Z[0] was 1.
 
 Chi-square
 ~~~~~~~~~~
@@ -970,9 +969,9 @@ is delayed to meet them in cycle 38. Their result is held until the update finis
      - 39 to 42
      - Result in cycle 42
 
-The arithmetic was chosen on the model chain. It was run on 200 generator events with the seed of the score
-case (112,647 updates, 25,756 of them in the prior regime) and scored by ``dv/model/score.py`` against the
-float fit. A negative minor is counted when a valid parent without ``sat`` gives a child without ``sat`` that
+The arithmetic was chosen on the model chain, in design-time runs of earlier versions of the model that no
+target repeats. The first runs took 200 generator events with the seed of the score case (112,647 updates,
+25,756 of them in the prior regime) and were scored by ``dv/model/score.py`` against the float fit. A negative minor is counted when a valid parent without ``sat`` gives a child without ``sat`` that
 fails the minor check of "Checks" below.
 
 .. list-table::
@@ -999,8 +998,11 @@ fails the minor check of "Checks" below.
      - 99.62%
 
 The rounding of the covariance update was then chosen on the first 400 events of the score seed (222,611
-updates, ``python3 dv/model/minor_count.py`` and the scoring script on the model's words), with the top-level
-``kf_`` cases and the stress cases of ``dv/model/stress`` for the negative minors:
+updates, scored on the model's words), with the top-level ``kf_`` cases and the stress cases of
+``dv/model/stress`` for the negative minors. The last row is this design, and its negative minors are
+repeated by ``python3 dv/model/minor_count.py kf_small_var FOLDER`` and the same command for
+``kf_ref_radius_scaled``, which both report none. Its accuracy figures and the other rows are from the
+design-time runs.
 
 .. list-table::
    :header-rows: 1
@@ -1296,25 +1298,4 @@ Yosys elaborates the present worker (through its synthesis wrapper, ``FIT_D0`` =
 The worker with the symmetric covariance update was synthesized with ``FIT_D0`` = 1 by ``make synth``
 (869,163 cells and 27 ps of slack at the slow corner before wires, see the implementation notes), before the
 zero test of the cross covariances that selects the minor field of the result was added. That test has not
-been synthesized. The figures below were taken on the worker before the narrow
-arithmetic, whose determinant, gain and update used 27 x 27 multiplies. The single-cycle steps that the 42-stage
-plan merges were checked alone, each between registers. They were synthesized by Yosys with the flow's ABC
-speed script on the ASAP7 RVT slow-corner library and timed by OpenSTA at 2,083 ps with an ideal clock and no
-wires.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 60 40
-
-   * - Step
-     - Slack
-   * - Gain normalisation (leading bit of 72 bits and shift)
-     - +1,170 ps
-   * - Placing of one update term (rounding shift or left shift, clamp to 40 bits)
-     - +759 ps
-   * - Clamp and normalisation of the determinant
-     - +1,257 ps
-   * - Determinant, second stage (sum of the partial products of two 27 x 27 products)
-     - +192 ps
-   * - One 27 x 27 multiply (``otf_kf_mul``)
-     - +723 ps
+been synthesized.
