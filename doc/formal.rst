@@ -146,9 +146,9 @@ This is exact because ``start_ready`` stays low until the drop has been reported
    * - ``a_capacity``
      - The checker never holds more events than its depth (16 in the proof, 1,024 in simulation)
 
-The slack of ``a_progress`` was lowered to find the tightest bound. With eight slots the property fails at
-*n* + 5 (on an event with no tracks) and holds at *n* + 6 to depth 20. The
-checker keeps *n* + 10.
+The 10 cycles are the checker parameter ``PROGRESS_SLACK``. In a design-time run on an earlier RTL with the
+parameter lowered, which no target repeats, the property failed at *n* + 5 with eight slots (on an event with
+no tracks) and held at *n* + 6 to depth 20, and the checker keeps *n* + 10.
 
 Each configuration also has a reachability task. It asserts that the listed cases have not all occurred
 yet and expects a counterexample, which shows in one trace that the bound reaches them. With two slots the
@@ -239,10 +239,9 @@ and the trailer word take the four bits, so that both keep their width and the t
 bit. The tag width sets the length of a drop record (2\ :sup:`TagW` events) and so the width of the counts.
 The harness sizes the counts for one trailer in each of the six output places and a full drop record in
 each of the five queue places, 86 at this size, so that the places alone bound the numbers whatever the
-queue holds. That gives 7-bit counts, against 11 bits at 8-bit tags. With 8-bit tags and 12-bit counts the
-induction step of ``a_lemma_seq``, ``a_lemma_pending`` and ``a_order_due`` was still undecided after 5
-minutes (yices), while ``a_lemma_seq`` alone with the counts cut to 4 bits, which was run only to find where
-the time goes, closed in 48 s.
+queue holds. That gives 7-bit counts, against 11 bits at 8-bit tags. At 8-bit tags the induction step did
+not close in design-time runs with a copy of the harness, which no target repeats (see Known failures and
+limits).
 
 The reduction is representative because the unit handles a tag only by adding an index to it and by
 comparing it with the tag after the last one, both modulo 2\ :sup:`TagW`, and it closes a drop record after
@@ -513,19 +512,18 @@ Of the four properties that the requirements ask to be proved unbounded at the r
 
 The tag order proof holds for 4-bit tags, a reduction whose reason is given under Trailer order proof. At
 the package's 8-bit tags the order is proved only to the depth of the bounded tasks, because the induction
-step did not close in time with the wider counts: ``small_order_count`` at two slots, 8-bit tags and 11-bit
-counts was stopped undecided after 15 minutes (bitwuzla, more than 7 minutes of solver CPU), where the same
-task at 4-bit tags takes 177 s of CPU. An earlier form of the invariants, which summed the
-trailers due over the places of the unit, was undecided at both widths: with every invariant in one task,
-yices had not decided it after 15 minutes and bitwuzla after 12, and ``abc pdr`` had not converged after 19
-minutes. Tag order at eight slots and 8-bit tags is also checked in simulation, where the order checker is
+step did not close in time with the wider counts. In a design-time run, which no target repeats,
+``small_order_count`` at two slots, 8-bit tags and 11-bit counts was stopped undecided after 15 minutes
+(bitwuzla), where the same task at 4-bit tags takes 177 s of CPU. An earlier form of the invariants, which
+summed the trailers due over the places of the unit, was undecided at both widths in the same kind of run.
+Tag order at eight slots and 8-bit tags is also checked in simulation, where the order checker is
 bound in the egress testbench.
 
 The retirement bound stays bounded, for the reason given in the Kalman scheduler document: an induction for
-an age bound must reach back past the whole bound (46 steps at the harness's bound of 42 cycles), and that
-run did not finish in 35 minutes. It is proved over its whole depth only for the first candidate of each
-lane, with one entry per lane, and with two entries per lane only up to the refit decision. Candidates
-admitted later, and the full-size bound, are checked in simulation.
+an age bound must reach back past the whole bound (46 steps at the harness's bound of 42 cycles), and a
+design-time run of it, which no target repeats, did not finish in 35 minutes. It is proved over its whole
+depth only for the first candidate of each lane, with one entry per lane, and with two entries per lane only
+up to the refit decision. Candidates admitted later, and the full-size bound, are checked in simulation.
 
 The bounds of the bounded tasks are shallow, because the solver time roughly doubles with every step past
 about 14. With eight egress slots, a dropped event's trailer cannot leave within the bound, because eight
