@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Write the constant tables of the Kalman worker: the reciprocal ROM and the polar-angle factors."""
+"""Kalman worker constant tables."""
 
 import argparse
 import math
@@ -79,7 +79,9 @@ def render_theta():
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(
+        description="Write the constant tables of the Kalman worker: the reciprocal ROM and the polar-angle "
+                    "factors.")
     parser.add_argument("outdir", nargs="?", default="rtl/kfupd")
     args = parser.parse_args()
     outdir = Path(args.outdir)

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Mutation runs: draw one-line RTL faults into a table, then run each against its test."""
+"""RTL mutation runs."""
 
 import argparse
 import concurrent.futures
@@ -353,7 +353,8 @@ def run(args):
 
 def main():
     sys.stdout.reconfigure(line_buffering=True)
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(
+        description="Draw one-line RTL faults into a table, then run each against its test.")
     sub = parser.add_subparsers(dest="cmd", required=True)
     drawer = sub.add_parser("draw")
     drawer.add_argument("--unit", help="draw the share of a unit that joined later")

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-# Count the worker updates of a top-level case that break a covariance invariant in the model
+# Covariance invariant count
 
 import contextlib
 import importlib.util
@@ -45,7 +45,9 @@ def main():
     listing = "--list" in sys.argv
     sys.argv = [arg for arg in sys.argv if arg != "--list"]
     if len(sys.argv) != 3:
-        raise SystemExit("usage: minor_count.py [--list] <case name or json> <out dir>")
+        raise SystemExit("usage: minor_count.py [--list] <case name or json> <out dir>\n"
+                         "Counts the worker updates of a top-level case that break a covariance invariant in the "
+                         "model.")
     stats = Counter()
     failures = []
     where = {}

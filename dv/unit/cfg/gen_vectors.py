@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Expected register map of the cfg unit test, read from the register and Kalman documents."""
+"""Register map of the cfg unit test."""
 
 import re
 import sys
@@ -90,6 +90,8 @@ def expand(addr_text):
 
 def main():
     out_dir = Path(sys.argv[1]) if len(sys.argv) > 1 else Path(".")
+
+    # Read the expected map from the register and Kalman documents
     text = (ROOT / "doc" / "registers.rst").read_text()
     seed, hit_var, ms = kalman_defaults()
     regs = {}

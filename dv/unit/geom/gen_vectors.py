@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Vectors for the geometry unit testbench, from a bit-exact model of the geometry section."""
+"""Geometry unit test vectors."""
 
 import math
 import sys

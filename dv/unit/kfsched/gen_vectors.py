@@ -1,9 +1,5 @@
 #!/usr/bin/env python3
-"""Candidates and expected tracks for the Kalman scheduler testbench.
-
-The expected tracks come from a model of the layer-by-layer expansion written from the scheduler
-specification, with the same stub worker and seed as the testbench.
-"""
+"""Kalman scheduler test vectors."""
 
 import random
 import sys
@@ -135,6 +131,9 @@ def drop_layer(state, choices, cand_id):
     return max(sorted(choices), key=lambda l: (choices[l]["dchi2"], -l))
 
 
+# Expected tracks
+# The layer-by-layer expansion is modelled from the scheduler specification, with the same stub worker and
+# seed as the testbench.
 def expand(cand):
     """First track and refitted track of one candidate, following the filtering and refit rules."""
     lists = [[] for _ in range(NUM_LAYERS)]

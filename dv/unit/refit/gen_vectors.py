@@ -1,9 +1,5 @@
 #!/usr/bin/env python3
-"""Tracks, traffic operations and expected commands for the refit stage testbench.
-
-The fitted states come from the scheduler and worker models, and every expected command from the refit
-model. The operations file tells the testbench when to hold off the output and when to reset.
-"""
+"""Refit stage test vectors."""
 
 import copy
 import math
@@ -102,7 +98,7 @@ class Track:
 TRACK_W = 3 + 7 + 5 + 6 + 1 + fmt.KF_STATE_W + 6 + 6 * 11 + 6 * 16 + 6 * 54 + 3 + 6 + 1
 
 
-# Generator tracks and their fit through the scheduler model
+# Generator tracks, fitted through the scheduler and worker models
 def helix_hits(rng, qopt, phi0, cot, z0, smear=True):
     curv = K_CURV * qopt
     hits = []
@@ -399,6 +395,7 @@ def main():
     with open(out_dir / "tracks.vec", "w", encoding="ascii") as handle:
         for track in tracks:
             handle.write(hexw(track.pack(), TRACK_W) + "\n")
+    # Expect every command from the refit model
     with open(out_dir / "expect.vec", "w", encoding="ascii") as handle:
         for track in tracks:
             refit, drop = rf.command(track, banks[track.bank])
@@ -410,6 +407,7 @@ def main():
                 displaced[1] += int(drop == track.displaced)
                 displaced[2] += int(worst_increment(track) == track.displaced)
             handle.write("{} {}\n".format(refit, drop))
+    # Tell the testbench when to hold off the output and when to reset
     with open(out_dir / "ops.vec", "w", encoding="ascii") as handle:
         handle.write("\n".join(ops) + "\n")
     with open(out_dir / "labels.txt", "w", encoding="ascii") as handle:
