@@ -541,12 +541,14 @@ load with the stub's decisions of 1 to 12 cycles gives at most 793 cycles and 22
 load the share is exceeded only with the stage's decision times. The test does not reach the case of a full
 refit queue, which the next section bounds.
 
-The same build run with ``+load_refit_per64=64 +refit_queue`` refits every six-layer load track (780 of
-1,200) and fills the refit queue. In its load phase the queue is full for 2,620 cycles, a track is held off
-in every one of them and for at most 5 in a row, and refit decisions take up to 128 cycles. Every track still
-matches the model, and the last track of a load event leaves up to 1,335 cycles after the event's last
-candidate. A stage that held off only failing tracks gave 1,246 cycles in the same run, because passing
-tracks then went through while the queue was full.
+The same build run with ``+load_refit_per64=64`` (``make unit-kfsched BUILD=build/refitqueue
+VEXTRA=-GREFIT_LATENCY=142 UNIT_ARGS="+load_refit_per64=64 +refit_queue"``) refits every six-layer load track
+(780 of 1,200) and fills the refit queue. In its load phase the queue is full for 2,620 cycles, a track is
+held off in every one of them and for at most 5 in a row, and refit decisions take up to 128 cycles. Every
+track still matches the model, and the run fails its 800-cycle check, because the last track of a load event
+leaves up to 1,335 cycles after the event's last candidate. A design-time run of the same load on an earlier
+stage that held off only failing tracks gave 1,246 cycles, because passing tracks then went through while the
+queue was full. No target repeats that run.
 
 In the stress phase the table is full for 1,071 of the 1,094 cycles held off, and the workers are busy 96%
 of the cycles in which fewer than 16 entries are free.
