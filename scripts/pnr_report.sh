@@ -1,11 +1,16 @@
 #!/usr/bin/env bash
 # Layout results table
-#
-# Usage: scripts/pnr_report.sh <unit>...
-# Reads build/syn/<unit>/signoff.rpt of each unit and prints one row per unit.
-# Exits non-zero when a report is missing, a line cannot be read, or a unit fails.
 
 set -uo pipefail
+
+usage() {
+  echo "usage: $0 <unit>..."
+  echo "Reads build/syn/<unit>/signoff.rpt of each unit and prints one row per unit."
+  echo "Exits non-zero when a report is missing, a line cannot be read, or a unit fails."
+  exit 2
+}
+
+[ $# -gt 0 ] || usage
 
 ROOT=$(cd "$(dirname "$0")/.." && pwd)
 status=0

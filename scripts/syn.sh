@@ -1,15 +1,20 @@
 #!/usr/bin/env bash
-# Unit synthesis, timing and place-and-route on ASAP7
-#
-# Usage: scripts/syn.sh synth <unit>|otf_top|all
-#        scripts/syn.sh time <unit>|otf_top
-#        scripts/syn.sh pnr <unit>
-# Runs go to build/syn/<unit>. FLOW_HOME must point to the OpenROAD flow scripts.
-# NUM_COLS sizes the Hough array and the scan (default 8). Other sizes go to
-# build/syn/<unit>_<columns>, and "synth all" runs both 8 and 32 columns.
-# SYNTH_TIMEOUT, STA_TIMEOUT and PNR_TIMEOUT bound each step in seconds.
+# Unit synthesis, timing and layout on ASAP7
 
 set -euo pipefail
+
+usage() {
+  cat << EOF
+usage: $0 synth <unit>|otf_top|all
+       $0 time <unit>|otf_top
+       $0 pnr <unit>
+Runs go to build/syn/<unit>. FLOW_HOME must point to the OpenROAD flow scripts.
+NUM_COLS sizes the Hough array and the scan (default 8). Other sizes go to
+build/syn/<unit>_<columns>, and "synth all" runs both 8 and 32 columns.
+SYNTH_TIMEOUT, STA_TIMEOUT and PNR_TIMEOUT bound each step in seconds.
+EOF
+  exit 2
+}
 
 ROOT=$(cd "$(dirname "$0")/.." && pwd)
 UNITS="otf_cfg otf_egress otf_select otf_hitstore otf_ingress otf_scan otf_hough otf_geom otf_kfsched otf_kfupd otf_refit"
@@ -28,6 +33,11 @@ fail() {
   exit 1
 }
 
+# Check the command before the flow
+case "${1:-}" in
+  synth | time | pnr) ;;
+  *) usage ;;
+esac
 [ -n "${FLOW_HOME:-}" ] || fail "FLOW_HOME is not set"
 [ -f "$FLOW_HOME/Makefile" ] || fail "no flow Makefile in FLOW_HOME"
 
@@ -147,11 +157,5 @@ case "${1:-}" in
   pnr)
     [ -n "${2:-}" ] || fail "no unit given"
     pnr_unit "$2"
-    ;;
-  *)
-    echo "usage: $0 synth <unit>|otf_top|all"
-    echo "       $0 time <unit>|otf_top"
-    echo "       $0 pnr <unit>"
-    exit 2
     ;;
 esac
