@@ -1,10 +1,5 @@
 #!/usr/bin/env python3
-# Parallel ABC mapping of a hierarchical design
-#
-# Usage: abc_parallel.py DIR JOBS YOSYS ABC_ARGS...
-# Reads DIR/design.il, maps its modules in JOBS Yosys processes with "abc ABC_ARGS" and writes DIR/merged.il,
-# in which every mapped module replaces its original. Fails when a part fails or a module is missing after
-# mapping.
+# Parallel ABC mapping
 
 import os
 import re
@@ -12,6 +7,11 @@ import subprocess
 import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
+
+USAGE = """usage: abc_parallel.py DIR JOBS YOSYS ABC_ARGS...
+Reads DIR/design.il, maps its modules in JOBS Yosys processes with "abc ABC_ARGS" and writes DIR/merged.il,
+in which every mapped module replaces its original. Fails when a part fails or a module is missing after
+mapping."""
 
 
 def parse(path):
@@ -54,8 +54,8 @@ def autoidx(header):
 
 
 def main():
-    if len(sys.argv) < 4:
-        raise SystemExit("usage: abc_parallel.py DIR JOBS YOSYS ABC_ARGS...")
+    if len(sys.argv) < 4 or not sys.argv[2].isdigit():
+        raise SystemExit(USAGE)
     work, jobs, yosys = sys.argv[1], int(sys.argv[2]), sys.argv[3]
     abc_args = sys.argv[4:]
     header, modules = parse(os.path.join(work, "design.il"))

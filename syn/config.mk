@@ -1,10 +1,8 @@
 # Otoro-TF units on ASAP7
-#
-# Pass UNIT (otf_select, otf_hough, ...) on the make command line. Each unit is
-# built from its thin wrapper otf_syn_<name> in syn/wrappers, which gives it flat ports.
 
 OTF_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 
+# Unit named on the make command line (otf_select, otf_hough, ...)
 UNIT ?= otf_select
 UNIT_NAME := $(patsubst otf_%,%,$(UNIT))
 
@@ -15,7 +13,8 @@ export DESIGN_NICKNAME = $(UNIT)
 OTF_FILE_LISTS := $(addprefix $(OTF_ROOT)/,$(filter-out -f,$(shell cat $(OTF_ROOT)/rtl/otf.f)))
 OTF_SOURCES := $(addprefix $(OTF_ROOT)/,$(filter-out -f,$(shell cat $(OTF_FILE_LISTS))))
 
-# The whole block has flat ports and needs no wrapper
+# Each unit is built from its thin wrapper otf_syn_<name> in syn/wrappers, which
+# gives it flat ports. The whole block has flat ports and needs no wrapper.
 ifeq ($(UNIT_NAME),top)
 export DESIGN_NAME = otf_top
 export VERILOG_FILES = $(OTF_SOURCES)

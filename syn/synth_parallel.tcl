@@ -1,12 +1,12 @@
 # Synthesis with parallel technology mapping
-#
-# The flow maps a hierarchical netlist with one ABC run per module, one after the other, which takes hours on
-# the worker and the scheduler. This script replaces the flow's abc command by one that splits the modules
-# into parts, maps the parts in SYNTH_ABC_JOBS processes with the same arguments, and reads the result back.
-# Every module is mapped exactly as the flow would map it, so the netlist differs only in cell names.
 
 set otf_root [file normalize [file join [file dirname [info script]] ..]]
 
+# Replace the flow's abc command with one that maps the modules in SYNTH_ABC_JOBS processes
+# The flow maps a hierarchical netlist with one ABC run per module, one after the other, which takes hours on
+# the worker and the scheduler. Here the modules are split into parts, the parts are mapped with the same
+# arguments and the result is read back. Every module is mapped exactly as the flow would map it, so the
+# netlist differs only in cell names.
 proc abc {args} {
   global otf_root
   set jobs 1
