@@ -248,6 +248,8 @@ def prove(row, work):
         return row, "survived", ""
     config = work / "eqy" / template.name
     config.parent.mkdir(parents=True, exist_ok=True)
+
+    # Fill in the design tree as {gold} and the mutated copy as {gate}
     config.write_text(template.read_text().replace("{gold}", str(ROOT)).replace("{gate}", str(work.resolve())))
     try:
         proc = subprocess.run(["eqy", "-f", str(config), "-j", "1", "-d", str(work / "eqy" / "run")],

@@ -1,4 +1,4 @@
-# Equivalence of mutant M05 with the design, from scripts/mutants.py ({gold} and {gate} are filled in)
+# Equivalence of mutant M05
 
 [gold]
 read_slang {gold}/rtl/common/otf_pkg.sv {gold}/rtl/cfg/otf_cfg_pkg.sv {gold}/rtl/cfg/otf_cfg_counters.sv --top otf_cfg_counters

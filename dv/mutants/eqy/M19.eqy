@@ -1,10 +1,10 @@
-# Equivalence of mutant M19 with the design, from scripts/mutants.py ({gold} and {gate} are filled in)
-# The multipliers and delay lines are the same in both copies, so they are kept as black boxes
-# and their outputs are matched by name.
+# Equivalence of mutant M19
 
 [gold]
 read_slang {gold}/rtl/common/otf_pkg.sv {gold}/rtl/common/otf_delay.sv {gold}/rtl/kfupd/otf_kf_pkg.sv {gold}/rtl/kfupd/otf_kf_mul.sv {gold}/rtl/kfupd/otf_kf_mul2.sv {gold}/rtl/kfupd/otf_kf_innov.sv --top otf_kf_innov --keep-hierarchy
 hierarchy -top otf_kf_innov
+# Keep the multipliers and delay lines as black boxes
+# They are the same in both copies, so their outputs are matched by name.
 blackbox otf_kf_mul* otf_delay*
 prep -top otf_kf_innov
 opt -full

@@ -1,4 +1,4 @@
-# Equivalence of mutant M37 with the design, from scripts/mutants.py ({gold} and {gate} are filled in)
+# Equivalence of mutant M37
 
 [gold]
 read_slang {gold}/rtl/common/otf_pkg.sv {gold}/rtl/refit/otf_refit_pkg.sv {gold}/rtl/refit/otf_refit_mul.sv {gold}/rtl/common/otf_delay.sv {gold}/rtl/refit/otf_refit_series.sv --top otf_refit_series

@@ -1,10 +1,10 @@
-# Equivalence of mutant M41 with the design, from scripts/mutants.py ({gold} and {gate} are filled in)
-# The multipliers, delay lines, lever and slope are the same in both copies, so they are kept as black boxes
-# and their outputs are matched by name.
+# Equivalence of mutant M41
 
 [gold]
 read_slang {gold}/rtl/common/otf_pkg.sv {gold}/rtl/common/otf_delay.sv {gold}/rtl/kfupd/otf_kf_pkg.sv {gold}/rtl/kfupd/otf_kf_mul.sv {gold}/rtl/kfupd/otf_kf_mul2.sv {gold}/rtl/kfupd/otf_kf_recip.sv {gold}/rtl/kfupd/otf_kf_recip_rom.sv {gold}/rtl/kfupd/otf_kf_lever.sv {gold}/rtl/kfupd/otf_kf_slope.sv {gold}/rtl/kfupd/otf_kf_predict.sv --top otf_kf_predict --keep-hierarchy
 hierarchy -top otf_kf_predict
+# Keep the multipliers, delay lines, lever and slope as black boxes
+# They are the same in both copies, so their outputs are matched by name.
 blackbox otf_kf_mul* otf_delay* otf_kf_lever* otf_kf_slope*
 prep -top otf_kf_predict
 opt -full
