@@ -1,4 +1,4 @@
-// Bin readout, clear and fill status between the Hough array and the scan
+// Hough array to scan bin interface
 
 interface otf_bin_if #(
     parameter int unsigned NumCols = otf_pkg::NumCols
