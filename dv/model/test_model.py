@@ -36,7 +36,7 @@ def section(title):
     print(title)
 
 
-# Helpers
+# Common test functions
 
 def module_entry(radius_mm, phi_rad, z_mm=0.0, bend_factor=0.0):
     """Table entry of a module at (radius, phi) with +u along increasing phi."""

@@ -1,4 +1,4 @@
-// Top-level testbench types and helpers
+// Top-level testbench types and functions
 
 package tb_top_pkg;
 

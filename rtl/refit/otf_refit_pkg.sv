@@ -1,4 +1,4 @@
-// Refit stage constants and helpers
+// Refit stage constants and functions
 
 package otf_refit_pkg;
   import otf_pkg::*;

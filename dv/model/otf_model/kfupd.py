@@ -179,7 +179,7 @@ def minor_fields(code):
 
 
 class Sat:
-    """Clamp helper that remembers whether a flagged clamp happened."""
+    """Clamp that remembers whether a flagged clamp happened."""
 
     __slots__ = ("flag",)
 

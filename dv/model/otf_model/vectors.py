@@ -103,7 +103,7 @@ class _Writer:
         self.rng = random.Random(scenario.seed)
         self.model = Chain(scenario.geometry.table, scenario.geometry.blk_layer)
 
-    # APB helpers
+    # APB accesses
     def apb_at(self, cycle):
         self.apb_cycle = max(self.apb_cycle, cycle)
 
