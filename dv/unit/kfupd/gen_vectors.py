@@ -524,8 +524,9 @@ def negative_minors(vec):
     return count
 
 
-# Sets of the review of the r-z minor, drawn from their own generator so that the sets above keep their draws
-REVIEW_SEED = 20261221
+# Sets of rows 2 to 4 of the r-z minor table in doc/design_review.rst, drawn from their own generator so
+# that the sets above keep their draws
+RZ_MINOR_SEED = 20261221
 COT_SEED_COV = 0xFFFFF
 COT_TRACKS = 150
 COT_DIRECTED_SEED_COV = (1, 0xFFFFF, 0x100000)
@@ -735,7 +736,7 @@ def main():
             handle.write(hexw(pack_bank(bank), bank_width()) + "\n")
 
     failures = []
-    review_failures = []
+    rz_minor_failures = []
     for fit_d0, suffix, name in ((False, "", "four-parameter"), (True, "_d0", "five-parameter")):
         vec = Vectors(banks, fit_d0)
         print("gen_vectors: {} build, realistic tracks".format(name), flush=True)
@@ -750,9 +751,9 @@ def main():
         random_states(vec, rng)
         print("gen_vectors: {} build, SEED_COV[2] of {:#x} and the first r-z update sweep".format(
             name, COT_SEED_COV), flush=True)
-        review_rng = np.random.default_rng(REVIEW_SEED)
+        rz_minor_rng = np.random.default_rng(RZ_MINOR_SEED)
         original = vec.banks[1]
-        cot_count, cot_errors = seed_cov_cot(vec, review_rng)
+        cot_count, cot_errors = seed_cov_cot(vec, rz_minor_rng)
         print("gen_vectors: {} build, {} updates on SEED_COV[2] = {:#x}".format(name, cot_count, COT_SEED_COV),
               flush=True)
         sweep_count, sweep_excess = first_rz_sweep(vec)
@@ -773,28 +774,28 @@ def main():
             failures.append(name)
 
         # Check the realistic candidates of both banks against the accuracy target, and the words against D'
-        check_accuracy(name, "default bank", errors, NUM_TRACKS - NUM_TRACKS // 5, vec.nump, review_failures)
+        check_accuracy(name, "default bank", errors, NUM_TRACKS - NUM_TRACKS // 5, vec.nump, rz_minor_failures)
         check_accuracy(name, "SEED_COV[2] = {:#x}".format(COT_SEED_COV), cot_errors, COT_TRACKS, vec.nump,
-                       review_failures)
+                       rz_minor_failures)
         print("gen_vectors: {} build, {} first r-z updates with HIT_VAR_Z[0] of {}, word minor off D' by at "
               "most {:.3f} of its rounding bound".format(name, sweep_count, ", ".join(str(v) for v in SWEEP_VAR_Z),
                                                         sweep_excess), flush=True)
         if not sweep_excess <= 1.0:
-            review_failures.append("{} build, word minor beyond its rounding bound from D'".format(name))
+            rz_minor_failures.append("{} build, word minor beyond its rounding bound from D'".format(name))
 
         # Check the outer-first 3 GeV track against the float fit
         print("gen_vectors: {} build, 3 GeV track at eta = 1 in layer order 5, 0 to 4, z0 off by {:.4f} "
               "of the RMS (limit {})".format(name, steep_z0, STEEP_Z0_LIMIT), flush=True)
         if not steep_z0 <= STEEP_Z0_LIMIT:
             failures.append(name)
-    for reason in review_failures:
+    for reason in rz_minor_failures:
         print("gen_vectors: FAILED: {}".format(reason), flush=True)
     if failures:
         raise SystemExit("gen_vectors: outer-first track beyond the limit or a negative minor in the {} build".format(
             " and ".join(failures)))
 
-    if review_failures:
-        raise SystemExit("gen_vectors: {} failed checks of the review sets".format(len(review_failures)))
+    if rz_minor_failures:
+        raise SystemExit("gen_vectors: {} failed checks of the r-z minor sets".format(len(rz_minor_failures)))
 
 
 if __name__ == "__main__":
