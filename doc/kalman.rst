@@ -639,11 +639,11 @@ can lower a minor by up to about (P'(i, i) + P'(j, j) + 2 \|P'(i, j)\|) / 2, whi
 are small: a cot(theta) variance of 100 LSB (a sigma of 1.2e-3) is typical at the end of a fit, and a hit
 variance of one LSB in z drives P(2, 2) and P(3, 3) down to a few LSB. Elements whose two variances are 2^8 or
 more keep rounding half up, because the bias of a directed rounding, about half an LSB per update, moves the
-fit where a pair is strongly correlated (most likely q/pT and phiT). With every element directed, fewer
-tracks met all accuracy targets at once in the selection runs under "Pipeline". The r-z variances are always directed, because a
-cot(theta)-zT pair is strongly correlated and a nearest variance of a few LSB can lower its minor below zero.
-Directing the whole r-z block on the previous arithmetic left 98.74% of the tracks within all targets at once
-in the same runs, so the r-z covariance is directed only on a wide ratio.
+fit where a pair is strongly correlated (most likely q/pT and phiT). With every element directed, fewer tracks
+met all accuracy targets at once in the selection runs under "Pipeline". The r-z variances are always
+directed, because a cot(theta)-zT pair is strongly correlated and a nearest variance of a few LSB can lower
+its minor below zero. Directing the whole r-z block on the previous arithmetic left 98.74% of the tracks
+within all targets at once in the same runs, so the r-z covariance is directed only on a wide ratio.
 
 In the prior regime ``P'(2, 2)``, ``P'(2, 3)`` and ``P'(3, 3)`` come from the identities below instead, and the
 clamps of their terms and sums above do not set the flag. The covariances between the r-phi and the r-z
@@ -971,8 +971,9 @@ is delayed to meet them in cycle 38. Their result is held until the update finis
 
 The arithmetic was chosen on the model chain, in design-time runs of earlier versions of the model that no
 target repeats. The first runs took 200 generator events with the seed of the score case (112,647 updates,
-25,756 of them in the prior regime) and were scored by ``dv/model/score.py`` against the float fit. A negative minor is counted when a valid parent without ``sat`` gives a child without ``sat`` that
-fails the minor check of "Checks" below.
+25,756 of them in the prior regime) and were scored by ``dv/model/score.py`` against the float fit. A negative
+minor is counted when a valid parent without ``sat`` gives a child without ``sat`` that fails the minor check
+of "Checks" below.
 
 .. list-table::
    :header-rows: 1

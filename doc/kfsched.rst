@@ -718,9 +718,9 @@ The ``bound`` task proves the whole retirement bound with a refit for the first 
 committed by step 26. The ``bound_two`` task proves the part before the refit for the first candidate of each
 lane, which a later candidate can join in the lane's second entry. The whole bound with two entries per lane
 (54 cycles, 62 steps) was tried at design time with ``a_retire`` alone and had not finished step 61 after 50
-minutes. No target repeats that run. Later candidates are checked only for the part of their bound that ends by the last step. In
-``one_entry`` and ``two_entries`` neither bound is reached (48 and 60 cycles with a refit, 24 and 36 before
-it), and these tasks check the ownership, decision and accounting properties.
+minutes. No target repeats that run. Later candidates are checked only for the part of their bound that ends
+by the last step. In ``one_entry`` and ``two_entries`` neither bound is reached (48 and 60 cycles with a
+refit, 24 and 36 before it), and these tasks check the ownership, decision and accounting properties.
 
 The bound tasks hold only the bound properties, because solver time grows quickly once a bound can be
 exceeded. In design-time runs of the ``bound`` harness, which no target repeats, each of the other properties
@@ -772,8 +772,9 @@ The retirement bound stays bounded. An induction for an age bound must reach bac
 because only then does the assumed history force the entry to have been freed, and each of those steps costs
 minutes. A design-time 46-induction on the ``bound`` harness (one entry per lane, *B*\ :sub:`F` = 42), with
 the bound properties and an earlier form of the invariants above in which ``a_lemma_wait`` had no rule on
-equal waits, was stopped after 35 minutes. No target repeats it. A shorter induction would need an invariant that gives, for every
-pipeline state of an entry and of the entries ahead of it, the most cycles it can still need.
+equal waits, was stopped after 35 minutes. No target repeats it. A shorter induction would need an invariant
+that gives, for every pipeline state of an entry and of the entries ahead of it, the most cycles it can still
+need.
 
 Unbounded proofs with the engines of ABC (PDR, ``dprove`` and interpolation) did not converge on the
 ``bound`` model either, because the bound needs invariants that tie each entry's age to its pipeline state.
