@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Mutation runs: draw one-line RTL faults into a table, then run each against its test."""
+"""RTL mutation runs."""
 
 import argparse
 import concurrent.futures
@@ -248,6 +248,8 @@ def prove(row, work):
         return row, "survived", ""
     config = work / "eqy" / template.name
     config.parent.mkdir(parents=True, exist_ok=True)
+
+    # Fill in the design tree as {gold} and the mutated copy as {gate}
     config.write_text(template.read_text().replace("{gold}", str(ROOT)).replace("{gate}", str(work.resolve())))
     try:
         proc = subprocess.run(["eqy", "-f", str(config), "-j", "1", "-d", str(work / "eqy" / "run")],
@@ -353,7 +355,8 @@ def run(args):
 
 def main():
     sys.stdout.reconfigure(line_buffering=True)
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(
+        description="Draw one-line RTL faults into a table, then run each against its test.")
     sub = parser.add_subparsers(dest="cmd", required=True)
     drawer = sub.add_parser("draw")
     drawer.add_argument("--unit", help="draw the share of a unit that joined later")
