@@ -25,7 +25,8 @@ module otf_kf_apply
     output kf_par_t     [KfParMax-1:0] par_out,
     output kf_cov_t     [KfCovMax-1:0] cov_out,
     output logic                       sat,
-    output logic                       sat_rz
+    output logic                       sat_rz,
+    output logic                       cross_cov
 );
 
   localparam int unsigned PW = KfKapW + KfResW + 1;
@@ -65,6 +66,11 @@ module otf_kf_apply
   // Elements of the r-z block, which the prior regime takes from the identities
   function automatic logic rz_block(input int i, input int j);
     return (i == 2 || i == 3) && (j == 2 || j == 3);
+  endfunction
+
+  // Covariance between an r-phi and an r-z parameter
+  function automatic logic cross_block(input int i, input int j);
+    return (i == 2 || i == 3) != (j == 2 || j == 3);
   endfunction
 
   // Exponents of every term
@@ -233,7 +239,9 @@ module otf_kf_apply
     logic over;
     logic over_rz;
     logic elem_over;
+    logic any_cross;
     over = |(term_over & ~term_rz);
+    any_cross = 1'b0;
     over_rz = |(term_over & term_rz);
     par_out <= '0;
     cov_out <= '0;
@@ -245,6 +253,7 @@ module otf_kf_apply
         sum = KfGainW'(cov_d3[kf_tri(i, j)]) - KfGainW'(cov_t[i][j][0]) - KfGainW'(cov_t[i][j][1]);
         sum_up = sum - KfGainW'({1'b0, cov_drop[i][j][0]}) - KfGainW'({1'b0, cov_drop[i][j][1]});
         if (i != j && sum > 0 && cov_directed[i][j]) sum = sum_up[KfGainW-1] ? '0 : sum_up;
+        if (cross_block(i, j) && sum != '0) any_cross = 1'b1;
         elem_over = kf_over(sum, KfCovW);
         sum = kf_clamp(sum, KfCovW);
         if (i == j && sum < 1) begin
@@ -258,6 +267,7 @@ module otf_kf_apply
     end
     sat <= over;
     sat_rz <= over_rz;
+    cross_cov <= any_cross;
   end
 
 endmodule

@@ -488,6 +488,7 @@ module otf_kfupd
   kf_cov_t [KfCovMax-1:0] cov_out;
   logic apply_sat;
   logic apply_sat_rz;
+  logic cross_out;
 
   otf_delay #(
       .W(4 * KfExpW),
@@ -548,7 +549,8 @@ module otf_kfupd
       .par_out   (par_out),
       .cov_out   (cov_out),
       .sat       (apply_sat),
-      .sat_rz    (apply_sat_rz)
+      .sat_rz    (apply_sat_rz),
+      .cross_cov (cross_out)
   );
 
   // Take the r-z block from the identities in the prior regime
@@ -712,18 +714,6 @@ module otf_kfupd
       .d  (inv_sat),
       .q  (inv_sat_out)
   );
-
-  // Find any covariance between the r-phi and the r-z parameters
-  logic cross_out;
-
-  always_comb begin
-    cross_out = 1'b0;
-    for (int unsigned row = 0; row < NP; row++) begin
-      for (int unsigned col = 2; col < 4; col++) begin
-        if (row != 2 && row != 3 && cov_out[kf_tri(row, col)] != '0) cross_out = 1'b1;
-      end
-    end
-  end
 
   // Drive the result
   // A parent that enters the prior regime after its first r-z update gets cross covariances from H1, so its
