@@ -1067,6 +1067,53 @@ pass of the router reached 30 % with 1,324 violations in 12 minutes at
 the memory. No pass finished, so this run leaves no report with locations
 either.
 
+The second run of ``otf_ingress`` is the first with a unit's own constraint
+file (``syn/sdc/otf_ingress.sdc``) and layout settings (``syn/units/otf_ingress.mk``
+and the M2 and M3 adjustments of ``syn/config.mk``). It ran with
+``NUM_CORES=3`` beside a worker synthesis and was routed to the end in 74
+minutes (``make pnr``, 4,438 s from synthesis to the final report).
+
+.. list-table:: ``otf_ingress``, second run
+   :header-rows: 1
+
+   * - Item
+     - Result
+   * - Hold buffers
+     - 562 in clock tree synthesis and 1,591 after global routing
+   * - Worst hold slack at WC after global routing
+     - 0.03 ps, from -41 ps on ``lane_hit``, ``ev_rec`` and ``stat``
+   * - Router violations after each pass
+     - 5,778, 518, 180, then 0
+   * - Detailed routing
+     - 49 minutes, peak 18.0 GB
+   * - Routed nets, router DRC violations
+     - 38,886 and 0
+   * - WC setup and hold on extracted parasitics
+     - 286.7 ps and 52.7 ps
+   * - BC setup and hold on extracted parasitics
+     - 513.2 ps and -179.7 ps
+   * - Design area and utilization
+     - 11,800 um2, 33.3 %
+   * - Result
+     - FAIL on BC hold only
+
+The M2 settings cleared the router's violations in four passes, where the
+earlier runs stalled at thousands in the first. The run fails only on hold at
+BC, on outputs such as ``idle``. The output ports are checked against
+``clk_io``, whose 400 ps source latency is the slow-corner insertion at both
+corners, while the unit's own tree reaches its registers in about 135 ps at
+BC. A register that launches through two buffers to ``idle`` at 245 ps is
+therefore held against a capture at 425 ps. The neighbouring unit's tree is
+just as fast at BC, so the check is pessimistic by about the difference
+between the two corners' insertions, less the spread of 140 ps. The same
+pessimism at WC (a tree of about 250 ps against 400 ps) is what the 1,591 hold
+buffers after global routing pay for. Lowering the latency of ``clk_io`` in
+the final timing alone moves the failure to the inputs (-10 ps at 275 ps and
+-70 ps at 215 ps, in a probe of the routed database that no make target
+repeats), because the inputs are launched by the same virtual clock. A corner
+figure for the latency of ``clk_io``, or port budgets taken from the
+propagated clock of the unit, is needed before the next run.
+
 Clock latency and hold on inputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1312,12 +1359,12 @@ Not run
 The following checks were not run:
 
 * Synthesis of the whole block to a result (see Whole block).
-* A layout that passes ``signoff.rpt``. ``otf_egress`` and ``otf_ingress`` were
-  stopped in the first pass of detailed routing and ``otf_hitstore`` after it
-  (see Layout results), all on the earlier shared constraints and settings.
-  No unit has been laid out with its own constraints and settings, and
-  ``otf_select``, ``otf_cfg``, ``otf_scan`` and ``otf_hough`` have not been
-  laid out.
+* A layout that passes ``signoff.rpt``. ``otf_ingress`` was routed to the end
+  with its own constraints and settings and fails hold at BC (see Layout
+  results). ``otf_egress`` was stopped in the first pass of detailed routing
+  and ``otf_hitstore`` after it, on the earlier shared constraints and
+  settings. ``otf_select``, ``otf_cfg``, ``otf_scan`` and ``otf_hough`` have
+  not been laid out.
 * Sign-off timing on extracted parasitics of any unit.
 * The start from X on a netlist after layout (``6_final.v``), and on
   ``otf_geom``, ``otf_hough``, ``otf_scan``, ``otf_kfsched``, ``otf_kfupd``,

@@ -171,23 +171,23 @@ pass the cuts. The mean chi-square per degree of freedom of matched true tracks 
 Place and route runs unit by unit, with the Hough array and the scan at 8 columns, because several units
 alone exceed 40,000 cells. `make pnr` lays out otf_select, otf_cfg, otf_egress, otf_hitstore, otf_ingress,
 otf_scan and otf_hough in turn and prints one row per unit from its sign-off report (`make pnr-report` prints
-the rows alone). No unit has yet been routed to the end, so no row passes.
+the rows alone). One unit, otf_ingress, has been routed to the end, and no row passes yet.
 
 Every unit has its own constraint file, whose port delays come from budgets shared with its neighbours that
 add up to the clock period across every unit boundary, with the clock insertion expected after clock tree
 synthesis counted on both the maximum and the minimum delays. Every unit that is laid out also has its own
 settings for the M2 end-of-line violations of the runs below: a free site beside every cell, placement
 spread from the flow's lower bound of the density, half of M2 and 65% of M3 left to global routing, and
-its ports on the sides that face their neighbours. The runs in the table used the earlier shared
-constraint file (625 ps on every port) and settings. With the new ones, otf_egress has been taken through
-floorplan and placement only (137 ps of setup slack at WC, no padding violation, pins on their sides), and no
-unit through clock tree synthesis or routing.
+its ports on the sides that face their neighbours. The second run of otf_ingress used its own constraint file and
+settings, and the other runs in the table the earlier shared constraint file (625 ps on every port) and
+settings. With the new ones, otf_egress has been taken through floorplan and placement only (137 ps of setup
+slack at WC, no padding violation, pins on their sides).
 
 | Unit | Cells (synthesis) | Layout |
 |---|---|---|
 | otf_egress | 22,269 | Three runs. The last passed clock tree synthesis and global routing with setup met and 250 hold buffers after global routing, and was in its first detailed-routing pass when it was stopped (3,533 router violations at 80% of that pass, 10.7 GB). The first of its two tries there was ended by the kernel for lack of memory at 9.6 GB, while other jobs shared the machine |
 | otf_hitstore | 13,881 | Two runs. Clock tree synthesis and global routing with setup and hold met, 11,295 router violations after the first detailed-routing pass (16.7 GB), stopped by its time limit |
-| otf_ingress | 26,873 | One run. Clock tree synthesis and global routing with setup met, and 4 ps of hold violation left on outputs after 125 hold buffers. The first detailed-routing pass reached 30% with 1,324 router violations at 12.8 GB after 1 hour 50 minutes of flow and was stopped to free memory for the worker's synthesis |
+| otf_ingress | 26,873 | Two runs, listed as a miss. The second, with the unit's own constraints and settings, was routed to the end in 74 minutes (router peak 18.0 GB): 38,886 nets, 0 router DRC violations after four passes, WC setup 286.7 ps and hold 52.7 ps, BC setup 513.2 ps, and BC hold -179.7 ps on outputs, 11,800 um2 at 33.3% utilization. The BC hold failure comes from the constraint: the outputs are held against the virtual port clock, whose 400 ps latency is the WC insertion at both corners, while the unit's own tree is about 135 ps at BC (`doc/implementation.rst`, Layout results). The first run, on the shared set-up, was stopped in its first detailed-routing pass (1,324 violations at 30%, 12.8 GB) |
 | otf_select, otf_cfg, otf_scan, otf_hough | 69,885, 64,484, 88,723, 94,849 | not started, because only one layout at a time fits the 24 GB machine beside other work |
 | otf_geom, otf_kfsched, otf_kfupd, otf_refit | 166,586, 388,517, 869,163, 203,222 | not laid out: a layout of more than about 150,000 cells does not finish within the four-hour limit of a `make pnr` run (`PNR_TIMEOUT`) |
 
@@ -234,12 +234,14 @@ Targets not met, tests that fail, checks not run and weaknesses found:
   captured hit through a ripple-carry subtraction into the first partial product of the prediction's
   multiplier, and the refit stage's (25 ps) from the bank's chi-square cut through the comparison of the
   offered track into the write of its queue of failing tracks. The whole block has no synthesis result.
-- `make pnr` does not pass. No unit has been routed to the end (see Layout above), and otf_select, otf_cfg,
-  otf_scan and otf_hough have not been laid out. The unit constraints and layout settings meant to clear the
-  router's M2 violations of otf_hitstore, otf_egress and otf_ingress have not been tried past placement, so their effect on the violations, on hold repair and on the router's memory is not
-  known. The hold uncertainty that covers the spread of the clock trees to BC is pessimistic at WC. Before
-  clock tree synthesis, the placement of otf_egress has 1,066 hold endpoints at BC and 584 at WC, all on
-  paths from its inputs.
+- `make pnr` does not pass. otf_ingress is routed with no DRC violation and meets setup at both corners and
+  hold at WC, but fails hold at BC by 179.7 ps on its outputs, because the virtual port clock carries the WC
+  insertion at both corners, and the same pessimism costs about 1,600 hold buffers at WC. Its two runs make it
+  a listed miss. otf_egress and otf_hitstore were stopped in detailed routing on the earlier shared set-up
+  (listed misses after three and two runs), and otf_select, otf_cfg, otf_scan and otf_hough have not been
+  laid out. The M2 settings that cleared the router's violations of otf_ingress have not been tried on the
+  other units. Before clock tree synthesis, the placement of otf_egress has 1,066 hold endpoints at BC and
+  584 at WC, all on paths from its inputs.
 - The port budgets are taken from the worst input and output side of each unit's earlier synthesis, measured
   with 625 ps on every port, except on the connections between the scan, the scheduler and the refit stage,
   which use the needs of their own ports. The refit stage's side of its ready (150 ps) is an estimate.
