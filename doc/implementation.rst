@@ -247,12 +247,15 @@ because ABC takes only the clock period from them. ``otf_kfupd`` and
 ``otf_kfsched`` were synthesized with their unit files. Since these runs, the
 index that closes an egress drop record has been written as an expression of
 the tag width, with the same value. The worker's row was measured on the
-``rtl/kfupd`` folder of 2051ace, with the symmetric covariance update. The
-release adds one step after it, a zero test of the six covariances between the
-r-phi and the r-z parameters of the result that selects its minor field. That
-test sits on the result path, whose output side has 145 ps, and has not been
-synthesized. The worker before the symmetric update (97e62b1) gave 851,525
-cells and 96 ps (input side 798, output side 1144).
+release. Its result carries the r-z minor only when the six covariances
+between the r-phi and the r-z parameters are zero. A first run with that zero
+test on the result path, after the covariance registers, gave 869,293 cells
+and failed at the output (-87 ps at ``kf_res``, through a 162-bit OR tree into
+the minor field). The test is now made in the apply stage beside the
+covariance sums and registered with them, which left the last apply stage 710
+ps of slack. The worker at 2051ace, without the minor rule, gave 869,163 cells
+and 27 ps, and before the symmetric update (97e62b1) 851,525 cells and 96 ps,
+each on the same worst path.
 
 .. list-table:: Synthesis and slow-corner timing at 480 MHz against the unit budgets
    :header-rows: 1
@@ -330,11 +333,11 @@ cells and 96 ps (input side 798, output side 1144).
      - 180
      - ``u_admit.counts_q`` to ``u_admit.lane_work``
    * - ``otf_kfupd``
-     - 869,163
+     - 873,722
      - 24
-     - 109,831
-     - 27
-     - 212
+     - 110,397
+     - 44
+     - 277
      - 145
      - ``hit_q`` to ``u_predict.u_e.part_q``
    * - ``otf_refit``
@@ -404,10 +407,10 @@ them.
      - Peak memory
      - Load average of the machine
    * - ``otf_kfupd``
-     - 2 h 8 min (97e62b1), of which 71 min in parallel mapping, and 1 h 13 min
-       (2051ace) at the lowest priority beside other runs
-     - 5
-     - 3.0 and 3.3 GB
+     - 2 h 8 min (97e62b1), of which 71 min in parallel mapping, 1 h 13 min
+       (2051ace) and 34 min (the release, 4 processes) beside other runs
+     - 5, 5 and 4
+     - 3.0, 3.3 and 3.3 GB
      - 5 to 25
    * - ``otf_kfsched``
      - about 35 min
@@ -427,8 +430,10 @@ whose ABC run alone took 75 minutes on the loaded machine. Resource sharing
 
 The worker's worst path starts at the captured hit (``hit_q``), runs through a
 ripple-carry subtraction in the prediction (sixteen majority gates) and ends in
-the first partial product of the multiplier ``u_predict.u_e``, with 27 ps of
-slack before wires (96 ps before the symmetric update, on the same path). The
+the first partial product of the multiplier ``u_predict.u_e``, with 44 ps of
+slack before wires. The same path had 27 ps at 2051ace and 12 ps in the run with
+the zero test on the result path, whose prediction RTL is the same, so ABC's
+mapping of this path varies by about 30 ps from run to run. The
 next paths, with 125 to 160 ps, are steps of the prior regime's identities in
 ``u_minor`` and the shift and sum of the gain terms (``u_gain.gain_q``). The
 output side ends at ``kf_res`` through the select of the prior regime's r-z
@@ -740,8 +745,8 @@ technology mapping. The first coarse pass, whose SAT-based resource sharing
 second coarse pass spent another 60 minutes in ``share`` and was in memory
 mapping when the run was stopped. Its memory stayed below 1 GB. That run mapped
 its modules one by one, before the parallel mapping of Hierarchical units,
-and has not been repeated with it. The worker alone now takes about two hours
-(see Hierarchical units).
+and has not been repeated with it. The worker alone now takes 34 minutes to
+2 hours, depending on the load (see Hierarchical units).
 The whole block has no result, and its timing is covered only by the unit runs
 and the boundary budgets above. Note that ``share`` runs in both coarse passes
 of a module-by-module run, and only the second one takes ``SYNTH_ARGS``, so

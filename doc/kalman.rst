@@ -1296,7 +1296,7 @@ and phiT.
 Yosys elaborates the present worker (through its synthesis wrapper, ``FIT_D0`` = 1, with the checks of
 ``syn/elab.ys``) with no latch, combinational loop, undriven or multiply driven net.
 
-The worker with the symmetric covariance update was synthesized with ``FIT_D0`` = 1 by ``make synth``
-(869,163 cells and 27 ps of slack at the slow corner before wires, see the implementation notes), before the
-zero test of the cross covariances that selects the minor field of the result was added. That test has not
-been synthesized.
+The worker of the release was synthesized with ``FIT_D0`` = 1 by ``make synth``: 873,722 cells and 44 ps of
+slack at the slow corner before wires (see the implementation notes). The zero test of the cross covariances
+that selects the minor field of the result is registered in the apply stage, because on the result path it
+failed the output budget by 87 ps.

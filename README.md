@@ -161,7 +161,7 @@ pass the cuts. The mean chi-square per degree of freedom of matched true tracks 
 | Worker | 42 stages, every multiply at most 27 x 18 bits, bit-exact with the model on 10,483 updates of each of the two fits, 700 of them at the ends of the register ranges and 28 from the stress runs of the model. Every realistic candidate compared with the float fit lies within 0.1 of its sigma and 5% of its chi-squares, on the default bank (795 and 797 candidates in the two builds) and with SEED_COV[2] = 0xFFFFF (149 and 148). The register sweep `kf_reg_sweep` (59 banks over the accepted ranges, 49,610 updates) and the clamp case `kf_reg_clamp` pass, and a run of the sweep to the end fails no covariance check | `make unit-kfupd`, `make test` |
 | Refit ranking, with d0 in the prediction | of 142 refitted tracks with one displaced hit, the ranking names that hit in 129 (FIT_D0 = 1), and in 139 of 146 in the four-parameter build | `make unit-refit`, `make unit-refit-d0off` |
 | Refit decision latency | 39 cycles from a failing track's arrival to its refit command with the queue empty, 127 at most with the queue full (bound 128), and a release after 2 to 5 cycles | `make unit-refit` |
-| Unit synthesis at 480 MHz, slow corner, before placement | every unit of the release at full size and the default parameters (FIT_D0 = 1), the Hough array and the scan at 8 and 32 columns, has positive slack against the port budgets of its own constraint file: from 25 ps (otf_refit) and 27 ps (otf_kfupd, 869,163 cells, measured before the worker's last step, the zero test of the cross covariances on its result path) to 679 ps (otf_ingress). The refit stage has 203,222 cells, 22% of the 914,320 of the stage with six ranking layers. The budgets of every connection between units add up to the clock period, so every path between units is met | `make synth`, see `doc/implementation.rst` |
+| Unit synthesis at 480 MHz, slow corner, before placement | every unit of the release at full size and the default parameters (FIT_D0 = 1), the Hough array and the scan at 8 and 32 columns, has positive slack against the port budgets of its own constraint file: from 25 ps (otf_refit) and 44 ps (otf_kfupd, 873,722 cells) to 679 ps (otf_ingress). The refit stage has 203,222 cells, 22% of the 914,320 of the stage with six ranking layers. The budgets of every connection between units add up to the clock period, so every path between units is met | `make synth`, see `doc/implementation.rst` |
 | Gate-level start from X | the synthesized netlists of otf_egress, otf_ingress and otf_cfg of the release leave reset with every control output known, in Icarus with the ASAP7 cell models | `make gate` |
 | Gate-level top-level test | `smoke` passes bit-exact on a 1.52-million-cell generic Yosys netlist of the reduced build, not on ASAP7 cells, made from an earlier RTL. On this release the netlist was made (1,581,893 cells in 1,119 s) and the run was stopped in the Verilator build | `make gate-top` |
 | CI time | 2,943 s (49 minutes) on a clean clone with an empty HOME on an eight-core machine, against the 30-minute aim, with a worker synthesis at the lowest priority beside it: lint 221 s, formal 1,312 s (each task got about a third of a core), elab 1,358 s, test 2,940 s, coverage 3 s and mutants 1,115 s in three chains side by side. The test chain was the longest, and its last two cases (`kf_reg_sweep` and `kf_reg_clamp`, the longest) started last. In that run lint failed on a hidden loop variable in the worker's new cross-covariance test. The loop variables were renamed afterwards, and `make lint` and `unit-kfupd` pass, while the whole run was not repeated. The same run gave test 57 passed and 2 failed (both listed), mutants 29 killed, 2 waived and 2 proved equivalent, formal 23 passed and elab passed. With `NPROC=2`, pinned to two cores of the same machine (other jobs shared those cores for its first 20 minutes), on the tree at 97e62b1, before the two register cases, the whole run took 5,936 s (99 minutes, within the 120-minute limit of CI): lint 219 s, formal 2,845 s, elab 897 s, mutants 1,583 s and test 5,933 s, the longest chain, and all six steps passed | `.ci/run` |
@@ -189,7 +189,7 @@ slack at WC, no padding violation, pins on their sides).
 | otf_hitstore | 13,881 | Two runs. Clock tree synthesis and global routing with setup and hold met, 11,295 router violations after the first detailed-routing pass (16.7 GB), stopped by its time limit |
 | otf_ingress | 26,873 | Two runs, listed as a miss. The second, with the unit's own constraints and settings, was routed to the end in 74 minutes (router peak 18.0 GB): 38,886 nets, 0 router DRC violations after four passes, WC setup 286.7 ps and hold 52.7 ps, BC setup 513.2 ps, and BC hold -179.7 ps on outputs, 11,800 um2 at 33.3% utilization. The BC hold failure comes from the constraint: the outputs are held against the virtual port clock, whose 400 ps latency is the WC insertion at both corners, while the unit's own tree is about 135 ps at BC (`doc/implementation.rst`, Layout results). The first run, on the shared set-up, was stopped in its first detailed-routing pass (1,324 violations at 30%, 12.8 GB) |
 | otf_select, otf_cfg, otf_scan, otf_hough | 69,885, 64,484, 88,723, 94,849 | not started, because only one layout at a time fits the 24 GB machine beside other work |
-| otf_geom, otf_kfsched, otf_kfupd, otf_refit | 166,586, 388,517, 869,163, 203,222 | not laid out: a layout of more than about 150,000 cells does not finish within the four-hour limit of a `make pnr` run (`PNR_TIMEOUT`) |
+| otf_geom, otf_kfsched, otf_kfupd, otf_refit | 166,586, 388,517, 873,722, 203,222 | not laid out: a layout of more than about 150,000 cells does not finish within the four-hour limit of a `make pnr` run (`PNR_TIMEOUT`) |
 
 `doc/implementation.rst` gives the flow, the constraints, the path budgets between units and what was run.
 
@@ -228,11 +228,9 @@ Targets not met, tests that fail, checks not run and weaknesses found:
   two queues and not from the offered track. A refitted track that follows failing tracks into a full queue is
   then held off itself for up to 6 cycles (`doc/kfsched.rst`, Latency of a refitted track). The scheduler's
   formal harness takes every track at once, so the proofs do not cover this hold-off.
-- The worker's last step, the zero test of the six cross covariances that selects the minor field of the
-  result, has not been synthesized. It sits on the result path, whose output side has 145 ps before wires.
-- Synthesis leaves thin margins before wires on two units. The worker's worst path (27 ps) runs from the
-  captured hit through a ripple-carry subtraction into the first partial product of the prediction's
-  multiplier, and the refit stage's (25 ps) from the bank's chi-square cut through the comparison of the
+- Synthesis leaves thin margins before wires on two units. The worker's worst path (44 ps, and 12 to 44 ps
+  over three runs, because ABC maps it differently each time) runs from the captured hit through a
+  ripple-carry subtraction into the first partial product of the prediction's multiplier, and the refit stage's (25 ps) from the bank's chi-square cut through the comparison of the
   offered track into the write of its queue of failing tracks. The whole block has no synthesis result.
 - `make pnr` does not pass. otf_ingress is routed with no DRC violation and meets setup at both corners and
   hold at WC, but fails hold at BC by 179.7 ps on its outputs, because the virtual port clock carries the WC
