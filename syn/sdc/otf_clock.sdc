@@ -14,16 +14,21 @@ create_clock -name clk_io -period $clk_period
 set_clock_latency -source $clock_insertion [get_clocks clk_io]
 set_clock_latency $clock_insertion [get_clocks clk]
 
-# The latency of clk_io is the slow-corner figure, while the unit's own tree
-# is faster at the fast corner. Take that spread off the hold margin of every
-# input, so that hold at BC is never judged against a late launch.
-set_clock_uncertainty -hold -from [get_clocks clk_io] -to [get_clocks clk] \
-  $clock_insertion_spread
+# Hold at the ports is checked on the data path alone, with the clock
+# latency of both ends removed (set_min_delay -ignore_clock_latency), so the
+# check is the same before and after clock tree synthesis and at WC and BC.
+# The top-level tree balances the units, and a neighbouring register is taken
+# to be clocked within clock_insertion_spread of the register at this end of
+# the path at every corner. An input carries that skew, as the receiving end
+# of the connection, and an output only has to hold 25 ps after its own clock.
+# The setup budgets keep clk_io and its latency.
+set input_hold_skew $clock_insertion_spread
+set output_hold_skew 0
 
 # The minimum input delay is the fastest clock-to-output of a neighbouring
-# register at BC and a short wire. An output must hold until the earliest
-# change that the receiving unit assumes, so its minimum delay is the negative
-# of that.
+# register at BC and a short wire. An output must hold at least that long
+# after the clock, because the receiving unit's own hold checks assume it, so
+# its minimum delay is the negative of that.
 set input_delay_min 25
 set output_delay_min [expr {-$input_delay_min}]
 
@@ -42,10 +47,15 @@ proc budget_ports { names } {
 }
 
 # Budget inputs launched by a neighbour
+#
+# The minimum delay counts from clk and not from clk_io, because the
+# latency-free hold check takes off the network latency of the launching clock
+# but not its source latency.
 proc input_budget { delay names } {
   set ports [budget_ports $names]
   set_input_delay -max $delay -clock clk_io $ports
-  set_input_delay -min $::input_delay_min -clock clk_io $ports
+  set_input_delay -min $::input_delay_min -clock clk -add_delay $ports
+  set_min_delay -ignore_clock_latency -from $ports $::input_hold_skew
 }
 
 # Budget outputs captured by a neighbour
@@ -53,4 +63,5 @@ proc output_budget { delay names } {
   set ports [budget_ports $names]
   set_output_delay -max $delay -clock clk_io $ports
   set_output_delay -min $::output_delay_min -clock clk_io $ports
+  set_min_delay -ignore_clock_latency -to $ports $::output_hold_skew
 }
