@@ -8,6 +8,7 @@ usage() {
 usage: $0 synth <unit>|otf_top|all
        $0 time <unit>|otf_top
        $0 pnr <unit>
+       $0 ports <unit>
 Runs go to build/syn/<unit>. FLOW_HOME must point to the OpenROAD flow scripts.
 NUM_COLS sizes the Hough array and the scan (default 8). Other sizes go to
 build/syn/<unit>_<columns>, and "synth all" runs both 8 and 32 columns.
@@ -35,7 +36,7 @@ fail() {
 
 # Check the command before the flow
 case "${1:-}" in
-  synth | time | pnr) ;;
+  synth | time | pnr | ports) ;;
   *) usage ;;
 esac
 [ -n "${FLOW_HOME:-}" ] || fail "FLOW_HOME is not set"
@@ -134,6 +135,21 @@ pnr_unit() {
   echo "syn: PASS $unit routed with no violation"
 }
 
+# Time a routed unit against its current unit file, side by side
+ports_unit() {
+  local unit=$1
+  unit_dirs "$unit"
+  [ -f "$RESULTS/6_final.odb" ] || fail "$RUN has no routed database in $RESULTS"
+  echo "syn: timing the ports of $RUN at every corner"
+  rm -f "$WORK/ports.rpt"
+  UNIT="$unit" RESULTS_DIR="$RESULTS" REPORT="$WORK/ports.rpt" \
+    timeout "$STA_TIMEOUT" make -C "$FLOW_HOME" DESIGN_CONFIG="$ROOT/syn/config.mk" UNIT="$unit" \
+    NUM_COLS="$NUM_COLS" WORK_HOME="$WORK" run RUN_SCRIPT="$ROOT/syn/port_timing.tcl" \
+    > "$WORK/ports.log" 2>&1 || fail "$RUN port timing (see $WORK/ports.log)"
+  grep -q "^ports: PASS" "$WORK/ports.rpt" || fail "$RUN port timing (see $WORK/ports.rpt)"
+  echo "syn: PASS $RUN meets setup and hold at every corner"
+}
+
 case "${1:-}" in
   synth)
     [ -n "${2:-}" ] || fail "no unit given"
@@ -157,5 +173,9 @@ case "${1:-}" in
   pnr)
     [ -n "${2:-}" ] || fail "no unit given"
     pnr_unit "$2"
+    ;;
+  ports)
+    [ -n "${2:-}" ] || fail "no unit given"
+    ports_unit "$2"
     ;;
 esac
