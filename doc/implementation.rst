@@ -47,6 +47,10 @@ must point to their ``flow`` folder. Every run writes to ``build/syn/<unit>``.
    * - ``scripts/syn.sh pnr <unit>``
      - The whole flow to a routed and finished block, then the checks in
        ``signoff.rpt``
+   * - ``scripts/syn.sh ports <unit>``
+     - Setup and hold of the routed block at WC and BC against the current
+       unit file, for the inputs, the outputs and the paths between
+       registers (``ports.rpt``)
 
 ``<unit>`` is one of ``otf_ingress``, ``otf_geom``, ``otf_hitstore``,
 ``otf_hough``, ``otf_scan``, ``otf_kfupd``, ``otf_kfsched``, ``otf_refit``,
@@ -131,21 +135,25 @@ units). The clock file holds what every unit shares.
    * - Clock ``clk``
      - 2083 ps, on port ``clk``
    * - Port clock ``clk_io``
-     - 2083 ps, virtual, with the unit's clock insertion as source latency
+     - 2083 ps, virtual, with the unit's clock insertion as source latency,
+       for the maximum port delays
    * - Minimum input delay
-     - 25 ps after ``clk_io``
+     - 25 ps after the clock edge
    * - Minimum output delay
      - -25 ps, the negative of the minimum input delay
-   * - Hold uncertainty from ``clk_io`` to ``clk``
-     - The unit's insertion spread between WC and BC
+   * - Hold check of an input
+     - On the data path alone, against the unit's insertion spread
+       (``set_min_delay -ignore_clock_latency``)
+   * - Hold check of an output
+     - On the data path alone, against 0 ps
 
-Every input and output is timed against ``clk_io``, resets included. The
-resets are synchronous and come from a leaf register of the reset tree, so
-they are data inputs of the unit. Before placement their nets are not yet
-buffered, so the synthesis-stage report (``syn/sta_synth.tcl``) removes the
+The maximum delay of every input and output is timed against ``clk_io``, resets
+included. The resets are synchronous and come from a leaf register of the reset
+tree, so they are data inputs of the unit. Before placement their nets are not
+yet buffered, so the synthesis-stage report (``syn/sta_synth.tcl``) removes the
 paths from ``rst_n`` and ``presetn`` and times the data pins only. Placement
-and every later stage time all ports. Paths inside a unit see only ``clk``
-and keep the full period.
+and every later stage time all ports. Paths inside a unit see only ``clk`` and
+keep the full period.
 
 The minimum input delay stands for the fastest clock-to-output of a
 neighbouring register at the fast corner plus a short wire. Every output must
@@ -159,11 +167,10 @@ The registers that launch the inputs of a unit and capture its outputs sit in
 the neighbouring units. The top-level clock tree balances the units, so those
 registers are clocked about as late as the unit's own. ``clk_io`` therefore
 carries the insertion delay that the unit's tree is expected to have at WC
-after clock tree synthesis, as a source latency, and both the maximum and the
-minimum port delays count from it. Until clock tree synthesis, ``clk``
-carries the same figure as an ideal network latency, so the port budgets
-before the tree are exact. After clock tree synthesis, ``clk`` is propagated
-through the unit's own tree.
+after clock tree synthesis, as a source latency, and the maximum port delays
+count from it. Until clock tree synthesis, ``clk`` carries the same figure as
+an ideal network latency, so the port budgets before the tree are exact.
+After clock tree synthesis, ``clk`` is propagated through the unit's own tree.
 
 .. list-table:: Clock insertion per unit (ps)
    :header-rows: 1
@@ -189,12 +196,32 @@ through the unit's own tree.
        out, and the spread is 35 % of it, between the 37 % of ``otf_egress``
        and the 26 % of ``otf_hitstore``
 
-One latency serves both corners, while the unit's tree is faster at BC. An
-input launched at the WC latency would then reach a register clocked at the BC
-latency with the whole spread to spare, so every input carries the spread as
-hold uncertainty. This is exact at BC and pessimistic at WC. An output is
-launched by the unit's own tree, so its hold check is exact at WC and
-pessimistic at BC by the spread.
+Hold at the ports
+~~~~~~~~~~~~~~~~~
+
+A latency for the neighbouring registers cannot serve hold, because the
+unit's tree is faster at BC than at WC while the flow times both corners in
+one run from one constraint file. Every port therefore has a minimum delay
+with ``-ignore_clock_latency``, which removes the clock latency at both ends
+of its paths, so that the hold check depends only on the cells and wires of
+each corner. It is the same check before and after clock tree synthesis.
+
+The check assumes that the top-level tree clocks every register of a
+neighbouring unit within the unit's insertion spread of the register at this
+end of the path, at WC and at BC alike. The receiving end of a connection takes
+that skew. A path from an input must therefore take at least the spread plus
+the hold time of its register or macro, and the 25 ps of the minimum input
+delay count towards it. The 25 ps are a BC figure and count at WC as well. An
+output must only hold 25 ps after its own clock, because that is what the
+receiving unit assumes. Each path between two units is then checked once with
+the whole skew.
+
+The setup budgets do not depend on these checks. The synthesized
+``otf_ingress`` gives the same report from ``scripts/syn.sh time otf_ingress``
+with the current and the earlier constraints (worst setup slack 679 ps, input
+side 688 ps, output side 679 ps). Note that the script reads the constraints
+that the flow wrote at synthesis (``1_synth.sdc``), so that file was written
+again from the current unit file for that run.
 
 Port budgets
 ~~~~~~~~~~~~
@@ -772,6 +799,16 @@ writes ``signoff.rpt``. The run passes only when that report ends with
    * - ``WC setup``, ``WC hold``, ``BC setup``, ``BC hold``
      - Worst slack of 0 ps or more
 
+``scripts/syn.sh ports <unit>`` times the routed database again against the
+current unit file, with parasitics extracted in the same way, and writes
+``ports.rpt``. Each of its first lines gives a corner, a check and a group of
+paths (all paths, from the inputs, to the outputs, between registers, and from
+the inputs to flops, to RAM macros and to outputs) with the worst slack, the
+number of failing endpoints and the ends of the worst path. The run passes when
+these lines are followed by ``ports: PASS``, which needs every slack to be 0 ps
+or more and the worst path of all to match the tool's own worst slack. The
+worst paths follow.
+
 The flow runs every step with ``NUM_CORES`` threads, or with one thread per
 core when the variable is not set, so set it on a shared machine. The run is
 stopped after ``PNR_TIMEOUT`` seconds. The script prints both at the start and
@@ -949,12 +986,12 @@ not depend on.
    * - Power grid
      - 88 ``PDN-0110`` warnings (no via between M4 and M5 at a macro edge)
 
-The inputs carry the 135 ps spread as hold uncertainty, and before clock tree
-synthesis they are checked against an ideal clock at 360 ps at both corners.
-After clock tree synthesis the BC check sees the faster BC tree, and the WC check keeps the spread, so the inputs will still need hold buffers at
-WC. Whether the earlier runs had the same power grid warnings is not known,
-because their logs were not kept.
-
+Before clock tree synthesis both ends of a port path have the same ideal
+latency, so the hold checks of the current constraints give these same figures.
+After it the inputs keep the 135 ps spread as skew at both corners (see Hold at
+the ports), so they will need hold buffers at WC and BC. Whether the earlier
+runs had the same power grid warnings is not known, because their logs were not
+kept.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -1099,7 +1136,7 @@ minutes (``make pnr``, 4,438 s from synthesis to the final report).
 
 The M2 settings cleared the router's violations in four passes, where the
 earlier runs stalled at thousands in the first. The run fails only on hold at
-BC, on outputs such as ``idle``. The output ports are checked against
+BC, on outputs such as ``idle``. The output ports were checked against
 ``clk_io``, whose 400 ps source latency is the slow-corner insertion at both
 corners, while the unit's own tree reaches its registers in about 135 ps at
 BC. A register that launches through two buffers to ``idle`` at 245 ps is
@@ -1108,20 +1145,82 @@ just as fast at BC, so the check is pessimistic by about the difference
 between the two corners' insertions, less the spread of 140 ps. The same
 pessimism at WC (a tree of about 250 ps against 400 ps) is what the 1,591 hold
 buffers after global routing pay for. Lowering the latency of ``clk_io`` in
-the final timing alone moves the failure to the inputs (-10 ps at 275 ps and
--70 ps at 215 ps, in a probe of the routed database that no make target
-repeats), because the inputs are launched by the same virtual clock. A corner
-figure for the latency of ``clk_io``, or port budgets taken from the
-propagated clock of the unit, is needed before the next run.
+the final timing alone moved the failure to the inputs (-10 ps at 275 ps and
+-70 ps at 215 ps), because the inputs are launched by the same virtual clock.
+
+The routed database was timed again with the current constraints (see Hold at
+the ports) by ``scripts/syn.sh ports otf_ingress``, and with the constraint
+files of 05ee2f7 by the same script (``syn/port_timing.tcl``). Both runs
+extract the parasitics as ``signoff.rpt`` does.
+
+.. list-table:: ``otf_ingress``, worst slack of the routed database (ps)
+   :header-rows: 1
+
+   * - Check
+     - Paths
+     - 05ee2f7, WC
+     - 05ee2f7, BC
+     - Current, WC
+     - Current, BC
+   * - Setup
+     - From inputs
+     - 286.7
+     - 513.2
+     - 286.7
+     - 513.2
+   * - Setup
+     - To outputs
+     - 543.5
+     - 878.4
+     - 543.5
+     - 878.4
+   * - Setup
+     - Between registers
+     - 1183.7
+     - 1653.3
+     - 1183.7
+     - 1653.3
+   * - Hold
+     - From inputs
+     - 103.5
+     - 160.3
+     - -81.1 (1,240 endpoints)
+     - -123.9 (1,923 endpoints)
+   * - Hold
+     - To outputs
+     - 52.9
+     - -179.7 (494 endpoints)
+     - 207.1
+     - 85.4
+   * - Hold
+     - Between registers
+     - 52.7
+     - 19.5
+     - 52.7
+     - 19.5
+
+Setup is unchanged. The outputs now meet hold at both corners, and the inputs
+fail at both. The worst input paths end at the write data of the link FIFO
+macros, whose library hold time is 50 ps (``link_tdata`` to ``wdata_in``, 1,344
+endpoints at BC), and the rest at flops (``link_valid`` to ``stat``, -80 ps at
+BC). The earlier constraints in effect launched every input 260 ps after the
+clock edge at both corners (the 400 ps of ``clk_io`` less the 140 ps hold
+uncertainty), while the macro that captures ``link_tdata`` is clocked at 116 ps
+at BC, so they hid these paths. The next layout of the unit will have to place
+its hold buffers on the inputs.
 
 Clock latency and hold on inputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The layout runs above used the earlier shared constraint file, in which the
-ports of every unit were timed against ``clk_io`` with one source latency of
-400 ps, and ``clk`` carried the same 400 ps as an ideal network latency until
-clock tree synthesis. The unit files now set the latency of each unit and the
-hold uncertainty of its spread (see Clock insertion), from the figures below.
+The layout runs of ``otf_egress`` and ``otf_hitstore`` above used the earlier
+shared constraint file, in which the ports of every unit were timed against
+``clk_io`` with one source latency of 400 ps, and ``clk`` carried the same
+400 ps as an ideal network latency until clock tree synthesis. The unit files
+then set the latency of each unit from the figures below, and took its spread
+off the hold margin of every input as a hold uncertainty from ``clk_io`` to
+``clk``. The second run of ``otf_ingress`` used them. The latency now serves
+the setup budgets only, and the spread is the skew of the hold checks of the
+inputs, which no longer depend on a latency (see Hold at the ports).
 
 The latency of ``clk_io`` must be a source latency. Clock tree synthesis marks
 every clock propagated, the virtual one included, and that removes an ideal
@@ -1161,8 +1260,7 @@ started hold repair at -109 ps (``out_tdata``). The inputs of
 ``otf_hitstore``, whose registers are clocked at up to 546 ps at WC, started at
 -133 ps (``rd_addr_q``). Both were repaired with far fewer buffers than before
 (see Layout results). The unit files set 360 ps for ``otf_egress`` and 550 ps
-for ``otf_hitstore``, closer to their own trees, and add the spread to BC,
-which the single figure left out.
+for ``otf_hitstore``, closer to their own trees, and the spread of each unit.
 
 Gate-level start from X
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1360,11 +1458,12 @@ The following checks were not run:
 
 * Synthesis of the whole block to a result (see Whole block).
 * A layout that passes ``signoff.rpt``. ``otf_ingress`` was routed to the end
-  with its own constraints and settings and fails hold at BC (see Layout
-  results). ``otf_egress`` was stopped in the first pass of detailed routing
-  and ``otf_hitstore`` after it, on the earlier shared constraints and
-  settings. ``otf_select``, ``otf_cfg``, ``otf_scan`` and ``otf_hough`` have
-  not been laid out.
+  with its own constraints and settings and fails hold at BC on its outputs.
+  Timed with the current constraints, it meets hold on its outputs and fails it
+  on its inputs at both corners (see Layout results). ``otf_egress`` was
+  stopped in the first pass of detailed routing and ``otf_hitstore`` after it,
+  on the earlier shared constraints and settings. ``otf_select``, ``otf_cfg``,
+  ``otf_scan`` and ``otf_hough`` have not been laid out.
 * Sign-off timing on extracted parasitics of any unit.
 * The start from X on a netlist after layout (``6_final.v``), and on
   ``otf_geom``, ``otf_hough``, ``otf_scan``, ``otf_kfsched``, ``otf_kfupd``,
