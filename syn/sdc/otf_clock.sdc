@@ -4,24 +4,24 @@ set clk_period 2083
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# Time the ports against a virtual clock whose source latency is the clock
-# insertion expected after clock tree synthesis. The top-level tree balances
-# the units, so the registers beyond each port are clocked about as late as
-# this unit's own. The latency must be a source latency, because clock tree
-# synthesis marks every clock propagated and that drops a network latency.
-# clk carries the same latency as an ideal network latency until then.
+# Time the maximum port delays against a virtual clock whose source latency
+# is the clock insertion expected after clock tree synthesis. The top-level
+# tree balances the units, so the registers beyond each port are clocked about
+# as late as this unit's own. The latency must be a source latency, because
+# clock tree synthesis marks every clock propagated and that drops a network
+# latency. clk carries the same latency as an ideal network latency until then.
 create_clock -name clk_io -period $clk_period
 set_clock_latency -source $clock_insertion [get_clocks clk_io]
 set_clock_latency $clock_insertion [get_clocks clk]
 
-# Hold at the ports is checked on the data path alone, with the clock
-# latency of both ends removed (set_min_delay -ignore_clock_latency), so the
-# check is the same before and after clock tree synthesis and at WC and BC.
-# The top-level tree balances the units, and a neighbouring register is taken
-# to be clocked within clock_insertion_spread of the register at this end of
-# the path at every corner. An input carries that skew, as the receiving end
-# of the connection, and an output only has to hold 25 ps after its own clock.
-# The setup budgets keep clk_io and its latency.
+# Check hold at the ports on the data path alone, with the clock latency of
+# both ends removed (set_min_delay -ignore_clock_latency). No latency of clk_io
+# fits both corners, because the unit's own tree is faster at BC, and this
+# check is the same at WC and BC and before and after clock tree synthesis.
+# A neighbouring register is taken to be clocked within clock_insertion_spread
+# of the register at this end of the path at every corner. The receiving end
+# of a connection takes that skew, so an input carries it and an output only
+# has to hold 25 ps after its own clock.
 set input_hold_skew $clock_insertion_spread
 set output_hold_skew 0
 
