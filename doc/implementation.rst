@@ -1149,9 +1149,11 @@ the final timing alone moved the failure to the inputs (-10 ps at 275 ps and
 -70 ps at 215 ps), because the inputs are launched by the same virtual clock.
 
 The routed database was timed again with the current constraints (see Hold at
-the ports) by ``scripts/syn.sh ports otf_ingress``, and with the constraint
-files of 05ee2f7 by the same script (``syn/port_timing.tcl``). Both runs
-extract the parasitics as ``signoff.rpt`` does.
+the ports) by ``scripts/syn.sh ports otf_ingress``. The same script
+(``syn/port_timing.tcl``) was run on it with copies of the constraint files of
+05ee2f7, named by ``OTF_SDC_DIR`` and ``SDC_FILE`` on the flow's make command
+line, and gave the figures of ``signoff.rpt``. Both runs extract the parasitics
+as ``signoff.rpt`` does.
 
 .. list-table:: ``otf_ingress``, worst slack of the routed database (ps)
    :header-rows: 1
@@ -1200,11 +1202,11 @@ extract the parasitics as ``signoff.rpt`` does.
      - 19.5
 
 Setup is unchanged. The outputs now meet hold at both corners, and the inputs
-fail at both. The worst input paths end at the write data of the link FIFO
-macros, whose library hold time is 50 ps (``link_tdata`` to ``wdata_in``, 1,344
-endpoints at BC), and the rest at flops (``link_valid`` to ``stat``, -80 ps at
-BC). The earlier constraints in effect launched every input 260 ps after the
-clock edge at both corners (the 400 ps of ``clk_io`` less the 140 ps hold
+fail at both. At BC, 1,344 of the failing endpoints are write data pins of the
+link FIFO macros, whose library hold time is 50 ps (``link_tdata`` to
+``wdata_in``), and 579 are flops (``link_valid`` to ``stat``, worst -80 ps).
+The earlier constraints in effect launched every input 260 ps after the clock
+edge at both corners (the 400 ps of ``clk_io`` less the 140 ps hold
 uncertainty), while the macro that captures ``link_tdata`` is clocked at 116 ps
 at BC, so they hid these paths. The next layout of the unit will have to place
 its hold buffers on the inputs.
