@@ -187,7 +187,7 @@ slack at WC, no padding violation, pins on their sides).
 |---|---|---|
 | otf_egress | 22,269 | Three runs. The last passed clock tree synthesis and global routing with setup met and 250 hold buffers after global routing, and was in its first detailed-routing pass when it was stopped (3,533 router violations at 80% of that pass, 10.7 GB). The first of its two tries there was ended by the kernel for lack of memory at 9.6 GB, while other jobs shared the machine |
 | otf_hitstore | 13,881 | Two runs. Clock tree synthesis and global routing with setup and hold met, 11,295 router violations after the first detailed-routing pass (16.7 GB), stopped by its time limit |
-| otf_ingress | 26,873 | Two runs, listed as a miss. The second, with the unit's own constraints and settings, was routed to the end in 74 minutes (router peak 18.0 GB): 38,886 nets, 0 router DRC violations after four passes, WC setup 286.7 ps and hold 52.7 ps, BC setup 513.2 ps, and BC hold -179.7 ps on outputs, 11,800 um2 at 33.3% utilization. The BC hold failure comes from the constraint: the outputs are held against the virtual port clock, whose 400 ps latency is the WC insertion at both corners, while the unit's own tree is about 135 ps at BC (`doc/implementation.rst`, Layout results). The first run, on the shared set-up, was stopped in its first detailed-routing pass (1,324 violations at 30%, 12.8 GB) |
+| otf_ingress | 26,873 | Two runs, listed as a miss. The second, with the unit's own constraints and settings, was routed to the end in 74 minutes (router peak 18.0 GB): 38,886 nets, 0 router DRC violations after four passes, WC setup 286.7 ps and hold 52.7 ps, BC setup 513.2 ps, and BC hold -179.7 ps on outputs, 11,800 um2 at 33.3% utilization. That BC hold failure came from the constraint file of that run, which held the outputs against a virtual port clock with the WC insertion of 400 ps at both corners, while the unit's own tree is about 135 ps at BC. The constraint file now checks port hold on the data path alone, against the spread of the clock trees (`doc/implementation.rst`, Hold at the ports). Re-timed with it by `scripts/syn.sh ports otf_ingress`, the routed unit keeps its setup slacks, meets hold on its outputs and fails it on its inputs (-81.1 ps at WC, -123.9 ps at BC), so its next layout must place hold buffers on the inputs. The first run, on the shared set-up, was stopped in its first detailed-routing pass (1,324 violations at 30%, 12.8 GB) |
 | otf_select, otf_cfg, otf_scan, otf_hough | 69,885, 64,484, 88,723, 94,849 | not started, because only one layout at a time fits the 24 GB machine beside other work |
 | otf_geom, otf_kfsched, otf_kfupd, otf_refit | 166,586, 388,517, 873,722, 203,222 | not laid out: a layout of more than about 150,000 cells does not finish within the four-hour limit of a `make pnr` run (`PNR_TIMEOUT`) |
 
@@ -232,14 +232,15 @@ Targets not met, tests that fail, checks not run and weaknesses found:
   over three runs, because ABC maps it differently each time) runs from the captured hit through a
   ripple-carry subtraction into the first partial product of the prediction's multiplier, and the refit stage's (25 ps) from the bank's chi-square cut through the comparison of the
   offered track into the write of its queue of failing tracks. The whole block has no synthesis result.
-- `make pnr` does not pass. otf_ingress is routed with no DRC violation and meets setup at both corners and
-  hold at WC, but fails hold at BC by 179.7 ps on its outputs, because the virtual port clock carries the WC
-  insertion at both corners, and the same pessimism costs about 1,600 hold buffers at WC. Its two runs make it
-  a listed miss. otf_egress and otf_hitstore were stopped in detailed routing on the earlier shared set-up
-  (listed misses after three and two runs), and otf_select, otf_cfg, otf_scan and otf_hough have not been
-  laid out. The M2 settings that cleared the router's violations of otf_ingress have not been tried on the
-  other units. Before clock tree synthesis, the placement of otf_egress has 1,066 hold endpoints at BC and
-  584 at WC, all on paths from its inputs.
+- `make pnr` does not pass. otf_ingress is routed with no DRC violation and meets setup at both corners, but
+  fails hold: at BC by 179.7 ps on its outputs under the constraints of its run, and at both corners on its
+  inputs (-81.1 ps at WC, -123.9 ps at BC) when the routed database is timed with the present constraint file,
+  whose port hold checks assume that the top-level tree keeps every pair of neighbouring registers within
+  the unit's insertion spread at both corners. That assumption has not been checked on a top-level tree, and
+  the present constraint file has not yet been through a layout. Its two runs make otf_ingress a listed miss.
+  otf_egress and otf_hitstore were stopped in detailed routing on the earlier shared set-up (listed misses
+  after three and two runs), and otf_select, otf_cfg, otf_scan and otf_hough have not been laid out. The M2
+  settings that cleared the router's violations of otf_ingress have not been tried on the other units.
 - The port budgets are taken from the worst input and output side of each unit's earlier synthesis, measured
   with 625 ps on every port, except on the connections between the scan, the scheduler and the refit stage,
   which use the needs of their own ports. The refit stage's side of its ready (150 ps) is an estimate.
