@@ -175,7 +175,8 @@ the rows alone). One unit, otf_ingress, has been routed to the end, and no row p
 
 Every unit has its own constraint file, whose port delays come from budgets shared with its neighbours that
 add up to the clock period across every unit boundary, with the clock insertion expected after clock tree
-synthesis counted on both the maximum and the minimum delays. Every unit that is laid out also has its own
+synthesis counted on the maximum delays. Hold at the ports is checked on the data path alone, against the
+spread between the units' clock trees. Every unit that is laid out also has its own
 settings for the M2 end-of-line violations of the runs below: a free site beside every cell, placement
 spread from the flow's lower bound of the density, half of M2 and 65% of M3 left to global routing, and
 its ports on the sides that face their neighbours. The second run of otf_ingress used its own constraint file and
