@@ -164,7 +164,7 @@ pass the cuts. The mean chi-square per degree of freedom of matched true tracks 
 | Unit synthesis at 480 MHz, slow corner, before placement | every unit of the release at full size and the default parameters (FIT_D0 = 1), the Hough array and the scan at 8 and 32 columns, has positive slack against the port budgets of its own constraint file: from 25 ps (otf_refit) and 44 ps (otf_kfupd, 873,722 cells) to 679 ps (otf_ingress). The refit stage has 203,222 cells, 22% of the 914,320 of the stage with six ranking layers. The budgets of every connection between units add up to the clock period, so every path between units is met | `make synth`, see `doc/implementation.rst` |
 | Gate-level start from X | the synthesized netlists of otf_egress, otf_ingress and otf_cfg of the release leave reset with every control output known, in Icarus with the ASAP7 cell models | `make gate` |
 | Gate-level top-level test | `smoke` passes bit-exact on a 1.52-million-cell generic Yosys netlist of the reduced build, not on ASAP7 cells, made from an earlier RTL. On this release the netlist was made (1,581,893 cells in 1,119 s) and the run was stopped in the Verilator build | `make gate-top` |
-| CI time | 2,943 s (49 minutes) on a clean clone with an empty HOME on an eight-core machine, against the 30-minute aim, with a worker synthesis at the lowest priority beside it: lint 221 s, formal 1,312 s (each task got about a third of a core), elab 1,358 s, test 2,940 s, coverage 3 s and mutants 1,115 s in three chains side by side. The test chain was the longest, and its last two cases (`kf_reg_sweep` and `kf_reg_clamp`, the longest) started last. In that run lint failed on a hidden loop variable in the worker's new cross-covariance test. The loop variables were renamed afterwards, and `make lint` and `unit-kfupd` pass, while the whole run was not repeated. The same run gave test 57 passed and 2 failed (both listed), mutants 29 killed, 2 waived and 2 proved equivalent, formal 23 passed and elab passed. With `NPROC=2`, pinned to two cores of the same machine (other jobs shared those cores for its first 20 minutes), on the tree at 97e62b1, before the two register cases, the whole run took 5,936 s (99 minutes, within the 120-minute limit of CI): lint 219 s, formal 2,845 s, elab 897 s, mutants 1,583 s and test 5,933 s, the longest chain, and all six steps passed | `.ci/run` |
+| CI time | 1,670 s (28 minutes) on a clean clone of bb9cd1f with an empty HOME on an eight-core machine, within the 30-minute aim, with a gate-level model compiling at low priority on three cores beside it: lint 99 s, formal 671 s, elab 875 s, test 1,453 s, coverage 3 s and mutants 843 s in three chains side by side, all six passed. Test gave 57 passed and 2 failed (both listed), coverage lines 99.7%, branches 98.4% and 45 of 45 cover points, formal 23 of 23, and mutants 40 rows run of 40: 34 killed, 5 proved equivalent by eqy, 1 waived and none unlisted. The CI service passed the previous landing in 1,603 s. With `NPROC=2`, pinned to two cores of the same machine (other jobs shared those cores for its first 20 minutes), on the tree at 97e62b1, before the two register cases and the seven restored mutation rows, the whole run took 5,936 s (99 minutes, within the 120-minute limit of CI): lint 219 s, formal 2,845 s, elab 897 s, mutants 1,583 s and test 5,933 s, the longest chain, and all six steps passed. The two-core run has not been repeated on this tree | `.ci/run` |
 
 ### Layout
 
@@ -251,9 +251,6 @@ Targets not met, tests that fail, checks not run and weaknesses found:
   full bound is checked by the SVA in simulation. Tag order at egress is proved unbounded only at two slots
   with the tag narrowed to 4 bits (see `doc/formal.rst`), and it is bounded at the 8-bit tag (20 steps at two
   slots, 15 at eight).
-- `.ci/run` takes 49 minutes on eight cores in its last run, over the 30-minute aim. Its three chains
-  oversubscribe the cores, so each formal task runs on about a third of a core, and the test step starts its
-  two longest cases last.
 - The top-level test on a netlist (`make gate-top`) runs on a generic Yosys gate netlist of a reduced build,
   not on ASAP7 cells (the flow's synthesis of that build ran out of memory), and it was last run to the end
   on an RTL before the narrow worker, the refit queue and the link loss state. On this release its run made
