@@ -1435,10 +1435,33 @@ as the RTL of the reduced build.
      - PASS, 15,171 cycles at 134 cycles per second
 
 These figures come from the RTL as it was before the worker's narrow arithmetic with the carried r-z minor,
-the scheduler's lane choice by remaining work and geom's step clamp. On the RTL of this release (2051ace),
-``make gate-top`` synthesized the reduced build in 1,119 s at 3.9 GB to 1,581,893 cells and wrote the
-``smoke`` case, and it was stopped while Verilator built the model, so that the release checks could have
-the machine. The test itself has not been repeated on the present RTL.
+the scheduler's lane choice by remaining work and geom's step clamp. On the RTL of this release,
+``make gate-top`` ran to the end beside other jobs (``NPROC=3``, at low priority) and passed.
+
+.. list-table:: Gate-level top-level test on the release
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+     - Peak memory
+     - Result
+   * - Synthesis
+     - 743 s
+     - 4.1 GB
+     - 1,619,411 cells
+   * - Verilator
+     - 1,186 s
+     - 10.2 GB
+     -
+   * - C++ compile (3 jobs)
+     - 1,172 s
+     - 3.0 GB
+     -
+   * - ``smoke``
+     - 71 s
+     - 80 MB
+     - PASS, the same 28 words and 15,171 cycles as before, with the trailers at cycles 11,523, 11,748
+       and 11,987
 
 Each C++ file takes about 10 s with the precompiled header of the model
 class, which declares every net of the netlist. Without that header one file

@@ -108,7 +108,7 @@ The specification is `doc/interface.rst`, which includes the unit sections. The 
 | `make pnr` | Unit layout with the sign-off checks on ASAP7 (needs `FLOW_HOME`), one row per unit at the end |
 | `make pnr-report` | The rows of the layouts already run |
 | `make gate` | Unit netlists simulated in Icarus from X through reset, every control output checked for X and Z |
-| `make gate-top` | Top-level `smoke` case on a Yosys gate netlist of a reduced build (no refit, one worker, 64 entries) in Verilator, outside CI (about 2 hours and 10 GB) |
+| `make gate-top` | Top-level `smoke` case on a Yosys gate netlist of a reduced build (no refit, one worker, 64 entries) in Verilator, outside CI (about an hour and 10 GB) |
 | `make unit-NAME` | One unit testbench |
 
 `make test` is the test command that CI runs. `.ci/run` runs lint, elab, test, mutants, formal and coverage in
@@ -163,7 +163,7 @@ pass the cuts. The mean chi-square per degree of freedom of matched true tracks 
 | Refit decision latency | 39 cycles from a failing track's arrival to its refit command with the queue empty, 127 at most with the queue full (bound 128), and a release after 2 to 5 cycles | `make unit-refit` |
 | Unit synthesis at 480 MHz, slow corner, before placement | every unit of the release at full size and the default parameters (FIT_D0 = 1), the Hough array and the scan at 8 and 32 columns, has positive slack against the port budgets of its own constraint file: from 25 ps (otf_refit) and 44 ps (otf_kfupd, 873,722 cells) to 679 ps (otf_ingress). The refit stage has 203,222 cells, 22% of the 914,320 of the stage with six ranking layers. The budgets of every connection between units add up to the clock period, so every path between units is met | `make synth`, see `doc/implementation.rst` |
 | Gate-level start from X | the synthesized netlists of otf_egress, otf_ingress and otf_cfg of the release leave reset with every control output known, in Icarus with the ASAP7 cell models | `make gate` |
-| Gate-level top-level test | `smoke` passes bit-exact on a 1.52-million-cell generic Yosys netlist of the reduced build, not on ASAP7 cells, made from an earlier RTL. On this release the netlist was made (1,581,893 cells in 1,119 s) and the run was stopped in the Verilator build | `make gate-top` |
+| Gate-level top-level test | `smoke` passes bit-exact on a 1,619,411-cell generic Yosys netlist of the reduced build of this release, not on ASAP7 cells: synthesis 743 s, Verilator 1,186 s at 10.2 GB, compile 1,172 s on three jobs and simulation 71 s, beside other jobs | `make gate-top` |
 | CI time | 1,670 s (28 minutes) on a clean clone of bb9cd1f with an empty HOME on an eight-core machine, within the 30-minute aim, with a gate-level model compiling at low priority on three cores beside it: lint 99 s, formal 671 s, elab 875 s, test 1,453 s, coverage 3 s and mutants 843 s in three chains side by side, all six passed. Test gave 57 passed and 2 failed (both listed), coverage lines 99.7%, branches 98.4% and 45 of 45 cover points, formal 23 of 23, and mutants 40 rows run of 40: 34 killed, 5 proved equivalent by eqy, 1 waived and none unlisted. The CI service passed the previous landing in 1,603 s. With `NPROC=2`, pinned to two cores of the same machine (other jobs shared those cores for its first 20 minutes), on the tree at 97e62b1, before the two register cases and the seven restored mutation rows, the whole run took 5,936 s (99 minutes, within the 120-minute limit of CI): lint 219 s, formal 2,845 s, elab 897 s, mutants 1,583 s and test 5,933 s, the longest chain, and all six steps passed. The two-core run has not been repeated on this tree | `.ci/run` |
 
 ### Layout
@@ -251,10 +251,9 @@ Targets not met, tests that fail, checks not run and weaknesses found:
   full bound is checked by the SVA in simulation. Tag order at egress is proved unbounded only at two slots
   with the tag narrowed to 4 bits (see `doc/formal.rst`), and it is bounded at the 8-bit tag (20 steps at two
   slots, 15 at eight).
-- The top-level test on a netlist (`make gate-top`) runs on a generic Yosys gate netlist of a reduced build,
-  not on ASAP7 cells (the flow's synthesis of that build ran out of memory), and it was last run to the end
-  on an RTL before the narrow worker, the refit queue and the link loss state. On this release its run made
-  the netlist and was stopped in the Verilator build.
+- The top-level test on a netlist (`make gate-top`) runs on a generic Yosys gate netlist of a reduced build
+  (one worker, 64 entries, no refit, FIT_D0 = 0), not on ASAP7 cells, because the flow's synthesis of that
+  build ran out of memory. Only the `smoke` case is run on it.
 - At the default cuts a refit seldom recovers a track: 2.58 refits per event, of which 0.02 pass the cuts
   (the model's run of the `make score` events). Most refitted tracks are duplicates from a neighbouring bin or
   hit combinations that are not one track.
