@@ -1325,6 +1325,10 @@ output and has no testbench.
    * - ``otf_ingress``
      - ``1_2_yosys.v`` of Synthesis results
      - PASS
+   * - ``otf_ingress``
+     - ``6_final.v`` of its second layout, with 2,153 hold buffers
+       (``scripts/gate.sh otf_ingress final``)
+     - PASS
    * - ``otf_cfg``
      - ``1_2_yosys.v`` of Synthesis results
      - PASS (64,484 cells)
@@ -1495,9 +1499,10 @@ The following checks were not run:
   stopped in the first pass of detailed routing and ``otf_hitstore`` after it,
   on the earlier shared constraints and settings. ``otf_select``, ``otf_cfg``,
   ``otf_scan`` and ``otf_hough`` have not been laid out.
-* Sign-off timing on extracted parasitics of any unit.
-* The start from X on a netlist after layout (``6_final.v``), and on
-  ``otf_geom``, ``otf_hough``, ``otf_scan``, ``otf_kfsched``, ``otf_kfupd``,
+* Sign-off timing on extracted parasitics of any unit other than
+  ``otf_ingress``.
+* The start from X on a netlist after layout of any unit other than
+  ``otf_ingress``, and on ``otf_geom``, ``otf_hough``, ``otf_scan``, ``otf_kfsched``, ``otf_kfupd``,
   ``otf_refit`` and ``otf_select``, which have no testbench in ``dv/gate``.
 * A top-level test on a netlist of the whole block at full size, because no
   such netlist exists (see Whole block). The top-level test runs on a generic
