@@ -231,8 +231,9 @@ Targets not met, tests that fail, checks not run and weaknesses found:
   formal harness takes every track at once, so the proofs do not cover this hold-off.
 - Synthesis leaves thin margins before wires on two units. The worker's worst path (44 ps, and 12 to 44 ps
   over three runs, because ABC maps it differently each time) runs from the captured hit through a
-  ripple-carry subtraction into the first partial product of the prediction's multiplier, and the refit stage's (25 ps) from the bank's chi-square cut through the comparison of the
-  offered track into the write of its queue of failing tracks. The whole block has no synthesis result.
+  ripple-carry subtraction into the first partial product of the prediction's multiplier, and the refit
+  stage's (25 ps) from the bank's chi-square cut through the comparison of the offered track into the write
+  of its queue of failing tracks. The whole block has no synthesis result.
 - `make pnr` does not pass. otf_ingress is routed with no DRC violation and meets setup at both corners, but
   fails hold: at BC by 179.7 ps on its outputs under the constraints of its run, and at both corners on its
   inputs (-81.1 ps at WC, -123.9 ps at BC) when the routed database is timed with the present constraint file,
