@@ -1303,6 +1303,8 @@ cycles after the resets, as the reset trees of the top level do.
    * - ``otf_cfg``
      - ``pready``, ``pslverr``, ``cfg_enable``, ``cfg_active_bank``,
        ``cfg_bank``, ``geotab_req``
+   * - ``otf_select``
+     - ``track_ready``, ``ret_valid``, ``stat``
 
 Two bits of ``stat`` (``event_in_bank`` and ``event_out_bank``) are left out.
 They select the bank of a pulse and are only read together with it, and
@@ -1310,8 +1312,11 @@ They select the bank of a pulse and are only read together with it, and
 The first run found this bit at X, which is how the exclusion was chosen.
 ``lane_hbuf`` and ``lane_bank`` qualify ``lane_valid`` in the same way. The
 ``otf_cfg`` check includes both configuration banks, because the power-on reset
-loads them with the register reset values. ``otf_hitstore`` has no control
-output and has no testbench.
+loads them with the register reset values. The ``otf_select`` testbench drives
+the radius and cut fields of both banks with the same values, and leaves out
+``ret_ret`` with its ``accept`` bit. That word is read from the retirement FIFO,
+which is not reset, and ``otf_egress`` only takes it together with
+``ret_valid``. ``otf_hitstore`` has no control output and has no testbench.
 
 .. list-table:: Gate-level reset checks
    :header-rows: 1
@@ -1332,10 +1337,15 @@ output and has no testbench.
    * - ``otf_cfg``
      - ``1_2_yosys.v`` of Synthesis results
      - PASS (64,484 cells)
+   * - ``otf_select``
+     - ``1_2_yosys.v`` of Synthesis results
+     - PASS (69,885 cells)
 
 To confirm that the check can fail, a copy of the ``otf_egress`` netlist with
 its ``rst_n`` input replaced by a constant 1 was simulated. Five of the seven
-outputs were reported at X in the first cycle after reset.
+outputs were reported at X in the first cycle after reset. The same change to
+the ``otf_select`` netlist left all three of its outputs at X in the first
+cycle (two bits of ``stat``).
 
 Gate-level top-level test
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1502,8 +1512,9 @@ The following checks were not run:
 * Sign-off timing on extracted parasitics of any unit other than
   ``otf_ingress``.
 * The start from X on a netlist after layout of any unit other than
-  ``otf_ingress``, and on ``otf_geom``, ``otf_hough``, ``otf_scan``, ``otf_kfsched``, ``otf_kfupd``,
-  ``otf_refit`` and ``otf_select``, which have no testbench in ``dv/gate``.
+  ``otf_ingress``, and on ``otf_geom``, ``otf_hough``, ``otf_scan``,
+  ``otf_kfsched``, ``otf_kfupd`` and ``otf_refit``, which have no testbench in
+  ``dv/gate``.
 * A top-level test on a netlist of the whole block at full size, because no
   such netlist exists (see Whole block). The top-level test runs on a generic
   Yosys netlist of a reduced build (see Gate-level top-level test), not on
