@@ -1303,6 +1303,10 @@ cycles after the resets, as the reset trees of the top level do.
    * - ``otf_cfg``
      - ``pready``, ``pslverr``, ``cfg_enable``, ``cfg_active_bank``,
        ``cfg_bank``, ``geotab_req``
+   * - ``otf_scan``
+     - ``ev_ready``, ``bin_rd_en``, ``bin_clr_en``, ``hs_en``,
+       ``fill_release_valid``, ``slot_start_valid``, ``slot_done_valid``,
+       ``cand_valid``, ``stat``, ``idle``
 
 Two bits of ``stat`` (``event_in_bank`` and ``event_out_bank``) are left out.
 They select the bank of a pulse and are only read together with it, and
@@ -1312,6 +1316,18 @@ The first run found this bit at X, which is how the exclusion was chosen.
 ``otf_cfg`` check includes both configuration banks, because the power-on reset
 loads them with the register reset values. ``otf_hitstore`` has no control
 output and has no testbench.
+
+The ``otf_scan`` testbench takes the 8-column netlist, the size at which the
+unit is laid out, and stops when ``bin_rd_data`` has another width. Both banks
+of ``cfg_majority`` are held at their reset value of 5. The outputs that
+travel with an enable or a valid are not checked. The buffer selects, the bin
+rows and the hitstore addresses are registers without reset, ``slot_start_rec``
+carries the bin-full flag of the held event, and the ``slot_done`` fields and
+``cand_beat`` are read from queue entries that are not reset. Each is read only
+together with its own enable or valid. The unit drives no bank bit in
+``stat``, so ``stat`` is checked whole. A probe that no make target repeats
+found every left-out output at X after reset, except ``bin_rd_row``, which is
+loaded from the reset sweep row.
 
 .. list-table:: Gate-level reset checks
    :header-rows: 1
@@ -1332,10 +1348,15 @@ output and has no testbench.
    * - ``otf_cfg``
      - ``1_2_yosys.v`` of Synthesis results
      - PASS (64,484 cells)
+   * - ``otf_scan``
+     - ``1_2_yosys.v`` of Synthesis results at 8 columns
+     - PASS (88,723 cells)
 
 To confirm that the check can fail, a copy of the ``otf_egress`` netlist with
 its ``rst_n`` input replaced by a constant 1 was simulated. Five of the seven
-outputs were reported at X in the first cycle after reset.
+outputs were reported at X in the first cycle after reset. The same test on
+``otf_scan`` reported eight of its ten outputs at X in the first cycle, and
+only ``ev_ready`` and ``slot_start_valid`` stayed known with ``ev_valid`` low.
 
 Gate-level top-level test
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1502,7 +1523,7 @@ The following checks were not run:
 * Sign-off timing on extracted parasitics of any unit other than
   ``otf_ingress``.
 * The start from X on a netlist after layout of any unit other than
-  ``otf_ingress``, and on ``otf_geom``, ``otf_hough``, ``otf_scan``, ``otf_kfsched``, ``otf_kfupd``,
+  ``otf_ingress``, and on ``otf_geom``, ``otf_hough``, ``otf_kfsched``, ``otf_kfupd``,
   ``otf_refit`` and ``otf_select``, which have no testbench in ``dv/gate``.
 * A top-level test on a netlist of the whole block at full size, because no
   such netlist exists (see Whole block). The top-level test runs on a generic
