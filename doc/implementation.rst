@@ -1305,6 +1305,10 @@ cycles after the resets, as the reset trees of the top level do.
        ``cfg_bank``, ``geotab_req``
    * - ``otf_select``
      - ``track_ready``, ``ret_valid``, ``stat``
+   * - ``otf_scan``
+     - ``ev_ready``, ``bin_rd_en``, ``bin_clr_en``, ``hs_en``,
+       ``fill_release_valid``, ``slot_start_valid``, ``slot_done_valid``,
+       ``cand_valid``, ``stat``, ``idle``
 
 Two bits of ``stat`` (``event_in_bank`` and ``event_out_bank``) are left out.
 They select the bank of a pulse and are only read together with it, and
@@ -1317,6 +1321,18 @@ the radius and cut fields of both banks with the same values, and leaves out
 ``ret_ret`` with its ``accept`` bit. That word is read from the retirement FIFO,
 which is not reset, and ``otf_egress`` only takes it together with
 ``ret_valid``. ``otf_hitstore`` has no control output and has no testbench.
+
+The ``otf_scan`` testbench takes the 8-column netlist, the size at which the
+unit is laid out, and stops when ``bin_rd_data`` has another width. Both banks
+of ``cfg_majority`` are held at their reset value of 5. The outputs that
+travel with an enable or a valid are not checked. The buffer selects, the bin
+rows and the hitstore addresses are registers without reset, ``slot_start_rec``
+carries the bin-full flag of the held event, and the ``slot_done`` fields and
+``cand_beat`` are read from queue entries that are not reset. Each is read only
+together with its own enable or valid. The unit drives no bank bit in
+``stat``, so ``stat`` is checked whole. A probe that no make target repeats
+found every left-out output at X after reset, except ``bin_rd_row``, which is
+loaded from the reset sweep row.
 
 .. list-table:: Gate-level reset checks
    :header-rows: 1
@@ -1340,12 +1356,17 @@ which is not reset, and ``otf_egress`` only takes it together with
    * - ``otf_select``
      - ``1_2_yosys.v`` of Synthesis results
      - PASS (69,885 cells)
+   * - ``otf_scan``
+     - ``1_2_yosys.v`` of Synthesis results at 8 columns
+     - PASS (88,723 cells)
 
 To confirm that the check can fail, a copy of the ``otf_egress`` netlist with
 its ``rst_n`` input replaced by a constant 1 was simulated. Five of the seven
 outputs were reported at X in the first cycle after reset. The same change to
 the ``otf_select`` netlist left all three of its outputs at X in the first
-cycle (two bits of ``stat``).
+cycle (two bits of ``stat``). On ``otf_scan`` it reported eight of its ten
+outputs at X in the first cycle, and only ``ev_ready`` and
+``slot_start_valid`` stayed known with ``ev_valid`` low.
 
 Gate-level top-level test
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1512,9 +1533,8 @@ The following checks were not run:
 * Sign-off timing on extracted parasitics of any unit other than
   ``otf_ingress``.
 * The start from X on a netlist after layout of any unit other than
-  ``otf_ingress``, and on ``otf_geom``, ``otf_hough``, ``otf_scan``,
-  ``otf_kfsched``, ``otf_kfupd`` and ``otf_refit``, which have no testbench in
-  ``dv/gate``.
+  ``otf_ingress``, and on ``otf_geom``, ``otf_hough``, ``otf_kfsched``,
+  ``otf_kfupd`` and ``otf_refit``, which have no testbench in ``dv/gate``.
 * A top-level test on a netlist of the whole block at full size, because no
   such netlist exists (see Whole block). The top-level test runs on a generic
   Yosys netlist of a reduced build (see Gate-level top-level test), not on
