@@ -252,6 +252,10 @@ Targets not met, tests that fail, checks not run and weaknesses found:
   full bound is checked by the SVA in simulation. Tag order at egress is proved unbounded only at two slots
   with the tag narrowed to 4 bits (see `doc/formal.rst`), and it is bounded at the 8-bit tag (20 steps at two
   slots, 15 at eight).
+- The scheduler's `cand.ready` follows the header bit of the offered beat also while `cand.valid` is low, and
+  the scan's candidate beat comes from a queue entry that is not reset, so after reset `cand_ready` is unknown
+  in a gate-level simulation until the first beat. A beat moves only with `cand.valid`, so the transfer is not
+  affected, but no gate-level check covers this port, because the scheduler has no reset check in `dv/gate`.
 - The top-level test on a netlist (`make gate-top`) runs on a generic Yosys gate netlist of a reduced build
   (one worker, 64 entries, no refit, FIT_D0 = 0), not on ASAP7 cells, because the flow's synthesis of that
   build ran out of memory. Only the `smoke` case is run on it.
