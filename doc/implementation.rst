@@ -1309,6 +1309,9 @@ cycles after the resets, as the reset trees of the top level do.
      - ``ev_ready``, ``bin_rd_en``, ``bin_clr_en``, ``hs_en``,
        ``fill_release_valid``, ``slot_start_valid``, ``slot_done_valid``,
        ``cand_valid``, ``stat``, ``idle``
+   * - ``otf_hough``
+     - ``fill_hold``, ``fill_ready``, ``bin_fill_done``, ``bin_fill_buf``,
+       ``bin_fill_bin_full``, ``stat``, ``idle``
 
 Two bits of ``stat`` (``event_in_bank`` and ``event_out_bank``) are left out.
 They select the bank of a pulse and are only read together with it, and
@@ -1333,6 +1336,19 @@ together with its own enable or valid. The unit drives no bank bit in
 ``stat``, so ``stat`` is checked whole. A probe that no make target repeats
 found every left-out output at X after reset, except ``bin_rd_row``, which is
 loaded from the reset sweep row.
+
+The ``otf_hough`` testbench also takes the 8-column netlist and stops on
+another width of ``bin_rd_data``. It sends no hits and leaves the bins unread
+and uncleared. The unit has no configuration input, and ``stat`` is checked
+whole. ``bin_rd_data`` is left out, because each cell selects it from its two
+bin memories with ``rd_hbuf_q``, a register without reset that loads only with
+``bin_rd_en``, and the scan takes the word only in the cycle after its own
+``bin_rd_en``. Note that the reset clear of both bin buffers takes 66 cycles,
+longer than the 32 that are checked, so the check sees ``fill_ready`` and
+``idle`` only at their low values during the clear. A probe with a 160-cycle
+window, which no make target repeats, found both high from the 68th falling
+edge after reset, every checked output known to the end, and ``bin_rd_data``
+at X from the first cycle.
 
 .. list-table:: Gate-level reset checks
    :header-rows: 1
@@ -1359,6 +1375,9 @@ loaded from the reset sweep row.
    * - ``otf_scan``
      - ``1_2_yosys.v`` of Synthesis results at 8 columns
      - PASS (88,723 cells)
+   * - ``otf_hough``
+     - ``1_2_yosys.v`` of Synthesis results at 8 columns
+     - PASS (94,849 cells)
 
 To confirm that the check can fail, a copy of the ``otf_egress`` netlist with
 its ``rst_n`` input replaced by a constant 1 was simulated. Five of the seven
@@ -1366,7 +1385,8 @@ outputs were reported at X in the first cycle after reset. The same change to
 the ``otf_select`` netlist left all three of its outputs at X in the first
 cycle (two bits of ``stat``). On ``otf_scan`` it reported eight of its ten
 outputs at X in the first cycle, and only ``ev_ready`` and
-``slot_start_valid`` stayed known with ``ev_valid`` low.
+``slot_start_valid`` stayed known with ``ev_valid`` low. On ``otf_hough``
+all seven outputs were at X in the first cycle.
 
 Gate-level top-level test
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1533,8 +1553,8 @@ The following checks were not run:
 * Sign-off timing on extracted parasitics of any unit other than
   ``otf_ingress``.
 * The start from X on a netlist after layout of any unit other than
-  ``otf_ingress``, and on ``otf_geom``, ``otf_hough``, ``otf_kfsched``,
-  ``otf_kfupd`` and ``otf_refit``, which have no testbench in ``dv/gate``.
+  ``otf_ingress``, and on ``otf_geom``, ``otf_kfsched``, ``otf_kfupd`` and
+  ``otf_refit``, which have no testbench in ``dv/gate``.
 * A top-level test on a netlist of the whole block at full size, because no
   such netlist exists (see Whole block). The top-level test runs on a generic
   Yosys netlist of a reduced build (see Gate-level top-level test), not on
