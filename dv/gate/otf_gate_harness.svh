@@ -1,7 +1,11 @@
 // Gate-level reset harness
 
 localparam int ResetCycles = 16;
-localparam int CheckCycles = 32;
+// Let a testbench check for longer than the default
+`ifndef OTF_GATE_CHECK_CYCLES
+`define OTF_GATE_CHECK_CYCLES 32
+`endif
+localparam int CheckCycles = `OTF_GATE_CHECK_CYCLES;
 localparam int MaxBits = 8192;
 localparam realtime HalfPeriod = 1.0415ns;
 

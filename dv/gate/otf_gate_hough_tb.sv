@@ -4,6 +4,8 @@
 
 module otf_gate_hough_tb;
 
+  // Check past the bin clear after reset, which holds fill_ready and idle low for 66 cycles
+  `define OTF_GATE_CHECK_CYCLES 160
   `include "otf_gate_harness.svh"
 
   // Bin readout of the 8-column layout size (8 columns, 6 layers, 47-bit words)
