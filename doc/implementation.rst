@@ -1309,6 +1309,8 @@ cycles after the resets, as the reset trees of the top level do.
      - ``ev_ready``, ``bin_rd_en``, ``bin_clr_en``, ``hs_en``,
        ``fill_release_valid``, ``slot_start_valid``, ``slot_done_valid``,
        ``cand_valid``, ``stat``, ``idle``
+   * - ``otf_geom``
+     - ``geotab_rvalid``, ``geo_valid``, ``geo_eoe``, ``idle``
 
 Two bits of ``stat`` (``event_in_bank`` and ``event_out_bank``) are left out.
 They select the bank of a pulse and are only read together with it, and
@@ -1333,6 +1335,16 @@ together with its own enable or valid. The unit drives no bank bit in
 ``stat``, so ``stat`` is checked whole. A probe that no make target repeats
 found every left-out output at X after reset, except ``bin_rd_row``, which is
 loaded from the reset sweep row.
+
+The ``otf_geom`` testbench holds both banks of the geometry settings at their
+power-on values and leaves every block of the module table unowned, as
+``otf_cfg`` does after reset (``NoLayer``). The unit has no ``stat`` output.
+``geotab_rdata`` is not checked, because it is a register without reset that
+``otf_cfg`` reads only with ``geotab_rvalid``. ``geo_idx``, ``geo_pos`` and
+``geo_ht`` (``win_valid`` included) leave delay lines without reset and are
+read only with ``geo_valid``. ``geo_hbuf`` leaves such a line as well and is
+read only with ``geo_valid`` or ``geo_eoe``. A probe of the same kind found
+all five left-out outputs at X in the first cycle after reset.
 
 .. list-table:: Gate-level reset checks
    :header-rows: 1
@@ -1359,6 +1371,9 @@ loaded from the reset sweep row.
    * - ``otf_scan``
      - ``1_2_yosys.v`` of Synthesis results at 8 columns
      - PASS (88,723 cells)
+   * - ``otf_geom``
+     - ``1_2_yosys.v`` of Synthesis results
+     - PASS (166,586 cells)
 
 To confirm that the check can fail, a copy of the ``otf_egress`` netlist with
 its ``rst_n`` input replaced by a constant 1 was simulated. Five of the seven
@@ -1366,7 +1381,10 @@ outputs were reported at X in the first cycle after reset. The same change to
 the ``otf_select`` netlist left all three of its outputs at X in the first
 cycle (two bits of ``stat``). On ``otf_scan`` it reported eight of its ten
 outputs at X in the first cycle, and only ``ev_ready`` and
-``slot_start_valid`` stayed known with ``ev_valid`` low.
+``slot_start_valid`` stayed known with ``ev_valid`` low. The tied copy of the
+``otf_geom`` netlist had ``geo_valid``, ``geo_eoe`` and ``idle`` at X in the
+first cycle, and only ``geotab_rvalid`` stayed known, because its two-stage
+pipe had been filled from the idle ``geotab_req`` during reset.
 
 Gate-level top-level test
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1533,8 +1551,8 @@ The following checks were not run:
 * Sign-off timing on extracted parasitics of any unit other than
   ``otf_ingress``.
 * The start from X on a netlist after layout of any unit other than
-  ``otf_ingress``, and on ``otf_geom``, ``otf_hough``, ``otf_kfsched``,
-  ``otf_kfupd`` and ``otf_refit``, which have no testbench in ``dv/gate``.
+  ``otf_ingress``, and on ``otf_hough``, ``otf_kfsched``, ``otf_kfupd`` and
+  ``otf_refit``, which have no testbench in ``dv/gate``.
 * A top-level test on a netlist of the whole block at full size, because no
   such netlist exists (see Whole block). The top-level test runs on a generic
   Yosys netlist of a reduced build (see Gate-level top-level test), not on
