@@ -1312,6 +1312,8 @@ cycles after the resets, as the reset trees of the top level do.
    * - ``otf_hough``
      - ``fill_hold``, ``fill_ready``, ``bin_fill_done``, ``bin_fill_buf``,
        ``bin_fill_bin_full``, ``stat``, ``idle``
+   * - ``otf_geom``
+     - ``geotab_rvalid``, ``geo_valid``, ``geo_eoe``, ``idle``
 
 Two bits of ``stat`` (``event_in_bank`` and ``event_out_bank``) are left out.
 They select the bank of a pulse and are only read together with it, and
@@ -1343,12 +1345,21 @@ and uncleared. The unit has no configuration input, and ``stat`` is checked
 whole. ``bin_rd_data`` is left out, because each cell selects it from its two
 bin memories with ``rd_hbuf_q``, a register without reset that loads only with
 ``bin_rd_en``, and the scan takes the word only in the cycle after its own
-``bin_rd_en``. Note that the reset clear of both bin buffers takes 66 cycles,
-longer than the 32 that are checked, so the check sees ``fill_ready`` and
-``idle`` only at their low values during the clear. A probe with a 160-cycle
-window, which no make target repeats, found both high from the 68th falling
-edge after reset, every checked output known to the end, and ``bin_rd_data``
-at X from the first cycle.
+``bin_rd_en``. The reset clear of both bin buffers holds ``fill_ready`` and ``idle`` low
+for 66 cycles, so this testbench checks for 160 cycles instead of the default
+32 (``OTF_GATE_CHECK_CYCLES``). Both outputs go high at the 68th falling edge
+after reset, and every checked output stays known to the end. A probe that no
+make target repeats found ``bin_rd_data`` at X from the first cycle.
+
+The ``otf_geom`` testbench holds both banks of the geometry settings at their
+power-on values and leaves every block of the module table unowned, as
+``otf_cfg`` does after reset (``NoLayer``). The unit has no ``stat`` output.
+``geotab_rdata`` is not checked, because it is a register without reset that
+``otf_cfg`` reads only with ``geotab_rvalid``. ``geo_idx``, ``geo_pos`` and
+``geo_ht`` (``win_valid`` included) leave delay lines without reset and are
+read only with ``geo_valid``. ``geo_hbuf`` leaves such a line as well and is
+read only with ``geo_valid`` or ``geo_eoe``. A probe of the same kind found
+all five left-out outputs at X in the first cycle after reset.
 
 .. list-table:: Gate-level reset checks
    :header-rows: 1
@@ -1378,6 +1389,9 @@ at X from the first cycle.
    * - ``otf_hough``
      - ``1_2_yosys.v`` of Synthesis results at 8 columns
      - PASS (94,849 cells)
+   * - ``otf_geom``
+     - ``1_2_yosys.v`` of Synthesis results
+     - PASS (166,586 cells)
 
 To confirm that the check can fail, a copy of the ``otf_egress`` netlist with
 its ``rst_n`` input replaced by a constant 1 was simulated. Five of the seven
@@ -1386,7 +1400,10 @@ the ``otf_select`` netlist left all three of its outputs at X in the first
 cycle (two bits of ``stat``). On ``otf_scan`` it reported eight of its ten
 outputs at X in the first cycle, and only ``ev_ready`` and
 ``slot_start_valid`` stayed known with ``ev_valid`` low. On ``otf_hough``
-all seven outputs were at X in the first cycle.
+all seven outputs were at X in the first cycle. The tied copy of the
+``otf_geom`` netlist had ``geo_valid``, ``geo_eoe`` and ``idle`` at X in the
+first cycle, and only ``geotab_rvalid`` stayed known, because its two-stage
+pipe had been filled from the idle ``geotab_req`` during reset.
 
 Gate-level top-level test
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1553,7 +1570,7 @@ The following checks were not run:
 * Sign-off timing on extracted parasitics of any unit other than
   ``otf_ingress``.
 * The start from X on a netlist after layout of any unit other than
-  ``otf_ingress``, and on ``otf_geom``, ``otf_kfsched``, ``otf_kfupd`` and
+  ``otf_ingress``, and on ``otf_kfsched``, ``otf_kfupd`` and
   ``otf_refit``, which have no testbench in ``dv/gate``.
 * A top-level test on a netlist of the whole block at full size, because no
   such netlist exists (see Whole block). The top-level test runs on a generic
