@@ -1286,8 +1286,8 @@ Nothing in the netlist or the macro models has an initial value, so every flop
 and every macro word starts at X. The testbench holds ``rst_n`` (and
 ``presetn`` for ``otf_cfg``) low for 16 cycles at 480 MHz, keeps every upstream
 handshake idle, releases the resets and then samples the control outputs at
-every falling edge for 32 cycles. Any bit that is X or Z fails the run. For
-``otf_cfg`` the testbench also raises ``apb_rst_done`` and ``dp_rst_done`` two
+every falling edge for 32 cycles (160 for ``otf_hough``). Any bit that is X or
+Z fails the run. For ``otf_cfg`` the testbench also raises ``apb_rst_done`` and ``dp_rst_done`` two
 cycles after the resets, as the reset trees of the top level do.
 
 .. list-table:: Control outputs checked
@@ -1347,9 +1347,9 @@ bin memories with ``rd_hbuf_q``, a register without reset that loads only with
 ``bin_rd_en``, and the scan takes the word only in the cycle after its own
 ``bin_rd_en``. The reset clear of both bin buffers holds ``fill_ready`` and ``idle`` low
 for 66 cycles, so this testbench checks for 160 cycles instead of the default
-32 (``OTF_GATE_CHECK_CYCLES``). Both outputs go high at the 68th falling edge
-after reset, and every checked output stays known to the end. A probe that no
-make target repeats found ``bin_rd_data`` at X from the first cycle.
+32 (``OTF_GATE_CHECK_CYCLES``). A probe that no make target repeats found both
+outputs high from the 68th falling edge after reset and ``bin_rd_data`` at X
+from the first cycle.
 
 The ``otf_geom`` testbench holds both banks of the geometry settings at their
 power-on values and leaves every block of the module table unowned, as
