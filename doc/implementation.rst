@@ -1309,6 +1309,8 @@ cycles after the resets, as the reset trees of the top level do.
      - ``ev_ready``, ``bin_rd_en``, ``bin_clr_en``, ``hs_en``,
        ``fill_release_valid``, ``slot_start_valid``, ``slot_done_valid``,
        ``cand_valid``, ``stat``, ``idle``
+   * - ``otf_kfsched``
+     - ``cand_ready``, ``kf_req_valid`` (six lanes), ``track_valid``, ``idle``
 
 Two bits of ``stat`` (``event_in_bank`` and ``event_out_bank``) are left out.
 They select the bank of a pulse and are only read together with it, and
@@ -1333,6 +1335,19 @@ together with its own enable or valid. The unit drives no bank bit in
 ``stat``, so ``stat`` is checked whole. A probe that no make target repeats
 found every left-out output at X after reset, except ``bin_rd_row``, which is
 loaded from the reset sweep row.
+
+The ``otf_kfsched`` netlist keeps every module (96 modules, see Hierarchical
+units), and Icarus reads it as written, with ``otf_syn_kfsched`` at the top and
+escaped names for the others. The check compiled and ran in 97 s with a peak of
+4.1 GB. Both banks of ``cfg_seed_cov`` are held at their reset value
+(``27'h1000000`` for each parameter). ``cand_beat`` is held at 0, because
+``cand_ready`` follows the header bit of the offered beat also while
+``cand_valid`` is low. With the header bit at 0, ``cand_ready`` is checked like
+any other ready. The testbench leaves out ``kf_req`` and ``track_trk`` with
+every flag in them. Each lane registers ``kf_req`` without reset and the worker
+reads it only together with ``kf_req_valid``, and ``track_trk`` is read from
+the output FIFO, whose words are not reset and which is only taken with
+``track_valid``.
 
 .. list-table:: Gate-level reset checks
    :header-rows: 1
@@ -1359,6 +1374,9 @@ loaded from the reset sweep row.
    * - ``otf_scan``
      - ``1_2_yosys.v`` of Synthesis results at 8 columns
      - PASS (88,723 cells)
+   * - ``otf_kfsched``
+     - ``1_2_yosys.v`` of Synthesis results
+     - PASS (388,517 cells)
 
 To confirm that the check can fail, a copy of the ``otf_egress`` netlist with
 its ``rst_n`` input replaced by a constant 1 was simulated. Five of the seven
@@ -1366,7 +1384,11 @@ outputs were reported at X in the first cycle after reset. The same change to
 the ``otf_select`` netlist left all three of its outputs at X in the first
 cycle (two bits of ``stat``). On ``otf_scan`` it reported eight of its ten
 outputs at X in the first cycle, and only ``ev_ready`` and
-``slot_start_valid`` stayed known with ``ev_valid`` low.
+``slot_start_valid`` stayed known with ``ev_valid`` low. On ``otf_kfsched``
+it reported ``kf_req_valid`` (all six bits), ``track_valid`` and ``idle`` at X
+in the first cycle. ``cand_ready`` stayed known, because the flop behind it
+(``run_q`` in ``otf_kfsched_admit``) loads 1 at every edge once ``rst_n`` is
+high, whatever its start value.
 
 Gate-level top-level test
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1533,8 +1555,8 @@ The following checks were not run:
 * Sign-off timing on extracted parasitics of any unit other than
   ``otf_ingress``.
 * The start from X on a netlist after layout of any unit other than
-  ``otf_ingress``, and on ``otf_geom``, ``otf_hough``, ``otf_kfsched``,
-  ``otf_kfupd`` and ``otf_refit``, which have no testbench in ``dv/gate``.
+  ``otf_ingress``, and on ``otf_geom``, ``otf_hough``, ``otf_kfupd`` and
+  ``otf_refit``, which have no testbench in ``dv/gate``.
 * A top-level test on a netlist of the whole block at full size, because no
   such netlist exists (see Whole block). The top-level test runs on a generic
   Yosys netlist of a reduced build (see Gate-level top-level test), not on
