@@ -1314,6 +1314,8 @@ cycles after the resets, as the reset trees of the top level do.
        ``bin_fill_bin_full``, ``stat``, ``idle``
    * - ``otf_geom``
      - ``geotab_rvalid``, ``geo_valid``, ``geo_eoe``, ``idle``
+   * - ``otf_kfsched``
+     - ``cand_ready``, ``kf_req_valid`` (six lanes), ``track_valid``, ``idle``
 
 Two bits of ``stat`` (``event_in_bank`` and ``event_out_bank``) are left out.
 They select the bank of a pulse and are only read together with it, and
@@ -1361,6 +1363,19 @@ read only with ``geo_valid``. ``geo_hbuf`` leaves such a line as well and is
 read only with ``geo_valid`` or ``geo_eoe``. A probe of the same kind found
 all five left-out outputs at X in the first cycle after reset.
 
+The ``otf_kfsched`` netlist keeps every module (96 modules, see Hierarchical
+units), and Icarus reads it as written, with ``otf_syn_kfsched`` at the top and
+escaped names for the others. The check compiled and ran in 97 s with a peak of
+4.1 GB. Both banks of ``cfg_seed_cov`` are held at their reset value
+(``27'h1000000`` for each parameter). ``cand_beat`` is held at 0, because
+``cand_ready`` follows the header bit of the offered beat also while
+``cand_valid`` is low. With the header bit at 0, ``cand_ready`` is checked like
+any other ready. The testbench leaves out ``kf_req`` and ``track_trk`` with
+every flag in them. Each lane registers ``kf_req`` without reset and the worker
+reads it only together with ``kf_req_valid``, and ``track_trk`` is read from
+the output FIFO, whose words are not reset and which is only taken with
+``track_valid``.
+
 .. list-table:: Gate-level reset checks
    :header-rows: 1
 
@@ -1392,6 +1407,9 @@ all five left-out outputs at X in the first cycle after reset.
    * - ``otf_geom``
      - ``1_2_yosys.v`` of Synthesis results
      - PASS (166,586 cells)
+   * - ``otf_kfsched``
+     - ``1_2_yosys.v`` of Synthesis results
+     - PASS (388,517 cells)
 
 To confirm that the check can fail, a copy of the ``otf_egress`` netlist with
 its ``rst_n`` input replaced by a constant 1 was simulated. Five of the seven
@@ -1404,6 +1422,10 @@ all seven outputs were at X in the first cycle. The tied copy of the
 ``otf_geom`` netlist had ``geo_valid``, ``geo_eoe`` and ``idle`` at X in the
 first cycle, and only ``geotab_rvalid`` stayed known, because its two-stage
 pipe had been filled from the idle ``geotab_req`` during reset.
+The tied ``otf_kfsched`` netlist reported ``kf_req_valid`` (all six bits),
+``track_valid`` and ``idle`` at X in the first cycle. ``cand_ready`` stayed known, because the flop behind it
+(``run_q`` in ``otf_kfsched_admit``) loads 1 at every edge once ``rst_n`` is
+high, whatever its start value.
 
 Gate-level top-level test
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1570,7 +1592,7 @@ The following checks were not run:
 * Sign-off timing on extracted parasitics of any unit other than
   ``otf_ingress``.
 * The start from X on a netlist after layout of any unit other than
-  ``otf_ingress``, and on ``otf_kfsched``, ``otf_kfupd`` and
+  ``otf_ingress``, and on ``otf_kfupd`` and
   ``otf_refit``, which have no testbench in ``dv/gate``.
 * A top-level test on a netlist of the whole block at full size, because no
   such netlist exists (see Whole block). The top-level test runs on a generic
