@@ -1309,6 +1309,10 @@ cycles after the resets, as the reset trees of the top level do.
      - ``ev_ready``, ``bin_rd_en``, ``bin_clr_en``, ``hs_en``,
        ``fill_release_valid``, ``slot_start_valid``, ``slot_done_valid``,
        ``cand_valid``, ``stat``, ``idle``
+   * - ``otf_refit``
+     - ``track_in_ready``, ``track_out_valid``, ``refit_valid``, the
+       ``refit`` and ``drop_layer`` fields of ``refit_cmd``, ``stat``,
+       ``idle``
 
 Two bits of ``stat`` (``event_in_bank`` and ``event_out_bank``) are left out.
 They select the bank of a pulse and are only read together with it, and
@@ -1333,6 +1337,21 @@ together with its own enable or valid. The unit drives no bank bit in
 ``stat``, so ``stat`` is checked whole. A probe that no make target repeats
 found every left-out output at X after reset, except ``bin_rd_row``, which is
 loaded from the reset sweep row.
+
+The ``otf_refit`` netlist keeps every module of the unit (see Hierarchical
+units), and Icarus reads all 88 of them as the flow writes them. Both banks
+are driven with their power-on radius, chi-square cuts and hit variances,
+because the accepted ranges of the radius and the variances exclude zero, and
+the scattering tables are held at zero. ``track_out_trk`` and the ``lane`` and
+``entry`` fields of ``refit_cmd`` are not checked. The track word is read from
+the queue RAM, which is not reset, and ``otf_select`` takes it only with
+``track_out_valid``. The command register has no reset and loads ``lane`` and
+``entry`` from the release FIFO, which is not reset either, and the scheduler
+takes them only with ``refit_valid``. The ``refit`` flag and ``drop_layer`` are
+checked, because the same register loads them with zero while no ranking
+finishes. The unit drives only the ``refit`` bit of ``stat``, so ``stat`` is
+checked whole. A probe that no make target repeats found ``track_out_trk``,
+``lane`` and ``entry`` at X after reset.
 
 .. list-table:: Gate-level reset checks
    :header-rows: 1
@@ -1359,6 +1378,9 @@ loaded from the reset sweep row.
    * - ``otf_scan``
      - ``1_2_yosys.v`` of Synthesis results at 8 columns
      - PASS (88,723 cells)
+   * - ``otf_refit``
+     - ``1_2_yosys.v`` of Synthesis results, every module kept
+     - PASS (203,222 cells)
 
 To confirm that the check can fail, a copy of the ``otf_egress`` netlist with
 its ``rst_n`` input replaced by a constant 1 was simulated. Five of the seven
@@ -1366,7 +1388,9 @@ outputs were reported at X in the first cycle after reset. The same change to
 the ``otf_select`` netlist left all three of its outputs at X in the first
 cycle (two bits of ``stat``). On ``otf_scan`` it reported eight of its ten
 outputs at X in the first cycle, and only ``ev_ready`` and
-``slot_start_valid`` stayed known with ``ev_valid`` low.
+``slot_start_valid`` stayed known with ``ev_valid`` low. The same change to
+the ``otf_refit`` netlist left all seven of its checked outputs at X in the
+first cycle.
 
 Gate-level top-level test
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1533,8 +1557,8 @@ The following checks were not run:
 * Sign-off timing on extracted parasitics of any unit other than
   ``otf_ingress``.
 * The start from X on a netlist after layout of any unit other than
-  ``otf_ingress``, and on ``otf_geom``, ``otf_hough``, ``otf_kfsched``,
-  ``otf_kfupd`` and ``otf_refit``, which have no testbench in ``dv/gate``.
+  ``otf_ingress``, and on ``otf_geom``, ``otf_hough``, ``otf_kfsched`` and
+  ``otf_kfupd``, which have no testbench in ``dv/gate``.
 * A top-level test on a netlist of the whole block at full size, because no
   such netlist exists (see Whole block). The top-level test runs on a generic
   Yosys netlist of a reduced build (see Gate-level top-level test), not on
