@@ -1316,6 +1316,10 @@ cycles after the resets, as the reset trees of the top level do.
      - ``geotab_rvalid``, ``geo_valid``, ``geo_eoe``, ``idle``
    * - ``otf_kfsched``
      - ``cand_ready``, ``kf_req_valid`` (six lanes), ``track_valid``, ``idle``
+   * - ``otf_refit``
+     - ``track_in_ready``, ``track_out_valid``, ``refit_valid``, the
+       ``refit`` and ``drop_layer`` fields of ``refit_cmd``, ``stat``,
+       ``idle``
 
 Two bits of ``stat`` (``event_in_bank`` and ``event_out_bank``) are left out.
 They select the bank of a pulse and are only read together with it, and
@@ -1376,6 +1380,21 @@ reads it only together with ``kf_req_valid``, and ``track_trk`` is read from
 the output FIFO, whose words are not reset and which is only taken with
 ``track_valid``.
 
+The ``otf_refit`` netlist keeps every module of the unit (see Hierarchical
+units), and Icarus reads all 88 of them as the flow writes them. Both banks
+are driven with their power-on radius, chi-square cuts and hit variances,
+because the accepted ranges of the radius and the variances exclude zero, and
+the scattering tables are held at zero. ``track_out_trk`` and the ``lane`` and
+``entry`` fields of ``refit_cmd`` are not checked. The track word is read from
+the queue RAM, which is not reset, and ``otf_select`` takes it only with
+``track_out_valid``. The command register has no reset and loads ``lane`` and
+``entry`` from the release FIFO, which is not reset either, and the scheduler
+takes them only with ``refit_valid``. The ``refit`` flag and ``drop_layer`` are
+checked, because the same register loads them with zero while no ranking
+finishes. The unit drives only the ``refit`` bit of ``stat``, so ``stat`` is
+checked whole. A probe that no make target repeats found ``track_out_trk``,
+``lane`` and ``entry`` at X after reset.
+
 .. list-table:: Gate-level reset checks
    :header-rows: 1
 
@@ -1410,6 +1429,9 @@ the output FIFO, whose words are not reset and which is only taken with
    * - ``otf_kfsched``
      - ``1_2_yosys.v`` of Synthesis results
      - PASS (388,517 cells)
+   * - ``otf_refit``
+     - ``1_2_yosys.v`` of Synthesis results, every module kept
+     - PASS (203,222 cells)
 
 To confirm that the check can fail, a copy of the ``otf_egress`` netlist with
 its ``rst_n`` input replaced by a constant 1 was simulated. Five of the seven
@@ -1423,9 +1445,11 @@ all seven outputs were at X in the first cycle. The tied copy of the
 first cycle, and only ``geotab_rvalid`` stayed known, because its two-stage
 pipe had been filled from the idle ``geotab_req`` during reset.
 The tied ``otf_kfsched`` netlist reported ``kf_req_valid`` (all six bits),
-``track_valid`` and ``idle`` at X in the first cycle. ``cand_ready`` stayed known, because the flop behind it
-(``run_q`` in ``otf_kfsched_admit``) loads 1 at every edge once ``rst_n`` is
-high, whatever its start value.
+``track_valid`` and ``idle`` at X in the first cycle. ``cand_ready`` stayed
+known, because the flop behind it (``run_q`` in ``otf_kfsched_admit``) loads 1
+at every edge once ``rst_n`` is high, whatever its start value.
+The same change to the ``otf_refit`` netlist left all seven of its checked
+outputs at X in the first cycle.
 
 Gate-level top-level test
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1592,8 +1616,8 @@ The following checks were not run:
 * Sign-off timing on extracted parasitics of any unit other than
   ``otf_ingress``.
 * The start from X on a netlist after layout of any unit other than
-  ``otf_ingress``, and on ``otf_kfupd`` and
-  ``otf_refit``, which have no testbench in ``dv/gate``.
+  ``otf_ingress``, and on ``otf_kfupd``, which has no testbench in
+  ``dv/gate``.
 * A top-level test on a netlist of the whole block at full size, because no
   such netlist exists (see Whole block). The top-level test runs on a generic
   Yosys netlist of a reduced build (see Gate-level top-level test), not on
