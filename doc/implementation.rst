@@ -281,9 +281,10 @@ and failed at the output (-87 ps at ``kf_res``, through a 162-bit OR tree into
 the minor field). The test is now made in the apply stage beside the
 covariance sums and registered with them. The last apply stage had 710 ps of
 slack in the netlist of the first run (a probe that no make target repeats),
-and none of the ten worst paths of the release runs through it. The worker at 2051ace, without the minor rule, gave 869,163 cells
-and 27 ps, and before the symmetric update (97e62b1) 851,525 cells and 96 ps,
-each on the same worst path.
+and none of the ten worst paths of the release runs through it. The worker at
+2051ace, without the minor rule, gave 869,163 cells and 27 ps, and before the
+symmetric update (97e62b1) 851,525 cells and 96 ps, each on the same worst
+path.
 
 .. list-table:: Synthesis and slow-corner timing at 480 MHz against the unit budgets
    :header-rows: 1
