@@ -1321,6 +1321,8 @@ cycles after the resets, as the reset trees of the top level do.
      - ``track_in_ready``, ``track_out_valid``, ``refit_valid``, the
        ``refit`` and ``drop_layer`` fields of ``refit_cmd``, ``stat``,
        ``idle``
+   * - ``otf_kfupd``
+     - ``kf_res_valid``
 
 Two bits of ``stat`` (``event_in_bank`` and ``event_out_bank``) are left out.
 They select the bank of a pulse and are only read together with it, and
@@ -1396,6 +1398,18 @@ finishes. The unit drives only the ``refit`` bit of ``stat``, so ``stat`` is
 checked whole. A probe that no make target repeats found ``track_out_trk``,
 ``lane`` and ``entry`` at X after reset.
 
+The ``otf_kfupd`` netlist keeps every module as well, and Icarus reads all 343
+of them as the flow writes them. The check compiled and ran in 162 s with a
+peak of 9.1 GB, most of it in the compile. No request is sent. Both banks
+take their power-on radius and hit variances, because the accepted ranges of
+both exclude zero, and the scattering tables are held at zero. The worker has
+one control output, ``kf_res_valid``. ``kf_res`` is left out with the ``sat``
+flag in it, because the tag and the state leave delay lines and hold RAMs
+without reset, and each scheduler lane takes the word only with
+``kf_res_valid``. The pipeline is 42 stages long, but the default 32 cycles
+are enough, because ``kf_res_valid`` is the last bit of ``valid_q``, a shift
+register that the synchronous reset clears in every stage.
+
 .. list-table:: Gate-level reset checks
    :header-rows: 1
 
@@ -1433,6 +1447,9 @@ checked whole. A probe that no make target repeats found ``track_out_trk``,
    * - ``otf_refit``
      - ``1_2_yosys.v`` of Synthesis results, every module kept
      - PASS (203,222 cells)
+   * - ``otf_kfupd``
+     - ``1_2_yosys.v`` of Synthesis results, every module kept
+     - PASS (873,722 cells)
 
 To confirm that the check can fail, a copy of the ``otf_egress`` netlist with
 its ``rst_n`` input replaced by a constant 1 was simulated. Five of the seven
@@ -1450,7 +1467,8 @@ The tied ``otf_kfsched`` netlist reported ``kf_req_valid`` (all six bits),
 known, because the flop behind it (``run_q`` in ``otf_kfsched_admit``) loads 1
 at every edge once ``rst_n`` is high, whatever its start value.
 The same change to the ``otf_refit`` netlist left all seven of its checked
-outputs at X in the first cycle.
+outputs at X in the first cycle. In the tied copy of the ``otf_kfupd``
+netlist, ``kf_res_valid`` was at X in the first cycle.
 
 Gate-level top-level test
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1617,8 +1635,7 @@ The following checks were not run:
 * Sign-off timing on extracted parasitics of any unit other than
   ``otf_ingress``.
 * The start from X on a netlist after layout of any unit other than
-  ``otf_ingress``, and on ``otf_kfupd``, which has no testbench in
-  ``dv/gate``.
+  ``otf_ingress``.
 * A top-level test on a netlist of the whole block at full size, because no
   such netlist exists (see Whole block). The top-level test runs on a generic
   Yosys netlist of a reduced build (see Gate-level top-level test), not on

@@ -162,7 +162,7 @@ pass the cuts. The mean chi-square per degree of freedom of matched true tracks 
 | Refit ranking, with d0 in the prediction | of 142 refitted tracks with one displaced hit, the ranking names that hit in 129 (FIT_D0 = 1), and in 139 of 146 in the four-parameter build | `make unit-refit`, `make unit-refit-d0off` |
 | Refit decision latency | 39 cycles from a failing track's arrival to its refit command with the queue empty, 127 at most with the queue full (bound 128), and a release after 2 to 5 cycles | `make unit-refit` |
 | Unit synthesis at 480 MHz, slow corner, before placement | every unit of the release at full size and the default parameters (FIT_D0 = 1), the Hough array and the scan at 8 and 32 columns, has positive slack against the port budgets of its own constraint file: from 25 ps (otf_refit) and 44 ps (otf_kfupd, 873,722 cells) to 679 ps (otf_ingress). The refit stage has 203,222 cells, 22% of the 914,320 of the stage with six ranking layers. The budgets of every connection between units add up to the clock period, so every path between units is met | `make synth`, see `doc/implementation.rst` |
-| Gate-level start from X | the synthesized netlists of otf_egress, otf_ingress, otf_cfg, otf_select, otf_geom, otf_kfsched, otf_refit, otf_scan and otf_hough (both at 8 columns) of the release, and the routed netlist of otf_ingress, leave reset with every control output known, in Icarus with the ASAP7 cell models | `make gate` |
+| Gate-level start from X | the synthesized netlists of otf_egress, otf_ingress, otf_cfg, otf_select, otf_geom, otf_kfsched, otf_kfupd, otf_refit, otf_scan and otf_hough (both at 8 columns) of the release, and the routed netlist of otf_ingress, leave reset with every control output known, in Icarus with the ASAP7 cell models | `make gate` |
 | Gate-level top-level test | `smoke` passes bit-exact on a 1,619,411-cell generic Yosys netlist of the reduced build of this release, not on ASAP7 cells: synthesis 743 s, Verilator 1,186 s at 10.2 GB, compile 1,172 s on three jobs and simulation 71 s, beside other jobs | `make gate-top` |
 | CI time | 1,670 s (28 minutes) on a clean clone of bb9cd1f with an empty HOME on an eight-core machine, within the 30-minute aim, with a gate-level model compiling at low priority on three cores beside it: lint 99 s, formal 671 s, elab 875 s, test 1,453 s, coverage 3 s and mutants 843 s in three chains side by side, all six passed. Test gave 57 passed and 2 failed (both listed), coverage lines 99.7%, branches 98.4% and 45 of 45 cover points, formal 23 of 23, and mutants 40 rows run of 40: 34 killed, 5 proved equivalent by eqy, 1 waived and none unlisted. The CI service passed the previous landing in 1,603 s. With `NPROC=2`, pinned to two cores of the same machine (other jobs shared those cores for its first 20 minutes), on the tree at 97e62b1, before the two register cases and the seven restored mutation rows, the whole run took 5,936 s (99 minutes, within the 120-minute limit of CI): lint 219 s, formal 2,845 s, elab 897 s, mutants 1,583 s and test 5,933 s, the longest chain, and all six steps passed. The two-core run has not been repeated on this tree | `.ci/run` |
 
