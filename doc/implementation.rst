@@ -1408,7 +1408,9 @@ flag in it, because the tag and the state leave delay lines and hold RAMs
 without reset, and each scheduler lane takes the word only with
 ``kf_res_valid``. The pipeline is 42 stages long, but the default 32 cycles
 are enough, because ``kf_res_valid`` is the last bit of ``valid_q``, a shift
-register that the synchronous reset clears in every stage.
+register that the synchronous reset clears in every stage. A probe that no
+make target repeats found 640 of the 645 bits of ``kf_res``, the whole tag
+among them, at X in the first cycle after reset.
 
 .. list-table:: Gate-level reset checks
    :header-rows: 1
