@@ -15,7 +15,7 @@ module otf_gate_geom_tb;
       .rst_n             (rst_n),
       .cfg_blk_layer     (BlockLayerDefault),
       .cfg_sector_phi    ({2{20'h00000}}),
-      .cfg_ref_radius    ({2{16'h5140}}),
+      .cfg_ref_radius    ({2{RefRadiusDefault}}),
       .cfg_phi_row_scale ({2{16'h4800}}),
       .cfg_col_step_scale({2{16'h474B}}),
       .cfg_bend_tol      ({2{3'd2}}),

@@ -9,6 +9,8 @@ localparam int CheckCycles = `OTF_GATE_CHECK_CYCLES;
 localparam int MaxBits = 8192;
 localparam realtime HalfPeriod = 1.0415ns;
 
+`include "otf_gate_defaults.svh"
+
 logic clk;
 logic rst_n;
 logic presetn;
@@ -30,6 +32,14 @@ task automatic check_known(input string name, input logic [MaxBits-1:0] value);
   end
   $display("gate: FAIL %s has %0d unknown bits at %0t", name, unknown_bits, $time);
   unknown_count++;
+endtask
+
+// Stop on a netlist built at another size
+task automatic expect_bits(input string name, input int bits, input int expected);
+  if (bits != expected) begin
+    $display("gate: FAIL %s has %0d bits, expected %0d", name, bits, expected);
+    $finish;
+  end
 endtask
 
 // Hold both resets, release them, then sample every cycle

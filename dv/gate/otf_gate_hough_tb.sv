@@ -36,13 +36,7 @@ module otf_gate_hough_tb;
   );
 
   // Stop on a netlist of another column count
-  initial begin
-    if ($bits(u_dut.bin_rd_data) != BinReadBits) begin
-      $display("gate: FAIL bin_rd_data has %0d bits, expected %0d for 8 columns",
-               $bits(u_dut.bin_rd_data), BinReadBits);
-      $finish;
-    end
-  end
+  initial expect_bits("bin_rd_data", $bits(u_dut.bin_rd_data), BinReadBits);
 
   // Leave out bin_rd_data. Each cell selects it from its bin memories with
   // rd_hbuf_q, a register without reset that only loads with bin_rd_en, and the

@@ -6,21 +6,13 @@ module otf_gate_kfupd_tb;
 
   `include "otf_gate_harness.svh"
 
-  // Power-on hit variances of one bank, layer 5 first
-  localparam logic [95:0] HitVarRphiDefault = {
-    16'd43, 16'd65, 16'd108, 16'd139, 16'd284, 16'd557
-  };
-  localparam logic [95:0] HitVarZDefault = {
-    16'd1475, 16'd1475, 16'd1475, 16'd164, 16'd164, 16'd164
-  };
-
   // Send no request. Both banks take their power-on radius and hit variances,
   // because the accepted ranges of both exclude zero. The scattering tables are
   // left at zero, which is a legal entry.
   otf_syn_kfupd u_dut (
       .clk             (clk),
       .rst_n           (rst_n),
-      .cfg_ref_radius  ({2{16'h5140}}),
+      .cfg_ref_radius  ({2{RefRadiusDefault}}),
       .cfg_hit_var_rphi({2{HitVarRphiDefault}}),
       .cfg_hit_var_z   ({2{HitVarZDefault}}),
       .cfg_ms_rphi     ('0),

@@ -6,14 +6,6 @@ module otf_gate_refit_tb;
 
   `include "otf_gate_harness.svh"
 
-  // Power-on hit variances of one bank, layer 5 first
-  localparam logic [95:0] HitVarRphiDefault = {
-    16'd43, 16'd65, 16'd108, 16'd139, 16'd284, 16'd557
-  };
-  localparam logic [95:0] HitVarZDefault = {
-    16'd1475, 16'd1475, 16'd1475, 16'd164, 16'd164, 16'd164
-  };
-
   // Command layout, lane[12:10], entry[9:4], refit[3], drop_layer[2:0]
   localparam int RefitCmdBits = 13;
 
@@ -24,9 +16,9 @@ module otf_gate_refit_tb;
   otf_syn_refit u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
-      .cfg_ref_radius   ({2{16'h5140}}),
-      .cfg_chi2_cut_rphi({2{14'h0547}}),
-      .cfg_chi2_cut_rz  ({2{14'h05E1}}),
+      .cfg_ref_radius   ({2{RefRadiusDefault}}),
+      .cfg_chi2_cut_rphi({2{Chi2CutRphiDefault}}),
+      .cfg_chi2_cut_rz  ({2{Chi2CutRzDefault}}),
       .cfg_hit_var_rphi ({2{HitVarRphiDefault}}),
       .cfg_hit_var_z    ({2{HitVarZDefault}}),
       .cfg_ms_rphi      ('0),
@@ -44,13 +36,7 @@ module otf_gate_refit_tb;
   );
 
   // Stop on a netlist with another command layout
-  initial begin
-    if ($bits(u_dut.refit_cmd) != RefitCmdBits) begin
-      $display("gate: FAIL refit_cmd has %0d bits, expected %0d",
-               $bits(u_dut.refit_cmd), RefitCmdBits);
-      $finish;
-    end
-  end
+  initial expect_bits("refit_cmd", $bits(u_dut.refit_cmd), RefitCmdBits);
 
   // Leave out track_out_trk and the lane and entry fields of refit_cmd. The
   // track word is read from the queue RAM, which is not reset, and select takes

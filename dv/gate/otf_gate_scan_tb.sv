@@ -54,13 +54,7 @@ module otf_gate_scan_tb;
   );
 
   // Stop on a netlist of another column count
-  initial begin
-    if ($bits(u_dut.bin_rd_data) != BinReadBits) begin
-      $display("gate: FAIL bin_rd_data has %0d bits, expected %0d for 8 columns",
-               $bits(u_dut.bin_rd_data), BinReadBits);
-      $finish;
-    end
-  end
+  initial expect_bits("bin_rd_data", $bits(u_dut.bin_rd_data), BinReadBits);
 
   // Leave out the fields that travel with an enable or a valid. The buffer
   // selects, rows and hitstore addresses sit in registers without reset, the

@@ -10,9 +10,9 @@ module otf_gate_select_tb;
   otf_syn_select u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
-      .cfg_ref_radius   ({2{16'h5140}}),
-      .cfg_chi2_cut_rphi({2{14'h0547}}),
-      .cfg_chi2_cut_rz  ({2{14'h05E1}}),
+      .cfg_ref_radius   ({2{RefRadiusDefault}}),
+      .cfg_chi2_cut_rphi({2{Chi2CutRphiDefault}}),
+      .cfg_chi2_cut_rz  ({2{Chi2CutRzDefault}}),
       .cfg_qopt_cut     ({2{16'h5555}}),
       .cfg_overlap_band ({2{20'h00B61}}),
       .track_valid      (1'b0),
