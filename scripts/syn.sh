@@ -83,16 +83,21 @@ synth_unit() {
   time_unit "$unit"
 }
 
+# Run one timing script of syn/ on the results of a run, after unit_dirs
+run_sta() {
+  local unit=$1 script=$2 report=$3 log=$4
+  UNIT="$unit" RESULTS_DIR="$RESULTS" REPORT="$report" \
+    timeout "$STA_TIMEOUT" make -C "$FLOW_HOME" DESIGN_CONFIG="$ROOT/syn/config.mk" UNIT="$unit" \
+    NUM_COLS="$NUM_COLS" WORK_HOME="$WORK" run RUN_SCRIPT="$ROOT/syn/$script" > "$log" 2>&1
+}
+
 # Time the netlist of a finished synthesis run at the slow corner
 time_unit() {
   local unit=$1
   unit_dirs "$unit"
   [ -f "$RESULTS/1_synth.odb" ] || fail "$RUN has no synthesized netlist in $RESULTS"
   echo "syn: timing $RUN at the slow corner"
-  UNIT="$unit" RESULTS_DIR="$RESULTS" REPORT="$WORK/timing.rpt" \
-    timeout "$STA_TIMEOUT" make -C "$FLOW_HOME" DESIGN_CONFIG="$ROOT/syn/config.mk" UNIT="$unit" \
-    NUM_COLS="$NUM_COLS" WORK_HOME="$WORK" run RUN_SCRIPT="$ROOT/syn/sta_synth.tcl" \
-    > "$WORK/sta.log" 2>&1 || fail "$RUN timing (see $WORK/sta.log)"
+  run_sta "$unit" sta_synth.tcl "$WORK/timing.rpt" "$WORK/sta.log" || fail "$RUN timing (see $WORK/sta.log)"
 
   summarize "$unit"
 }
@@ -142,10 +147,8 @@ ports_unit() {
   [ -f "$RESULTS/6_final.odb" ] || fail "$RUN has no routed database in $RESULTS"
   echo "syn: timing the ports of $RUN at every corner"
   rm -f "$WORK/ports.rpt"
-  UNIT="$unit" RESULTS_DIR="$RESULTS" REPORT="$WORK/ports.rpt" \
-    timeout "$STA_TIMEOUT" make -C "$FLOW_HOME" DESIGN_CONFIG="$ROOT/syn/config.mk" UNIT="$unit" \
-    NUM_COLS="$NUM_COLS" WORK_HOME="$WORK" run RUN_SCRIPT="$ROOT/syn/port_timing.tcl" \
-    > "$WORK/ports.log" 2>&1 || fail "$RUN port timing (see $WORK/ports.log)"
+  run_sta "$unit" port_timing.tcl "$WORK/ports.rpt" "$WORK/ports.log" ||
+    fail "$RUN port timing (see $WORK/ports.log)"
   grep -q "^ports: PASS" "$WORK/ports.rpt" || fail "$RUN port timing (see $WORK/ports.rpt)"
   echo "syn: PASS $RUN meets setup and hold at every corner"
 }
