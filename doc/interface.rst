@@ -276,7 +276,16 @@ set. Events leave in the order in which they arrived, which is tag order.
    * - 73:62
      - late_links
      - Links that missed the marker timeout for this event
-   * - 61:0
+   * - 61:46
+     - vtx_z0
+     - Primary-vertex z0, signed, LSB 2^-6 mm (Vertex finder)
+   * - 45:34
+     - vtx_sum
+     - Weight sum of the vertex window, saturating at 4,095
+   * - 33:26
+     - vtx_tracks
+     - Tracks in the vertex window
+   * - 25:0
      - reserved
      - 0
 
@@ -326,7 +335,10 @@ set. Events leave in the order in which they arrived, which is tag order.
    * - 12
      - TRAILER_LOST
      - The trailer of at least one earlier dropped event was lost
-   * - 15:13
+   * - 13
+     - NO_VERTEX
+     - The vertex window's weight sum is zero or below PV_MIN_SUM, or the event was dropped
+   * - 15:14
      - reserved
      - 0
 
@@ -343,8 +355,10 @@ When the scan starts an event it takes one of eight event slots from egress. The
 candidates to the scheduler, which fits each one on the worker of its lane. Select applies the cuts and the
 duplicate removal, and every candidate retires to egress exactly once, accepted with its track word or
 rejected. Egress sends an event once the scan has reported its candidate count and every candidate has
-retired. Within an event the tracks are sent in candidate-id order, so every output word is a function of
-the input contents alone, apart from the four cases listed under Timing-dependent outcomes.
+retired. Within an event the tracks are sent in candidate-id order. The vertex finder passes the track words
+to the output, fills a z0 histogram from them, and holds the trailer while it searches the histogram for the
+primary vertex, whose position it writes into the trailer. Every output word is a function of the input
+contents alone, apart from the four cases listed under Timing-dependent outcomes.
 
 Throughput and latency
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -375,8 +389,8 @@ wait state the access completes at edge *k* + 5.
    * - Reset
      - Effect
    * - ``rst_n`` alone
-     - Every event in flight is lost without a trailer. Link FIFOs, the Hough array, the scheduler and
-       egress are emptied. Registers, shadows, the active configuration banks and the geometry table keep
+     - Every event in flight is lost without a trailer. Link FIFOs, the Hough array, the scheduler,
+       egress and the vertex finder are emptied. Registers, shadows, the active configuration banks and the geometry table keep
        their contents. After the reset, each link's beats are discarded through its first marker, and the
        links then realign on the newest tag discarded on any link, so the first event after the reset is
        complete. The Hough bin memories of both buffers are cleared through their write ports (64 cycles)
@@ -430,6 +444,11 @@ Requests that meet
    * - Candidates of several events in the scheduler
      - Fitted in any order, which is free. Egress restores candidate-id order within each event and event
        order across events.
+   * - COMMIT pending into the bank of an event whose trailer is in the vertex finder
+     - The copy waits until that trailer has left the output port, so the search and the held trailer use
+       the event's own settings.
+   * - Consecutive track words into one histogram bin
+     - Both are added, in order. The saturation rule of the bin applies to them in that order.
 
 Errors
 ------
@@ -569,6 +588,9 @@ Unit specifications
    :start-line: 2
 
 .. include:: backend.rst
+   :start-line: 2
+
+.. include:: pvfind.rst
    :start-line: 2
 
 .. include:: registers.rst

@@ -99,9 +99,9 @@ value loaded into both banks at power-on.
      - ID
      - 31:0
      - RO
-     - 0x4F544610
+     - 0x4F544611
      - Block identifier. Bits 31:8 hold 0x4F5446 ("OTF" in ASCII), bits 7:4 the major and bits 3:0 the minor
-       version of the release (1.0)
+       version of the release (1.1)
    * - 0x004
      - CTRL.ENABLE
      - 0
@@ -181,7 +181,7 @@ value loaded into both banks at power-on.
      - RO
      - build
      - Kalman workers
-   * - 0x100 to 0x1AC
+   * - 0x100 to 0x1B0
      - counters
      - 31:0
      - RO
@@ -280,6 +280,30 @@ value loaded into both banks at power-on.
      - SH
      - Kalman default
      - z hit variance of layer *l*, clamped to its accepted range
+   * - 0x2A0
+     - PV_BIN_SHIFT
+     - 3:0
+     - SH
+     - 7
+     - Histogram bin width of the vertex finder, 2^s z0 LSB (2 mm at 7), clamped to 0 to 8
+   * - 0x2A4
+     - PV_WINDOW
+     - 2:0
+     - SH
+     - 3
+     - Bins in the vertex window, 1 to 7, a write of 0 is stored as 1
+   * - 0x2A8
+     - PV_MIN_SUM
+     - 11:0
+     - SH
+     - 0x020
+     - Smallest window weight sum reported as a vertex
+   * - 0x2B0 + 4m
+     - PV_WEIGHT[m]
+     - 31:0
+     - SH
+     - See below
+     - Track weights of the vertex finder, byte *j* holds the weight of \|q/pT\| bucket 4m + *j*, *m* = 0 to 3
    * - 0x300 + 4k
      - BLOCK_LAYER[k]
      - 2:0
@@ -364,10 +388,46 @@ covariance invariants for every value that its registers accept.
    * - QOPT_CUT
      - Whole field
      -
+   * - PV_BIN_SHIFT
+     - 0 to 8
+     - At 8 the histogram covers the whole z0 field
+   * - PV_WINDOW
+     - 1 to 7
+     - A write of 0 is stored as 1
+   * - PV_MIN_SUM, PV_WEIGHT[m]
+     - Whole field
+     -
 
 The layer radii of the default geometry lie between 250 and 1,080 mm, and the phi variance of a given r-phi
 resolution is smallest at the largest radius, so the lower end of HIT_VAR_RPHI holds for every layer. The
 other registers of the map are not clamped.
+
+Vertex weights
+~~~~~~~~~~~~~~
+
+The default weights rise with pT to a limit of 64 and are small in the stiffest bucket, because a track with
+\|q/pT\| below 1/32 c/GeV (pT above 32 GeV) is more often a fake than a hard-scatter track. Entry *k* is
+round(128 / (k + 0.5)) capped at 64, about four times the pT in GeV at the bucket centre, and entry 0 is 8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 40 44
+
+   * - Register
+     - Reset value
+     - Weights of buckets 4m to 4m + 3
+   * - PV_WEIGHT[0]
+     - 0x25334008
+     - 8, 64, 51, 37
+   * - PV_WEIGHT[1]
+     - 0x1114171C
+     - 28, 23, 20, 17
+   * - PV_WEIGHT[2]
+     - 0x0B0C0D0F
+     - 15, 13, 12, 11
+   * - PV_WEIGHT[3]
+     - 0x0809090A
+     - 10, 9, 9, 8
 
 Counters
 ~~~~~~~~
@@ -437,13 +497,16 @@ a per-link pulse vector advances by the number of links that pulse in one cycle.
    * - 0x180 + 4i
      - BAD_MARKER[i]
      - Malformed markers on link *i*
+   * - 0x1B0
+     - VERTICES
+     - Events whose trailer left the output with NO_VERTEX clear
 
 Commit
 ~~~~~~
 
 Writing 1 to CTRL.COMMIT sets STATUS.COMMIT_PENDING at the edge that ends the first access-phase cycle. The
 block counts the events in flight per bank. An event is counted from the cycle in which ingress reports it
-open until its trailer leaves the output, or until egress drops it. The first cycle in which COMMIT_PENDING is
+open until its trailer leaves the output port, after the vertex finder, or until egress drops it. The first cycle in which COMMIT_PENDING is
 set and the count of the inactive bank reads zero decides the copy. At the second edge after that cycle, the
 shadows are copied into the inactive bank, the bank becomes active and COMMIT_PENDING clears. The copy takes the
 shadows as they are at that edge, so a second COMMIT before the copy has no further effect. With nothing in

@@ -135,7 +135,8 @@ package otf_pkg;
     FlagCandCap = 9,
     FlagDropped = 10,
     FlagBadHit = 11,
-    FlagTrailerLost = 12
+    FlagTrailerLost = 12,
+    FlagNoVertex = 13
   } ev_flag_e;
 
   // Event record from ingress
@@ -236,6 +237,19 @@ package otf_pkg;
   // Output words
   localparam int unsigned OutW = 128;
 
+  // Vertex finder histogram and search
+  localparam int unsigned PvBins = 256;
+  localparam int unsigned PvBinW = $clog2(PvBins);
+  localparam int unsigned PvWeightW = 8;
+  localparam int unsigned PvBuckets = 16;
+  localparam int unsigned PvShiftW = 4;
+  localparam int unsigned PvShiftMax = 8;
+  localparam int unsigned PvWindowW = 3;
+  localparam int unsigned PvSumW = 12;
+  localparam int unsigned PvZSumW = 20;
+  localparam int unsigned PvCountW = 8;
+  localparam int unsigned PvSearchLatency = 32;
+
   typedef struct packed {
     logic is_trailer;
     logic [CandIdW-1:0] cand;
@@ -262,7 +276,10 @@ package otf_pkg;
     logic bank;
     logic [EvFlagW-1:0] flags;
     logic [NumLinks-1:0] late_links;
-    logic [61:0] rsvd;
+    logic signed [15:0] vtx_z0;
+    logic [PvSumW-1:0] vtx_sum;
+    logic [PvCountW-1:0] vtx_tracks;
+    logic [25:0] rsvd;
   } trailer_word_t;
 
   typedef struct packed {
@@ -295,6 +312,10 @@ package otf_pkg;
     logic [NumLayers-1:0][HitVarW-1:0] hit_var_z;
     logic [NumLayers-1:0][MsBuckets-1:0][MsW-1:0] ms_rphi;
     logic [NumLayers-1:0][MsBuckets-1:0][MsW-1:0] ms_z;
+    logic [PvShiftW-1:0] pv_bin_shift;
+    logic [PvWindowW-1:0] pv_window;
+    logic [PvSumW-1:0] pv_min_sum;
+    logic [PvBuckets-1:0][PvWeightW-1:0] pv_weight;
   } bank_cfg_t;
 
   // Status pulses toward the counters
@@ -315,6 +336,8 @@ package otf_pkg;
     logic event_out;
     logic event_out_bank;
     logic event_drop;
+    logic event_drop_bank;
+    logic event_vertex;
     logic trailer_lost;
     logic sat_track;
     logic refit;
