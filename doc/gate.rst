@@ -1,0 +1,162 @@
+Gate-level checks
+=================
+
+Two checks run the synthesized netlists in simulation. ``make gate`` starts every unit netlist from X
+through reset in Icarus and requires every control output to be known, and ``make gate-top`` runs a
+top-level case bit-exact on a gate netlist of a reduced build in Verilator. Both run outside CI and need the
+synthesis results of the Implementation notes (``build/syn/<unit>``) or their own netlist.
+
+Start from X
+------------
+
+``scripts/gate.sh <unit>`` simulates a unit netlist in Icarus Verilog, and ``make gate`` runs every unit that
+has a testbench in ``dv/gate``. The script takes ``6_final.v`` when a layout exists and ``1_2_yosys.v``
+otherwise, and ``scripts/gate.sh <unit> synth`` or ``final`` chooses one. The standard cells come from the
+platform's Verilog models (``platforms/asap7/verilog/stdcell`` under ``FLOW_HOME``, RVT, with ``empty.v``
+for the physical-only cells), and the macros from ``syn/models``. The script fails when Icarus,
+``FLOW_HOME``, a cell model, the netlist or the testbench is missing.
+
+Nothing in the netlist or the macro models has an initial value, so every flop and every macro word starts at
+X. The testbench holds ``rst_n`` (and ``presetn`` for ``otf_cfg``) low for 16 cycles, keeps every upstream
+handshake idle, releases the resets and samples the control outputs at every falling edge for 32 cycles
+(``OTF_GATE_CHECK_CYCLES``). Any bit that is X or Z fails the run. For ``otf_cfg`` the testbench raises
+``apb_rst_done`` and ``dp_rst_done`` two cycles after the resets, as the reset trees of the top level do.
+
+.. csv-table:: Control outputs checked
+   :header: "Unit", "Outputs"
+   :widths: 18, 82
+
+   ``otf_egress``, "``slot_start_ready``, ``slot_start_drop``, ``slot_done_ready``, ``ret_ready``, ``out_tvalid``, ``stat``, ``idle``"
+   ``otf_ingress``, "``lane_valid``, ``lane_eoe``, ``ev_valid``, ``stat``, ``idle``"
+   ``otf_cfg``, "``pready``, ``pslverr``, ``cfg_enable``, ``cfg_active_bank``, ``cfg_bank``, ``geotab_req``"
+   ``otf_select``, "``track_ready``, ``ret_valid``, ``stat``"
+   ``otf_scan``, "``ev_ready``, ``bin_rd_en``, ``bin_clr_en``, ``hs_en``, ``fill_release_valid``, ``slot_start_valid``, ``slot_done_valid``, ``cand_valid``, ``stat``, ``idle``"
+   ``otf_hough``, "``fill_hold``, ``fill_ready``, ``bin_fill_done``, ``bin_fill_buf``, ``bin_fill_bin_full``, ``stat``, ``idle``"
+   ``otf_geom``, "``geotab_rvalid``, ``geo_valid``, ``geo_eoe``, ``idle``"
+   ``otf_kfsched``, "``cand_ready``, ``kf_req_valid`` (six lanes), ``track_valid``, ``idle``"
+   ``otf_refit``, "``track_in_ready``, ``track_out_valid``, ``refit_valid``, the ``refit`` and ``drop_layer`` fields of ``refit_cmd``, ``stat``, ``idle``"
+   ``otf_kfupd``, ``kf_res_valid``
+
+An output that is read only together with its own valid or enable, and comes from a register or RAM without
+reset, is left out. The ``event_in_bank`` and ``event_out_bank`` bits of ``stat`` are left out in every unit,
+because they select the bank of a pulse and are read only with it (``otf_egress`` drives ``event_out_bank``
+from a data register without reset, which the first run found at X). ``otf_hitstore`` has no control output
+and no testbench. The probes in the last column are single runs that no make target repeats.
+
+.. csv-table:: Outputs left out and the drive of each testbench
+   :header: "Unit", "Left out", "Testbench drive", "Probe of the left-out outputs"
+   :widths: 14, 30, 30, 26
+
+   ``otf_ingress``, "``lane_hbuf``, ``lane_bank`` (qualify ``lane_valid``)", "", ""
+   ``otf_cfg``, "None, both banks are checked, because the power-on reset loads them", "", ""
+   ``otf_select``, "``ret_ret`` with its ``accept`` bit, read from the retirement FIFO, which is not reset", Radius and cut fields of both banks at the same values, ""
+   ``otf_scan`` (8 columns), "Buffer selects, bin rows, hitstore addresses, ``slot_start_rec``, the ``slot_done`` fields, ``cand_beat``", Both banks of ``cfg_majority`` at their reset value of 5. Stops on another width of ``bin_rd_data``, "Every one at X after reset except ``bin_rd_row``, which is loaded from the reset sweep row"
+   ``otf_hough`` (8 columns), "``bin_rd_data``, selected by ``rd_hbuf_q``, which loads only with ``bin_rd_en``", "No hits, bins unread and uncleared. 160 check cycles, because the reset clear holds ``fill_ready`` and ``idle`` low for 66 cycles", "``fill_ready`` and ``idle`` high from the 68th falling edge, ``bin_rd_data`` at X from the first cycle"
+   ``otf_geom``, "``geotab_rdata``, ``geo_idx``, ``geo_pos``, ``geo_ht`` (``win_valid`` included), ``geo_hbuf``", "Both banks at their power-on values, every table block unowned (``NoLayer``)", All five at X in the first cycle
+   ``otf_kfsched``, ``kf_req`` and ``track_trk`` with their flags, "Both banks of ``cfg_seed_cov`` at ``27'h1000000``, ``cand_beat`` at 0, because ``cand_ready`` follows its header bit also while ``cand_valid`` is low", ""
+   ``otf_refit``, "``track_out_trk``, the ``lane`` and ``entry`` fields of ``refit_cmd``", "Power-on radius, cuts and hit variances in both banks, scattering tables at zero", All three at X after reset
+   ``otf_kfupd``, "``kf_res`` with its ``sat`` flag. The default 32 cycles suffice for the 42 stages, because ``kf_res_valid`` ends a shift register that the reset clears in every stage", "No request. Power-on radius and hit variances, scattering tables at zero", "640 of the 645 bits of ``kf_res``, the whole tag among them, at X in the first cycle"
+
+Icarus reads the hierarchical netlists as the flow writes them: 96 modules of ``otf_kfsched`` (97 s, peak
+4.1 GB), 88 of ``otf_refit``, and 343 of ``otf_kfupd`` (162 s, peak 9.1 GB, most of it in the compile).
+
+.. csv-table:: Gate-level reset checks (``make gate``)
+   :header: "Unit", "Netlist", "Result"
+   :widths: 18, 52, 30
+
+   ``otf_egress``, ``1_2_yosys.v`` of the unit synthesis, PASS
+   ``otf_ingress``, ``1_2_yosys.v`` of the unit synthesis, PASS
+   ``otf_ingress``, "``6_final.v`` of its second layout, with 2,153 hold buffers (``scripts/gate.sh otf_ingress final``)", PASS
+   ``otf_cfg``, ``1_2_yosys.v`` of the unit synthesis, "PASS (64,484 cells)"
+   ``otf_select``, ``1_2_yosys.v`` of the unit synthesis, "PASS (69,885 cells)"
+   ``otf_scan``, ``1_2_yosys.v`` of the unit synthesis at 8 columns, "PASS (88,723 cells)"
+   ``otf_hough``, ``1_2_yosys.v`` of the unit synthesis at 8 columns, "PASS (94,849 cells)"
+   ``otf_geom``, ``1_2_yosys.v`` of the unit synthesis, "PASS (166,586 cells)"
+   ``otf_kfsched``, ``1_2_yosys.v`` of the unit synthesis, "PASS (388,517 cells)"
+   ``otf_refit``, "``1_2_yosys.v`` of the unit synthesis, every module kept", "PASS (203,222 cells)"
+   ``otf_kfupd``, "``1_2_yosys.v`` of the unit synthesis, every module kept", "PASS (873,722 cells)"
+
+To show that the check can fail, copies of eight of the netlists with ``rst_n`` tied to 1 were simulated.
+
+.. csv-table:: Netlists with ``rst_n`` tied to 1
+   :header: "Unit", "Outputs at X in the first cycle after reset"
+   :widths: 18, 82
+
+   ``otf_egress``, Five of the seven
+   ``otf_select``, All three (two bits of ``stat``)
+   ``otf_scan``, Eight of the ten. ``ev_ready`` and ``slot_start_valid`` stayed known with ``ev_valid`` low
+   ``otf_hough``, All seven
+   ``otf_geom``, "``geo_valid``, ``geo_eoe`` and ``idle``. ``geotab_rvalid`` stayed known, because its two-stage pipe was filled from the idle ``geotab_req`` during reset"
+   ``otf_kfsched``, "``kf_req_valid`` (all six bits), ``track_valid`` and ``idle``. ``cand_ready`` stayed known, because the flop behind it (``run_q`` in ``otf_kfsched_admit``) loads 1 at every edge once ``rst_n`` is high"
+   ``otf_refit``, All seven
+   ``otf_kfupd``, ``kf_res_valid``
+
+Top-level test on a netlist
+---------------------------
+
+``make gate-top`` (``scripts/gate_top.sh``) synthesizes a reduced build of ``otf_top`` to a gate netlist and
+runs the top-level ``smoke`` case on it with the unchanged top-level testbench in Verilator. The testbench
+compares every output word and every APB read with the model's vectors, so the case passes only when the
+netlist gives the same track words as the model. The start from X stays on the unit netlists.
+
+.. csv-table:: Reduced build
+   :header: "Parameter", "Value"
+   :widths: 40, 60
+
+   "``FIT_D0``, ``HIT_DROP_REFIT``", "0 and 0, the shipped four-parameter build without the refit stage"
+   ``NUM_WORKERS``, 1
+   ``NUM_ENTRIES``, 64
+   "``NUM_COLS``, ``NUM_LINKS``, ``NUM_ROWS``, ``NUM_EVENTS``", "Full size (32, 12, 64, 4)"
+
+The worker count and the scheduler size change only when a candidate is fitted, not what is fitted. The one
+field that changes is the worker count in the ``BUILD`` register, so ``dv/gate/gate_top_build.py`` rewrites
+that field in the expected ``BUILD`` read. A case that runs out of entries or workers would drop an event,
+and the testbench checks the drop flag of every trailer, so such a case fails. The RTL of the reduced build
+passed ``smoke`` in 15,171 cycles with every checker bound and no event dropped, in a run that no make target
+repeats. The default 256 entries are not kept, because the age matrix of a single 256-entry lane held Yosys
+in process pruning for more than 15 minutes.
+
+The netlist is made by Yosys alone, not by the ASAP7 flow. It is read with ``read_slang`` (the options of the
+flow plus ``--unroll-limit=20000``), every module is kept, and ``syn/gate_top.ys`` runs
+``synth -noshare -noabc``, so the cells are the Yosys internal gates (``$_AND_``, ``$_MUX_``, ``$_DFF_P_``
+and so on). The RAM wrappers are built with ``OTF_ASAP7_MACROS``, and the simulation takes the five macros
+from ``syn/models``. The testbench starts every flop and macro word from random values
+(``+verilator+rand+reset+2``), so the case would fail if the netlist relied on a power-up value. The gate-level
+netlist has no stat bus, so the LINK_FULL check only requires the flag to be clear in every trailer.
+
+.. csv-table:: Modes of ``scripts/gate_top.sh``
+   :header: "Mode", "Steps"
+   :widths: 35, 65
+
+   "``all`` (default, ``make gate-top``)", "Synthesis, vectors, Verilator build, simulation"
+   ``synth``, "Synthesis only, to ``build-gatetop/netlist/otf_top_netlist.v``"
+   ``sim``, "Vectors, build and simulation on an existing netlist"
+
+``GATE_TOP_CASE`` selects another top-level case, ``NPROC`` the number of compile jobs (default 2) and
+``GATE_TOP_MEMORY_KB`` the virtual memory limit of every step (default 12,000,000 KB). The script prints the
+time and the peak memory of every step and ends with ``gate-top: PASS`` or a ``FAIL`` line and a non-zero
+exit code. It fails when a tool, a source file, a macro model or the netlist is missing, when a step fails, or
+when the case fails.
+
+On the RTL of the release, ``make gate-top`` ran to the end beside other jobs (``NPROC=3``, at low priority)
+and passed.
+
+.. csv-table:: Gate-level top-level test on the release (``make gate-top``)
+   :header: "Step", "Wall time", "Peak memory", "Result"
+   :widths: 25, 15, 15, 45
+
+   Synthesis, 743 s, 4.1 GB, "1,619,411 cells"
+   Verilator, "1,186 s", 10.2 GB, ""
+   C++ compile (3 jobs), "1,172 s", 3.0 GB, ""
+   ``smoke``, 71 s, 80 MB, "PASS, 28 words and 15,171 cycles as on the RTL, trailers at cycles 11,523, 11,748 and 11,987"
+
+Each C++ file takes about 10 s with the precompiled header of the model class, which declares every net of the
+netlist. Without that header one file took 160 s at both ``-O0`` and ``-O1``, so a lower optimization level
+does not shorten the build. Verilator needs about 10 GB, so you should not start the test beside other large
+jobs.
+
+The same build was also synthesized to ASAP7 cells with the flow's synthesis step (``syn/gate_top.mk``, which
+adds the reduced parameters, the unroll limit and ``SYNTH_ARGS`` = ``-noabc -noshare`` to the whole-block
+settings). That run was stopped by the kernel's out-of-memory killer after 33 minutes at 4.7 GB, while other
+runs shared the machine, in the generic optimization before any ASAP7 cell was chosen.
+

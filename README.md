@@ -84,7 +84,8 @@ The ID register reads 0x4F544610, whose low byte is the version.
 `make formal` and `make elab` in three chains side by side. A failure listed in `dv/tests/known_failures.txt`
 is reported but does not fail the step. `NPROC` sets the number of jobs, and `SIM_ARGS` adds plusargs to
 every simulation (`make unit-geom SIM_ARGS=+verilator+error+limit+100`). The checks are described in
-`doc/verification.rst`, `doc/coverage.rst` and `doc/formal.rst`, and the flow in `doc/implementation.rst`.
+`doc/verification.rst`, `doc/coverage.rst`, `doc/formal.rst` and `doc/gate.rst`, and the flow in
+`doc/implementation.rst`.
 
 ## Measured results
 
