@@ -15,19 +15,13 @@ issue and does not fail CI.
 What is measured
 ----------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 20 80
+.. csv-table::
+   :header: "Kind", "Point and target"
+   :widths: 20, 80
 
-   * - Kind
-     - Point and target
-   * - Line
-     - One point per block of statements that Verilator instruments, at least 90 % hit
-   * - Branch
-     - One point per arm of every ``if``, ``case`` and ``?:``, at least 90 % hit
-   * - Cover point
-     - Every ``cover property`` of the checker modules and of ``dv/checkers/otf_cover_points.sv``, which
-       holds the cover points of the verification plan, hit at least once
+   Line, "One point per block of statements that Verilator instruments, at least 90 % hit"
+   Branch, "One point per arm of every ``if``, ``case`` and ``?:``, at least 90 % hit"
+   Cover point, "Every ``cover property`` of the checker modules and of ``dv/checkers/otf_cover_points.sv``, which holds the cover points of the verification plan, hit at least once"
 
 Points are merged by file, line and kind over every instance and every run, so a point counts as hit when any
 instance reaches it in any test. Line and branch points are counted in every file under ``rtl/`` except the
@@ -60,62 +54,38 @@ waiver left behind by a change of the RTL is found at once.
 Results
 -------
 
-The last ``.ci/run`` of this release, on an eight-core machine with the two known failures of ``make test``
-(``unit-kfsched-refitload`` and ``unit-kfsched-refitqueue``), gave 99.7 % of the lines and 98.4 % of the
-branches, and every one of its 45 cover points was hit. Its figures by unit are not given here. The table
-below is from the ``make coverage`` step of an earlier ``.ci/run``, before the worker's symmetric covariance
-update and the two register cases, when ``make test`` had one known failure (``unit-kfsched-refitload``).
-The top row counts the few points of ``otf_top`` itself. Excluded points are left out of both columns.
+.. csv-table:: Last run (``make coverage`` in ``.ci/run`` of the release)
+   :header: "Kind", "Result", "Target"
+   :widths: 40, 30, 30
 
-.. list-table::
-   :header-rows: 1
-   :widths: 20 40 40
+   Lines, 99.7 %, 90 %
+   Branches, 98.4 %, 90 %
+   Cover points, 45 of 45, every one
 
-   * - Unit
-     - Lines hit
-     - Branches hit
-   * - cfg
-     - 91 of 91 (100 %)
-     - 52 of 52 (100 %)
-   * - common
-     - 15 of 15 (100 %)
-     - 10 of 10 (100 %)
-   * - egress
-     - 54 of 54 (100 %)
-     - 94 of 94 (100 %)
-   * - geom
-     - 35 of 35 (100 %)
-     - 18 of 18 (100 %)
-   * - hitstore
-     - 10 of 10 (100 %)
-     - 6 of 6 (100 %)
-   * - hough
-     - 45 of 45 (100 %)
-     - 76 of 76 (100 %)
-   * - ingress
-     - 101 of 101 (100 %)
-     - 148 of 148 (100 %)
-   * - kfsched
-     - 127 of 127 (100 %)
-     - 184 of 186 (98.9 %)
-   * - kfupd
-     - 221 of 222 (99.5 %)
-     - 73 of 78 (93.6 %)
-   * - refit
-     - 64 of 68 (94.1 %)
-     - 48 of 50 (96.0 %)
-   * - scan
-     - 74 of 74 (100 %)
-     - 110 of 110 (100 %)
-   * - select
-     - 11 of 11 (100 %)
-     - 20 of 20 (100 %)
-   * - top
-     - 2 of 2 (100 %)
-     - 4 of 4 (100 %)
-   * - Total
-     - 99.4 %
-     - 98.9 %
+That run had the two known failures of ``make test`` (``unit-kfsched-refitload`` and
+``unit-kfsched-refitqueue``), and its figures by unit are not given here. The table below is from an earlier
+``.ci/run``, before the worker's symmetric covariance update and the two register cases, when ``make test``
+had one known failure (``unit-kfsched-refitload``). The top row counts the few points of ``otf_top`` itself.
+Excluded points are left out of both columns.
+
+.. csv-table:: By unit, earlier run
+   :header: "Unit", "Lines hit", "Branches hit"
+   :widths: 20, 40, 40
+
+   cfg, 91 of 91 (100 %), 52 of 52 (100 %)
+   common, 15 of 15 (100 %), 10 of 10 (100 %)
+   egress, 54 of 54 (100 %), 94 of 94 (100 %)
+   geom, 35 of 35 (100 %), 18 of 18 (100 %)
+   hitstore, 10 of 10 (100 %), 6 of 6 (100 %)
+   hough, 45 of 45 (100 %), 76 of 76 (100 %)
+   ingress, 101 of 101 (100 %), 148 of 148 (100 %)
+   kfsched, 127 of 127 (100 %), 184 of 186 (98.9 %)
+   kfupd, 221 of 222 (99.5 %), 73 of 78 (93.6 %)
+   refit, 64 of 68 (94.1 %), 48 of 50 (96.0 %)
+   scan, 74 of 74 (100 %), 110 of 110 (100 %)
+   select, 11 of 11 (100 %), 20 of 20 (100 %)
+   top, 2 of 2 (100 %), 4 of 4 (100 %)
+   Total, 99.4 %, 98.9 %
 
 In that run seven waivers excluded nine points, both line and branch targets were met, and all 33 cover
 points of the tree at the time were hit (``c_flag_sat`` by the top case ``sat_track``).
@@ -123,23 +93,17 @@ points of the tree at the time were hit (``c_flag_sat`` by the top case ``sat_tr
 Points not hit
 --------------
 
-The points below were not hit in the earlier run of the table above.
+The points below were not hit in the earlier run of the table above. The points missed by the last run are
+listed in its ``build/coverage/missed.txt`` and are not given here.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 36 64
+.. csv-table::
+   :header: "Point", "State"
+   :widths: 36, 64
 
-   * - Point
-     - State
-   * - ``otf_kfsched_best4.sv`` line 90, ``if``
-     - Clear of the best four by a first child without a keep, not reached by ``unit-kfsched``
-   * - ``otf_kfsched_ctx.sv`` line 178, ``?:`` true arm
-     - Commit of a context with no layer steps left, not reached
-   * - ``otf_kf_chi2.sv`` line 162, ``otf_kf_innov.sv`` line 185, ``otf_kf_pkg.sv`` lines 90, 91, 98 and 99
-     - Function branches that end in ``return`` and one ``else`` block of the worker, not counted as hit
-   * - ``otf_refit_radian.sv`` lines 23 and 25, ``otf_refit_recip.sv`` lines 16 to 23
-     - Blocks and branches of the refit's table-building functions, which run at elaboration, not counted as
-       hit
+   "``otf_kfsched_best4.sv`` line 90, ``if``", "Clear of the best four by a first child without a keep, not reached by ``unit-kfsched``"
+   "``otf_kfsched_ctx.sv`` line 178, ``?:`` true arm", "Commit of a context with no layer steps left, not reached"
+   "``otf_kf_chi2.sv`` line 162, ``otf_kf_innov.sv`` line 185, ``otf_kf_pkg.sv`` lines 90, 91, 98 and 99", "Function branches that end in ``return`` and one ``else`` block of the worker, not counted as hit"
+   "``otf_refit_radian.sv`` lines 23 and 25, ``otf_refit_recip.sv`` lines 16 to 23", "Blocks and branches of the refit's table-building functions, which run at elaboration, not counted as hit"
 
 Function branches that end in ``return`` are never counted by Verilator 5.052, so each of them needs a test
 that is shown to reach it before it can be excluded.

@@ -1,18 +1,19 @@
 Design review
 =============
 
-The architecture was reviewed twice before design work, from the requirements and the architecture description
-alone, by working concrete cases through it. The later change that carries the r-z minor in the Kalman state
-was reviewed the same way before its RTL was written. The queue in front of the refit ranking and the loss
-state of the ingress links were reviewed the same way from their specification text. Each row gives the
-failing case that the review showed, its severity, the change made, and the test or run that covers it. A test
-named here runs under ``make test`` unless the row says otherwise (``make score`` and ``make random`` run
-outside CI). The status column says whether that test passed in the latest run, and whether it failed with the
-fix undone. A fix that has not been made yet is marked proposed, and its test is the one it needs.
+The architecture was reviewed twice before design work, from the requirements and the architecture
+description alone, by working concrete cases through it. Two later changes were reviewed the same way: the
+r-z minor carried in the Kalman state, before its RTL was written, and the queue in front of the refit
+ranking with the loss state of the ingress links, from their specification text.
+
+Each row gives the failing case that the review showed, its severity, the fix, the test or run that covers it
+and its status. A test named here runs under ``make test`` unless the row says otherwise (``make score`` and
+``make random`` run outside CI). The status says whether the test passed in the latest run and whether it
+fails with the fix undone. A fix that has not been made is marked proposed, with the test it needs.
 
 Where its test could run, each fix was undone on a copy of the design, one line at a time, to show that the
-test fails without it. These undo checks are probes run once on the copy. None of them is in the mutation
-table, and none is a switch in the design. They are listed under Undo checks below.
+test fails without it. These undo checks are single probes on the copy, are not in the mutation table and are
+no switch in the design. They are listed under Undo checks.
 
 First review
 ------------
@@ -156,13 +157,29 @@ unless the row says otherwise) and on directed updates. Accuracy is counted by t
 against the float fit of the same hits, in units of that fit's RMS resolution over the same tracks (0.00129 in
 cot(theta) and 0.564 mm in z0). The RTL was not part of the review.
 
-These checks showed no fault. With row 1 applied, the identities reproduce the r-z block of the exact update
-to a relative 1.4e-11. D' and the minor of the rounded words agree within 3% on generator tracks, and the
-identities are insensitive to that difference. The third and later updates, narrow and without identities,
-left no negative minor on 1,500 tracks in either of the layer orders 0 to 5 and 5, 0 to 4. Both ``FIT_D0``
-builds behave alike. A REF_RADIUS of 100 mm passes. At 1,500 mm the present full-width worker already misses
-the targets (75% of 300 tracks), so that run says nothing about this change. The plan does not give the
-format of D, so its saturation was not examined.
+The checks below showed no fault.
+
+.. list-table:: Checks of the r-z minor without a finding
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Check
+     - Result
+   * - The identities with row 1 applied, against the exact update
+     - The r-z block is reproduced to a relative 1.4e-11
+   * - D' against the minor of the rounded words
+     - Within 3% on generator tracks, and the identities are insensitive to that difference
+   * - Third and later updates, narrow and without identities
+     - No negative minor on 1,500 tracks in either of the layer orders 0 to 5 and 5, 0 to 4
+   * - Both ``FIT_D0`` builds
+     - Alike
+   * - REF_RADIUS of 100 mm
+     - Passes
+   * - REF_RADIUS of 1,500 mm
+     - The full-width worker already misses the targets (75% of 300 tracks), so the run says nothing about
+       this change
+   * - Saturation of D
+     - Not examined, because the format of D was not given at review
 
 .. list-table::
    :header-rows: 1
@@ -266,22 +283,38 @@ the event's tag, and egress keeps its start handshake low after a dropped event 
 cases were worked from the specification text of the scheduler, the refit stage, ingress, egress and the
 interface. The RTL was not part of the review.
 
-These checks showed no fault. With R = 142 the retirement bounds recompute to 7,088 and 6,169 cycles. A
-failing track taken in the cycle in which a slot frees, with the next track in the ranking at its first layer
-and 14 more queued, gets its command 127 cycles after its handshake, within D + W = 128. While the queue is
-full a failing track is held off until the track being ranked reaches its last layer, at most 7 cycles, and
-the second track of the scheduler's output FIFO waits at most twice that, which is the term 2H. The release
-FIFO grows only when a refit command meets a new release, and each refit command belongs to a failing track
-that was held when the FIFO began to fill or was taken since, in a cycle that brought no release. With 16
-failing tracks queued and 6 in the datapath it holds at most 23 of its 32 releases. Every row of the case
-table of the loss state was worked through the closing rules and gives the events listed. A marker lost behind
-the first marker in start-up is met by the catch-up and flags the first event. A long hold that costs seven of
-the twelve links marker n closes the event expected as n with M = n + 1, FlagTagJump and FlagLinkFull, and the
-five links still in step are resynchronised and flag the next event with FlagLinkResync. In egress a drop
-report waits only while trailers of sent events are transferred. Sent events are issued at least four cycles
-apart, so trailers leave back to back only from the four-word FIFO and the output register after the output
-was held off, five at most. ``start_ready`` is then low for at most six cycles, against the 64-row sweep that
-comes before the scan's next start.
+The checks below showed no fault.
+
+.. list-table:: Checks of the refit queue and the loss state without a finding
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Check
+     - Result
+   * - Retirement bounds with R = 142
+     - 7,088 and 6,169 cycles
+   * - A failing track taken in the cycle in which a slot frees, with the next track in the ranking at its
+       first layer and 14 more queued
+     - Its command comes 127 cycles after its handshake, within D + W = 128
+   * - Hold-off while the queue is full
+     - A failing track waits until the track being ranked reaches its last layer, at most 7 cycles, and the
+       second track of the scheduler's output FIFO at most twice that, which is the term 2H
+   * - Release FIFO
+     - It grows only when a refit command meets a new release, and each refit command belongs to a failing
+       track that was held when the FIFO began to fill or was taken since, in a cycle that brought no
+       release. With 16 failing tracks queued and 6 in the datapath it holds at most 23 of its 32 releases
+   * - Case table of the loss state
+     - Every row, worked through the closing rules, gives the events listed
+   * - A marker lost behind the first marker in start-up
+     - Met by the catch-up, and the first event is flagged
+   * - A long hold that costs seven of the twelve links marker n
+     - The event expected as n closes with M = n + 1, FlagTagJump and FlagLinkFull, and the five links still
+       in step are resynchronised and flag the next event with FlagLinkResync
+   * - Drop report in egress
+     - It waits only while trailers of sent events are transferred. Sent events are issued at least four
+       cycles apart, so trailers leave back to back only from the four-word FIFO and the output register
+       after the output was held off, five at most. ``start_ready`` is then low for at most six cycles,
+       against the 64-row sweep before the scan's next start
 
 .. list-table::
    :header-rows: 1
@@ -375,178 +408,39 @@ review, row 5). Where a fix of the worker is in both the RTL and the model, each
 The RTL copy shows that the vectors reach the fix, and the model copy shows whether the checks of the vector
 script see it without the comparison.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 6 44 15 35
+.. csv-table::
+   :header: "Row", "Fix undone", "Test", "First failing line"
+   :widths: 6, 44, 15, 35
 
-   * - Row
-     - Fix undone
-     - Test
-     - First failing line
-   * - 1.1
-     - ``otf_ingress_fifo.sv``: hits may fill the four entries kept for markers (``room`` is ``occupancy < DEPTH`` for every beat)
-     - ``unit-ingress``
-     - ``ingress fifo: hit written into a reserved entry``, from the FIFO checker in the overflow case
-   * - 1.2
-     - ``otf_ingress_align.sv``: the expected tag counts on from its own value instead of the voted tag (``expect_tag <= expect_tag + 1``)
-     - ``unit-ingress``
-     - ``ERROR: tag jump and tied vote: event 3 record tag 56 flags 0060 late 000 hits 44 bank 0 hbuf 1``
-   * - 1.3
-     - ``otf_egress_queue.sv``: a dropped event never extends the tail record (``extend`` is 0), so every drop takes a record of its own
-     - ``unit-egress``
-     - ``TEST FAILED: word 758 is 830101bd88455be1c000000000000000, expected 830101bd88055be1c000000000000000``, in the long stall
-   * - 1.4
-     - ``otf_ingress_align.sv``: a late link keeps its mode instead of entering resynchronisation
-     - ``unit-ingress``
-     - ``ERROR: marker timeout with a late link: waiting for 2 records, 1 seen``
-   * - 1.5
-     - ``otf_top.sv``: ``link_tready`` follows the ``rst_n`` pin instead of reset-done
-     - top case ``reset_dp``
-     - ``ERROR: [17] link_tready fff while the data path is in reset``
-   * - 1.5
-     - ``otf_top.sv``: ``otf_cfg`` takes the ``presetn`` pin as its reset-done
-     - top case ``reset_apb``
-     - ``ERROR: [36334] APB read held across presetn completed 5 cycles after presetn was last sampled low, expected 6``.
-       The read presented at the second release also completes one cycle early
-   * - 1.6
-     - ``otf_geom_table.sv``: each block serves a fixed layer (``b * NumLayers / GeomBlocks``) instead of its BLOCK_LAYER owner
-     - ``unit-geom``
-     - ``cycle 499: lane 2 idx 2 pos r 4001 phi f35a1 z 3fd69, expected 4001 05476 3fd69``, then ``TEST FAILED: 20 mismatches``
-   * - 1.7
-     - ``otf_scan_build.sv``: every hit of a beat conflicts with each earlier hit of that beat
-       (``list_conflict`` is 1), so a beat reads one hit per cycle and the next beat fills at most one
-       more bank
-     - ``unit-scan``
-     - ``TEST FAILED: typical-1: 100 candidates scanned in 473 cycles, budget 240`` (175 cycles on the
-       design)
-   * - 1.8
-     - ``otf_hough.sv``: the reset clear is never started (``init_q`` reset to 0)
-     - ``unit-hough``
-     - ``TEST FAILED: ready before the buffers were cleared``
-   * - 1.9
-     - ``otf_hough_cell.sv``: forwarding from the previous write compares the row only
-     - ``unit-hough``
-     - ``stale bin word at buffer 1 row 17``, from the cell checker
-   * - 2.1
-     - ``otf_kfsched_admit.sv``: a header is admitted only while more than three quarters of the entries are
-       unpromised (``avail_q > NUM_ENTRIES - NUM_ENTRIES / 4``). At most 64 candidates are then held, as when
-       each reserves four state slots of 256. The layout of the table itself has no one-line undo
-     - ``unit-kfsched``
-     - ``TEST FAILED: 2463 of 2479 tracks, 709 of 709 refitted tracks, 2463 releases after 400000 cycles``,
-       because the one-lane phase cannot fill the table. With a print added on a second copy, the load phase
-       shows 4,577 cycles of the scan held off and 7,116 cycles for its twelve events (3,347 on the design)
-   * - 2.2
-     - ``otf_ingress_head.sv``: a flushed link discards every marker, including one with an equal or newer tag
-     - ``unit-ingress``
-     - ``ingress props: link 6 removed a marker outside a close or flush``, from the bound property checker
-   * - 2.3
-     - ``otf_kfsched_order.sv``: layers are filtered in increasing layer number, whatever their hit counts
-       (the test ``(m < l)`` alone)
-     - ``unit-kfsched``
-     - ``TEST FAILED: track of event 0 cand 0 differs``
-   * - 2.4
-     - ``otf_ingress_align.sv``: after start-up every link with a well-formed first marker runs, without catching up to the newest tag
-     - ``unit-ingress``
-     - ``ERROR: rst_n in mid-event with the post-reset flush: event 0 record tag 104 flags 0020 late 000 hits 71 bank 0 hbuf 0`` (the first case fails as well)
-   * - 2.5
-     - ``otf_egress_queue.sv``: the tail record is extended regardless of tag and bank
-     - ``unit-egress``
-     - ``TEST FAILED: word 761 is 8381010e3805adea4000000000000000, expected 8381010e3845adea4000000000000000``, in the stall with tag jumps and a bank change
-   * - 2.6
-     - The model of the refit stage ranks by the largest recorded increment instead of the residual (a model
-       change on a copy, since the ranking has no one-line undo in the RTL)
-     - top case ``refit_noise_l1``
-     - ``make_case: refit_noise_l1 keeps no refitted track without layer 1``, after ``6 refits, 0 kept with the
-       refit flag, 6 discarded`` (3 kept on the design). Repeated on the present case and ranking, with d0
-       in the prediction, with the same result
-   * - 3.1
-     - ``otf_kfupd.sv``: U and S take H1 as zero in the prior regime (the ``h1`` port of ``u_innov`` is
-       ``prior_innov ? '0 : h1``)
-     - ``unit-kfupd``
-     - ``kfupd FIT_D0=1: mismatch at result 1 tag 1``, the second update of the first realistic candidate,
-       then ``TEST FAILED: 1275 mismatches with FIT_D0=0, 1279 with FIT_D0=1``
-   * - 3.1
-     - The model's worker takes H1 as zero in the prior regime (``h1 = 0 if prior else h1``, a model change
-       on a copy, from which the vectors are drawn)
-     - ``unit-kfupd``
-     - ``gen_vectors: four-parameter build, default bank: 795 of 800 tracks compared with float64, 89.69%
-       within the accuracy rule (target 99%)``. The outer-first candidate's z0 is then off by 0.36 and 0.38
-       of the RMS
-   * - 3.1
-     - ``otf_kfupd.sv``: the inverse takes S01 as zero in the prior regime (the ``s01`` port of
-       ``u_inverse`` is ``prior_inv ? '0 : s01``)
-     - ``unit-kfupd``
-     - ``kfupd FIT_D0=1: mismatch at result 1 tag 1``, then ``otf_kfupd_checks.sv:109: Assertion failed in
-       tb_kfupd.g_build[0].dut.u_checks.a_minors: 2x2 principal minor negative, tag 22f``
-   * - 3.1
-     - The model's worker takes S01 as zero in the prior regime (``s01 = 0 if prior else s01``, on a copy)
-     - ``unit-kfupd``
-     - ``gen_vectors: four-parameter build, 700 updates on 10 banks at the register range ends (298 with sat
-       set), 36 results with a negative minor or variance from a clean parent without sat``. The default
-       bank then has 75.24% of its candidates within the accuracy rule
-   * - 3.1
-     - ``otf_kf_minor.sv``: the identities take V as V1 (``veff_q <= GW'(v1_cond)``)
-     - ``unit-kfupd``
-     - ``kfupd FIT_D0=1: mismatch at result 259 tag 103``, then ``TEST FAILED: 5 mismatches with FIT_D0=0, 34
-       with FIT_D0=1``
-   * - 3.1
-     - The model's ``conditioned_var`` returns V1 (on a copy)
-     - ``unit-kfupd``
-     - None of the vector script's checks fails, because 21 and 170 of the results change and the accuracy
-       figures do not. The test then fails only on the comparison with the unchanged RTL
-   * - 3.2
-     - ``otf_kf_minor.sv``: the regime is entered on P(2, 2) >= 2^20 instead of P(2, 3) = 0
-       (``minor_mant != '0 || $signed(cov[kf_tri(2, 2)]) >= KfCovW'(1 << 20)``)
-     - ``unit-kfupd``
-     - ``kfupd FIT_D0=1: mismatch at result 6092 tag 17cc``, the first update of the directed seed with a
-       cot(theta) variance of 1, then ``a_minor_first: r-z minor carried outside the first update of the
-       prior regime``
-   * - 3.2
-     - The model's ``prior_regime`` enters on P(2, 2) >= 2^20 in the same way (on a copy)
-     - ``unit-kfupd``
-     - ``gen_vectors: four-parameter build, SEED_COV[2] = 0xfffff: 0 of 150 tracks compared with float64,
-       0.00% within the accuracy rule (target 99%)``. Every candidate on that bank is flagged by the
-       resolve check or fills its chi-square, and the default bank still passes
-   * - 3.3
-     - ``otf_kf_minor.sv``: ``place_word`` rounds the new words to nearest (``kf_rshr_var``) instead of up or
-       toward zero
-     - ``unit-kfupd``
-     - ``kfupd FIT_D0=1: mismatch at result 0 tag 0``, then ``otf_kfupd_checks.sv:109: Assertion failed in
-       tb_kfupd.g_build[1].dut.u_checks.a_minors: 2x2 principal minor negative, tag 26fd``, an update of the
-       HIT_VAR_Z[0] = 1 sweep
-   * - 3.3
-     - The model's ``prior_block`` rounds the new words to nearest (``place`` for ``shift_up`` and
-       ``shift_in``, the same rule on its two lines, on a copy)
-     - ``unit-kfupd``
-     - ``gen_vectors: four-parameter build, 700 updates on 10 banks at the register range ends (282 with sat
-       set), 57 results with a negative minor or variance from a clean parent without sat``. All 57 are
-       updates of the HIT_VAR_Z[0] = 1 sweep, so the other vectors do not cover this fix
-   * - 3.4
-     - ``otf_kf_minor.sv``: the numerators are normalised to 18-bit mantissas (``KW - 1`` for
-       ``KfCovW - 1`` in the shift)
-     - ``unit-kfupd``
-     - ``kfupd FIT_D0=1: mismatch at result 0 tag 0``, then ``TEST FAILED: 2084 mismatches with FIT_D0=0, 2092
-       with FIT_D0=1``. No assertion fires
-   * - 3.4
-     - The model's ``prior_block`` normalises the numerators to ``MANT_W`` bits (the same rule on its two
-       lines, on a copy)
-     - ``unit-kfupd``
-     - ``gen_vectors: four-parameter build, default bank: 795 of 800 tracks compared with float64, 97.86%
-       within the accuracy rule (target 99%)``, then ``word minor off D' by at most 26.379 of its rounding
-       bound``. No minor turns negative
-   * - 4.1
-     - None. The fix is a correction of the latency section and has no line in the design to undo
-     - ``unit-kfsched-refitqueue``
-     - Not run, because the test fails on the design as well (known issue)
-   * - 4.2
-     - ``otf_ingress_head.sv``: a pending loss mark on an empty FIFO does not count (``marked`` is
-       ``counted && head_valid && head.loss``)
-     - ``unit-ingress``
-     - ``ingress: link 5 has an empty FIFO and a pending loss mark but is not in the loss state``, from the
-       ingress checker in the late-marker case
-   * - 4.3
-     - ``otf_ingress_fifo.sv``: the pending loss mark is cleared by ``rst_n`` only, not while the FIFO is
-       cleared for a disabled link
-     - ``unit-ingress``
-     - ``ingress: link 7 kept a pending loss mark while disabled``, from the ingress checker in the disable
-       case
+   1.1, ``otf_ingress_fifo.sv``: hits may fill the four entries kept for markers (``room`` is ``occupancy < DEPTH`` for every beat), ``unit-ingress``, "``ingress fifo: hit written into a reserved entry``, from the FIFO checker in the overflow case"
+   1.2, ``otf_ingress_align.sv``: the expected tag counts on from its own value instead of the voted tag (``expect_tag <= expect_tag + 1``), ``unit-ingress``, ``ERROR: tag jump and tied vote: event 3 record tag 56 flags 0060 late 000 hits 44 bank 0 hbuf 1``
+   1.3, "``otf_egress_queue.sv``: a dropped event never extends the tail record (``extend`` is 0), so every drop takes a record of its own", ``unit-egress``, "``TEST FAILED: word 758 is 830101bd88455be1c000000000000000, expected 830101bd88055be1c000000000000000``, in the long stall"
+   1.4, ``otf_ingress_align.sv``: a late link keeps its mode instead of entering resynchronisation, ``unit-ingress``, "``ERROR: marker timeout with a late link: waiting for 2 records, 1 seen``"
+   1.5, ``otf_top.sv``: ``link_tready`` follows the ``rst_n`` pin instead of reset-done, top case ``reset_dp``, ``ERROR: [17] link_tready fff while the data path is in reset``
+   1.5, ``otf_top.sv``: ``otf_cfg`` takes the ``presetn`` pin as its reset-done, top case ``reset_apb``, "``ERROR: [36334] APB read held across presetn completed 5 cycles after presetn was last sampled low, expected 6``. The read presented at the second release also completes one cycle early"
+   1.6, ``otf_geom_table.sv``: each block serves a fixed layer (``b * NumLayers / GeomBlocks``) instead of its BLOCK_LAYER owner, ``unit-geom``, "``cycle 499: lane 2 idx 2 pos r 4001 phi f35a1 z 3fd69, expected 4001 05476 3fd69``, then ``TEST FAILED: 20 mismatches``"
+   1.7, "``otf_scan_build.sv``: every hit of a beat conflicts with each earlier hit of that beat (``list_conflict`` is 1), so a beat reads one hit per cycle and the next beat fills at most one more bank", ``unit-scan``, "``TEST FAILED: typical-1: 100 candidates scanned in 473 cycles, budget 240`` (175 cycles on the design)"
+   1.8, ``otf_hough.sv``: the reset clear is never started (``init_q`` reset to 0), ``unit-hough``, ``TEST FAILED: ready before the buffers were cleared``
+   1.9, ``otf_hough_cell.sv``: forwarding from the previous write compares the row only, ``unit-hough``, "``stale bin word at buffer 1 row 17``, from the cell checker"
+   2.1, "``otf_kfsched_admit.sv``: a header is admitted only while more than three quarters of the entries are unpromised (``avail_q > NUM_ENTRIES - NUM_ENTRIES / 4``). At most 64 candidates are then held, as when each reserves four state slots of 256. The layout of the table itself has no one-line undo", ``unit-kfsched``, "``TEST FAILED: 2463 of 2479 tracks, 709 of 709 refitted tracks, 2463 releases after 400000 cycles``, because the one-lane phase cannot fill the table. With a print added on a second copy, the load phase shows 4,577 cycles of the scan held off and 7,116 cycles for its twelve events (3,347 on the design)"
+   2.2, "``otf_ingress_head.sv``: a flushed link discards every marker, including one with an equal or newer tag", ``unit-ingress``, "``ingress props: link 6 removed a marker outside a close or flush``, from the bound property checker"
+   2.3, "``otf_kfsched_order.sv``: layers are filtered in increasing layer number, whatever their hit counts (the test ``(m < l)`` alone)", ``unit-kfsched``, ``TEST FAILED: track of event 0 cand 0 differs``
+   2.4, "``otf_ingress_align.sv``: after start-up every link with a well-formed first marker runs, without catching up to the newest tag", ``unit-ingress``, ``ERROR: rst_n in mid-event with the post-reset flush: event 0 record tag 104 flags 0020 late 000 hits 71 bank 0 hbuf 0`` (the first case fails as well)
+   2.5, ``otf_egress_queue.sv``: the tail record is extended regardless of tag and bank, ``unit-egress``, "``TEST FAILED: word 761 is 8381010e3805adea4000000000000000, expected 8381010e3845adea4000000000000000``, in the stall with tag jumps and a bank change"
+   2.6, "The model of the refit stage ranks by the largest recorded increment instead of the residual (a model change on a copy, since the ranking has no one-line undo in the RTL)", top case ``refit_noise_l1``, "``make_case: refit_noise_l1 keeps no refitted track without layer 1``, after ``6 refits, 0 kept with the refit flag, 6 discarded`` (3 kept on the design). Repeated on the present case and ranking, with d0 in the prediction, with the same result"
+   3.1, ``otf_kfupd.sv``: U and S take H1 as zero in the prior regime (the ``h1`` port of ``u_innov`` is ``prior_innov ? '0 : h1``), ``unit-kfupd``, "``kfupd FIT_D0=1: mismatch at result 1 tag 1``, the second update of the first realistic candidate, then ``TEST FAILED: 1275 mismatches with FIT_D0=0, 1279 with FIT_D0=1``"
+   3.1, "The model's worker takes H1 as zero in the prior regime (``h1 = 0 if prior else h1``, a model change on a copy, from which the vectors are drawn)", ``unit-kfupd``, "``gen_vectors: four-parameter build, default bank: 795 of 800 tracks compared with float64, 89.69% within the accuracy rule (target 99%)``. The outer-first candidate's z0 is then off by 0.36 and 0.38 of the RMS"
+   3.1, ``otf_kfupd.sv``: the inverse takes S01 as zero in the prior regime (the ``s01`` port of ``u_inverse`` is ``prior_inv ? '0 : s01``), ``unit-kfupd``, "``kfupd FIT_D0=1: mismatch at result 1 tag 1``, then ``otf_kfupd_checks.sv:109: Assertion failed in tb_kfupd.g_build[0].dut.u_checks.a_minors: 2x2 principal minor negative, tag 22f``"
+   3.1, "The model's worker takes S01 as zero in the prior regime (``s01 = 0 if prior else s01``, on a copy)", ``unit-kfupd``, "``gen_vectors: four-parameter build, 700 updates on 10 banks at the register range ends (298 with sat set), 36 results with a negative minor or variance from a clean parent without sat``. The default bank then has 75.24% of its candidates within the accuracy rule"
+   3.1, ``otf_kf_minor.sv``: the identities take V as V1 (``veff_q <= GW'(v1_cond)``), ``unit-kfupd``, "``kfupd FIT_D0=1: mismatch at result 259 tag 103``, then ``TEST FAILED: 5 mismatches with FIT_D0=0, 34 with FIT_D0=1``"
+   3.1, The model's ``conditioned_var`` returns V1 (on a copy), ``unit-kfupd``, "None of the vector script's checks fails, because 21 and 170 of the results change and the accuracy figures do not. The test then fails only on the comparison with the unchanged RTL"
+   3.2, "``otf_kf_minor.sv``: the regime is entered on P(2, 2) >= 2^20 instead of P(2, 3) = 0 (``minor_mant != '0 || $signed(cov[kf_tri(2, 2)]) >= KfCovW'(1 << 20)``)", ``unit-kfupd``, "``kfupd FIT_D0=1: mismatch at result 6092 tag 17cc``, the first update of the directed seed with a cot(theta) variance of 1, then ``a_minor_first: r-z minor carried outside the first update of the prior regime``"
+   3.2, "The model's ``prior_regime`` enters on P(2, 2) >= 2^20 in the same way (on a copy)", ``unit-kfupd``, "``gen_vectors: four-parameter build, SEED_COV[2] = 0xfffff: 0 of 150 tracks compared with float64, 0.00% within the accuracy rule (target 99%)``. Every candidate on that bank is flagged by the resolve check or fills its chi-square, and the default bank still passes"
+   3.3, ``otf_kf_minor.sv``: ``place_word`` rounds the new words to nearest (``kf_rshr_var``) instead of up or toward zero, ``unit-kfupd``, "``kfupd FIT_D0=1: mismatch at result 0 tag 0``, then ``otf_kfupd_checks.sv:109: Assertion failed in tb_kfupd.g_build[1].dut.u_checks.a_minors: 2x2 principal minor negative, tag 26fd``, an update of the HIT_VAR_Z[0] = 1 sweep"
+   3.3, "The model's ``prior_block`` rounds the new words to nearest (``place`` for ``shift_up`` and ``shift_in``, the same rule on its two lines, on a copy)", ``unit-kfupd``, "``gen_vectors: four-parameter build, 700 updates on 10 banks at the register range ends (282 with sat set), 57 results with a negative minor or variance from a clean parent without sat``. All 57 are updates of the HIT_VAR_Z[0] = 1 sweep, so the other vectors do not cover this fix"
+   3.4, ``otf_kf_minor.sv``: the numerators are normalised to 18-bit mantissas (``KW - 1`` for ``KfCovW - 1`` in the shift), ``unit-kfupd``, "``kfupd FIT_D0=1: mismatch at result 0 tag 0``, then ``TEST FAILED: 2084 mismatches with FIT_D0=0, 2092 with FIT_D0=1``. No assertion fires"
+   3.4, "The model's ``prior_block`` normalises the numerators to ``MANT_W`` bits (the same rule on its two lines, on a copy)", ``unit-kfupd``, "``gen_vectors: four-parameter build, default bank: 795 of 800 tracks compared with float64, 97.86% within the accuracy rule (target 99%)``, then ``word minor off D' by at most 26.379 of its rounding bound``. No minor turns negative"
+   4.1, None. The fix is a correction of the latency section and has no line in the design to undo, ``unit-kfsched-refitqueue``, "Not run, because the test fails on the design as well (known issue)"
+   4.2, ``otf_ingress_head.sv``: a pending loss mark on an empty FIFO does not count (``marked`` is ``counted && head_valid && head.loss``), ``unit-ingress``, "``ingress: link 5 has an empty FIFO and a pending loss mark but is not in the loss state``, from the ingress checker in the late-marker case"
+   4.3, "``otf_ingress_fifo.sv``: the pending loss mark is cleared by ``rst_n`` only, not while the FIFO is cleared for a disabled link", ``unit-ingress``, "``ingress: link 7 kept a pending loss mark while disabled``, from the ingress checker in the disable case"
+

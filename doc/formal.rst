@@ -105,46 +105,25 @@ count, its retired and accepted counts, the accepted candidate ids and their wor
 oldest one whose trailer has not left. A dropped event whose trailer is reported lost is removed again.
 This is exact because ``start_ready`` stays low until the drop has been reported.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
+.. csv-table::
+   :header: "Property", "Statement"
+   :widths: 22, 78
 
-   * - Property
-     - Statement
-   * - ``a_owned``
-     - A slot is granted again only after every candidate of its previous event has retired and its done
-       has been seen
-   * - ``a_drop_blocked``
-     - No event starts while a drop waits to be reported
-   * - ``a_lost``
-     - A trailer reported lost has not been sent
-   * - ``a_trailer_pending``
-     - A trailer leaves only while some started event is due
-   * - ``a_trailer_tag``
-     - Each trailer carries the tag of the head event, so trailers leave in start order, each once
-   * - ``a_trailer_kind``
-     - ``FlagDropped`` of each trailer matches whether the head event was dropped
-   * - ``a_trailer_counts``
-     - The trailer of a sent event leaves only when the event is complete, with ``track_count`` equal to
-       its accepted candidates and ``cand_count`` equal to its done count
-   * - ``a_trailer_tracks``
-     - Every accepted track of an event has left before its trailer
-   * - ``a_track_head``
-     - A track word leaves only while a sent event is due
-   * - ``a_track_accepted``
-     - Each track word belongs to an accepted candidate of the head event
-   * - ``a_track_once``
-     - No track word leaves twice
-   * - ``a_track_data``
-     - Each track word equals the word given at its retirement
-   * - ``a_progress``
-     - While ``out_tready`` is high in every cycle, the trailer of the head event leaves within *n* + 10
-       cycles, where *n* is its number of accepted tracks. The count starts in the first cycle in which the
-       event is both the head and complete (a dropped event is always complete)
-   * - ``a_hold``
-     - ``out_tdata`` and ``out_tlast`` hold while ``out_tvalid`` waits for ``out_tready``
-   * - ``a_capacity``
-     - The checker never holds more events than its depth (16 in the proof, 1,024 in simulation)
+   ``a_owned``, A slot is granted again only after every candidate of its previous event has retired and its done has been seen
+   ``a_drop_blocked``, No event starts while a drop waits to be reported
+   ``a_lost``, A trailer reported lost has not been sent
+   ``a_trailer_pending``, A trailer leaves only while some started event is due
+   ``a_trailer_tag``, "Each trailer carries the tag of the head event, so trailers leave in start order, each once"
+   ``a_trailer_kind``, ``FlagDropped`` of each trailer matches whether the head event was dropped
+   ``a_trailer_counts``, "The trailer of a sent event leaves only when the event is complete, with ``track_count`` equal to its accepted candidates and ``cand_count`` equal to its done count"
+   ``a_trailer_tracks``, Every accepted track of an event has left before its trailer
+   ``a_track_head``, A track word leaves only while a sent event is due
+   ``a_track_accepted``, Each track word belongs to an accepted candidate of the head event
+   ``a_track_once``, No track word leaves twice
+   ``a_track_data``, Each track word equals the word given at its retirement
+   ``a_progress``, "While ``out_tready`` is high in every cycle, the trailer of the head event leaves within *n* + 10 cycles, where *n* is its number of accepted tracks. The count starts in the first cycle in which the event is both the head and complete (a dropped event is always complete)"
+   ``a_hold``, ``out_tdata`` and ``out_tlast`` hold while ``out_tvalid`` waits for ``out_tready``
+   ``a_capacity``, "The checker never holds more events than its depth (16 in the proof, 1,024 in simulation)"
 
 The 10 cycles are the checker parameter ``PROGRESS_SLACK``. In a design-time run on an earlier RTL with the
 parameter lowered, which no target repeats, the property failed at *n* + 5 with eight slots (on an event with
@@ -167,16 +146,12 @@ so every event can be the watched one. At that start the checker records the eve
 events due before it, and it counts that number down with every trailer. A watched event that is the newest
 one when its trailer is reported lost is dropped from the watch.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
+.. csv-table::
+   :header: "Property", "Statement"
+   :widths: 22, 78
 
-   * - Property
-     - Statement
-   * - ``a_order_due``
-     - A trailer leaves only while some event is due
-   * - ``a_order_tag``
-     - The trailer that leaves when no event is due ahead of the watched one carries the watched tag
+   ``a_order_due``, A trailer leaves only while some event is due
+   ``a_order_tag``, The trailer that leaves when no event is due ahead of the watched one carries the watched tag
 
 Together they state that the *n*-th trailer carries the tag of the *n*-th event started, not counting
 events whose trailer was lost, which is the start order and the tag order. In simulation the checker is
@@ -191,42 +166,21 @@ the output FIFO and the output register. The trailers due ahead of a place are t
 numbers, and the order of the places becomes a relation between neighbours. A drop record covers one number
 per event, and while it is being emitted its next number is its first plus the emitter's index.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
+.. csv-table::
+   :header: "Invariant", "Statement"
+   :widths: 22, 78
 
-   * - Invariant
-     - Statement
-   * - ``a_lemma_queue``
-     - The queue count and pointers agree, the drop records counted equal ``drop_count_q``, and every slot
-       event in the queue has the tag of its slot's record
-   * - ``a_lemma_slot``
-     - A slot is in use exactly when one slot event for it is in the queue
-   * - ``a_lemma_tail``
-     - An open tail record is the newest entry, has room for another event and expects the tag after its
-       last one
-   * - ``a_lemma_emit``, ``a_lemma_emit_kind``
-     - The emitter's copy equals the queue head, a drop record is emitted only in the drop state and only
-       from an index within the record, and the index is zero before it
-   * - ``a_lemma_out``
-     - The output FIFO never holds more than four words with the issue stage counted, its pointers agree,
-       and the output register and issue stage mark trailers by the top bit
-   * - ``a_lemma_track``
-     - Only accepted candidates below three are read, and a stored or read track word never has the top
-       bit set
-   * - ``a_lemma_seq``
-     - The output register holds the number of the next trailer to leave, every other place in use starts
-       where the one before it in output order ends, and the last one ends at the next number to be given
-   * - ``a_lemma_span``
-     - No place in use reaches past the next number to be given
-   * - ``a_lemma_pending``
-     - The checker's events due equal the numbers given and not yet sent, plus a lost trailer not yet
-       reported
-   * - ``a_lemma_newest``
-     - A watched event that is the newest one has every other due event ahead of it
-   * - ``a_lemma_watch``
-     - The watched number is below the next one to be given, unless the watched event's trailer was lost,
-       and the place that holds it carries the watched tag
+   ``a_lemma_queue``, "The queue count and pointers agree, the drop records counted equal ``drop_count_q``, and every slot event in the queue has the tag of its slot's record"
+   ``a_lemma_slot``, A slot is in use exactly when one slot event for it is in the queue
+   ``a_lemma_tail``, "An open tail record is the newest entry, has room for another event and expects the tag after its last one"
+   "``a_lemma_emit``, ``a_lemma_emit_kind``", "The emitter's copy equals the queue head, a drop record is emitted only in the drop state and only from an index within the record, and the index is zero before it"
+   ``a_lemma_out``, "The output FIFO never holds more than four words with the issue stage counted, its pointers agree, and the output register and issue stage mark trailers by the top bit"
+   ``a_lemma_track``, "Only accepted candidates below three are read, and a stored or read track word never has the top bit set"
+   ``a_lemma_seq``, "The output register holds the number of the next trailer to leave, every other place in use starts where the one before it in output order ends, and the last one ends at the next number to be given"
+   ``a_lemma_span``, No place in use reaches past the next number to be given
+   ``a_lemma_pending``, "The checker's events due equal the numbers given and not yet sent, plus a lost trailer not yet reported"
+   ``a_lemma_newest``, A watched event that is the newest one has every other due event ahead of it
+   ``a_lemma_watch``, "The watched number is below the next one to be given, unless the watched event's trailer was lost, and the place that holds it carries the watched tag"
 
 Three tasks prove them in turn, each assuming only what an earlier one proved. ``small_order_state``
 proves the first six, ``small_order_count`` assumes them and proves ``a_order_due`` with ``a_lemma_seq``,
@@ -280,46 +234,25 @@ checked on three harnesses, each at four links:
 Properties
 ~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
+.. csv-table::
+   :header: "Property", "Statement"
+   :widths: 22, 78
 
-   * - Property
-     - Statement
-   * - ``a_marker_pop``
-     - A marker leaves a link head only when the event closes and the link is running (``consume``), during
-       start-up (the link's first marker), or by a flush when it is malformed or older than the expected tag
-   * - ``a_consume_close``
-     - Markers are consumed only in the closing cycle
-   * - ``a_close_ready``
-     - At a close, every enabled link has its marker at the head or is listed in ``late_links``
-   * - ``a_late_timeout``
-     - Late links occur only with ``FlagMarkerTimeout`` and a nonzero MARKER_TIMEOUT
-   * - ``a_take_hit``
-     - A beat delivered to a lane is a hit beat and leaves its FIFO
-   * - ``a_consume_marker``
-     - A consumed beat is a marker and is never delivered as a hit in the same cycle
-   * - ``a_bad_hit``
-     - A beat counted as a bad hit is a non-hit beat that is not delivered
-   * - ``a_input``
-     - A beat on an enabled link is discarded exactly when its FIFO has no room by the rule of the Ingress
-       specification, section Link FIFOs
-   * - ``a_shadow``
-     - Every beat that is not discarded reaches the head of its FIFO in order, with its type, marker tag and
-       validity, module id and bend unchanged
-   * - ``a_link_full``
-     - ``stat.link_full`` pulses once per discarded beat, one cycle later
-   * - ``a_index``
-     - The first hit of each lane cycle has the index equal to the number of hits issued before it in the
-       event
-   * - ``a_record``
-     - Each record follows an end of event, in order, with the buffer of that end of event
-   * - ``a_record_count``
-     - The hit count of each record equals the hits issued on the lanes for its event
-   * - ``a_record_after``
-     - A record is offered no earlier than its end-of-event cycle
-   * - ``a_take_count``
-     - The hits taken from the links for an event equal the hits issued for it, unless the cap cut it
+   ``a_marker_pop``, "A marker leaves a link head only when the event closes and the link is running (``consume``), during start-up (the link's first marker), or by a flush when it is malformed or older than the expected tag"
+   ``a_consume_close``, Markers are consumed only in the closing cycle
+   ``a_close_ready``, "At a close, every enabled link has its marker at the head or is listed in ``late_links``"
+   ``a_late_timeout``, Late links occur only with ``FlagMarkerTimeout`` and a nonzero MARKER_TIMEOUT
+   ``a_take_hit``, A beat delivered to a lane is a hit beat and leaves its FIFO
+   ``a_consume_marker``, A consumed beat is a marker and is never delivered as a hit in the same cycle
+   ``a_bad_hit``, A beat counted as a bad hit is a non-hit beat that is not delivered
+   ``a_input``, "A beat on an enabled link is discarded exactly when its FIFO has no room by the rule of the Ingress specification, section Link FIFOs"
+   ``a_shadow``, "Every beat that is not discarded reaches the head of its FIFO in order, with its type, marker tag and validity, module id and bend unchanged"
+   ``a_link_full``, "``stat.link_full`` pulses once per discarded beat, one cycle later"
+   ``a_index``, The first hit of each lane cycle has the index equal to the number of hits issued before it in the event
+   ``a_record``, "Each record follows an end of event, in order, with the buffer of that end of event"
+   ``a_record_count``, The hit count of each record equals the hits issued on the lanes for its event
+   ``a_record_after``, A record is offered no earlier than its end-of-event cycle
+   ``a_take_count``, "The hits taken from the links for an event equal the hits issued for it, unless the cap cut it"
 
 Alignment proof
 ~~~~~~~~~~~~~~~
@@ -331,32 +264,19 @@ marker beat is at the head of a running link, only in the closing cycle, and eve
 either at its marker or listed as late. The harness adds these invariants, where the alignment states are
 read from ``otf_ingress_align``.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
+.. csv-table::
+   :header: "Invariant", "Statement"
+   :widths: 22, 78
 
-   * - Invariant
-     - Statement
-   * - ``a_lemma_vote``
-     - The vote pipeline holds exactly one event in the vote state and none in any other state
-   * - ``a_lemma_marker``
-     - Every link that the vote counts as parked, and every link to be consumed at the close, keeps a
-       marker at its head (the harness's held beat) and stays running
-   * - ``a_lemma_close``
-     - From the trigger to the close, every enabled link holds its marker or is in ``late_q``
-   * - ``a_lemma_expired``
-     - The timeout expires only with a nonzero MARKER_TIMEOUT, and late links only after it has expired
-   * - ``a_lemma_late``
-     - In the vote and close states the timeout flag of the close agrees with ``late_q``, which is empty
-       when MARKER_TIMEOUT is zero
-   * - ``a_lemma_flag``
-     - In the close state ``FlagMarkerTimeout`` of the close equals that timeout flag
-   * - ``a_lemma_timeout``
-     - After start-up both copies of MARKER_TIMEOUT equal the configured value
-   * - ``a_lemma_older``
-     - Only consumed markers are marked older than the event
-   * - ``a_lemma_mask``
-     - A link outside the link set is off, and after start-up the link set is the configured one
+   ``a_lemma_vote``, The vote pipeline holds exactly one event in the vote state and none in any other state
+   ``a_lemma_marker``, "Every link that the vote counts as parked, and every link to be consumed at the close, keeps a marker at its head (the harness's held beat) and stays running"
+   ``a_lemma_close``, "From the trigger to the close, every enabled link holds its marker or is in ``late_q``"
+   ``a_lemma_expired``, "The timeout expires only with a nonzero MARKER_TIMEOUT, and late links only after it has expired"
+   ``a_lemma_late``, "In the vote and close states the timeout flag of the close agrees with ``late_q``, which is empty when MARKER_TIMEOUT is zero"
+   ``a_lemma_flag``, In the close state ``FlagMarkerTimeout`` of the close equals that timeout flag
+   ``a_lemma_timeout``, After start-up both copies of MARKER_TIMEOUT equal the configured value
+   ``a_lemma_older``, Only consumed markers are marked older than the event
+   ``a_lemma_mask``, "A link outside the link set is off, and after start-up the link set is the configured one"
 
 Kalman scheduler
 ----------------
@@ -367,148 +287,63 @@ Verification. Its entry ownership is proved there by induction with invariants o
 Results
 -------
 
-The ingress and scheduler rows are from an earlier full run of ``make formal``. It ran with ``FORMAL_JOBS=3``
-on an eight-core machine shared with other jobs, at a load average of 20 to 26, so each task had a fraction of
-a core. The whole run took 1,914 s (32 minutes), its CPU times added up to 2,265 s, and its longest was 396 s
-(``small_order``). The egress rows are from a later run of the eleven egress tasks alone, as two runs of
-``scripts/formal.sh`` side by side with ``FORMAL_JOBS=1`` each, at a load average of about 25. The eight
-bounded tasks took 1,488 s and the three order proofs 586 s. The last ``.ci/run`` ran all 23 tasks beside its
-other chains, and every one passed, in 1,312 s in all. Its times by task are not given here. The time of each task is its wall-clock time, followed by its CPU time in
-parentheses. The CPU time of a task stopped by its time limit leaves out the solver that was stopped. On
-eight free cores with the default ``FORMAL_JOBS`` a full run would be bound by its longest task, at about 7
-minutes, which was not measured.
+Every task passed in the last ``.ci/run``, which ran all 23 beside its other chains in 1,312 s. Its times by
+task are not given, so the times in the table come from two earlier runs on an eight-core machine shared with
+other jobs, where each task had a fraction of a core. Each time is the task's wall-clock time, followed by its
+CPU time in parentheses. On eight free cores with the default ``FORMAL_JOBS`` a full run would be bound by its
+longest task, at about 7 minutes, which was not measured.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 24 34 12 30
+.. csv-table:: Runs behind the times
+   :header: "Rows", "Run"
+   :widths: 30, 70
 
-   * - Task
-     - Properties
-     - Result
-     - Mode, depth and time
-   * - ``egress`` order
-     - ``a_owned`` to ``a_trailer_kind``, ``a_capacity``, eight slots
-     - PASS
-     - bmc, 15 steps, 213 s (79 s)
-   * - ``egress`` tracks
-     - ``a_trailer_counts`` to ``a_track_data``, eight slots
-     - PASS
-     - bmc, 15 steps, 123 s (91 s)
-   * - ``egress`` progress
-     - ``a_progress``, ``a_hold``, eight slots
-     - PASS
-     - bmc, 20 steps, 47 s (25 s)
-   * - ``egress`` reach
-     - reachability, eight slots
-     - PASS
-     - bmc, trace at step 15, 81 s (33 s)
-   * - ``egress`` small_order
-     - ``a_owned`` to ``a_trailer_kind``, ``a_capacity``, two slots
-     - PASS
-     - bmc, 20 steps, 637 s (303 s)
-   * - ``egress`` small_tracks
-     - ``a_trailer_counts`` to ``a_track_data``, two slots
-     - PASS
-     - bmc, 17 steps, 249 s (182 s)
-   * - ``egress`` small_progress
-     - ``a_progress``, ``a_hold``, two slots
-     - PASS
-     - bmc, 24 steps, 50 s (28 s)
-   * - ``egress`` small_reach
-     - reachability, two slots
-     - PASS
-     - bmc, trace at step 20, 68 s (34 s)
-   * - ``egress`` small_order_state
-     - queue, emitter, output and track word invariants, two slots, 4-bit tags
-     - PASS
-     - prove (yices), k = 2, 12 s (4 s)
-   * - ``egress`` small_order_count
-     - ``a_order_due`` and the numbering invariants, two slots, 4-bit tags
-     - PASS
-     - prove (bitwuzla), k = 2, 438 s (177 s)
-   * - ``egress`` small_order_prove
-     - ``a_order_tag`` and the watch invariants, two slots, 4-bit tags
-     - PASS
-     - prove (bitwuzla), k = 2, 133 s (59 s)
-   * - ``ingress`` align
-     - ``a_marker_pop`` to ``a_consume_marker`` with the alignment invariants
-     - PASS
-     - prove, k = 4, 6 s (3 s)
-   * - ``ingress`` align_cover
-     - late close, full close, resynchronising marker
-     - PASS
-     - cover, reached by step 21, 13 s (6 s)
-   * - ``ingress`` alloc
-     - ``a_index``, ``a_record``, ``a_record_count``, ``a_take_count``
-     - PASS
-     - bmc, 30 steps, 103 s (65 s)
-   * - ``ingress`` record_after
-     - ``a_record_after``
-     - PASS
-     - bmc, 10 steps, 3 s (0 s)
-   * - ``ingress`` unit
-     - every ingress property but ``a_record_after``
-     - PASS
-     - bmc, 14 steps, 204 s (118 s)
-   * - ``kfsched`` one_entry
-     - every scheduler property, one entry per lane
-     - PASS
-     - bmc, 30 steps, 494 s (254 s)
-   * - ``kfsched`` two_entries
-     - every scheduler property, two entries per lane
-     - PASS
-     - bmc, 24 steps, 651 s (281 s)
-   * - ``kfsched`` bound
-     - ``a_retire``, ``a_decision``, one entry per lane, one-hit candidates
-     - PASS
-     - bmc, 51 steps, 380 s (185 s)
-   * - ``kfsched`` bound_two
-     - ``a_decision``, two entries per lane, one-hit candidates
-     - PASS
-     - bmc, 42 steps, 142 s (55 s)
-   * - ``kfsched`` bound_reach
-     - reachability, refitted candidate released
-     - PASS
-     - bmc, trace at step 35, 198 s (76 s)
-   * - ``kfsched`` cover
-     - filtered track, entry reuse, refit decision and restart
-     - PASS
-     - cover, reached by step 26, 371 s (242 s)
-   * - ``kfsched`` own
-     - ownership and decision properties with the lane invariants, two entries per lane
-     - PASS
-     - prove, k = 3, 69 s (26 s)
+   ``ingress`` and ``kfsched``, "A full ``make formal`` with ``FORMAL_JOBS=3`` at a load average of 20 to 26: 1,914 s (32 minutes), CPU times adding up to 2,265 s, longest task 396 s (``small_order``)"
+   ``egress``, "The eleven egress tasks alone, as two runs of ``scripts/formal.sh`` side by side with ``FORMAL_JOBS=1`` each, at a load average of about 25: 1,488 s for the eight bounded tasks and 586 s for the three order proofs"
+
+.. csv-table:: Tasks of ``make formal``
+   :header: "Task", "Properties", "Result", "Mode, depth and time"
+   :widths: 24, 34, 12, 30
+
+   ``egress`` order, "``a_owned`` to ``a_trailer_kind``, ``a_capacity``, eight slots", PASS, "bmc, 15 steps, 213 s (79 s)"
+   ``egress`` tracks, "``a_trailer_counts`` to ``a_track_data``, eight slots", PASS, "bmc, 15 steps, 123 s (91 s)"
+   ``egress`` progress, "``a_progress``, ``a_hold``, eight slots", PASS, "bmc, 20 steps, 47 s (25 s)"
+   ``egress`` reach, "reachability, eight slots", PASS, "bmc, trace at step 15, 81 s (33 s)"
+   ``egress`` small_order, "``a_owned`` to ``a_trailer_kind``, ``a_capacity``, two slots", PASS, "bmc, 20 steps, 637 s (303 s)"
+   ``egress`` small_tracks, "``a_trailer_counts`` to ``a_track_data``, two slots", PASS, "bmc, 17 steps, 249 s (182 s)"
+   ``egress`` small_progress, "``a_progress``, ``a_hold``, two slots", PASS, "bmc, 24 steps, 50 s (28 s)"
+   ``egress`` small_reach, "reachability, two slots", PASS, "bmc, trace at step 20, 68 s (34 s)"
+   ``egress`` small_order_state, "queue, emitter, output and track word invariants, two slots, 4-bit tags", PASS, "prove (yices), k = 2, 12 s (4 s)"
+   ``egress`` small_order_count, "``a_order_due`` and the numbering invariants, two slots, 4-bit tags", PASS, "prove (bitwuzla), k = 2, 438 s (177 s)"
+   ``egress`` small_order_prove, "``a_order_tag`` and the watch invariants, two slots, 4-bit tags", PASS, "prove (bitwuzla), k = 2, 133 s (59 s)"
+   ``ingress`` align, ``a_marker_pop`` to ``a_consume_marker`` with the alignment invariants, PASS, "prove, k = 4, 6 s (3 s)"
+   ``ingress`` align_cover, "late close, full close, resynchronising marker", PASS, "cover, reached by step 21, 13 s (6 s)"
+   ``ingress`` alloc, "``a_index``, ``a_record``, ``a_record_count``, ``a_take_count``", PASS, "bmc, 30 steps, 103 s (65 s)"
+   ``ingress`` record_after, ``a_record_after``, PASS, "bmc, 10 steps, 3 s (0 s)"
+   ``ingress`` unit, every ingress property but ``a_record_after``, PASS, "bmc, 14 steps, 204 s (118 s)"
+   ``kfsched`` one_entry, "every scheduler property, one entry per lane", PASS, "bmc, 30 steps, 494 s (254 s)"
+   ``kfsched`` two_entries, "every scheduler property, two entries per lane", PASS, "bmc, 24 steps, 651 s (281 s)"
+   ``kfsched`` bound, "``a_retire``, ``a_decision``, one entry per lane, one-hit candidates", PASS, "bmc, 51 steps, 380 s (185 s)"
+   ``kfsched`` bound_two, "``a_decision``, two entries per lane, one-hit candidates", PASS, "bmc, 42 steps, 142 s (55 s)"
+   ``kfsched`` bound_reach, "reachability, refitted candidate released", PASS, "bmc, trace at step 35, 198 s (76 s)"
+   ``kfsched`` cover, "filtered track, entry reuse, refit decision and restart", PASS, "cover, reached by step 26, 371 s (242 s)"
+   ``kfsched`` own, "ownership and decision properties with the lane invariants, two entries per lane", PASS, "prove, k = 3, 69 s (26 s)"
 
 Known failures and limits
 -------------------------
 
-``a_record_after`` first failed with a record offered in the same cycle as its ``lane.eoe``, while the
-Ingress specification then offered it from the cycle after. The specification now offers the record from
-the end-of-event cycle on, which the scan accepts because it waits for the fill to complete, and the
-property was relaxed to match.
+No task fails. ``a_record_after`` allows a record from its end-of-event cycle on, as the Ingress
+specification does, because the scan waits for the fill to complete.
 
 Of the four properties that the requirements ask to be proved unbounded at the reduced size, three are.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 22 48
+.. csv-table::
+   :header: "Property", "Status", "Task"
+   :widths: 30, 22, 48
 
-   * - Property
-     - Status
-     - Task
-   * - No entry (state slot) of the scheduler is owned twice
-     - Proved
-     - ``kfsched`` own, 3-induction, two lanes of two entries
-   * - Every admitted candidate retires exactly once within its bound, with refits
-     - Bounded
-     - ``kfsched`` bound, 51 steps, and bound_two, 42 steps, for the first candidates of each lane
-   * - Events leave in tag order
-     - Proved at 4-bit tags
-     - ``egress`` small_order_state, small_order_count and small_order_prove, 2-induction each, two slots
-       and 4-bit tags. At 8-bit tags, small_order, 20 steps at two slots, and order, 15 steps at eight
-   * - Link alignment never consumes a partial marker
-     - Proved
-     - ``ingress`` align, 4-induction, four links
+   No entry (state slot) of the scheduler is owned twice, Proved, "``kfsched`` own, 3-induction, two lanes of two entries"
+   "Every admitted candidate retires exactly once within its bound, with refits", Bounded, "``kfsched`` bound, 51 steps, and bound_two, 42 steps, for the first candidates of each lane"
+   Events leave in tag order, Proved at 4-bit tags, "``egress`` small_order_state, small_order_count and small_order_prove, 2-induction each, two slots and 4-bit tags. At 8-bit tags, small_order, 20 steps at two slots, and order, 15 steps at eight"
+   Link alignment never consumes a partial marker, Proved, "``ingress`` align, 4-induction, four links"
 
 The tag order proof holds for 4-bit tags, a reduction whose reason is given under Trailer order proof. At
 the package's 8-bit tags the order is proved only to the depth of the bounded tasks, because the induction

@@ -121,8 +121,7 @@ flow plus ``--unroll-limit=20000``), every module is kept, and ``syn/gate_top.ys
 ``synth -noshare -noabc``, so the cells are the Yosys internal gates (``$_AND_``, ``$_MUX_``, ``$_DFF_P_``
 and so on). The RAM wrappers are built with ``OTF_ASAP7_MACROS``, and the simulation takes the five macros
 from ``syn/models``. The testbench starts every flop and macro word from random values
-(``+verilator+rand+reset+2``), so the case would fail if the netlist relied on a power-up value. The gate-level
-netlist has no stat bus, so the LINK_FULL check only requires the flag to be clear in every trailer.
+(``+verilator+rand+reset+2``), so the case would fail if the netlist relied on a power-up value.
 
 .. csv-table:: Modes of ``scripts/gate_top.sh``
    :header: "Mode", "Steps"

@@ -523,8 +523,8 @@ output cycle, the end-of-event tokens, ``idle`` and the read-back data, with the
 
 The generator script fails when any of these cases is missing from its vectors.
 
-With the step clamp in place, the whole unit was synthesized by ``make synth`` (``scripts/syn.sh synth
-otf_geom``) and timed at the slow corner before placement against its own port budgets, with these results.
+The unit with its step clamp meets the clock at the slow corner before placement, against its own port
+budgets (``scripts/syn.sh synth otf_geom``, run by ``make synth``).
 
 .. list-table::
    :header-rows: 1
@@ -537,5 +537,4 @@ otf_geom``) and timed at the slow corner before placement against its own port b
    * - Worst setup slack
      - 470 ps, from ``cfg_ref_radius`` into the radius difference of a lane
 
-The worst slack covers every path, so the stage that clamps the step and saturates phit meets the period as
-well.
+The worst slack covers every path, the stage that clamps the step and saturates phit included.

@@ -405,8 +405,10 @@ The bound checker modules in ``rtl/*/`` hold the handshake, FIFO and invariant a
 testbench adds two more in ``dv/checkers/``. One checks after every worker update from a parent with
 positive variances and nonnegative 2x2 principal minors that every covariance diagonal of the child is
 positive and, unless the child's saturation flag is set, that every 2x2 principal minor is nonnegative, in
-exact integer arithmetic. This is the rule of the worker's specification (``doc/kalman.rst``, Checks) and of
-``a_minors`` in the worker's own checker, because a flagged clamp of a variance can lower a minor. The other
+exact integer arithmetic (``a_cov_invariant`` in ``dv/checkers/otf_kf_cov_checker.sv``). This is the rule of
+the worker's specification (``doc/kalman.rst``, Checks) and of ``a_minors`` in the worker's own checker,
+because a flagged clamp of a variance can lower a minor, so the covariance of a flagged track is not checked
+to be positive semidefinite. The other
 checks that every hit index of an event enters the Hough array exactly once.
 
 Other builds
@@ -541,3 +543,96 @@ seconds, so optimizing its model would cost more compile time than it saves in s
 A fault changes the objects of one module, so each row then compiles only those and takes the others from the
 compiler cache, which the test step fills as well. It runs ``NPROC`` rows at a time, or fewer when less than
 1.5 GB of memory is available for each. ``scripts/mutants.py run M01 M10`` runs only the rows named.
+
+.. list-table:: Last CI runs (``.ci/run``)
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Result
+   * - Clean clone of bb9cd1f, empty HOME, eight cores, with a gate-level model compiling at low priority on
+       three cores beside it
+     - 1,670 s (28 minutes), within the 30-minute aim. Lint 99 s, formal 671 s, elab 875 s, test 1,453 s,
+       coverage 3 s and mutants 843 s, all six passed. Test gave 57 passed and 2 failed (both listed),
+       coverage lines 99.7 %, branches 98.4 % and 45 of 45 cover points, formal 23 of 23, and mutants 40 rows
+       run of 40: 34 killed, 5 proved equivalent by eqy, 1 waived and none unlisted
+   * - The previous landing, on the CI service
+     - Passed in 1,603 s
+   * - ``NPROC=2``, pinned to two cores of the same machine (other jobs shared those cores for the first 20
+       minutes), on the tree at 97e62b1, before the two register cases and the seven restored mutation rows
+     - 5,936 s (99 minutes), within the 120-minute limit of CI. Lint 219 s, formal 2,845 s, elab 897 s,
+       mutants 1,583 s and test 5,933 s, the longest chain, and all six steps passed. Not repeated on the
+       present tree
+
+Results
+-------
+
+The figures below come from the last run of each target. The ``make score`` run (1,537 s) was made at
+2051ace, before the release's last change, which clears the worker's carried r-z minor in a child with cross
+covariances. That field is in no output word, and ``unit-kfupd`` and the top cases pass on the final RTL.
+The targets of the requirements and the score figures are listed in the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - Check
+     - Result
+     - Make target
+   * - Tests
+     - 12 unit runs (the nine unit testbenches, the refit stage's four-parameter run and the scheduler's
+       refit-load and refit-queue runs) and 38 top-level cases on the default build, with 5 cases on the other
+       three builds. The last CI run gave 57 passed and 2 failed, the failures being the listed
+       ``unit-kfsched-refitload`` and ``unit-kfsched-refitqueue``. Every output word is compared except where
+       the interface specification marks an outcome as timing-dependent
+     - ``make test``
+   * - Score, beyond the targets
+     - 341 output tracks repeat a track already matched in the same event and are not counted as fakes. The
+       refit stage makes 2.58 refits per event (at most 12), and 0.02 refitted tracks per event pass the
+       cuts. The mean chi-square per degree of freedom of matched true tracks is 0.44 to 0.46 in r-phi and
+       0.86 to 0.89 in r-z over the four \|eta\| bins up to 1, in the RTL and the float fit alike
+     - ``make score``
+   * - Refit under load
+     - About 32 refits per event at one event every 240 cycles: worst latency 1,128 cycles (mean 1,043), the
+       last track at most 776 cycles after its event's last candidate (mean 704) with the refit queue full,
+       and 1,967 cycles with 40 % output backpressure and a 1,500-cycle output stall, which has no limit
+     - ``make test`` (``refit_burst``, ``refit_burst_stall``)
+   * - Scan time of an event
+     - 175 to 177 cycles for 100 candidates and 212 for 128, from one buffer release to the next
+     - ``make unit-scan``
+   * - Scheduler at one 100-candidate event every 240 cycles
+     - 11.7 updates per candidate, 71.7 % of the six workers busy, last track at most 468 cycles after the
+       event's last candidate
+     - ``make unit-kfsched``
+   * - Worker
+     - 42 stages, every multiply at most 27 x 18 bits. Bit-exact with the model on 10,483 updates of each of
+       the two fits, 700 of them at the ends of the register ranges and 28 from the stress runs of the model.
+       Every realistic candidate compared with the float fit lies within 0.1 of its sigma and 5 % of its
+       chi-squares, on the default bank (795 and 797 candidates in the two builds) and with SEED_COV[2] =
+       0xFFFFF (149 and 148)
+     - ``make unit-kfupd``
+   * - Register sweep and clamps
+     - ``kf_reg_sweep`` (59 banks over the accepted ranges, 49,610 updates) and ``kf_reg_clamp`` pass, and a
+       run of the sweep to the end fails no covariance check
+     - ``make test``
+   * - Refit ranking, with d0 in the prediction
+     - Of 142 refitted tracks with one displaced hit, the ranking names that hit in 129 (FIT_D0 = 1), and in
+       139 of 146 in the four-parameter build
+     - ``make unit-refit``, ``make unit-refit-d0off``
+   * - Refit decision latency
+     - 39 cycles from a failing track's arrival to its refit command with the queue empty, at most 127 with
+       the queue full (bound 128), and a release after 2 to 5 cycles
+     - ``make unit-refit``
+   * - Coverage
+     - Lines 99.7 %, branches 98.4 % (target 90 % each), 45 of 45 cover points (see Coverage)
+     - ``make coverage``
+   * - Mutation table
+     - 40 rows, all run by CI: 34 killed, 5 proved equivalent by eqy (M05, M19, M37, M39 and M41) and 1 waived
+       (M35). Of the seven restored rows, M17, M24, M31, M32 and M36 are killed, and M19 and M39 are proved
+       equivalent
+     - ``make mutants``
+   * - Formal
+     - 23 of 23 tasks pass. Three of the four required properties are proved unbounded, and the retirement
+       bound with a refit is bounded (see Formal verification)
+     - ``make formal``
+

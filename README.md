@@ -201,7 +201,7 @@ otf_ingress, whole-block synthesis, and a top-level test on a full-size or ASAP7
 |---|---|
 | `rtl/` | One folder per unit with its `.f` file list, `rtl/otf.f` for the whole design, `rtl/checks.f` for the bound checkers |
 | `dv/` | Top-level testbench, checkers and cover points, unit and gate-level testbenches, the Python model and generator, cases in `dv/tests/cases/`, coverage exclusions |
-| `doc/` | Specification, design review, verification plan, coverage, formal and implementation notes |
+| `doc/` | Specification, design review, verification plan, coverage, formal, gate-level and implementation notes |
 | `formal/` | SymbiYosys harnesses |
 | `syn/` | Synthesis and layout set-up for the ASAP7 flow |
 | `sw/` | Register header |
