@@ -36,19 +36,15 @@ The specification is `doc/interface.rst`, which includes the unit sections, and 
 
 ## Features
 
-- Twelve never-stalled hit links with 256-beat FIFOs, alignment by majority tag with recovery from missing,
-  late, malformed and out-of-step markers, LINK_FULL flags, a flush after reset and a 2,048-hit cap.
+- Twelve never-stalled hit links with 256-beat FIFOs, alignment by marker tag with recovery and a 2,048-hit cap.
 - A 4,096-module geometry table in sixteen blocks owned by layers, a 20-stage CORDIC and the bend window.
-- A double-buffered hit store and Hough array of systolic cells, four hits per bin, cleared after reset.
+- A double-buffered hit store and Hough array of systolic cells with four hits per bin, cleared after reset.
 - A scan overlapped with the candidate build, with a layer majority and a cap of 128 candidates.
-- A scheduler of 256 entries over six lanes that admits at most four events, filters layers in increasing
-  order of hit count, keeps the best four states, balances the lanes by work left and serves refits first.
-- Six five-parameter workers (q/pT, phiT, cot(theta), zT, d0) of 42 stages with multiple scattering and
-  saturation flags, with no multiply wider than 27 x 18 bits.
-- A refit stage that ranks the hits of a failing six-layer track by their normalised residuals behind a queue
-  of 16 failing tracks, and sends the track back once without its worst hit.
-- Select with the chi-square and pT cuts, duplicate removal and the overlap flag, and egress with eight event
-  slots, in-order output, trailers and whole-event drops with run-length drop records.
+- A 256-entry scheduler over six lanes that admits up to four events and filters layers by rising hit count.
+- Six five-parameter Kalman workers (q/pT, phiT, cot(theta), zT, d0) of 42 stages with multiple scattering.
+- A refit stage that refits a failing six-layer track once without its hit of largest normalised residual.
+- Select with the chi-square and pT cuts, duplicate removal and the overlap flag.
+- Egress with eight event slots, in-order output, trailers and whole-event drops with run-length records.
 - APB4 registers with shadows, two banks switched at event boundaries, range clamps and counters.
 
 ## Builds
@@ -91,9 +87,9 @@ every simulation (`make unit-geom SIM_ARGS=+verilator+error+limit+100`). The che
 
 `make score` runs 2,000 seeded generator events of 100 tracks through `otf_top` (default build), requires
 every word to equal the model's, and scores the tracks against the truth and a float64 fit of the same hits.
-It ran at 2051ace, before the last change of the release, which clears the worker's carried r-z minor in a
-child with cross covariances. That field is in no output word, and `unit-kfupd` and the top cases pass on the
-final RTL. The runs behind each row are given in `doc/verification.rst` and `doc/implementation.rst`.
+It ran at 2051ace, before the release's last change, which clears the worker's carried r-z minor in a child
+with cross covariances. That field is in no output word, and `unit-kfupd` and the top cases pass on the final
+RTL. The runs behind each row are given in `doc/verification.rst` and `doc/implementation.rst`.
 
 | Measurement | Target or bound | Result | Make target |
 |---|---|---|---|
@@ -135,37 +131,44 @@ layout settings. Only otf_ingress has been laid out with them, and otf_egress ha
 | otf_ingress | 26,873 | Routed with 0 DRC violations and setup met, fails hold (miss after two runs) |
 | otf_egress | 22,269 | Stopped in detailed routing on the earlier shared set-up (miss after three runs) |
 | otf_hitstore | 13,881 | Stopped in detailed routing on the earlier shared set-up (miss after two runs) |
-| otf_select, otf_cfg, otf_scan, otf_hough | 69,885, 64,484, 88,723, 94,849 | Not started, one layout at a time fits the 24 GB machine |
-| otf_geom, otf_kfsched, otf_kfupd, otf_refit | 166,586, 388,517, 873,722, 203,222 | Not laid out, a layout above about 150,000 cells exceeds the four-hour `PNR_TIMEOUT` |
+| otf_select, otf_cfg, otf_scan, otf_hough | 69,885, 64,484, 88,723, 94,849 | Not started, because only one layout at a time fits the 24 GB machine |
+| otf_geom, otf_kfsched, otf_kfupd, otf_refit | 166,586, 388,517, 873,722, 203,222 | Not laid out, because a layout above about 150,000 cells does not finish within the four-hour `PNR_TIMEOUT` |
 
 ## Known issues
 
 - `unit-kfsched-refitload` fails. With one in sixteen six-layer tracks refitted, about twice the generator's
   rate, the four-event limit holds off the scan for 19 cycles (`doc/kfsched.rst`).
-- `unit-kfsched-refitqueue` fails. With one in four refitted at the refit stage's timing, the last track leaves
-  up to 872 cycles after its event's last candidate, over the 800-cycle filter share, and the scan is held off
-  for 341 cycles. With the refit queue full a refitted last candidate can take 814 to 861 cycles, although the
-  1,440-cycle limit holds in `refit_burst` (`doc/kfsched.rst`, Latency of a refitted track).
+- `unit-kfsched-refitqueue` fails. With one in four six-layer tracks refitted at the refit stage's timing, the
+  last track leaves up to 872 cycles after its event's last candidate, over the 800-cycle filter share, and the
+  scan is held off for 341 cycles. With the refit queue full a refitted last candidate can take 814 to 861
+  cycles, although the 1,440-cycle limit holds in `refit_burst` (`doc/kfsched.rst`, Latency of a refitted
+  track).
 - While its queue of failing tracks is full, the refit stage holds off every input track for up to 7 cycles,
-  because its ready comes from the registered room in its queues. The scheduler's proofs do not cover this.
+  because its ready comes from the registered room in its queues. The scheduler's formal harness takes every
+  track at once, so the proofs do not cover this hold-off.
 - The worker's covariance invariants are sampled over the register ranges by the model's stress runs, not
   proved, so other register values or a parent that is not positive semidefinite can exceed the margin of the
   18-bit mantissas (`doc/kalman.rst`, Verification).
 - An update whose S exceeds V by 2^15 takes an inverse reduced by 2^-15 to keep its invariants, so it is less
-  precise than the float fit. None of the first 100 score events reached the ratio, in an unrepeated count.
-- The covariance checks skip the minors of a result with the saturation flag set, as the specification
-  allows, so a flagged track is not checked to be positive semidefinite (`doc/kalman.rst`, Checks).
-- Synthesis leaves thin margins before wires on the worker (44 ps, 12 to 44 ps over three runs as ABC maps
-  the path differently) and the refit stage (25 ps). The whole block has no result, its run was stopped.
-- `make pnr` does not pass. otf_ingress fails hold at BC on its outputs under the constraints of its run and
-  on its inputs at both corners under the present file, so its next layout needs input hold buffers. The
-  other units stopped in routing or were not started (`doc/implementation.rst`, Layout results).
+  precise than the float fit. No update of the first 100 score events reached the ratio, in a count that no
+  target repeats.
+- The covariance checks skip the minors of a result with the saturation flag set, as the specification allows,
+  so a flagged track is not checked to be positive semidefinite (`doc/kalman.rst`, Checks).
+- Synthesis leaves thin margins before wires on the worker (44 ps, 12 to 44 ps over three runs as ABC maps the
+  path differently) and the refit stage (25 ps). The whole block has no result, because its last run was
+  stopped.
+- `make pnr` does not pass. otf_ingress fails hold at BC on its outputs under the constraints of its run and on
+  its inputs at both corners under the present file, so its next layout needs input hold buffers. otf_egress
+  and otf_hitstore stopped in routing on the earlier set-up, so the M2 settings that cleared the router's
+  violations on otf_ingress are untried on them, and four units were not started (`doc/implementation.rst`,
+  Layout results).
 - The port hold checks assume that the top-level clock tree keeps neighbouring registers within each unit's
-  insertion spread. No top-level tree exists to check it, and the present constraints have not been laid out.
-- The port budgets come from synthesis runs with 625 ps on every port, except between the scan, the
-  scheduler and the refit stage, and the refit stage's 150 ps share of its ready is an estimate.
-- The retirement bound with a refit stays bounded, because no induction over an age bound closed, and tag
-  order is proved unbounded only at two slots with 4-bit tags, so one of the four required proofs is missing
+  insertion spread. No top-level tree exists to check it, and the present constraint file has not been through
+  a layout.
+- The port budgets come from synthesis runs with 625 ps on every port, except between the scan, the scheduler
+  and the refit stage, and the refit stage's 150 ps share of its ready is an estimate.
+- Of the four properties that must be proved, the retirement bound with a refit stays bounded, because no
+  induction over an age bound closed. Tag order is proved unbounded only at two slots with 4-bit tags
   (`doc/formal.rst`).
 - After reset `cand_ready` can be unknown at the top level until the first beat, because the scheduler follows
   a scan queue entry that is not reset. No beat moves without `cand.valid`, and no gate-level check covers it.
@@ -175,8 +178,9 @@ layout settings. Only otf_ingress has been laid out with them, and otf_egress ha
   tracks are duplicates from a neighbouring bin or hits that are not one track.
 - Multiple scattering is added to each hit's variance without its correlation between layers, so the r-phi
   chi-square per degree of freedom is about 0.45 and the r-phi cut is looser than its probability says.
-- The top case `full_load` (128 candidates of four hits per layer every 240 cycles) exceeds the event period,
-  so its events are dropped, lose hits and miss the latency limit, all flagged, with no hang or lost track.
+- The top case `full_load` (128 candidates of four hits per layer every 240 cycles) needs more than 240 cycles
+  per event, so its events are dropped, lose hits and miss the latency limit, all flagged. No event hangs, no
+  track is lost or duplicated, and the generator events that follow keep the 1,440-cycle limit.
 - A link FIFO overflow flags every event until the link is back in step, so a second fault or a late link can
   flag events that lost nothing, and a marker lost on every link merges two events (`doc/ingress.rst`).
 - The top testbench's LINK_FULL window ends a late link's window one close early and makes none for a gap at
@@ -185,15 +189,15 @@ layout settings. Only otf_ingress has been laid out with them, and otf_egress ha
   checker and has not been shown to fire in Verilator.
 - The model predicts the beats a full FIFO discards only where a case names them (`marker_loss`), so the other
   overflow cases are compared under masks and checked against the FIFO-full pulses.
-- Egress holds its start handshake low for a cycle or more after each dropped event, to keep one drop report
-  at a time. No event is delayed, because the scan's next start comes after a 64-row sweep.
+- Egress holds its start handshake low for a cycle or more after each dropped event, to keep one drop report at
+  a time. No event is delayed, because the scan's next start comes after a 64-row sweep.
 - REF_RADIUS is clamped to the span of the default layers (250 to 1,080 mm), which limits other geometries.
 - Taking V as V1 alone in the worker changes 21 and 170 results of `unit-kfupd` but no accuracy figure, so only
-  the model comparison covers that term. The first row of the refit queue review corrects a document and has
-  no fix-undone check (`doc/design_review.rst`).
+  the model comparison covers that term. The first row of the refit queue review corrects a document and has no
+  fix-undone check (`doc/design_review.rst`).
 
 Not run: a layout that passes sign-off, sign-off timing or a start from X after layout of any unit but
-otf_ingress, whole-block synthesis, and a top-level test on a full-size or ASAP7 netlist.
+otf_ingress, whole-block synthesis to a result, and a top-level test on a full-size or ASAP7 netlist.
 
 ## Folders
 
