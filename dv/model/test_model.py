@@ -6,6 +6,7 @@ import os
 import random
 import sys
 import tempfile
+from fractions import Fraction
 
 import numpy as np
 
@@ -14,7 +15,7 @@ sys.path.insert(0, HERE)
 
 import otf_gen as gen  # noqa: E402
 from otf_model import chain, egress, formats as fmt, geom, hough, ingress  # noqa: E402
-from otf_model import kfsched, kfupd, regs, scan, select, vectors  # noqa: E402
+from otf_model import kfsched, kfupd, pvfind, regs, scan, select, vectors  # noqa: E402
 from otf_model.formats import Flag  # noqa: E402
 
 FAILURES = []
@@ -865,8 +866,199 @@ def test_scenarios():
           "re-enable starts up clean, a commit alone keeps the expected tag")
 
 
+# Vertex finder
+
+def pv_track(z0, qopt=0x0800, sat=0, cand=0):
+    return fmt.TRACK_WORD.pack(cand=cand, flag_sat=sat, z0=z0, qopt=qopt)
+
+
+def pv_settings(**changes):
+    settings = dict(pvfind.DEFAULT_SETTINGS)
+    settings.update(changes)
+    return settings
+
+
+def rounds_as_specified(q, m, d):
+    """q is M / D rounded, unless an error of r1 below 2^-15 moves M / D across a half."""
+    exact = Fraction(m, d)
+    if q == math.floor(exact + Fraction(1, 2)):
+        return True
+    spread = exact / (1 << 15)
+    return abs(q - exact) <= Fraction(1, 2) + spread
+
+
+def test_pvfind():
+    section("vertex finder")
+    table = pvfind.RECIP_TABLE
+    check(len(table) == 256 and all(table[j] == math.floor(Fraction(1 << 26, 513 + 2 * j) + Fraction(1, 2))
+                                    for j in range(256)), "RecipTable is 2^26 / (513 + 2j) rounded")
+    check(max(table).bit_length() == 17, "RecipTable entries fit 17 bits")
+
+    # Check the reciprocal of every window weight sum
+    worst = Fraction(0)
+    widths = True
+    quotients = True
+    rng = random.Random(11)
+    for d in range(1, 7 * 4095 + 1):
+        e = d.bit_length() - 1
+        dn = d << (14 - e)
+        r0 = table[(dn >> 6) & 0xFF]
+        t = dn * r0
+        u = ((1 << 32) - t) >> 14
+        r1 = (r0 * u) >> 17
+        widths &= 0 < t < 1 << 32 and 0 <= u < 1 << 18 and r1 < 1 << 18
+        worst = max(worst, abs(Fraction(r1 * dn, 1 << 31) - 1))
+        for m in (0, d, 7 * d, d // 2, rng.randrange(d * 7 << 8), (d * 7 << 8) - 1):
+            quotients &= rounds_as_specified(pvfind.divide(m, d), m, d)
+    check(widths, "t, u and r1 keep their 32, 18 and 18 bits for every D")
+    check(worst < Fraction(1, 1 << 15), "r1 within 2^-15 of 2^31 / Dn for every D ({:.3f} of 2^-15)".format(
+        float(worst) * (1 << 15)))
+    check(quotients, "q rounds M / D to the nearest LSB within the error of r1 for every D")
+    check(all(pvfind.divide(k * d, d) == k for d in (1, 3, 4095, 28665) for k in (0, 1, 255, 1791)),
+          "exact quotients come out exact")
+
+    # Check the bucket of |q/pT| and the default weight table
+    check([pvfind.bucket(q) for q in (0, 2047, 2048, -2048, 30719, 30720, 32767, -32768)]
+          == [0, 0, 1, 1, 14, 15, 15, 15], "weight bucket from the 17-bit magnitude of qopt")
+    words = [regs.SHADOWS[regs.PV_WEIGHT_BASE + 4 * m][2] for m in range(4)]
+    check(pvfind.weights_of(words) == pvfind.DEFAULT_WEIGHTS, "default PV_WEIGHT words give the weight table")
+    check(pvfind.weight_words(pvfind.DEFAULT_WEIGHTS) == tuple(words), "weight table packs into PV_WEIGHT")
+    rule = [8] + [min(64, int(math.floor(128 / (k + 0.5) + 0.5))) for k in range(1, 16)]
+    check(list(pvfind.DEFAULT_WEIGHTS) == rule, "default weights are 128 / (k + 0.5) capped at 64, and 8")
+
+    # Check the bin edges at every shift
+    edges = True
+    for shift in range(9):
+        width = 1 << shift
+        edges &= pvfind.place(0, shift) == (128, 0) and pvfind.place(-1, shift) == (127, width - 1)
+        edges &= pvfind.place(-128 * width, shift) == (0, 0)
+        edges &= pvfind.place(128 * width - 1, shift) == (255, width - 1)
+        if shift < 8:
+            edges &= pvfind.place(-128 * width - 1, shift) is None and pvfind.place(128 * width, shift) is None
+    check(edges, "bin 128 starts at z0 = 0 and the range ends at bins 0 and 255 for shifts 0 to 8")
+    check(pvfind.place(-32768, 8) == (0, 0) and pvfind.place(32767, 8) == (255, 255),
+          "every z0 is in range at shift 8")
+
+    one = pv_settings(min_sum=1)
+    vertex = pvfind.find([pv_track(-129 * 128), pv_track(128 * 128)], one)
+    check(vertex == pvfind.NO_VERTEX, "tracks beyond the histogram add nothing")
+    vertex = pvfind.find([pv_track(-128 * 128)], pv_settings(window=1, min_sum=1))
+    check(vertex == (-16384, 64, 1, True), "a track at the low edge lands in bin 0")
+    vertex = pvfind.find([pv_track(32767)], pv_settings(bin_shift=8, window=7, min_sum=1))
+    check(vertex == (32767, 64, 1, True), "a track at the top of the z0 field comes back at 32767")
+    vertex = pvfind.find([pv_track(-32768)], pv_settings(bin_shift=8, window=7, min_sum=1))
+    check(vertex == (-32768, 64, 1, True), "a track at the bottom of the z0 field comes back at -32768")
+
+    # Check the weighted mean against exact sums over every shift and window
+    means = True
+    for shift in range(9):
+        for window in range(1, 8):
+            for trial in range(12):
+                centre = rng.randrange(-100, 100) << shift
+                spread = max(1, (window << shift) // 3)
+                tracks = [pv_track(fmt.saturate(centre + rng.randrange(-spread, spread + 1), 16),
+                                   rng.randrange(-32768, 32768)) for _ in range(rng.randrange(1, 12))]
+                settings = pv_settings(bin_shift=shift, window=window, min_sum=0)
+                vertex = pvfind.find(tracks, settings)
+                histogram = pvfind.Histogram()
+                for word in tracks:
+                    histogram.add(word, shift, settings["weights"])
+                sums = [sum(histogram.weight[i:i + window]) for i in range(257 - window)]
+                first = sums.index(max(sums))
+                inside = [w for w in tracks if first <= (fmt.TRACK_WORD.get(w, "z0") >> shift) + 128
+                          < first + window]
+                weights = [settings["weights"][pvfind.bucket(fmt.TRACK_WORD.get(w, "qopt"))] for w in inside]
+                total = sum(weights)
+                exact = Fraction(sum(wt * fmt.TRACK_WORD.get(w, "z0") for wt, w in zip(weights, inside)), total)
+                low = (first - 128) << shift
+                means &= vertex.total == min(4095, total) and vertex.tracks == len(inside)
+                means &= rounds_as_specified(vertex.z0 - low, (exact - low) * total, total)
+    check(means, "vertex is the weighted mean of its window for shifts 0 to 8 and windows 1 to 7")
+
+    # Check the lowest window among equal sums
+    tie = pvfind.find([pv_track(-5 * 128), pv_track(20 * 128)], pv_settings(window=1, min_sum=1))
+    check(tie == (-5 * 128, 64, 1, True), "equal window sums go to the lowest first bin")
+    tie = pvfind.find([pv_track(0), pv_track(2 * 128)], pv_settings(window=3, min_sum=1))
+    check(tie.total == 128 and tie.tracks == 2 and tie.z0 == 128, "a window holding both equal bins wins")
+    tie = pvfind.find([pv_track(-128 * 128, 0x1000), pv_track(0, 0x0800)],
+                      pv_settings(bin_shift=7, window=2, min_sum=1))
+    check(tie == (0, 64, 1, True), "the heavier bin wins over a lower one")
+
+    # Check the saturation of W and S in arrival order
+    histogram = pvfind.Histogram()
+    weights = pvfind.DEFAULT_WEIGHTS
+    for number in range(63):
+        histogram.add(pv_track(3), 7, weights)
+    check(histogram.weight[128] == 4032 and histogram.offset_sum[128] == 4032 * 3, "63 tracks of weight 64")
+    histogram.add(pv_track(100), 7, weights)
+    check(histogram.weight[128] == 4095 and histogram.offset_sum[128] == 4032 * 3
+          and histogram.count[128] == 64, "an add that overflows W saturates it and leaves S")
+    histogram.add(pv_track(100, 0), 7, weights)
+    check(histogram.weight[128] == 4095 and histogram.count[128] == 65, "a full bin still counts its tracks")
+    orders = []
+    for order in ((0x0800, 0x1000), (0x1000, 0x0800)):
+        histogram = pvfind.Histogram()
+        for _ in range(63):
+            histogram.add(pv_track(0), 7, weights)
+        for qopt in order:
+            histogram.add(pv_track(10, qopt), 7, weights)
+        orders.append((histogram.weight[128], histogram.offset_sum[128]))
+    check(orders == [(4095, 0), (4095, 510)], "consecutive adds to one bin saturate in arrival order")
+    spaced = [pv_track(z) for z in range(-200, 200, 3)][:128]
+    vertex = pvfind.find(spaced, pv_settings(bin_shift=0, window=7, min_sum=1))
+    check(vertex == (-125, 192, 3, True), "bins of one LSB at shift 0")
+    heavy = [pv_track(z) for z in (0, 128) for _ in range(64)]
+    vertex = pvfind.find(heavy, pv_settings(window=3, min_sum=1))
+    check(vertex == (0, 4095, 64, True), "saturated window sums tie and the lowest window wins")
+    vertex = pvfind.find(heavy, pv_settings(window=1, min_sum=1))
+    check(vertex == (0, 4095, 64, True), "two saturated bins tie and the lower one wins")
+    mixed = [pv_track(-128)] * 10 + [pv_track(0)] * 64 + [pv_track(128)] * 10
+    vertex = pvfind.find(mixed, pv_settings(window=3, min_sum=1))
+    check(vertex == (-17, 4095, 74, True), "the mean of a window with a saturated bin divides by the exact D")
+
+    # Check the minimum and the zero sum
+    trailer = egress.trailer(9, 2, 3, 100, 0, 1 << Flag.TAG_JUMP, 0)
+    low_flags = fmt.TRAILER_WORD.unpack(pvfind.vertex_trailer([pv_track(70, 0x6000), trailer], pv_settings()))
+    check(low_flags["flags"] == (1 << Flag.TAG_JUMP) | (1 << Flag.NO_VERTEX)
+          and (low_flags["vtx_z0"], low_flags["vtx_sum"], low_flags["vtx_tracks"]) == (70, 10, 1),
+          "a sum below PV_MIN_SUM sets NO_VERTEX and keeps the window")
+    found = fmt.TRAILER_WORD.unpack(pvfind.vertex_trailer([pv_track(-70, 0x6000), trailer],
+                                                          pv_settings(min_sum=10)))
+    check(found["flags"] == 1 << Flag.TAG_JUMP and found["vtx_z0"] == -70 and found["rsvd"] == 0,
+          "a sum at PV_MIN_SUM is a vertex")
+    zero = pv_settings(weights=(0,) * 16, min_sum=0)
+    empty = fmt.TRAILER_WORD.unpack(pvfind.vertex_trailer([pv_track(70), pv_track(75), trailer], zero))
+    check(empty["flags"] & (1 << Flag.NO_VERTEX) and (empty["vtx_z0"], empty["vtx_sum"], empty["vtx_tracks"])
+          == (0, 0, 0), "a zero sum gives zero fields and NO_VERTEX, even with PV_MIN_SUM 0")
+    check(pvfind.find([pv_track(70, sat=1)], one) == pvfind.NO_VERTEX, "a track with sat set adds nothing")
+    check(pvfind.find([], one) == pvfind.NO_VERTEX, "an event without tracks has no vertex")
+
+    # Check a dropped trailer
+    dropped = egress.trailer(9, 0, 0, 0, 1, (1 << Flag.DROPPED) | (1 << Flag.BIN_FULL), 0x3)
+    out = pvfind.vertex_trailer([dropped], None)
+    check(out == dropped | (1 << (74 + Flag.NO_VERTEX)), "a dropped trailer gets NO_VERTEX and zero fields")
+
+    # Check the settings and the bank
+    for bad in ({"bin_shift": 9}, {"window": 0}, {"window": 8}, {"min_sum": 4096}, {"weights": (256,) * 16},
+                {"weights": (1,) * 15}):
+        try:
+            pvfind.find([], pv_settings(**bad))
+            check(False, "settings {} are refused".format(bad))
+        except ValueError:
+            check(True, "settings {} are refused".format(bad))
+    check(pvfind.bank_settings(regs.Bank()) == pvfind.DEFAULT_SETTINGS, "reset bank gives the default settings")
+    stored = [regs.shadow_value(regs.PV_BIN_SHIFT, v) for v in (0, 8, 9, 15, 0x17)]
+    check(stored == [0, 8, 8, 8, 7], "PV_BIN_SHIFT is clamped to 8 within its 4-bit field")
+    stored = [regs.shadow_value(regs.PV_WINDOW, v) for v in (0, 1, 7, 8, 0xF)]
+    check(stored == [1, 1, 7, 1, 7], "PV_WINDOW stores a 0 as 1 within its 3-bit field")
+    check(regs.shadow_value(regs.PV_MIN_SUM, 0xFFFFF) == 0xFFF and regs.shadow_value(regs.PV_MIN_SUM, 0) == 0
+          and regs.shadow_value(regs.PV_WEIGHT_BASE + 12, 0xFFFFFFFF) == 0xFFFFFFFF,
+          "PV_MIN_SUM and PV_WEIGHT take their whole fields")
+    check(regs.ID_VALUE == 0x4F544611 and regs.COUNTERS["VERTICES"] == 0x1B0, "ID of release 1.1 and VERTICES")
+
+
 def main():
-    tests = [test_formats, test_geom, test_hough, test_kfupd, test_kfsched, test_backend,
+    tests = [test_formats, test_geom, test_hough, test_kfupd, test_kfsched, test_backend, test_pvfind,
              test_ingress, test_chain, test_edits, test_vectors,
              test_scenarios]
     for test in tests:

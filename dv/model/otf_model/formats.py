@@ -53,6 +53,7 @@ class Flag:
     DROPPED = 10
     BAD_HIT = 11
     TRAILER_LOST = 12
+    NO_VERTEX = 13
 
 
 def mask(width):
@@ -139,7 +140,7 @@ TRACK_WORD = Packed("track_word_t", [
 TRAILER_WORD = Packed("trailer_word_t", [
     ("is_trailer", 1), ("tag", 8), ("track_count", 8), ("cand_count", 8),
     ("hit_count", 12), ("bank", 1), ("flags", 16), ("late_links", 12),
-    ("rsvd", 62)])
+    ("vtx_z0", 16, True), ("vtx_sum", 12), ("vtx_tracks", 8), ("rsvd", 26)])
 
 
 def hit_beat(module_id, u, v, bend):

@@ -3,7 +3,7 @@
 from . import formats as fmt
 from . import kfupd
 
-ID_VALUE = 0x4F544610
+ID_VALUE = 0x4F544611
 
 ID = 0x000
 CTRL = 0x004
@@ -31,6 +31,7 @@ COUNTERS = {
     "TAG_MISMATCH": 0x118, "TAG_JUMP": 0x11C, "BIN_FULL": 0x120,
     "CAND_CAP": 0x124, "TRAILER_LOST": 0x128, "SAT_TRACKS": 0x12C,
     "BAD_HIT": 0x130, "STALE_MARKER": 0x134, "REFITS": 0x138, "REFIT_REJECTED": 0x13C,
+    "VERTICES": 0x1B0,
 }
 LINK_FULL_BASE = 0x140
 BAD_MARKER_BASE = 0x180
@@ -50,6 +51,10 @@ OVERLAP_BAND = 0x22C
 SEED_COV_BASE = 0x240
 HIT_VAR_RPHI_BASE = 0x260
 HIT_VAR_Z_BASE = 0x280
+PV_BIN_SHIFT = 0x2A0
+PV_WINDOW = 0x2A4
+PV_MIN_SUM = 0x2A8
+PV_WEIGHT_BASE = 0x2B0
 BLOCK_LAYER_BASE = 0x300
 GEO_ADDR = 0x380
 GEO_DATA_BASE = 0x384
@@ -74,6 +79,9 @@ SHADOWS = {
     CHI2_CUT_RZ: ("chi2_cut_rz", 14, 0x05E1),
     QOPT_CUT: ("qopt_cut", 16, 0x5555),
     OVERLAP_BAND: ("overlap_band", 20, 0x00B61),
+    PV_BIN_SHIFT: ("pv_bin_shift", 4, 7),
+    PV_WINDOW: ("pv_window", 3, 3),
+    PV_MIN_SUM: ("pv_min_sum", 12, 0x020),
 }
 
 SEED_COV_DEFAULT = 1 << 24
@@ -90,6 +98,7 @@ MS_RPHI_DEFAULT = (
     (42, 377, 1046, 2051, 3390, 5064, 7073, 9416, 12095, 15108, 18456, 22139, 26157, 30509, 35197,
      40219),
 )
+PV_WEIGHT_DEFAULT = (0x25334008, 0x1114171C, 0x0B0C0D0F, 0x0809090A)
 MS_Z_DEFAULT = (
     (0,) * 16,
     (0, 0, 0, 0, 0, 1, 1, 1, 1, 2, 2, 3, 3, 4, 4, 5),
@@ -101,6 +110,8 @@ MS_Z_DEFAULT = (
 
 for _p in range(fmt.KF_PAR_MAX):
     SHADOWS[SEED_COV_BASE + 4 * _p] = (("seed_cov", _p), 27, SEED_COV_DEFAULT)
+for _m in range(4):
+    SHADOWS[PV_WEIGHT_BASE + 4 * _m] = (("pv_weight", _m), 32, PV_WEIGHT_DEFAULT[_m])
 for _l in range(fmt.NUM_LAYERS):
     SHADOWS[HIT_VAR_RPHI_BASE + 4 * _l] = (("hit_var_rphi", _l), 16, HIT_VAR_RPHI_DEFAULT[_l])
     SHADOWS[HIT_VAR_Z_BASE + 4 * _l] = (("hit_var_z", _l), 16, HIT_VAR_Z_DEFAULT[_l])
@@ -111,7 +122,7 @@ for _l in range(fmt.NUM_LAYERS):
 
 
 # Accepted ranges of the clamped shadows: address -> (lowest, highest)
-ACCEPTED = {REF_RADIUS: (8000, 34560)}
+ACCEPTED = {REF_RADIUS: (8000, 34560), PV_BIN_SHIFT: (0, 8), PV_WINDOW: (1, 7)}
 for _l in range(fmt.NUM_LAYERS):
     ACCEPTED[HIT_VAR_RPHI_BASE + 4 * _l] = (5, 0xFFFF)
     ACCEPTED[HIT_VAR_Z_BASE + 4 * _l] = (1, 0xFFFF)
@@ -149,6 +160,7 @@ class Bank:
         self.hit_var_z = [0] * fmt.NUM_LAYERS
         self.ms_rphi = [[0] * 16 for _ in range(fmt.NUM_LAYERS)]
         self.ms_z = [[0] * 16 for _ in range(fmt.NUM_LAYERS)]
+        self.pv_weight = [0] * 4
         for addr, (field, _, _) in SHADOWS.items():
             value = values[addr]
             if isinstance(field, str):
