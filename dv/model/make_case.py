@@ -758,13 +758,17 @@ def write_truth(folder, geometry, events):
         "events": [],
     }
     for event in events:
-        out["events"].append({
+        record = {
             "tag": event.tag,
             "tracks": [[t.track_id, t.qopt, t.phi0, t.cot_theta, t.z0, t.d0, t.phit]
                        for t in event.tracks],
             "hits": [[h.track_id, h.layer, h.link, h.position, h.r, h.phi, h.z, h.module_id,
                       h.u_code, h.v_code, h.bend] for h in event.hits],
-        })
+        }
+        if event.hard_scatter_z is not None:
+            record["hard_scatter_z"] = event.hard_scatter_z
+            record["vertex_of_track"] = [t.vertex for t in event.tracks]
+        out["events"].append(record)
     with open(os.path.join(folder, "truth.json"), "w") as handle:
         json.dump(out, handle)
 

@@ -20,6 +20,11 @@ PT_THRESHOLD = 3.0
 REF_RADIUS = 650.0
 NUM_TRACKS = 100
 NUM_NOISE = 120
+
+# Vertex mode: tracks per vertex, pT range and spectrum power
+HARD_SCATTER = (10, 2.0, 100.0, 2)
+PILEUP = (3, 1.0, 100.0, 3)
+NUM_PILEUP = 30
 NUM_LINKS = 12
 NUM_LAYERS = 6
 MAX_HITS = 2048
@@ -131,6 +136,7 @@ class Track:
     d0: float
     phit: float
     forced: bool = False
+    vertex: int = -1
 
 
 @dataclass
@@ -158,6 +164,7 @@ class Event:
     tracks: list
     hits: list
     options: dict
+    hard_scatter_z: float = None
 
 
 def _layer_blocks(blocks_per_layer):
@@ -428,6 +435,33 @@ def _random_tracks(rng, sector_phi, count, first_id, pt_min=PT_MIN, pt_max=PT_MA
     return tracks
 
 
+def _power_law_pt(rng, count, pt_min, pt_max, power):
+    """pT drawn from a 1/pT^power spectrum between pt_min and pt_max."""
+    exponent = 1.0 - power
+    low, high = pt_min ** exponent, pt_max ** exponent
+    return (low + rng.uniform(0.0, 1.0, count) * (high - low)) ** (1.0 / exponent)
+
+
+def _vertex_tracks(rng, sector_phi, first_id, n_pileup):
+    """Tracks of a hard-scatter vertex and its pileup vertices, and the hard-scatter z."""
+    tracks = []
+    hard_scatter_z = None
+    for vertex in range(n_pileup + 1):
+        count, pt_min, pt_max, power = HARD_SCATTER if vertex == 0 else PILEUP
+        z0 = float(rng.normal(0.0, Z0_SIGMA))
+        if vertex == 0:
+            hard_scatter_z = z0
+        pt = _power_law_pt(rng, count, pt_min, pt_max, power)
+        charge = rng.choice((-1, 1), count)
+        eta = rng.uniform(-ETA_MAX, ETA_MAX, count)
+        phi0 = sector_phi + rng.uniform(-0.5 * SECTOR_WIDTH, 0.5 * SECTOR_WIDTH, count)
+        for k in range(count):
+            track = make_track(first_id + len(tracks), charge[k] / pt[k], phi0[k], math.sinh(eta[k]), z0)
+            track.vertex = vertex
+            tracks.append(track)
+    return tracks, hard_scatter_z
+
+
 def _noise_hits(geometry, rng, count, layers=None, link=None):
     hits = []
     by_layer = [geometry.layer_modules(layer) for layer in range(NUM_LAYERS)]
@@ -484,6 +518,8 @@ DEFAULTS = dict(
     copies=1,
     first_tag=0,
     tags=None,
+    vertices=False,
+    n_pileup=NUM_PILEUP,
 )
 
 
@@ -492,6 +528,7 @@ def generate_event(geometry, rng, tag, **options):
     opts.update(options)
     tracks = []
     hits = []
+    hard_scatter_z = None
 
     if not opts["empty"]:
         # Forced tracks first, then random ones
@@ -505,8 +542,13 @@ def generate_event(geometry, rng, tag, **options):
             spec.setdefault("z0", 0.0)
             tracks.append(make_track(len(tracks), spec["qopt"], spec["phi0"],
                                      spec["cot_theta"], spec["z0"], spec.get("d0", 0.0), True))
-        tracks += _random_tracks(rng, geometry.sector_phi, opts["n_tracks"], len(tracks),
-                                 opts["pt_min"], opts["pt_max"])
+        # Draw the vertices in place of the random tracks in vertex mode
+        if opts["vertices"]:
+            added, hard_scatter_z = _vertex_tracks(rng, geometry.sector_phi, len(tracks), opts["n_pileup"])
+            tracks += added
+        else:
+            tracks += _random_tracks(rng, geometry.sector_phi, opts["n_tracks"], len(tracks),
+                                     opts["pt_min"], opts["pt_max"])
 
         # Add stiff tracks, which stay in their own bin when the Hough scale is lowered
         if opts["n_stiff"]:
@@ -544,7 +586,7 @@ def generate_event(geometry, rng, tag, **options):
         links.append(beats)
 
     ordered = [h for items in per_link for h in items]
-    return Event(tag & 0xFF, links, tracks, ordered, opts)
+    return Event(tag & 0xFF, links, tracks, ordered, opts, hard_scatter_z)
 
 
 def generate_events(geometry, n_events, seed, per_event=None, **options):

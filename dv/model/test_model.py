@@ -76,7 +76,15 @@ def new_chain(table, blk_layer, registers=None):
 
 
 def trailers(words):
-    return [fmt.TRAILER_WORD.unpack(item[1]) for item in words if item[0] in ("T", "M")]
+    """Unpacked trailers, with NO_VERTEX taken out of the flags into its own key."""
+    out = []
+    for item in words:
+        if item[0] in ("T", "M"):
+            trailer = fmt.TRAILER_WORD.unpack(item[1])
+            trailer["no_vertex"] = trailer["flags"] >> Flag.NO_VERTEX & 1
+            trailer["flags"] &= ~(1 << Flag.NO_VERTEX)
+            out.append(trailer)
+    return out
 
 
 def tracks(words):
@@ -573,12 +581,37 @@ def test_chain():
           and tail[0]["cand_count"] == lit and tail[0]["hit_count"] == len(event.hits),
           "trailer counts")
 
+    check(tail[0]["no_vertex"] == 0 and tail[0]["vtx_tracks"] == 1 and tail[0]["vtx_sum"] == 64
+          and tail[0]["vtx_z0"] == found[0]["z0"], "the one track is the vertex")
+    check(model.counter_values()["VERTICES"] == 1, "VERTICES counts the event")
+
+    # Check that each event finds its vertex with the settings of its own bank
+    track = {"qopt": 1 / 20.0, "phi0": geometry.sector_phi + 0.02, "cot_theta": 0.2, "z0": 3.0}
+    pair = gen.generate_events(geometry, 2, 4, n_tracks=0, noise=0, smear=False, scatter=False,
+                               forced=[track])
+    model = new_chain(geometry.table, geometry.blk_layer, registers)
+    actions = {1: {regs.PV_MIN_SUM: 65, regs.CTRL: regs.CTRL_COMMIT | regs.CTRL_ENABLE}}
+    words = model.run_events(streams_of([e.links for e in pair], pair[0].tag), actions=actions)
+    tail = trailers(words)
+    check([t["no_vertex"] for t in tail] == [0, 1] and [t["bank"] for t in tail] == [1, 0]
+          and tail[1]["vtx_sum"] == 64 and tail[1]["vtx_z0"] == tail[0]["vtx_z0"],
+          "a commit between events raises PV_MIN_SUM for the second only")
+    check(model.counter_values()["VERTICES"] == 1, "VERTICES skips the event below the minimum")
+    model = new_chain(geometry.table, geometry.blk_layer, registers)
+    words = model.run_events(streams_of([e.links for e in pair], pair[0].tag), dropped={0})
+    tail = trailers(words)
+    check(tail[0]["no_vertex"] == 1 and tail[0]["vtx_sum"] == 0 and tail[1]["no_vertex"] == 0
+          and words[0][2] >> (74 + Flag.NO_VERTEX) & 1 and words[0][2] & (0xFFFFFFFFF << 26),
+          "a dropped event has NO_VERTEX and zero fields under its mask")
+
     # Empty event gives only a trailer
     model = new_chain(geometry.table, geometry.blk_layer, registers)
     words = model.run_events(streams_of([empty_event(9)], 9))
     tail = trailers(words)
     check(len(words) == 1 and tail[0]["tag"] == 9 and tail[0]["hit_count"] == 0
           and tail[0]["flags"] == 0 and tail[0]["bank"] == 1, "empty event gives a trailer only")
+    check(tail[0]["no_vertex"] == 1 and model.counter_values()["VERTICES"] == 0,
+          "an event without tracks has no vertex")
 
     # Tag jump
     model = new_chain(geometry.table, geometry.blk_layer, registers)
@@ -839,6 +872,33 @@ def test_edits():
     check(model.counter_values()["STALE_MARKER"] == 1, "older marker counted as stale")
 
 
+def test_vertex_mode():
+    section("generator vertex mode")
+    geometry = gen.build_geometry(5)
+    events = gen.generate_events(geometry, 4, 5, vertices=True)
+    event = events[0]
+    by_vertex = {}
+    for track in event.tracks:
+        by_vertex.setdefault(track.vertex, []).append(track)
+    check(len(event.tracks) == 100 and len(by_vertex) == 31 and len(by_vertex[0]) == 10
+          and all(len(by_vertex[v]) == 3 for v in range(1, 31)), "one vertex of 10 tracks and 30 of 3")
+    check(all(len({t.z0 for t in tracks}) == 1 for tracks in by_vertex.values())
+          and event.hard_scatter_z == by_vertex[0][0].z0, "the tracks of a vertex share its z")
+    tracks = [t for e in events for t in e.tracks]
+    check(all(abs(t.eta) < 1 for t in tracks) and all(t.d0 == 0 for t in tracks), "|eta| below 1 and no d0")
+    check(all(2 <= t.pt <= 100 for t in tracks if t.vertex == 0)
+          and all(1 <= t.pt <= 100 for t in tracks if t.vertex > 0), "pT ranges of the two kinds of vertex")
+    check(len({e.hard_scatter_z for e in events}) == 4, "every event draws its own hard-scatter z")
+    check(any(h.track_id < 0 for h in event.hits), "noise hits as in the default mode")
+    pt = gen._power_law_pt(np.random.default_rng(1), 100000, 2.0, 100.0, 2)
+    check(abs(float(np.mean(pt > 3)) - (1 / 3 - 0.01) / (1 / 2 - 0.01)) < 0.01, "1/pT^2 spectrum above 3 GeV")
+    pt = gen._power_law_pt(np.random.default_rng(1), 100000, 1.0, 100.0, 3)
+    check(abs(float(np.mean(pt > 3)) - (1 / 9 - 1e-4) / (1 - 1e-4)) < 0.01, "1/pT^3 spectrum above 3 GeV")
+    default = gen.generate_events(geometry, 1, 5)[0]
+    check(default.hard_scatter_z is None and all(t.vertex == -1 for t in default.tracks),
+          "the default mode has no vertices")
+
+
 def test_scenarios():
     section("scenarios")
     from otf_model import scenarios
@@ -1059,7 +1119,7 @@ def test_pvfind():
 
 def main():
     tests = [test_formats, test_geom, test_hough, test_kfupd, test_kfsched, test_backend, test_pvfind,
-             test_ingress, test_chain, test_edits, test_vectors,
+             test_ingress, test_chain, test_edits, test_vectors, test_vertex_mode,
              test_scenarios]
     for test in tests:
         try:

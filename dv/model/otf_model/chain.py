@@ -6,6 +6,7 @@ from . import geom
 from . import hough
 from . import ingress as ingress_unit
 from . import kfsched
+from . import pvfind
 from . import refit as refit_unit
 from . import regs
 from . import scan
@@ -68,6 +69,7 @@ class Chain:
         self.refits = 0
         self.refit_rejected = 0
         self.trailer_lost = 0
+        self.vertices = 0
 
     def reset_datapath(self):
         self.ingress = ingress_unit.Ingress(self.counters)
@@ -141,6 +143,7 @@ class Chain:
             "REFIT_REJECTED": self.refit_rejected,
             "BAD_HIT": c.bad_hit,
             "STALE_MARKER": c.stale_marker,
+            "VERTICES": self.vertices,
         }
 
     def link_counter_values(self):
@@ -174,7 +177,8 @@ class Chain:
         flags = record.flags
         if record.timing_dependent:
             # The cut hits decide these counts
-            self.uncertain.update(("BIN_FULL", "CAND_CAP", "SAT_TRACKS", "REFITS", "REFIT_REJECTED"))
+            self.uncertain.update(("BIN_FULL", "CAND_CAP", "SAT_TRACKS", "REFITS", "REFIT_REJECTED",
+                                   "VERTICES"))
         if array.bin_full:
             flags |= 1 << Flag.BIN_FULL
             # spec: BIN_FULL counts events, as the array pulses stat.bin_full once per event
@@ -206,7 +210,7 @@ class Chain:
                 retirements.append(retirement)
                 if self.keep_results:
                     result.tracks.append(track)
-            self.egress.sent(record, flags, len(candidates), retirements)
+            self.egress.sent(record, flags, len(candidates), retirements, pvfind.bank_settings(bank))
             if refit_unit.event_counts is not None:
                 refit_unit.event_counts.append((record.tag, result.refits, result.refit_fails))
             result.candidates = candidates
@@ -265,6 +269,7 @@ class Chain:
         self.events_out += self.egress.events_out
         self.events_dropped += self.egress.events_dropped
         self.trailer_lost += self.egress.trailer_lost
+        self.vertices += self.egress.vertices
         return words
 
 

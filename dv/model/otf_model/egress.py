@@ -1,6 +1,7 @@
 # Egress: event order, trailers and drop records
 
 from . import formats as fmt
+from . import pvfind
 from .formats import Flag
 
 NUM_DROP_RECORDS = 9
@@ -15,11 +16,12 @@ LOST_FLAG = (1 << Flag.TRAILER_LOST) << 74
 
 
 class SentEvent:
-    def __init__(self, record, flags, cand_count, retirements):
+    def __init__(self, record, flags, cand_count, retirements, vertex_settings):
         self.record = record
         self.flags = flags
         self.cand_count = cand_count
         self.retirements = retirements
+        self.vertex_settings = vertex_settings
 
 
 class DropRecord:
@@ -54,11 +56,11 @@ FLAGS_LSB = fmt.TRAILER_WORD.by_name["flags"][2]
 
 # Trailer fields that stay exact when the event's contents depend on timing
 CAP_MASK = (_field_masks("is_trailer", "tag", "hit_count", "bank", "late_links", "flags", "rsvd")
-            & ~(((1 << Flag.BIN_FULL) | (1 << Flag.CAND_CAP)) << FLAGS_LSB))
+            & ~(((1 << Flag.BIN_FULL) | (1 << Flag.CAND_CAP) | (1 << Flag.NO_VERTEX)) << FLAGS_LSB))
 LATE_MASK = CAP_MASK & ~_field_masks("hit_count")
 DROP_MASK = (_field_masks("is_trailer", "tag", "track_count", "cand_count", "hit_count", "bank",
-                          "rsvd")
-             | ((1 << Flag.DROPPED) << FLAGS_LSB))
+                          "vtx_z0", "vtx_sum", "vtx_tracks", "rsvd")
+             | (((1 << Flag.DROPPED) | (1 << Flag.NO_VERTEX)) << FLAGS_LSB))
 
 
 def trailer(tag, track_count, cand_count, hit_count, bank, flags, late_links):
@@ -75,9 +77,12 @@ class Egress:
         self.events_out = 0
         self.events_dropped = 0
         self.trailer_lost = 0
+        self.vertices = 0
 
-    def sent(self, record, flags, cand_count, retirements):
-        self.queue.append(SentEvent(record, flags, cand_count, retirements))
+    def sent(self, record, flags, cand_count, retirements, vertex_settings=None):
+        """Queue a sent event, whose vertex is found with the settings of its bank."""
+        settings = vertex_settings or pvfind.DEFAULT_SETTINGS
+        self.queue.append(SentEvent(record, flags, cand_count, retirements, settings))
 
     def dropped(self, record, flags, lost=False):
         """Queue a dropped event; a lost one found the record queue full and has no trailer."""
@@ -104,9 +109,9 @@ class Egress:
                 # Which events share a drop record depends on output timing
                 for number in range(item.count):
                     mask = DROP_MASK & ~LOST_FLAG if unsure else DROP_MASK
-                    out.append(("M", trailer((item.first_tag + number) & fmt.TAG_MASK, 0, 0, 0,
-                                             item.bank, item.flags | (1 << Flag.DROPPED),
-                                             item.late_links), mask))
+                    word = trailer((item.first_tag + number) & fmt.TAG_MASK, 0, 0, 0, item.bank,
+                                   item.flags | (1 << Flag.DROPPED), item.late_links)
+                    out.append(("M", pvfind.vertex_trailer([word], None), mask))
                 continue
             record = item.record
             self.events_out += 1
@@ -123,6 +128,10 @@ class Egress:
                 out.append(("K", retirement.word))
             word = trailer(record.tag, len(accepted), item.cand_count, record.hit_count, record.bank,
                            item.flags, record.late_links)
+            tracks = [retirement.word for retirement in accepted]
+            word = pvfind.vertex_trailer(tracks + [word], item.vertex_settings)
+            if not word >> (FLAGS_LSB + Flag.NO_VERTEX) & 1:
+                self.vertices += 1
             if unsure:
                 out.append(("M", word, fmt.mask(128) & ~LOST_FLAG))
             else:
