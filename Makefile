@@ -40,10 +40,10 @@ COMPILE_UNIT = $(MAKE) -s --no-print-directory $(COMPILE_JOBS) $(UNIT_OPT_FLAGS)
 
 UNITS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: help lint elab test build-top unit-tests top-tests mutants mutants-draw score random model formal coverage synth synth-top pnr pnr-report
+.PHONY: help lint elab test build-top unit-tests top-tests mutants mutants-draw score score-vertex random model formal coverage synth synth-top pnr pnr-report
 
 help:
-	@echo "targets: lint elab test unit-tests top-tests mutants mutants-draw score random model formal coverage synth synth-top pnr unit-<name>"
+	@echo "targets: lint elab test unit-tests top-tests mutants mutants-draw score score-vertex random model formal coverage synth synth-top pnr unit-<name>"
 	@echo "units: $(UNITS)"
 
 # Verilator -Wall and slang on every shipped build
@@ -144,6 +144,9 @@ mutants-draw:
 # Targets of the requirements on generator events
 score:
 	@bash scripts/run_tests.sh score
+
+score-vertex:
+	@bash scripts/run_tests.sh score-vertex
 
 random:
 	@bash scripts/run_tests.sh random

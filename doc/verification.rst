@@ -187,6 +187,11 @@ unevenly over the layers (one to five blocks each, every block owned).
        is compared with a float64 Kalman fit of exactly the hits the model chose for it (``hits.json`` of the
        case, without the dropped layer after a refit), and these are the RTL's hits too because every output
        word must equal the model's
+   * - ``score_vertex``
+     - 2,000 events of the generator's vertex mode scored against the vertex finder's targets (``make
+       score-vertex``). The float vertex is the search of the vertex finder with exact sums over the float64
+       fits of the sent tracks without ``sat``, and the true hard-scatter z of each event comes from
+       ``truth.json``
 
 The ``kf_`` cases change the Kalman registers through COMMIT between runs of two events (three in
 ``kf_reg_sweep``), so consecutive settings use the two banks in turn. Every word must match the model and no

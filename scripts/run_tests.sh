@@ -124,7 +124,7 @@ case $mode in
   all | top)
     mapfile -t pairs < <(entries top | sed 's/^/- /'; variants)
     ;;
-  score | random)
+  score | score-vertex | random)
     mapfile -t pairs < <(entries "$mode" | sed 's/^/- /')
     ;;
 esac
@@ -200,6 +200,16 @@ done
 if [ "$mode" = score ] && [ "$(cat "$logs/top-build.status" 2> /dev/null)" = 0 ]; then
   for name in $(entries score); do
     $python dv/model/score.py "$build/top/$name"
+  done
+fi
+
+# Score the vertex finder on the vertex-mode events, where a failed target fails the run
+if [ "$mode" = score-vertex ] && [ "$(cat "$logs/top-build.status" 2> /dev/null)" = 0 ]; then
+  for name in $(entries score-vertex); do
+    echo "score-vertex $name: scoring"
+    $python dv/model/score_vertex.py "$build/top/$name" 2>&1 | tee "$logs/score-vertex-$name.log"
+    echo "${PIPESTATUS[0]}" > "$logs/score-vertex-$name.status"
+    names+=("score-vertex-$name")
   done
 fi
 

@@ -14,6 +14,7 @@ sys.path.insert(0, HERE)
 import otf_gen as gen  # noqa: E402
 from otf_model import chain  # noqa: E402
 from otf_model import formats as fmt  # noqa: E402
+from otf_model import pvfind  # noqa: E402
 from otf_model import refit  # noqa: E402
 from otf_model import regs  # noqa: E402
 from otf_model import vectors as vec  # noqa: E402
@@ -709,7 +710,10 @@ def write_refit_counts(folder, counts):
 
 
 def write_case_and_hits(scenario, folder):
-    """Write the case and, in hits.json, the hits, bin and layer order of every track the model keeps."""
+    """Write the case and, in hits.json, the hits, bin and layer order of every track the model keeps.
+
+    Each event also lists the vertex settings of its bank, for the float version of the vertex finder.
+    """
     events = []
     process = chain.Chain.process
 
@@ -735,7 +739,9 @@ def write_case_and_hits(scenario, folder):
                     hits.append(None)
             tracks[str(track.cand)] = {"col": track.col, "row": track.row, "order": list(track.order),
                                        "refit": track.refit, "hits": hits}
-        events.append({"tag": record.tag, "dropped": result.dropped, "tracks": tracks})
+        settings = pvfind.bank_settings(self.banks[record.bank])
+        events.append({"tag": record.tag, "dropped": result.dropped, "tracks": tracks,
+                       "vertex_settings": dict(settings, weights=list(settings["weights"]))})
         return result
 
     chain.Chain.process = process_and_note

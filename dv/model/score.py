@@ -66,7 +66,11 @@ def decode_trailer(word):
         "track_count": (word >> 111) & 0xFF,
         "cand_count": (word >> 103) & 0xFF,
         "hit_count": (word >> 91) & 0xFFF,
+        "bank": (word >> 90) & 1,
         "flags": (word >> 74) & 0xFFFF,
+        "vtx_z0": signed(word >> 46, 16) * Z0_LSB,
+        "vtx_sum": (word >> 34) & 0xFFF,
+        "vtx_tracks": (word >> 26) & 0xFF,
     }
 
 
@@ -314,6 +318,35 @@ def print_calibration(records, fit_d0):
         print("{:<12}  {:>6}  {}".format("{:.2f} - {:.2f}".format(low, high), count, "  ".join(means)))
 
 
+def timing_rows(out_events, markers, missing):
+    """Throughput and latency rows of the report."""
+    rows = []
+    dropped = sum(1 for e in out_events if (e["trailer"]["flags"] >> FLAG_DROPPED) & 1)
+    overflow = sum(1 for e in out_events if e["trailer"]["flags"] & ((1 << FLAG_LINK_FULL) | (1 << FLAG_HIT_CAP)))
+    last_hits = last_hit_edges(out_events, markers)
+    latencies = []
+    track_latencies = []
+    for event, last_hit in zip(out_events, last_hits):
+        if last_hit is None:
+            continue
+        latencies.append(event["edge"] - last_hit)
+        if event["tracks"]:
+            track_latencies.append(event["tracks"][-1][0] - last_hit)
+    period = float(np.median(np.diff([e for e in last_hits if e is not None]))) if len(last_hits) > 1 else 0.0
+    rows.append(("throughput", "1 event / 240 cycles, no drops",
+                 "period {:.0f}, {} dropped, {} lost, {} cut".format(period, dropped, missing, overflow),
+                 dropped == 0 and missing == 0 and overflow == 0 and 0 < period <= EVENT_PERIOD))
+    worst = max(latencies) if latencies else -1
+    worst_track = max(track_latencies) if track_latencies else -1
+    rows.append(("latency", "last track <= 1440 cycles",
+                 "max {} (trailer), {} (track)".format(worst, worst_track),
+                 0 <= worst <= LATENCY_MAX))
+    if latencies:
+        print("score: latency mean {:.0f}, 99th percentile {:.0f} cycles".format(
+            float(np.mean(latencies)), float(np.percentile(latencies, 99))))
+    return rows
+
+
 def main():
     if len(sys.argv) != 2:
         raise SystemExit("usage: score.py <run dir>")
@@ -437,30 +470,7 @@ def main():
     rows.append(("fakes", "<= 5% of output tracks", "{:.2%} ({} of {})".format(fake_rate, fakes, tracks_out),
                  fake_rate <= FAKE_MAX and tracks_out > 0))
 
-    # Throughput and latency
-    dropped = sum(1 for e in out_events if (e["trailer"]["flags"] >> FLAG_DROPPED) & 1)
-    overflow = sum(1 for e in out_events if e["trailer"]["flags"] & ((1 << FLAG_LINK_FULL) | (1 << FLAG_HIT_CAP)))
-    last_hits = last_hit_edges(out_events, markers)
-    latencies = []
-    track_latencies = []
-    for event, last_hit in zip(out_events, last_hits):
-        if last_hit is None:
-            continue
-        latencies.append(event["edge"] - last_hit)
-        if event["tracks"]:
-            track_latencies.append(event["tracks"][-1][0] - last_hit)
-    period = float(np.median(np.diff([e for e in last_hits if e is not None]))) if len(last_hits) > 1 else 0.0
-    rows.append(("throughput", "1 event / 240 cycles, no drops",
-                 "period {:.0f}, {} dropped, {} lost, {} cut".format(period, dropped, missing, overflow),
-                 dropped == 0 and missing == 0 and overflow == 0 and 0 < period <= EVENT_PERIOD))
-    worst = max(latencies) if latencies else -1
-    worst_track = max(track_latencies) if track_latencies else -1
-    rows.append(("latency", "last track <= 1440 cycles",
-                 "max {} (trailer), {} (track)".format(worst, worst_track),
-                 0 <= worst <= LATENCY_MAX))
-    if latencies:
-        print("score: latency mean {:.0f}, 99th percentile {:.0f} cycles".format(
-            float(np.mean(latencies)), float(np.percentile(latencies, 99))))
+    rows += timing_rows(out_events, markers, missing)
     if duplicates:
         print("score: {} output tracks duplicate an earlier match".format(duplicates))
 

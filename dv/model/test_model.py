@@ -14,6 +14,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 
 import otf_gen as gen  # noqa: E402
+import score_vertex  # noqa: E402
 from otf_model import chain, egress, formats as fmt, geom, hough, ingress  # noqa: E402
 from otf_model import kfsched, kfupd, pvfind, regs, scan, select, vectors  # noqa: E402
 from otf_model.formats import Flag  # noqa: E402
@@ -1107,6 +1108,18 @@ def test_pvfind():
         except ValueError:
             check(True, "settings {} are refused".format(bad))
     check(pvfind.bank_settings(regs.Bank()) == pvfind.DEFAULT_SETTINGS, "reset bank gives the default settings")
+
+    # Check the float version of the score on tracks that leave no bin saturated
+    same = True
+    for trial in range(300):
+        settings = pv_settings(bin_shift=rng.randrange(9), window=rng.randrange(1, 8), min_sum=rng.randrange(80))
+        codes = [(rng.randrange(-4000, 4000), rng.randrange(-32768, 32768)) for _ in range(rng.randrange(0, 40))]
+        vertex = pvfind.find([pv_track(z0, qopt) for z0, qopt in codes], settings)
+        found, mean, total, count = score_vertex.float_vertex([(z0 / 64, qopt / 65536) for z0, qopt in codes],
+                                                              settings)
+        same &= (found, total, count) == (vertex.found, vertex.total, vertex.tracks)
+        same &= total == 0 or abs(vertex.z0 - 64 * mean) <= 0.5 + abs(mean) * 64 / (1 << 15)
+    check(same, "the float version finds the model's window when no bin saturates")
     stored = [regs.shadow_value(regs.PV_BIN_SHIFT, v) for v in (0, 8, 9, 15, 0x17)]
     check(stored == [0, 8, 8, 8, 7], "PV_BIN_SHIFT is clamped to 8 within its 4-bit field")
     stored = [regs.shadow_value(regs.PV_WINDOW, v) for v in (0, 1, 7, 8, 0xF)]

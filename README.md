@@ -103,6 +103,7 @@ The specification is `doc/interface.rst`, which includes the unit sections. The 
 | `make formal` | SymbiYosys proofs at reduced sizes |
 | `make random` | 200 generator events with output backpressure |
 | `make score` | 2,000 generator events, scored against the requirements' targets |
+| `make score-vertex` | 2,000 vertex-mode generator events, scored against the vertex finder's targets |
 | `make synth` | Unit synthesis and slow-corner timing on ASAP7 (needs `FLOW_HOME`) |
 | `make synth-top` | Synthesis of the whole block at full size |
 | `make pnr` | Unit layout with the sign-off checks on ASAP7 (needs `FLOW_HOME`), one row per unit at the end |
