@@ -267,6 +267,10 @@ Targets not met, tests that fail, checks not run and weaknesses found:
 - Multiple scattering is added to each hit's variance, so its correlation between layers is ignored, and the
   r-phi chi-square per degree of freedom is about 0.45. The r-phi cut, set from a 1e-4 tail probability, is
   therefore looser in practice than its probability says.
+- At its register defaults the vertex finder misses the target on the hard-scatter z. The reported vertex lies
+  within 1 mm of the true hard-scatter z in 92.85% of the 2,000 vertex-mode events, where 95% is required
+  (the model's run of the `make score-vertex` events, which a bit-exact RTL repeats). `make score-vertex` has
+  not been run on the RTL.
 - The top case `full_load` (events at the 128-candidate cap with four hits in every layer of every candidate
   bin, one every 240 cycles) needs more than 240 cycles per event. Events are dropped whole and lose hits to
   full link FIFOs, all flagged, and their latency exceeds the limit. No event hangs, and no track is lost or
