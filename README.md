@@ -70,6 +70,7 @@ The ID register reads 0x4F544610, whose low byte is the version.
 | `make mutants` | The one-line RTL faults of `dv/mutants/mutants.tsv`, each against its test |
 | `make formal` | SymbiYosys proofs and bounded runs at reduced sizes |
 | `make random`, `make score` | 200 generator events with backpressure, and 2,000 events scored against the targets |
+| `make score-vertex` | 2,000 vertex-mode generator events scored against the vertex finder's targets |
 | `make unit-NAME` | One unit testbench |
 | `make synth`, `make synth-top` | Unit synthesis with slow-corner timing on ASAP7, and synthesis of the whole block (needs `FLOW_HOME`) |
 | `make pnr`, `make pnr-report` | Unit layouts with the sign-off checks, and the table of the layouts already run |
