@@ -105,7 +105,7 @@ low edge. The quotient is formed without a divide, from a reciprocal table and o
 
 #. e is the position of the leading one of D (0 to 14), and Dn = D << (14 - e), so bit 14 of Dn is set;
 #. j = Dn[13:6], and r0 = RecipTable[j], where RecipTable[j] = floor(2^26 / (513 + 2j) + 1/2) (17 bits,
-   from 130,817 at j = 0 to 65,601 at j = 255);
+   from 130,816 at j = 0 to 65,600 at j = 255);
 #. t = Dn * r0 (32 bits) and u = (2^32 - t) >> 14 (18 bits);
 #. r1 = (r0 * u) >> 17 (18 bits);
 #. q = (M * r1 + 2^(16 + e)) >> (17 + e);
@@ -219,5 +219,6 @@ The targets on 2,000 vertex-mode events are:
   99% of them its vtx_z0 differs from the float vertex by less than 10% of the float version's core
   resolution, which is the RMS of the float vertex's error against the true hard-scatter z over the events
   where that error is below 1 mm;
-* the reported vertex lies within 1 mm of the true hard-scatter z in at least 95% of events;
+* the reported vertex lies within 1 mm of the true hard-scatter z in at least 95% of the generated events, an
+  event without a vertex counting as a miss;
 * every trailer is bit-exact with the model, and the block's throughput and latency targets hold.

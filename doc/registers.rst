@@ -284,8 +284,8 @@ value loaded into both banks at power-on.
      - PV_BIN_SHIFT
      - 3:0
      - SH
-     - 7
-     - Histogram bin width of the vertex finder, 2^s z0 LSB (2 mm at 7), clamped to 0 to 8
+     - 6
+     - Histogram bin width of the vertex finder, 2^s z0 LSB (1 mm at 6), clamped to 0 to 8
    * - 0x2A4
      - PV_WINDOW
      - 2:0
@@ -405,9 +405,12 @@ other registers of the map are not clamped.
 Vertex weights
 ~~~~~~~~~~~~~~
 
-The default weights rise with pT to a limit of 64 and are small in the stiffest bucket, because a track with
+The default weights rise with pT to a limit of 32 and are small in the stiffest bucket, because a track with
 \|q/pT\| below 1/32 c/GeV (pT above 32 GeV) is more often a fake than a hard-scatter track. Entry *k* is
-round(128 / (k + 0.5)) capped at 64, about four times the pT in GeV at the bucket centre, and entry 0 is 8.
+round(128 / (k + 0.5)) capped at 32, about four times the pT in GeV at the bucket centre, and entry 0 is 16.
+The low limit keeps one or two stiff tracks of a pileup vertex from outweighing a hard scatter of several
+softer tracks. The 1 mm bins of the default PV_BIN_SHIFT cover z0 from -128 to +128 mm, about 2.5 standard
+deviations of the vertex spread, so a hard scatter beyond that is not found.
 
 .. list-table::
    :header-rows: 1
@@ -417,8 +420,8 @@ round(128 / (k + 0.5)) capped at 64, about four times the pT in GeV at the bucke
      - Reset value
      - Weights of buckets 4m to 4m + 3
    * - PV_WEIGHT[0]
-     - 0x25334008
-     - 8, 64, 51, 37
+     - 0x20202010
+     - 16, 32, 32, 32
    * - PV_WEIGHT[1]
      - 0x1114171C
      - 28, 23, 20, 17

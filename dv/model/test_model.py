@@ -582,7 +582,8 @@ def test_chain():
           and tail[0]["cand_count"] == lit and tail[0]["hit_count"] == len(event.hits),
           "trailer counts")
 
-    check(tail[0]["no_vertex"] == 0 and tail[0]["vtx_tracks"] == 1 and tail[0]["vtx_sum"] == 64
+    weight = pvfind.DEFAULT_WEIGHTS[pvfind.bucket(int(round(0.05 * 65536)))]
+    check(tail[0]["no_vertex"] == 0 and tail[0]["vtx_tracks"] == 1 and tail[0]["vtx_sum"] == weight
           and tail[0]["vtx_z0"] == found[0]["z0"], "the one track is the vertex")
     check(model.counter_values()["VERTICES"] == 1, "VERTICES counts the event")
 
@@ -591,11 +592,12 @@ def test_chain():
     pair = gen.generate_events(geometry, 2, 4, n_tracks=0, noise=0, smear=False, scatter=False,
                                forced=[track])
     model = new_chain(geometry.table, geometry.blk_layer, registers)
-    actions = {1: {regs.PV_MIN_SUM: 65, regs.CTRL: regs.CTRL_COMMIT | regs.CTRL_ENABLE}}
+    weight = pvfind.DEFAULT_WEIGHTS[pvfind.bucket(int(round(0.05 * 65536)))]
+    actions = {1: {regs.PV_MIN_SUM: weight + 1, regs.CTRL: regs.CTRL_COMMIT | regs.CTRL_ENABLE}}
     words = model.run_events(streams_of([e.links for e in pair], pair[0].tag), actions=actions)
     tail = trailers(words)
     check([t["no_vertex"] for t in tail] == [0, 1] and [t["bank"] for t in tail] == [1, 0]
-          and tail[1]["vtx_sum"] == 64 and tail[1]["vtx_z0"] == tail[0]["vtx_z0"],
+          and tail[1]["vtx_sum"] == weight and tail[1]["vtx_z0"] == tail[0]["vtx_z0"],
           "a commit between events raises PV_MIN_SUM for the second only")
     check(model.counter_values()["VERTICES"] == 1, "VERTICES skips the event below the minimum")
     model = new_chain(geometry.table, geometry.blk_layer, registers)
@@ -933,8 +935,13 @@ def pv_track(z0, qopt=0x0800, sat=0, cand=0):
     return fmt.TRACK_WORD.pack(cand=cand, flag_sat=sat, z0=z0, qopt=qopt)
 
 
+# Fixed settings of the mechanics checks, apart from the register defaults
+PV_TEST_SETTINGS = {"bin_shift": 7, "window": 3, "min_sum": 0x020,
+                    "weights": (8, 64, 51, 37, 28, 23, 20, 17, 15, 13, 12, 11, 10, 9, 9, 8)}
+
+
 def pv_settings(**changes):
-    settings = dict(pvfind.DEFAULT_SETTINGS)
+    settings = dict(PV_TEST_SETTINGS)
     settings.update(changes)
     return settings
 
@@ -984,8 +991,8 @@ def test_pvfind():
     words = [regs.SHADOWS[regs.PV_WEIGHT_BASE + 4 * m][2] for m in range(4)]
     check(pvfind.weights_of(words) == pvfind.DEFAULT_WEIGHTS, "default PV_WEIGHT words give the weight table")
     check(pvfind.weight_words(pvfind.DEFAULT_WEIGHTS) == tuple(words), "weight table packs into PV_WEIGHT")
-    rule = [8] + [min(64, int(math.floor(128 / (k + 0.5) + 0.5))) for k in range(1, 16)]
-    check(list(pvfind.DEFAULT_WEIGHTS) == rule, "default weights are 128 / (k + 0.5) capped at 64, and 8")
+    rule = [16] + [min(32, int(math.floor(128 / (k + 0.5) + 0.5))) for k in range(1, 16)]
+    check(list(pvfind.DEFAULT_WEIGHTS) == rule, "default weights are 128 / (k + 0.5) capped at 32, and 16")
 
     # Check the bin edges at every shift
     edges = True
@@ -1047,7 +1054,7 @@ def test_pvfind():
 
     # Check the saturation of W and S in arrival order
     histogram = pvfind.Histogram()
-    weights = pvfind.DEFAULT_WEIGHTS
+    weights = PV_TEST_SETTINGS["weights"]
     for number in range(63):
         histogram.add(pv_track(3), 7, weights)
     check(histogram.weight[128] == 4032 and histogram.offset_sum[128] == 4032 * 3, "63 tracks of weight 64")

@@ -21,8 +21,8 @@ Z0_W = 16
 RECIP_INDEX_W = 8
 RECIP_TABLE = tuple(((1 << 27) + (513 + 2 * j)) // (2 * (513 + 2 * j)) for j in range(1 << RECIP_INDEX_W))
 
-DEFAULT_WEIGHTS = (8, 64, 51, 37, 28, 23, 20, 17, 15, 13, 12, 11, 10, 9, 9, 8)
-DEFAULT_SETTINGS = {"bin_shift": 7, "window": 3, "min_sum": 0x020, "weights": DEFAULT_WEIGHTS}
+DEFAULT_WEIGHTS = (16, 32, 32, 32, 28, 23, 20, 17, 15, 13, 12, 11, 10, 9, 9, 8)
+DEFAULT_SETTINGS = {"bin_shift": 6, "window": 3, "min_sum": 0x020, "weights": DEFAULT_WEIGHTS}
 
 TRAILER_FIELDS = ("vtx_z0", "vtx_sum", "vtx_tracks")
 NO_VERTEX_BIT = (1 << Flag.NO_VERTEX) << fmt.TRAILER_WORD.by_name["flags"][2]

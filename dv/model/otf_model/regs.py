@@ -79,7 +79,7 @@ SHADOWS = {
     CHI2_CUT_RZ: ("chi2_cut_rz", 14, 0x05E1),
     QOPT_CUT: ("qopt_cut", 16, 0x5555),
     OVERLAP_BAND: ("overlap_band", 20, 0x00B61),
-    PV_BIN_SHIFT: ("pv_bin_shift", 4, 7),
+    PV_BIN_SHIFT: ("pv_bin_shift", 4, 6),
     PV_WINDOW: ("pv_window", 3, 3),
     PV_MIN_SUM: ("pv_min_sum", 12, 0x020),
 }
@@ -98,7 +98,7 @@ MS_RPHI_DEFAULT = (
     (42, 377, 1046, 2051, 3390, 5064, 7073, 9416, 12095, 15108, 18456, 22139, 26157, 30509, 35197,
      40219),
 )
-PV_WEIGHT_DEFAULT = (0x25334008, 0x1114171C, 0x0B0C0D0F, 0x0809090A)
+PV_WEIGHT_DEFAULT = (0x20202010, 0x1114171C, 0x0B0C0D0F, 0x0809090A)
 MS_Z_DEFAULT = (
     (0,) * 16,
     (0, 0, 0, 0, 0, 1, 1, 1, 1, 2, 2, 3, 3, 4, 4, 5),
