@@ -1,0 +1,368 @@
+// Primary-vertex finder and track output port
+
+module otf_pvfind
+  import otf_pkg::*, otf_pvfind_pkg::*;
+(
+    input  logic                      clk,
+    input  logic                      rst_n,
+           otf_cfg_if.unit            cfg,
+           otf_word_if.dst            in,
+    output logic           [OutW-1:0] out_tdata,
+    output logic                      out_tvalid,
+    output logic                      out_tlast,
+    input  logic                      out_tready,
+    output stat_t                     stat,
+    output logic                      idle
+);
+
+  localparam int unsigned FifoDepth = 4;
+  localparam int unsigned PtrW = $clog2(FifoDepth);
+  localparam int unsigned CountW = $clog2(FifoDepth + 1);
+  localparam int unsigned WaitW = $clog2(PvSearchLatency);
+  localparam int unsigned SearchDepth = PvHistLatency + PvWindowLatency + PvMaxLatency + PvPickLatency +
+      PvMeanLatency;
+
+  // The result is read in the cycle before the trailer is offered
+  if (SearchDepth > PvSearchLatency - 1) begin : g_latency_check
+    $error(
+        "otf_pvfind: the search needs %0d cycles, more than PvSearchLatency allows", SearchDepth
+    );
+  end
+
+  // Input words
+  trailer_word_t in_trailer;
+  // Only z0, q/pT and the sat flag of a track word are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  track_word_t in_track;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic in_is_trailer;
+  logic ready_q;
+  logic take;
+  logic take_held;
+  logic push;
+  logic [OutW-1:0] pass_word;
+
+  // Word stage ahead of the histogram
+  logic track_q;
+  logic signed [15:0] z0_q;
+  logic signed [15:0] qopt_q;
+  logic sat_q;
+  logic bank_q;
+
+  // Held trailer and its search settings
+  logic hold_q;
+  logic [WaitW-1:0] wait_q;
+  logic result_ready;
+  trailer_word_t trailer_q;
+  trailer_word_t trailer_out;
+  logic search_bank_q;
+  logic [PvWindowW-1:0] window_q;
+  logic [PvShiftW-1:0] shift_q;
+  logic [PvSumW-1:0] min_sum_q;
+  logic clear_q;
+  logic dirty_q;
+
+  // Search
+  pv_bin_t [PvBins-1:0] histogram;
+  logic [PvBins-1:0][PvSumW-1:0] window_sums;
+  logic [PvBins-1:0][PvBinW-1:0] window_index;
+  logic [PvBins/4-1:0][PvSumW-1:0] max1_sum;
+  logic [PvBins/4-1:0][PvBinW-1:0] max1_index;
+  logic [PvBins/16-1:0][PvSumW-1:0] max2_sum;
+  logic [PvBins/16-1:0][PvBinW-1:0] max2_index;
+  logic [PvBins/64-1:0][PvSumW-1:0] max3_sum;
+  logic [PvBins/64-1:0][PvBinW-1:0] max3_index;
+  logic [0:0][PvSumW-1:0] best_sum;
+  logic [0:0][PvBinW-1:0] best_index;
+  logic [PvWeightSumW-1:0] weight_sum;
+  logic [PvMomentW-1:0] moment;
+  logic [PvCountW-1:0] tracks;
+  logic [PvLeadW-1:0] lead;
+  logic signed [PvZW-1:0] vtx_z0;
+  logic [PvSumW-1:0] vtx_sum;
+  logic [PvCountW-1:0] vtx_tracks;
+  logic no_vertex;
+
+  // Output FIFO and register
+  logic [FifoDepth-1:0][OutW-1:0] fifo_q;
+  logic [PtrW-1:0] rd_ptr_q;
+  logic [PtrW-1:0] wr_ptr_q;
+  logic [CountW-1:0] count_q;
+  logic out_free;
+  logic load_word;
+  logic load_trailer;
+  logic out_held_q;
+  logic held_leaves;
+
+  // Counter pulses
+  // Only the vertex flag of the outgoing trailer is needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  trailer_word_t out_trailer;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic event_out_q;
+  logic event_out_bank_q;
+  logic event_vertex_q;
+
+  // Sort the words, holding a sent event's trailer for the search
+  assign in_trailer = trailer_word_t'(in.word);
+  assign in_track = track_word_t'(in.word);
+  assign in_is_trailer = in.word[OutW-1];
+  assign in.ready = rst_n && ready_q;
+  assign take = in.valid && in.ready;
+  assign take_held = take && in_is_trailer && !in_trailer.flags[FlagDropped];
+  assign push = take && !take_held;
+
+  // A dropped trailer passes with the vertex fields cleared and NO_VERTEX set
+  always_comb begin
+    trailer_word_t word;
+    word = in_trailer;
+    if (in_is_trailer) begin
+      word.vtx_z0 = '0;
+      word.vtx_sum = '0;
+      word.vtx_tracks = '0;
+      word.flags[FlagNoVertex] = 1'b1;
+    end
+    pass_word = word;
+  end
+
+  // Take words while the FIFO has room and no trailer is held
+  // The credit counts the word taken in this cycle but not the one leaving, so out_tready stays off the
+  // path to in.ready.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q <= 1'b1;
+    end else begin
+      ready_q <= !take_held && !(hold_q && !held_leaves) &&
+          ((count_q + CountW'(push)) < CountW'(FifoDepth));
+    end
+  end
+
+  // Register the track fields for the histogram
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      track_q <= 1'b0;
+    end else begin
+      track_q <= take && !in_is_trailer;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    z0_q   <= in_track.z0;
+    qopt_q <= in_track.qopt;
+    sat_q  <= in_track.flag_sat;
+    bank_q <= in.bank;
+  end
+
+  otf_pvfind_hist u_hist (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear_q),
+      .track_valid(track_q),
+      .z0         (z0_q),
+      .qopt       (qopt_q),
+      .sat        (sat_q),
+      .shift      (cfg.bank[bank_q].pv_bin_shift),
+      .weights    (cfg.bank[bank_q].pv_weight),
+      .histogram  (histogram)
+  );
+
+  // Hold the trailer and the settings of its bank
+  always_ff @(posedge clk) begin
+    if (take_held) begin
+      trailer_q <= in_trailer;
+      search_bank_q <= in.bank;
+      window_q <= cfg.bank[in.bank].pv_window;
+      shift_q <= cfg.bank[in.bank].pv_bin_shift;
+      min_sum_q <= cfg.bank[in.bank].pv_min_sum;
+    end
+  end
+
+  // Count the cycles since the trailer was taken
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+      wait_q <= '0;
+    end else begin
+      if (take_held) hold_q <= 1'b1;
+      else if (held_leaves) hold_q <= 1'b0;
+      if (take_held) wait_q <= WaitW'(1);
+      else if (hold_q && (wait_q != WaitW'(PvSearchLatency - 1))) wait_q <= wait_q + 1'b1;
+    end
+  end
+
+  assign result_ready = hold_q && (wait_q == WaitW'(PvSearchLatency - 1));
+
+  // Clear the histogram in the cycle after the trailer has left
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_q <= 1'b0;
+      dirty_q <= 1'b0;
+    end else begin
+      clear_q <= held_leaves;
+      dirty_q <= (take && !in_is_trailer) || (dirty_q && !clear_q);
+    end
+  end
+
+  // Search the histogram
+  // The search runs every cycle on the held histogram, which is stable from the trailer's last bin update
+  // until the clear, and its result is read once the fixed latency has passed.
+  otf_pvfind_window u_window (
+      .clk   (clk),
+      .histogram  (histogram),
+      .window(window_q),
+      .sums  (window_sums)
+  );
+
+  for (genvar i = 0; i < PvBins; i++) begin : g_index
+    assign window_index[i] = PvBinW'(i);
+  end
+
+  otf_pvfind_max #(
+      .NUM_IN(PvBins)
+  ) u_max1 (
+      .clk      (clk),
+      .in_sum   (window_sums),
+      .in_index (window_index),
+      .out_sum  (max1_sum),
+      .out_index(max1_index)
+  );
+
+  otf_pvfind_max #(
+      .NUM_IN(PvBins / 4)
+  ) u_max2 (
+      .clk      (clk),
+      .in_sum   (max1_sum),
+      .in_index (max1_index),
+      .out_sum  (max2_sum),
+      .out_index(max2_index)
+  );
+
+  otf_pvfind_max #(
+      .NUM_IN(PvBins / 16)
+  ) u_max3 (
+      .clk      (clk),
+      .in_sum   (max2_sum),
+      .in_index (max2_index),
+      .out_sum  (max3_sum),
+      .out_index(max3_index)
+  );
+
+  otf_pvfind_max #(
+      .NUM_IN(PvBins / 64)
+  ) u_max4 (
+      .clk      (clk),
+      .in_sum   (max3_sum),
+      .in_index (max3_index),
+      .out_sum  (best_sum),
+      .out_index(best_index)
+  );
+
+  otf_pvfind_pick u_pick (
+      .clk       (clk),
+      .histogram (histogram),
+      .index     (best_index[0]),
+      .window    (window_q),
+      .shift     (shift_q),
+      .weight_sum(weight_sum),
+      .moment    (moment),
+      .tracks    (tracks),
+      .lead      (lead)
+  );
+
+  otf_pvfind_mean u_mean (
+      .clk       (clk),
+      .weight_sum(weight_sum),
+      .moment    (moment),
+      .lead      (lead),
+      .index     (best_index[0]),
+      .shift     (shift_q),
+      .window_sum(best_sum[0]),
+      .tracks    (tracks),
+      .min_sum   (min_sum_q),
+      .vtx_z0    (vtx_z0),
+      .vtx_sum   (vtx_sum),
+      .vtx_tracks(vtx_tracks),
+      .no_vertex (no_vertex)
+  );
+
+  // Write the vertex into the held trailer
+  always_comb begin
+    trailer_out = trailer_q;
+    trailer_out.vtx_z0 = vtx_z0;
+    trailer_out.vtx_sum = vtx_sum;
+    trailer_out.vtx_tracks = vtx_tracks;
+    trailer_out.flags[FlagNoVertex] = no_vertex;
+  end
+
+  // Output FIFO
+  assign out_free = !out_tvalid || out_tready;
+  assign load_word = (count_q != '0) && out_free;
+  assign load_trailer = result_ready && !out_held_q && (count_q == '0) && out_free;
+  assign held_leaves = out_held_q && out_tvalid && out_tready;
+
+  always_ff @(posedge clk) begin
+    if (push) fifo_q[wr_ptr_q] <= pass_word;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_ptr_q <= '0;
+      wr_ptr_q <= '0;
+      count_q  <= '0;
+    end else begin
+      if (push) wr_ptr_q <= wr_ptr_q + 1'b1;
+      if (load_word) rd_ptr_q <= rd_ptr_q + 1'b1;
+      count_q <= count_q + CountW'(push) - CountW'(load_word);
+    end
+  end
+
+  // Output register
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_tvalid <= 1'b0;
+      out_held_q <= 1'b0;
+    end else begin
+      if (load_word || load_trailer) out_tvalid <= 1'b1;
+      else if (out_tready) out_tvalid <= 1'b0;
+      if (load_trailer) out_held_q <= 1'b1;
+      else if (held_leaves) out_held_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_word) begin
+      out_tdata <= fifo_q[rd_ptr_q];
+      out_tlast <= fifo_q[rd_ptr_q][OutW-1];
+    end else if (load_trailer) begin
+      out_tdata <= trailer_out;
+      out_tlast <= 1'b1;
+    end
+  end
+
+  // Report each sent event when its trailer leaves
+  assign out_trailer = trailer_word_t'(out_tdata);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      event_out_q <= 1'b0;
+      event_vertex_q <= 1'b0;
+    end else begin
+      event_out_q <= held_leaves;
+      event_vertex_q <= held_leaves && !out_trailer.flags[FlagNoVertex];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    event_out_bank_q <= search_bank_q;
+  end
+
+  always_comb begin
+    stat = '0;
+    stat.event_out = event_out_q;
+    stat.event_out_bank = event_out_bank_q;
+    stat.event_vertex = event_vertex_q;
+  end
+
+  assign idle = (count_q == '0) && !out_tvalid && !hold_q && !dirty_q && !clear_q;
+
+endmodule
