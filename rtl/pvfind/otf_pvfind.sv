@@ -359,7 +359,7 @@ module otf_pvfind
   always_comb begin
     stat = '0;
     stat.event_out = event_out_q;
-    stat.event_out_bank = event_out_bank_q;
+    stat.event_out_bank = event_out_q && event_out_bank_q;
     stat.event_vertex = event_vertex_q;
   end
 
