@@ -17,3 +17,4 @@ rtl/refit/otf_refit_feed_checks.sv
 rtl/scan/otf_scan_chk.sv
 rtl/scan/otf_scan_fifo_chk.sv
 rtl/select/otf_select_checks.sv
+rtl/pvfind/otf_pvfind_checks.sv
