@@ -1,0 +1,2 @@
+rtl/pvfind/otf_pvfind_checks.sv
+dv/unit/pvfind/tb_pvfind.sv
