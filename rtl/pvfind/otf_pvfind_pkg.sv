@@ -1,5 +1,7 @@
 // Vertex finder formats and constants
 
+// Each module of the unit takes part of this package
+// verilator lint_off UNUSEDPARAM
 package otf_pvfind_pkg;
   import otf_pkg::*;
 
@@ -53,3 +55,4 @@ package otf_pvfind_pkg;
   localparam pv_recip_table_t PvRecipTable = pv_recip_table();
 
 endpackage
+// verilator lint_on UNUSEDPARAM
