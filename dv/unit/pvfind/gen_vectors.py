@@ -69,7 +69,8 @@ class Vectors:
         self.expected = []
         self.banks = None
         self.tag = 0
-        self.counts = {"events": 0, "dropped": 0, "tracks": 0, "vertices": 0, "sections": 0}
+        self.counts = {"events": 0, "dropped": 0, "tracks": 0, "vertices": 0, "sections": 0, "full_bins": 0,
+                       "ties": 0, "full_windows": 0, "z_limits": 0, "empty": 0}
 
     def section(self, banks, ready_percent, gap_percent):
         """Banks for the events that follow, loaded while the unit is idle, and the traffic pattern."""
@@ -105,12 +106,28 @@ class Vectors:
             self.counts["dropped"] += 1
         else:
             out = pv.vertex_trailer(words, self.banks[bank])
+            self.tally(words[:-1], self.banks[bank])
             found = not (fmt.TRAILER_WORD.get(out, "flags") >> Flag.NO_VERTEX & 1)
             self.expected.append((out, KIND_SENT, bank, int(found)))
             self.counts["events"] += 1
             self.counts["vertices"] += int(found)
         self.counts["tracks"] += len(words) - 1
         return out
+
+    def tally(self, tracks, bank):
+        """Count the directed conditions that an event reaches."""
+        shift, window = bank["bin_shift"], bank["window"]
+        histogram = pv.Histogram()
+        for word in tracks:
+            histogram.add(word, shift, bank["weights"])
+        sums = [min(pv.SUM_MAX, sum(histogram.weight[i:i + window])) for i in range(pv.BINS - window + 1)]
+        best = max(sums)
+        self.counts["empty"] += int(best == 0)
+        self.counts["full_bins"] += int(pv.SUM_MAX in histogram.weight)
+        self.counts["full_windows"] += int(best == pv.SUM_MAX)
+        self.counts["ties"] += int(best > 0 and sums.count(best) > 1)
+        vertex = histogram.search(shift, window, bank["min_sum"])
+        self.counts["z_limits"] += int(best > 0 and vertex.z0 in (-32768, 32767))
 
     def reset(self, bank, count):
         """A few words of an event held in the unit by a stalled output, then a reset that loses them."""
@@ -270,6 +287,9 @@ def main():
     vec.write(out_dir)
     print("gen_vectors: {sections} sections, {events} sent events with {vertices} vertices, {dropped} dropped, "
           "{tracks} tracks".format(**vec.counts), flush=True)
+    print("gen_vectors: {empty} events with no weight, {ties} with equal window sums, {full_bins} with a full bin, "
+          "{full_windows} with a full window and {z_limits} with the vertex at a z0 limit".format(**vec.counts),
+          flush=True)
 
 
 if __name__ == "__main__":
