@@ -8,8 +8,8 @@ input_budget 448 rst_n
 input_budget 734 {cfg_pv_bin_shift cfg_pv_window cfg_pv_min_sum cfg_pv_weight}
 
 # Words from otf_egress
-input_budget 1015 {in_valid in_word in_bank}
-output_budget 1345 in_ready
+input_budget 1084 {in_valid in_word in_bank}
+output_budget 1257 in_ready
 
 # Track stream, a port of the block
 output_budget 675 {out_tdata out_tvalid out_tlast}
