@@ -105,7 +105,7 @@ low edge. The quotient is formed without a divide, from a reciprocal table and o
 
 #. e is the position of the leading one of D (0 to 14), and Dn = D << (14 - e), so bit 14 of Dn is set;
 #. j = Dn[13:6], and r0 = RecipTable[j], where RecipTable[j] = floor(2^26 / (513 + 2j) + 1/2) (17 bits,
-   from 130,817 at j = 0 to 65,601 at j = 255);
+   from 130,816 at j = 0 to 65,600 at j = 255);
 #. t = Dn * r0 (32 bits) and u = (2^32 - t) >> 14 (18 bits);
 #. r1 = (r0 * u) >> 17 (18 bits);
 #. q = (M * r1 + 2^(16 + e)) >> (17 + e);
@@ -152,8 +152,8 @@ window found, so you can see how close the event came to the minimum.
 Dropped events
 ~~~~~~~~~~~~~~
 
-A trailer with DROPPED set skips the search. It is offered at the output in the cycle after egress transfers
-it, like a track word, with zero vertex fields and NO_VERTEX set. A run of dropped trailers therefore drains at
+A trailer with DROPPED set skips the search. It is offered at the output 2 cycles after egress transfers it,
+like a track word, with zero vertex fields and NO_VERTEX set. A run of dropped trailers therefore drains at
 one per cycle, as it did before the unit was added, so an output that is released after a long stall drops no
 further event beyond those whose slots were taken. The histogram is already empty at a dropped trailer, because
 a dropped event has no track words.
@@ -167,6 +167,104 @@ for about n + PvSearchLatency + 2 cycles, at most 162 for the 128-candidate cap,
 240-cycle event period. The trailer's hold delays the next event's words, not the event's own tracks, so the
 latency limit of the block applies to the last track as before. Output backpressure reaches egress through
 ``in.ready`` and leads to the whole-event drop there as before.
+
+Pipeline
+~~~~~~~~
+
+Every word that is not held for the search goes into a 4-word FIFO in the cycle of its transfer, and from there
+into the output register. The unit takes a word while the FIFO count plus the word taken in the current cycle
+is below 4 and no trailer is held. ``in.ready`` is that registered flag ANDed with ``rst_n``, so it does not
+depend on ``out_tready`` in the same cycle. When the output is stalled with words arriving at full rate, the
+FIFO stays full, and each word then waits up to 4 more cycles until a gap in the input lets the FIFO drain.
+
+A track word also goes through three stages toward the histogram: its z0, q/pT and ``sat`` are registered, then
+its bin, range, offset and weight are formed, and then the bin is decoded to one select line per bin and
+w * o is formed. Each bin adds the broadcast weight and product itself when its select line is set, so
+consecutive words into one bin need no forwarding.
+
+The search has no valid bits. It runs every cycle on the histogram, which holds still from the last bin update
+of the event until the clear, and the held trailer takes the result once PvSearchLatency has passed. The table
+gives the stage of each cycle, counted from the trailer's transfer in cycle 0. Each stage is registered at the
+end of its cycle.
+
+.. list-table:: Search stages
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Stage
+   * - 2
+     - Bin update of the event's last track word, taken in cycle -1
+   * - 3
+     - Sums of neighbouring bin pairs, saturating
+   * - 4
+     - Window sums A[i] of every start from two pairs, a pair and a single bin, as the bits of W ask
+   * - 5 to 8
+     - Maximum tree, two levels per cycle, the lower index on equal sums
+   * - 9, 10
+     - Chosen window's bins, shifted down by the upper and the lower four bits of i*, and bins past W - 1
+       cleared
+   * - 11, 12
+     - D, the sum of S, T and the sum of k * W[i* + k], in pairs and then in total
+   * - 13
+     - M, from the sum of S and the sum of k * W shifted left by s, and the leading one e of D
+   * - 14, 15
+     - Dn, then r0 from the table
+   * - 16 to 18
+     - t = Dn * r0 over two cycles, then u
+   * - 19, 20
+     - r0 * u and r1
+   * - 21, 22
+     - M * r1
+   * - 23, 24
+     - The product shifted right by 16 + e, then one added and halved, which equals the rounding of step 5,
+       and low(i*)
+   * - 25
+     - z with saturation, the trailer fields and NO_VERTEX
+   * - 31
+     - Trailer written into the output register with the result
+   * - 32
+     - Trailer offered
+
+The result is ready in cycle 26, five cycles before the trailer takes it. Each multiply is split into 9-bit
+slices of one operand, whose partial products are registered and added in the next cycle.
+
+The status pulses ``event_out``, ``event_out_bank`` and ``event_vertex`` are registered and follow the transfer
+of the trailer by one cycle, as ``event_out`` did in egress. ``event_out_bank`` is the ``bank`` that came with
+the trailer. ``idle`` is high when the FIFO and the output register are empty, no trailer is held, and the
+histogram has been cleared or has taken no track word since the last clear.
+
+Synthesis
+~~~~~~~~~
+
+``scripts/syn.sh synth otf_pvfind`` gives the row below, at the slow corner before placement and against
+``syn/sdc/otf_pvfind.sdc``, in the form of the synthesis results of the implementation document. There are no
+RAM macros. The 20,620 flops take 7,516 um2 of the area, 10,240 of them in the histogram.
+
+.. list-table:: Synthesis and slow-corner timing at 480 MHz against the unit budgets
+   :header-rows: 1
+
+   * - Cells
+     - Area (um2)
+     - Worst slack (ps)
+     - Input side (ps)
+     - Output side (ps)
+     - Between registers (ps)
+     - Worst path
+   * - 219,546
+     - 28,190
+     - 685
+     - 685
+     - 692
+     - 765
+     - ``in_word`` to ``fifo_q``
+
+The worst path between registers runs from the window setting (``window_q``) through the window sums into
+``u_window.sums``. The connection with egress is budgeted from the needs of a first run (314 ps after
+``in_word`` and 134 ps before ``in_ready``) and egress's own (348 ps on its outputs and 516 ps on its inputs).
+Egress therefore drives ``in_valid``, ``in_word`` and ``in_bank`` against an output delay of 1,049 ps and takes
+``in_ready`` with an input delay of 876 ps. ``in_ready`` also depends on ``rst_n``, which leaves that path 378 ps
+inside the unit. The track stream keeps the 675 ps of the block's port.
 
 Banks and commit
 ~~~~~~~~~~~~~~~~
@@ -192,6 +290,22 @@ Reset
 lost with its event. ``in.ready`` is low while the reset is in effect, and the top holds ``trk_tvalid`` low
 until the reset tree has released every unit, so the first word after a reset can be taken and offered from
 the first cycle after the reset ends.
+
+Checks
+~~~~~~
+
+The bound checker ``otf_pvfind_checks`` asserts the following:
+
+* the output word and ``out_tlast`` hold while ``out_tready`` is low, and ``out_tlast`` matches bit 127;
+* egress holds its word and bank until they are taken;
+* every word taken leaves once and in order, with at most 6 words inside the unit. Track words leave unchanged,
+  and trailers unchanged outside the vertex fields and NO_VERTEX;
+* a dropped trailer leaves with zero vertex fields and NO_VERTEX set;
+* a held trailer is offered no sooner than PvSearchLatency cycles after its transfer, and no later than that
+  plus the cycles in which the output was stalled;
+* ``in.ready`` is low while a trailer is held;
+* the histogram is empty when the first word of an event reaches the bin update;
+* ``event_out`` pulses exactly once, one cycle after each held trailer leaves.
 
 Float reference
 ~~~~~~~~~~~~~~~
