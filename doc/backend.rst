@@ -75,7 +75,7 @@ not. The clamps of the export set the track word flag but are not counted.
 Egress
 ------
 
-otf_egress is the reorder buffer between the Kalman path and the track output. It holds up to eight events,
+otf_egress is the reorder buffer between the Kalman path and the vertex finder. It holds up to eight events,
 one per event slot, and sends them in the order in which the scan started them.
 
 .. list-table:: otf_egress, parameter NUM_SLOTS (8)
@@ -94,12 +94,12 @@ one per event slot, and sends them in the order in which the scan started them.
    * - ``ret``
      - ``otf_retire_if.dst``
      - Retirements from select, one per cycle
-   * - ``out_tdata``, ``out_tvalid``, ``out_tlast``, ``out_tready``
-     - AXI4-Stream master
-     - Track and trailer words
+   * - ``out``
+     - ``otf_word_if.src``
+     - Track and trailer words to otf_pvfind, each with the bank of its event, valid/ready
    * - ``stat``
      - output
-     - ``event_out``, ``event_out_bank``, ``event_drop``, ``trailer_lost``
+     - ``event_drop``, ``event_drop_bank``, ``trailer_lost``
    * - ``idle``
      - output
      - Nothing in flight
@@ -127,10 +127,12 @@ priority encoder, followed by its trailer. An event with *n* tracks takes *n* + 
 the previous trailer was issued to the issue of its own trailer, when it is complete and the output is not held
 off. A drop record of *m* events takes *m* + 2 cycles.
 
-The output is an AXI4-Stream master driven from registers. Once ``out_tvalid`` is high, ``out_tdata`` and
-``out_tlast`` hold their values until a cycle in which ``out_tready`` is high. ``out_tlast`` is set on every
-trailer and only there. A four-word FIFO sits in front of the output register, and a word is issued only when
-the FIFO has room for it, so the RAM read pipeline never has to stop.
+The output port is driven from registers. Once ``out.valid`` is high, ``out.word`` and ``out.bank`` hold their
+values until a cycle in which ``out.ready`` is high. ``out.bank`` is the bank of the event that the word
+belongs to, because a track word does not carry it. For a track word and the trailer of a sent event it is the
+bank of the event record, and for a trailer expanded from a drop record it is the record's bank. A four-word
+FIFO sits in front of the output register, and a word is issued only when the FIFO has room for it, so the RAM
+read pipeline never has to stop.
 
 Trailer of a sent event
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -149,9 +151,9 @@ Trailer of a sent event
      - Candidate count from the done handshake
    * - flags
      - OR of the event record flags, the done flags, and TRAILER_LOST when a trailer has been lost since the
-       previous trailer was issued. DROPPED is 0
-   * - reserved
-     - 0
+       previous trailer was issued. DROPPED and NO_VERTEX are 0
+   * - vtx_z0, vtx_sum, vtx_tracks, reserved
+     - 0, the vertex finder fills in the vertex fields and NO_VERTEX
 
 Dropped events
 ~~~~~~~~~~~~~~
@@ -191,24 +193,26 @@ At the head of the queue a record is expanded into one trailer per event, one pe
      - OR of the record's flags, with DROPPED set, and TRAILER_LOST as for sent events
    * - late_links
      - OR of the record's late links
+   * - vtx_z0, vtx_sum, vtx_tracks, reserved
+     - 0
 
 Counters and status
 ~~~~~~~~~~~~~~~~~~~
 
-Egress reports ``event_out`` with the event's bank in ``event_out_bank`` when the trailer of a sent event
-is transferred, and ``event_drop`` when it drops an event, with that event's bank in ``event_out_bank``. The
-two never pulse in the same cycle: a drop is reported in the first cycle after its handshake in which no
-trailer is reported, and ``start_ready`` stays low until it has been reported. ``trailer_lost`` pulses with
-``event_drop`` when the trailer is lost. ``idle`` is high when no slot is in use, the queue is empty and no
-word is in the output pipeline.
+Egress reports ``event_drop`` when it drops an event, with that event's bank in ``event_drop_bank``.
+``trailer_lost`` pulses with ``event_drop`` when the trailer is lost. A sent event is reported by the vertex
+finder once its trailer has left the block (Vertex finder, Counters and status), so egress reports no
+``event_out``. ``idle`` is high when no slot is in use, the queue is empty and no word is in the output
+pipeline.
 
-``start_ready`` is therefore low for one cycle after every dropped event, and for longer while the trailers
-of sent events are being reported. The gap is kept for two reasons. Because at most one drop report waits,
-its bank and lost flag fit in one register, and no queue of reports is needed. Because every drop is
-reported before the next start, a lost trailer is always that of the newest event, which the egress proofs
-rely on (Formal verification, Egress, property ``a_drop_blocked``). The gap never delays an event of the
-block, because the scan offers its next start only after it has swept the 64 rows of the event it started,
-dropped or not.
+A drop is reported in the first cycle after its handshake that does not directly follow the transfer of a
+sent trailer on ``out``, and ``start_ready`` stays low until it has been reported. ``start_ready`` is
+therefore low for one cycle after every dropped event, and for longer while sent trailers leave back to back.
+The gap is kept for two reasons. Because at most one drop report waits, its bank and lost flag fit in one
+register, and no queue of reports is needed. Because every drop is reported before the next start, a lost
+trailer is always that of the newest event, which the egress proofs rely on (Formal verification, Egress,
+property ``a_drop_blocked``). The gap never delays an event of the block, because the scan offers its next
+start only after it has swept the 64 rows of the event it started, dropped or not.
 
 Timing-dependent outcomes
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -227,4 +231,4 @@ Reset
 
 ``rst_n`` empties every slot, the drop record queue and the output pipeline. Events in flight are lost
 without trailers. ``start_ready``, ``done_ready`` and the retirement ``ready`` are low while the reset is in
-effect, and the top holds the output ``tvalid`` low until the reset tree has released every unit.
+effect, and ``out.valid`` is cleared at the first clock edge of the reset.

@@ -87,7 +87,7 @@ eight sent trailers come first. The environment obeys the slot and retirement co
 * every candidate retires at most once, in any order, before or after the done, and never at an id at or
   above the count;
 * an accepted retirement carries a track word with ``is_trailer`` = 0 and its own candidate id;
-* ``out_tready`` is free in every cycle, and so is ``watch_pick``, which picks the event that the order
+* ``out.ready`` is free in every cycle, and so is ``watch_pick``, which picks the event that the order
   checker watches.
 
 Two reductions keep the proof small. The region RAMs are replaced by a model
@@ -138,11 +138,11 @@ This is exact because ``start_ready`` stays low until the drop has been reported
    * - ``a_track_data``
      - Each track word equals the word given at its retirement
    * - ``a_progress``
-     - While ``out_tready`` is high in every cycle, the trailer of the head event leaves within *n* + 10
+     - While ``out.ready`` is high in every cycle, the trailer of the head event leaves within *n* + 10
        cycles, where *n* is its number of accepted tracks. The count starts in the first cycle in which the
        event is both the head and complete (a dropped event is always complete)
    * - ``a_hold``
-     - ``out_tdata`` and ``out_tlast`` hold while ``out_tvalid`` waits for ``out_tready``
+     - ``out.word`` holds while ``out.valid`` waits for ``out.ready``
    * - ``a_capacity``
      - The checker never holds more events than its depth (16 in the proof, 1,024 in simulation)
 

@@ -41,7 +41,7 @@ mkdir -p "$tags"
 sed -e 's/localparam int unsigned NumSlots = 8;/localparam int unsigned NumSlots = 2;/' \
     -e 's/localparam int unsigned TagW = 8;/localparam int unsigned TagW = 4;/' \
     -e 's/logic \[45:0\] rsvd;/logic [53:0] rsvd;/' \
-    -e 's/logic \[61:0\] rsvd;/logic [65:0] rsvd;/' \
+    -e 's/logic \[25:0\] rsvd;/logic [29:0] rsvd;/' \
     "$root/rtl/common/otf_pkg.sv" > "$tags/otf_pkg.sv"
 if [ "$(diff "$root/rtl/common/otf_pkg.sv" "$tags/otf_pkg.sv" | grep -c '^>')" -ne 4 ]; then
     echo "formal: cannot derive the package with 4-bit tags"

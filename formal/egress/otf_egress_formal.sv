@@ -17,7 +17,7 @@ module otf_egress_formal
     input logic       [   EvFlagW-1:0] done_flags,
     input logic                        ret_valid,
     input retire_t                     ret,
-    input logic                        out_tready,
+    input logic                        out_ready,
     input logic                        watch_pick
 );
 
@@ -25,9 +25,10 @@ module otf_egress_formal
 
   otf_slot_if slot_if ();
   otf_retire_if retire_if ();
-  logic [OutW-1:0] out_tdata;
-  logic out_tvalid;
-  logic out_tlast;
+  otf_word_if word_if ();
+  logic [OutW-1:0] out_word;
+  logic out_valid;
+  logic out_last;
   stat_t stat;
   logic idle;
 
@@ -60,20 +61,21 @@ module otf_egress_formal
   assign slot_if.done_flags = done_flags;
   assign retire_if.valid = ret_valid;
   assign retire_if.ret = ret;
+  assign word_if.ready = out_ready;
+  assign out_word = word_if.word;
+  assign out_valid = word_if.valid;
+  assign out_last = word_if.word[OutW-1];
 
   otf_egress #(
       .NUM_SLOTS(NUM_SLOTS)
   ) u_dut (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .slot      (slot_if),
-      .ret       (retire_if),
-      .out_tdata (out_tdata),
-      .out_tvalid(out_tvalid),
-      .out_tlast (out_tlast),
-      .out_tready(out_tready),
-      .stat      (stat),
-      .idle      (idle)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .slot (slot_if),
+      .ret  (retire_if),
+      .out  (word_if),
+      .stat (stat),
+      .idle (idle)
   );
 
   assign start  = start_valid && slot_if.start_ready;
@@ -180,7 +182,7 @@ module otf_egress_formal
     $fatal(1, "otf_egress_formal: the trailer word must fill the output word");
   end
 
-  assign out_trailer = trailer_word_t'(out_tdata);
+  assign out_trailer = trailer_word_t'(out_word);
 
   otf_egress_order #(
       .COUNT_W(CountW)
@@ -190,7 +192,7 @@ module otf_egress_formal
       .start      (start),
       .start_tag  (start_rec.tag),
       .lost       (stat.event_drop && stat.trailer_lost),
-      .trailer_out(out_tvalid && out_tready && out_tlast),
+      .trailer_out(out_valid && out_ready && out_last),
       .trailer_tag(out_trailer.tag),
       .watch_pick (watch_pick)
   );
@@ -256,7 +258,7 @@ module otf_egress_formal
       seq_out_q  <= '0;
     end else begin
       if (start && !u_dut.queue_lost) seq_next_q <= seq_next_q + 1'b1;
-      if (out_tvalid && out_tready && out_tlast) seq_out_q <= seq_out_q + 1'b1;
+      if (out_valid && out_ready && out_last) seq_out_q <= seq_out_q + 1'b1;
     end
   end
 
@@ -319,8 +321,8 @@ module otf_egress_formal
     logic [CountW-1:0] after_queue;
 
     seq_ok = 1'b1;
-    after_out = seq_out_q + CountW'(out_tvalid && out_tlast);
-    if (out_tvalid && (seq_reg_q != seq_out_q)) seq_ok = 1'b0;
+    after_out = seq_out_q + CountW'(out_valid && out_last);
+    if (out_valid && (seq_reg_q != seq_out_q)) seq_ok = 1'b0;
 
     after_fifo = after_out;
     for (int unsigned j = 0; j < OutDepth; j++) begin
@@ -363,7 +365,7 @@ module otf_egress_formal
 
   always_comb begin
     span_ok = 1'b1;
-    if (out_tvalid && ({1'b0, seq_reg_q - seq_out_q} + SpanW'(out_tlast) > {1'b0, end_off})) span_ok = 1'b0;
+    if (out_valid && ({1'b0, seq_reg_q - seq_out_q} + SpanW'(out_last) > {1'b0, end_off})) span_ok = 1'b0;
     for (int unsigned j = 0; j < OutDepth; j++) begin
       if (fifo_live[j]
           && ({1'b0, seq_fifo_q[j] - seq_out_q} + SpanW'(u_dut.u_out.fifo_q[j][OutW-1]) > {1'b0, end_off})) begin
@@ -387,8 +389,8 @@ module otf_egress_formal
     trailer_word_t word;
 
     watch_ok = 1'b1;
-    word = trailer_word_t'(out_tdata);
-    if (out_tvalid && out_tlast && (seq_reg_q == watch_seq) && (word.tag != u_order.watch_tag_q)) watch_ok = 1'b0;
+    word = trailer_word_t'(out_word);
+    if (out_valid && out_last && (seq_reg_q == watch_seq) && (word.tag != u_order.watch_tag_q)) watch_ok = 1'b0;
     for (int unsigned j = 0; j < OutDepth; j++) begin
       word = trailer_word_t'(u_dut.u_out.fifo_q[j]);
       if (fifo_live[j] && word.is_trailer && (seq_fifo_q[j] == watch_seq) && (word.tag != u_order.watch_tag_q)) begin
@@ -500,7 +502,6 @@ module otf_egress_formal
   a_lemma_out :
   assert property (@(posedge clk) !rst_n || ((4'(u_dut.u_out.count_q) + 4'(u_dut.issue_q) <= 4'(OutDepth))
       && (u_dut.u_out.wr_ptr_q == 2'(u_dut.u_out.rd_ptr_q + u_dut.u_out.count_q))
-      && (!out_tvalid || (out_tlast == out_tdata[OutW-1]))
       && (!(u_dut.issue_q && u_dut.issue_trailer_q) || u_dut.u_emit.trailer_q[OutW-1])));
 
   // Track words never look like trailers: only accepted candidates below CAND_LIMIT are read, and their stored

@@ -75,8 +75,8 @@ bind otf_egress otf_egress_order u_order (
     .start      (slot.start_valid && slot.start_ready),
     .start_tag  (slot.start_rec.tag),
     .lost       (stat.event_drop && stat.trailer_lost),
-    .trailer_out(out_tvalid && out_tready && out_tlast),
-    .trailer_tag(out_tdata[otf_pkg::OutW-2-:otf_pkg::TagW]),
+    .trailer_out(out.valid && out.ready && out.word[otf_pkg::OutW-1]),
+    .trailer_tag(out.word[otf_pkg::OutW-2-:otf_pkg::TagW]),
     .watch_pick (1'b1)
 );
 `endif

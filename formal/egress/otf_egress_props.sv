@@ -25,10 +25,10 @@ module otf_egress_props
     input logic                        ret_valid,
     input logic                        ret_ready,
     input retire_t                     ret,
-    input logic       [      OutW-1:0] out_tdata,
-    input logic                        out_tvalid,
-    input logic                        out_tlast,
-    input logic                        out_tready,
+    input logic       [      OutW-1:0] out_word,
+    input logic                        out_valid,
+    input logic                        out_last,
+    input logic                        out_ready,
     input logic                        event_drop,
     input logic                        trailer_lost
 );
@@ -91,11 +91,11 @@ module otf_egress_props
   assign drop = start && start_drop;
   assign done = done_valid && done_ready;
   assign retire = ret_valid && ret_ready;
-  assign word_out = out_tvalid && out_tready;
-  assign trailer_out = word_out && out_tlast;
-  assign track_out = word_out && !out_tlast;
-  assign trailer = trailer_word_t'(out_tdata);
-  assign track_cand = out_tdata[OutW-2-:CandIdW];
+  assign word_out = out_valid && out_ready;
+  assign trailer_out = word_out && out_last;
+  assign track_out = word_out && !out_last;
+  assign trailer = trailer_word_t'(out_word);
+  assign track_cand = out_word[OutW-2-:CandIdW];
   assign done_event = slot_event_q[SlotIdW'(done_slot)];
   assign ret_event = slot_event_q[SlotIdW'(ret.slot)];
 
@@ -173,7 +173,7 @@ module otf_egress_props
   assign progress_bound = (CandCountW + 1)'(PROGRESS_SLACK) + (head_drop ? '0 : (CandCountW + 1)'(head_accepted));
 
   always_ff @(posedge clk) begin
-    if (!rst_n || trailer_out || !out_tready || !head_complete) begin
+    if (!rst_n || trailer_out || !out_ready || !head_complete) begin
       progress_q <= '0;
     end else if (progress_q != '1) begin
       progress_q <= progress_q + 1'b1;
@@ -200,13 +200,13 @@ module otf_egress_props
     if (!rst_n) begin
       wait_q <= 1'b0;
     end else begin
-      wait_q <= out_tvalid && !out_tready;
+      wait_q <= out_valid && !out_ready;
     end
   end
 
   always_ff @(posedge clk) begin
-    wait_data_q <= out_tdata;
-    wait_last_q <= out_tlast;
+    wait_data_q <= out_word;
+    wait_last_q <= out_last;
   end
 
   logic owned_free_ok;
@@ -239,10 +239,10 @@ module otf_egress_props
   assign track_accepted_ok = !track_out ||
       ((CandCountW'(track_cand) < CandCountW'(TRACKED_CANDS)) && head_accept_map[TrackW'(track_cand)]);
   assign track_once_ok = !track_out || !head_sent_map[TrackW'(track_cand)];
-  assign track_data_ok = !track_out || ((out_tdata & CheckMask) == (head_word & CheckMask));
+  assign track_data_ok = !track_out || ((out_word & CheckMask) == (head_word & CheckMask));
   assign progress_ok = (progress_q <= progress_bound);
-  assign hold_ok = !wait_q || (out_tvalid && ((out_tdata & CheckMask) == (wait_data_q & CheckMask)) &&
-      (out_tlast == wait_last_q));
+  assign hold_ok = !wait_q || (out_valid && ((out_word & CheckMask) == (wait_data_q & CheckMask)) &&
+      (out_last == wait_last_q));
   assign capacity_ok = (OrderW'(in_ptr_q - out_ptr_q) != OrderW'(ORDER_DEPTH - 1));
 
   // Reach the cases above in one trace, which the reach tasks expect to fail
@@ -334,7 +334,7 @@ module otf_egress_props
   assert property (@(posedge clk) disable iff (!rst_n) track_out |-> !head_sent_map[TrackW'(track_cand)])
   else $error("egress props: track %0d of tag %0d sent twice", track_cand, head_tag);
 
-  assert property (@(posedge clk) disable iff (!rst_n) track_out |-> (out_tdata == head_word))
+  assert property (@(posedge clk) disable iff (!rst_n) track_out |-> (out_word == head_word))
   else $error("egress props: track %0d of tag %0d corrupted", track_cand, head_tag);
 
   // Progress of a complete head event
@@ -348,10 +348,10 @@ module otf_egress_props
 
   // Output holds while it waits
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_tvalid && !out_tready |=> out_tvalid && $stable(
-      out_tdata
+      out_valid && !out_ready |=> out_valid && $stable(
+      out_word
   ) && $stable(
-      out_tlast
+      out_last
   ))
   else $error("egress props: output word changed while waiting");
 
@@ -385,10 +385,10 @@ bind otf_egress otf_egress_props #(
     .ret_valid   (ret.valid),
     .ret_ready   (ret.ready),
     .ret         (ret.ret),
-    .out_tdata   (out_tdata),
-    .out_tvalid  (out_tvalid),
-    .out_tlast   (out_tlast),
-    .out_tready  (out_tready),
+    .out_word    (out.word),
+    .out_valid   (out.valid),
+    .out_last    (out.word[otf_pkg::OutW-1]),
+    .out_ready   (out.ready),
     .event_drop  (stat.event_drop),
     .trailer_lost(stat.trailer_lost)
 );

@@ -3,16 +3,13 @@
 module otf_egress #(
     parameter int unsigned NUM_SLOTS = 8
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-           otf_slot_if.egress         slot,
-           otf_retire_if.dst          ret,
-    output logic              [127:0] out_tdata,
-    output logic                      out_tvalid,
-    output logic                      out_tlast,
-    input  logic                      out_tready,
-    output otf_pkg::stat_t            stat,
-    output logic                      idle
+    input  logic              clk,
+    input  logic              rst_n,
+           otf_slot_if.egress slot,
+           otf_retire_if.dst  ret,
+           otf_word_if.src    out,
+    output otf_pkg::stat_t    stat,
+    output logic              idle
 );
   import otf_pkg::*;
 
@@ -74,6 +71,7 @@ module otf_egress #(
   logic issue_q;
   logic issue_trailer_q;
   logic [SlotIdW-1:0] issue_slot_q;
+  logic issue_bank_q;
   logic [OutW-1:0] trailer_q;
   logic emit_busy;
   logic can_issue;
@@ -81,13 +79,12 @@ module otf_egress #(
   logic [OutW-1:0] issue_word;
   logic out_empty;
 
-  // Counter pulses
-  // Only the bank and the drop flag of the outgoing trailer are needed
+  // Drop report spacing
+  // Only the type and the drop flag of the outgoing word are needed
   /* verilator lint_off UNUSEDSIGNAL */
   trailer_word_t out_trailer;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic event_out_q;
-  logic event_out_bank_q;
+  logic sent_out_q;
   logic report_drop;
 
   // Hold the ports closed during reset
@@ -251,6 +248,7 @@ module otf_egress #(
       .issue_q         (issue_q),
       .issue_trailer_q (issue_trailer_q),
       .issue_slot_q    (issue_slot_q),
+      .issue_bank_q    (issue_bank_q),
       .trailer_q       (trailer_q),
       .busy            (emit_busy)
   );
@@ -261,37 +259,34 @@ module otf_egress #(
   otf_egress_out #(
       .FIFO_DEPTH(OutFifoDepth)
   ) u_out (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (issue_q),
-      .in_data   (issue_word),
-      .can_issue (can_issue),
-      .out_tdata (out_tdata),
-      .out_tvalid(out_tvalid),
-      .out_tlast (out_tlast),
-      .out_tready(out_tready),
-      .empty     (out_empty)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (issue_q),
+      .in_data  (issue_word),
+      .in_bank  (issue_bank_q),
+      .can_issue(can_issue),
+      .out_valid(out.valid),
+      .out_word (out.word),
+      .out_bank (out.bank),
+      .out_ready(out.ready),
+      .empty    (out_empty)
   );
 
-  // Report sent events when their trailer leaves
-  assign out_trailer = trailer_word_t'(out_tdata);
+  // Mark the cycle after a sent trailer leaves
+  assign out_trailer = trailer_word_t'(out.word);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      event_out_q <= 1'b0;
+      sent_out_q <= 1'b0;
     end else begin
-      event_out_q <= out_tvalid && out_tready && out_tlast && !out_trailer.flags[FlagDropped];
+      sent_out_q <= out.valid && out.ready && out_trailer.is_trailer && !out_trailer.flags[FlagDropped];
     end
   end
 
-  always_ff @(posedge clk) begin
-    event_out_bank_q <= out_trailer.bank;
-  end
-
-  // Report each drop in a cycle free of sent events
-  // Both reports share event_out_bank, so a drop waits for a cycle without event_out and the slot port stays
-  // closed until it has gone.
-  assign report_drop = drop_pending_q && !event_out_q;
+  // Report each drop in a cycle free of sent trailers
+  // A drop waits for a cycle after which no sent trailer left, and the slot port stays closed until it has
+  // gone. The egress proofs rely on every drop being reported before the next start.
+  assign report_drop = drop_pending_q && !sent_out_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -312,9 +307,8 @@ module otf_egress #(
 
   always_comb begin
     stat = '0;
-    stat.event_out = event_out_q;
     stat.event_drop = report_drop;
-    stat.event_out_bank = event_out_q ? event_out_bank_q : drop_bank_q;
+    stat.event_drop_bank = drop_bank_q;
     stat.trailer_lost = report_drop && drop_lost_q;
   end
 

@@ -18,10 +18,10 @@ module otf_egress_checks #(
     input logic ret_valid,
     input logic ret_ready,
     input otf_pkg::retire_t ret,
-    input logic [127:0] out_tdata,
-    input logic out_tvalid,
-    input logic out_tlast,
-    input logic out_tready,
+    input logic out_valid,
+    input logic [otf_pkg::OutW-1:0] out_word,
+    input logic out_bank,
+    input logic out_ready,
     input logic [NUM_SLOTS-1:0] in_use_q,
     input logic [NUM_SLOTS-1:0] done_q,
     input logic [otf_pkg::CandCountW-1:0] cand_count_q[NUM_SLOTS],
@@ -38,15 +38,21 @@ module otf_egress_checks #(
 
   // Output holds while it waits
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_tvalid && !out_tready |=> out_tvalid && $stable(
-      out_tdata
+      out_valid && !out_ready |=> out_valid && $stable(
+      out_word
   ) && $stable(
-      out_tlast
+      out_bank
   ))
-  else $error("egress: output word changed while waiting for tready");
+  else $error("egress: output word changed while waiting for ready");
 
-  assert property (@(posedge clk) disable iff (!rst_n) out_tvalid |-> (out_tlast == out_tdata[127]))
-  else $error("egress: tlast does not match the word type");
+  // Trailers leave with their own bank
+  trailer_word_t out_trailer;
+
+  assign out_trailer = trailer_word_t'(out_word);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && out_trailer.is_trailer |-> (out_bank == out_trailer.bank))
+  else $error("egress: trailer leaves with the bank of another event");
 
   // Slot requests hold until taken
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -129,10 +135,10 @@ bind otf_egress otf_egress_checks #(
     .ret_valid    (ret.valid),
     .ret_ready    (ret.ready),
     .ret          (ret.ret),
-    .out_tdata    (out_tdata),
-    .out_tvalid   (out_tvalid),
-    .out_tlast    (out_tlast),
-    .out_tready   (out_tready),
+    .out_valid    (out.valid),
+    .out_word     (out.word),
+    .out_bank     (out.bank),
+    .out_ready    (out.ready),
     .in_use_q     (in_use_q),
     .done_q       (done_q),
     .cand_count_q (cand_count_q),

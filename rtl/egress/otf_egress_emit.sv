@@ -34,6 +34,7 @@ module otf_egress_emit #(
     output logic                                          issue_q,
     output logic                                          issue_trailer_q,
     output logic                [            SlotIdW-1:0] issue_slot_q,
+    output logic                                          issue_bank_q,
     output logic                [      otf_pkg::OutW-1:0] trailer_q,
     output logic                                          busy
 );
@@ -224,6 +225,7 @@ module otf_egress_emit #(
     if (issue_track || issue_trailer) begin
       issue_trailer_q <= issue_trailer;
       issue_slot_q <= slot_q;
+      issue_bank_q <= bank_q;
       trailer_q <= trailer;
     end
   end

@@ -11,30 +11,26 @@ module tb_egress;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  logic [127:0] out_tdata;
-  logic out_tvalid;
-  logic out_tlast;
-  logic out_tready = 1'b0;
   stat_t stat;
   logic idle;
 
   otf_slot_if slot_if ();
   otf_retire_if retire_if ();
+  otf_word_if out_if ();
 
   otf_egress #(
       .NUM_SLOTS(Slots)
   ) dut (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .slot      (slot_if),
-      .ret       (retire_if),
-      .out_tdata (out_tdata),
-      .out_tvalid(out_tvalid),
-      .out_tlast (out_tlast),
-      .out_tready(out_tready),
-      .stat      (stat),
-      .idle      (idle)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .slot (slot_if),
+      .ret  (retire_if),
+      .out  (out_if),
+      .stat (stat),
+      .idle (idle)
   );
+
+  initial out_if.ready = 1'b0;
 
   always #5 clk = !clk;
 
@@ -64,6 +60,7 @@ module tb_egress;
   bit m_lost_pending;
   bit m_slot_used[Slots];
   logic [127:0] exp_q[$];
+  bit exp_bank_q[$];
 
   // Stimulus queues
   int ret_event[$];
@@ -80,12 +77,13 @@ module tb_egress;
   int exp_sent;
   int exp_drops;
   int exp_lost;
-  int stat_out;
   int stat_drop;
   int stat_lost;
   bit exp_drop_bank[$];
   logic [127:0] last_data;
+  bit last_bank;
   bit last_stalled;
+  bit sent_last_cycle;
 
   task automatic fail(input string reason);
     $display("TEST FAILED: %s", reason);
@@ -121,8 +119,8 @@ module tb_egress;
     return t;
   endfunction
 
-  // Push one expected word if the output pipeline has room
-  function automatic bit model_push(input logic [127:0] word);
+  // Push one expected word with its bank if the output pipeline has room
+  function automatic bit model_push(input logic [127:0] word, input bit bank);
     trailer_word_t t;
     if (m_cap >= 0 && m_buffered >= m_cap) return 1'b0;
     t = trailer_word_t'(word);
@@ -131,6 +129,7 @@ module tb_egress;
       m_lost_pending = 1'b0;
     end
     exp_q.push_back(t);
+    exp_bank_q.push_back(bank);
     m_buffered++;
     return 1'b1;
   endfunction
@@ -148,17 +147,17 @@ module tb_egress;
         for (int c = 0; c < ev_cands[e]; c++) begin
           if (ev_accept[e][c]) begin
             if (pos >= m_head_pos) begin
-              if (!model_push(ev_word[e][c])) return;
+              if (!model_push(ev_word[e][c], ev_rec[e].bank)) return;
               m_head_pos++;
             end
             pos++;
           end
         end
-        if (!model_push(sent_trailer(e))) return;
+        if (!model_push(sent_trailer(e), ev_rec[e].bank)) return;
         m_slot_used[ev_slot[e]] = 1'b0;
       end else begin
         for (int i = m_head_pos; i < rec_count[m_ref[0]]; i++) begin
-          if (!model_push(drop_trailer(m_ref[0], i))) return;
+          if (!model_push(drop_trailer(m_ref[0], i), rec_bank[m_ref[0]])) return;
           m_head_pos++;
         end
       end
@@ -344,36 +343,49 @@ module tb_egress;
   always @(posedge clk) begin
     cycle = cycle + 1;
     if (rst_n) begin
-      if (last_stalled && (!out_tvalid || out_tdata !== last_data)) begin
-        fail("output word changed while waiting for tready");
+      if (last_stalled && (!out_if.valid || out_if.word !== last_data || out_if.bank !== last_bank)) begin
+        fail("output word changed while waiting for ready");
       end
-      last_stalled = out_tvalid && !out_tready;
-      last_data = out_tdata;
-      if (out_tvalid && out_tready) begin
-        if (exp_q.size() == 0) fail($sformatf("unexpected word %h", out_tdata));
-        if (out_tdata !== exp_q[0]) begin
-          fail($sformatf("word %0d is %h, expected %h", words_seen, out_tdata, exp_q[0]));
+      last_stalled = out_if.valid && !out_if.ready;
+      last_data = out_if.word;
+      last_bank = out_if.bank;
+
+      // A drop is never reported in the cycle after a sent trailer left
+      if (stat.event_drop && sent_last_cycle) fail("event_drop in the cycle after a sent trailer");
+      sent_last_cycle = 1'b0;
+      if (out_if.valid && out_if.ready) begin
+        if (exp_q.size() == 0) fail($sformatf("unexpected word %h", out_if.word));
+        if (out_if.word !== exp_q[0]) begin
+          fail($sformatf("word %0d is %h, expected %h", words_seen, out_if.word, exp_q[0]));
         end
-        if (out_tlast !== out_tdata[127]) fail("tlast does not mark the trailer");
+        if (out_if.bank !== exp_bank_q[0]) begin
+          fail($sformatf("word %0d has bank %0b, expected %0b", words_seen, out_if.bank, exp_bank_q[0]));
+        end
         void'(exp_q.pop_front());
+        void'(exp_bank_q.pop_front());
         words_seen = words_seen + 1;
-        if (out_tlast) trailers_seen = trailers_seen + 1;
-        if (out_tlast && !out_tdata[74+FlagDropped]) sent_seen = sent_seen + 1;
+        if (out_if.word[127]) trailers_seen = trailers_seen + 1;
+        if (out_if.word[127] && !out_if.word[74+FlagDropped]) begin
+          sent_seen = sent_seen + 1;
+          sent_last_cycle = 1'b1;
+        end
       end
-      if (stat.event_out && stat.event_drop) fail("event_out and event_drop in one cycle");
+      if (stat.event_out || stat.event_out_bank || stat.event_vertex) begin
+        fail("egress reports a sent event, which the vertex finder reports");
+      end
       if (stat.trailer_lost && !stat.event_drop) fail("trailer_lost without event_drop");
-      if (stat.event_out) stat_out = stat_out + 1;
       if (stat.event_drop) begin
         if (exp_drop_bank.size() == 0) fail("unexpected event_drop");
-        if (stat.event_out_bank !== exp_drop_bank[0]) fail("event_drop reports the wrong bank");
+        if (stat.event_drop_bank !== exp_drop_bank[0]) fail("event_drop reports the wrong bank");
         void'(exp_drop_bank.pop_front());
         stat_drop = stat_drop + 1;
       end
       if (stat.trailer_lost) stat_lost = stat_lost + 1;
     end else begin
       last_stalled = 1'b0;
+      sent_last_cycle = 1'b0;
     end
-    #1 out_tready = ($urandom_range(0, 99) >= bp_percent);
+    #1 out_if.ready = hold_trailer ? (out_if.valid && !out_if.word[127]) : ($urandom_range(0, 99) >= bp_percent);
   end
 
   task automatic wait_cycles(input int n);
@@ -397,6 +409,7 @@ module tb_egress;
     m_kind.delete();
     m_ref.delete();
     exp_q.delete();
+    exp_bank_q.delete();
     ret_event.delete();
     ret_cand.delete();
     done_event.delete();
@@ -412,9 +425,8 @@ module tb_egress;
   // Check the counter pulses against the model
   task automatic check_stats(input string phase);
     wait_cycles(3);
-    if (stat_out != exp_sent || sent_seen != exp_sent) begin
-      fail($sformatf("%s: %0d event_out pulses, %0d sent trailers, expected %0d", phase, stat_out,
-                     sent_seen, exp_sent));
+    if (sent_seen != exp_sent) begin
+      fail($sformatf("%s: %0d sent trailers, expected %0d", phase, sent_seen, exp_sent));
     end
     if (stat_drop != exp_drops) fail($sformatf("%s: %0d drops, expected %0d", phase, stat_drop, exp_drops));
     if (stat_lost != exp_lost) fail($sformatf("%s: %0d lost, expected %0d", phase, stat_lost, exp_lost));

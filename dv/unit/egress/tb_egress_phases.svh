@@ -3,10 +3,11 @@
 int first_word_cycle;
 int last_word_cycle;
 bit hold_stim;
+bit hold_trailer;
 int next_tag;
 
 always @(posedge clk) begin
-  if (rst_n && out_tvalid && out_tready) begin
+  if (rst_n && out_if.valid && out_if.ready) begin
     if (first_word_cycle < 0) first_word_cycle <= cycle;
     last_word_cycle <= cycle;
   end
@@ -64,6 +65,7 @@ initial begin
   bp_percent = 30;
   first_word_cycle = -1;
   hold_stim = 1'b0;
+  hold_trailer = 1'b0;
   next_tag = 200;
   slot_if.start_valid = 1'b0;
   slot_if.start_rec = '0;
@@ -133,6 +135,26 @@ initial begin
   next_tag = (next_tag + 1) % 256;
   held.push_back(e);
   if (ev_slot[e] < 0) fail("freed slot was not granted");
+
+  // Take a drop in the cycle in which the freed event's trailer leaves, so that its report waits a cycle
+  begin
+    automatic int words_before = words_seen;
+    hold_trailer = 1'b1;
+    do begin
+      @(posedge clk);
+      #2;
+    end while (!(out_if.valid && out_if.word[127]));
+    hold_trailer = 1'b0;
+    out_if.ready = 1'b1;
+    e = new_event(next_tag, 1'b1, 0, 50);
+    next_tag = (next_tag + 1) % 256;
+    start_event(e, 1'b1);
+    if (ev_slot[e] >= 0) fail("event offered beside the trailer was not dropped");
+    wait_cycles(3);
+    if (stat_drop != exp_drops) fail("drop beside a sent trailer was not reported");
+    m_buffered -= words_seen - words_before;
+    $display("stall: drop taken while a sent trailer left, %0d words released", words_seen - words_before);
+  end
   stall_event(next_tag, 1'b1, 0, e);
   next_tag = (next_tag + 1) % 256;
 
@@ -183,7 +205,7 @@ initial begin
   wait_cycles(1);
   model_reset();
   wait_cycles(4);
-  if (out_tvalid || slot_if.start_ready || retire_if.ready) fail("ports open during reset");
+  if (out_if.valid || slot_if.start_ready || retire_if.ready) fail("ports open during reset");
   #1 rst_n = 1'b1;
   hold_stim = 1'b0;
   @(posedge clk);
@@ -191,7 +213,6 @@ initial begin
   exp_sent = 0;
   exp_drops = 0;
   exp_lost = 0;
-  stat_out = 0;
   stat_drop = 0;
   stat_lost = 0;
   sent_seen = 0;
