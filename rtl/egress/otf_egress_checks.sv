@@ -46,7 +46,10 @@ module otf_egress_checks #(
   else $error("egress: output word changed while waiting for ready");
 
   // Trailers leave with their own bank
+  // Only the type and the bank of the word are read
+  /* verilator lint_off UNUSEDSIGNAL */
   trailer_word_t out_trailer;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign out_trailer = trailer_word_t'(out_word);
 
