@@ -9,5 +9,6 @@
 -f rtl/refit/refit.f
 -f rtl/select/select.f
 -f rtl/egress/egress.f
+-f rtl/pvfind/pvfind.f
 -f rtl/cfg/cfg.f
 -f rtl/top/top.f

@@ -44,6 +44,7 @@ module otf_top #(
     LeafSched,
     LeafSelect,
     LeafEgress,
+    LeafPvfind,
     LeafCfg,
     LeafWorker0
   } dp_leaf_e;
@@ -71,6 +72,7 @@ module otf_top #(
   otf_refit_if refit_if ();
   otf_track_if track_if ();
   otf_retire_if retire_if ();
+  otf_word_if word_if ();
 
   stat_t ingress_stat;
   stat_t hough_stat;
@@ -78,6 +80,7 @@ module otf_top #(
   stat_t refit_stat;
   stat_t select_stat;
   stat_t egress_stat;
+  stat_t pvfind_stat;
 
   logic ingress_idle;
   logic geom_idle;
@@ -86,14 +89,15 @@ module otf_top #(
   logic sched_idle;
   logic refit_idle;
   logic egress_idle;
+  logic pvfind_idle;
 
   logic [NUM_LINKS-1:0][63:0] link_data_q;
   logic [NUM_LINKS-1:0] link_valid_q;
   logic [NUM_LINKS-1:0] link_last_q;
 
-  logic [127:0] egress_tdata;
-  logic egress_tvalid;
-  logic egress_tlast;
+  logic [OutW-1:0] pvfind_tdata;
+  logic pvfind_tvalid;
+  logic pvfind_tlast;
 
   // Reset trees
   otf_rst_tree #(
@@ -161,11 +165,12 @@ module otf_top #(
       .geotab      (geotab_if)
   );
 
-  assign cfg_if.stat = ingress_stat | hough_stat | scan_stat | refit_stat | select_stat | egress_stat;
+  assign cfg_if.stat = ingress_stat | hough_stat | scan_stat | refit_stat | select_stat | egress_stat |
+      pvfind_stat;
   assign cfg_if.late_valid = event_if.valid && event_if.ready;
   assign cfg_if.late_links = event_if.rec.late_links;
   assign cfg_if.dp_idle = ingress_idle && geom_idle && hough_idle && scan_idle && sched_idle &&
-      refit_idle && egress_idle;
+      refit_idle && egress_idle && pvfind_idle;
 
   // Front end
   otf_ingress #(
@@ -292,7 +297,7 @@ module otf_top #(
     assign refit_idle = 1'b1;
   end
 
-  // Select and egress
+  // Select, egress and the vertex finder
   otf_select #(
       .NUM_COLS(NUM_COLS),
       .NUM_ROWS(NUM_ROWS),
@@ -309,21 +314,31 @@ module otf_top #(
   otf_egress #(
       .NUM_SLOTS(NumSlots)
   ) u_egress (
+      .clk  (clk),
+      .rst_n(dp_rst_n[LeafEgress]),
+      .slot (slot_if),
+      .ret  (retire_if),
+      .out  (word_if),
+      .stat (egress_stat),
+      .idle (egress_idle)
+  );
+
+  otf_pvfind u_pvfind (
       .clk       (clk),
-      .rst_n     (dp_rst_n[LeafEgress]),
-      .slot      (slot_if),
-      .ret       (retire_if),
-      .out_tdata (egress_tdata),
-      .out_tvalid(egress_tvalid),
-      .out_tlast (egress_tlast),
+      .rst_n     (dp_rst_n[LeafPvfind]),
+      .cfg       (cfg_if),
+      .in        (word_if),
+      .out_tdata (pvfind_tdata),
+      .out_tvalid(pvfind_tvalid),
+      .out_tlast (pvfind_tlast),
       .out_tready(trk_tready && dp_rst_done),
-      .stat      (egress_stat),
-      .idle      (egress_idle)
+      .stat      (pvfind_stat),
+      .idle      (pvfind_idle)
   );
 
   // Output handshake follows reset-done
-  assign trk_tdata  = egress_tdata;
-  assign trk_tlast  = egress_tlast;
-  assign trk_tvalid = egress_tvalid && dp_rst_done;
+  assign trk_tdata  = pvfind_tdata;
+  assign trk_tlast  = pvfind_tlast;
+  assign trk_tvalid = pvfind_tvalid && dp_rst_done;
 
 endmodule
