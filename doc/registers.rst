@@ -348,8 +348,8 @@ The cuts and the overlap band are used by select as described in the back-end se
 Accepted ranges
 ~~~~~~~~~~~~~~~
 
-REF_RADIUS and the hit variances accept only part of their fields. A write that would leave one of them
-outside its range is clamped to the nearest end of the range. The clamp acts on the value after the byte
+REF_RADIUS, the hit variances, PV_BIN_SHIFT and PV_WINDOW accept only part of their fields. A write that
+would leave one of them outside its range is clamped to the nearest end of the range. The clamp acts on the value after the byte
 strobes have been merged, the write completes without PSLVERR, and the register then reads back the clamped
 value, which is also the value that a commit copies into the bank. The Kalman worker must keep its
 covariance invariants for every value that its registers accept.
@@ -506,11 +506,13 @@ Commit
 
 Writing 1 to CTRL.COMMIT sets STATUS.COMMIT_PENDING at the edge that ends the first access-phase cycle. The
 block counts the events in flight per bank. An event is counted from the cycle in which ingress reports it
-open until its trailer leaves the output port, after the vertex finder, or until egress drops it. The first cycle in which COMMIT_PENDING is
-set and the count of the inactive bank reads zero decides the copy. At the second edge after that cycle, the
-shadows are copied into the inactive bank, the bank becomes active and COMMIT_PENDING clears. The copy takes the
-shadows as they are at that edge, so a second COMMIT before the copy has no further effect. With nothing in
-flight, the copy is made at the second edge after COMMIT_PENDING is set.
+open until its trailer leaves the output port, after the vertex finder, or until egress drops it. A trailer
+can leave the port in the same cycle in which egress drops another event, also of the same bank, and both
+events then leave the count. The first cycle in which COMMIT_PENDING is set and the count of the inactive bank
+reads zero decides the copy. At the second edge after that cycle, the shadows are copied into the inactive
+bank, the bank becomes active and COMMIT_PENDING clears. The copy takes the shadows as they are at that edge,
+so a second COMMIT before the copy has no further effect. With nothing in flight, the copy is made at the
+second edge after COMMIT_PENDING is set.
 
 The bank counts rely on ingress reporting each opened event within two cycles of sampling the active bank. A
 copy is made no sooner than six cycles after the previous one, so an event that opened just before a copy is

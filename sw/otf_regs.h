@@ -5,7 +5,7 @@
 
 #include <stdint.h>
 
-#define OTF_ID_VALUE 0x4F544610u
+#define OTF_ID_VALUE 0x4F544611u
 #define OTF_ID_MAJOR(id) (((id) >> 4) & 0xFu)
 #define OTF_ID_MINOR(id) ((id) & 0xFu)
 
@@ -53,6 +53,7 @@
 #define OTF_REFIT_REJECTED 0x13Cu
 #define OTF_LINK_FULL(i) (0x140u + 4u * (uint32_t)(i))
 #define OTF_BAD_MARKER(i) (0x180u + 4u * (uint32_t)(i))
+#define OTF_VERTICES 0x1B0u
 #define OTF_NUM_LINKS 12u
 
 /* Shadow registers, copied into the inactive bank by COMMIT */
@@ -71,6 +72,10 @@
 #define OTF_SEED_COV(p) (0x240u + 4u * (uint32_t)(p))
 #define OTF_HIT_VAR_RPHI(l) (0x260u + 4u * (uint32_t)(l))
 #define OTF_HIT_VAR_Z(l) (0x280u + 4u * (uint32_t)(l))
+#define OTF_PV_BIN_SHIFT 0x2A0u
+#define OTF_PV_WINDOW 0x2A4u
+#define OTF_PV_MIN_SUM 0x2A8u
+#define OTF_PV_WEIGHT(m) (0x2B0u + 4u * (uint32_t)(m))
 #define OTF_MS_RPHI(l, b) (0x400u + 4u * (16u * (uint32_t)(l) + (uint32_t)(b)))
 #define OTF_MS_Z(l, b) (0x600u + 4u * (16u * (uint32_t)(l) + (uint32_t)(b)))
 
@@ -88,6 +93,14 @@
 #define OTF_SEED_COV_MASK 0x7FFFFFFu
 #define OTF_HIT_VAR_MASK 0xFFFFu
 #define OTF_MS_MASK 0xFFFFu
+#define OTF_PV_BIN_SHIFT_MASK 0xFu
+#define OTF_PV_WINDOW_MASK 0x7u
+#define OTF_PV_MIN_SUM_MASK 0xFFFu
+
+/* PV_WEIGHT[m] holds the weight of |q/pT| bucket 4m + j in byte j */
+#define OTF_PV_WEIGHT_REG(k) ((uint32_t)(k) / 4u)
+#define OTF_PV_WEIGHT_SHIFT(k) (8u * ((uint32_t)(k) % 4u))
+#define OTF_PV_WEIGHT_FIELD_MASK 0xFFu
 
 /* Reset values of the shadows and banks */
 #define OTF_LINK_ENABLE_RESET 0xFFFu
@@ -103,6 +116,13 @@
 #define OTF_QOPT_CUT_RESET 0x5555u
 #define OTF_OVERLAP_BAND_RESET 0x00B61u
 #define OTF_SEED_COV_RESET 0x1000000u
+#define OTF_PV_BIN_SHIFT_RESET 7u
+#define OTF_PV_WINDOW_RESET 3u
+#define OTF_PV_MIN_SUM_RESET 0x020u
+#define OTF_PV_WEIGHT0_RESET 0x25334008u
+#define OTF_PV_WEIGHT1_RESET 0x1114171Cu
+#define OTF_PV_WEIGHT2_RESET 0x0B0C0D0Fu
+#define OTF_PV_WEIGHT3_RESET 0x0809090Au
 
 /* Accepted ranges, a write outside is clamped to the nearest end */
 #define OTF_REF_RADIUS_MIN 8000u
@@ -111,6 +131,10 @@
 #define OTF_HIT_VAR_RPHI_MAX 0xFFFFu
 #define OTF_HIT_VAR_Z_MIN 1u
 #define OTF_HIT_VAR_Z_MAX 0xFFFFu
+#define OTF_PV_BIN_SHIFT_MIN 0u
+#define OTF_PV_BIN_SHIFT_MAX 8u
+#define OTF_PV_WINDOW_MIN 1u
+#define OTF_PV_WINDOW_MAX 7u
 
 /* Geometry table, written only while disabled and idle */
 #define OTF_BLOCK_LAYER(k) (0x300u + 4u * (uint32_t)(k))
@@ -127,5 +151,7 @@
 #define OTF_NUM_PARAMS 5u
 #define OTF_MS_BUCKETS 16u
 #define OTF_GEO_BLOCKS 16u
+#define OTF_PV_BUCKETS 16u
+#define OTF_PV_WEIGHT_REGS 4u
 
 #endif

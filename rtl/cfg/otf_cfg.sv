@@ -240,23 +240,25 @@ module otf_cfg #(
 
   // Shadows and banks
   otf_cfg_bank u_bank (
-      .clk           (clk),
-      .presetn       (presetn),
-      .rst_n         (rst_n),
-      .sel_shadow    (dec_q.shadow),
-      .sel_index     (dec_q.index),
-      .rdata         (shadow_rdata),
-      .write         (access_write && (dec_q.kind == AddrShadow)),
-      .wdata         (pwdata),
-      .wstrb         (pstrb),
-      .commit        (commit),
-      .event_in      (cfg.stat.event_in),
-      .event_in_bank (cfg.stat.event_in_bank),
-      .event_out     (cfg.stat.event_out || cfg.stat.event_drop),
-      .event_out_bank(cfg.stat.event_out_bank),
-      .bank          (cfg.bank),
-      .active_bank   (active_bank),
-      .commit_pending(commit_pending)
+      .clk            (clk),
+      .presetn        (presetn),
+      .rst_n          (rst_n),
+      .sel_shadow     (dec_q.shadow),
+      .sel_index      (dec_q.index),
+      .rdata          (shadow_rdata),
+      .write          (access_write && (dec_q.kind == AddrShadow)),
+      .wdata          (pwdata),
+      .wstrb          (pstrb),
+      .commit         (commit),
+      .event_in       (cfg.stat.event_in),
+      .event_in_bank  (cfg.stat.event_in_bank),
+      .event_out      (cfg.stat.event_out),
+      .event_out_bank (cfg.stat.event_out_bank),
+      .event_drop     (cfg.stat.event_drop),
+      .event_drop_bank(cfg.stat.event_drop_bank),
+      .bank           (cfg.bank),
+      .active_bank    (active_bank),
+      .commit_pending (commit_pending)
   );
 
   // Counters

@@ -15,7 +15,9 @@ module otf_cfg_bank (
     input  logic                                              event_in_bank,
     input  logic                                              event_out,
     input  logic                                              event_out_bank,
-    output otf_pkg::bank_cfg_t                                bank          [2],
+    input  logic                                              event_drop,
+    input  logic                                              event_drop_bank,
+    output otf_pkg::bank_cfg_t                                bank           [2],
     output logic                                              active_bank,
     output logic                                              commit_pending
 );
@@ -44,9 +46,13 @@ module otf_cfg_bank (
   logic [RadiusW-1:0] ref_radius_merged;
   logic [HitVarW-1:0] hit_var_rphi_merged;
   logic [HitVarW-1:0] hit_var_z_merged;
+  logic [PvShiftW-1:0] pv_bin_shift_merged;
+  logic [PvWindowW-1:0] pv_window_merged;
+  logic [1:0] sel_weight;
 
   assign sel_layer = sel_index[6:4];
   assign sel_bucket = sel_index[3:0];
+  assign sel_weight = sel_index[1:0];
 
   // Merge the written bytes of the clamped shadows
   assign ref_radius_merged = RadiusW'(merge_bytes(32'(shadow_q.ref_radius), wdata, wstrb));
@@ -54,8 +60,10 @@ module otf_cfg_bank (
       32'(shadow_q.hit_var_rphi[sel_index]), wdata, wstrb
   ));
   assign hit_var_z_merged = HitVarW'(merge_bytes(32'(shadow_q.hit_var_z[sel_index]), wdata, wstrb));
+  assign pv_bin_shift_merged = PvShiftW'(merge_bytes(32'(shadow_q.pv_bin_shift), wdata, wstrb));
+  assign pv_window_merged = PvWindowW'(merge_bytes(32'(shadow_q.pv_window), wdata, wstrb));
 
-  // Shadow write, with REF_RADIUS and the hit variances clamped to their accepted ranges
+  // Shadow write, with the ranged registers clamped to their accepted ranges
   always_ff @(posedge clk) begin
     if (!presetn) begin
       shadow_q <= BankDefault;
@@ -100,6 +108,20 @@ module otf_cfg_bank (
         shadow_q.ms_z[sel_layer][sel_bucket] <= MsW'(merge_bytes(
             32'(shadow_q.ms_z[sel_layer][sel_bucket]), wdata, wstrb
         ));
+        ShPvBinShift:
+        shadow_q.pv_bin_shift <= PvShiftW'(clamp_range(
+            16'(pv_bin_shift_merged), 16'd0, 16'(PvBinShiftMax)
+        ));
+        ShPvWindow:
+        shadow_q.pv_window <= PvWindowW'(clamp_range(
+            16'(pv_window_merged), 16'(PvWindowMin), 16'(PvWindowMax)
+        ));
+        ShPvMinSum:
+        shadow_q.pv_min_sum <= PvSumW'(merge_bytes(32'(shadow_q.pv_min_sum), wdata, wstrb));
+        ShPvWeight:
+        shadow_q.pv_weight[sel_weight*4+:4] <= merge_bytes(
+            shadow_q.pv_weight[sel_weight*4+:4], wdata, wstrb
+        );
         default: ;
       endcase
     end
@@ -125,6 +147,10 @@ module otf_cfg_bank (
       ShHitVarZ: read_value = 32'(shadow_q.hit_var_z[sel_index]);
       ShMsRphi: read_value = 32'(shadow_q.ms_rphi[sel_layer][sel_bucket]);
       ShMsZ: read_value = 32'(shadow_q.ms_z[sel_layer][sel_bucket]);
+      ShPvBinShift: read_value = 32'(shadow_q.pv_bin_shift);
+      ShPvWindow: read_value = 32'(shadow_q.pv_window);
+      ShPvMinSum: read_value = 32'(shadow_q.pv_min_sum);
+      ShPvWeight: read_value = shadow_q.pv_weight[sel_weight*4+:4];
       default: read_value = '0;
     endcase
   end
@@ -132,13 +158,15 @@ module otf_cfg_bank (
   assign rdata = read_value;
 
   // Events in flight per bank
+  // A sent trailer leaving the port and a drop in egress can end two events of one bank in the same cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_flight_q <= '0;
     end else begin
       for (int b = 0; b < 2; b++) begin
         in_flight_q[b] <= in_flight_q[b] + InFlightW'(event_in && (event_in_bank == 1'(b))) -
-            InFlightW'(event_out && (event_out_bank == 1'(b)));
+            InFlightW'(event_out && (event_out_bank == 1'(b))) -
+            InFlightW'(event_drop && (event_drop_bank == 1'(b)));
       end
     end
   end

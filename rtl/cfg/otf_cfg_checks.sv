@@ -19,6 +19,8 @@ module otf_cfg_checks (
     input logic                           geo_rvalid,
     input logic                           event_out,
     input logic                           event_out_bank,
+    input logic                           event_drop,
+    input logic                           event_drop_bank,
     input logic               [ 1:0][5:0] in_flight_q,
     input otf_pkg::bank_cfg_t [ 1:0]      bank_q,
     input otf_pkg::bank_cfg_t             shadow_q,
@@ -40,18 +42,29 @@ module otf_cfg_checks (
   end
 
   // Clamped registers of one bank or of the shadows within their accepted ranges
-  function automatic bit within_ranges(
-      input logic [otf_pkg::RadiusW-1:0] ref_radius,
-      input logic [otf_pkg::NumLayers-1:0][otf_pkg::HitVarW-1:0] hit_var_rphi,
-      input logic [otf_pkg::NumLayers-1:0][otf_pkg::HitVarW-1:0] hit_var_z);
+  // Only the clamped fields of the bank are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bit within_ranges(input otf_pkg::bank_cfg_t values);
     bit ok;
-    ok = (ref_radius >= otf_cfg_pkg::RefRadiusMin) && (ref_radius <= otf_cfg_pkg::RefRadiusMax);
+    ok = (values.ref_radius >= otf_cfg_pkg::RefRadiusMin) &&
+        (values.ref_radius <= otf_cfg_pkg::RefRadiusMax);
     for (int l = 0; l < otf_pkg::NumLayers; l++) begin
-      ok &= (hit_var_rphi[l] >= otf_cfg_pkg::HitVarRphiMin);
-      ok &= (hit_var_z[l] >= otf_cfg_pkg::HitVarZMin);
+      ok &= (values.hit_var_rphi[l] >= otf_cfg_pkg::HitVarRphiMin);
+      ok &= (values.hit_var_z[l] >= otf_cfg_pkg::HitVarZMin);
     end
+    ok &= (values.pv_bin_shift <= otf_cfg_pkg::PvBinShiftMax);
+    ok &= (values.pv_window >= otf_cfg_pkg::PvWindowMin);
     return ok;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Events of each bank that end in this cycle, from the output port and from egress drops
+  logic [1:0][1:0] ending;
+
+  for (genvar b = 0; b < 2; b++) begin : g_ending
+    assign ending[b] = 2'(event_out && (event_out_bank == 1'(b))) +
+        2'(event_drop && (event_drop_bank == 1'(b)));
+  end
 
   // Master side of the protocol
   assert property (@(posedge clk) disable iff (!apb_armed || !presetn)
@@ -88,11 +101,11 @@ module otf_cfg_checks (
   ))
   else $error("cfg: geometry table data without a read command");
 
-  // In-flight counts never underflow
+  // In-flight counts never underflow, also when two events of one bank end together
   for (genvar b = 0; b < 2; b++) begin : g_bank
     assert property (@(posedge clk) disable iff (!dp_armed || !rst_n)
-        event_out && (event_out_bank == 1'(b)) |-> (in_flight_q[b] != '0))
-    else $error("cfg: bank %0d reports an event out with none in flight", b);
+        (ending[b] != '0) |-> (in_flight_q[b] >= 6'(ending[b])))
+    else $error("cfg: bank %0d ends %0d events with %0d in flight", b, ending[b], in_flight_q[b]);
 
     // A bank with events in flight never changes
     assert property (@(posedge clk) disable iff (!apb_armed || !dp_armed || !rst_n || !presetn)
@@ -103,15 +116,11 @@ module otf_cfg_checks (
   end
 
   // Every stored REF_RADIUS and hit variance lies within its accepted range
-  assert property (@(posedge clk) disable iff (!apb_armed || !presetn) within_ranges(
-      shadow_q.ref_radius, shadow_q.hit_var_rphi, shadow_q.hit_var_z
-  ))
+  assert property (@(posedge clk) disable iff (!apb_armed || !presetn) within_ranges(shadow_q))
   else $error("cfg: a shadow lies outside its accepted range");
 
   for (genvar b = 0; b < 2; b++) begin : g_bank_range
-    assert property (@(posedge clk) disable iff (!power_armed) within_ranges(
-        bank_q[b].ref_radius, bank_q[b].hit_var_rphi, bank_q[b].hit_var_z
-    ))
+    assert property (@(posedge clk) disable iff (!power_armed) within_ranges(bank_q[b]))
     else $error("cfg: bank %0d holds a value outside its accepted range", b);
   end
 
@@ -126,26 +135,28 @@ module otf_cfg_checks (
 endmodule
 
 bind otf_cfg otf_cfg_checks u_checks (
-    .clk           (clk),
-    .presetn       (presetn),
-    .rst_n         (rst_n),
-    .apb_rst_done  (apb_rst_done),
-    .psel          (psel),
-    .penable       (penable),
-    .pwrite        (pwrite),
-    .paddr         (paddr),
-    .pwdata        (pwdata),
-    .pready        (pready),
-    .pslverr       (pslverr),
-    .enable_q      (enable_q),
-    .dp_rst_done   (dp_rst_done),
-    .geo_req       (geotab.req),
-    .geo_we        (geotab.we),
-    .geo_rvalid    (geotab.rvalid),
-    .event_out     (cfg.stat.event_out || cfg.stat.event_drop),
-    .event_out_bank(cfg.stat.event_out_bank),
-    .in_flight_q   (u_bank.in_flight_q),
-    .bank_q        ({u_bank.bank_q[1], u_bank.bank_q[0]}),
-    .shadow_q      (u_bank.shadow_q),
-    .active_q      (u_bank.active_q)
+    .clk            (clk),
+    .presetn        (presetn),
+    .rst_n          (rst_n),
+    .apb_rst_done   (apb_rst_done),
+    .psel           (psel),
+    .penable        (penable),
+    .pwrite         (pwrite),
+    .paddr          (paddr),
+    .pwdata         (pwdata),
+    .pready         (pready),
+    .pslverr        (pslverr),
+    .enable_q       (enable_q),
+    .dp_rst_done    (dp_rst_done),
+    .geo_req        (geotab.req),
+    .geo_we         (geotab.we),
+    .geo_rvalid     (geotab.rvalid),
+    .event_out      (cfg.stat.event_out),
+    .event_out_bank (cfg.stat.event_out_bank),
+    .event_drop     (cfg.stat.event_drop),
+    .event_drop_bank(cfg.stat.event_drop_bank),
+    .in_flight_q    (u_bank.in_flight_q),
+    .bank_q         ({u_bank.bank_q[1], u_bank.bank_q[0]}),
+    .shadow_q       (u_bank.shadow_q),
+    .active_q       (u_bank.active_q)
 );

@@ -54,6 +54,7 @@ module otf_cfg_counters (
     increment[CntSatTracks] = IncW'(stat_q.sat_track);
     increment[CntRefits] = IncW'(stat_q.refit);
     increment[CntRefitRejected] = IncW'(stat_q.refit_reject);
+    increment[CntVertices] = IncW'(stat_q.event_vertex);
     increment[CntBadHit] = popcount(stat_q.bad_hit);
     increment[CntStaleMarker] = popcount(stat_q.stale_marker);
     for (int i = 0; i < NumLinks; i++) begin

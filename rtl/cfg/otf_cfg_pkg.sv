@@ -36,15 +36,20 @@ package otf_cfg_pkg;
     ShHitVarRphi,
     ShHitVarZ,
     ShMsRphi,
-    ShMsZ
+    ShMsZ,
+    ShPvBinShift,
+    ShPvWindow,
+    ShPvMinSum,
+    ShPvWeight
   } shadow_e;
 
   localparam int unsigned RegIndexW = 7;
+  localparam int unsigned PvWeightWords = PvBuckets * PvWeightW / 32;
   localparam int unsigned NumEventCounters = 16;
-  localparam int unsigned NumCounters = NumEventCounters + 2 * NumLinks;
+  localparam int unsigned NumCounters = NumEventCounters + 2 * NumLinks + 1;
   localparam int unsigned CounterW = 32;
   localparam int unsigned CounterIdW = $clog2(NumCounters);
-  localparam logic [31:0] IdValue = 32'h4F544610;
+  localparam logic [31:0] IdValue = 32'h4F544611;
 
   // Counter order, event counters first
   typedef enum int unsigned {
@@ -65,7 +70,8 @@ package otf_cfg_pkg;
     CntRefits,
     CntRefitRejected,
     CntLinkFull,
-    CntBadMarker = CntLinkFull + NumLinks
+    CntBadMarker = CntLinkFull + NumLinks,
+    CntVertices = CntBadMarker + NumLinks
   } counter_e;
 
   typedef struct packed {
@@ -93,6 +99,9 @@ package otf_cfg_pkg;
     end else if (word >= 12'h060 && word < 12'h060 + 12'(NumLinks)) begin
       dec.kind  = AddrCounter;
       dec.index = RegIndexW'(word - 12'h060 + 12'(CntBadMarker));
+    end else if (word == 12'h06C) begin
+      dec.kind  = AddrCounter;
+      dec.index = RegIndexW'(CntVertices);
     end else if (word >= 12'h080 && word <= 12'h08B) begin
       dec.kind   = AddrShadow;
       dec.shadow = shadow_e'(word - 12'h080);
@@ -108,6 +117,13 @@ package otf_cfg_pkg;
       dec.kind   = AddrShadow;
       dec.shadow = ShHitVarZ;
       dec.index  = RegIndexW'(word - 12'h0A0);
+    end else if (word >= 12'h0A8 && word <= 12'h0AA) begin
+      dec.kind   = AddrShadow;
+      dec.shadow = shadow_e'(word - 12'h0A8 + 12'(ShPvBinShift));
+    end else if (word >= 12'h0AC && word < 12'h0AC + 12'(PvWeightWords)) begin
+      dec.kind   = AddrShadow;
+      dec.shadow = ShPvWeight;
+      dec.index  = RegIndexW'(word - 12'h0AC);
     end else if (word >= 12'h0C0 && word < 12'h0C0 + 12'(GeomBlocks)) begin
       dec.kind  = AddrBlockLayer;
       dec.index = RegIndexW'(word - 12'h0C0);
@@ -144,6 +160,9 @@ package otf_cfg_pkg;
   localparam logic [HitVarW-1:0] HitVarRphiMin = 16'd5;
   localparam logic [HitVarW-1:0] HitVarZMin = 16'd1;
   localparam logic [HitVarW-1:0] HitVarMax = '1;
+  localparam logic [PvShiftW-1:0] PvBinShiftMax = PvShiftW'(PvShiftMax);
+  localparam logic [PvWindowW-1:0] PvWindowMin = PvWindowW'(1);
+  localparam logic [PvWindowW-1:0] PvWindowMax = '1;
 
   // Limit a written value to its accepted range
   function automatic logic [15:0] clamp_range(input logic [15:0] value, input logic [15:0] low,
@@ -157,6 +176,12 @@ package otf_cfg_pkg;
   localparam logic [HitVarW-1:0] HitVarRphiDefault[NumLayers] = '{557, 284, 139, 108, 65, 43};
   localparam logic [HitVarW-1:0] HitVarZDefault[NumLayers] = '{164, 164, 164, 1475, 1475, 1475};
   localparam logic [KfCovW-1:0] SeedCovDefault = 27'h1000000;
+  localparam logic [31:0] PvWeightDefault[PvWeightWords] = '{
+      32'h25334008,
+      32'h1114171C,
+      32'h0B0C0D0F,
+      32'h0809090A
+  };
   localparam logic [MsW-1:0] MsRphiDefault[NumLayers][MsBuckets] = '{
       '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0},
       '{2, 20, 54, 107, 176, 263, 368, 489, 629, 785, 959, 1151, 1360, 1586, 1829, 2091},
@@ -250,6 +275,10 @@ package otf_cfg_pkg;
         bank.ms_z[l][b] = MsZDefault[l][b];
       end
     end
+    bank.pv_bin_shift = PvShiftW'(7);
+    bank.pv_window = PvWindowW'(3);
+    bank.pv_min_sum = PvSumW'(12'h020);
+    for (int m = 0; m < PvWeightWords; m++) bank.pv_weight[m*4+:4] = PvWeightDefault[m];
     return bank;
   endfunction
 

@@ -6,7 +6,8 @@ import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[3]
-INDEX_RANGES = {"p": range(5), "l": range(6), "k": range(16), "j": range(4), "i": range(12)}
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+INDEX_RANGES = {"p": range(5), "l": range(6), "k": range(16), "j": range(4), "i": range(12), "m": range(4)}
 
 
 def list_rows(text, header):
@@ -52,20 +53,41 @@ def kalman_defaults():
     return seed, hit_var, ms
 
 
+def vertex_weights(text):
+    """Reset value of each PV_WEIGHT register, checked against the weights listed beside it."""
+    values = {}
+    for cells in list_rows(text, ".. list-table::\n   :header-rows: 1\n   :widths: 16 40 44"):
+        if cells[0] == "Register":
+            continue
+        m = re.fullmatch(r"PV_WEIGHT\[(\d)\]", cells[0])
+        if not m:
+            raise SystemExit("gen_vectors: vertex weight row not understood: %r" % cells[0])
+        value = int(cells[1], 16)
+        weights = [int(w) for w in cells[2].split(",")]
+        if [(value >> (8 * j)) & 0xFF for j in range(4)] != weights:
+            raise SystemExit("gen_vectors: %s = %s does not hold the weights %s" % (cells[0], cells[1], cells[2]))
+        values[int(m.group(1))] = value
+    if sorted(values) != list(INDEX_RANGES["m"]):
+        raise SystemExit("gen_vectors: the vertex weight table does not list PV_WEIGHT[0] to [3]")
+    return values
+
+
 def accepted_ranges(text):
     """Register name to (low, high) from the accepted ranges, None for a whole field."""
     ranges = {}
     for cells in list_rows(text, ".. list-table::\n   :header-rows: 1\n   :widths: 22 30 48"):
         if cells[0] == "Register":
             continue
-        name, cell = cells[0], cells[1]
+        names, cell = cells[0].split(", "), cells[1]
         if cell == "Whole field":
-            ranges[name] = None
-            continue
-        m = re.fullmatch(r"([\d,]+) to ([\d,]+)", cell)
-        if not m:
-            raise SystemExit("gen_vectors: accepted range of %s not understood: %r" % (name, cell))
-        ranges[name] = tuple(int(v.replace(",", "")) for v in m.groups())
+            limits = None
+        else:
+            m = re.fullmatch(r"([\d,]+) to ([\d,]+)", cell)
+            if not m:
+                raise SystemExit("gen_vectors: accepted range of %s not understood: %r" % (cells[0], cell))
+            limits = tuple(int(v.replace(",", "")) for v in m.groups())
+        for name in names:
+            ranges[name] = limits
     if not ranges:
         raise SystemExit("gen_vectors: no accepted ranges found in the register document")
     return ranges
@@ -88,12 +110,40 @@ def expand(addr_text):
     return None
 
 
+def check_model(regs):
+    """Compare the map read from the document with the register model of the bit-exact model."""
+    from otf_model import regs as model
+
+    errors = []
+    if regs[model.ID]["reset"] != model.ID_VALUE:
+        errors.append("ID %08x, model %08x" % (regs[model.ID]["reset"], model.ID_VALUE))
+    for addr, (_, width, default) in sorted(model.SHADOWS.items()):
+        reg = regs.get(addr)
+        if reg is None or reg["access"] != "SH":
+            errors.append("shadow %03x of the model is not a shadow in the document" % addr)
+        elif reg["rw"] != (1 << width) - 1 or reg["reset"] != default:
+            errors.append("shadow %03x: field %x reset %x, model %x reset %x" % (
+                addr, reg["rw"], reg["reset"], (1 << width) - 1, default))
+    clamped = {a for a, r in regs.items() if r["ranged"] and (r["low"] != 0 or r["high"] != r["rw"])}
+    for addr in sorted(clamped | set(model.ACCEPTED)):
+        limits = (regs[addr]["low"], regs[addr]["high"]) if addr in regs else None
+        if limits != model.ACCEPTED.get(addr, (0, regs[addr]["rw"]) if addr in regs else None):
+            errors.append("range of %03x: %s, model %s" % (addr, limits, model.ACCEPTED.get(addr)))
+    for name, addr in model.COUNTERS.items():
+        if regs.get(addr, {}).get("access") != "RO":
+            errors.append("counter %s at %03x is not a counter in the document" % (name, addr))
+    if errors:
+        raise SystemExit("gen_vectors: the document and the model's register map differ:\n  " + "\n  ".join(errors))
+    return len(model.SHADOWS), len(model.ACCEPTED)
+
+
 def main():
     out_dir = Path(sys.argv[1]) if len(sys.argv) > 1 else Path(".")
 
     # Read the expected map from the register and Kalman documents
     text = (ROOT / "doc" / "registers.rst").read_text()
     seed, hit_var, ms = kalman_defaults()
+    weights = vertex_weights(text)
     regs = {}
     names = {}
     current = None
@@ -133,6 +183,8 @@ def main():
                     value = ms["MS_RPHI"][index[0]][index[1]]
                 elif name.startswith("MS_Z"):
                     value = ms["MS_Z"][index[0]][index[1]]
+            elif reset == "See below" and name == "PV_WEIGHT[m]":
+                value = weights[index[0]]
             if value is None:
                 reg["dynamic"] |= mask
             else:
@@ -158,6 +210,9 @@ def main():
             reg.update(low=low, high=high, ranged=1)
             if limits:
                 clamped += 1
+    shadows, ranges = check_model(regs)
+    print("gen_vectors: the document agrees with the model on %d shadows, %d accepted ranges and the counters" % (
+        shadows, ranges))
     codes = {"RO": 0, "RW": 1, "SH": 1, "WO": 2, "W1": 1}
     with open(out_dir / "regs.vec", "w") as f:
         f.write("# addr reset rw_mask w1_mask dynamic_mask access (0 RO, 1 RW, 2 WO) range_low range_high ranged\n")

@@ -242,11 +242,26 @@ module tb_cfg;
     pulse_stat(s);
   endtask
 
+  // The bank of the report that does not pulse is set to the other bank, so a swapped bank field shows
   task automatic event_out(input bit bank, input bit drop);
     stat_t s = '0;
     s.event_out = !drop;
     s.event_drop = drop;
-    s.event_out_bank = bank;
+    s.event_out_bank = drop ? !bank : bank;
+    s.event_drop_bank = drop ? bank : !bank;
+    pulse_stat(s);
+  endtask
+
+  // A sent trailer at the port and a drop in egress in the same cycle
+  task automatic event_out_and_drop(input bit out_bank, input bit drop_bank, input bit in_valid,
+                                    input bit in_bank);
+    stat_t s = '0;
+    s.event_out = 1'b1;
+    s.event_out_bank = out_bank;
+    s.event_drop = 1'b1;
+    s.event_drop_bank = drop_bank;
+    s.event_in = in_valid;
+    s.event_in_bank = in_bank;
     pulse_stat(s);
   endtask
 

@@ -7,12 +7,17 @@ localparam logic [15:0] AddrBuild = 16'h000C;
 localparam logic [15:0] AddrEventsIn = 16'h0100;
 localparam logic [15:0] AddrRefits = 16'h0138;
 localparam logic [15:0] AddrRefitRejected = 16'h013C;
-localparam logic [15:0] AddrCounterEnd = 16'h01B0;
+localparam logic [15:0] AddrVertices = 16'h01B0;
+localparam logic [15:0] AddrCounterEnd = 16'h01B4;
 localparam logic [15:0] AddrRefRadius = 16'h020C;
 localparam logic [15:0] AddrQoptCut = 16'h0228;
 localparam logic [15:0] AddrSeedCov0 = 16'h0240;
 localparam logic [15:0] AddrHitVarRphi0 = 16'h0260;
 localparam logic [15:0] AddrHitVarZ0 = 16'h0280;
+localparam logic [15:0] AddrPvBinShift = 16'h02A0;
+localparam logic [15:0] AddrPvWindow = 16'h02A4;
+localparam logic [15:0] AddrPvMinSum = 16'h02A8;
+localparam logic [15:0] AddrPvWeight0 = 16'h02B0;
 localparam logic [15:0] AddrBlockLayer = 16'h0300;
 localparam logic [15:0] AddrGeoAddr = 16'h0380;
 localparam logic [15:0] AddrGeoData = 16'h0384;
@@ -82,13 +87,13 @@ task automatic check_access_types();
   $display("access types: every writable register reads back its field, clamped to its range, read-only writes fail");
 endtask
 
-// Byte strobes on a 27-bit shadow and a 32-bit staging register
+// Byte strobes on a 27-bit shadow, a 32-bit staging register and the four vertex weight shadows
 task automatic check_strobes();
   logic [31:0] rdata;
   bit err;
   int waits;
-  for (int k = 0; k < 2; k++) begin
-    logic [15:0] addr = (k == 0) ? AddrSeedCov0 : AddrGeoData;
+  for (int k = 0; k < 6; k++) begin
+    logic [15:0] addr = (k == 0) ? AddrSeedCov0 : (k == 1) ? AddrGeoData : AddrPvWeight0 + 16'(4 * (k - 2));
     logic [31:0] mask = reg_rw[reg_index[int'(addr)]];
     logic [31:0] value = 32'h0;
     write_reg(addr, 32'h0, 1'b0);
@@ -100,6 +105,7 @@ task automatic check_strobes();
       value &= mask;
       check_reg(addr, value, 32'hFFFF_FFFF);
     end
+    if (k >= 2) write_reg(addr, reset_value(addr), 1'b0);
   end
 
   // CTRL and GEO_CMD do nothing without byte 0
@@ -112,7 +118,7 @@ task automatic check_strobes();
     apb(1'b1, AddrGeoCmd, 32'h1, 4'b1110, rdata, err, waits);
     if (err || geo_cmds != cmds) fail("GEO_CMD without byte 0 acted");
   end
-  $display("strobes: every byte pattern on SEED_COV0 and GEO_DATA0, CTRL and GEO_CMD ignore a write without byte 0");
+  $display("strobes: every byte pattern on SEED_COV0, GEO_DATA0 and PV_WEIGHT0 to 3, CTRL and GEO_CMD ignore a write without byte 0");
 endtask
 
 // Geometry table access and the conditions that refuse it
@@ -151,4 +157,5 @@ task automatic check_geometry();
   $display("geometry: write and read of an entry, PSLVERR while enabled or busy, bad command values");
 endtask
 
+`include "tb_cfg_vertex.svh"
 `include "tb_cfg_tests2.svh"

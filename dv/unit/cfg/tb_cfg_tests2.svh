@@ -101,6 +101,7 @@ task automatic check_counters();
     s.sat_track = (n < 4);
     s.refit = (n < 5);
     s.refit_reject = (n % 2 == 1);
+    s.event_vertex = (n != 2);
     s.bad_hit = NumLinks'($urandom);
     s.stale_marker = NumLinks'($urandom);
     s.link_full = NumLinks'($urandom);
@@ -120,6 +121,7 @@ task automatic check_counters();
     exp_count[16'h0134] += $countones(s.stale_marker);
     exp_count[AddrRefits] += int'(s.refit);
     exp_count[AddrRefitRejected] += int'(s.refit_reject);
+    exp_count[AddrVertices] += int'(s.event_vertex);
     for (int i = 0; i < NumLinks; i++) begin
       exp_count[16'h0140+4*i] += int'(s.link_full[i]);
       exp_count[16'h0180+4*i] += int'(s.bad_marker[i]);
@@ -141,31 +143,35 @@ task automatic check_counters();
   exp_count[16'h0108] = 2;
   repeat (2) @(posedge clk);
   foreach (exp_count[addr]) check_reg(16'(addr), 32'(exp_count[addr]), 32'hFFFF_FFFF);
-  $display("counters: REFITS = %0d and REFIT_REJECTED = %0d after their pulses", exp_count[AddrRefits],
-           exp_count[AddrRefitRejected]);
+  $display("counters: REFITS = %0d, REFIT_REJECTED = %0d and VERTICES = %0d after their pulses",
+           exp_count[AddrRefits], exp_count[AddrRefitRejected], exp_count[AddrVertices]);
 
   // Saturation from just below the top
   force dut.u_counters.count_q[otf_cfg_pkg::CntBadHit] = 32'hFFFF_FFF8;
   force dut.u_counters.count_q[otf_cfg_pkg::CntRefits] = 32'hFFFF_FFFE;
   force dut.u_counters.count_q[otf_cfg_pkg::CntRefitRejected] = 32'hFFFF_FFFD;
+  force dut.u_counters.count_q[otf_cfg_pkg::CntVertices] = 32'hFFFF_FFFE;
   @(posedge clk);
   release dut.u_counters.count_q[otf_cfg_pkg::CntBadHit];
   release dut.u_counters.count_q[otf_cfg_pkg::CntRefits];
   release dut.u_counters.count_q[otf_cfg_pkg::CntRefitRejected];
+  release dut.u_counters.count_q[otf_cfg_pkg::CntVertices];
   s = '0;
   s.bad_hit = '1;
   s.refit = 1'b1;
   s.refit_reject = 1'b1;
+  s.event_vertex = 1'b1;
   repeat (4) pulse_stat(s);
   repeat (2) @(posedge clk);
   check_reg(16'h0130, 32'hFFFF_FFFF, 32'hFFFF_FFFF);
   check_reg(AddrRefits, 32'hFFFF_FFFF, 32'hFFFF_FFFF);
   check_reg(AddrRefitRejected, 32'hFFFF_FFFF, 32'hFFFF_FFFF);
+  check_reg(AddrVertices, 32'hFFFF_FFFF, 32'hFFFF_FFFF);
 
   // Clear
   write_reg(AddrCtrl, 32'h4, 1'b0);
   foreach (exp_count[addr]) check_reg(16'(addr), 32'h0, 32'hFFFF_FFFF);
-  $display("counters: %0d counters count their pulses, three saturate, CLEAR_COUNTERS clears them all",
+  $display("counters: %0d counters count their pulses, four saturate, CLEAR_COUNTERS clears them all",
            count_regs);
 endtask
 
@@ -400,6 +406,7 @@ initial begin
   penable = 1'b0;
 
   check_reset_values("power-on");
+  check_pv_power_on("power-on");
   check_address_space();
   check_access_types();
   check_strobes();
@@ -409,11 +416,15 @@ initial begin
   check_presetn_alone();
   check_rst_n_alone();
   check_ranges();
+  check_pv_ranges();
+  check_pv_banks();
+  check_two_endings();
 
   // Power-on again restores banks and BLOCK_LAYER
   pulse_resets(1'b1, 1'b1, 4);
   while (!apb_rst_done) @(posedge clk);
   check_reset_values("power-on again");
+  check_pv_power_on("power-on again");
   if (cfg_if.active_bank !== 1'b0 || cfg_if.bank[0] !== cfg_if.bank[1]) fail("banks not restored");
   if (cfg_if.bank[0].qopt_cut !== 16'(reset_value(AddrQoptCut))) fail("bank not at its reset value");
 
