@@ -735,10 +735,12 @@ connection keeps 277 ps of margin. Its needs were taken port by port, where the
 other rows take the worst side of each unit.
 
 The ports of the block keep 625 ps outside the block. The APB ports of
-``otf_cfg`` and the track stream of ``otf_egress`` (``out_tdata``,
-``out_tvalid``, ``out_tlast`` and ``out_tready``) add the 50 ps wire inside
-the block, so their delay at the unit is 675 ps. These ports are not
-registered at the top, and the link inputs are. The whole block
+``otf_cfg`` add the 50 ps wire inside the block, so their delay at the unit is
+675 ps. The word port of ``otf_egress`` (``out_valid``, ``out_word``,
+``out_bank`` and ``out_ready``), which was the track stream before
+``otf_pvfind`` took the block port, keeps the same 675 ps until ``otf_pvfind``
+has been timed. These ports are not registered at the top, and the link inputs
+are. The whole block
 (``syn/sdc/otf_top.sdc``) has 625 ps on each of its ports.
 
 A path that runs through a unit without a register gets what the two port
@@ -1298,7 +1300,7 @@ cycles after the resets, as the reset trees of the top level do.
      - Outputs
    * - ``otf_egress``
      - ``slot_start_ready``, ``slot_start_drop``, ``slot_done_ready``,
-       ``ret_ready``, ``out_tvalid``, ``stat``, ``idle``
+       ``ret_ready``, ``out_valid``, ``stat``, ``idle``
    * - ``otf_ingress``
      - ``lane_valid``, ``lane_eoe``, ``ev_valid``, ``stat``, ``idle``
    * - ``otf_cfg``

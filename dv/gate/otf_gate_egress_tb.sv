@@ -6,9 +6,9 @@ module otf_gate_egress_tb;
 
   `include "otf_gate_harness.svh"
 
-  // Skip the bank bits of the status vector (event_in_bank, event_out_bank).
+  // Skip the bank bits of the status vector (event_in_bank, event_out_bank, event_drop_bank).
   // They qualify a pulse and come from data registers that are not reset.
-  localparam logic [63:0] StatQualifiers = 64'h0000_0000_0000_00a0;
+  localparam logic [65:0] StatQualifiers = 66'h2a0;
 
   // Keep every upstream handshake idle
   otf_syn_egress u_dut (
@@ -27,10 +27,10 @@ module otf_gate_egress_tb;
       .ret_valid       (1'b0),
       .ret_ready       (),
       .ret_ret         ('0),
-      .out_tdata       (),
-      .out_tvalid      (),
-      .out_tlast       (),
-      .out_tready      (1'b1),
+      .out_valid       (),
+      .out_word        (),
+      .out_bank        (),
+      .out_ready       (1'b1),
       .stat            (),
       .idle            ()
   );
@@ -40,7 +40,7 @@ module otf_gate_egress_tb;
     check_known("slot_start_drop", u_dut.slot_start_drop);
     check_known("slot_done_ready", u_dut.slot_done_ready);
     check_known("ret_ready", u_dut.ret_ready);
-    check_known("out_tvalid", u_dut.out_tvalid);
+    check_known("out_valid", u_dut.out_valid);
     check_known("stat", u_dut.stat & ~StatQualifiers);
     check_known("idle", u_dut.idle);
   endtask

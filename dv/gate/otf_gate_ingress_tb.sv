@@ -6,9 +6,9 @@ module otf_gate_ingress_tb;
 
   `include "otf_gate_harness.svh"
 
-  // Skip the bank bits of the status vector (event_in_bank, event_out_bank).
+  // Skip the bank bits of the status vector (event_in_bank, event_out_bank, event_drop_bank).
   // They qualify a pulse and come from data registers that are not reset.
-  localparam logic [63:0] StatQualifiers = 64'h0000_0000_0000_00a0;
+  localparam logic [65:0] StatQualifiers = 66'h2a0;
 
   // Keep the links quiet and the data path disabled, as after power-on
   otf_syn_ingress u_dut (

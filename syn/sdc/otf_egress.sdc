@@ -17,8 +17,8 @@ output_budget 1251 {slot_start_ready slot_start_drop slot_start_slot slot_done_r
 input_budget 1069 {ret_valid ret_ret}
 output_budget 1192 ret_ready
 
-# Track stream, a port of the block
-output_budget 675 {out_tdata out_tvalid out_tlast}
-input_budget 675 out_tready
+# Words to otf_pvfind, with the budgets of a block port until otf_pvfind has been timed
+output_budget 675 {out_valid out_word out_bank}
+input_budget 675 out_ready
 
 output_budget 948 {stat idle}

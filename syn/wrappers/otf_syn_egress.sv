@@ -20,16 +20,17 @@ module otf_syn_egress
     input  logic                        ret_valid,
     output logic                        ret_ready,
     input  retire_t                     ret_ret,
-    output logic       [      OutW-1:0] out_tdata,
-    output logic                        out_tvalid,
-    output logic                        out_tlast,
-    input  logic                        out_tready,
+    output logic                        out_valid,
+    output logic       [      OutW-1:0] out_word,
+    output logic                        out_bank,
+    input  logic                        out_ready,
     output stat_t                       stat,
     output logic                        idle
 );
 
   otf_slot_if slot_if ();
   otf_retire_if ret_if ();
+  otf_word_if out_if ();
 
   // Event slots
   assign slot_if.start_valid = slot_start_valid;
@@ -48,19 +49,22 @@ module otf_syn_egress
   assign ret_if.ret = ret_ret;
   assign ret_ready = ret_if.ready;
 
+  // Words out
+  assign out_valid = out_if.valid;
+  assign out_word = out_if.word;
+  assign out_bank = out_if.bank;
+  assign out_if.ready = out_ready;
+
   otf_egress #(
       .NUM_SLOTS(NUM_SLOTS)
   ) u_egress (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .slot      (slot_if),
-      .ret       (ret_if),
-      .out_tdata (out_tdata),
-      .out_tvalid(out_tvalid),
-      .out_tlast (out_tlast),
-      .out_tready(out_tready),
-      .stat      (stat),
-      .idle      (idle)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .slot (slot_if),
+      .ret  (ret_if),
+      .out  (out_if),
+      .stat (stat),
+      .idle (idle)
   );
 
 endmodule
