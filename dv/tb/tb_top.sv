@@ -12,7 +12,7 @@ module tb_top
 );
 
   localparam int unsigned Links = 12;
-  localparam logic [31:0] IdValue = 32'h4F54_4610;
+  localparam logic [31:0] IdValue = 32'h4F54_4611;
   localparam logic [15:0] IdAddr = 16'h0000;
   localparam longint QuietCycles = 1000;
   localparam longint ApbTimeout = 20000;
