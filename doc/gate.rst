@@ -26,7 +26,7 @@ handshake idle, releases the resets and samples the control outputs at every fal
    :header: "Unit", "Outputs"
    :widths: 18, 82
 
-   ``otf_egress``, "``slot_start_ready``, ``slot_start_drop``, ``slot_done_ready``, ``ret_ready``, ``out_tvalid``, ``stat``, ``idle``"
+   ``otf_egress``, "``slot_start_ready``, ``slot_start_drop``, ``slot_done_ready``, ``ret_ready``, ``out_valid``, ``stat``, ``idle``"
    ``otf_ingress``, "``lane_valid``, ``lane_eoe``, ``ev_valid``, ``stat``, ``idle``"
    ``otf_cfg``, "``pready``, ``pslverr``, ``cfg_enable``, ``cfg_active_bank``, ``cfg_bank``, ``geotab_req``"
    ``otf_select``, "``track_ready``, ``ret_valid``, ``stat``"

@@ -198,6 +198,8 @@ tracks pass through ``otf_refit`` on their way to ``otf_select``.
    ``otf_select``, ``otf_refit``, ``track_ready``, "521, 1086", "734, 1299", 1349, 784
    ``otf_select``, ``otf_egress``, "``ret_valid``, ``ret_ret``", "521, 516", "1019, 1014", 1064, 1069
    ``otf_egress``, ``otf_select``, ``ret_ready``, "348, 598", "891, 1142", 1192, 941
+   ``otf_egress``, ``otf_pvfind``, "``out_valid``, ``out_word``, ``out_bank``", "348, 314", "1034, 999", 1049, 1084
+   ``otf_pvfind``, ``otf_egress``, ``in_ready``, "134, 516", "826, 1207", 1257, 876
    Link registers of ``otf_top``, ``otf_ingress``, "``link_tdata``, ``link_valid``, ``link_tlast``", "80, 601", "756, 1277", (register), 806
    Reset trees of ``otf_top``, Every unit, "``rst_n``, ``presetn``, ``apb_rst_done``, ``dp_rst_done``", "80, 1316 (``otf_kfsched``)", "398, 1635", (register), 448
 
@@ -207,7 +209,7 @@ The scan to scheduler connection is the tightest. The scheduler's worst input pa
 ``cand_beat`` from its registers in 440 ps, so the connection keeps 277 ps of margin.
 
 The ports of the block keep 625 ps outside it. The APB ports of ``otf_cfg`` and the track stream of
-``otf_egress`` (``out_tdata``, ``out_tvalid``, ``out_tlast`` and ``out_tready``) add the 50 ps wire inside
+``otf_pvfind`` (``out_tdata``, ``out_tvalid``, ``out_tlast`` and ``out_tready``) add the 50 ps wire inside
 the block, so their delay at the unit is 675 ps. These ports are not registered at the top, and the link
 inputs are. ``syn/sdc/otf_top.sdc`` gives 625 ps to each port of the whole block.
 
