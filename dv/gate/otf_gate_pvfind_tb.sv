@@ -10,10 +10,10 @@ module otf_gate_pvfind_tb;
   otf_syn_pvfind u_dut (
       .clk             (clk),
       .rst_n           (rst_n),
-      .cfg_pv_bin_shift({2{4'd7}}),
+      .cfg_pv_bin_shift({2{4'd6}}),
       .cfg_pv_window   ({2{3'd3}}),
       .cfg_pv_min_sum  ({2{12'h020}}),
-      .cfg_pv_weight   ({2{128'h0809090A_0B0C0D0F_1114171C_25334008}}),
+      .cfg_pv_weight   ({2{128'h0809090A_0B0C0D0F_1114171C_20202010}}),
       .in_valid        (1'b0),
       .in_ready        (),
       .in_word         ('0),

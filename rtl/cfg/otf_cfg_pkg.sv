@@ -177,7 +177,7 @@ package otf_cfg_pkg;
   localparam logic [HitVarW-1:0] HitVarZDefault[NumLayers] = '{164, 164, 164, 1475, 1475, 1475};
   localparam logic [KfCovW-1:0] SeedCovDefault = 27'h1000000;
   localparam logic [31:0] PvWeightDefault[PvWeightWords] = '{
-      32'h25334008,
+      32'h20202010,
       32'h1114171C,
       32'h0B0C0D0F,
       32'h0809090A
@@ -275,7 +275,7 @@ package otf_cfg_pkg;
         bank.ms_z[l][b] = MsZDefault[l][b];
       end
     end
-    bank.pv_bin_shift = PvShiftW'(7);
+    bank.pv_bin_shift = PvShiftW'(6);
     bank.pv_window = PvWindowW'(3);
     bank.pv_min_sum = PvSumW'(12'h020);
     for (int m = 0; m < PvWeightWords; m++) bank.pv_weight[m*4+:4] = PvWeightDefault[m];
