@@ -94,11 +94,16 @@ progress "input side timed"
 lassign [group_worst -to [all_outputs]] out_slack out_text
 progress "output side timed"
 
+# Paths between registers are launched and captured by clk alone
+lassign [group_worst -from [get_clocks clk] -to [get_clocks clk]] reg_slack reg_text
+progress "register paths timed"
+
 # Summary lines first, then the path reports
 set report [open $::env(REPORT) w]
 puts $report [format "worst setup slack %.0f" $slack]
 puts $report "worst input-side slack $in_slack"
 puts $report "worst output-side slack $out_slack"
+puts $report "worst register-to-register slack $reg_slack"
 report_distinct_paths $report 10
 progress "distinct paths listed"
 puts $report $worst_text
@@ -106,6 +111,8 @@ puts $report "Worst path from an input"
 puts $report $in_text
 puts $report "Worst path to an output"
 puts $report $out_text
+puts $report "Worst path between registers"
+puts $report $reg_text
 close $report
 report_tns -digits 0 >> $::env(REPORT)
 progress "paths reported"
