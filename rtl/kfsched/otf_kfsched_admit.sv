@@ -228,17 +228,59 @@ module otf_kfsched_admit
       .hits  (order_hits)
   );
 
-  // Count the updates of the candidate, one per kept state and hit at every layer step
+  // Count the updates of the candidate, one per kept state and hit at every layer step. The layers are
+  // filtered in increasing order of hit count, so the count follows from the number of layers of each hit
+  // count, without the layer order on the path into the lane counts.
   always_comb begin
-    logic [KeptW-1:0] kept;
-    logic [ ChildW:0] children;
-    kept = KeptW'(1);
-    cand_work = '0;
-    for (int unsigned k = 0; k < NumLayers; k++) begin
-      children  = (ChildW + 1)'(kept) * (ChildW + 1)'(order_hits[k]);
-      cand_work = cand_work + WorkW'(children);
-      if (order_hits[k] != '0) kept = (children > (ChildW + 1)'(KeptMax)) ? KeptW'(KeptMax) : KeptW'(children);
+    logic [BinHits:1][StepW-1:0] layers_with;
+    logic [KeptW-1:0] kept_two;
+    logic [KeptW-1:0] kept_three;
+    logic [WorkW-1:0] work_two;
+    logic [WorkW-1:0] work_three;
+    logic [WorkW-1:0] work_four;
+
+    // Count the layers of each hit count
+    layers_with = '0;
+    for (int unsigned c = 1; c <= BinHits; c++) begin
+      for (int unsigned l = 0; l < NumLayers; l++) begin
+        if (counts_q[l] == BinCountW'(c)) layers_with[c] = layers_with[c] + StepW'(1);
+      end
     end
+
+    // Two-hit layers double the single kept state up to the limit of four
+    case (layers_with[2])
+      StepW'(0): begin
+        work_two = '0;
+        kept_two = KeptW'(1);
+      end
+      StepW'(1): begin
+        work_two = WorkW'(2);
+        kept_two = KeptW'(2);
+      end
+      default: begin
+        work_two = WorkW'(8) * WorkW'(layers_with[2]) - WorkW'(10);
+        kept_two = KeptW'(KeptMax);
+      end
+    endcase
+
+    // Three-hit layers start from the states kept after the two-hit layers
+    if (layers_with[3] == '0) begin
+      work_three = '0;
+      kept_three = kept_two;
+    end else if (layers_with[3] == StepW'(1)) begin
+      work_three = WorkW'(3) * WorkW'(kept_two);
+      kept_three = (kept_two == KeptW'(1)) ? KeptW'(3) : KeptW'(KeptMax);
+    end else begin
+      work_three = WorkW'(12) * WorkW'(layers_with[3]) - ((kept_two == KeptW'(1)) ? WorkW'(12) :
+          (kept_two == KeptW'(2)) ? WorkW'(6) : WorkW'(0));
+      kept_three = KeptW'(KeptMax);
+    end
+
+    // Four-hit layers end the order
+    if (layers_with[4] == '0) work_four = '0;
+    else work_four = WorkW'(4) * WorkW'(kept_three) + WorkW'(16) * (WorkW'(layers_with[4]) - WorkW'(1));
+
+    cand_work = WorkW'(layers_with[1]) + work_two + work_three + work_four;
   end
 
   // Choose the lane with the fewest updates to issue among those with a free entry, lowest lane on a tie,
