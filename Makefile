@@ -117,7 +117,7 @@ unit-kfsched-refitload:
 
 # Scheduler load phase with one in four six-layer tracks refitted, decided at the refit stage's timing
 unit-kfsched-refitqueue:
-	@$(MAKE) --no-print-directory unit-kfsched BUILD=$(BUILD)/refitqueue VEXTRA="$(VEXTRA) -GREFIT_LATENCY=142" \
+	@$(MAKE) --no-print-directory unit-kfsched BUILD=$(BUILD)/refitqueue VEXTRA="$(VEXTRA) -GREFIT_LATENCY=143" \
 		UNIT_ARGS="+load_refit_per64=16 +refit_queue"
 
 # Refit stage of the four-parameter build

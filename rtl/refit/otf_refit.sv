@@ -90,17 +90,42 @@ module otf_refit
   assign track_in.ready = rst_n && rank_free && forward_free;
   assign take = track_in.valid && track_in.ready;
 
-  // Forwarded tracks
+  // Register the track with its decision. The cuts and the offered track then end at this register, and the
+  // queues are written in the next cycle, into the room that ready counted for them.
+  logic   in_valid_q;
+  logic   in_refit_q;
+  track_t in_trk_q;
+  logic   forward_push;
+  logic   rank_push;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) in_valid_q <= 1'b0;
+    else in_valid_q <= take;
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      in_refit_q <= refit_wanted;
+      in_trk_q   <= track_in.trk;
+    end
+  end
+
+  assign forward_push = in_valid_q && !in_refit_q;
+  assign rank_push = in_valid_q && in_refit_q;
+
+  // Forwarded tracks. Select's ready stays off the path to track_in.ready, so a slot counts as free only
+  // from the cycle after its track leaves.
   logic forward_empty;
 
   otf_refit_queue #(
-      .DEPTH(RefitSlots),
-      .WIDTH($bits(track_t))
+      .DEPTH     (RefitSlots),
+      .WIDTH     ($bits(track_t)),
+      .COUNT_SENT(1'b0)
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (take && !refit_wanted),
-      .push_trk (track_in.trk),
+      .push     (forward_push),
+      .push_trk (in_trk_q),
       .free     (forward_free),
       .out_valid(track_out.valid),
       .out_ready(track_out.ready),
@@ -116,24 +141,24 @@ module otf_refit
   endfunction
 
   always_comb begin
-    rank_in.lane = track_in.trk.lane;
-    rank_in.entry = track_in.trk.entry;
-    rank_in.bank = track_in.trk.bank;
-    rank_in.p0 = $signed(track_in.trk.state.par[0]);
-    rank_in.p1 = $signed(track_in.trk.state.par[1]);
-    rank_in.p2 = $signed(track_in.trk.state.par[2]);
-    rank_in.p3 = $signed(track_in.trk.state.par[3]);
-    rank_in.p4 = FIT_D0 ? $signed(track_in.trk.state.par[4]) : '0;
-    rank_in.cov00 = cov_of(track_in.trk.state.cov, 0, 0);
-    rank_in.cov01 = cov_of(track_in.trk.state.cov, 0, 1);
-    rank_in.cov11 = cov_of(track_in.trk.state.cov, 1, 1);
-    rank_in.cov04 = cov_of(track_in.trk.state.cov, 0, 4);
-    rank_in.cov14 = cov_of(track_in.trk.state.cov, 1, 4);
-    rank_in.cov44 = cov_of(track_in.trk.state.cov, 4, 4);
-    rank_in.cov22 = cov_of(track_in.trk.state.cov, 2, 2);
-    rank_in.cov23 = cov_of(track_in.trk.state.cov, 2, 3);
-    rank_in.cov33 = cov_of(track_in.trk.state.cov, 3, 3);
-    rank_in.hit_pos = track_in.trk.hit_pos;
+    rank_in.lane = in_trk_q.lane;
+    rank_in.entry = in_trk_q.entry;
+    rank_in.bank = in_trk_q.bank;
+    rank_in.p0 = $signed(in_trk_q.state.par[0]);
+    rank_in.p1 = $signed(in_trk_q.state.par[1]);
+    rank_in.p2 = $signed(in_trk_q.state.par[2]);
+    rank_in.p3 = $signed(in_trk_q.state.par[3]);
+    rank_in.p4 = FIT_D0 ? $signed(in_trk_q.state.par[4]) : '0;
+    rank_in.cov00 = cov_of(in_trk_q.state.cov, 0, 0);
+    rank_in.cov01 = cov_of(in_trk_q.state.cov, 0, 1);
+    rank_in.cov11 = cov_of(in_trk_q.state.cov, 1, 1);
+    rank_in.cov04 = cov_of(in_trk_q.state.cov, 0, 4);
+    rank_in.cov14 = cov_of(in_trk_q.state.cov, 1, 4);
+    rank_in.cov44 = cov_of(in_trk_q.state.cov, 4, 4);
+    rank_in.cov22 = cov_of(in_trk_q.state.cov, 2, 2);
+    rank_in.cov23 = cov_of(in_trk_q.state.cov, 2, 3);
+    rank_in.cov33 = cov_of(in_trk_q.state.cov, 3, 3);
+    rank_in.hit_pos = in_trk_q.hit_pos;
   end
 
   // Failing tracks, fed to the ranking one layer per cycle
@@ -145,7 +170,7 @@ module otf_refit
   otf_refit_feed u_feed (
       .clk        (clk),
       .rst_n      (rst_n),
-      .push       (take && refit_wanted),
+      .push       (rank_push),
       .push_trk   (rank_in),
       .free       (rank_free),
       .issue_valid(issue_valid),
@@ -402,12 +427,12 @@ module otf_refit
   logic release_push;
   logic release_pop;
 
-  assign release_push = take && !refit_wanted;
+  assign release_push = forward_push;
   assign release_pop  = (release_count_q != '0) && !rank_done;
 
   always_ff @(posedge clk) begin
     if (release_push) begin
-      release_q[release_wr_q] <= '{lane: track_in.trk.lane, entry: track_in.trk.entry};
+      release_q[release_wr_q] <= '{lane: in_trk_q.lane, entry: in_trk_q.entry};
     end
   end
 
@@ -455,7 +480,7 @@ module otf_refit
     stat.refit = cmd_valid_q && cmd_q.refit;
   end
 
-  assign idle = forward_empty && rank_empty && (valid_q == '0) && (release_count_q == '0) &&
+  assign idle = !in_valid_q && forward_empty && rank_empty && (valid_q == '0) && (release_count_q == '0) &&
       !cmd_valid_q;
 
 endmodule

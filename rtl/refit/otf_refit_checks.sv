@@ -22,7 +22,10 @@ module otf_refit_checks
     input logic                                cmd_valid,
     input refit_cmd_t                          cmd,
     input logic       [   $clog2(QUEUE+1)-1:0] rank_held,
+    input logic                                rank_push,
+    input logic                                rank_sent,
     input logic       [   $clog2(SLOTS+1)-1:0] forward_held,
+    input logic                                forward_push,
     input logic                                release_push,
     input logic                                release_pop,
     input logic       [$clog2(RELEASES+1)-1:0] release_count,
@@ -38,6 +41,8 @@ module otf_refit_checks
   logic take;
   logic sent;
   logic eligible;
+  logic rank_room;
+  logic forward_room;
   logic [31:0] cycle_q;
   logic [Lanes-1:0][Entries-1:0] owed_q;
   logic [Lanes-1:0][Entries-1:0] eligible_q;
@@ -68,6 +73,10 @@ module otf_refit_checks
         ((chi2_rphi > {2'b0, cut_rphi}) || (chi2_rz > {2'b0, cut_rz}));
   end
 
+  // Room for a track taken now, which reaches its queue in the next cycle
+  assign rank_room = (32'(rank_held) + 32'(rank_push) - 32'(rank_sent)) < QUEUE;
+  assign forward_room = (32'(forward_held) + 32'(forward_push)) < SLOTS;
+
   // Follow every track to its command by its lane and entry
   assign age = cycle_q - stamp_q[cmd.lane][cmd.entry];
 
@@ -93,7 +102,7 @@ module otf_refit_checks
       owed_count_q <= owed_count_q + 16'(take) - 16'(cmd_valid);
 
       // Cycles a track has been held off by the queue of failing tracks
-      if (in_valid && !in_ready && (32'(forward_held) < SLOTS)) begin
+      if (in_valid && !in_ready && forward_room) begin
         held_off_q <= held_off_q + 1'b1;
         hold_cycles_q <= hold_cycles_q + 1'b1;
       end else begin
@@ -156,8 +165,7 @@ module otf_refit_checks
   else $error("refit: command %0d cycles after its track, bound %0d", age, LATENCY);
 
   // Ready follows the registered counts of both queues, never the offered track
-  assert property (@(posedge clk) disable iff (!rst_n)
-      in_ready == ((32'(rank_held) < QUEUE) && (32'(forward_held) < SLOTS)))
+  assert property (@(posedge clk) disable iff (!rst_n) in_ready == (rank_room && forward_room))
   else
     $error(
         "refit: ready %0b with %0d failing and %0d forwarded tracks held",
@@ -232,7 +240,10 @@ bind otf_refit otf_refit_checks #(
     .cmd_valid    (refit.valid),
     .cmd          (refit.cmd),
     .rank_held    (u_feed.u_queue.held_q),
+    .rank_push    (rank_push),
+    .rank_sent    (u_feed.u_queue.sent),
     .forward_held (u_queue.held_q),
+    .forward_push (forward_push),
     .release_push (release_push),
     .release_pop  (release_pop),
     .release_count(release_count_q),

@@ -24,8 +24,9 @@ module otf_refit_feed
   assign last = (layer_q == LayerW'(RefitLayerCycles - 1));
 
   otf_refit_queue #(
-      .DEPTH(RefitQueue),
-      .WIDTH($bits(refit_rank_t))
+      .DEPTH     (RefitQueue),
+      .WIDTH     ($bits(refit_rank_t)),
+      .COUNT_SENT(1'b1)
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),

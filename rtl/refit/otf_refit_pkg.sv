@@ -5,7 +5,7 @@ package otf_refit_pkg;
 
   // Ranking of one failing track, one layer per cycle
   localparam int unsigned RefitLayerCycles = NumLayers;
-  localparam int unsigned RefitRankLatency = 39;
+  localparam int unsigned RefitRankLatency = 40;
 
   // Queue of failing tracks, the track being ranked included
   localparam int unsigned RefitQueue = 16;

@@ -1,8 +1,9 @@
 // Refit track FIFO
 
 module otf_refit_queue #(
-    parameter int unsigned DEPTH = 64,
-    parameter int unsigned WIDTH = 1
+    parameter int unsigned DEPTH      = 64,
+    parameter int unsigned WIDTH      = 1,
+    parameter bit          COUNT_SENT = 1'b1
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -24,16 +25,19 @@ module otf_refit_queue #(
   logic [PtrW-1:0] rd_ptr_q;
   logic [CountW-1:0] unread_q;
   logic [CountW-1:0] held_q;
+  logic [CountW-1:0] held_next;
   logic out_valid_q;
   logic read;
   logic sent;
 
-  // A slot stays held until its track leaves the output register
-  assign free = (held_q != CountW'(DEPTH));
-
   // Read the oldest track when the output register is free or leaving
   assign sent = out_valid_q && out_ready;
   assign read = (unread_q != '0) && (!out_valid_q || out_ready);
+
+  // A slot stays held until its track leaves the output register. A track taken now is pushed in the next
+  // cycle, so free counts this cycle's push, and the track leaving now only with COUNT_SENT.
+  assign held_next = held_q + CountW'(push) - CountW'(COUNT_SENT && sent);
+  assign free = (held_next != CountW'(DEPTH));
 
   otf_ram_1r1w #(
       .Depth(DEPTH),

@@ -391,12 +391,12 @@ module tb_kfsched #(
   endfunction
 
   // Refit stage timing with +refit_queue
-  localparam int unsigned StageLatency = 142;
-  localparam int unsigned RankLatency = 39;
+  localparam int unsigned StageLatency = 143;
+  localparam int unsigned RankLatency = 40;
   localparam int unsigned RankCycles = 6;
   localparam int unsigned RankSlots = 16;
-  localparam int unsigned ReleaseLatency = 2;
-  localparam int unsigned ReleaseMax = 30;
+  localparam int unsigned ReleaseLatency = 3;
+  localparam int unsigned ReleaseMax = 31;
 
   bit refit_queue = 1'b0;
   bit stage_full = 1'b0;
@@ -422,9 +422,8 @@ module tb_kfsched #(
     return refit_queue && (phase != PhaseLane);
   endfunction
 
-  // Queue a failing track and return the cycle of its command. Its layer 0 enters two cycles after the
-  // handshake at the earliest and six cycles after that of the track ahead, and its slot frees as its last
-  // layer enters.
+  // Queue a failing track and return the cycle of its command. It is read from the queue two cycles after the
+  // handshake at the earliest and six cycles after the track ahead, and its slot frees five cycles after that.
   function automatic longint unsigned rank_failing();
     longint unsigned start;
     int unsigned queued;

@@ -93,6 +93,12 @@ module tb_refit #(
     return {lane, entry};
   endfunction
 
+  // Failing tracks that hold a slot of the queue, from their handshake until their last layer enters the
+  // ranking, the one in the input register included
+  function automatic int unsigned failing_held();
+    return int'(u_dut.u_feed.u_queue.held_q) + int'(u_dut.rank_push) - int'(u_dut.u_feed.u_queue.sent);
+  endfunction
+
   task automatic fail(input string reason);
     $display("TEST FAILED: %s", reason);
     $fatal(1, reason);
@@ -186,7 +192,7 @@ module tb_refit #(
         if (exp_refit[current_track]) failing_stalls++;
         else passing_stalls++;
         if (current_must_pass) begin
-          if (u_dut.u_feed.u_queue.held_q == RefitQueue) passing_held_full++;
+          if (failing_held() == RefitQueue) passing_held_full++;
           else error($sformatf("passing track %0d held off while the queue had room", current_track));
         end
       end
@@ -279,14 +285,14 @@ module tb_refit #(
     #1;
     ready = in_if.ready;
     probes++;
-    if (u_dut.u_feed.u_queue.held_q == RefitQueue) probes_full++;
+    if (failing_held() == RefitQueue) probes_full++;
     if (ready !== other_ready) begin
       error($sformatf(
             "ready %0b for track %0d but %0b with the other verdict, %0d failing tracks queued",
             ready,
             idx,
             other_ready,
-            u_dut.u_feed.u_queue.held_q
+            failing_held()
             ));
     end
   endtask
