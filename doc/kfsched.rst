@@ -51,7 +51,7 @@ Parameters and ports
      - Longest time in cycles from a track leaving on ``track`` to its decision on ``refit``, with the
        refit stage's hold-off of that track and of the track ahead of it, while select takes every track.
        It is used only by the retirement bound of the checker, and the top level passes the refit stage's
-       ``RefitLatency`` (142)
+       ``RefitLatency`` (143)
 
 .. list-table::
    :header-rows: 1
@@ -289,20 +289,20 @@ made of three parts:
 
    *R* = *D* + *W* + 2 *H*
 
-*D* is the stage's decision time for a failing track that finds its queue empty (39 cycles). *W* is the
+*D* is the stage's decision time for a failing track that finds its queue empty (40 cycles). *W* is the
 longest extra wait in that queue, 6(*Q* - 1) - 1 cycles for a queue of *Q* tracks, because every track ahead
 takes six cycles of the ranking. *H* is the longest time the stage holds off a track, failing or not, while
 its queue is full (7 cycles). Admission lets up to ``NUM_ENTRIES`` candidates send a failing track, but no
 more than *Q* of them are in the queue. Any other failing track waits in the scheduler, either in a lane,
 whose waiting cycles are not counted, or in the two-entry output FIFO. A track in that FIFO waits behind at
 most one track that is held off, and is held off itself at most once, which gives the term 2 *H*. With
-*Q* = 16, *W* is 89 cycles and *R* is 142 cycles, so for 43 entries and *L* = 42 the bound is 7,088 cycles.
+*Q* = 16, *W* is 89 cycles and *R* is 143 cycles, so for 43 entries and *L* = 42 the bound is 7,090 cycles.
 
 The part up to the effect of the first decision, the first fit and one decision, is bounded on its own:
 
    *B*\ :sub:`D` = 112(*E* - 1) + 18 *L* + *R* + 567
 
-For 43 entries, *L* = 42 and *R* = 142 it is 6,169 cycles.
+For 43 entries, *L* = 42 and *R* = 143 it is 6,170 cycles.
 
 The lane checker asserts these bounds for every entry in simulation. The formal harness checks the same
 assertions at reduced size in bounded runs, with the tighter bound of its own candidates, as described under
@@ -441,12 +441,12 @@ the same rule from its own track.
 With the plusarg ``+refit_queue`` the testbench keeps the refit stage's timing instead, and the tracks it
 refits stand for the stage's failing tracks. The one-lane phase keeps the decisions above, because the table
 state that its burst waits for is not reached at the stage's timing. A failing track is ranked behind the
-failing tracks queued ahead of it. Its layer 0 enters two cycles after its handshake at the earliest and six
-cycles after that of the track ahead, and its refit decision comes 37 cycles after that, which is 39 cycles
+failing tracks queued ahead of it. It is read from the queue two cycles after its handshake at the earliest
+and six cycles after the track ahead, and its refit decision comes 38 cycles after that, which is 40 cycles
 after the handshake with the queue empty. Up to 16 failing tracks are queued, each until its last layer
 enters. While all 16 are queued, ``track.ready`` is held low whatever track is offered, and otherwise every
-track is taken at once. Releases come two cycles after the handshake, behind the refit decisions. This build
-passes ``REFIT_LATENCY`` = 142 to the scheduler, as the top level does, and the test stops if it is lower. The
+track is taken at once. Releases come three cycles after the handshake, behind the refit decisions. This build
+passes ``REFIT_LATENCY`` = 143 to the scheduler, as the top level does, and the test stops if it is lower. The
 testbench reports, per phase, the longest refit decision, the largest number of failing tracks queued, the
 cycles the queue was full and the cycles and longest run in which a track was held off.
 
@@ -542,7 +542,7 @@ load the share is exceeded only with the stage's decision times. The test does n
 refit queue, which the next section bounds.
 
 The same build run with ``+load_refit_per64=64`` (``make unit-kfsched BUILD=build/refitqueue
-VEXTRA=-GREFIT_LATENCY=142 UNIT_ARGS="+load_refit_per64=64 +refit_queue"``) refits every six-layer load track
+VEXTRA=-GREFIT_LATENCY=143 UNIT_ARGS="+load_refit_per64=64 +refit_queue"``) refits every six-layer load track
 (780 of 1,200) and fills the refit queue. In its load phase the queue is full for 2,620 cycles, a track is
 held off in every one of them and for at most 5 in a row, and refit decisions take up to 128 cycles. Every
 track still matches the model, and the run fails its 800-cycle check, because the last track of a load event
@@ -576,8 +576,8 @@ FIFO and one at the output of each other lane. While the refit queue has a free 
 every track in the cycle it is offered, so each track ahead costs one cycle. With the queue full, the tracks
 ahead can all be failing tracks. The first of them is held off for up to 7 cycles and the stage then takes one
 every six cycles, so they leave within 7 + 6 ``NUM_WORKERS`` = 43 cycles. The candidate's first track is a
-failing track as well and is taken up to six cycles later, and its decision comes up to 128 cycles after its
-handshake, so *d* is up to 128 + 7 + 6(``NUM_WORKERS`` + 1) = 177 cycles. The refitted track waits behind
+failing track as well and is taken up to six cycles later, and its decision comes up to 129 cycles after its
+handshake, so *d* is up to 129 + 7 + 6(``NUM_WORKERS`` + 1) = 178 cycles. The refitted track waits behind
 the same tracks, and because the stage holds off every track while its queue is full, the refitted track is
 then held off itself until the next slot frees, so *a* is up to 43 + 6 = 49 cycles. The table gives the
 chain for six one-hit layers, where *T* = 11 *L* + 93 + *d* + *a*, with *L* = 42. The first two rows take the
@@ -596,31 +596,31 @@ output as free. With *L* = 48 and *d* = 1 the chain is 622 cycles.
      - 0
      - 556 to 567
    * - Refit stage, queue empty
-     - 39
+     - 40
      - 0
-     - 594
+     - 595
    * - Refit stage, queue not full
-     - up to 135
+     - up to 136
      - up to 7
-     - up to 697
+     - up to 698
    * - Refit stage, queue full
-     - up to 177
+     - up to 178
      - up to 49
-     - up to 781
+     - up to 782
 
 The filter share is taken from the latency budget of the architecture, which gives about 50 cycles to each of
 the six layer steps of the first fit, about 50 cycles to the refit's decision and about 50 to each of its five
-layer steps, and the rest to lane queueing. A refit adds 5(*L* + 7) + *d* + *a* + 14 cycles, which is 298 at the
+layer steps, and the rest to lane queueing. A refit adds 5(*L* + 7) + *d* + *a* + 14 cycles, which is 299 at the
 top level's latencies with the refit queue empty. A refitted track of six one-hit layers at the end of an
-event that never waits for its lane then leaves 206 cycles of the share for queueing, and 103 cycles while the
+event that never waits for its lane then leaves 205 cycles of the share for queueing, and 102 cycles while the
 refit queue does not fill. The generator's events bring at most 12 failing tracks, which the queue of 16
 holds, so the share holds for them unless lane queueing takes more than that. No other document states a
 share for a refitted track. The bounds *B*\ :sub:`R` and *B*\ :sub:`D` limit retirement, not latency.
 
 With the refit queue full, as at the load of ``refit_burst`` (about 32 failing tracks per event), the share can
-be exceeded without any lane queueing. Six one-hit layers leave 19 cycles. The last candidate of an event sent
-in two beats (*c* = 3) with two hits on every layer (bursts of 2, 4, 8, 8, 8 and 8) gives *T* = 814 cycles,
-and one of 24 hits sent in three beats (*c* = 4, bursts of 4 and five of 16) gives 861 cycles. The 800-cycle
+be exceeded without any lane queueing. Six one-hit layers leave 18 cycles. The last candidate of an event sent
+in two beats (*c* = 3) with two hits on every layer (bursts of 2, 4, 8, 8, 8 and 8) gives *T* = 815 cycles,
+and one of 24 hits sent in three beats (*c* = 4, bursts of 4 and five of 16) gives 862 cycles. The 800-cycle
 share is the target and is not met in this case. The 1,440-cycle limit is checked at the top level, where
 ``refit_burst`` passes (see Verification).
 
@@ -650,7 +650,7 @@ The harness plays the refit stage as a free input within its protocol. Every tra
 layer, where *R* is the harness parameter ``REFIT_WAIT_MAX``. The harness passes it to the scheduler as
 ``REFIT_LATENCY``, so every bound below follows when you change it. A refitted track is always released, so
 a candidate is refitted at most once. The harness takes every track at once, while the refit stage can hold
-off a failing track for up to 7 cycles and decides as late as 128 cycles after it takes a track, so the
+off a failing track for up to 7 cycles and decides as late as 129 cycles after it takes a track, so the
 proofs do not cover the hold-off of ``track``.
 
 The properties are those of the checker modules, written in the one-expression form that both Verilator and

@@ -65,11 +65,11 @@ Ports and parameters
      - Value
      - Meaning
    * - ``RefitRankLatency``
-     - 39
+     - 40
      - Cycles from the handshake of a failing track to its command when the queue is empty
    * - ``RefitQueue``
      - 16
-     - Failing tracks held, the one being ranked included
+     - Failing tracks held, the one in the input register and the one being ranked included
    * - ``RefitWaitMax``
      - 89
      - Longest extra wait of a failing track in the queue, 6(``RefitQueue`` - 1) - 1
@@ -77,7 +77,7 @@ Ports and parameters
      - 7
      - Longest hold-off of a track while the queue of failing tracks is full
    * - ``RefitLatency``
-     - 142
+     - 143
      - REFIT_LATENCY of the scheduler, ``RefitRankLatency`` + ``RefitWaitMax`` + 2 ``RefitHoldMax``
    * - ``RefitSlots``
      - 64
@@ -234,12 +234,14 @@ largest total, and among equal totals the lowest layer number.
 Timing
 ------
 
-A track is taken in a cycle in which ``track_in.valid`` and ``track_in.ready`` are both high. ``ready`` is
-high while the output queue and the queue of failing tracks both have a free slot, counted from the
-registered occupancy of each queue, so whichever way the offered track goes, it can be taken. ``ready``
+A track is taken in a cycle in which ``track_in.valid`` and ``track_in.ready`` are both high. The decision
+rule above is applied to the track in the cycle in which it is taken. The track and its decision are
+registered, and the track is written into one of the two queues in the next cycle. A track holds its slot
+from its handshake, so ``ready`` is high while both queues have a free slot after the track in the input
+register is counted, whichever way the offered track goes. ``ready`` is formed from registers alone. It
 depends neither on ``track_in.valid`` nor on the track offered, and no combinational path runs from
-``track_in`` back to ``ready``. The decision rule above is applied to the track in the cycle in which it is
-taken, and it only steers the track into one of the two queues.
+``track_in`` back to ``ready``. The input register keeps the chi-square cuts and the offered track out of
+the paths that write the queues.
 
 Every command appears on ``refit`` with ``refit.valid`` high for one cycle, at most one per cycle, and has no
 ready. Commands do not keep the order of the tracks, because a failing track is ranked while later tracks
@@ -249,17 +251,18 @@ Forwarded tracks
 ~~~~~~~~~~~~~~~~
 
 A forwarded track is written into one of ``RefitSlots`` slots of the output queue and leaves toward select in
-the order in which it was taken. With ``track_out.ready`` high it is offered to select two cycles after its
-handshake. Its slot is freed when select takes it, so the output queue fills, and then holds off every track,
-only when you hold off ``track_out`` for long enough.
+the order in which it was taken. With ``track_out.ready`` high it is offered to select three cycles after its
+handshake. Its slot is free from the cycle after select takes it, because ``track_out.ready`` does not reach
+``track_in.ready``. The output queue fills, and then holds off every track, only when you hold off
+``track_out`` for long enough.
 
-The release command of a forwarded track is written into a FIFO of ``RefitReleases`` entries and appears two
+The release command of a forwarded track is written into a FIFO of ``RefitReleases`` entries and appears three
 cycles after the handshake, unless refit commands take the port. A refit command goes first, and the
 releases behind it wait one cycle. The FIFO grows only in a cycle in which a refit command meets a new
 release, and it shrinks in every other cycle in which it is not empty and no release arrives. Every refit
 command belongs to a failing track, whose own handshake brought no release, so while the FIFO is not empty it
-grows by no more than the number of failing tracks held when it started to fill: 16 in the queue and 6 in
-the datapath. It therefore never holds more than 23 releases.
+grows by no more than the number of failing tracks held when it started to fill: 16 in the queue and the
+input register and 6 in the datapath. It therefore never holds more than 23 releases.
 
 Failing tracks
 ~~~~~~~~~~~~~~
@@ -268,14 +271,14 @@ A failing track is written into the queue of ``RefitQueue`` tracks, which keeps 
 reads: the state and the nine covariance elements of the ranking, the six hits, the bank, the lane and the
 entry. The oldest track is read from the queue, and its layers 0 to 5 enter the ranking datapath in six
 consecutive cycles. The next track is read as the last layer of the current one enters, so the datapath
-takes a new track every six cycles. A slot is freed when the last layer of its track enters the datapath,
-because the RAM holds the track's fields on its read port until then.
+takes a new track every six cycles. A slot is held from the handshake of its track and is freed when the last
+layer of the track enters the datapath, because the RAM holds the track's fields on its read port until then.
 
 The six totals of a track leave the datapath in consecutive cycles. A running maximum keeps the largest
 total and its layer, replacing it only with a strictly larger total, so the lower layer wins a tie. The
-command follows in the cycle after the total of layer 5. With the queue empty, a failing track is read in the
-cycle after its handshake, its layer 0 enters in the next, and its command comes ``RefitRankLatency`` (39)
-cycles after the handshake.
+command follows in the cycle after the total of layer 5. With the queue empty, a failing track is written into
+the queue in the cycle after its handshake and read in the next, its layer 0 enters in the cycle after that,
+and its command comes ``RefitRankLatency`` (40) cycles after the handshake.
 
 The queue is sized from the load. Each failing track takes six cycles of the datapath, so the stage ranks up
 to 40 tracks per event at one event every 240 cycles. The generator's events bring 2.58 failing tracks on
@@ -295,8 +298,8 @@ well, because the stage does not look at the track to set ``ready``. The schedul
 stream through its two-entry output FIFO, so a track behind a held track waits with it. With only failing
 tracks offered, the stage takes one track every six cycles, and each track waits at most its own hold-off and
 that of the track ahead of it. A failing track waits in the queue for at most ``RefitWaitMax`` (89) cycles
-beyond ``RefitRankLatency``, so its command comes at most 128 cycles after its handshake. The scheduler's
-retirement bound takes ``RefitLatency`` = 128 + 2 x 7 = 142 cycles (Kalman scheduler section, Retirement
+beyond ``RefitRankLatency``, so its command comes at most 129 cycles after its handshake. The scheduler's
+retirement bound takes ``RefitLatency`` = 129 + 2 x 7 = 143 cycles (Kalman scheduler section, Retirement
 bound).
 
 Configuration
@@ -388,10 +391,11 @@ The bound checkers ``otf_refit_checks``, ``otf_refit_feed_checks`` and ``otf_ref
 the following:
 
 * every track taken is followed by exactly one command with the track's lane and entry, within
-  ``RefitRankLatency`` + ``RefitWaitMax`` (128) cycles, and no command comes without a track;
+  ``RefitRankLatency`` + ``RefitWaitMax`` (129) cycles, and no command comes without a track;
 * a command has ``refit`` = 1 exactly when its track has all six layers, a clear ``refit`` flag and a
   failing chi-square, and a release has ``drop_layer`` = 0;
-* ``track_in.ready`` is high exactly when both queues have a free slot, from their registered counts;
+* ``track_in.ready`` is high exactly when both queues have a free slot after the track in the input register,
+  from their registered counts;
 * a track is held off by a full queue of failing tracks for at most ``RefitHoldMax`` cycles;
 * the release FIFO never overflows;
 * ``track_out`` holds its valid and its track until select takes it;
@@ -497,11 +501,11 @@ random tracks fail, the stream is faster than the ranking, and the queue is full
      - Measured
      - Bound
    * - Refit decision, handshake to command
-     - 39 to 127 cycles
-     - 39 to 128
+     - 40 to 128 cycles
+     - 40 to 129
    * - Release, handshake to command
-     - 2 to 5 cycles
-     - 2 to 30
+     - 3 to 6 cycles
+     - 3 to 31
    * - Failing tracks queued
      - 16 (full)
      - 16
