@@ -217,7 +217,9 @@ One-beat candidates can be accepted in consecutive cycles, and their commits the
 cycles, into the same lane if only that lane has free entries. The lane is chosen one cycle before the commit
 and its free count and update count are changed at once, so the next choice sees them. The lane picks its
 lowest free entry in the same cycle, and the commit reaches every lane and every entry as a registered enable
-of its own, which keeps the choice out of the path that updates the entry table.
+of its own, which keeps the choice out of the path that updates the entry table. The updates of a candidate
+are counted from the number of its layers with one, two, three and four hits, without the layer order, which
+gives the same count in fewer logic levels before the update count is written.
 
 A candidate's refit budget is its own entry, which stays reserved until the refit stage releases it. A new
 candidate is therefore admitted only when that candidate's worst-case refit budget is free, and admission
