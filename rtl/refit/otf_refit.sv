@@ -90,8 +90,8 @@ module otf_refit
   assign track_in.ready = rst_n && rank_free && forward_free;
   assign take = track_in.valid && track_in.ready;
 
-  // Register the track with its decision. The cuts and the offered track then end at this register, and the
-  // queues are written in the next cycle, into the room that ready counted for them.
+  // Register the track with its decision. The cuts and the offered track then end at this register and at the
+  // slot counts, and the queues are written in the next cycle.
   logic   in_valid_q;
   logic   in_refit_q;
   track_t in_trk_q;
@@ -113,8 +113,7 @@ module otf_refit
   assign forward_push = in_valid_q && !in_refit_q;
   assign rank_push = in_valid_q && in_refit_q;
 
-  // Forwarded tracks. Select's ready stays off the path to track_in.ready, so a slot counts as free only
-  // from the cycle after its track leaves.
+  // Forwarded tracks
   logic forward_empty;
 
   otf_refit_queue #(
@@ -124,6 +123,7 @@ module otf_refit
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
+      .reserve  (take && !refit_wanted),
       .push     (forward_push),
       .push_trk (in_trk_q),
       .free     (forward_free),
@@ -170,6 +170,7 @@ module otf_refit
   otf_refit_feed u_feed (
       .clk        (clk),
       .rst_n      (rst_n),
+      .reserve    (take && refit_wanted),
       .push       (rank_push),
       .push_trk   (rank_in),
       .free       (rank_free),

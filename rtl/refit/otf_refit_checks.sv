@@ -22,10 +22,8 @@ module otf_refit_checks
     input logic                                cmd_valid,
     input refit_cmd_t                          cmd,
     input logic       [   $clog2(QUEUE+1)-1:0] rank_held,
-    input logic                                rank_push,
     input logic                                rank_sent,
     input logic       [   $clog2(SLOTS+1)-1:0] forward_held,
-    input logic                                forward_push,
     input logic                                release_push,
     input logic                                release_pop,
     input logic       [$clog2(RELEASES+1)-1:0] release_count,
@@ -73,9 +71,9 @@ module otf_refit_checks
         ((chi2_rphi > {2'b0, cut_rphi}) || (chi2_rz > {2'b0, cut_rz}));
   end
 
-  // Room for a track taken now, which reaches its queue in the next cycle
-  assign rank_room = (32'(rank_held) + 32'(rank_push) - 32'(rank_sent)) < QUEUE;
-  assign forward_room = (32'(forward_held) + 32'(forward_push)) < SLOTS;
+  // Room for a track taken now, with the slot of a failing track freed as its last layer enters the ranking
+  assign rank_room = (32'(rank_held) - 32'(rank_sent)) < QUEUE;
+  assign forward_room = 32'(forward_held) < SLOTS;
 
   // Follow every track to its command by its lane and entry
   assign age = cycle_q - stamp_q[cmd.lane][cmd.entry];
@@ -240,10 +238,8 @@ bind otf_refit otf_refit_checks #(
     .cmd_valid    (refit.valid),
     .cmd          (refit.cmd),
     .rank_held    (u_feed.u_queue.held_q),
-    .rank_push    (rank_push),
     .rank_sent    (u_feed.u_queue.sent),
     .forward_held (u_queue.held_q),
-    .forward_push (forward_push),
     .release_push (release_push),
     .release_pop  (release_pop),
     .release_count(release_count_q),

@@ -6,7 +6,8 @@ module otf_refit_feed
 (
     input  logic                     clk,
     input  logic                     rst_n,
-    // Failing tracks taken
+    // Failing tracks taken, and written in the next cycle
+    input  logic                     reserve,
     input  logic                     push,
     input  refit_rank_t              push_trk,
     output logic                     free,
@@ -30,6 +31,7 @@ module otf_refit_feed
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
+      .reserve  (reserve),
       .push     (push),
       .push_trk (push_trk),
       .free     (free),

@@ -10,11 +10,16 @@ module otf_refit_feed_checks #(
     input logic                   last,
     input logic                   issue_valid,
     input logic [            2:0] layer,
-    input logic [$clog2(SLOTS):0] held
+    input logic [$clog2(SLOTS):0] held,
+    input logic                   sent
 );
 
   logic [31:0] fullest_q;
   logic [31:0] full_cycles_q;
+  logic [31:0] queued;
+
+  // The slot of the track whose last layer enters is free in this cycle
+  assign queued = 32'(held) - 32'(sent);
 
   // Fullest queue of the run and the cycles it was full
   always_ff @(posedge clk) begin
@@ -22,8 +27,8 @@ module otf_refit_feed_checks #(
       fullest_q <= '0;
       full_cycles_q <= '0;
     end else begin
-      if (32'(held) > fullest_q) fullest_q <= 32'(held);
-      if (32'(held) == SLOTS) full_cycles_q <= full_cycles_q + 1'b1;
+      if (queued > fullest_q) fullest_q <= queued;
+      if (queued == SLOTS) full_cycles_q <= full_cycles_q + 1'b1;
     end
   end
 
@@ -59,5 +64,6 @@ bind otf_refit_feed otf_refit_feed_checks #(
     .last       (issue_valid && last),
     .issue_valid(issue_valid),
     .layer      (layer_q),
-    .held       (u_queue.held_q)
+    .held       (u_queue.held_q),
+    .sent       (u_queue.sent)
 );

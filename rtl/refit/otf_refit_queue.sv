@@ -7,7 +7,8 @@ module otf_refit_queue #(
 ) (
     input  logic             clk,
     input  logic             rst_n,
-    // Tracks written
+    // Tracks taken, and written in the next cycle
+    input  logic             reserve,
     input  logic             push,
     input  logic [WIDTH-1:0] push_trk,
     output logic             free,
@@ -25,7 +26,6 @@ module otf_refit_queue #(
   logic [PtrW-1:0] rd_ptr_q;
   logic [CountW-1:0] unread_q;
   logic [CountW-1:0] held_q;
-  logic [CountW-1:0] held_next;
   logic out_valid_q;
   logic read;
   logic sent;
@@ -34,10 +34,10 @@ module otf_refit_queue #(
   assign sent = out_valid_q && out_ready;
   assign read = (unread_q != '0) && (!out_valid_q || out_ready);
 
-  // A slot stays held until its track leaves the output register. A track taken now is pushed in the next
-  // cycle, so free counts this cycle's push, and the track leaving now only with COUNT_SENT.
-  assign held_next = held_q + CountW'(push) - CountW'(COUNT_SENT && sent);
-  assign free = (held_next != CountW'(DEPTH));
+  // A slot is held from the handshake of its track until the track leaves the output register. With
+  // COUNT_SENT the slot of the track leaving now counts as free, which is kept off the queue whose out_ready
+  // is a port.
+  assign free = ((held_q - CountW'(COUNT_SENT && sent)) != CountW'(DEPTH));
 
   otf_ram_1r1w #(
       .Depth(DEPTH),
@@ -63,7 +63,7 @@ module otf_refit_queue #(
       if (push) wr_ptr_q <= wr_ptr_q + 1'b1;
       if (read) rd_ptr_q <= rd_ptr_q + 1'b1;
       unread_q <= unread_q + CountW'(push) - CountW'(read);
-      held_q   <= held_q + CountW'(push) - CountW'(sent);
+      held_q   <= held_q + CountW'(reserve) - CountW'(sent);
       if (read) out_valid_q <= 1'b1;
       else if (sent) out_valid_q <= 1'b0;
     end

@@ -96,7 +96,7 @@ module tb_refit #(
   // Failing tracks that hold a slot of the queue, from their handshake until their last layer enters the
   // ranking, the one in the input register included
   function automatic int unsigned failing_held();
-    return int'(u_dut.u_feed.u_queue.held_q) + int'(u_dut.rank_push) - int'(u_dut.u_feed.u_queue.sent);
+    return int'(u_dut.u_feed.u_queue.held_q) - int'(u_dut.u_feed.u_queue.sent);
   endfunction
 
   task automatic fail(input string reason);
