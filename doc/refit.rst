@@ -546,15 +546,17 @@ The run maps the stage module by module and times the netlist by OpenSTA at the 
    * - Result (FIT_D0 = 1)
      - Value
    * - Cells, including submodules
-     - 203,222, against 914,320 for the earlier stage with six ranking layers
+     - 205,930, against 914,320 for the earlier stage with six ranking layers
    * - RAM macros
      - 45 (27 fakeregfile_32x46 and 18 fakeregfile_64x64)
    * - Area
-     - 31,246 um2
+     - 31,766 um2
    * - Worst setup slack
-     - +25 ps, from the bank's chi-square cut (``cfg_chi2_cut_rz``) through the comparison of the offered
-       track into the write of the queue of failing tracks
+     - +531 ps, between registers of the ranking layer, from the registered bend correction
+       (``u_layer.corr_pre_q``) into the first partial products of the multiplier ``u_layer.u_m``
    * - Worst input-side slack
-     - +25 ps
+     - +573 ps, from ``cfg_ms_rphi`` into the measurement variance (``var_rphi_q``)
    * - Worst output-side slack
-     - +586 ps
+     - +540 ps, from the layer counter of the feed (``u_feed.issue_layer``) to ``track_in_ready``
+   * - Worst slack between registers
+     - +531 ps
