@@ -506,22 +506,22 @@ decision times.
    * - Cycles held off at ``cand``
      - 0
      - 19
-     - 341
+     - 320
      - 1,094
    * - Updates per cycle over six workers
      - 4.30
      - 4.11
-     - 4.15
+     - 4.22
      - 4.89
    * - Candidate latency to its last track, mean and maximum (cycles)
      - 379, 501
      - 398, 746
-     - 459, 877
+     - 454, 837
      - 1,268, 1,906
    * - Last candidate of an event to its last track, maximum (cycles)
      - 468
      - 726
-     - 872
+     - 820
      - 1,835
 
 ``make unit-kfsched`` passes. All 2,479 tracks and 732 refitted tracks match the model, the one-lane burst is
@@ -531,24 +531,24 @@ refitted, about twice the refit rate of the generator's events at the default cu
 model as well, and its last track of a load event leaves at most 726 cycles after the event's last
 candidate, within the filter share. It fails because the scan is held off for 19 cycles at load. These
 cycles all fall on the limit of four events, never on a full table. At the top level, ``refit_burst`` (about
-32 refits per event at one event every 240 cycles) passes with its last trailer at most 1,128 cycles after
+32 refits per event at one event every 240 cycles) passes with its last trailer at most 1,120 cycles after
 the last hit of its event, and ``refit_burst_stall`` and ``full_load`` pass as well.
 
 ``make unit-kfsched-refitqueue`` refits one in four six-layer load tracks at the refit stage's timing, and all
-its tracks match the model as well. It fails, because the last track of a load event leaves 668 to 872 cycles
+its tracks match the model as well. It fails, because the last track of a load event leaves 668 to 820 cycles
 after the event's last candidate, over the 800-cycle share in two of the twelve events, and the scan is held
-off for 341 cycles, again all on the limit of four events. The refit queue held at most 4 failing tracks and
-never filled, so no track was held off at ``track``, and the longest refit decision took 55 cycles. The same
+off for 320 cycles, again all on the limit of four events. The refit queue held at most 8 failing tracks and
+never filled, so no track was held off at ``track``, and the longest refit decision took 77 cycles. The same
 load with the stub's decisions of 1 to 12 cycles gives at most 793 cycles and 220 cycles held off, so at this
 load the share is exceeded only with the stage's decision times. The test does not reach the case of a full
 refit queue, which the next section bounds.
 
 The same build run with ``+load_refit_per64=64`` (``make unit-kfsched BUILD=build/refitqueue
 VEXTRA=-GREFIT_LATENCY=143 UNIT_ARGS="+load_refit_per64=64 +refit_queue"``) refits every six-layer load track
-(780 of 1,200) and fills the refit queue. In its load phase the queue is full for 2,620 cycles, a track is
-held off in every one of them and for at most 5 in a row, and refit decisions take up to 128 cycles. Every
-track still matches the model, and the run fails its 800-cycle check, because the last track of a load event
-leaves up to 1,335 cycles after the event's last candidate. A design-time run of the same load on an earlier
+(780 of 1,200) and fills the refit queue. In its load phase the queue is full for 2,618 cycles, a track is
+held off in 2,617 of them and for at most 5 in a row, and refit decisions take up to 129 cycles. Every track
+still matches the model, and the run fails its 800-cycle check, because the last track of a load event
+leaves up to 1,252 cycles after the event's last candidate. A design-time run of the same load on an earlier
 stage that held off only failing tracks gave 1,246 cycles, because passing tracks then went through while the
 queue was full. No target repeats that run.
 

@@ -284,11 +284,11 @@ The queue is sized from the load. Each failing track takes six cycles of the dat
 to 40 tracks per event at one event every 240 cycles. The generator's events bring 2.58 failing tracks on
 average and at most 12, and ``refit_burst`` about 32 per event, which keeps the datapath busy 80% of the time.
 The scheduler sends the tracks of an event as its candidates finish, up to one per cycle, so the failing
-tracks arrive in bursts. A queue of 16 tracks holds 96 cycles of ranking. In ``refit_burst`` it was full in 73
-cycles of the run and held off tracks in 69 cycles, at most 5 in a row. A design-time run of the same case on
+tracks arrive in bursts. A queue of 16 tracks holds 96 cycles of ranking. In ``refit_burst`` it was full in 66
+cycles of the run and held off tracks in 65 cycles, at most 5 in a row. A design-time run of the same case on
 a copy of an earlier stage with 32 slots, which held off only failing tracks, queued at most 24 tracks and
-held off none. Its latencies were the same to the cycle (worst 1,128 cycles, mean 1,043), because the ranking
-itself sets the pace, and the earlier hold-off makes no difference to a queue that never fills. No target
+held off none. Its latencies were those of the stage of that time to the cycle (worst 1,128 cycles, mean
+1,043), because the ranking itself sets the pace, and the earlier hold-off makes no difference to a queue that never fills. No target
 repeats that run. The queue RAM is one macro deep up to 32 tracks, so a longer queue would need no more RAM,
 but every slot adds 12 cycles to the scheduler's retirement bound, and 16 slots were kept.
 
