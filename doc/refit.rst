@@ -288,9 +288,10 @@ tracks arrive in bursts. A queue of 16 tracks holds 96 cycles of ranking. In ``r
 cycles of the run and held off tracks in 65 cycles, at most 5 in a row. A design-time run of the same case on
 a copy of an earlier stage with 32 slots, which held off only failing tracks, queued at most 24 tracks and
 held off none. Its latencies were those of the stage of that time to the cycle (worst 1,128 cycles, mean
-1,043), because the ranking itself sets the pace, and the earlier hold-off makes no difference to a queue that never fills. No target
-repeats that run. The queue RAM is one macro deep up to 32 tracks, so a longer queue would need no more RAM,
-but every slot adds 12 cycles to the scheduler's retirement bound, and 16 slots were kept.
+1,043), because the ranking itself sets the pace, and the earlier hold-off makes no difference to a queue
+that never fills. No target repeats that run. The queue RAM is one macro deep up to 32 tracks, so a longer
+queue would need no more RAM, but every slot adds 12 cycles to the scheduler's retirement bound, and 16 slots
+were kept.
 
 While the queue is full, any track offered on ``track_in`` is held off until the track being ranked enters its
 last layer, which takes at most ``RefitHoldMax`` (7) cycles. A track that would be forwarded is held off as
