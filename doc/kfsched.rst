@@ -51,7 +51,7 @@ Parameters and ports
      - Longest time in cycles from a track leaving on ``track`` to its decision on ``refit``, with the
        refit stage's hold-off of that track and of the track ahead of it, while select takes every track.
        It is used only by the retirement bound of the checker, and the top level passes the refit stage's
-       ``RefitLatency`` (142)
+       ``RefitLatency`` (143)
 
 .. list-table::
    :header-rows: 1
@@ -217,7 +217,9 @@ One-beat candidates can be accepted in consecutive cycles, and their commits the
 cycles, into the same lane if only that lane has free entries. The lane is chosen one cycle before the commit
 and its free count and update count are changed at once, so the next choice sees them. The lane picks its
 lowest free entry in the same cycle, and the commit reaches every lane and every entry as a registered enable
-of its own, which keeps the choice out of the path that updates the entry table.
+of its own, which keeps the choice out of the path that updates the entry table. The updates of a candidate
+are counted from the number of its layers with one, two, three and four hits, without the layer order, which
+gives the same count in fewer logic levels before the update count is written.
 
 A candidate's refit budget is its own entry, which stays reserved until the refit stage releases it. A new
 candidate is therefore admitted only when that candidate's worst-case refit budget is free, and admission
@@ -289,20 +291,20 @@ made of three parts:
 
    *R* = *D* + *W* + 2 *H*
 
-*D* is the stage's decision time for a failing track that finds its queue empty (39 cycles). *W* is the
+*D* is the stage's decision time for a failing track that finds its queue empty (40 cycles). *W* is the
 longest extra wait in that queue, 6(*Q* - 1) - 1 cycles for a queue of *Q* tracks, because every track ahead
 takes six cycles of the ranking. *H* is the longest time the stage holds off a track, failing or not, while
 its queue is full (7 cycles). Admission lets up to ``NUM_ENTRIES`` candidates send a failing track, but no
 more than *Q* of them are in the queue. Any other failing track waits in the scheduler, either in a lane,
 whose waiting cycles are not counted, or in the two-entry output FIFO. A track in that FIFO waits behind at
 most one track that is held off, and is held off itself at most once, which gives the term 2 *H*. With
-*Q* = 16, *W* is 89 cycles and *R* is 142 cycles, so for 43 entries and *L* = 42 the bound is 7,088 cycles.
+*Q* = 16, *W* is 89 cycles and *R* is 143 cycles, so for 43 entries and *L* = 42 the bound is 7,090 cycles.
 
 The part up to the effect of the first decision, the first fit and one decision, is bounded on its own:
 
    *B*\ :sub:`D` = 112(*E* - 1) + 18 *L* + *R* + 567
 
-For 43 entries, *L* = 42 and *R* = 142 it is 6,169 cycles.
+For 43 entries, *L* = 42 and *R* = 143 it is 6,170 cycles.
 
 The lane checker asserts these bounds for every entry in simulation. The formal harness checks the same
 assertions at reduced size in bounded runs, with the tighter bound of its own candidates, as described under
@@ -441,12 +443,12 @@ the same rule from its own track.
 With the plusarg ``+refit_queue`` the testbench keeps the refit stage's timing instead, and the tracks it
 refits stand for the stage's failing tracks. The one-lane phase keeps the decisions above, because the table
 state that its burst waits for is not reached at the stage's timing. A failing track is ranked behind the
-failing tracks queued ahead of it. Its layer 0 enters two cycles after its handshake at the earliest and six
-cycles after that of the track ahead, and its refit decision comes 37 cycles after that, which is 39 cycles
+failing tracks queued ahead of it. It is read from the queue two cycles after its handshake at the earliest
+and six cycles after the track ahead, and its refit decision comes 38 cycles after that, which is 40 cycles
 after the handshake with the queue empty. Up to 16 failing tracks are queued, each until its last layer
 enters. While all 16 are queued, ``track.ready`` is held low whatever track is offered, and otherwise every
-track is taken at once. Releases come two cycles after the handshake, behind the refit decisions. This build
-passes ``REFIT_LATENCY`` = 142 to the scheduler, as the top level does, and the test stops if it is lower. The
+track is taken at once. Releases come three cycles after the handshake, behind the refit decisions. This build
+passes ``REFIT_LATENCY`` = 143 to the scheduler, as the top level does, and the test stops if it is lower. The
 testbench reports, per phase, the longest refit decision, the largest number of failing tracks queued, the
 cycles the queue was full and the cycles and longest run in which a track was held off.
 
@@ -504,22 +506,22 @@ decision times.
    * - Cycles held off at ``cand``
      - 0
      - 19
-     - 341
+     - 320
      - 1,094
    * - Updates per cycle over six workers
      - 4.30
      - 4.11
-     - 4.15
+     - 4.22
      - 4.89
    * - Candidate latency to its last track, mean and maximum (cycles)
      - 379, 501
      - 398, 746
-     - 459, 877
+     - 454, 837
      - 1,268, 1,906
    * - Last candidate of an event to its last track, maximum (cycles)
      - 468
      - 726
-     - 872
+     - 820
      - 1,835
 
 ``make unit-kfsched`` passes. All 2,479 tracks and 732 refitted tracks match the model, the one-lane burst is
@@ -529,24 +531,24 @@ refitted, about twice the refit rate of the generator's events at the default cu
 model as well, and its last track of a load event leaves at most 726 cycles after the event's last
 candidate, within the filter share. It fails because the scan is held off for 19 cycles at load. These
 cycles all fall on the limit of four events, never on a full table. At the top level, ``refit_burst`` (about
-32 refits per event at one event every 240 cycles) passes with its last trailer at most 1,128 cycles after
+32 refits per event at one event every 240 cycles) passes with its last trailer at most 1,120 cycles after
 the last hit of its event, and ``refit_burst_stall`` and ``full_load`` pass as well.
 
 ``make unit-kfsched-refitqueue`` refits one in four six-layer load tracks at the refit stage's timing, and all
-its tracks match the model as well. It fails, because the last track of a load event leaves 668 to 872 cycles
+its tracks match the model as well. It fails, because the last track of a load event leaves 668 to 820 cycles
 after the event's last candidate, over the 800-cycle share in two of the twelve events, and the scan is held
-off for 341 cycles, again all on the limit of four events. The refit queue held at most 4 failing tracks and
-never filled, so no track was held off at ``track``, and the longest refit decision took 55 cycles. The same
+off for 320 cycles, again all on the limit of four events. The refit queue held at most 8 failing tracks and
+never filled, so no track was held off at ``track``, and the longest refit decision took 77 cycles. The same
 load with the stub's decisions of 1 to 12 cycles gives at most 793 cycles and 220 cycles held off, so at this
 load the share is exceeded only with the stage's decision times. The test does not reach the case of a full
 refit queue, which the next section bounds.
 
 The same build run with ``+load_refit_per64=64`` (``make unit-kfsched BUILD=build/refitqueue
-VEXTRA=-GREFIT_LATENCY=142 UNIT_ARGS="+load_refit_per64=64 +refit_queue"``) refits every six-layer load track
-(780 of 1,200) and fills the refit queue. In its load phase the queue is full for 2,620 cycles, a track is
-held off in every one of them and for at most 5 in a row, and refit decisions take up to 128 cycles. Every
-track still matches the model, and the run fails its 800-cycle check, because the last track of a load event
-leaves up to 1,335 cycles after the event's last candidate. A design-time run of the same load on an earlier
+VEXTRA=-GREFIT_LATENCY=143 UNIT_ARGS="+load_refit_per64=64 +refit_queue"``) refits every six-layer load track
+(780 of 1,200) and fills the refit queue. In its load phase the queue is full for 2,618 cycles, a track is
+held off in 2,617 of them and for at most 5 in a row, and refit decisions take up to 129 cycles. Every track
+still matches the model, and the run fails its 800-cycle check, because the last track of a load event
+leaves up to 1,252 cycles after the event's last candidate. A design-time run of the same load on an earlier
 stage that held off only failing tracks gave 1,246 cycles, because passing tracks then went through while the
 queue was full. No target repeats that run.
 
@@ -576,8 +578,8 @@ FIFO and one at the output of each other lane. While the refit queue has a free 
 every track in the cycle it is offered, so each track ahead costs one cycle. With the queue full, the tracks
 ahead can all be failing tracks. The first of them is held off for up to 7 cycles and the stage then takes one
 every six cycles, so they leave within 7 + 6 ``NUM_WORKERS`` = 43 cycles. The candidate's first track is a
-failing track as well and is taken up to six cycles later, and its decision comes up to 128 cycles after its
-handshake, so *d* is up to 128 + 7 + 6(``NUM_WORKERS`` + 1) = 177 cycles. The refitted track waits behind
+failing track as well and is taken up to six cycles later, and its decision comes up to 129 cycles after its
+handshake, so *d* is up to 129 + 7 + 6(``NUM_WORKERS`` + 1) = 178 cycles. The refitted track waits behind
 the same tracks, and because the stage holds off every track while its queue is full, the refitted track is
 then held off itself until the next slot frees, so *a* is up to 43 + 6 = 49 cycles. The table gives the
 chain for six one-hit layers, where *T* = 11 *L* + 93 + *d* + *a*, with *L* = 42. The first two rows take the
@@ -596,31 +598,31 @@ output as free. With *L* = 48 and *d* = 1 the chain is 622 cycles.
      - 0
      - 556 to 567
    * - Refit stage, queue empty
-     - 39
+     - 40
      - 0
-     - 594
+     - 595
    * - Refit stage, queue not full
-     - up to 135
+     - up to 136
      - up to 7
-     - up to 697
+     - up to 698
    * - Refit stage, queue full
-     - up to 177
+     - up to 178
      - up to 49
-     - up to 781
+     - up to 782
 
 The filter share is taken from the latency budget of the architecture, which gives about 50 cycles to each of
 the six layer steps of the first fit, about 50 cycles to the refit's decision and about 50 to each of its five
-layer steps, and the rest to lane queueing. A refit adds 5(*L* + 7) + *d* + *a* + 14 cycles, which is 298 at the
+layer steps, and the rest to lane queueing. A refit adds 5(*L* + 7) + *d* + *a* + 14 cycles, which is 299 at the
 top level's latencies with the refit queue empty. A refitted track of six one-hit layers at the end of an
-event that never waits for its lane then leaves 206 cycles of the share for queueing, and 103 cycles while the
+event that never waits for its lane then leaves 205 cycles of the share for queueing, and 102 cycles while the
 refit queue does not fill. The generator's events bring at most 12 failing tracks, which the queue of 16
 holds, so the share holds for them unless lane queueing takes more than that. No other document states a
 share for a refitted track. The bounds *B*\ :sub:`R` and *B*\ :sub:`D` limit retirement, not latency.
 
 With the refit queue full, as at the load of ``refit_burst`` (about 32 failing tracks per event), the share can
-be exceeded without any lane queueing. Six one-hit layers leave 19 cycles. The last candidate of an event sent
-in two beats (*c* = 3) with two hits on every layer (bursts of 2, 4, 8, 8, 8 and 8) gives *T* = 814 cycles,
-and one of 24 hits sent in three beats (*c* = 4, bursts of 4 and five of 16) gives 861 cycles. The 800-cycle
+be exceeded without any lane queueing. Six one-hit layers leave 18 cycles. The last candidate of an event sent
+in two beats (*c* = 3) with two hits on every layer (bursts of 2, 4, 8, 8, 8 and 8) gives *T* = 815 cycles,
+and one of 24 hits sent in three beats (*c* = 4, bursts of 4 and five of 16) gives 862 cycles. The 800-cycle
 share is the target and is not met in this case. The 1,440-cycle limit is checked at the top level, where
 ``refit_burst`` passes (see Verification).
 
@@ -650,7 +652,7 @@ The harness plays the refit stage as a free input within its protocol. Every tra
 layer, where *R* is the harness parameter ``REFIT_WAIT_MAX``. The harness passes it to the scheduler as
 ``REFIT_LATENCY``, so every bound below follows when you change it. A refitted track is always released, so
 a candidate is refitted at most once. The harness takes every track at once, while the refit stage can hold
-off a failing track for up to 7 cycles and decides as late as 128 cycles after it takes a track, so the
+off a failing track for up to 7 cycles and decides as late as 129 cycles after it takes a track, so the
 proofs do not cover the hold-off of ``track``.
 
 The properties are those of the checker modules, written in the one-expression form that both Verilator and

@@ -22,6 +22,7 @@ module otf_refit_checks
     input logic                                cmd_valid,
     input refit_cmd_t                          cmd,
     input logic       [   $clog2(QUEUE+1)-1:0] rank_held,
+    input logic                                rank_sent,
     input logic       [   $clog2(SLOTS+1)-1:0] forward_held,
     input logic                                release_push,
     input logic                                release_pop,
@@ -38,6 +39,8 @@ module otf_refit_checks
   logic take;
   logic sent;
   logic eligible;
+  logic rank_room;
+  logic forward_room;
   logic [31:0] cycle_q;
   logic [Lanes-1:0][Entries-1:0] owed_q;
   logic [Lanes-1:0][Entries-1:0] eligible_q;
@@ -68,6 +71,10 @@ module otf_refit_checks
         ((chi2_rphi > {2'b0, cut_rphi}) || (chi2_rz > {2'b0, cut_rz}));
   end
 
+  // Room for a track taken now, with the slot of a failing track freed as its last layer enters the ranking
+  assign rank_room = (32'(rank_held) - 32'(rank_sent)) < QUEUE;
+  assign forward_room = 32'(forward_held) < SLOTS;
+
   // Follow every track to its command by its lane and entry
   assign age = cycle_q - stamp_q[cmd.lane][cmd.entry];
 
@@ -93,7 +100,7 @@ module otf_refit_checks
       owed_count_q <= owed_count_q + 16'(take) - 16'(cmd_valid);
 
       // Cycles a track has been held off by the queue of failing tracks
-      if (in_valid && !in_ready && (32'(forward_held) < SLOTS)) begin
+      if (in_valid && !in_ready && forward_room) begin
         held_off_q <= held_off_q + 1'b1;
         hold_cycles_q <= hold_cycles_q + 1'b1;
       end else begin
@@ -156,8 +163,7 @@ module otf_refit_checks
   else $error("refit: command %0d cycles after its track, bound %0d", age, LATENCY);
 
   // Ready follows the registered counts of both queues, never the offered track
-  assert property (@(posedge clk) disable iff (!rst_n)
-      in_ready == ((32'(rank_held) < QUEUE) && (32'(forward_held) < SLOTS)))
+  assert property (@(posedge clk) disable iff (!rst_n) in_ready == (rank_room && forward_room))
   else
     $error(
         "refit: ready %0b with %0d failing and %0d forwarded tracks held",
@@ -232,6 +238,7 @@ bind otf_refit otf_refit_checks #(
     .cmd_valid    (refit.valid),
     .cmd          (refit.cmd),
     .rank_held    (u_feed.u_queue.held_q),
+    .rank_sent    (u_feed.u_queue.sent),
     .forward_held (u_queue.held_q),
     .release_push (release_push),
     .release_pop  (release_pop),

@@ -6,7 +6,8 @@ module otf_refit_feed
 (
     input  logic                     clk,
     input  logic                     rst_n,
-    // Failing tracks taken
+    // Failing tracks taken, and written in the next cycle
+    input  logic                     reserve,
     input  logic                     push,
     input  refit_rank_t              push_trk,
     output logic                     free,
@@ -24,11 +25,13 @@ module otf_refit_feed
   assign last = (layer_q == LayerW'(RefitLayerCycles - 1));
 
   otf_refit_queue #(
-      .DEPTH(RefitQueue),
-      .WIDTH($bits(refit_rank_t))
+      .DEPTH     (RefitQueue),
+      .WIDTH     ($bits(refit_rank_t)),
+      .COUNT_SENT(1'b1)
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
+      .reserve  (reserve),
       .push     (push),
       .push_trk (push_trk),
       .free     (free),

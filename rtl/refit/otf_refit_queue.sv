@@ -1,12 +1,14 @@
 // Refit track FIFO
 
 module otf_refit_queue #(
-    parameter int unsigned DEPTH = 64,
-    parameter int unsigned WIDTH = 1
+    parameter int unsigned DEPTH      = 64,
+    parameter int unsigned WIDTH      = 1,
+    parameter bit          COUNT_SENT = 1'b1
 ) (
     input  logic             clk,
     input  logic             rst_n,
-    // Tracks written
+    // Tracks taken, and written in the next cycle
+    input  logic             reserve,
     input  logic             push,
     input  logic [WIDTH-1:0] push_trk,
     output logic             free,
@@ -28,12 +30,14 @@ module otf_refit_queue #(
   logic read;
   logic sent;
 
-  // A slot stays held until its track leaves the output register
-  assign free = (held_q != CountW'(DEPTH));
-
   // Read the oldest track when the output register is free or leaving
   assign sent = out_valid_q && out_ready;
   assign read = (unread_q != '0) && (!out_valid_q || out_ready);
+
+  // A slot is held from the handshake of its track until the track leaves the output register. With
+  // COUNT_SENT the slot of the track leaving now counts as free, which is kept off the queue whose out_ready
+  // is a port.
+  assign free = ((held_q - CountW'(COUNT_SENT && sent)) != CountW'(DEPTH));
 
   otf_ram_1r1w #(
       .Depth(DEPTH),
@@ -59,7 +63,7 @@ module otf_refit_queue #(
       if (push) wr_ptr_q <= wr_ptr_q + 1'b1;
       if (read) rd_ptr_q <= rd_ptr_q + 1'b1;
       unread_q <= unread_q + CountW'(push) - CountW'(read);
-      held_q   <= held_q + CountW'(push) - CountW'(sent);
+      held_q   <= held_q + CountW'(reserve) - CountW'(sent);
       if (read) out_valid_q <= 1'b1;
       else if (sent) out_valid_q <= 1'b0;
     end
