@@ -73,9 +73,11 @@ def candidate_lines():
                     continue
                 if not any(re.search(pattern, line) for pattern, _ in OPERATORS):
                     continue
+                # Take a bare comparison or logic term as data, but skip loop headers, whose bounds give
+                # out-of-range indices that the simulator drops
                 if CONSTANT.search(line) or CONTROL_WORDS.search(line):
                     kind = "control"
-                elif ARITHMETIC.search(line):
+                elif ARITHMETIC.search(line) or not stripped.startswith("for"):
                     kind = "data"
                 else:
                     continue
@@ -147,7 +149,8 @@ def draw(args):
     """Add rows until the table holds TOTAL faults, half of them in control logic.
 
     With a unit named, add that unit's share of TOTAL instead, for a unit that joined after the first draw,
-    or with a count, that many rows of one kind in place of rows whose line is gone.
+    or with a count, that many rows of one kind, for a unit whose share is too small to test it or in place of
+    rows whose line is gone.
     """
     rows = read_table()
     taken = {(r["file"], r["line"]) for r in rows}
@@ -198,13 +201,27 @@ def build_env():
 
 
 def build_base(unit):
-    """Build one unit testbench unchanged in a copy, so that every fault of the unit finds its other objects cached."""
+    """Build one testbench unchanged in a copy, so that every fault it tests finds its other objects cached.
+
+    The unit "top" is the top-level testbench of the default build.
+    """
     work = WORK / f"base-{unit}"
     copy_tree(work)
-    proc = subprocess.run(["make", "--no-print-directory", f"build-unit-{unit}"], cwd=work, env=build_env(),
+    target = "build-top" if unit == "top" else f"build-unit-{unit}"
+    proc = subprocess.run(["make", "--no-print-directory", target], cwd=work, env=build_env(),
                           capture_output=True, text=True)
     (work / "result.log").write_text(proc.stdout + proc.stderr)
     return unit, proc.returncode == 0
+
+
+def base_of(row):
+    """Testbench that a row's test builds: a unit name, "top" for a top-level case, or none."""
+    test = row["test"]
+    if test.startswith("unit-") and (ROOT / "dv" / "unit" / test[5:]).is_dir():
+        return test[5:]
+    if test.startswith("top-"):
+        return "top"
+    return ""
 
 
 def run_one(row):
@@ -226,10 +243,26 @@ def run_one(row):
             proc = subprocess.run(["make", "--no-print-directory", test], cwd=work, env=env,
                                   capture_output=True, text=True, timeout=1800)
             built = (work / "build" / test / "obj" / f"Vtb_{test[5:]}").exists()
-        else:
-            proc = subprocess.run(["bash", "scripts/run_tests.sh", "top"], cwd=work, env=env,
+        elif test.startswith("top-"):
+            case = test[4:]
+            if not (work / "dv" / "tests" / "cases" / f"{case}.json").exists():
+                return row, "nocase", f"no top-level case {case}"
+
+            # Write the case from the model first, so that only the simulation can kill the fault
+            prepare = subprocess.run(["bash", "scripts/run_tests.sh", "prepare1", case], cwd=work, env=env,
+                                     capture_output=True, text=True, timeout=1800)
+            if prepare.returncode != 0:
+                (work / "result.log").write_text(prepare.stdout + prepare.stderr)
+                return row, "nocase", f"the model does not write case {case}"
+            proc = subprocess.run(["make", "--no-print-directory", "build-top"], cwd=work, env=env,
                                   capture_output=True, text=True, timeout=3600)
-            built = (work / "build" / "top" / "obj" / "Vtb_top").exists()
+            built = proc.returncode == 0 and (work / "build" / "top" / "obj" / "Vtb_top").exists()
+            if built:
+                proc = subprocess.run(["bash", "scripts/run_tests.sh", "simulate1", case], cwd=work, env=env,
+                                      capture_output=True, text=True, timeout=1800)
+                proc.stdout += (work / "build" / "logs" / f"top-{case}.log").read_text()
+        else:
+            return row, "notest", f"no test named {test}"
     except subprocess.TimeoutExpired:
         # A wall-clock time-out is not a kill: only the testbench's cycle watchdog is
         return row, "timeout", "the test ran out of wall-clock time"
@@ -310,12 +343,9 @@ def run(args):
     # other.
     waiting = {}
     for row in chosen:
-        unit = row["test"].removeprefix("unit-")
-        if not row["test"].startswith("unit-") or not (ROOT / "dv" / "unit" / unit).is_dir():
-            unit = ""
-        waiting.setdefault(unit, []).append(row)
+        waiting.setdefault(base_of(row), []).append(row)
     units = sorted(u for u in waiting if u)
-    print(f"mutants: building {len(units)} unit testbenches unchanged before their rows")
+    print(f"mutants: building {len(units)} testbenches unchanged before their rows")
     results = []
     futures = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
@@ -323,7 +353,8 @@ def run(args):
         bases = [pool.submit(build_base, unit) for unit in units]
         for base in concurrent.futures.as_completed(bases):
             unit, built = base.result()
-            print(f"mutants: unit-{unit} {'built' if built else 'does not build unchanged'}")
+            name = unit if unit == "top" else f"unit-{unit}"
+            print(f"mutants: {name} {'built' if built else 'does not build unchanged'}")
             futures.extend(pool.submit(run_one, row) for row in waiting[unit])
         for future in concurrent.futures.as_completed(futures):
             row, status, note = future.result()
@@ -360,7 +391,7 @@ def main():
     sub = parser.add_subparsers(dest="cmd", required=True)
     drawer = sub.add_parser("draw")
     drawer.add_argument("--unit", help="draw the share of a unit that joined later")
-    drawer.add_argument("--count", type=int, help="with --unit, draw this many rows in place of rows whose line is gone")
+    drawer.add_argument("--count", type=int, help="with --unit, draw this many rows of one kind")
     drawer.add_argument("--kind", choices=("control", "data"), default="data", help="kind of the rows drawn with --count")
     sub.add_parser("update")
     runner = sub.add_parser("run")
