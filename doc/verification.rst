@@ -428,7 +428,7 @@ waiting. ``make coverage`` fails when any cover point is not hit.
 Mutation runs
 -------------
 
-``dv/mutants/mutants.tsv`` holds forty deliberate test bugs: one-line faults in the RTL, each with its old
+``dv/mutants/mutants.tsv`` holds fifty deliberate test bugs: one-line faults in the RTL, each with its old
 text, its new text and the test that must catch it. ``scripts/mutants.py draw`` drew the lines once with
 ``shuf`` on a fixed random source, half of them in control logic, and took each fault from a fixed list of
 operators. ``make mutants`` applies every fault to a copy of the tree under ``build/mutants/`` and runs its
@@ -475,6 +475,16 @@ column, and the run fails when more are.
    * - M41
      - ``xt4`` keeps bits 17 to 34 of ``xt4_p``, for the same reason as M39
      - Proved equivalent by eqy on ``otf_kf_predict``, as M39
+   * - M46
+     - With ``overlap_band`` equal to the sector edge, both arms of the lower band limit give zero
+     - Proved equivalent by eqy on ``otf_select`` in a wrapper with plain ports, with the export as a black box
+   * - M47
+     - A track on the grid never lies beyond the sector edge, so raising the top of the overlap band changes
+       only the flags of rejected tracks, whose words egress never stores
+     - Known survivor. eqy cannot show it on the select stage alone, where the export is a black box
+   * - M48
+     - Bank writes enabled during reset leave stale words that are written again before the scan reads them
+     - Known survivor. The bank contents differ, so eqy cannot show it on the hit store alone
 
 Rows that left and came back
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
