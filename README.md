@@ -4,7 +4,8 @@ Otoro-TF finds and fits the tracks of one phi sector of a six-layer barrel silic
 SystemVerilog as the whole of a trigger-card chip and runs on one 480 MHz clock. Twelve 64-bit hit links feed
 a 32 x 64 r-phi Hough transform, and six pipelined fixed-point Kalman workers fit its candidates. A six-layer
 track that fails the chi-square cut is refitted without its worst hit. Fitted helices leave on a 128-bit
-AXI4-Stream in event order, each event closed by a trailer word. The block is configured over APB4.
+AXI4-Stream in event order, each event closed by a trailer word that also carries the event's primary vertex,
+found on a z0 histogram of its tracks. The block is configured over APB4.
 
 ```
  12 hit links                                                           APB4
@@ -28,6 +29,10 @@ AXI4-Stream in event order, each event closed by a trailer word. The block is co
                                           otf_egress
                                           reorder, trailers, drop records
                                                |
+                                          otf_pvfind
+                                          z0 histogram, vertex search,
+                                          vertex fields in the trailer
+                                               |
                                           128-bit track stream
 ```
 
@@ -45,12 +50,15 @@ The specification is `doc/interface.rst`, which includes the unit sections, and 
 - A refit stage that refits a failing six-layer track once without its hit of largest normalised residual.
 - Select with the chi-square and pT cuts, duplicate removal and the overlap flag.
 - Egress with eight event slots, in-order output, trailers and whole-event drops with run-length records.
+- A primary-vertex finder that fills a 256-bin z0 histogram with pT-dependent track weights and writes the
+  weighted mean z0 of the heaviest window, its weight and its track count into the trailer (`doc/pvfind.rst`).
 - APB4 registers with shadows, two banks switched at event boundaries, range clamps and counters.
 
 ## Builds
 
-Release 1.0 ships the four combinations of FIT_D0 (five-parameter fit) and HIT_DROP_REFIT (refit stage).
-The ID register reads 0x4F544610, whose low byte is the version.
+Release 1.1 ships the four combinations of FIT_D0 (five-parameter fit) and HIT_DROP_REFIT (refit stage).
+It is release 1.0, which has every feature of the requirements, with the primary-vertex finder added. The ID
+register reads 0x4F544611, whose low byte is the version. The vertex finder is present in every build.
 
 | FIT_D0 | HIT_DROP_REFIT | Build | Checked by |
 |---|---|---|---|
