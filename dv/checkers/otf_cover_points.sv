@@ -11,11 +11,15 @@ module otf_cover_points
     input logic [127:0] out_data
 );
 
-  track_word_t word;
-  logic        track_out;
+  track_word_t   word;
+  trailer_word_t trailer;
+  logic          track_out;
+  logic          trailer_out;
 
-  assign word      = track_word_t'(out_data);
-  assign track_out = out_valid && out_ready && !word.is_trailer;
+  assign word        = track_word_t'(out_data);
+  assign trailer     = trailer_word_t'(out_data);
+  assign track_out   = out_valid && out_ready && !word.is_trailer;
+  assign trailer_out = out_valid && out_ready && trailer.is_trailer;
 
   // Error cases of the event
   c_link_full: cover property (@(posedge clk) disable iff (!rst_n) |stat.link_full);
@@ -46,4 +50,14 @@ module otf_cover_points
 
   // Output held off with a word waiting
   c_out_stall: cover property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready);
+
+  // Vertex finder results at the output
+  c_pv_vertex: cover property (@(posedge clk) disable iff (!rst_n) stat.event_vertex);
+  c_pv_no_vertex: cover property (@(posedge clk) disable iff (!rst_n)
+      trailer_out && !trailer.flags[FlagDropped] && trailer.flags[FlagNoVertex]);
+  c_pv_sum_saturated: cover property (@(posedge clk) disable iff (!rst_n)
+      trailer_out && !trailer.flags[FlagNoVertex] && (&trailer.vtx_sum));
+  c_pv_dropped: cover property (@(posedge clk) disable iff (!rst_n) trailer_out && trailer.flags[FlagDropped]);
+  c_pv_trailer_held: cover property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !out_ready && trailer.is_trailer && !trailer.flags[FlagDropped]);
 endmodule

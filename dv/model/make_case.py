@@ -38,7 +38,7 @@ def load_case(name):
 
 # Entries of each register array, and of each layer's row for the two-index tables
 ARRAY_SIZES = {"SEED_COV": fmt.KF_PAR_MAX, "HIT_VAR_RPHI": gen.NUM_LAYERS, "HIT_VAR_Z": gen.NUM_LAYERS,
-               "MS_RPHI": 16 * gen.NUM_LAYERS, "MS_Z": 16 * gen.NUM_LAYERS}
+               "MS_RPHI": 16 * gen.NUM_LAYERS, "MS_Z": 16 * gen.NUM_LAYERS, "PV_WEIGHT": 4}
 ROW_SIZE = 16
 
 
@@ -497,6 +497,10 @@ TRAILER_FIELDS = {
     "flag_dropped": 1 << 84,
     "flag_cand_cap": 1 << 83,
     "flag_bin_full": 1 << 82,
+    "flag_no_vertex": 1 << 87,
+    "vtx_z0": 0xFFFF << 46,
+    "vtx_sum": 0xFFF << 34,
+    "vtx_tracks": 0xFF << 26,
 }
 
 
@@ -778,10 +782,14 @@ def pick_whole_tracks(geometry, spec, seed):
     tracks = []
     while len(tracks) < spec["count"]:
         phi = math.radians(float(rng.uniform(-spec["phi_deg"], spec["phi_deg"])))
-        track = dict(qopt=float(rng.uniform(-spec["qopt_max"], spec["qopt_max"])),
+        if "qopt_min" in spec:
+            qopt = float(rng.uniform(spec["qopt_min"], spec["qopt_max"])) * float(rng.choice((-1, 1)))
+        else:
+            qopt = float(rng.uniform(-spec["qopt_max"], spec["qopt_max"]))
+        track = dict(qopt=qopt,
                      phi0=geometry.sector_phi + phi,
                      cot_theta=float(rng.uniform(-spec["cot_max"], spec["cot_max"])),
-                     z0=float(rng.normal(0.0, spec["z0_sigma"])))
+                     z0=float(rng.normal(spec.get("z0_mean", 0.0), spec["z0_sigma"])))
         hits = gen.propagate(geometry, gen.make_track(0, **track), rng, smear=False, scatter=False)
         if sorted(hit.layer for hit in hits) == list(range(gen.NUM_LAYERS)):
             tracks.append(track)
@@ -789,14 +797,19 @@ def pick_whole_tracks(geometry, spec, seed):
 
 
 def add_whole_tracks(geometry, options, per_event, count, seed):
-    """Give each event its forced tracks from one of a few picked sets."""
+    """Give each event its forced tracks from one of a few picked sets, or from several groups."""
     spec = options.pop("whole_tracks", None)
     if spec is None:
         return
-    variants = spec.get("variants", count)
-    sets = [pick_whole_tracks(geometry, spec, seed * 100 + k) for k in range(min(variants, count))]
+    groups = spec if isinstance(spec, list) else [spec]
+    picked = []
+    for number, group in enumerate(groups):
+        variants = group.get("variants", count)
+        picked.append([pick_whole_tracks(geometry, group, seed * 100 + 10 * number + k)
+                       for k in range(min(variants, count))])
     for number in range(count):
-        per_event.setdefault(number, {}).setdefault("forced", sets[number % len(sets)])
+        forced = [track for sets in picked for track in sets[number % len(sets)]]
+        per_event.setdefault(number, {}).setdefault("forced", forced)
 
 
 def set_ctrl_option(folder, keyword, value):
@@ -823,7 +836,8 @@ def mark_load_events(folder, tags=None):
 def tally_counters(folder):
     """Compare the event counters with the trailers seen and leave the others unchecked."""
     mask_counters(folder)
-    names = {regs.COUNTERS[name]: name.lower() for name in ("EVENTS_IN", "EVENTS_OUT", "EVENTS_DROPPED")}
+    names = {regs.COUNTERS[name]: name.lower() for name in ("EVENTS_IN", "EVENTS_OUT", "EVENTS_DROPPED",
+                                                           "VERTICES")}
     path = os.path.join(folder, "apb.vec")
     out = []
     for line in read_lines(path):
@@ -976,6 +990,126 @@ def check_sat_tracks(name, folder, least):
             name, len(flagged), least))
 
 
+# Vertex cases
+
+PV_BINS = 256
+PV_SUM_MAX = 4095
+Z0_LSB_MM = 1.0 / 64
+
+
+def signed(value, width):
+    return value - (1 << width) if value >> (width - 1) & 1 else value
+
+
+def vertex_settings(case, overrides=None):
+    """Bin shift, window, minimum and weights of the registers a vertex rule names, over the defaults."""
+    values = {address: spec[2] for address, spec in regs.SHADOWS.items()}
+    for address, value in register_writes(case.get("registers")).items():
+        values[address] = regs.shadow_value(address, value)
+    for address, value in register_writes(overrides).items():
+        values[address] = regs.shadow_value(address, value)
+    words = [values[regs.PV_WEIGHT_BASE + 4 * m] for m in range(4)]
+    weights = [(words[k // 4] >> (8 * (k % 4))) & 0xFF for k in range(16)]
+    return values[regs.PV_BIN_SHIFT], values[regs.PV_WINDOW], values[regs.PV_MIN_SUM], weights
+
+
+def reference_vertex(tracks, settings):
+    """Histogram and window search of the specification, with the weighted mean in exact arithmetic."""
+    shift, window, min_sum, weights = settings
+    weight = [0] * PV_BINS
+    offsets = [0] * PV_BINS
+    count = [0] * PV_BINS
+    outside = [0, 0]
+    exact = [0] * PV_BINS
+    for word in tracks:
+        if word >> TRACK_SAT_BIT & 1:
+            continue
+        z0 = signed(word >> 50 & 0xFFFF, 16)
+        qopt = signed(word & 0xFFFF, 16)
+        low = z0 >> shift
+        if low < -128 or low > 127:
+            outside[low > 127] += 1
+            continue
+        index = low + 128
+        w = weights[min(15, abs(qopt) >> 11)]
+        exact[index] += w
+        if weight[index] + w <= PV_SUM_MAX:
+            weight[index] += w
+            offsets[index] += w * (z0 - (low << shift))
+        else:
+            weight[index] = PV_SUM_MAX
+        count[index] += 1
+    sums = [min(PV_SUM_MAX, sum(weight[i:i + window])) for i in range(PV_BINS - window + 1)]
+    best = max(sums)
+    first = sums.index(best)
+    total = sum(weight[first:first + window])
+    moment = sum(offsets[first + k] + ((k * weight[first + k]) << shift) for k in range(window))
+    mean = ((first - 128) << shift) + (moment / total if total else 0.0)
+    return {"sums": sums, "best": best, "first": first, "tracks": sum(count[first:first + window]),
+            "mean": mean, "found": best > 0 and best >= min_sum, "outside": outside,
+            "bin_saturated": any(e > PV_SUM_MAX for e in exact),
+            "window_saturated": sum(weight[first:first + window]) > PV_SUM_MAX, "window": window}
+
+
+def separate_ties(result):
+    """Chosen windows of the largest sum that share no bin with the first one."""
+    sums, best, first, window = result["sums"], result["best"], result["first"], result["window"]
+    return [i for i, total in enumerate(sums) if total == best and i >= first + window]
+
+
+def check_vertices(name, folder, case):
+    """Check the model's vertex of the listed events against the specification and the case's situation."""
+    _, groups, _ = expect_groups(folder)
+    events = {}
+    for group in groups:
+        if group[-1][0] != "T":
+            continue
+        trailer = int(group[-1][1], 16)
+        events[(trailer >> 119) & 0xFF] = ([int(item[1], 16) for item in group if item[0] == "K"], trailer)
+    for tag, rule in case["vertices"].items():
+        if int(tag) & 0xFF not in events:
+            raise SystemExit("make_case: {} sends no compared trailer for tag {}".format(name, tag))
+        tracks, trailer = events[int(tag) & 0xFF]
+        result = reference_vertex(tracks, vertex_settings(case, rule.get("registers")))
+        z0 = signed(trailer_field(trailer, "vtx_z0"), 16)
+        seen = {"vtx_sum": trailer_field(trailer, "vtx_sum"), "vtx_tracks": trailer_field(trailer, "vtx_tracks"),
+                "found": not trailer_field(trailer, "flag_no_vertex")}
+        what = "make_case: {} tag {}".format(name, tag)
+        print("{}: {} tracks, window {} of sum {} with {} tracks, vtx_z0 {:.3f} mm, {}".format(
+            what, len(tracks), result["first"], result["best"], result["tracks"], z0 * Z0_LSB_MM,
+            "vertex" if seen["found"] else "no vertex"))
+
+        # The model against the search of the specification
+        wanted = {"vtx_sum": result["best"], "vtx_tracks": result["tracks"] if result["best"] else 0,
+                  "found": result["found"]}
+        for key, value in wanted.items():
+            if seen[key] != value:
+                raise SystemExit("{}: the model gives {} = {}, the search gives {}".format(what, key, seen[key], value))
+        if result["best"] and abs(z0 - result["mean"]) > 1.0:
+            raise SystemExit("{}: vtx_z0 {} is more than 1 LSB from the mean {:.3f}".format(what, z0, result["mean"]))
+        if not result["best"] and z0:
+            raise SystemExit("{}: vtx_z0 {} without a window weight".format(what, z0))
+
+        # The situation the case is built for
+        if "found" in rule and seen["found"] != rule["found"]:
+            raise SystemExit("{}: vertex found is {}, the case needs {}".format(what, seen["found"], rule["found"]))
+        if "window" in rule and result["first"] != rule["window"]:
+            raise SystemExit("{}: window {} chosen, the case needs {}".format(what, result["first"], rule["window"]))
+        if "z_mm" in rule and abs(z0 * Z0_LSB_MM - rule["z_mm"]) >= rule.get("within_mm", 1.0):
+            raise SystemExit("{}: vtx_z0 {:.3f} mm is {:.3f} mm or more from {} mm".format(
+                what, z0 * Z0_LSB_MM, rule.get("within_mm", 1.0), rule["z_mm"]))
+        if rule.get("tie") and not separate_ties(result):
+            raise SystemExit("{}: no second window has the largest sum {}".format(what, result["best"]))
+        if rule.get("bin_saturated") and not result["bin_saturated"]:
+            raise SystemExit("{}: no bin reaches the weight limit".format(what))
+        if rule.get("window_saturated") and not result["window_saturated"]:
+            raise SystemExit("{}: the chosen window's sum stays below the limit".format(what))
+        for side, least in zip(("below", "above"), rule.get("outside", ())):
+            if result["outside"][side == "above"] < least:
+                raise SystemExit("{}: {} tracks {} the histogram, {} needed".format(
+                    what, result["outside"][side == "above"], side, least))
+
+
 def apply_checks(name, folder, case):
     if "latency_limit" in case:
         set_ctrl_option(folder, "LATENCY_LIMIT", case["latency_limit"])
@@ -983,6 +1117,10 @@ def apply_checks(name, folder, case):
         check_trailers(folder, case["trailers"])
     if "sat_tracks" in case:
         check_sat_tracks(name, folder, case["sat_tracks"])
+    if "vertices" in case:
+        check_vertices(name, folder, case)
+    if "reset_in_search" in case:
+        set_ctrl_option(folder, "RESET_IN_SEARCH", case["reset_in_search"])
 
 
 def main():

@@ -12,7 +12,7 @@ module tb_top
 );
 
   localparam int unsigned Links = 12;
-  localparam logic [31:0] IdValue = 32'h4F54_4610;
+  localparam logic [31:0] IdValue = 32'h4F54_4611;
   localparam logic [15:0] IdAddr = 16'h0000;
   localparam longint QuietCycles = 1000;
   localparam longint ApbTimeout = 20000;
@@ -40,6 +40,8 @@ module tb_top
   localparam int unsigned BitTagJump = 6;
   localparam int unsigned BitDropped = 10;
   localparam int unsigned BitTrailerLost = 12;
+  localparam int unsigned BitNoVertex = 13;
+  localparam int unsigned DropRecordEvents = 256;
   // Flags by which a load event may leave the expected output
   localparam logic [15:0] LoadFlags = 16'((1 << BitLinkFull) | (1 << BitLinkResync) |
       (1 << BitTagMismatch) | (1 << BitTagJump) | (1 << BitDropped) | (1 << BitTrailerLost));
@@ -152,6 +154,17 @@ module tb_top
   longint min_dropped;
   longint tally[tally_e];
 
+  // Dropped trailers of one record leave on consecutive ready cycles
+  bit drop_previous;
+  logic [7:0] drop_tag;
+  logic drop_bank;
+  longint drop_run;
+  longint drop_ready_edges;
+  longint drop_checked;
+
+  // Data path resets that must meet a trailer in the vertex search
+  longint resets_in_search_required;
+
   // Beats lost by full link FIFOs
   LinkLossCheck loss_check;
 
@@ -240,6 +253,7 @@ module tb_top
         if (tok[3] == "events_in") op.tally = TallyEventsIn;
         else if (tok[3] == "events_out") op.tally = TallyEventsOut;
         else if (tok[3] == "events_dropped") op.tally = TallyEventsDropped;
+        else if (tok[3] == "vertices") op.tally = TallyVertices;
         else status.error({"apb.vec: unknown counter tally ", tok[3]});
       end else if (tok[1] == "WAIT") begin
         op.kind = OpWaitOutput;
@@ -287,6 +301,7 @@ module tb_top
       else if (tok[1] == "LATENCY_LIMIT") op.kind = CtrlLatencyLimit;
       else if (tok[1] == "FIRST_BEAT") op.kind = CtrlFirstBeat;
       else if (tok[1] == "MIN_DROPPED") op.kind = CtrlMinDropped;
+      else if (tok[1] == "RESET_IN_SEARCH") op.kind = CtrlResetInSearch;
       else if (tok[1] == "END") begin
         op.kind   = CtrlEnd;
         end_cycle = op.cycle;
@@ -358,6 +373,11 @@ module tb_top
           min_dropped = longint'(op.value);
           $display("[%0d] at least %0d load events must be dropped", cycle, op.value);
         end
+        CtrlResetInSearch: begin
+          resets_in_search_required = longint'(op.value);
+          $display("[%0d] at least %0d rst_n must fall with a trailer in the vertex search", cycle,
+                   op.value);
+        end
         default: ;
       endcase
     end
@@ -407,8 +427,10 @@ module tb_top
     end
     tally[TallyEventsIn]++;
     loss_check.trailer(cycle, data);
+    check_vertex_fields(data);
     if (has_flag(data, BitDropped)) tally[TallyEventsDropped]++;
     else tally[TallyEventsOut]++;
+    if (!has_flag(data, BitDropped) && !has_flag(data, BitNoVertex)) tally[TallyVertices]++;
     if (!event_open.exists(tag)) return;
 
     latency = cycle - ((event_hit[tag] >= 0) ? event_hit[tag] : event_marker[tag]);
@@ -429,6 +451,42 @@ module tb_top
                    latency,
                    latency_limit
                    ));
+  endtask
+
+  // Vertex fields that every trailer must keep, whatever its mask
+  task automatic check_vertex_fields(logic [127:0] data);
+    string what;
+    what = $sformatf("[%0d] trailer %s", cycle, describe_word(data));
+    if (data[25:0] != '0) status.error({what, ": reserved trailer bits set"});
+    if (data[33:26] > data[118:111])
+      status.error({what, ": more tracks in the vertex window than in the event"});
+    if ((has_flag(data, BitDropped) || data[45:34] == '0) && (data[61:26] != '0 || !has_flag(
+            data, BitNoVertex
+        )))
+      status.error({what, ": vertex fields without a window weight, or NO_VERTEX clear"});
+  endtask
+
+  // Check that a dropped trailer of a record follows the one before it on the next ready cycle
+  task automatic check_drop_drain(logic [127:0] data, logic last);
+    bit dropped;
+    bit follows;
+    dropped = last && has_flag(data, BitDropped);
+    follows = dropped && drop_previous && trailer_tag(data) == drop_tag + 8'd1 && data[90] == drop_bank;
+    if (follows && drop_run % DropRecordEvents != 0) begin
+      drop_checked++;
+      if (drop_ready_edges != 1)
+        status.error($sformatf(
+                     "[%0d] dropped trailer of tag %02h left %0d ready cycles after the one before it",
+                     cycle,
+                     trailer_tag(data),
+                     drop_ready_edges
+                     ));
+    end
+    drop_run = follows ? drop_run + 1 : 1;
+    drop_previous = dropped;
+    drop_tag = trailer_tag(data);
+    drop_bank = data[90];
+    drop_ready_edges = 0;
   endtask
 
   // Index of the trailer that closes the expected group at the head
@@ -506,7 +564,6 @@ module tb_top
     if (data[73:62] != expected[73:62]) status.error({what, ": late_links differ"});
     if ((trailer_flags(data) & StableFlags) != (trailer_flags(expected) & StableFlags))
       status.error({what, ": link flags differ from the expected event"});
-    if (data[61:0] != '0) status.error({what, ": reserved trailer bits set"});
 
     if (has_flag(data, BitDropped)) begin
       load_dropped++;
@@ -749,6 +806,7 @@ module tb_top
 
     if (!rst_n) begin
       loss_check.reset();
+      drop_previous = 1'b0;
       if (dp_low_edge != cycle - 1 || cycle == 1) dp_resets++;
       dp_low_edge = cycle;
     end
@@ -817,10 +875,12 @@ module tb_top
     bit ready_next;
     bit in_reset;
     in_reset = !rst_n || (dp_low_edge > 0 && cycle - dp_low_edge <= 1);
+    if (trk_tready) drop_ready_edges++;
     if (trk_tvalid) begin
       if (out_hold && !in_reset && (trk_tdata != out_hold_data || trk_tlast != out_hold_last))
         status.error($sformatf("[%0d] output word changed before it was taken", cycle));
       if (trk_tready) begin
+        check_drop_drain(trk_tdata, trk_tlast);
         check_word(trk_tdata, trk_tlast);
         out_hold = 1'b0;
       end else begin
@@ -895,6 +955,21 @@ module tb_top
       $display("[%0d] load events: %0d dropped, %0d lost on the links", cycle, load_dropped,
                load_lost);
     end
+    if (drop_checked > 0)
+      $display("[%0d] %0d dropped trailers checked to follow the one before them on the next ready cycle",
+               cycle, drop_checked);
+    if (resets_in_search_required > 0) begin
+      if (!pv_search_tapped) status.error("no vertex search tap, the reset-in-search check cannot run");
+      else if (pv_resets_in_search < resets_in_search_required)
+        status.error($sformatf(
+                     "%0d rst_n fell with a trailer in the vertex search, at least %0d expected",
+                     pv_resets_in_search,
+                     resets_in_search_required
+                     ));
+      else
+        $display("[%0d] %0d rst_n fell with a trailer in the vertex search", cycle,
+                 pv_resets_in_search);
+    end
     if (load_dropped < min_dropped)
       status.error($sformatf(
                    "%0d load events dropped, at least %0d expected", load_dropped, min_dropped));
@@ -960,6 +1035,14 @@ module tb_top
     tally[TallyEventsIn] = 0;
     tally[TallyEventsOut] = 0;
     tally[TallyEventsDropped] = 0;
+    tally[TallyVertices] = 0;
+    drop_previous = 1'b0;
+    drop_tag = '0;
+    drop_bank = 1'b0;
+    drop_run = 0;
+    drop_ready_edges = 0;
+    drop_checked = 0;
+    resets_in_search_required = 0;
     tready_low = 0;
     first_beat_required = 1'b0;
     first_beat_resets = 0;

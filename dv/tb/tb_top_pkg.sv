@@ -24,7 +24,8 @@ package tb_top_pkg;
   typedef enum int unsigned {
     TallyEventsIn,
     TallyEventsOut,
-    TallyEventsDropped
+    TallyEventsDropped,
+    TallyVertices
   } tally_e;
 
   typedef struct packed {
@@ -44,6 +45,7 @@ package tb_top_pkg;
     CtrlLatencyLimit,
     CtrlFirstBeat,
     CtrlMinDropped,
+    CtrlResetInSearch,
     CtrlEnd
   } ctrl_kind_e;
 
@@ -122,15 +124,19 @@ package tb_top_pkg;
     shortint cot;
     shortint z0;
     if (word[127]) begin
+      z0 = word[61:46];
       return $sformatf(
-          "tag %02h tracks %0d cands %0d hits %0d bank %0d flags %04h late %03h",
+          "tag %02h tracks %0d cands %0d hits %0d bank %0d flags %04h late %03h vertex %0d sum %0d tracks %0d",
           word[126:119],
           word[118:111],
           word[110:103],
           word[102:91],
           word[90],
           word[89:74],
-          word[73:62]
+          word[73:62],
+          z0,
+          word[45:34],
+          word[33:26]
       );
     end
     qopt = word[15:0];
@@ -233,6 +239,10 @@ package tb_top_pkg;
   // FIFO-full pulses of otf_top, driven by a bound tap where the stat bus exists
   bit [otf_pkg::NumLinks-1:0] link_full_pulses;
   bit link_full_tapped;
+
+  // Resets of otf_pvfind that met a trailer in its search, counted by a tap where the unit exists
+  longint pv_resets_in_search;
+  bit pv_search_tapped;
 
   // Link beats as taken at the ports
   typedef struct {

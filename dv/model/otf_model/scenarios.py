@@ -119,5 +119,38 @@ def enable_changes(gen, seed=61):
     ])
 
 
+def pv_drop_run(gen, seed=82):
+    """A run of dropped events between sent ones, each dropped trailer through the vertex finder."""
+    geometry = gen.build_geometry(seed)
+    # The first event has enough tracks to fill the output pipeline, so no slot frees up
+    held = gen.generate_events(geometry, 14, seed, n_tracks=20, noise=20, per_event={0: {"n_tracks": 60}})
+    after = gen.generate_events(geometry, 3, seed + 1, n_tracks=20, noise=20, tags=[14, 15, 16])
+    _keep_used(geometry, held + after)
+    return vec.Scenario("pv_drop_run", geometry, {regs.SECTOR_PHI: geometry.sector_phi_code}, [
+        vec.Events(held, stalls=[(0, len(held) * 240 + 1500)], dropped=range(8, len(held))),
+        vec.Events(after),
+    ])
+
+
+def pv_long_stall(gen, seed=83):
+    """A stall that drops a long run of events, released while later events arrive at the full rate."""
+    geometry = gen.build_geometry(seed)
+    count = 108
+    held = gen.generate_events(geometry, count, seed, n_tracks=10, noise=10, per_event={0: {"n_tracks": 60}})
+    after = gen.generate_events(geometry, 16, seed + 1, n_tracks=20, noise=20,
+                                tags=[count + k for k in range(16)])
+    _keep_used(geometry, held + after)
+
+    # Release the output 600 cycles after the last held event starts, and start the next events 200
+    # cycles after the release. The 100 dropped trailers must drain in about as many cycles, so that
+    # the slots of the held events free up before the later events need them.
+    stall = count * 240 + 360
+    skew = vec.Timing(skew=[200] * 12)
+    return vec.Scenario("pv_long_stall", geometry, {regs.SECTOR_PHI: geometry.sector_phi_code}, [
+        vec.Events(held, stalls=[(0, stall)], dropped=range(8, count), drain=False),
+        vec.Events(after, timing=skew),
+    ])
+
+
 SCENARIOS = {"startup": startup, "enable_changes": enable_changes, "link_errors": link_errors, "bank_changes": bank_changes,
-             "trailer_loss": trailer_loss}
+             "trailer_loss": trailer_loss, "pv_drop_run": pv_drop_run, "pv_long_stall": pv_long_stall}

@@ -1,0 +1,69 @@
+// Trailers in the vertex search
+
+module otf_pv_search_tap
+  import otf_pkg::*;
+(
+    input logic            clk,
+    input logic            rst_n,
+    input logic            in_valid,
+    input logic            in_ready,
+    input logic [OutW-1:0] in_word,
+    input logic            out_valid,
+    input logic            out_ready,
+    input logic            out_last,
+    input logic [OutW-1:0] out_data
+);
+
+  trailer_word_t   trailer;
+  logic            searching;
+  logic            reset_seen;
+  int unsigned     age;
+  logic [TagW-1:0] trailer_tag_q;
+
+  trailer_word_t   leaving;
+
+  assign trailer = trailer_word_t'(in_word);
+  assign leaving = trailer_word_t'(out_data);
+
+  initial begin
+    tb_top_pkg::pv_search_tapped = 1'b1;
+    tb_top_pkg::pv_resets_in_search = 0;
+    searching = 1'b0;
+    reset_seen = 1'b0;
+    age = 0;
+  end
+
+  // Count each reset that falls while a sent event's trailer is within its search latency
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (!reset_seen && searching && age < PvSearchLatency) begin
+        tb_top_pkg::pv_resets_in_search++;
+        $display("otf_pv_search_tap: reset %0d cycles into the search of tag %02h", age, trailer_tag_q);
+      end
+      reset_seen <= 1'b1;
+      searching <= 1'b0;
+    end else begin
+      reset_seen <= 1'b0;
+      if (searching) age <= age + 1;
+      if (out_valid && out_ready && out_last && leaving.tag == trailer_tag_q) searching <= 1'b0;
+      if (in_valid && in_ready && trailer.is_trailer && !trailer.flags[FlagDropped]) begin
+        searching <= 1'b1;
+        trailer_tag_q <= trailer.tag;
+        age <= 0;
+      end
+    end
+  end
+
+endmodule
+
+bind otf_pvfind otf_pv_search_tap u_pv_search_tap (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in.valid),
+    .in_ready (in.ready),
+    .in_word  (in.word),
+    .out_valid(out_tvalid),
+    .out_ready(out_tready),
+    .out_last (out_tlast),
+    .out_data (out_tdata)
+);
