@@ -472,7 +472,7 @@ module tb_top
     bit follows;
     dropped = last && has_flag(data, BitDropped);
     follows = dropped && drop_previous && trailer_tag(data) == drop_tag + 8'd1 && data[90] == drop_bank;
-    if (follows && drop_run % DropRecordEvents != 0) begin
+    if (follows && drop_run % longint'(DropRecordEvents) != 0) begin
       drop_checked++;
       if (drop_ready_edges != 1)
         status.error($sformatf(
