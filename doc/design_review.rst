@@ -550,3 +550,72 @@ script see it without the comparison.
      - ``unit-ingress``
      - ``ingress: link 7 kept a pending loss mark while disabled``, from the ingress checker in the disable
        case
+
+Primary-vertex finder
+---------------------
+
+This review covers the vertex finder between egress and the output port, from the plan's section on the
+finder, the unit specification and the interface. It worked the commit rule, the drop path, the weight table,
+the load of the scored events and the accuracy target through concrete events. Rows 10 and 11 were undone on a
+copy of the RTL, and row 12 by programming the faulty table through the registers, since the table is a
+register reset value and not a line of logic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 27 22 10
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - 10
+     - A COMMIT is pending into bank 1 while the last event of that bank is still in the block. If the event
+       stops counting as in flight when egress hands its trailer to the finder, the copy is made two cycles
+       later, while the search still reads PV_WINDOW, PV_BIN_SHIFT and PV_MIN_SUM of bank 1. The trailer then
+       carries a vertex formed partly from the new settings, and with a raised PV_MIN_SUM it gains NO_VERTEX.
+     - high
+     - An event counts as in flight for the commit rule until its trailer has left the output port of
+       ``otf_pvfind``, so the copy waits for the search and for a trailer held by an output stall.
+     - Top case ``pv_commit_pending``
+     - UNDO_10
+   * - 11
+     - After a long output stall egress holds a record of 100 dropped events. If each dropped trailer goes
+       through the 32-cycle search, the record takes about 3,400 cycles to leave. The events that arrive after
+       the release wait behind it with their slots held, and from the ninth of them on every event is
+       dropped again, although the output is no longer held off.
+     - high
+     - A dropped trailer skips the search and is offered at the output in the cycle after egress transfers
+       it, so a run of dropped trailers drains at one per cycle. The testbench checks that every dropped
+       trailer of a record leaves on the ready cycle after the one before it.
+     - Top case ``pv_long_stall``
+     - UNDO_11
+   * - 12
+     - A weight that rises with pT up to a cap gives a 80 GeV track the largest weight of the table. One such
+       track, often a fake, outweighs a soft hard-scatter vertex of three tracks of 3.7 to 4.4 GeV (weights
+       15, 17 and 17) and moves the reported vertex 60 mm away from it.
+     - medium
+     - The default table rises with pT to a limit of 64 and is small (8) in the stiffest bucket (pT above
+       32 GeV). The stiff-track case requires the reported vertex within 1 mm of the hard-scatter z.
+     - Top case ``pv_stiff_track``
+     - UNDO_12
+   * - 13
+     - The plan scored the finder on events whose track count was not fixed, so neither the unit's occupancy
+       (n + 34 cycles for n tracks) nor its effect on the 240-cycle period and the latency limit was
+       budgeted.
+     - medium
+     - The generator's vertex mode is fixed in the plan: a hard-scatter vertex with 10 tracks and 30 pileup
+       vertices with 3 tracks each, about 17 tracks per event above the 3 GeV threshold. An event of 128
+       tracks occupies the unit for at most 162 cycles.
+     - ``make score-vertex``, throughput and latency rows
+     - Not run (outside CI, and not part of this change's runs)
+   * - 14
+     - The accuracy target compared the vertex with the truth at a tolerance much wider than the spread of
+       the float algorithm itself, so an error of several bins would still pass.
+     - medium
+     - The block's vertex is compared with the float64 version of the same algorithm, within 10% of the
+       float version's core resolution, and it must report a vertex in exactly the events where the float
+       version does.
+     - ``make score-vertex``
+     - Not run (outside CI, and not part of this change's runs)

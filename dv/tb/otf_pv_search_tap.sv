@@ -17,6 +17,7 @@ module otf_pv_search_tap
   trailer_word_t   trailer;
   logic            searching;
   logic            reset_seen;
+  logic            entered;
   int unsigned     age;
   logic [TagW-1:0] trailer_tag_q;
 
@@ -30,24 +31,28 @@ module otf_pv_search_tap
     tb_top_pkg::pv_resets_in_search = 0;
     searching = 1'b0;
     reset_seen = 1'b0;
+    entered = 1'b0;
     age = 0;
   end
 
   // Count each reset that falls while a sent event's trailer is within its search latency
   always @(posedge clk) begin
     if (!rst_n) begin
-      if (!reset_seen && searching && age < PvSearchLatency) begin
-        tb_top_pkg::pv_resets_in_search++;
-        $display("otf_pv_search_tap: reset %0d cycles into the search of tag %02h", age, trailer_tag_q);
+      if (!reset_seen && entered) begin
+        $display("otf_pv_search_tap: rst_n %0d cycles after the trailer of tag %02h entered the search, %s",
+                 age, trailer_tag_q, searching ? "still in the unit" : "which has left");
+        if (searching && age < PvSearchLatency) tb_top_pkg::pv_resets_in_search++;
       end
       reset_seen <= 1'b1;
       searching <= 1'b0;
+      entered <= 1'b0;
     end else begin
       reset_seen <= 1'b0;
-      if (searching) age <= age + 1;
+      age <= age + 1;
       if (out_valid && out_ready && out_last && leaving.tag == trailer_tag_q) searching <= 1'b0;
       if (in_valid && in_ready && trailer.is_trailer && !trailer.flags[FlagDropped]) begin
         searching <= 1'b1;
+        entered <= 1'b1;
         trailer_tag_q <= trailer.tag;
         age <= 0;
       end
