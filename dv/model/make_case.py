@@ -582,6 +582,31 @@ def expect_late_link(folder, link):
     write_lines(path, out)
 
 
+def insert_cut_tracks(folder, scenario, injected):
+    """Expect the tracks of a cut event whose trailer is in the vertex search when the reset falls."""
+    header, groups, rest = expect_groups(folder)
+    registers = scenario.phases[0].writes
+    for _, spec, events in injected:
+        for index in spec.get("tracks_leave", []):
+            event = events[index]
+            streams = [vec.primer_beats(event.tag) + list(beats) for beats in event.links]
+            words, _ = chain.run(scenario.geometry.table, scenario.geometry.blk_layer, registers, streams)
+            tracks = [["K", format(item[1], "032x")] for item in words if item[0] == "K"]
+            before = (event.tag - 1) & 0xFF
+            place = next((k for k, group in enumerate(groups)
+                          if group[-1][0] == "T" and (int(group[-1][1], 16) >> 119) & 0xFF == before), None)
+            if place is None:
+                raise SystemExit("make_case: no trailer of tag {} ahead of the cut event".format(before))
+            groups[place] = groups[place] + tracks
+            print("make_case: {} track words of the cut event {} expected before the reset".format(
+                len(tracks), event.tag))
+    out = list(header)
+    for group in groups:
+        out += [" ".join(item) for item in group]
+    out += [" ".join(item) for item in rest]
+    write_lines(os.path.join(folder, "expect.vec"), out)
+
+
 def apply_tweaks(folder, case, injected):
     last = 0
     for number, spec, events in injected:
@@ -1151,6 +1176,7 @@ def main():
     refit.event_counts = []
     expected = write_case_and_hits(scenario, folder)
     apply_tweaks(folder, case, injected)
+    insert_cut_tracks(folder, scenario, injected)
     read_back(folder, case)
     expect_build(folder)
     check_refits(name, folder, case, refit.journal)
