@@ -1150,6 +1150,8 @@ def apply_checks(name, folder, case):
         check_vertices(name, folder, case)
     if "reset_in_search" in case:
         set_ctrl_option(folder, "RESET_IN_SEARCH", case["reset_in_search"])
+    if "trailer_held" in case:
+        set_ctrl_option(folder, "TRAILER_HELD", case["trailer_held"])
 
 
 def main():

@@ -29,13 +29,15 @@ module otf_pv_search_tap
   initial begin
     tb_top_pkg::pv_search_tapped = 1'b1;
     tb_top_pkg::pv_resets_in_search = 0;
+    tb_top_pkg::pv_held_cycles = 0;
     searching = 1'b0;
     reset_seen = 1'b0;
     entered = 1'b0;
     age = 0;
   end
 
-  // Count each reset that falls while a sent event's trailer is within its search latency
+  // Count the resets that fall while a sent event's trailer is within its search latency, and the
+  // cycles in which such a trailer is in the unit with the output held off
   always @(posedge clk) begin
     if (!rst_n) begin
       if (!reset_seen && entered) begin
@@ -49,6 +51,7 @@ module otf_pv_search_tap
     end else begin
       reset_seen <= 1'b0;
       age <= age + 1;
+      if (searching && !out_ready) tb_top_pkg::pv_held_cycles++;
       if (out_valid && out_ready && out_last && leaving.tag == trailer_tag_q) searching <= 1'b0;
       if (in_valid && in_ready && trailer.is_trailer && !trailer.flags[FlagDropped]) begin
         searching <= 1'b1;

@@ -162,8 +162,9 @@ module tb_top
   longint drop_ready_edges;
   longint drop_checked;
 
-  // Data path resets that must meet a trailer in the vertex search
+  // Data path resets that must meet a trailer in the vertex search, and held cycles of such a trailer
   longint resets_in_search_required;
+  longint held_cycles_required;
 
   // Beats lost by full link FIFOs
   LinkLossCheck loss_check;
@@ -302,6 +303,7 @@ module tb_top
       else if (tok[1] == "FIRST_BEAT") op.kind = CtrlFirstBeat;
       else if (tok[1] == "MIN_DROPPED") op.kind = CtrlMinDropped;
       else if (tok[1] == "RESET_IN_SEARCH") op.kind = CtrlResetInSearch;
+      else if (tok[1] == "TRAILER_HELD") op.kind = CtrlTrailerHeld;
       else if (tok[1] == "END") begin
         op.kind   = CtrlEnd;
         end_cycle = op.cycle;
@@ -372,6 +374,11 @@ module tb_top
         CtrlMinDropped: begin
           min_dropped = longint'(op.value);
           $display("[%0d] at least %0d load events must be dropped", cycle, op.value);
+        end
+        CtrlTrailerHeld: begin
+          held_cycles_required = longint'(op.value);
+          $display("[%0d] a trailer must be held in the vertex finder for at least %0d cycles", cycle,
+                   op.value);
         end
         CtrlResetInSearch: begin
           resets_in_search_required = longint'(op.value);
@@ -970,6 +977,16 @@ module tb_top
         $display("[%0d] %0d rst_n fell with a trailer in the vertex search", cycle,
                  pv_resets_in_search);
     end
+    if (held_cycles_required > 0) begin
+      if (!pv_search_tapped) status.error("no vertex search tap, the held-trailer check cannot run");
+      else if (pv_held_cycles < held_cycles_required)
+        status.error($sformatf(
+                     "a trailer was held in the vertex finder for %0d cycles, at least %0d expected",
+                     pv_held_cycles,
+                     held_cycles_required
+                     ));
+      else $display("[%0d] a trailer was held in the vertex finder for %0d cycles", cycle, pv_held_cycles);
+    end
     if (load_dropped < min_dropped)
       status.error($sformatf(
                    "%0d load events dropped, at least %0d expected", load_dropped, min_dropped));
@@ -1043,6 +1060,7 @@ module tb_top
     drop_ready_edges = 0;
     drop_checked = 0;
     resets_in_search_required = 0;
+    held_cycles_required = 0;
     tready_low = 0;
     first_beat_required = 1'b0;
     first_beat_resets = 0;

@@ -46,6 +46,7 @@ package tb_top_pkg;
     CtrlFirstBeat,
     CtrlMinDropped,
     CtrlResetInSearch,
+    CtrlTrailerHeld,
     CtrlEnd
   } ctrl_kind_e;
 
@@ -240,8 +241,10 @@ package tb_top_pkg;
   bit [otf_pkg::NumLinks-1:0] link_full_pulses;
   bit link_full_tapped;
 
-  // Resets of otf_pvfind that met a trailer in its search, counted by a tap where the unit exists
+  // Resets of otf_pvfind that met a trailer in its search, and cycles in which a trailer was held in
+  // the unit by the output, counted by a tap where the unit exists
   longint pv_resets_in_search;
+  longint pv_held_cycles;
   bit pv_search_tapped;
 
   // Link beats as taken at the ports
