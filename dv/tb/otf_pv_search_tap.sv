@@ -42,8 +42,8 @@ module otf_pv_search_tap
     if (!rst_n) begin
       if (!reset_seen && entered) begin
         $display("otf_pv_search_tap: rst_n %0d cycles after the trailer of tag %02h entered the search, %s",
-                 age, trailer_tag_q, searching ? "still in the unit" : "which has left");
-        if (searching && age < PvSearchLatency) tb_top_pkg::pv_resets_in_search++;
+                 age + 1, trailer_tag_q, searching ? "still in the unit" : "which has left");
+        if (searching && age + 1 < PvSearchLatency) tb_top_pkg::pv_resets_in_search++;
       end
       reset_seen <= 1'b1;
       searching <= 1'b0;
@@ -52,7 +52,12 @@ module otf_pv_search_tap
       reset_seen <= 1'b0;
       age <= age + 1;
       if (searching && !out_ready) tb_top_pkg::pv_held_cycles++;
-      if (out_valid && out_ready && out_last && leaving.tag == trailer_tag_q) searching <= 1'b0;
+      if (out_valid && out_ready && out_last && leaving.tag == trailer_tag_q && searching) begin
+        searching <= 1'b0;
+        if (age + 1 < PvSearchLatency)
+          $error("otf_pv_search_tap: trailer of tag %02h left %0d cycles after it was taken, %0d expected",
+                 trailer_tag_q, age + 1, PvSearchLatency);
+      end
       if (in_valid && in_ready && trailer.is_trailer && !trailer.flags[FlagDropped]) begin
         searching <= 1'b1;
         entered <= 1'b1;
