@@ -550,15 +550,31 @@ script see it without the comparison.
      - ``unit-ingress``
      - ``ingress: link 7 kept a pending loss mark while disabled``, from the ingress checker in the disable
        case
+   * - 5.10
+     - ``otf_top.sv``: the in-flight count takes ``event_out`` from the trailer transfer on the word port
+       from egress instead of the vertex finder's output
+     - top case ``pv_commit_pending``
+     - ``ERROR: word 41 at cycle 19462: expected trailer 81860c05a00000000215017008000000 mask ffff...,
+       seen trailer 81860c05a480000000b0003c04000000``, event 3 on the new bank
+   * - 5.11
+     - ``otf_pvfind.sv``: a dropped trailer is held for the search like a sent one (``take_held`` without
+       the DROPPED test), and it is still not reported as sent
+     - top case ``pv_long_stall``
+     - ``ERROR: [79217] dropped trailer of tag 09 left 33 ready cycles after the one before it``
+   * - 5.12
+     - The capped table, PV_WEIGHT[0] written as 0x25334040 in a copy of the case (a register value, not a
+       line of the design)
+     - top case ``pv_stiff_track``
+     - ``make_case: undo12_pv_stiff_track tag 0: vtx_z0 39.625 mm is 1.000 mm or more from -20.0 mm``
 
 Primary-vertex finder
 ---------------------
 
-This review covers the vertex finder between egress and the output port, from the plan's section on the
-finder, the unit specification and the interface. It worked the commit rule, the drop path, the weight table,
-the load of the scored events and the accuracy target through concrete events. Rows 10 and 11 were undone on a
-copy of the RTL, and row 12 by programming the faulty table through the registers, since the table is a
-register reset value and not a line of logic.
+This review covers the vertex finder between egress and the output port. The cases were worked from the
+plan's section on the finder, the unit specification and the interface, through the commit rule, the drop
+path, the weight table, the load of the scored events and the accuracy target. Rows 10 and 11 were undone on a
+copy of the RTL built in its own folder. Row 12 has no line of logic to undo, because the table is a register
+reset value, so the faulty table was programmed through PV_WEIGHT[0] in a copy of the case.
 
 .. list-table::
    :header-rows: 1
@@ -571,15 +587,19 @@ register reset value and not a line of logic.
      - Test or run
      - Status
    * - 10
-     - A COMMIT is pending into bank 1 while the last event of that bank is still in the block. If the event
-       stops counting as in flight when egress hands its trailer to the finder, the copy is made two cycles
-       later, while the search still reads PV_WINDOW, PV_BIN_SHIFT and PV_MIN_SUM of bank 1. The trailer then
-       carries a vertex formed partly from the new settings, and with a raised PV_MIN_SUM it gains NO_VERTEX.
+     - A COMMIT is pending into bank 1 while the trailer of the last bank-1 event is in the finder. If the
+       event stops counting as in flight when egress hands its trailer to the finder, the copy is made while
+       the search or a held trailer still depends on bank 1, and the events that open meanwhile take the new
+       bank.
      - high
      - An event counts as in flight for the commit rule until its trailer has left the output port of
-       ``otf_pvfind``, so the copy waits for the search and for a trailer held by an output stall.
-     - Top case ``pv_commit_pending``
-     - UNDO_10
+       ``otf_pvfind``.
+     - Top case ``pv_commit_pending``: the output is held 12 cycles into the search of the last bank-1
+       trailer (tag 2) for 425 cycles, and events 3 and 4 open meanwhile
+     - Passes. Fails when undone (``stat.event_out`` taken from the word port's trailer transfer):
+       ``word 41 at cycle 19462: expected trailer 81860c05a0..., seen trailer 81860c05a4...``, event 3 on
+       bank 1 with NO_VERTEX from the new PV_MIN_SUM. The search latches its settings when it takes the
+       trailer, so the trailer of tag 2 itself is right in both runs
    * - 11
      - After a long output stall egress holds a record of 100 dropped events. If each dropped trailer goes
        through the 32-cycle search, the record takes about 3,400 cycles to leave. The events that arrive after
@@ -587,35 +607,39 @@ register reset value and not a line of logic.
        dropped again, although the output is no longer held off.
      - high
      - A dropped trailer skips the search and is offered at the output in the cycle after egress transfers
-       it, so a run of dropped trailers drains at one per cycle. The testbench checks that every dropped
-       trailer of a record leaves on the ready cycle after the one before it.
-     - Top case ``pv_long_stall``
-     - UNDO_11
+       it, so a run of dropped trailers drains at one per cycle. The testbench requires every dropped trailer
+       of a record to leave on the ready cycle after the one before it.
+     - Top case ``pv_long_stall`` (events 8 to 107 dropped, 16 events from 200 cycles after the release),
+       ``pv_drop_run``
+     - Passes. Fails when undone (``take_held`` also for dropped trailers, which are not reported as sent):
+       ``dropped trailer of tag 09 left 33 ready cycles after the one before it``
    * - 12
-     - A weight that rises with pT up to a cap gives a 80 GeV track the largest weight of the table. One such
+     - A weight that rises with pT up to a cap gives an 80 GeV track the largest weight of the table. One such
        track, often a fake, outweighs a soft hard-scatter vertex of three tracks of 3.7 to 4.4 GeV (weights
        15, 17 and 17) and moves the reported vertex 60 mm away from it.
      - medium
-     - The default table rises with pT to a limit of 64 and is small (8) in the stiffest bucket (pT above
-       32 GeV). The stiff-track case requires the reported vertex within 1 mm of the hard-scatter z.
+     - The default table rises with pT to a limit of 64 and is 8 in the stiffest bucket (pT above 32 GeV).
+       The case requires the reported vertex within 1 mm of the generated hard-scatter z.
      - Top case ``pv_stiff_track``
-     - UNDO_12
+     - Passes. With PV_WEIGHT[0] = 0x25334040 (bucket 0 at the cap of 64) the case stops in
+       ``make_case.py``: ``tag 0: vtx_z0 39.625 mm is 1.000 mm or more from -20.0 mm``
    * - 13
-     - The plan scored the finder on events whose track count was not fixed, so neither the unit's occupancy
-       (n + 34 cycles for n tracks) nor its effect on the 240-cycle period and the latency limit was
+     - The plan did not fix the load of the generator's vertex mode, so neither the unit's occupancy (about
+       n + 34 cycles for n tracks) nor its effect on the 240-cycle period and the latency limit was
        budgeted.
      - medium
      - The generator's vertex mode is fixed in the plan: a hard-scatter vertex with 10 tracks and 30 pileup
        vertices with 3 tracks each, about 17 tracks per event above the 3 GeV threshold. An event of 128
        tracks occupies the unit for at most 162 cycles.
-     - ``make score-vertex``, throughput and latency rows
-     - Not run (outside CI, and not part of this change's runs)
+     - ``make score-vertex``, throughput and latency
+     - Not run
    * - 14
-     - The accuracy target compared the vertex with the truth at a tolerance much wider than the spread of
-       the float algorithm itself, so an error of several bins would still pass.
+     - The plan's accuracy target for the vertex measured almost nothing of the unit's arithmetic, because
+       its tolerance was not tied to the resolution of the algorithm itself and it did not require the
+       block and the float version to report a vertex in the same events.
      - medium
-     - The block's vertex is compared with the float64 version of the same algorithm, within 10% of the
-       float version's core resolution, and it must report a vertex in exactly the events where the float
-       version does.
+     - The vertex is compared with the float64 version of the same algorithm, within 10% of the float
+       version's core resolution, and a vertex must be reported in exactly the events in which the float
+       version reports one.
      - ``make score-vertex``
-     - Not run (outside CI, and not part of this change's runs)
+     - Not run
