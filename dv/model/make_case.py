@@ -1114,8 +1114,10 @@ def check_vertices(name, folder, case):
         for key, value in wanted.items():
             if seen[key] != value:
                 raise SystemExit("{}: the model gives {} = {}, the search gives {}".format(what, key, seen[key], value))
-        if result["best"] and abs(z0 - result["mean"]) > 1.0:
-            raise SystemExit("{}: vtx_z0 {} is more than 1 LSB from the mean {:.3f}".format(what, z0, result["mean"]))
+        # The reciprocal may move the rounded quotient by one LSB
+        if result["best"] and abs(z0 - result["mean"]) > 1.5:
+            raise SystemExit("{}: vtx_z0 {} is more than 1.5 LSB from the mean {:.3f}".format(
+                what, z0, result["mean"]))
         if not result["best"] and z0:
             raise SystemExit("{}: vtx_z0 {} without a window weight".format(what, z0))
 

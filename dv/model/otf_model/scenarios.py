@@ -141,9 +141,9 @@ def pv_long_stall(gen, seed=83):
                                 tags=[count + k for k in range(16)])
     _keep_used(geometry, held + after)
 
-    # Release the output 600 cycles after the last held event starts, and start the next events 200
-    # cycles after the release. The 100 dropped trailers must drain in about as many cycles, so that
-    # the slots of the held events free up before the later events need them.
+    # Release the output 600 cycles after the last held event starts and send the next events from 200
+    # cycles after the release. The record of 100 dropped trailers then leaves in about 100 cycles behind
+    # the eight held events, so no later event waits long enough for the eight slots to fill.
     stall = count * 240 + 360
     skew = vec.Timing(skew=[200] * 12)
     return vec.Scenario("pv_long_stall", geometry, {regs.SECTOR_PHI: geometry.sector_phi_code}, [
