@@ -560,7 +560,9 @@ script see it without the comparison.
      - ``otf_pvfind.sv``: a dropped trailer is held for the search like a sent one (``take_held`` without
        the DROPPED test), and it is still not reported as sent
      - top case ``pv_long_stall``
-     - ``ERROR: [79217] dropped trailer of tag 09 left 33 ready cycles after the one before it``
+     - ``ERROR: [79217] dropped trailer of tag 09 left 33 ready cycles after the one before it``. Without the
+       drain check: ``ERROR: word 201 at cycle 82792: expected track 012fc12e00f3ff84951bffa3e3b14670 ...,
+       seen trailer ba000000049000000000000000000000``, tag 116 dropped
    * - 5.12
      - The capped table, PV_WEIGHT[0] written as 0x25334040 in a copy of the case (a register value, not a
        line of the design)
@@ -612,7 +614,9 @@ reset value, so the faulty table was programmed through PV_WEIGHT[0] in a copy o
      - Top case ``pv_long_stall`` (events 8 to 107 dropped, 16 events from 200 cycles after the release),
        ``pv_drop_run``
      - Passes. Fails when undone (``take_held`` also for dropped trailers, which are not reported as sent):
-       ``dropped trailer of tag 09 left 33 ready cycles after the one before it``
+       ``dropped trailer of tag 09 left 33 ready cycles after the one before it``. With that check also
+       removed on a second copy, the word comparison fails at the ninth event after the release (tag 116),
+       which is dropped, and so are the events after it
    * - 12
      - A weight that rises with pT up to a cap gives an 80 GeV track the largest weight of the table. One such
        track, often a fake, outweighs a soft hard-scatter vertex of three tracks of 3.7 to 4.4 GeV (weights
