@@ -445,7 +445,7 @@ script see it without the comparison.
    4.3, "``otf_ingress_fifo.sv``: the pending loss mark is cleared by ``rst_n`` only, not while the FIFO is cleared for a disabled link", ``unit-ingress``, "``ingress: link 7 kept a pending loss mark while disabled``, from the ingress checker in the disable case"
    5.10, "``otf_top.sv``: the in-flight count takes ``event_out`` from the trailer transfer on the word port from egress instead of the vertex finder's output", top case ``pv_commit_pending``, "``ERROR: word 41 at cycle 19462: expected trailer 81860c05a00000000215017008000000 mask ffff..., seen trailer 81860c05a480000000b0003c04000000``, event 3 on the new bank"
    5.11, "``otf_pvfind.sv``: a dropped trailer is held for the search like a sent one (``take_held`` without the DROPPED test), and it is still not reported as sent", top case ``pv_long_stall``, "``ERROR: [79217] dropped trailer of tag 09 left 33 ready cycles after the one before it``. Without the drain check: ``ERROR: word 201 at cycle 82792: expected track 012fc12e00f3ff84951bffa3e3b14670 ..., seen trailer ba000000049000000000000000000000``, tag 116 dropped"
-   5.12, "The capped table, PV_WEIGHT[0] written with bucket 0 at the cap in a copy of the case (a register value, not a line of the design)", top case ``pv_stiff_track``, "``make_case: undo12_pv_stiff_track tag 0: vtx_z0 39.625 mm is 1.000 mm or more from -20.0 mm``"
+   5.12, "The capped table, PV_WEIGHT[0] written as 0x20202020 (bucket 0 at the cap) in a copy of the case (a register value, not a line of the design)", top case ``pv_stiff_track``, "``make_case: undo12_pv_stiff_track tag 0: vtx_z0 -38.812 mm is 1.000 mm or more from 20.0 mm``"
 
 Primary-vertex finder
 ---------------------
@@ -497,14 +497,14 @@ reset value, so the faulty table was programmed through PV_WEIGHT[0] in a copy o
        which is dropped, and so are the events after it
    * - 12
      - A weight that rises with pT up to a cap gives an 80 GeV track the largest weight of the table. One such
-       track, often a fake, outweighs a soft hard-scatter vertex of three tracks of 3.7 to 4.4 GeV (weights
-       15, 17 and 17) and moves the reported vertex 60 mm away from it.
+       track, often a fake, outweighs a soft hard-scatter vertex of two tracks of 3.7 and 4.2 GeV (weights 15
+       and 17) and moves the reported vertex 60 mm away from it.
      - medium
-     - The default table rises with pT to a limit of 64 and is 8 in the stiffest bucket (pT above 32 GeV).
+     - The default table rises with pT to a limit of 32 and is 16 in the stiffest bucket (pT above 32 GeV).
        The case requires the reported vertex within 1 mm of the generated hard-scatter z.
      - Top case ``pv_stiff_track``
-     - Passes. With PV_WEIGHT[0] = 0x25334040 (bucket 0 at the cap of 64) the case stops in
-       ``make_case.py``: ``tag 0: vtx_z0 39.625 mm is 1.000 mm or more from -20.0 mm``
+     - Passes. With PV_WEIGHT[0] = 0x20202020 (bucket 0 at the cap of 32) the case stops in
+       ``make_case.py``: ``tag 0: vtx_z0 -38.812 mm is 1.000 mm or more from 20.0 mm``
    * - 13
      - The plan did not fix the load of the generator's vertex mode, so neither the unit's occupancy (about
        n + 34 cycles for n tracks) nor its effect on the 240-cycle period and the latency limit was
