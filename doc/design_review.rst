@@ -514,7 +514,8 @@ reset value, so the faulty table was programmed through PV_WEIGHT[0] in a copy o
        vertices with 3 tracks each, about 17 tracks per event above the 3 GeV threshold. An event of 128
        tracks occupies the unit for at most 162 cycles.
      - ``make score-vertex``, throughput and latency
-     - Not run
+     - Passes: period 240 with no event dropped, lost or cut, and the last track at most 972 cycles after
+       the event's last hit (1,003 for the trailer), on 2,000 vertex-mode events
    * - 14
      - The plan's accuracy target for the vertex measured almost nothing of the unit's arithmetic, because
        its tolerance was not tied to the resolution of the algorithm itself and it did not require the
@@ -524,4 +525,5 @@ reset value, so the faulty table was programmed through PV_WEIGHT[0] in a copy o
        version's core resolution, and a vertex must be reported in exactly the events in which the float
        version reports one.
      - ``make score-vertex``
-     - Not run
+     - Passes: a vertex in the same 1,992 of 2,000 events as the float version, 99.30% of them within 10% of
+       its core resolution of 0.277 mm, and the vertex within 1 mm of the hard scatter in 96.60% of events
