@@ -33,34 +33,51 @@ module otf_kf_apply
   localparam int unsigned NumCov = NP * (NP + 1) / 2;
   localparam int unsigned NumTerms = KfMeasW * (NP + NumCov);
 
-  // Place a product with its rounding shift, or shift it left, and saturate to the term width
-  // A directed term is rounded toward minus infinity instead, with a flag of nonzero dropped bits.
-  function automatic logic [KfTermW+1:0] place(input logic signed [PW-1:0] p,
-                                               input logic signed [KfShiftW-1:0] sh, input logic down);
-    logic signed [KfGainW-1:0] value;
-    logic signed [KfGainW-1:0] half;
+  // Place a product with its rounding shift, or shift it left, and saturate to the term width, in two stages
+  // A directed term is rounded toward minus infinity instead, with a flag of nonzero dropped bits. The first
+  // stage shifts right by one bit less than the exponent, which leaves the rounding to an increment in the
+  // second, or shifts left and marks an overflow.
+  typedef struct packed {
+    logic dropped;
+    logic over;
+    logic right;
+    logic down;
+    logic signed [PW-1:0] value;
+  } placed_t;
+
+  function automatic placed_t place_shift(input logic signed [PW-1:0] p, input logic signed [KfShiftW-1:0] sh,
+                                          input logic down);
+    placed_t placed;
     logic [KfGainW-1:0] low;
     int unsigned left;
-    logic over;
-    logic dropped;
-    over = 1'b0;
-    dropped = 1'b0;
+    placed = '0;
+    placed.down = down;
     if (sh >= 1) begin
-      half = down ? '0 : (KfGainW'(1) <<< (int'(sh) - 1));
-      value = (KfGainW'(p) + half) >>> int'(sh);
+      placed.right = 1'b1;
+      placed.value = PW'(KfGainW'(p) >>> (int'(sh) - 1));
       low = ~({KfGainW{1'b1}} << int'(sh));
-      dropped = down && (|(KfGainW'(p) & low));
+      placed.dropped = down && (|(KfGainW'(p) & low));
     end else begin
       left = unsigned'(-int'(sh));
       if (p != 0 && kf_bitlen(KfGainW'(p)) + left > KfTermW - 1) begin
-        over  = 1'b1;
-        value = p[PW-1] ? -(KfGainW'(1) <<< (KfTermW - 1)) : (KfGainW'(1) <<< (KfTermW - 1));
+        placed.over  = 1'b1;
+        placed.value = p[PW-1] ? -(PW'(1) <<< (KfTermW - 1)) : (PW'(1) <<< (KfTermW - 1));
       end else begin
-        value = KfGainW'(p) <<< left;
+        placed.value = PW'(KfGainW'(p) <<< left);
       end
     end
-    over = over || kf_over(value, KfTermW);
-    return {dropped, over, KfTermW'(kf_clamp(value, KfTermW))};
+    return placed;
+  endfunction
+
+  function automatic logic [KfTermW+1:0] place_round(input placed_t placed);
+    logic signed [KfGainW-1:0] value;
+    logic over;
+    value = KfGainW'($signed(placed.value));
+    if (placed.right) begin
+      value = placed.down ? (value >>> 1) : ((value + KfGainW'(1)) >>> 1);
+    end
+    over = placed.over || kf_over(value, KfTermW);
+    return {placed.dropped, over, KfTermW'(kf_clamp(value, KfTermW))};
   endfunction
 
   // Elements of the r-z block, which the prior regime takes from the identities
@@ -174,20 +191,49 @@ module otf_kf_apply
     end
   end
 
-  // Place the covariance terms, rounded down where directed
-  // The placement is built per element here rather than in the loop below, because the bit searches for every
-  // term exceed the front end's unroll limit inside one procedural loop.
-  logic [KfTermW+1:0] cov_placed[NP][NP][KfMeasW];
+  // Shift the terms, the covariance terms rounded down where directed
+  // The placement is built per element here rather than in a procedural loop, because the bit searches for
+  // every term exceed the front end's unroll limit inside one loop.
+  placed_t state_shifted[NP][KfMeasW];
+  placed_t cov_shifted[NP][NP][KfMeasW];
+  logic cov_directed_d3[NP][NP];
 
   for (genvar i = 0; i < NP; i++) begin : g_place
+    for (genvar k = 0; k < KfMeasW; k++) begin : g_meas
+      always_ff @(posedge clk) begin
+        state_shifted[i][k] <= place_shift(state_p[i][k], sh_state_d2[i][k], 1'b0);
+      end
+    end
+
     for (genvar j = i; j < NP; j++) begin : g_col
       for (genvar k = 0; k < KfMeasW; k++) begin : g_meas
-        assign cov_placed[i][j][k] = place(cov_p[i][j][k], sh_cov_d2[i][j][k], directed_d2[i][j]);
+        always_ff @(posedge clk) begin
+          cov_shifted[i][j][k] <= place_shift(cov_p[i][j][k], sh_cov_d2[i][j][k], directed_d2[i][j]);
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        cov_directed_d3[i][j] <= directed_d2[i][j];
       end
     end
   end
 
-  // Place every term in its destination format
+  // Round every term in its destination format
+  logic [KfTermW+1:0] state_placed[NP][KfMeasW];
+  logic [KfTermW+1:0] cov_placed[NP][NP][KfMeasW];
+
+  for (genvar i = 0; i < NP; i++) begin : g_round
+    for (genvar k = 0; k < KfMeasW; k++) begin : g_meas
+      assign state_placed[i][k] = place_round(state_shifted[i][k]);
+    end
+
+    for (genvar j = i; j < NP; j++) begin : g_col
+      for (genvar k = 0; k < KfMeasW; k++) begin : g_meas
+        assign cov_placed[i][j][k] = place_round(cov_shifted[i][j][k]);
+      end
+    end
+  end
+
   logic signed [KfTermW-1:0] state_t[NP][KfMeasW];
   logic signed [KfTermW-1:0] cov_t[NP][NP][KfMeasW];
   logic cov_drop[NP][NP][KfMeasW];
@@ -197,20 +243,18 @@ module otf_kf_apply
 
   always_ff @(posedge clk) begin
     int unsigned t;
-    logic [KfTermW+1:0] placed;
     t = 0;
     for (int i = 0; i < NP; i++) begin
       for (int k = 0; k < KfMeasW; k++) begin
-        placed = place(state_p[i][k], sh_state_d2[i][k], 1'b0);
-        state_t[i][k] <= placed[KfTermW-1:0];
-        term_over[t]  <= placed[KfTermW];
+        state_t[i][k] <= state_placed[i][k][KfTermW-1:0];
+        term_over[t]  <= state_placed[i][k][KfTermW];
         term_rz[t]    <= 1'b0;
         t++;
         for (int j = i; j < NP; j++) begin
           cov_t[i][j][k]     <= cov_placed[i][j][k][KfTermW-1:0];
           cov_drop[i][j][k]  <= cov_placed[i][j][k][KfTermW+1];
           term_over[t]       <= cov_placed[i][j][k][KfTermW];
-          cov_directed[i][j] <= directed_d2[i][j];
+          cov_directed[i][j] <= cov_directed_d3[i][j];
           term_rz[t]         <= rz_block(i, j);
           t++;
         end
@@ -219,16 +263,16 @@ module otf_kf_apply
   end
 
   // Add the terms to the parent and saturate
-  kf_par_t [KfParMax-1:0] par_d3;
-  kf_cov_t [KfCovMax-1:0] cov_d3;
+  kf_par_t [KfParMax-1:0] par_d4;
+  kf_cov_t [KfCovMax-1:0] cov_d4;
 
   otf_delay #(
       .W($bits(par) + $bits(cov)),
-      .N(3)
+      .N(4)
   ) u_state_d (
       .clk(clk),
       .d  ({par, cov}),
-      .q  ({par_d3, cov_d3})
+      .q  ({par_d4, cov_d4})
   );
 
   // A rounded-down term leaves a variance at or above its exact value. A covariance keeps that sum when it
@@ -246,11 +290,11 @@ module otf_kf_apply
     par_out <= '0;
     cov_out <= '0;
     for (int i = 0; i < NP; i++) begin
-      sum  = KfGainW'(par_d3[i]) + KfGainW'(state_t[i][0]) + KfGainW'(state_t[i][1]);
+      sum  = KfGainW'(par_d4[i]) + KfGainW'(state_t[i][0]) + KfGainW'(state_t[i][1]);
       over = over || kf_over(sum, KfParW);
       par_out[i] <= KfParW'(kf_clamp(sum, KfParW));
       for (int j = i; j < NP; j++) begin
-        sum = KfGainW'(cov_d3[kf_tri(i, j)]) - KfGainW'(cov_t[i][j][0]) - KfGainW'(cov_t[i][j][1]);
+        sum = KfGainW'(cov_d4[kf_tri(i, j)]) - KfGainW'(cov_t[i][j][0]) - KfGainW'(cov_t[i][j][1]);
         sum_up = sum - KfGainW'({1'b0, cov_drop[i][j][0]}) - KfGainW'({1'b0, cov_drop[i][j][1]});
         if (i != j && sum > 0 && cov_directed[i][j]) sum = sum_up[KfGainW-1] ? '0 : sum_up;
         if (cross_block(i, j) && sum != '0) any_cross = 1'b1;

@@ -96,8 +96,8 @@ module otf_kf_chi2
   logic signed [KfGainW-1:0] e_first[KfMeasW];
   logic signed [KfShiftW-1:0] e_sh_q;
   logic [Chi2W-1:0] inc_q[KfMeasW];
-  logic [Chi2W-1:0] chi2_d7[KfMeasW];
-  logic rz_prior_d7;
+  logic [Chi2W-1:0] chi2_d8[KfMeasW];
+  logic rz_prior_d8;
 
   for (genvar j = 0; j < KfMeasW; j++) begin : g_inc
     otf_kf_mul #(
@@ -124,20 +124,20 @@ module otf_kf_chi2
 
   otf_delay #(
       .W(2 * Chi2W),
-      .N(7)
+      .N(8)
   ) u_chi2_d (
       .clk(clk),
       .d  ({chi2_rphi, chi2_rz}),
-      .q  ({chi2_d7[0], chi2_d7[1]})
+      .q  ({chi2_d8[0], chi2_d8[1]})
   );
 
   otf_delay #(
       .W(1),
-      .N(7)
+      .N(8)
   ) u_prior_d (
       .clk(clk),
       .d  (rz_prior),
-      .q  (rz_prior_d7)
+      .q  (rz_prior_d8)
   );
 
   assign e_sh = KfShiftW'(int'(n_d5) - 30);
@@ -149,7 +149,9 @@ module otf_kf_chi2
     e_sh_q <= e_sh;
   end
 
-  // Round, clamp to the chi-square range and accumulate
+  // Round or shift the increments left, saturating a shift that leaves the chi-square range
+  logic signed [KfGainW-1:0] inc_value_q[KfMeasW];
+
   always_ff @(posedge clk) begin
     logic signed [KfGainW-1:0] value;
     int unsigned left;
@@ -162,24 +164,31 @@ module otf_kf_chi2
         else if (kf_bitlen(e_first[j]) + left > Chi2W) value = KfGainW'(Chi2Max);
         else value = e_first[j] <<< left;
       end
-      if (value < 0) inc_q[j] <= '0;
-      else if (value > KfGainW'(Chi2Max)) inc_q[j] <= Chi2W'(Chi2Max);
-      else inc_q[j] <= Chi2W'(value);
+      inc_value_q[j] <= value;
     end
   end
 
-  // Drop the r-z increment while cot(theta) still rests on the seed prior
+  // Clamp to the chi-square range
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < KfMeasW; j++) begin
+      if (inc_value_q[j] < 0) inc_q[j] <= '0;
+      else if (inc_value_q[j] > KfGainW'(Chi2Max)) inc_q[j] <= Chi2W'(Chi2Max);
+      else inc_q[j] <= Chi2W'(inc_value_q[j]);
+    end
+  end
+
+  // Drop the r-z increment while cot(theta) still rests on the seed prior, and accumulate
   logic [Chi2W-1:0] inc_rz;
 
-  assign inc_rz = rz_prior_d7 ? '0 : inc_q[1];
+  assign inc_rz = rz_prior_d8 ? '0 : inc_q[1];
 
   always_ff @(posedge clk) begin
     logic [Chi2W:0] total;
     dchi2_rphi <= inc_q[0];
     dchi2_rz   <= inc_rz;
-    total = {1'b0, chi2_d7[0]} + {1'b0, inc_q[0]};
+    total = {1'b0, chi2_d8[0]} + {1'b0, inc_q[0]};
     chi2_rphi_out <= total[Chi2W] ? Chi2W'(Chi2Max) : total[Chi2W-1:0];
-    total = {1'b0, chi2_d7[1]} + {1'b0, inc_rz};
+    total = {1'b0, chi2_d8[1]} + {1'b0, inc_rz};
     chi2_rz_out <= total[Chi2W] ? Chi2W'(Chi2Max) : total[Chi2W-1:0];
   end
 

@@ -39,20 +39,36 @@ module otf_kf_gain
   assign inv[1][0] = inv01;
   assign inv[1][1] = inv11;
 
+  logic signed [KfMantW-1:0] inv_value_q[KfMeasW][KfMeasW];
+  logic signed [KfUW-1:0] u_value_q[NP][KfMeasW];
+  logic [KfExpW-1:0] gu_q2[NP][KfMeasW];
+
+  // Find the exponents first and round in the next stage
   always_ff @(posedge clk) begin
-    logic [KfExpW-1:0] shift;
     for (int j = 0; j < KfMeasW; j++) begin
       for (int k = 0; k < KfMeasW; k++) begin
-        shift = kf_mant_shift(KfGainW'(inv[j][k]));
-        inv_q[j][k] <= kf_mant(KfGainW'(inv[j][k]), shift);
-        inv_shift_q[j][k] <= shift;
+        inv_value_q[j][k] <= inv[j][k];
+        inv_shift_q[j][k] <= kf_mant_shift(KfGainW'(inv[j][k]));
       end
     end
     for (int i = 0; i < NP; i++) begin
       for (int k = 0; k < KfMeasW; k++) begin
-        shift = kf_mant_shift(KfGainW'(u[i][k]));
-        um_q[i][k] <= kf_mant(KfGainW'(u[i][k]), shift);
-        gu_q[i][k] <= shift;
+        u_value_q[i][k] <= u[i][k];
+        gu_q[i][k] <= kf_mant_shift(KfGainW'(u[i][k]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < KfMeasW; j++) begin
+      for (int k = 0; k < KfMeasW; k++) begin
+        inv_q[j][k] <= kf_mant(KfGainW'(inv_value_q[j][k]), inv_shift_q[j][k]);
+      end
+    end
+    for (int i = 0; i < NP; i++) begin
+      for (int k = 0; k < KfMeasW; k++) begin
+        um_q[i][k]  <= kf_mant(KfGainW'(u_value_q[i][k]), gu_q[i][k]);
+        gu_q2[i][k] <= gu_q[i][k];
       end
     end
   end
@@ -71,10 +87,10 @@ module otf_kf_gain
 
       otf_delay #(
           .W(KfKapW + KfExpW),
-          .N(KfGainLat - 1)
+          .N(KfGainLat - 2)
       ) u_um_d (
           .clk(clk),
-          .d  ({um_q[i][k], gu_q[i][k]}),
+          .d  ({um_q[i][k], gu_q2[i][k]}),
           .q  ({um[i][k], gu[i][k]})
       );
     end
@@ -101,7 +117,6 @@ module otf_kf_gain
   for (genvar i = 0; i < NP; i++) begin : g_par
     for (genvar k = 0; k < KfMeasW; k++) begin : g_meas
       logic signed [PW-1:0] prod_p[KfMeasW];
-      logic signed [KfGainW-1:0] gain_q;
 
       // Multiply the narrow U by the columns of the inverse
       for (genvar j = 0; j < KfMeasW; j++) begin : g_term
@@ -118,23 +133,45 @@ module otf_kf_gain
         );
       end
 
-      // Undo the scaling of S and of the mantissas, and add the two terms
+      // Find the exponents of both terms while the products form
+      logic [KfShiftW-1:0] left_q[KfMeasW];
+
       always_ff @(posedge clk) begin
-        gain_q <= (KfGainW'(prod_p[0])
-            <<< (4 - int'(e0_d3) + int'(inv_shift_d3[0][k]) + int'(gu_d3[i][0])))
-            + (KfGainW'(prod_p[1]) <<< (4 - int'(e1_d3) + int'(inv_shift_d3[1][k]) + int'(gu_d3[i][1])));
+        left_q[0] <= KfShiftW'(4 - int'(e0_d3) + int'(inv_shift_d3[0][k]) + int'(gu_d3[i][0]));
+        left_q[1] <= KfShiftW'(4 - int'(e1_d3) + int'(inv_shift_d3[1][k]) + int'(gu_d3[i][1]));
+      end
+
+      // Undo the scaling of S and of the mantissas, then add the two terms
+      logic signed [KfGainW-1:0] term_q[KfMeasW];
+      logic signed [KfGainW-1:0] gain_q;
+
+      always_ff @(posedge clk) begin
+        for (int j = 0; j < KfMeasW; j++) begin
+          term_q[j] <= KfGainW'(prod_p[j]) <<< left_q[j];
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        gain_q <= term_q[0] + term_q[1];
+      end
+
+      // Find the exponents of the narrow and the wide mantissa
+      logic signed [KfGainW-1:0] gain_d;
+      logic [KfExpW-1:0] shift_q;
+      logic [KfExpW-1:0] wide_shift_q;
+
+      always_ff @(posedge clk) begin
+        gain_d       <= gain_q;
+        shift_q      <= kf_mant_shift(gain_q);
+        wide_shift_q <= kf_wide_shift(gain_q);
       end
 
       // Round to a narrow mantissa for the state and a wide one for the covariance
       always_ff @(posedge clk) begin
-        logic [KfExpW-1:0] shift;
-        logic [KfExpW-1:0] wide_shift;
-        shift = kf_mant_shift(gain_q);
-        wide_shift = kf_wide_shift(gain_q);
-        kap[i][k]  <= kf_mant(gain_q, shift);
-        f[i][k]    <= shift;
-        wide[i][k] <= kf_wide_mant(gain_q, wide_shift);
-        fw[i][k]   <= wide_shift;
+        kap[i][k]  <= kf_mant(gain_d, shift_q);
+        f[i][k]    <= shift_q;
+        wide[i][k] <= kf_wide_mant(gain_d, wide_shift_q);
+        fw[i][k]   <= wide_shift_q;
       end
     end
   end

@@ -110,14 +110,17 @@ module otf_kf_lever
       .p  (rt_rad_p)
   );
 
+  // Shift and clamp in separate stages
   logic signed [KfGainW-1:0] r_rad_raw;
   logic signed [KfGainW-1:0] rt_rad_raw;
   logic signed [KfJacW-1:0] r_rad_q;
   logic signed [KfJacW-1:0] rt_rad_q;
   logic rad_flag_q;
 
-  assign r_rad_raw  = r_zero_d6 ? '0 : kf_rshr_var(KfGainW'(r_rad_p), int'(r_len_d6) + 3);
-  assign rt_rad_raw = rt_zero_d6 ? '0 : kf_rshr_var(KfGainW'(rt_rad_p), int'(rt_len_d6) + 3);
+  always_ff @(posedge clk) begin
+    r_rad_raw  <= r_zero_d6 ? '0 : kf_rshr_var(KfGainW'(r_rad_p), int'(r_len_d6) + 3);
+    rt_rad_raw <= rt_zero_d6 ? '0 : kf_rshr_var(KfGainW'(rt_rad_p), int'(rt_len_d6) + 3);
+  end
 
   always_ff @(posedge clk) begin
     r_rad_q <= KfJacW'(kf_clamp(r_rad_raw, KfJacW));
@@ -158,7 +161,7 @@ module otf_kf_lever
 
   otf_delay #(
       .W(2 * KfJacW),
-      .N(2)
+      .N(1)
   ) u_rad_d (
       .clk(clk),
       .d  ({r_rad_q, rt_rad_q}),
@@ -167,7 +170,7 @@ module otf_kf_lever
 
   otf_delay #(
       .W(1),
-      .N(4)
+      .N(3)
   ) u_rad_flag_d (
       .clk(clk),
       .d  (rad_flag_q),

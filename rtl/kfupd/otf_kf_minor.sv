@@ -41,24 +41,24 @@ module otf_kf_minor
   localparam int unsigned ProdW = KfCovW + KW + 1;
   // A carried minor below 2^54 keeps every numerator term within the wide format
   localparam int unsigned MinorExpMax = 36;
-  localparam int unsigned StMinor = 5;
-  localparam int unsigned StHq = LenLat + 3;
-  localparam int unsigned StSquare = ULat + 4;
-  localparam int unsigned StY = SLat + 4;
-  localparam int unsigned StRest = StY + 3;
-  localparam int unsigned StVeff = StRest + 3;
-  localparam int unsigned StVq = StVeff + 1;
+  localparam int unsigned StMinor = 8;
+  localparam int unsigned StHq = LenLat + 5;
+  localparam int unsigned StSquare = ULat + 6;
+  localparam int unsigned StY = SLat + 5;
+  localparam int unsigned StRest = StY + 4;
+  localparam int unsigned StVeff = StRest + 4;
+  localparam int unsigned StVq = StVeff + 2;
   localparam int unsigned StPv = StVq + 2;
   localparam int unsigned StLd = LenLat + 2;
-  localparam int unsigned StLdNorm = LenLat + 3;
+  localparam int unsigned StLdNorm = LenLat + 4;
   localparam int unsigned StL2d = StLdNorm + 2;
   localparam int unsigned StTerms = StPv + 1;
-  localparam int unsigned StNorm = StTerms + 2;
-  localparam int unsigned StQ = (StNorm >= InvLat) ? StNorm + 1 : InvLat + 1;
-  localparam int unsigned StOut = StQ + 3;
+  localparam int unsigned StNorm = StTerms + 3;
+  localparam int unsigned StQ = (StNorm >= InvLat + 1) ? StNorm + 1 : InvLat + 2;
+  localparam int unsigned StOut = StQ + 4;
 
-  if (StSquare > StY || StHq > StRest || VarLat > StRest || StL2d > StPv || StVq <= StMinor
-      || StOut > OutLat) begin : g_plan_check
+  if (StSquare > StY || StHq > StRest || VarLat > StRest + 3 || StL2d > StPv || StVq <= StMinor
+      || StMinor > LenLat || StOut > OutLat) begin : g_plan_check
     $error("otf_kf_minor: stage plan does not fit the worker");
   end
 
@@ -71,10 +71,16 @@ module otf_kf_minor
   endfunction
 
   // Shift right rounding up, or toward zero
+  // The shift is taken first and the rounding added as an increment when a dropped bit is set, which equals
+  // adding 2^amount - 1 ahead of the shift.
+  function automatic logic [GW-1:0] low_mask(input int amount);
+    return ~({GW{1'b1}} << amount);
+  endfunction
+
   function automatic wide_t shift_round(input wide_t x, input int amount, input logic up);
-    wide_t bias;
-    bias = (up || x < 0) ? (GW'(1) <<< amount) - 1 : '0;
-    return (x + bias) >>> amount;
+    logic inc;
+    inc = (up || x < 0) && ((x & low_mask(amount)) != '0);
+    return (x >>> amount) + GW'(inc);
   endfunction
 
   // Shift right rounding up, or shift left
@@ -83,29 +89,11 @@ module otf_kf_minor
     return x <<< (-amount);
   endfunction
 
-  // Place a product and clamp it to a state word, with the clamp in the top bit
-  function automatic logic [KfCovW:0] place_word(input wide_t x, input int amount, input logic up);
-    wide_t value;
-    logic  over;
-    over = 1'b0;
-    if (amount >= 1) begin
-      value = shift_round(x, amount, up);
-    end else if (x != 0 && int'(kf_bitlen(x)) - amount > int'(KfCovW) - 1) begin
-      over  = 1'b1;
-      value = x[GW-1] ? -(GW'(1) <<< (KfCovW - 1)) : (GW'(1) <<< (KfCovW - 1));
-    end else begin
-      value = x <<< (-amount);
-    end
-    over = over || kf_over(value, KfCovW);
-    return {over, KfCovW'(kf_clamp(value, KfCovW))};
-  endfunction
-
-  // Check the regime and take the narrow words of the minor from the covariance
+  // Check the regime and find the exponents of the narrow words of the minor
   logic cross_zero;
   kf_cov_t p22_q1;
   kf_cov_t p23_q1;
-  logic signed [KW-1:0] p33_mant_q1;
-  logic signed [KW-1:0] p23_mant_q1;
+  kf_cov_t p33_q1;
   logic [KfExpW-1:0] p33_shift_q1;
   logic [KfExpW-1:0] p23_shift_q1;
   logic field_zero_q1;
@@ -123,34 +111,42 @@ module otf_kf_minor
   end
 
   always_ff @(posedge clk) begin
-    logic [KfExpW-1:0] shift;
     prior  <= cross_zero && (minor_mant != '0 || cov[kf_tri(2, 3)] == '0);
     p22_q1 <= cov[kf_tri(2, 2)];
     p23_q1 <= cov[kf_tri(2, 3)];
-    shift = kf_mant_shift(GW'($signed(cov[kf_tri(3, 3)])));
-    p33_mant_q1  <= kf_mant(GW'($signed(cov[kf_tri(3, 3)])), shift);
-    p33_shift_q1 <= shift;
-    shift = kf_mant_shift(GW'($signed(cov[kf_tri(2, 3)])));
-    p23_mant_q1   <= kf_mant(GW'($signed(cov[kf_tri(2, 3)])), shift);
-    p23_shift_q1  <= shift;
+    p33_q1 <= cov[kf_tri(3, 3)];
+    p33_shift_q1  <= kf_mant_shift(GW'($signed(cov[kf_tri(3, 3)])));
+    p23_shift_q1  <= kf_mant_shift(GW'($signed(cov[kf_tri(2, 3)])));
     field_zero_q1 <= minor_mant == '0;
     field_mant_q1 <= minor_mant;
     field_exp_q1  <= (minor_exp > EW'(MinorExpMax)) ? EW'(MinorExpMax) : minor_exp;
     exp_flag_q1   <= minor_mant != '0 && minor_exp > EW'(MinorExpMax);
   end
 
+  // Round the narrow words
+  kf_cov_t p22_q2;
+  kf_cov_t p23_q2;
+  logic signed [KW-1:0] p33_mant_q2;
+  logic signed [KW-1:0] p23_mant_q2;
+
+  always_ff @(posedge clk) begin
+    p22_q2 <= p22_q1;
+    p23_q2 <= p23_q1;
+    p33_mant_q2 <= kf_mant(GW'($signed(p33_q1)), p33_shift_q1);
+    p23_mant_q2 <= kf_mant(GW'($signed(p23_q1)), p23_shift_q1);
+  end
+
   // Form the minor from the words when the state carries none
   logic signed [ProdW-1:0] diag_p;
   logic signed [ProdW-1:0] off_p;
-  logic [KfExpW-1:0] p33_shift_d3;
-  logic [KfExpW-1:0] p23_shift_d3;
-  logic field_zero_d3;
-  logic [MW-1:0] field_mant_d3;
-  logic [EW-1:0] field_exp_d3;
-  logic field_zero_q4;
-  logic [MW-1:0] field_mant_q4;
-  logic [EW-1:0] field_exp_q4;
-  wide_t words_q4;
+  logic [KfExpW-1:0] p33_shift_d4;
+  logic [KfExpW-1:0] p23_shift_d4;
+  logic field_zero_d7;
+  logic [MW-1:0] field_mant_d7;
+  logic [EW-1:0] field_exp_d7;
+  wide_t diag_q5;
+  wide_t off_q5;
+  wide_t words_q6;
 
   otf_kf_mul #(
       .AW(KfCovW),
@@ -158,8 +154,8 @@ module otf_kf_minor
       .CW(2)
   ) u_words_diag (
       .clk(clk),
-      .a  (p22_q1),
-      .b  (p33_mant_q1),
+      .a  (p22_q2),
+      .b  (p33_mant_q2),
       .c  (2'sd0),
       .p  (diag_p)
   );
@@ -170,53 +166,76 @@ module otf_kf_minor
       .CW(2)
   ) u_words_off (
       .clk(clk),
-      .a  (p23_q1),
-      .b  (p23_mant_q1),
+      .a  (p23_q2),
+      .b  (p23_mant_q2),
       .c  (2'sd0),
       .p  (off_p)
   );
 
   otf_delay #(
-      .W(2 * KfExpW + 1 + MW + EW),
-      .N(2)
+      .W(2 * KfExpW),
+      .N(3)
+  ) u_shift_d (
+      .clk(clk),
+      .d  ({p33_shift_q1, p23_shift_q1}),
+      .q  ({p33_shift_d4, p23_shift_d4})
+  );
+
+  otf_delay #(
+      .W(1 + MW + EW),
+      .N(StMinor - 2)
   ) u_field_d (
       .clk(clk),
-      .d  ({p33_shift_q1, p23_shift_q1, field_zero_q1, field_mant_q1, field_exp_q1}),
-      .q  ({p33_shift_d3, p23_shift_d3, field_zero_d3, field_mant_d3, field_exp_d3})
+      .d  ({field_zero_q1, field_mant_q1, field_exp_q1}),
+      .q  ({field_zero_d7, field_mant_d7, field_exp_d7})
   );
 
   always_ff @(posedge clk) begin
+    diag_q5 <= GW'(diag_p) <<< p33_shift_d4;
+    off_q5  <= GW'(off_p) <<< p23_shift_d4;
+  end
+
+  always_ff @(posedge clk) begin
     wide_t value;
-    value = (GW'(diag_p) <<< p33_shift_d3) - (GW'(off_p) <<< p23_shift_d3);
-    words_q4 <= (value < 0) ? '0 : value;
-    field_zero_q4 <= field_zero_d3;
-    field_mant_q4 <= field_mant_d3;
-    field_exp_q4 <= field_exp_d3;
+    value = diag_q5 - off_q5;
+    words_q6 <= (value < 0) ? '0 : value;
   end
 
   // Pick the minor from the field or from the words
-  logic [MW-1:0] dm_q5;
-  logic [EW-1:0] de_q5;
+  wide_t words_q7;
+  logic [KfExpW-1:0] words_len_q7;
+  logic [MW-1:0] dm_q8;
+  logic [EW-1:0] de_q8;
 
   always_ff @(posedge clk) begin
-    int unsigned len;
-    len = kf_bitlen(words_q4);
-    if (!field_zero_q4) begin
-      dm_q5 <= field_mant_q4;
-      de_q5 <= field_exp_q4;
-    end else if (len > MW) begin
-      dm_q5 <= MW'(words_q4 >>> (len - MW));
-      de_q5 <= EW'(len - MW);
+    words_q7 <= words_q6;
+    words_len_q7 <= KfExpW'(kf_bitlen(words_q6));
+  end
+
+  always_ff @(posedge clk) begin
+    if (!field_zero_d7) begin
+      dm_q8 <= field_mant_d7;
+      de_q8 <= field_exp_d7;
+    end else if (words_len_q7 > KfExpW'(MW)) begin
+      dm_q8 <= MW'(words_q7 >>> (words_len_q7 - KfExpW'(MW)));
+      de_q8 <= EW'(words_len_q7 - KfExpW'(MW));
     end else begin
-      dm_q5 <= MW'(words_q4);
-      de_q5 <= '0;
+      dm_q8 <= MW'(words_q7);
+      de_q8 <= '0;
     end
   end
 
-  // Square H1
+  // Square H1, which comes from a clamp and is registered first
+  logic signed [KfJacW-1:0] h1_q;
   logic signed [2*KfJacW:0] h1sq_p;
+  logic signed [GW-1:0] h1sq_q;
+  logic [KfExpW-1:0] gh_shift_q;
   logic signed [KW-1:0] hq_q;
   logic [KfExpW-1:0] gh_q;
+
+  always_ff @(posedge clk) begin
+    h1_q <= h1;
+  end
 
   otf_kf_mul #(
       .AW(KfJacW),
@@ -224,35 +243,42 @@ module otf_kf_minor
       .CW(2)
   ) u_h1sq (
       .clk(clk),
-      .a  (h1),
-      .b  (h1),
+      .a  (h1_q),
+      .b  (h1_q),
       .c  (2'sd0),
       .p  (h1sq_p)
   );
 
   always_ff @(posedge clk) begin
-    logic [KfExpW-1:0] shift;
-    shift = kf_mant_shift(GW'(h1sq_p));
-    hq_q <= kf_mant(GW'(h1sq_p), shift);
-    gh_q <= shift;
+    h1sq_q     <= GW'(h1sq_p);
+    gh_shift_q <= kf_mant_shift(GW'(h1sq_p));
+  end
+
+  always_ff @(posedge clk) begin
+    hq_q <= kf_mant(h1sq_q, gh_shift_q);
+    gh_q <= gh_shift_q;
   end
 
   // Square U[0][0] against its own mantissa
+  logic signed [KfUW-1:0] u00_q1;
+  logic [KfExpW-1:0] gu_q1;
   logic signed [KfUW-1:0] u00_q;
   logic signed [KW-1:0] uq_q;
-  logic [KfExpW-1:0] gu_q;
   logic signed [KfUW+KW:0] square_p;
-  logic [KfExpW-1:0] gu_d;
+  logic signed [GW-1:0] square_d;
+  logic [KfExpW-1:0] gs_shift_q;
   logic signed [KfCovW-1:0] square_q;
   logic [KfExpW-1:0] gs_q;
   logic [KfExpW-1:0] gu_sq;
 
   always_ff @(posedge clk) begin
-    logic [KfExpW-1:0] shift;
-    shift = kf_mant_shift(GW'(u00));
-    u00_q <= u00;
-    uq_q  <= kf_mant(GW'(u00), shift);
-    gu_q  <= shift;
+    u00_q1 <= u00;
+    gu_q1  <= kf_mant_shift(GW'(u00));
+  end
+
+  always_ff @(posedge clk) begin
+    u00_q <= u00_q1;
+    uq_q  <= kf_mant(GW'(u00_q1), gu_q1);
   end
 
   otf_kf_mul #(
@@ -269,20 +295,23 @@ module otf_kf_minor
 
   otf_delay #(
       .W(KfExpW),
-      .N(2)
+      .N(StSquare - ULat - 1)
   ) u_gu_d (
       .clk(clk),
-      .d  (gu_q),
-      .q  (gu_d)
+      .d  (gu_q1),
+      .q  (gu_sq)
   );
 
   always_ff @(posedge clk) begin
     int unsigned len;
     len = kf_bitlen(GW'(square_p));
-    gs_q <= (len > KfCovW - 1) ? KfExpW'(len - (KfCovW - 1)) : '0;
-    square_q <= KfCovW'((len > KfCovW - 1) ? (GW'(square_p) >>> (len - (KfCovW - 1))) :
-        GW'(square_p));
-    gu_sq <= gu_d;
+    square_d   <= GW'(square_p);
+    gs_shift_q <= (len > KfCovW - 1) ? KfExpW'(len - (KfCovW - 1)) : '0;
+  end
+
+  always_ff @(posedge clk) begin
+    square_q <= KfCovW'(square_d >>> gs_shift_q);
+    gs_q     <= gs_shift_q;
   end
 
   // Look up the reciprocal of S00
@@ -295,11 +324,15 @@ module otf_kf_minor
   logic [KfExpW-1:0] gs_y;
   logic [KfExpW-1:0] gu_y;
 
+  logic signed [KfSW-1:0] s00_q;
+
   always_ff @(posedge clk) begin
-    int size;
-    size = int'(kf_bitlen(GW'(s00))) - int'(KfMdW);
-    s00_size_q <= KfShiftW'(size);
-    s00_frac_q <= KfFracW'(kf_shf(GW'(s00), size + KfMdW - 1 - KfFracW));
+    s00_q      <= s00;
+    s00_size_q <= KfShiftW'(int'(kf_bitlen(GW'(s00))) - int'(KfMdW));
+  end
+
+  always_ff @(posedge clk) begin
+    s00_frac_q <= KfFracW'(kf_shf(GW'(s00_q), int'(s00_size_q) + KfMdW - 1 - KfFracW));
   end
 
   otf_kf_recip u_s00_recip (
@@ -367,9 +400,15 @@ module otf_kf_minor
       .q  (p00_rest)
   );
 
+  wide_t taken_q;
+
+  always_ff @(posedge clk) begin
+    taken_q <= place(GW'(taken_p), int'(taken_shift_d));
+  end
+
   always_ff @(posedge clk) begin
     wide_t value;
-    value = GW'($signed(p00_rest)) - place(GW'(taken_p), int'(taken_shift_d));
+    value = GW'($signed(p00_rest)) - taken_q;
     rest_q <= (value < 0) ? '0 : KfCovW'(value);
   end
 
@@ -415,15 +454,21 @@ module otf_kf_minor
 
   otf_delay #(
       .W(KfVarW),
-      .N(StRest + 2 - VarLat)
+      .N(StRest + 3 - VarLat)
   ) u_v1_d (
       .clk(clk),
       .d  (v1),
       .q  (v1_cond)
   );
 
+  wide_t cond_q;
+
   always_ff @(posedge clk) begin
-    veff_q <= GW'(v1_cond) + kf_rshr_var(GW'(cond_p), 40 - int'(gh_cond));
+    cond_q <= kf_rshr_var(GW'(cond_p), 40 - int'(gh_cond));
+  end
+
+  always_ff @(posedge clk) begin
+    veff_q <= GW'(v1_cond) + cond_q;
   end
 
   // Round the conditioned variance
@@ -445,15 +490,21 @@ module otf_kf_minor
       .N(StVq - StMinor)
   ) u_minor_vq_d (
       .clk(clk),
-      .d  ({dm_q5, de_q5}),
+      .d  ({dm_q8, de_q8}),
       .q  ({dm_vq, de_vq})
   );
 
+  wide_t veff_d;
+  logic [KfExpW-1:0] gv_shift_q;
+
   always_ff @(posedge clk) begin
-    logic [KfExpW-1:0] shift;
-    shift = kf_mant_shift(veff_q);
-    vq_q <= kf_mant(veff_q, shift);
-    gv_q <= shift;
+    veff_d     <= veff_q;
+    gv_shift_q <= kf_mant_shift(veff_q);
+  end
+
+  always_ff @(posedge clk) begin
+    vq_q <= kf_mant(veff_d, gv_shift_q);
+    gv_q <= gv_shift_q;
   end
 
   // Multiply the words and the minor by V
@@ -492,16 +543,25 @@ module otf_kf_minor
   );
 
   // Normalise D V for the new minor
-  logic signed [KfCovW-1:0] dv_mant_q;
+  logic signed [ProdW-1:0] dv_q;
   logic [KfExpW-1:0] dv_shift_q;
   logic [KfExpW:0] dv_exp_q;
+  logic signed [KfCovW-1:0] dv_mant_q2;
+  logic [KfExpW-1:0] dv_shift_q2;
+  logic [KfExpW:0] dv_exp_q2;
 
   always_ff @(posedge clk) begin
     int unsigned len;
     len = kf_bitlen(GW'(pv_p[3]));
+    dv_q <= pv_p[3];
     dv_shift_q <= (len > KfCovW - 1) ? KfExpW'(len - (KfCovW - 1)) : '0;
-    dv_mant_q <= KfCovW'((len > KfCovW - 1) ? (GW'(pv_p[3]) >>> (len - (KfCovW - 1))) : GW'(pv_p[3]));
     dv_exp_q <= (KfExpW + 1)'(de_pv) + (KfExpW + 1)'(gv_pv);
+  end
+
+  always_ff @(posedge clk) begin
+    dv_mant_q2  <= KfCovW'(GW'(dv_q) >>> dv_shift_q);
+    dv_shift_q2 <= dv_shift_q;
+    dv_exp_q2   <= dv_exp_q;
   end
 
   // Multiply the minor by the lever twice, rounding L D away from zero in between
@@ -517,7 +577,7 @@ module otf_kf_minor
       .N(LenLat - StMinor)
   ) u_minor_ld_d (
       .clk(clk),
-      .d  (dm_q5),
+      .d  (dm_q8),
       .q  (dm_ld)
   );
 
@@ -533,14 +593,21 @@ module otf_kf_minor
       .p  (ld_p)
   );
 
+  logic signed [ProdW-1:0] ld_q;
+  logic [KfExpW-1:0] ld_len_shift_q;
+
   always_ff @(posedge clk) begin
     int unsigned len;
+    len = kf_bitlen(GW'(ld_p));
+    ld_q <= ld_p;
+    ld_len_shift_q <= (len > KfCovW - 1) ? KfExpW'(len - (KfCovW - 1)) : '0;
+  end
+
+  always_ff @(posedge clk) begin
     int unsigned shift;
     wide_t value;
-    len = kf_bitlen(GW'(ld_p));
-    shift = (len > KfCovW - 1) ? len - (KfCovW - 1) : 0;
-    value = (shift == 0 || ld_p < 0) ? (GW'(ld_p) >>> shift) :
-        shift_round(GW'(ld_p), int'(shift), 1'b1);
+    shift = int'(ld_len_shift_q);
+    value = (shift == 0 || ld_q < 0) ? (GW'(ld_q) >>> shift) : shift_round(GW'(ld_q), int'(shift), 1'b1);
     if (value > GW'((1 << (KfCovW - 1)) - 1)) begin
       value = value >>> 1;
       shift = shift + 1;
@@ -598,20 +665,40 @@ module otf_kf_minor
 
   otf_delay #(
       .W(KfExpW),
-      .N(StPv - StLdNorm)
+      .N(StVq - StLdNorm)
   ) u_ld_shift_t_d (
       .clk(clk),
       .d  (ld_shift_q),
       .q  (ld_shift_t)
   );
 
+  // Find the exponents of the lever terms ahead of their shifts
+  logic signed [KfShiftW-1:0] ld_amount_q;
+  logic signed [KfShiftW-1:0] l2d_amount_q;
+  logic signed [KfShiftW-1:0] ld_amount_t;
+  logic signed [KfShiftW-1:0] l2d_amount_t;
+
+  always_ff @(posedge clk) begin
+    ld_amount_q  <= KfShiftW'(14 - int'(de_vq));
+    l2d_amount_q <= KfShiftW'(28 - int'(de_vq) - int'(ld_shift_t));
+  end
+
+  otf_delay #(
+      .W(2 * KfShiftW),
+      .N(StPv - StVq - 1)
+  ) u_amount_t_d (
+      .clk(clk),
+      .d  ({ld_amount_q, l2d_amount_q}),
+      .q  ({ld_amount_t, l2d_amount_t})
+  );
+
   always_ff @(posedge clk) begin
     term22_q[0] <= GW'(dm_pv) <<< de_pv;
     term22_q[1] <= GW'(pv_p[0]) <<< gv_pv;
     term23_q[0] <= GW'(pv_p[1]) <<< gv_pv;
-    term23_q[1] <= place(GW'(ld_t), 14 - int'(de_pv));
+    term23_q[1] <= place(GW'(ld_t), int'(ld_amount_t));
     term33_q[0] <= GW'(pv_p[2]) <<< gv_pv;
-    term33_q[1] <= shift_up(GW'(l2d_t), 28 - int'(de_pv) - int'(ld_shift_t));
+    term33_q[1] <= shift_up(GW'(l2d_t), int'(l2d_amount_t));
   end
 
   // Add the terms
@@ -624,17 +711,26 @@ module otf_kf_minor
   end
 
   // Normalise the numerators to state-word mantissas, the diagonal rounded up and P(2, 3) toward zero
+  wide_t num_d[3];
+  logic [KfExpW-1:0] num_len_shift_q[3];
   logic signed [KfCovW-1:0] num_mant_q[3];
   logic [KfExpW-1:0] num_shift_q[3];
 
   always_ff @(posedge clk) begin
     int unsigned len;
+    for (int m = 0; m < 3; m++) begin
+      len = kf_bitlen(num_q[m]);
+      num_d[m] <= num_q[m];
+      num_len_shift_q[m] <= (len > KfCovW - 1) ? KfExpW'(len - (KfCovW - 1)) : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     int unsigned shift;
     wide_t value;
     for (int m = 0; m < 3; m++) begin
-      len   = kf_bitlen(num_q[m]);
-      shift = (len > KfCovW - 1) ? len - (KfCovW - 1) : 0;
-      value = (shift == 0) ? num_q[m] : shift_round(num_q[m], int'(shift), m != 1);
+      shift = int'(num_len_shift_q[m]);
+      value = (shift == 0) ? num_d[m] : shift_round(num_d[m], int'(shift), m != 1);
       if (value > GW'((1 << (KfCovW - 1)) - 1)) begin
         value = value >>> 1;
         shift = shift + 1;
@@ -662,10 +758,10 @@ module otf_kf_minor
 
   otf_delay #(
       .W(KfCovW + 2 * KfExpW + 1),
-      .N(StQ - StPv - 1)
+      .N(StQ - StPv - 2)
   ) u_dv_d (
       .clk(clk),
-      .d  ({dv_mant_q, dv_shift_q, dv_exp_q}),
+      .d  ({dv_mant_q2, dv_shift_q2, dv_exp_q2}),
       .q  ({mant_q[3], shift_q[3], dv_exp_d})
   );
 
@@ -673,12 +769,16 @@ module otf_kf_minor
   logic signed [KfMantW-1:0] inv11_d;
   logic [KfExpW-1:0] n_d;
   logic signed [KfExpW-1:0] e1_d;
+  logic signed [KfMantW-1:0] inv11_q;
+  logic [KfExpW-1:0] inv_shift_q;
+  logic [KfExpW-1:0] n_q;
+  logic signed [KfExpW-1:0] e1_q;
   logic signed [KW-1:0] inv_mant_q;
   logic signed [KfShiftW-1:0] base_q;
 
   otf_delay #(
       .W(KfMantW + 2 * KfExpW),
-      .N(StQ - InvLat - 1)
+      .N(StQ - InvLat - 2)
   ) u_inv_d (
       .clk(clk),
       .d  ({inv11, n, e1}),
@@ -686,17 +786,26 @@ module otf_kf_minor
   );
 
   always_ff @(posedge clk) begin
-    logic [KfExpW-1:0] shift;
-    shift = kf_mant_shift(GW'(inv11_d));
-    inv_mant_q <= kf_mant(GW'(inv11_d), shift);
-    base_q <= KfShiftW'(int'(n_d) + 2 * int'(e1_d) - 1 - int'(shift));
+    inv11_q     <= inv11_d;
+    inv_shift_q <= kf_mant_shift(GW'(inv11_d));
+    n_q         <= n_d;
+    e1_q        <= e1_d;
   end
 
-  // Divide by S
+  always_ff @(posedge clk) begin
+    inv_mant_q <= kf_mant(GW'(inv11_q), inv_shift_q);
+    base_q <= KfShiftW'(int'(n_q) + 2 * int'(e1_q) - 1 - int'(inv_shift_q));
+  end
+
+  // Divide by S, and find the exponents of the new words and the new minor while the products form
+  localparam int unsigned AmountW = KfShiftW + 2;
+  localparam int unsigned ScaleW = KfShiftW + 3;
+
   logic signed [ProdW-1:0] quot_p[4];
-  logic [KfExpW-1:0] shift_d[4];
-  logic [KfExpW:0] dv_exp_d2;
-  logic signed [KfShiftW-1:0] base_d2;
+  logic signed [AmountW-1:0] amount_q[3];
+  logic signed [AmountW-1:0] amount_d[3];
+  logic signed [ScaleW-1:0] scale_q;
+  logic signed [ScaleW-1:0] scale_d;
 
   for (genvar m = 0; m < 4; m++) begin : g_quot
     otf_kf_mul #(
@@ -712,57 +821,94 @@ module otf_kf_minor
     );
   end
 
-  otf_delay #(
-      .W(4 * KfExpW + KfExpW + 1),
-      .N(2)
-  ) u_shift_quot_d (
-      .clk(clk),
-      .d  ({shift_q[0], shift_q[1], shift_q[2], shift_q[3], dv_exp_d}),
-      .q  ({shift_d[0], shift_d[1], shift_d[2], shift_d[3], dv_exp_d2})
-  );
+  always_ff @(posedge clk) begin
+    for (int m = 0; m < 3; m++) begin
+      amount_q[m] <= AmountW'(int'(base_q) - int'(shift_q[m]));
+    end
+    scale_q <= ScaleW'(int'(base_q) - int'(shift_q[3]) - int'(dv_exp_d));
+  end
 
   otf_delay #(
-      .W(KfShiftW),
-      .N(2)
-  ) u_base_d (
+      .W(3 * AmountW + ScaleW),
+      .N(1)
+  ) u_amount_d (
       .clk(clk),
-      .d  (base_q),
-      .q  (base_d2)
+      .d  ({amount_q[0], amount_q[1], amount_q[2], scale_q}),
+      .q  ({amount_d[0], amount_d[1], amount_d[2], scale_d})
   );
 
-  // Place the new words and the new minor
+  // Shift the new words, rounding the diagonal up and P(2, 3) toward zero, and size the new minor
+  localparam int unsigned MinorShiftW = ScaleW + 1;
+
+  logic signed [ProdW-1:0] word_value_q[3];
+  logic [2:0] word_right_q;
+  logic [2:0] word_inc_q;
+  logic [2:0] word_over_q;
+  logic signed [ProdW-1:0] minor_value_q;
+  logic signed [MinorShiftW-1:0] minor_shift_q;
+  logic [EW-1:0] minor_exp_q;
+  logic minor_big_q;
+
+  always_ff @(posedge clk) begin
+    int amount;
+    int scale;
+    int exp;
+    int unsigned len;
+    for (int m = 0; m < 3; m++) begin
+      amount = int'(amount_d[m]);
+      word_right_q[m] <= amount >= 1;
+      word_inc_q[m]   <= 1'b0;
+      word_over_q[m]  <= 1'b0;
+      if (amount >= 1) begin
+        word_value_q[m] <= ProdW'(GW'(quot_p[m]) >>> amount);
+        word_inc_q[m]   <= (m != 1 || quot_p[m] < 0) && ((GW'(quot_p[m]) & low_mask(amount)) != '0);
+      end else if (quot_p[m] != 0 && int'(kf_bitlen(GW'(quot_p[m]))) - amount > int'(KfCovW) - 1) begin
+        word_over_q[m]  <= 1'b1;
+        word_value_q[m] <= quot_p[m][ProdW-1] ? -(ProdW'(1) <<< (KfCovW - 1)) : (ProdW'(1) <<< (KfCovW - 1));
+      end else begin
+        word_value_q[m] <= ProdW'(GW'(quot_p[m]) <<< (-amount));
+      end
+    end
+    len   = kf_bitlen(GW'(quot_p[3]));
+    scale = int'(scale_d);
+    exp   = int'(len) - int'(MW) - scale;
+    if (exp < 0) exp = 0;
+    minor_value_q <= quot_p[3];
+    minor_big_q   <= exp >= (1 << EW);
+    minor_shift_q <= MinorShiftW'(scale + exp);
+    minor_exp_q   <= EW'(exp);
+  end
+
+  // Round and clamp the new words, and place the new minor
   kf_cov_t word_q[3];
   logic [MW-1:0] new_mant_q;
   logic [EW-1:0] new_exp_q;
   logic flag_q;
 
   always_ff @(posedge clk) begin
-    logic [KfCovW:0] placed;
+    wide_t value;
     logic over;
-    int scale;
-    int exp;
-    int unsigned len;
+    logic elem_over;
     over = 1'b0;
     for (int m = 0; m < 3; m++) begin
-      placed = place_word(GW'(quot_p[m]), int'(base_d2) - int'(shift_d[m]), m != 1);
-      over   = over || placed[KfCovW];
-      if (m != 1 && $signed(placed[KfCovW-1:0]) < 1) begin
-        over = 1'b1;
-        placed[KfCovW-1:0] = KfCovW'(1);
+      value = GW'(word_value_q[m]);
+      if (word_right_q[m]) value = value + GW'(word_inc_q[m]);
+      elem_over = word_over_q[m] || kf_over(value, KfCovW);
+      value = kf_clamp(value, KfCovW);
+      if (m != 1 && value < 1) begin
+        elem_over = 1'b1;
+        value = 1;
       end
-      word_q[m] <= placed[KfCovW-1:0];
+      over = over || elem_over;
+      word_q[m] <= KfCovW'(value);
     end
-    len   = kf_bitlen(GW'(quot_p[3]));
-    scale = int'(base_d2) - int'(shift_d[3]) - int'(dv_exp_d2);
-    exp   = int'(len) - int'(MW) - scale;
-    if (exp < 0) exp = 0;
-    if (exp >= (1 << EW)) begin
+    if (minor_big_q) begin
       over = 1'b1;
       new_mant_q <= '1;
       new_exp_q  <= '1;
     end else begin
-      new_mant_q <= MW'(kf_shf(GW'(quot_p[3]), scale + exp));
-      new_exp_q  <= EW'(exp);
+      new_mant_q <= MW'(kf_shf(GW'(minor_value_q), int'(minor_shift_q)));
+      new_exp_q  <= minor_exp_q;
     end
     flag_q <= over;
   end

@@ -10,7 +10,7 @@ package otf_kf_pkg;
   localparam int unsigned KfMeasW = 2;
 
   // Latencies seen at the ports
-  localparam int unsigned KfLatency = 42;
+  localparam int unsigned KfLatency = 48;
   localparam int unsigned KfSeedLatency = 2;
   localparam int unsigned KfExportLatency = 23;
 
@@ -19,10 +19,10 @@ package otf_kf_pkg;
   localparam int unsigned KfPredResLat = 19;
   localparam int unsigned KfInnovULat = 2;
   localparam int unsigned KfInnovSLat = 5;
-  localparam int unsigned KfInvLat = 12;
-  localparam int unsigned KfGainLat = 5;
-  localparam int unsigned KfApplyLat = 4;
-  localparam int unsigned KfChi2Lat = 8;
+  localparam int unsigned KfInvLat = 14;
+  localparam int unsigned KfGainLat = 8;
+  localparam int unsigned KfApplyLat = 5;
+  localparam int unsigned KfChi2Lat = 9;
   localparam int unsigned KfPullLead = 2;
 
   // Element widths
@@ -130,9 +130,11 @@ package otf_kf_pkg;
   endfunction
 
   // Round half up by a variable shift of at least one bit
+  // The shift comes ahead of the rounding increment, which keeps the carry chain off the shifter. The result
+  // equals (x + 2^(n-1)) >> n for every n below KfGainW.
   function automatic logic signed [KfGainW-1:0] kf_rshr_var(input logic signed [KfGainW-1:0] x,
                                                             input int n);
-    return (x + (KfGainW'(1) <<< (n - 1))) >>> n;
+    return ((x >>> (n - 1)) + KfGainW'(1)) >>> 1;
   endfunction
 
   // Variable shift right, or left for a negative amount

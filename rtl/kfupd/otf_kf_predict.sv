@@ -40,6 +40,15 @@ module otf_kf_predict
   assign dr   = r_s - rt_s;
   assign qh   = QW'(par[0] >>> 9);
 
+  // Register dr ahead of its multiply, because its carry chain feeds the partial products
+  logic signed [RW-1:0] dr_q;
+  kf_par_t par0_q;
+
+  always_ff @(posedge clk) begin
+    dr_q   <= dr;
+    par0_q <= par[0];
+  end
+
   // Scale the radii by k
   logic signed [RW+18:0] kr_p;
   logic signed [RW+18:0] krt_p;
@@ -75,8 +84,8 @@ module otf_kf_predict
       .CW(2)
   ) u_e (
       .clk(clk),
-      .a  (par[0]),
-      .b  (dr),
+      .a  (par0_q),
+      .b  (dr_q),
       .c  (2'sd0),
       .p  (e_p)
   );
@@ -395,10 +404,10 @@ module otf_kf_predict
 
   otf_delay #(
       .W(RW),
-      .N(12)
+      .N(11)
   ) u_dr_d (
       .clk(clk),
-      .d  (dr),
+      .d  (dr_q),
       .q  (dr_d12)
   );
 
@@ -526,7 +535,7 @@ module otf_kf_predict
 
   otf_delay #(
       .W(KfParW + RW + 1),
-      .N(11)
+      .N(10)
   ) u_e_d (
       .clk(clk),
       .d  (e_p),

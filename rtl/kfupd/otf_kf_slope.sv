@@ -83,8 +83,8 @@ module otf_kf_slope
   logic signed [ TW-1:0] term_t;
   logic signed [ XW-1:0] x_d8;
   logic signed [ XW-1:0] xt_d8;
-  logic signed [XW+TW:0] gd_p;
-  logic signed [XW+TW:0] gdt_p;
+  logic signed [XW+TW+1:0] gd_p;
+  logic signed [XW+TW+1:0] gdt_p;
 
   otf_kf_mul #(
       .AW(XW),
@@ -119,29 +119,34 @@ module otf_kf_slope
       .q  ({x_d8, xt_d8})
   );
 
-  assign term   = TW'(KfE1) + TW'(x2e_p >>> 17);
-  assign term_t = TW'(KfE1) + TW'(xt2e_p >>> 17);
+  // Add x E1 as a second product, so that no carry chain comes ahead of the partial products
+  assign term   = TW'(x2e_p >>> 17);
+  assign term_t = TW'(xt2e_p >>> 17);
 
-  otf_kf_mul #(
+  otf_kf_mul2 #(
       .AW(XW),
       .BW(TW),
       .CW(18)
   ) u_gd (
       .clk(clk),
-      .a  (x_d8),
-      .b  (term),
+      .a0 (x_d8),
+      .b0 (term),
+      .a1 (x_d8),
+      .b1 (TW'(KfE1)),
       .c  (18'(1 << 16)),
       .p  (gd_p)
   );
 
-  otf_kf_mul #(
+  otf_kf_mul2 #(
       .AW(XW),
       .BW(TW),
       .CW(18)
   ) u_gdt (
       .clk(clk),
-      .a  (xt_d8),
-      .b  (term_t),
+      .a0 (xt_d8),
+      .b0 (term_t),
+      .a1 (xt_d8),
+      .b1 (TW'(KfE1)),
       .c  (18'(1 << 16)),
       .p  (gdt_p)
   );
