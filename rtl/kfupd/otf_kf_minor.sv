@@ -203,7 +203,8 @@ module otf_kf_minor
 
   // Pick the minor from the field or from the words
   wide_t words_q7;
-  logic [KfExpW-1:0] words_len_q7;
+  // Keep FSM extraction off the length register, which Yosys would recode and leave without a driver
+  (* fsm_encoding = "none" *) logic [KfExpW-1:0] words_len_q7;
   logic [MW-1:0] dm_q8;
   logic [EW-1:0] de_q8;
 
