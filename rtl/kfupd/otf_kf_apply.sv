@@ -45,8 +45,8 @@ module otf_kf_apply
     logic signed [PW-1:0] value;
   } placed_t;
 
-  function automatic placed_t place_shift(input logic signed [PW-1:0] p, input logic signed [KfShiftW-1:0] sh,
-                                          input logic down);
+  function automatic placed_t place_shift(input logic signed [PW-1:0] p,
+                                          input logic signed [KfShiftW-1:0] sh, input logic down);
     placed_t placed;
     logic [KfGainW-1:0] low;
     int unsigned left;
@@ -208,7 +208,8 @@ module otf_kf_apply
     for (genvar j = i; j < NP; j++) begin : g_col
       for (genvar k = 0; k < KfMeasW; k++) begin : g_meas
         always_ff @(posedge clk) begin
-          cov_shifted[i][j][k] <= place_shift(cov_p[i][j][k], sh_cov_d2[i][j][k], directed_d2[i][j]);
+          cov_shifted[i][j][k] <=
+              place_shift(cov_p[i][j][k], sh_cov_d2[i][j][k], directed_d2[i][j]);
         end
       end
 

@@ -142,7 +142,7 @@ module otf_kf_gain
       end
 
       // Undo the scaling of S and of the mantissas, then add the two terms
-      logic signed [KfGainW-1:0] term_q[KfMeasW];
+      logic signed [KfGainW-1:0] term_q [KfMeasW];
       logic signed [KfGainW-1:0] gain_q;
 
       always_ff @(posedge clk) begin

@@ -43,27 +43,27 @@ module otf_kf_inverse
   // Clamp and round the scaled elements
   logic signed [KfGainW-1:0] c_sat;
   logic signed [KfGainW-1:0] b_round;
-  logic signed [KfGainW-1:0] c_round;
-  logic signed [KfGainW-1:0] c_up;
   logic signed [MW-1:0] a_q;
   logic signed [MW-1:0] b_q;
   logic signed [MW-1:0] c_q;
+  logic signed [KfGainW-1:0] c_round_neg;
   logic signed [KW-1:0] b_narrow_q;
-  logic signed [KW-1:0] c_narrow_q;
+  logic signed [KW-1:0] c_neg_narrow_q;
   logic c_flag_q;
 
-  assign c_sat   = kf_clamp(c_raw_q, MW);
+  assign c_sat = kf_clamp(c_raw_q, MW);
   // Round b up and c toward zero, so that the narrow determinant is never below the exact one
+  // The determinant takes -c, rounded from the complement of c so that no negation comes ahead of its
+  // partial products.
   assign b_round = (b_raw_q + KfGainW'((1 << KfDetShift) - 1)) >>> KfDetShift;
-  assign c_up    = c_sat[KfGainW-1] ? KfGainW'((1 << KfDetShift) - 1) : KfGainW'(0);
-  assign c_round = (c_sat + c_up) >>> KfDetShift;
+  assign c_round_neg = (~c_sat + ((c_sat > 0) ? KfGainW'(1 << KfDetShift) : KfGainW'(1))) >>> KfDetShift;
 
   always_ff @(posedge clk) begin
     a_q <= a_q1;
     b_q <= MW'(b_raw_q);
     c_q <= MW'(c_sat);
     b_narrow_q <= KW'((b_round > MantMax) ? MantMax : b_round);
-    c_narrow_q <= KW'((c_round > MantMax) ? MantMax : ((c_round < -MantMax) ? -MantMax : c_round));
+    c_neg_narrow_q <= KW'((c_round_neg > MantMax) ? MantMax : ((c_round_neg < -MantMax) ? -MantMax : c_round_neg));
     c_flag_q <= kf_over(c_raw_q, MW);
   end
 
@@ -83,7 +83,7 @@ module otf_kf_inverse
       .a0 (a_q),
       .b0 (b_narrow_q),
       .a1 (c_q),
-      .b1 (-c_narrow_q),
+      .b1 (c_neg_narrow_q),
       .c  (2'sd0),
       .p  (det_p)
   );
@@ -123,15 +123,17 @@ module otf_kf_inverse
 
   // Seed the reciprocal from the table
   logic signed [KfSeedW-1:0] y;
+  logic signed [KfSeedW-1:0] y_neg;
   logic [KfMdW-1:0] md_d9;
   logic signed [MW-1:0] a_d9;
   logic signed [MW-1:0] b_d9;
   logic signed [MW-1:0] c_d9;
 
   otf_kf_recip u_recip (
-      .clk (clk),
-      .frac(md_q6[KfMdW-2-:KfFracW]),
-      .y   (y)
+      .clk  (clk),
+      .frac (md_q6[KfMdW-2-:KfFracW]),
+      .y    (y),
+      .y_neg(y_neg)
   );
 
   otf_delay #(
@@ -170,7 +172,7 @@ module otf_kf_inverse
   ) u_err (
       .clk(clk),
       .a  ($signed({1'b0, md_d9})),
-      .b  (-y),
+      .b  (y_neg),
       .c  (43'((64'd1 << 41) + 256)),
       .p  (err_p)
   );
@@ -206,7 +208,7 @@ module otf_kf_inverse
   ) u_yc (
       .clk(clk),
       .a  (c_d9),
-      .b  (-y),
+      .b  (y_neg),
       .c  (17'(1 << 15)),
       .p  (yc_p)
   );

@@ -62,17 +62,23 @@ module otf_kf_lever
   logic r_zero_d6;
   logic rt_zero_d6;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   otf_kf_recip u_r_recip (
-      .clk (clk),
-      .frac(r_frac_q),
-      .y   (r_recip)
+      .clk  (clk),
+      .frac (r_frac_q),
+      .y    (r_recip),
+      .y_neg()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
+  /* verilator lint_off PINCONNECTEMPTY */
   otf_kf_recip u_rt_recip (
-      .clk (clk),
-      .frac(rt_frac_q),
-      .y   (rt_recip)
+      .clk  (clk),
+      .frac (rt_frac_q),
+      .y    (rt_recip),
+      .y_neg()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   otf_delay #(
       .W(2 * KfExpW + 2),

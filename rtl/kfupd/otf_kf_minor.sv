@@ -111,16 +111,16 @@ module otf_kf_minor
   end
 
   always_ff @(posedge clk) begin
-    prior  <= cross_zero && (minor_mant != '0 || cov[kf_tri(2, 3)] == '0);
+    prior <= cross_zero && (minor_mant != '0 || cov[kf_tri(2, 3)] == '0);
     p22_q1 <= cov[kf_tri(2, 2)];
     p23_q1 <= cov[kf_tri(2, 3)];
     p33_q1 <= cov[kf_tri(3, 3)];
-    p33_shift_q1  <= kf_mant_shift(GW'($signed(cov[kf_tri(3, 3)])));
-    p23_shift_q1  <= kf_mant_shift(GW'($signed(cov[kf_tri(2, 3)])));
+    p33_shift_q1 <= kf_mant_shift(GW'($signed(cov[kf_tri(3, 3)])));
+    p23_shift_q1 <= kf_mant_shift(GW'($signed(cov[kf_tri(2, 3)])));
     field_zero_q1 <= minor_mant == '0;
     field_mant_q1 <= minor_mant;
-    field_exp_q1  <= (minor_exp > EW'(MinorExpMax)) ? EW'(MinorExpMax) : minor_exp;
-    exp_flag_q1   <= minor_mant != '0 && minor_exp > EW'(MinorExpMax);
+    field_exp_q1 <= (minor_exp > EW'(MinorExpMax)) ? EW'(MinorExpMax) : minor_exp;
+    exp_flag_q1 <= minor_mant != '0 && minor_exp > EW'(MinorExpMax);
   end
 
   // Round the narrow words
@@ -336,11 +336,14 @@ module otf_kf_minor
     s00_frac_q <= KfFracW'(kf_shf(GW'(s00_q), int'(s00_size_q) + KfMdW - 1 - KfFracW));
   end
 
+  /* verilator lint_off PINCONNECTEMPTY */
   otf_kf_recip u_s00_recip (
-      .clk (clk),
-      .frac(s00_frac_q),
-      .y   (s00_y)
+      .clk  (clk),
+      .frac (s00_frac_q),
+      .y    (s00_y),
+      .y_neg()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   otf_delay #(
       .W(KfShiftW),
@@ -608,7 +611,8 @@ module otf_kf_minor
     int unsigned shift;
     wide_t value;
     shift = int'(ld_len_shift_q);
-    value = (shift == 0 || ld_q < 0) ? (GW'(ld_q) >>> shift) : shift_round(GW'(ld_q), int'(shift), 1'b1);
+    value = (shift == 0 || ld_q < 0) ? (GW'(ld_q) >>> shift) :
+        shift_round(GW'(ld_q), int'(shift), 1'b1);
     if (value > GW'((1 << (KfCovW - 1)) - 1)) begin
       value = value >>> 1;
       shift = shift + 1;
@@ -802,11 +806,11 @@ module otf_kf_minor
   localparam int unsigned AmountW = KfShiftW + 2;
   localparam int unsigned ScaleW = KfShiftW + 3;
 
-  logic signed [ProdW-1:0] quot_p[4];
+  logic signed [  ProdW-1:0] quot_p  [4];
   logic signed [AmountW-1:0] amount_q[3];
   logic signed [AmountW-1:0] amount_d[3];
-  logic signed [ScaleW-1:0] scale_q;
-  logic signed [ScaleW-1:0] scale_d;
+  logic signed [ ScaleW-1:0] scale_q;
+  logic signed [ ScaleW-1:0] scale_d;
 
   for (genvar m = 0; m < 4; m++) begin : g_quot
     otf_kf_mul #(
@@ -863,8 +867,10 @@ module otf_kf_minor
       if (amount >= 1) begin
         word_value_q[m] <= ProdW'(GW'(quot_p[m]) >>> amount);
         word_inc_q[m]   <= (m != 1 || quot_p[m] < 0) && ((GW'(quot_p[m]) & low_mask(amount)) != '0);
-      end else if (quot_p[m] != 0 && int'(kf_bitlen(GW'(quot_p[m]))) - amount > int'(KfCovW) - 1) begin
-        word_over_q[m]  <= 1'b1;
+      end else if (quot_p[m] != 0 && int'(kf_bitlen(
+              GW'(quot_p[m])
+          )) - amount > int'(KfCovW) - 1) begin
+        word_over_q[m] <= 1'b1;
         word_value_q[m] <= quot_p[m][ProdW-1] ? -(ProdW'(1) <<< (KfCovW - 1)) : (ProdW'(1) <<< (KfCovW - 1));
       end else begin
         word_value_q[m] <= ProdW'(GW'(quot_p[m]) <<< (-amount));
@@ -888,8 +894,8 @@ module otf_kf_minor
 
   always_ff @(posedge clk) begin
     wide_t value;
-    logic over;
-    logic elem_over;
+    logic  over;
+    logic  elem_over;
     over = 1'b0;
     for (int m = 0; m < 3; m++) begin
       value = GW'(word_value_q[m]);

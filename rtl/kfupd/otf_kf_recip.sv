@@ -5,7 +5,8 @@ module otf_kf_recip
 (
     input  logic                      clk,
     input  logic        [KfFracW-1:0] frac,
-    output logic signed [KfSeedW-1:0] y
+    output logic signed [KfSeedW-1:0] y,
+    output logic signed [KfSeedW-1:0] y_neg
 );
 
   // Look up the interval and scale its drop by the fraction
@@ -41,8 +42,10 @@ module otf_kf_recip
       .q  (value_d2)
   );
 
+  // Form -y beside y, so that a multiply by -y has no negation ahead of its partial products
   always_ff @(posedge clk) begin
-    y <= $signed({1'b0, value_d2}) - KfSeedW'(drop_p >>> 11);
+    y     <= $signed({1'b0, value_d2}) - KfSeedW'(drop_p >>> 11);
+    y_neg <= KfSeedW'(drop_p >>> 11) - $signed({1'b0, value_d2});
   end
 
 endmodule

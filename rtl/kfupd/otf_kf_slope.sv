@@ -79,10 +79,10 @@ module otf_kf_slope
   // Evaluate the series derivative x/3 + 3 x^3/10
   logic signed [XW+18:0] x2e_p;
   logic signed [XW+18:0] xt2e_p;
-  logic signed [ TW-1:0] term;
-  logic signed [ TW-1:0] term_t;
-  logic signed [ XW-1:0] x_d8;
-  logic signed [ XW-1:0] xt_d8;
+  logic signed [TW-1:0] term;
+  logic signed [TW-1:0] term_t;
+  logic signed [XW-1:0] x_d8;
+  logic signed [XW-1:0] xt_d8;
   logic signed [XW+TW+1:0] gd_p;
   logic signed [XW+TW+1:0] gdt_p;
 
