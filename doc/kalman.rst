@@ -852,7 +852,7 @@ Ports and latency
      - Requests in, results out
 
 A request with ``req_valid`` in cycle t gives its result with ``res_valid`` in cycle t + ``KfLatency``
-(48, in ``otf_kf_pkg``), one result per request and in request order. The tag travels unchanged. There is no
+(46, in ``otf_kf_pkg``), one result per request and in request order. The tag travels unchanged. There is no
 backpressure. A reset drops every update in flight, and no ``res_valid`` follows a request made before the
 reset ended. The bank registers are read in the first two cycles of an update, so a bank may change while
 updates that use the other bank are in flight.
@@ -906,19 +906,21 @@ Pipeline
 Every multiply takes two stages. Its second operand is split into slices of at most nine bits, the partial
 products are registered, and the second stage adds them with the addend of the step (a rounding constant,
 another term or a second product). Rounding shifts and clamps of a product are done at the start of the
-following stage. A normalisation takes two stages: the first finds the bit length and the exponent, the
-second shifts, rounds and clamps. A rounding shift by a variable amount n shifts by n - 1 and then adds one
-and drops the last bit, which gives the same result as adding 2^(n-1) first. The sum of the two gain terms
-takes one stage for the shifts and one for the addition, with their exponents formed while the products
-form. Where a subtraction or a clamp would come ahead of the partial products of a multiply, it is
-registered first or folded into a second product (the x E1 term of step 17 of the prediction).
+following stage. Where a bit search feeds a wide shift, as in the mantissas of the gain and most steps of
+the prior regime, the first stage finds the bit length and the exponent and the second shifts, rounds and
+clamps. A rounding shift by a variable amount n shifts by n - 1 and then adds one and drops the last bit,
+which gives the same result as adding 2^(n-1) first. The two terms of the gain are shifted in one stage and
+added in the next, with their exponents formed while the products form. No subtraction, negation or
+constant addition comes ahead of the partial products of a multiply: dr is registered, the x E1 term of step
+17 of the prediction is a second product, the determinant takes -c rounded from the complement of c, and the
+reciprocal table gives -y beside y.
 
-In the covariance update (cycles 44 to 48) the choice between a nearest and a directed element is made from
-the parent's variances in cycle 43 and carried with the products. Cycle 46 shifts every term right by one bit
-less than its exponent, or left with its overflow test. Cycle 47 rounds a nearest term with an increment,
+In the covariance update (cycles 42 to 46) the choice between a nearest and a directed element is made from
+the parent's variances in cycle 41 and carried with the products. Cycle 44 shifts every term right by one bit
+less than its exponent, or left with its overflow test. Cycle 45 rounds a nearest term with an increment,
 and truncates the last bit of a directed term and ORs its dropped bits. The final stage forms t,
 t - d_0 - d_1 and the choice between t, that value and 0 beside the clamp. The parent state and U wait in
-two-port RAMs used as circular buffers (``otf_hold``), because they are needed 42 and 16 cycles after they
+two-port RAMs used as circular buffers (``otf_hold``), because they are needed 40 and 14 cycles after they
 are registered. U is registered in cycle 19, one cycle after its sums, together with the choice of its z
 column, so that the choice stays off the path into S. S01 and S11 are formed twice, from the coarse and from
 the finer column, by two more two-product multipliers, and the stage that clamps S selects one pair by the
@@ -935,9 +937,9 @@ narrow ``bn`` and ``cn``, the gain multiplies the 18-bit mantissas of U by the n
 update takes the 18-bit gain mantissa, and the covariance update takes the 27-bit gain mantissa against the
 18-bit mantissa of U. The r-z identities of the prior regime run beside the main path. They read the parent's
 words in cycle 1, L and H1 in cycle 16, U[0][0] in cycle 18 and S00 in cycle 21. The seed of 1 / S00 comes
-in cycle 26 from a fourth copy of the reciprocal ROM (the others serve the inverse and the two radii). V is
-ready in cycle 34 and the numerators in cycle 42, and the narrow s11, which the main path has in cycle 37,
-is formed again to meet them in cycle 43. Their result is held until the update finishes in cycle 48.
+in cycle 25 from a fourth copy of the reciprocal ROM (the others serve the inverse and the two radii). V is
+ready in cycle 33 and the numerators in cycle 41, and the narrow s11, which the main path has in cycle 35,
+is formed again to meet them in cycle 42. Their result comes in cycle 46, with the rest of the update.
 
 .. list-table::
    :header-rows: 1
@@ -962,20 +964,20 @@ is formed again to meet them in cycle 43. Their result is held until the update 
      - 17 to 21
      - S in cycle 21
    * - Inverse
-     - 22 to 35
+     - 22 to 33
      - ``s00``, ``s01``, ``s11``, h0, h1, n
    * - Gain
-     - 36 to 43
-     - Narrow inverse and narrow U in cycle 37, ``kap``, ``f``, ``kw``, ``fw``
+     - 34 to 41
+     - Narrow inverse and narrow U in cycle 35, ``kap``, ``f``, ``kw``, ``fw``
    * - Prior regime
-     - 2 to 47
+     - 2 to 46
      - r-z block and minor of the child
    * - Chi-square
-     - 34 to 44
+     - 32 to 42
      - Increments and new chi-squares
    * - State and covariance update
-     - 44 to 48
-     - Result in cycle 48
+     - 42 to 46
+     - Result in cycle 46
 
 The arithmetic was chosen on the model chain, in design-time runs of earlier versions of the model that no
 target repeats. The first runs took 200 generator events with the seed of the score case (112,647 updates,

@@ -270,7 +270,7 @@ Without the refit, a candidate's entry is freed within *B* cycles of its commit:
 
 The first term covers the bursts of every candidate admitted earlier, which are served first, and the
 second covers six layer steps of the candidate itself, each waiting for one burst in progress and one track
-read per held entry. For 43 entries and the worker latency of 48 the bound is 4,868 cycles.
+read per held entry. For 43 entries and the worker latency of 46 the bound is 4,856 cycles.
 
 With the refit, an entry is released within *B*\ :sub:`R` cycles of its commit, a refit included:
 
@@ -296,13 +296,13 @@ its queue is full (7 cycles). Admission lets up to ``NUM_ENTRIES`` candidates se
 more than *Q* of them are in the queue. Any other failing track waits in the scheduler, either in a lane,
 whose waiting cycles are not counted, or in the two-entry output FIFO. A track in that FIFO waits behind at
 most one track that is held off, and is held off itself at most once, which gives the term 2 *H*. With
-*Q* = 16, *W* is 89 cycles and *R* is 142 cycles, so for 43 entries and *L* = 48 the bound is 7,226 cycles.
+*Q* = 16, *W* is 89 cycles and *R* is 142 cycles, so for 43 entries and *L* = 46 the bound is 7,180 cycles.
 
 The part up to the effect of the first decision, the first fit and one decision, is bounded on its own:
 
    *B*\ :sub:`D` = 112(*E* - 1) + 18 *L* + *R* + 567
 
-For 43 entries, *L* = 48 and *R* = 142 it is 6,277 cycles.
+For 43 entries, *L* = 46 and *R* = 142 it is 6,241 cycles.
 
 The lane checker asserts these bounds for every entry in simulation. The formal harness checks the same
 assertions at reduced size in bounded runs, with the tighter bound of its own candidates, as described under
@@ -347,7 +347,7 @@ previous one ends, so bursts follow each other without a gap.
 
 A layer step of a burst of *n* updates takes *L* + *n* + 6 cycles from the cycle in which the entry becomes
 ready until it is ready again. A candidate of six one-hit layers therefore needs at least 6(*L* + 7) + 10
-cycles, 340 at the worker latency of 48.
+cycles, 328 at the worker latency of 46.
 
 Memories
 ~~~~~~~~
@@ -425,7 +425,7 @@ Verification
 
 The unit testbench (``make unit-kfsched``) runs the scheduler at full size with the refit, six stub workers
 and the seed module of the worker. The stub workers take their latency from ``KfLatency`` of the worker
-package (48 cycles), so the unit test follows the worker when its pipeline changes. The stub worker derives
+package (46 cycles), so the unit test follows the worker when its pipeline changes. The stub worker derives
 each child and both increments from a hash of the parent state and the hit, so equal totals are frequent and
 the tie rule is exercised. A Python model of the filtering and refit rules above, with the same stub worker,
 gives the expected track and the expected refitted track of every candidate, and every track is compared in
@@ -580,7 +580,7 @@ failing track as well and is taken up to six cycles later, and its decision come
 handshake, so *d* is up to 128 + 7 + 6(``NUM_WORKERS`` + 1) = 177 cycles. The refitted track waits behind
 the same tracks, and because the stage holds off every track while its queue is full, the refitted track is
 then held off itself until the next slot frees, so *a* is up to 43 + 6 = 49 cycles. The table gives the
-chain for six one-hit layers, where *T* = 11 *L* + 93 + *d* + *a*, with *L* = 48. The first two rows take the
+chain for six one-hit layers, where *T* = 11 *L* + 93 + *d* + *a*, with *L* = 46. The first two rows take the
 output as free.
 
 .. list-table::
@@ -594,34 +594,34 @@ output as free.
    * - Unit testbench stub, 1 to 12 cycles
      - 1 to 12
      - 0
-     - 622 to 633
+     - 600 to 611
    * - Refit stage, queue empty
      - 39
      - 0
-     - 660
+     - 638
    * - Refit stage, queue not full
      - up to 135
      - up to 7
-     - up to 763
+     - up to 741
    * - Refit stage, queue full
      - up to 177
      - up to 49
-     - up to 847
+     - up to 825
 
 The filter share is taken from the latency budget of the architecture, which gives about 50 cycles to each of
 the six layer steps of the first fit, about 50 cycles to the refit's decision and about 50 to each of its five
-layer steps, and the rest to lane queueing. A refit adds 5(*L* + 7) + *d* + *a* + 14 cycles, which is 328 at the
+layer steps, and the rest to lane queueing. A refit adds 5(*L* + 7) + *d* + *a* + 14 cycles, which is 318 at the
 top level's latencies with the refit queue empty. A refitted track of six one-hit layers at the end of an
-event that never waits for its lane then leaves 140 cycles of the share for queueing, and 37 cycles while the
+event that never waits for its lane then leaves 162 cycles of the share for queueing, and 59 cycles while the
 refit queue does not fill. The generator's events bring at most 12 failing tracks, which the queue of 16
 holds, so the share holds for them unless lane queueing takes more than that. No other document states a
 share for a refitted track. The bounds *B*\ :sub:`R` and *B*\ :sub:`D` limit retirement, not latency.
 
 With the refit queue full, as at the load of ``refit_burst`` (about 32 failing tracks per event), the share can
-be exceeded without any lane queueing. Six one-hit layers exceed it by 47 cycles. The last candidate of an
-event sent in two beats (*c* = 3) with two hits on every layer (bursts of 2, 4, 8, 8, 8 and 8) gives *T* = 880
-cycles, and one of 24 hits sent in three beats (*c* = 4, bursts of 4 and five of 16) gives 927 cycles. The 800-cycle
-share is the target and is not met in this case. The 1,440-cycle limit is checked at the top level, where
+be exceeded without any lane queueing. Six one-hit layers exceed it by 25 cycles. The last candidate of an
+event sent in two beats (*c* = 3) with two hits on every layer (bursts of 2, 4, 8, 8, 8 and 8) gives
+*T* = 858 cycles, and one of 24 hits sent in three beats (*c* = 4, bursts of 4 and five of 16) gives 905
+cycles. The 800-cycle share is the target and is not met in this case. The 1,440-cycle limit is checked at the top level, where
 ``refit_burst`` passes (see Verification).
 
 In the test with one in sixteen load tracks refitted, the last refitted track of an event leaves 577 to 726

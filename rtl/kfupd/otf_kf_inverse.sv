@@ -26,45 +26,39 @@ module otf_kf_inverse
   localparam int unsigned KW = KfKapW;
   localparam logic signed [KfGainW-1:0] MantMax = KfGainW'((1 << (KW - 1)) - 1);
 
-  logic signed [KfGainW-1:0] b_raw_q;
-  logic signed [KfGainW-1:0] c_raw_q;
-  logic signed [MW-1:0] a_q1;
-  logic signed [KfExpW-1:0] h0_q;
-  logic signed [KfExpW-1:0] h1_q;
-
-  always_ff @(posedge clk) begin
-    a_q1    <= MW'(kf_shf(KfGainW'(s00), 2 * int'(scale0)));
-    b_raw_q <= kf_shf(KfGainW'(s11), 2 * int'(scale1));
-    c_raw_q <= kf_shf(KfGainW'(s01), int'(scale0) + int'(scale1));
-    h0_q    <= scale0;
-    h1_q    <= scale1;
-  end
-
-  // Clamp and round the scaled elements
+  logic signed [KfGainW-1:0] b_raw;
+  logic signed [KfGainW-1:0] c_raw;
   logic signed [KfGainW-1:0] c_sat;
   logic signed [KfGainW-1:0] b_round;
+  logic signed [KfGainW-1:0] c_round_neg;
   logic signed [MW-1:0] a_q;
   logic signed [MW-1:0] b_q;
   logic signed [MW-1:0] c_q;
-  logic signed [KfGainW-1:0] c_round_neg;
   logic signed [KW-1:0] b_narrow_q;
   logic signed [KW-1:0] c_neg_narrow_q;
+  logic signed [KfExpW-1:0] h0_q;
+  logic signed [KfExpW-1:0] h1_q;
   logic c_flag_q;
 
-  assign c_sat = kf_clamp(c_raw_q, MW);
+  assign b_raw = kf_shf(KfGainW'(s11), 2 * int'(scale1));
+  assign c_raw = kf_shf(KfGainW'(s01), int'(scale0) + int'(scale1));
+  assign c_sat = kf_clamp(c_raw, MW);
   // Round b up and c toward zero, so that the narrow determinant is never below the exact one
   // The determinant takes -c, rounded from the complement of c so that no negation comes ahead of its
   // partial products.
-  assign b_round = (b_raw_q + KfGainW'((1 << KfDetShift) - 1)) >>> KfDetShift;
+  assign b_round = (b_raw + KfGainW'((1 << KfDetShift) - 1)) >>> KfDetShift;
   assign c_round_neg = (~c_sat + ((c_sat > 0) ? KfGainW'(1 << KfDetShift) : KfGainW'(1))) >>> KfDetShift;
 
   always_ff @(posedge clk) begin
-    a_q <= a_q1;
-    b_q <= MW'(b_raw_q);
+    a_q <= MW'(kf_shf(KfGainW'(s00), 2 * int'(scale0)));
+    b_q <= MW'(b_raw);
     c_q <= MW'(c_sat);
     b_narrow_q <= KW'((b_round > MantMax) ? MantMax : b_round);
-    c_neg_narrow_q <= KW'((c_round_neg > MantMax) ? MantMax : ((c_round_neg < -MantMax) ? -MantMax : c_round_neg));
-    c_flag_q <= kf_over(c_raw_q, MW);
+    c_neg_narrow_q <= KW'((c_round_neg > MantMax) ? MantMax :
+                          ((c_round_neg < -MantMax) ? -MantMax : c_round_neg));
+    c_flag_q <= kf_over(c_raw, MW);
+    h0_q <= scale0;
+    h1_q <= scale1;
   end
 
   // Form the determinant from narrow second operands, without its low KfDetShift bits
@@ -72,7 +66,7 @@ module otf_kf_inverse
   logic signed [MW+KW+1:0] det_p;
   // verilator lint_on UNUSEDSIGNAL
   logic signed [KfDetNarrowW-1:0] det_raw;
-  logic flag_d4;
+  logic flag_d3;
 
   otf_kf_mul2 #(
       .AW(MW),
@@ -94,44 +88,38 @@ module otf_kf_inverse
   ) u_cflag_d (
       .clk(clk),
       .d  (c_flag_q),
-      .q  (flag_d4)
+      .q  (flag_d3)
   );
 
   assign det_raw = KfDetNarrowW'(det_p);
 
-  // Clamp the determinant and find its length
-  logic signed [KfDetNarrowW-1:0] det_q;
-  logic [KfExpW-1:0] det_len_q;
-  logic flag_q5;
+  // Clamp the determinant and normalise it to a 26-bit mantissa
+  logic [KfExpW-1:0] n_q4;
+  logic [KfMdW-1:0] md_q4;
+  logic flag_q4;
 
   always_ff @(posedge clk) begin
-    det_q     <= (det_raw < 1) ? KfDetNarrowW'(1) : det_raw;
-    det_len_q <= (det_raw < 1) ? KfExpW'(1) : KfExpW'(kf_bitlen(KfGainW'(det_raw)));
-    flag_q5   <= flag_d4 || (det_raw < 1);
-  end
-
-  // Normalise the determinant to a 26-bit mantissa
-  logic [KfExpW-1:0] n_q6;
-  logic [KfMdW-1:0] md_q6;
-  logic flag_q6;
-
-  always_ff @(posedge clk) begin
-    n_q6    <= det_len_q + KfExpW'(KfDetShift);
-    md_q6   <= KfMdW'(kf_shf(KfGainW'(det_q), int'(det_len_q) - KfMdW));
-    flag_q6 <= flag_q5;
+    if (det_raw < 1) begin
+      n_q4  <= KfExpW'(1 + KfDetShift);
+      md_q4 <= KfMdW'(1) << (KfMdW - 1);
+    end else begin
+      n_q4  <= KfExpW'(kf_bitlen(KfGainW'(det_raw)) + KfDetShift);
+      md_q4 <= KfMdW'(kf_shf(KfGainW'(det_raw), int'(kf_bitlen(KfGainW'(det_raw))) - KfMdW));
+    end
+    flag_q4 <= flag_d3 || (det_raw < 1);
   end
 
   // Seed the reciprocal from the table
   logic signed [KfSeedW-1:0] y;
   logic signed [KfSeedW-1:0] y_neg;
-  logic [KfMdW-1:0] md_d9;
-  logic signed [MW-1:0] a_d9;
-  logic signed [MW-1:0] b_d9;
-  logic signed [MW-1:0] c_d9;
+  logic [KfMdW-1:0] md_d7;
+  logic signed [MW-1:0] a_d7;
+  logic signed [MW-1:0] b_d7;
+  logic signed [MW-1:0] c_d7;
 
   otf_kf_recip u_recip (
       .clk  (clk),
-      .frac (md_q6[KfMdW-2-:KfFracW]),
+      .frac (md_q4[KfMdW-2-:KfFracW]),
       .y    (y),
       .y_neg(y_neg)
   );
@@ -141,17 +129,17 @@ module otf_kf_inverse
       .N(3)
   ) u_md_d (
       .clk(clk),
-      .d  (md_q6),
-      .q  (md_d9)
+      .d  (md_q4),
+      .q  (md_d7)
   );
 
   otf_delay #(
       .W(3 * MW),
-      .N(7)
+      .N(6)
   ) u_adj_d (
       .clk(clk),
       .d  ({a_q, b_q, c_q}),
-      .q  ({a_d9, b_d9, c_d9})
+      .q  ({a_d7, b_d7, c_d7})
   );
 
   // Scale the adjugate by the seed and find the error of the seed
@@ -171,7 +159,7 @@ module otf_kf_inverse
       .CW(43)
   ) u_err (
       .clk(clk),
-      .a  ($signed({1'b0, md_d9})),
+      .a  ($signed({1'b0, md_d7})),
       .b  (y_neg),
       .c  (43'((64'd1 << 41) + 256)),
       .p  (err_p)
@@ -183,7 +171,7 @@ module otf_kf_inverse
       .CW(17)
   ) u_ya (
       .clk(clk),
-      .a  (a_d9),
+      .a  (a_d7),
       .b  (y),
       .c  (17'(1 << 15)),
       .p  (ya_p)
@@ -195,7 +183,7 @@ module otf_kf_inverse
       .CW(17)
   ) u_yb (
       .clk(clk),
-      .a  (b_d9),
+      .a  (b_d7),
       .b  (y),
       .c  (17'(1 << 15)),
       .p  (yb_p)
@@ -207,7 +195,7 @@ module otf_kf_inverse
       .CW(17)
   ) u_yc (
       .clk(clk),
-      .a  (c_d9),
+      .a  (c_d7),
       .b  (y_neg),
       .c  (17'(1 << 15)),
       .p  (yc_p)
@@ -224,23 +212,23 @@ module otf_kf_inverse
   // removes more than the exact product.
   localparam int unsigned CorrCW = MW + 33;
 
-  logic shrink_d11;
+  logic shrink_d9;
   logic signed [CorrCW-1:0] cut_a;
   logic signed [CorrCW-1:0] cut_b;
   logic signed [CorrCW-1:0] cut_c;
 
   otf_delay #(
       .W(1),
-      .N(10)
+      .N(8)
   ) u_shrink_d (
       .clk(clk),
       .d  (shrink),
-      .q  (shrink_d11)
+      .q  (shrink_d9)
   );
 
-  assign cut_a = shrink_d11 ? (CorrCW'(ya) <<< (32 - KfInvShrink)) : '0;
-  assign cut_b = shrink_d11 ? (CorrCW'(yb) <<< (32 - KfInvShrink)) : '0;
-  assign cut_c = shrink_d11 ? (CorrCW'(yc) <<< (32 - KfInvShrink)) : '0;
+  assign cut_a = shrink_d9 ? (CorrCW'(ya) <<< (32 - KfInvShrink)) : '0;
+  assign cut_b = shrink_d9 ? (CorrCW'(yb) <<< (32 - KfInvShrink)) : '0;
+  assign cut_c = shrink_d9 ? (CorrCW'(yc) <<< (32 - KfInvShrink)) : '0;
   logic signed [CorrCW:0] s00_p;
   logic signed [CorrCW:0] s11_p;
   logic signed [CorrCW:0] s01_p;
@@ -282,11 +270,11 @@ module otf_kf_inverse
   );
 
   // Register the inverse with its exponents
-  logic [KfExpW-1:0] n_d13;
-  logic signed [KfExpW-1:0] h0_d13;
-  logic signed [KfExpW-1:0] h1_d13;
-  logic flag_d13;
-  logic yc_flag_d13;
+  logic [KfExpW-1:0] n_d11;
+  logic signed [KfExpW-1:0] h0_d11;
+  logic signed [KfExpW-1:0] h1_d11;
+  logic flag_d11;
+  logic yc_flag_d11;
   logic signed [KfGainW-1:0] s00_raw;
   logic signed [KfGainW-1:0] s11_raw;
   logic signed [KfGainW-1:0] s01_raw;
@@ -296,17 +284,17 @@ module otf_kf_inverse
       .N(7)
   ) u_n_d (
       .clk(clk),
-      .d  (n_q6),
-      .q  (n_d13)
+      .d  (n_q4),
+      .q  (n_d11)
   );
 
   otf_delay #(
       .W(2 * KfExpW),
-      .N(12)
+      .N(10)
   ) u_h_d (
       .clk(clk),
       .d  ({h0_q, h1_q}),
-      .q  ({h0_d13, h1_d13})
+      .q  ({h0_d11, h1_d11})
   );
 
   otf_delay #(
@@ -314,8 +302,8 @@ module otf_kf_inverse
       .N(7)
   ) u_flag_d (
       .clk(clk),
-      .d  (flag_q6),
-      .q  (flag_d13)
+      .d  (flag_q4),
+      .q  (flag_d11)
   );
 
   otf_delay #(
@@ -324,7 +312,7 @@ module otf_kf_inverse
   ) u_yc_flag_d (
       .clk(clk),
       .d  (kf_over(yc_raw, MW)),
-      .q  (yc_flag_d13)
+      .q  (yc_flag_d11)
   );
 
   assign s00_raw = KfGainW'(s00_p >>> 32);
@@ -335,10 +323,10 @@ module otf_kf_inverse
     inv00 <= MW'(kf_clamp(s00_raw, MW));
     inv11 <= MW'(kf_clamp(s11_raw, MW));
     inv01 <= MW'(kf_clamp(s01_raw, MW));
-    e0 <= h0_d13;
-    e1 <= h1_d13;
-    n <= n_d13;
-    sat <= flag_d13 || yc_flag_d13 || kf_over(
+    e0 <= h0_d11;
+    e1 <= h1_d11;
+    n <= n_d11;
+    sat <= flag_d11 || yc_flag_d11 || kf_over(
         s00_raw, MW
     ) || kf_over(
         s11_raw, MW

@@ -44,7 +44,7 @@ module otf_kf_minor
   localparam int unsigned StMinor = 8;
   localparam int unsigned StHq = LenLat + 5;
   localparam int unsigned StSquare = ULat + 6;
-  localparam int unsigned StY = SLat + 5;
+  localparam int unsigned StY = SLat + 4;
   localparam int unsigned StRest = StY + 4;
   localparam int unsigned StVeff = StRest + 4;
   localparam int unsigned StVq = StVeff + 2;
@@ -325,15 +325,11 @@ module otf_kf_minor
   logic [KfExpW-1:0] gs_y;
   logic [KfExpW-1:0] gu_y;
 
-  logic signed [KfSW-1:0] s00_q;
-
   always_ff @(posedge clk) begin
-    s00_q      <= s00;
-    s00_size_q <= KfShiftW'(int'(kf_bitlen(GW'(s00))) - int'(KfMdW));
-  end
-
-  always_ff @(posedge clk) begin
-    s00_frac_q <= KfFracW'(kf_shf(GW'(s00_q), int'(s00_size_q) + KfMdW - 1 - KfFracW));
+    int size;
+    size = int'(kf_bitlen(GW'(s00))) - int'(KfMdW);
+    s00_size_q <= KfShiftW'(size);
+    s00_frac_q <= KfFracW'(kf_shf(GW'(s00), size + KfMdW - 1 - KfFracW));
   end
 
   /* verilator lint_off PINCONNECTEMPTY */

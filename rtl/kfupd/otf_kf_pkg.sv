@@ -10,7 +10,7 @@ package otf_kf_pkg;
   localparam int unsigned KfMeasW = 2;
 
   // Latencies seen at the ports
-  localparam int unsigned KfLatency = 48;
+  localparam int unsigned KfLatency = 46;
   localparam int unsigned KfSeedLatency = 2;
   localparam int unsigned KfExportLatency = 23;
 
@@ -19,7 +19,7 @@ package otf_kf_pkg;
   localparam int unsigned KfPredResLat = 19;
   localparam int unsigned KfInnovULat = 2;
   localparam int unsigned KfInnovSLat = 5;
-  localparam int unsigned KfInvLat = 14;
+  localparam int unsigned KfInvLat = 12;
   localparam int unsigned KfGainLat = 8;
   localparam int unsigned KfApplyLat = 5;
   localparam int unsigned KfChi2Lat = 9;
