@@ -1306,7 +1306,12 @@ and phiT.
 Yosys elaborates the present worker (through its synthesis wrapper, ``FIT_D0`` = 1, with the checks of
 ``syn/elab.ys``) with no latch, combinational loop, undriven or multiply driven net.
 
-The worker of the release was synthesized with ``FIT_D0`` = 1 by ``make synth``: 873,722 cells and 44 ps of
-slack at the slow corner before wires (see the implementation notes). The zero test of the cross covariances
-that selects the minor field of the result is registered in the apply stage, because on the result path it
-failed the output budget by 87 ps.
+The present worker was synthesized with ``FIT_D0`` = 1 by ``scripts/syn.sh synth otf_kfupd``, the worker's
+run of ``make synth``. It has 837,065 cells (24 of them RAM macros) and 108,657 um2 of cell area. At the slow
+corner before wires, the worst path between registers has 417 ps of slack (H1 of the prediction into the
+partial products of the z column of U), which is above the 208 ps, a tenth of the period, that every path
+between registers must keep. The ports meet their budgets with 249 ps on the input side and 90 ps on the
+output side, where the worst path runs from the regime flag of the prior regime to the result. The release
+worker, with 42 stages, had 44 ps between registers, on the path from the captured hit through the
+subtraction of dr into its multiply. The zero test of the cross covariances that selects the minor field of
+the result is registered in the apply stage, because on the result path it failed the output budget by 87 ps.

@@ -503,54 +503,55 @@ decision times.
      - 312 of 600
    * - Cycles held off at ``cand``
      - 0
-     - 19
-     - 341
-     - 1,094
+     - 118
+     - 529
+     - 1,075
    * - Updates per cycle over six workers
-     - 4.30
-     - 4.11
-     - 4.15
-     - 4.89
+     - 4.27
+     - 4.03
+     - 4.10
+     - 4.81
    * - Candidate latency to its last track, mean and maximum (cycles)
-     - 379, 501
-     - 398, 746
-     - 459, 877
-     - 1,268, 1,906
+     - 405, 512
+     - 426, 778
+     - 479, 881
+     - 1,283, 1,904
    * - Last candidate of an event to its last track, maximum (cycles)
-     - 468
-     - 726
-     - 872
-     - 1,835
+     - 496
+     - 762
+     - 860
+     - 1,867
 
 ``make unit-kfsched`` passes. All 2,479 tracks and 732 refitted tracks match the model, the one-lane burst is
 committed in 16 consecutive cycles, and the load phase without refits keeps up with one event every 240
 cycles. ``make unit-kfsched-refitload`` runs the same test with one in sixteen six-layer load tracks
 refitted, about twice the refit rate of the generator's events at the default cuts. All its tracks match the
-model as well, and its last track of a load event leaves at most 726 cycles after the event's last
-candidate, within the filter share. It fails because the scan is held off for 19 cycles at load. These
+model as well, and its last track of a load event leaves at most 762 cycles after the event's last
+candidate, within the filter share. It fails because the scan is held off for 118 cycles at load. These
 cycles all fall on the limit of four events, never on a full table. At the top level, ``refit_burst`` (about
-32 refits per event at one event every 240 cycles) passes with its last trailer at most 1,128 cycles after
-the last hit of its event, and ``refit_burst_stall`` and ``full_load`` pass as well.
+32 refits per event at one event every 240 cycles) passes with its last trailer at most 1,167 cycles after
+the last hit of its event. ``refit_burst_stall`` and ``full_load`` passed with the 42-cycle worker and have
+not been run with the present one.
 
 ``make unit-kfsched-refitqueue`` refits one in four six-layer load tracks at the refit stage's timing, and all
-its tracks match the model as well. It fails, because the last track of a load event leaves 668 to 872 cycles
-after the event's last candidate, over the 800-cycle share in two of the twelve events, and the scan is held
-off for 341 cycles, again all on the limit of four events. The refit queue held at most 4 failing tracks and
-never filled, so no track was held off at ``track``, and the longest refit decision took 55 cycles. The same
-load with the stub's decisions of 1 to 12 cycles gives at most 793 cycles and 220 cycles held off, so at this
-load the share is exceeded only with the stage's decision times. The test does not reach the case of a full
+its tracks match the model as well. It fails, because the last track of a load event leaves 691 to 860 cycles
+after the event's last candidate, over the 800-cycle share in seven of the twelve events, and the scan is held
+off for 529 cycles, again all on the limit of four events. The refit queue held at most 4 failing tracks and
+never filled, so no track was held off at ``track``, and the longest refit decision took 56 cycles. With the
+42-cycle worker the same load with the stub's decisions of 1 to 12 cycles gave at most 793 cycles and 220
+cycles held off, so at this load the share was exceeded only with the stage's decision times. The test does not reach the case of a full
 refit queue, which the next section bounds.
 
 The same build run with ``+load_refit_per64=64`` (``make unit-kfsched BUILD=build/refitqueue
 VEXTRA=-GREFIT_LATENCY=142 UNIT_ARGS="+load_refit_per64=64 +refit_queue"``) refits every six-layer load track
-(780 of 1,200) and fills the refit queue. In its load phase the queue is full for 2,620 cycles, a track is
+(780 of 1,200) and fills the refit queue. With the 42-cycle worker, in its load phase the queue is full for 2,620 cycles, a track is
 held off in every one of them and for at most 5 in a row, and refit decisions take up to 128 cycles. Every
 track still matches the model, and the run fails its 800-cycle check, because the last track of a load event
 leaves up to 1,335 cycles after the event's last candidate. A design-time run of the same load on an earlier
 stage that held off only failing tracks gave 1,246 cycles, because passing tracks then went through while the
 queue was full. No target repeats that run.
 
-In the stress phase the table is full for 1,071 of the 1,094 cycles held off, and the workers are busy 96%
+In the stress phase the table is full for 1,072 of the 1,075 cycles held off, and the workers are busy 96%
 of the cycles in which fewer than 16 entries are free.
 
 Latency of a refitted track
@@ -624,7 +625,7 @@ event sent in two beats (*c* = 3) with two hits on every layer (bursts of 2, 4, 
 cycles. The 800-cycle share is the target and is not met in this case. The 1,440-cycle limit is checked at the top level, where
 ``refit_burst`` passes (see Verification).
 
-In the test with one in sixteen load tracks refitted, the last refitted track of an event leaves 577 to 726
+In the test with one in sixteen load tracks refitted, the last refitted track of an event leaves 612 to 762
 cycles after the event's last candidate. While events arrive, each worker has 199 updates to issue in every
 240 cycles (83%), and a burst in progress is never cut short, so an entry that becomes ready finds its worker
 busy most of the time.
