@@ -272,7 +272,7 @@ Without the refit, a candidate's entry is freed within *B* cycles of its commit:
 
 The first term covers the bursts of every candidate admitted earlier, which are served first, and the
 second covers six layer steps of the candidate itself, each waiting for one burst in progress and one track
-read per held entry. For 43 entries and the worker latency of 42 the bound is 4,832 cycles.
+read per held entry. For 43 entries and the worker latency of 46 the bound is 4,856 cycles.
 
 With the refit, an entry is released within *B*\ :sub:`R` cycles of its commit, a refit included:
 
@@ -298,13 +298,13 @@ its queue is full (7 cycles). Admission lets up to ``NUM_ENTRIES`` candidates se
 more than *Q* of them are in the queue. Any other failing track waits in the scheduler, either in a lane,
 whose waiting cycles are not counted, or in the two-entry output FIFO. A track in that FIFO waits behind at
 most one track that is held off, and is held off itself at most once, which gives the term 2 *H*. With
-*Q* = 16, *W* is 89 cycles and *R* is 143 cycles, so for 43 entries and *L* = 42 the bound is 7,090 cycles.
+*Q* = 16, *W* is 89 cycles and *R* is 143 cycles, so for 43 entries and *L* = 46 the bound is 7,182 cycles.
 
 The part up to the effect of the first decision, the first fit and one decision, is bounded on its own:
 
    *B*\ :sub:`D` = 112(*E* - 1) + 18 *L* + *R* + 567
 
-For 43 entries, *L* = 42 and *R* = 143 it is 6,170 cycles.
+For 43 entries, *L* = 46 and *R* = 143 it is 6,242 cycles.
 
 The lane checker asserts these bounds for every entry in simulation. The formal harness checks the same
 assertions at reduced size in bounded runs, with the tighter bound of its own candidates, as described under
@@ -349,7 +349,7 @@ previous one ends, so bursts follow each other without a gap.
 
 A layer step of a burst of *n* updates takes *L* + *n* + 6 cycles from the cycle in which the entry becomes
 ready until it is ready again. A candidate of six one-hit layers therefore needs at least 6(*L* + 7) + 10
-cycles, 304 at the worker latency of 42.
+cycles, 328 at the worker latency of 46.
 
 Memories
 ~~~~~~~~
@@ -427,7 +427,7 @@ Verification
 
 The unit testbench (``make unit-kfsched``) runs the scheduler at full size with the refit, six stub workers
 and the seed module of the worker. The stub workers take their latency from ``KfLatency`` of the worker
-package (42 cycles), so the unit test follows the worker when its pipeline changes. The stub worker derives
+package (46 cycles), so the unit test follows the worker when its pipeline changes. The stub worker derives
 each child and both increments from a hash of the parent state and the hit, so equal totals are frequent and
 the tie rule is exercised. A Python model of the filtering and refit rules above, with the same stub worker,
 gives the expected track and the expected refitted track of every candidate, and every track is compared in
@@ -505,54 +505,55 @@ decision times.
      - 312 of 600
    * - Cycles held off at ``cand``
      - 0
-     - 19
-     - 320
-     - 1,094
+     - 118
+     - 529
+     - 1,075
    * - Updates per cycle over six workers
-     - 4.30
-     - 4.11
-     - 4.22
-     - 4.89
+     - 4.27
+     - 4.03
+     - 4.10
+     - 4.81
    * - Candidate latency to its last track, mean and maximum (cycles)
-     - 379, 501
-     - 398, 746
-     - 454, 837
-     - 1,268, 1,906
+     - 405, 512
+     - 426, 778
+     - 479, 881
+     - 1,283, 1,904
    * - Last candidate of an event to its last track, maximum (cycles)
-     - 468
-     - 726
-     - 820
-     - 1,835
+     - 496
+     - 762
+     - 860
+     - 1,867
 
 ``make unit-kfsched`` passes. All 2,479 tracks and 732 refitted tracks match the model, the one-lane burst is
 committed in 16 consecutive cycles, and the load phase without refits keeps up with one event every 240
 cycles. ``make unit-kfsched-refitload`` runs the same test with one in sixteen six-layer load tracks
 refitted, about twice the refit rate of the generator's events at the default cuts. All its tracks match the
-model as well, and its last track of a load event leaves at most 726 cycles after the event's last
-candidate, within the filter share. It fails because the scan is held off for 19 cycles at load. These
+model as well, and its last track of a load event leaves at most 762 cycles after the event's last
+candidate, within the filter share. It fails because the scan is held off for 118 cycles at load. These
 cycles all fall on the limit of four events, never on a full table. At the top level, ``refit_burst`` (about
-32 refits per event at one event every 240 cycles) passes with its last trailer at most 1,120 cycles after
-the last hit of its event, and ``refit_burst_stall`` and ``full_load`` pass as well.
+32 refits per event at one event every 240 cycles) passes with its last trailer at most 1,167 cycles after
+the last hit of its event. ``refit_burst_stall`` and ``full_load`` passed with the 42-cycle worker and have
+not been run with the present one.
 
 ``make unit-kfsched-refitqueue`` refits one in four six-layer load tracks at the refit stage's timing, and all
-its tracks match the model as well. It fails, because the last track of a load event leaves 668 to 820 cycles
-after the event's last candidate, over the 800-cycle share in two of the twelve events, and the scan is held
-off for 320 cycles, again all on the limit of four events. The refit queue held at most 8 failing tracks and
-never filled, so no track was held off at ``track``, and the longest refit decision took 77 cycles. The same
-load with the stub's decisions of 1 to 12 cycles gives at most 793 cycles and 220 cycles held off, so at this
-load the share is exceeded only with the stage's decision times. The test does not reach the case of a full
+its tracks match the model as well. It fails, because the last track of a load event leaves 691 to 860 cycles
+after the event's last candidate, over the 800-cycle share in seven of the twelve events, and the scan is held
+off for 529 cycles, again all on the limit of four events. The refit queue held at most 4 failing tracks and
+never filled, so no track was held off at ``track``, and the longest refit decision took 56 cycles. With the
+42-cycle worker the same load with the stub's decisions of 1 to 12 cycles gave at most 793 cycles and 220
+cycles held off, so at this load the share was exceeded only with the stage's decision times. The test does not reach the case of a full
 refit queue, which the next section bounds.
 
 The same build run with ``+load_refit_per64=64`` (``make unit-kfsched BUILD=build/refitqueue
 VEXTRA=-GREFIT_LATENCY=143 UNIT_ARGS="+load_refit_per64=64 +refit_queue"``) refits every six-layer load track
-(780 of 1,200) and fills the refit queue. In its load phase the queue is full for 2,618 cycles, a track is
-held off in 2,617 of them and for at most 5 in a row, and refit decisions take up to 129 cycles. Every track
-still matches the model, and the run fails its 800-cycle check, because the last track of a load event
-leaves up to 1,252 cycles after the event's last candidate. A design-time run of the same load on an earlier
+(780 of 1,200) and fills the refit queue. With the 42-cycle worker, in its load phase the queue is full for 2,620 cycles, a track is
+held off in every one of them and for at most 5 in a row, and refit decisions take up to 128 cycles. Every
+track still matches the model, and the run fails its 800-cycle check, because the last track of a load event
+leaves up to 1,335 cycles after the event's last candidate. A design-time run of the same load on an earlier
 stage that held off only failing tracks gave 1,246 cycles, because passing tracks then went through while the
 queue was full. No target repeats that run.
 
-In the stress phase the table is full for 1,071 of the 1,094 cycles held off, and the workers are busy 96%
+In the stress phase the table is full for 1,072 of the 1,075 cycles held off, and the workers are busy 96%
 of the cycles in which fewer than 16 entries are free.
 
 Latency of a refitted track
@@ -582,8 +583,8 @@ failing track as well and is taken up to six cycles later, and its decision come
 handshake, so *d* is up to 129 + 7 + 6(``NUM_WORKERS`` + 1) = 178 cycles. The refitted track waits behind
 the same tracks, and because the stage holds off every track while its queue is full, the refitted track is
 then held off itself until the next slot frees, so *a* is up to 43 + 6 = 49 cycles. The table gives the
-chain for six one-hit layers, where *T* = 11 *L* + 93 + *d* + *a*, with *L* = 42. The first two rows take the
-output as free. With *L* = 48 and *d* = 1 the chain is 622 cycles.
+chain for six one-hit layers, where *T* = 11 *L* + 93 + *d* + *a*, with *L* = 46. The first two rows take the
+output as free.
 
 .. list-table::
    :header-rows: 1
@@ -596,37 +597,37 @@ output as free. With *L* = 48 and *d* = 1 the chain is 622 cycles.
    * - Unit testbench stub, 1 to 12 cycles
      - 1 to 12
      - 0
-     - 556 to 567
+     - 600 to 611
    * - Refit stage, queue empty
      - 40
      - 0
-     - 595
+     - 639
    * - Refit stage, queue not full
      - up to 136
      - up to 7
-     - up to 698
+     - up to 742
    * - Refit stage, queue full
      - up to 178
      - up to 49
-     - up to 782
+     - up to 826
 
 The filter share is taken from the latency budget of the architecture, which gives about 50 cycles to each of
 the six layer steps of the first fit, about 50 cycles to the refit's decision and about 50 to each of its five
-layer steps, and the rest to lane queueing. A refit adds 5(*L* + 7) + *d* + *a* + 14 cycles, which is 299 at the
+layer steps, and the rest to lane queueing. A refit adds 5(*L* + 7) + *d* + *a* + 14 cycles, which is 319 at the
 top level's latencies with the refit queue empty. A refitted track of six one-hit layers at the end of an
-event that never waits for its lane then leaves 205 cycles of the share for queueing, and 102 cycles while the
+event that never waits for its lane then leaves 161 cycles of the share for queueing, and 58 cycles while the
 refit queue does not fill. The generator's events bring at most 12 failing tracks, which the queue of 16
 holds, so the share holds for them unless lane queueing takes more than that. No other document states a
 share for a refitted track. The bounds *B*\ :sub:`R` and *B*\ :sub:`D` limit retirement, not latency.
 
 With the refit queue full, as at the load of ``refit_burst`` (about 32 failing tracks per event), the share can
-be exceeded without any lane queueing. Six one-hit layers leave 18 cycles. The last candidate of an event sent
-in two beats (*c* = 3) with two hits on every layer (bursts of 2, 4, 8, 8, 8 and 8) gives *T* = 815 cycles,
-and one of 24 hits sent in three beats (*c* = 4, bursts of 4 and five of 16) gives 862 cycles. The 800-cycle
-share is the target and is not met in this case. The 1,440-cycle limit is checked at the top level, where
+be exceeded without any lane queueing. Six one-hit layers exceed it by 26 cycles. The last candidate of an
+event sent in two beats (*c* = 3) with two hits on every layer (bursts of 2, 4, 8, 8, 8 and 8) gives
+*T* = 859 cycles, and one of 24 hits sent in three beats (*c* = 4, bursts of 4 and five of 16) gives 906
+cycles. The 800-cycle share is the target and is not met in this case. The 1,440-cycle limit is checked at the top level, where
 ``refit_burst`` passes (see Verification).
 
-In the test with one in sixteen load tracks refitted, the last refitted track of an event leaves 577 to 726
+In the test with one in sixteen load tracks refitted, the last refitted track of an event leaves 612 to 762
 cycles after the event's last candidate. While events arrive, each worker has 199 updates to issue in every
 240 cycles (83%), and a burst in progress is never cut short, so an entry that becomes ready finds its worker
 busy most of the time.
