@@ -39,9 +39,10 @@ BANK_FIELDS = (
     ("bend_tol", 3, None), ("majority", 3, None), ("chi2_cut_rphi", 14, None),
     ("chi2_cut_rz", 14, None), ("qopt_cut", 16, None), ("overlap_band", 20, None),
     ("seed_cov", 27, (5,)), ("hit_var_rphi", 16, (6,)), ("hit_var_z", 16, (6,)),
-    ("ms_rphi", 16, (6, 16)), ("ms_z", 16, (6, 16)),
+    ("ms_rphi", 16, (6, 16)), ("ms_z", 16, (6, 16)), ("pv_bin_shift", 4, None), ("pv_window", 3, None),
+    ("pv_min_sum", 12, None), ("pv_weight", 32, (4,)),
 )
-BANK_W = 3565
+BANK_W = 3712
 
 
 def pack_bank(bank):
