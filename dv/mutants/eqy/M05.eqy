@@ -14,6 +14,10 @@ opt -full
 wreduce
 opt_clean
 
-[strategy sat]
-use sat
+# Prove with SymbiYosys rather than the sat strategy
+# The sat strategy missed faults in the next state of registers without a reset value (M45 and M47), and
+# SymbiYosys catches them.
+[strategy sby]
+use sby
 depth 4
+engine smtbmc yices
