@@ -201,13 +201,14 @@ def build_env():
 
 
 def build_base(unit):
-    """Build one testbench unchanged in a copy, so that every fault it tests finds its other objects cached.
+    """Build and run one unit testbench unchanged in a copy, so that every fault it tests finds its other objects
+    cached and a kill means that the fault, not the tree, fails the test.
 
-    The unit "top" is the top-level testbench of the default build.
+    The unit "top" is the top-level testbench of the default build, which is only built here.
     """
     work = WORK / f"base-{unit}"
     copy_tree(work)
-    target = "build-top" if unit == "top" else f"build-unit-{unit}"
+    target = "build-top" if unit == "top" else f"unit-{unit}"
     proc = subprocess.run(["make", "--no-print-directory", target], cwd=work, env=build_env(),
                           capture_output=True, text=True)
     (work / "result.log").write_text(proc.stdout + proc.stderr)
@@ -345,7 +346,7 @@ def run(args):
     for row in chosen:
         waiting.setdefault(base_of(row), []).append(row)
     units = sorted(u for u in waiting if u)
-    print(f"mutants: building {len(units)} testbenches unchanged before their rows")
+    print(f"mutants: building and running {len(units)} testbenches unchanged before their rows")
     results = []
     futures = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
@@ -354,7 +355,17 @@ def run(args):
         for base in concurrent.futures.as_completed(bases):
             unit, built = base.result()
             name = unit if unit == "top" else f"unit-{unit}"
-            print(f"mutants: {name} {'built' if built else 'does not build unchanged'}")
+            if unit == "top":
+                print(f"mutants: {name} {'built' if built else 'does not build unchanged'}")
+            else:
+                print(f"mutants: {name} {'passes unchanged' if built else 'fails unchanged'}")
+
+            # Leave the rows of a testbench that fails unchanged unrun, because its failure would kill them all
+            if not built:
+                for row in waiting[unit]:
+                    results.append((row, "nobase", f"{name} fails on the unchanged tree"))
+                    print(f"mutants: {row['id']} {row['file']}:{row['line']} nobase {name} fails on the unchanged tree")
+                continue
             futures.extend(pool.submit(run_one, row) for row in waiting[unit])
         for future in concurrent.futures.as_completed(futures):
             row, status, note = future.result()
