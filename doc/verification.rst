@@ -435,12 +435,14 @@ waiting. ``make coverage`` fails when any cover point is not hit.
 Mutation runs
 -------------
 
-``dv/mutants/mutants.tsv`` holds fifty deliberate test bugs: one-line faults in the RTL, each with its old
+``dv/mutants/mutants.tsv`` holds fifty-six deliberate test bugs: one-line faults in the RTL, each with its old
 text, its new text and the test that must catch it. ``scripts/mutants.py draw`` drew the lines once with
 ``shuf`` on a fixed random source, half of them in control logic, and took each fault from a fixed list of
 operators. ``make mutants`` applies every fault to a copy of the tree under ``build/mutants/`` and runs its
 test there. The design itself is never changed. A fault is killed when its test fails, through a check or the
 testbench's cycle watchdog. A fault whose copy does not build, or whose line no longer matches, fails the run.
+Each unit testbench is first run on an unchanged copy. When it fails there, its rows are not run and fail
+the run as well, because that failure would kill every one of them.
 ``scripts/mutants.py update`` follows a line that moved, to the nearest copy when the text now appears more
 than once. A row whose line cannot be found stays in the table and fails the update, and its fault must be
 put by hand on the line that now does the same job. Later draws only add rows: ``draw`` refills the table to
@@ -449,11 +451,82 @@ CI once its own tests pass, as listed in ``dv/mutants/enabled.txt``. Every unit 
 the whole table, and the run ends with one line that counts the rows killed, proved equivalent, waived,
 listed as known and unlisted.
 
+A unit's share is its part of the thirty rows in proportion to its candidate lines, which can be too few to
+test it. When the share is below four rows, you add rows of one kind with ``draw --unit NAME --count N --kind
+control`` or ``--kind data`` until the unit has about six, half of them in control logic. The rows are
+committed before they are run. The vertex finder's share was two rows (M52 and M53), and two rows of each kind
+were added to it, all of them killed by ``unit-pvfind``.
+
+.. list-table:: Vertex finder rows
+   :header-rows: 1
+   :widths: 8 10 52 30
+
+   * - Row
+     - Kind
+     - Fault
+     - Caught by
+   * - M52
+     - Control
+     - ``add_q`` in the histogram is set during reset, so a stale track is added after it
+     - The check that the histogram is empty at the first word of an event
+   * - M53
+     - Data
+     - With a window below four bins the upper pair term is all ones, which saturates every window sum
+     - Comparison of the trailer's vertex fields with the model
+   * - M54
+     - Control
+     - A dropped trailer passes with ``vtx_sum`` all ones
+     - The check that a dropped trailer carries no vertex fields
+   * - M55
+     - Control
+     - Every bin's select bit is set during reset, so every bin takes a track after it
+     - The check that the histogram is empty at the first word of an event
+   * - M56
+     - Data
+     - The quotient of the weighted mean is shifted by 16 minus the leading bit in place of 16 plus it
+     - Comparison of the trailer's vertex fields with the model
+   * - M57
+     - Data
+     - ``dirty_q`` is set by every taken word and by every input word that is not a trailer, valid or not
+     - The testbench's check that the unit is idle 5,000 cycles after the last word
+
+The test of a row is a unit testbench, named by its make target (``unit-pvfind``), or a top-level case of
+the default build, named ``top-CASE`` after its file in ``dv/tests/cases/`` (``top-smoke``). Use the unit
+testbench where there is one, because it builds and runs in seconds. For a ``top-CASE`` row the model writes
+the case's expected words first, so that only the simulation can kill the fault, and the top-level testbench
+is then built in the faulty copy and runs that case. The select stage and the hit store have no unit
+testbench, so their rows use top-level cases.
+
 A fault that survives its test can be shown equivalent to the design. When ``dv/mutants/eqy/<id>.eqy``
 exists, ``make mutants`` runs that eqy configuration on the surviving copy against the original tree, and
 the row counts as proved equivalent only when eqy passes. A proof that fails, cannot start or runs past 30
 minutes leaves the row a survivor. At most two rows may be waived instead by a reason in the table's last
 column, and the run fails when more are.
+
+Every proof uses eqy's ``sby`` strategy, which proves each partition with SymbiYosys by induction at depth 4
+(engine ``smtbmc yices``). Do not use the ``sat`` strategy. It passed M45 and M47, two real faults in the
+next state of select-stage registers without a reset value, which SymbiYosys fails. Each configuration was
+also run on a copy with a non-equivalent edit of the faulty line and fails there, so a proof cannot pass by
+leaving the line out of its partitions. For M05 the edit is on the next line (``stat_q.event_in`` inverted),
+because every element set on its own line is set again below it. The proofs of M19, M37, M39 and M41 have
+about 1,000 partitions each and take 9 to 13 minutes on a loaded eight-core machine, against about a
+minute with ``sat``, so they lengthen the mutation step in CI.
+
+.. list-table:: Mutation results
+   :header-rows: 1
+
+   * - Rows
+     - Killed
+     - Proved equivalent
+     - Waived
+     - Known survivors
+     - Unlisted
+   * - 56
+     - 47
+     - 6
+     - 1
+     - 2
+     - 0
 
 .. list-table:: Survivors
    :header-rows: 1
