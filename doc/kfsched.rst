@@ -506,22 +506,22 @@ decision times.
    * - Cycles held off at ``cand``
      - 0
      - 118
-     - 529
+     - 486
      - 1,075
    * - Updates per cycle over six workers
      - 4.27
      - 4.03
-     - 4.10
+     - 4.08
      - 4.81
    * - Candidate latency to its last track, mean and maximum (cycles)
      - 405, 512
      - 426, 778
-     - 479, 881
+     - 476, 893
      - 1,283, 1,904
    * - Last candidate of an event to its last track, maximum (cycles)
      - 496
      - 762
-     - 860
+     - 872
      - 1,867
 
 ``make unit-kfsched`` passes. All 2,479 tracks and 732 refitted tracks match the model, the one-lane burst is
@@ -536,10 +536,10 @@ the last hit of its event. ``refit_burst_stall`` and ``full_load`` passed with t
 not been run with the present one.
 
 ``make unit-kfsched-refitqueue`` refits one in four six-layer load tracks at the refit stage's timing, and all
-its tracks match the model as well. It fails, because the last track of a load event leaves 691 to 860 cycles
-after the event's last candidate, over the 800-cycle share in seven of the twelve events, and the scan is held
-off for 529 cycles, again all on the limit of four events. The refit queue held at most 4 failing tracks and
-never filled, so no track was held off at ``track``, and the longest refit decision took 56 cycles. With the
+its tracks match the model as well. It fails, because the last track of a load event leaves 691 to 872 cycles
+after the event's last candidate, over the 800-cycle share in five of the twelve events, and the scan is held
+off for 486 cycles, again all on the limit of four events. The refit queue held at most 4 failing tracks and
+never filled, so no track was held off at ``track``, and the longest refit decision took 54 cycles. With the
 42-cycle worker the same load with the stub's decisions of 1 to 12 cycles gave at most 793 cycles and 220
 cycles held off, so at this load the share was exceeded only with the stage's decision times. The test does not reach the case of a full
 refit queue, which the next section bounds.
