@@ -230,46 +230,53 @@ is an estimate of its count compares.
 Synthesis results
 -----------------
 
-Each row was measured on the release by ``scripts/syn.sh synth <unit>``, which ``make synth`` runs for every
-unit, against the unit's own constraint file. The cell count includes the RAM macros, and the area is the
-Yosys cell area. The slacks are setup slacks at the slow corner (SS, 0.63 V, 100 C) on the synthesized netlist without wires: the
-worst of all paths, of the paths that start at an input and of the paths that end at an output. A positive
-input or output side means that the unit fits its share of every connection on that side.
+Each row was measured by ``scripts/syn.sh synth <unit>``, which ``make synth`` runs for every unit, against the
+unit's own constraint file. The cell count includes the RAM macros, and the area is the Yosys cell area. The
+slacks are setup slacks at the slow corner (SS, 0.63 V, 100 C) on the synthesized netlist without wires: the
+worst of all paths, of the paths that start at an input, of the paths that end at an output, and of the paths
+between registers. A positive input or output side means that the unit fits its share of every connection on
+that side. Every unit must keep at least 10% of the period (208 ps) between registers.
 
-The netlists of the flat units and of ``otf_kfupd`` and ``otf_refit`` were synthesized with the earlier
-shared constraint file (625 ps on every port) and then timed against their unit files with
-``scripts/syn.sh time <unit>``. ABC takes only the clock period from the constraints, so the mapping is the
-same. ``otf_cfg``, ``otf_select`` and ``otf_kfsched`` were synthesized with their unit files. Since these
-runs, the index that closes an egress drop record has been written as an expression of the tag width, with
-the same value.
+The rows of ``otf_kfupd``, ``otf_refit``, ``otf_kfsched``, ``otf_scan`` at 32 columns, ``otf_egress``,
+``otf_cfg`` and ``otf_pvfind`` were measured on the present RTL. The other rows come from earlier runs on RTL
+that has not changed since, apart from the wider bank type, whose new fields those units do not read. Their
+report did not yet give the worst path between registers (n/r), which is at least their worst slack. The
+flat units of those rows were synthesized with the earlier shared constraint file (625 ps on every port) and
+then timed against their unit files with ``scripts/syn.sh time <unit>``. ABC takes only the clock period
+from the constraints, so the mapping is the same.
 
 .. csv-table:: Synthesis and slow-corner timing at 480 MHz against the unit budgets (``make synth``)
-   :header: "Unit", "Cells", "RAM macros", "Area (um2)", "Worst slack (ps)", "Input side (ps)", "Output side (ps)", "Worst path"
-   :widths: 16, 9, 7, 9, 8, 8, 8, 35
+   :header: "Unit", "Cells", "RAM macros", "Area (um2)", "Worst slack (ps)", "Input side (ps)", "Output side (ps)", "Between registers (ps)", "Worst path"
+   :widths: 14, 8, 6, 8, 7, 7, 7, 8, 35
 
-   ``otf_ingress``, "26,873", 24, "10,513", 679, 688, 679, ``u_merge.g_lane[3].u_zipper.stage_count`` to ``idle``
-   ``otf_geom``, "166,586", 16, "45,875", 470, 470, 697, ``cfg_ref_radius`` to ``g_lane[1].u_lane.radius_diff_s28``
-   ``otf_hitstore``, "13,881", 32, "12,743", 483, 634, 483, ``rd_buf_qq`` to ``hs_data``
-   ``otf_hough`` (8 columns), "94,849", 102, "37,763", 484, 568, 484, ``u_cell.rd_hbuf_q`` to ``bin_rd_data``
-   ``otf_hough`` (32 columns), "362,538", 390, "143,722", 437, 566, 437, ``u_cell.rd_hbuf_q`` to ``bin_rd_data``
-   ``otf_scan`` (8 columns), "88,723", 0, "11,196", 146, 146, 146, ``slot_start_ready`` to ``ev_ready`` (combinational)
-   ``otf_scan`` (32 columns), "128,603", 0, "16,511", 100, 100, 100, ``slot_start_ready`` to ``ev_ready`` (combinational)
-   ``otf_kfsched``, "388,517", 342, "139,482", 145, 164, 180, ``u_admit.counts_q`` to ``u_admit.lane_work``
-   ``otf_kfupd``, "873,722", 24, "110,397", 44, 277, 145, ``hit_q`` to ``u_predict.u_e.part_q``
-   ``otf_refit``, "203,222", 45, "31,246", 25, 25, 586, ``cfg_chi2_cut_rz`` to ``u_feed.u_queue.unread_q``
-   ``otf_select``, "69,885", 0, "10,253", 320, 680, 320, ``count_q`` to ``track_ready``
-   ``otf_egress``, "22,269", 16, "7,365", 400, 400, 484, ``slot_start_rec`` to ``u_queue.entry_q``
-   ``otf_cfg``, "64,484", 0, "9,043", 277, 277, 580, ``cfg_dp_idle`` to ``u_bank.shadow_q``
+   ``otf_ingress``, "26,873", 24, "10,513", 679, 688, 679, n/r, ``u_merge.g_lane[3].u_zipper.stage_count`` to ``idle``
+   ``otf_geom``, "166,586", 16, "45,875", 470, 470, 697, n/r, ``cfg_ref_radius`` to ``g_lane[1].u_lane.radius_diff_s28``
+   ``otf_hitstore``, "13,881", 32, "12,743", 483, 634, 483, n/r, ``rd_buf_qq`` to ``hs_data``
+   ``otf_hough`` (8 columns), "94,849", 102, "37,763", 484, 568, 484, n/r, ``u_cell.rd_hbuf_q`` to ``bin_rd_data``
+   ``otf_hough`` (32 columns), "362,538", 390, "143,722", 437, 566, 437, n/r, ``u_cell.rd_hbuf_q`` to ``bin_rd_data``
+   ``otf_scan`` (8 columns), "88,723", 0, "11,196", 146, 146, 146, n/r, ``slot_start_ready`` to ``ev_ready`` (combinational)
+   ``otf_scan`` (32 columns), "128,603", 0, "16,511", 100, 100, 100, "1,160", ``slot_start_ready`` to ``ev_ready`` (combinational)
+   ``otf_kfsched``, "385,016", 342, "139,365", 176, 176, 176, 712, ``cand_beat`` to ``cand_ready`` (combinational)
+   ``otf_kfupd``, "837,065", 24, "108,657", 90, 249, 90, 417, ``u_minor.u_regime_d`` to ``kf_res``
+   ``otf_refit``, "205,930", 45, "31,766", 531, 573, 540, 531, ``u_layer.corr_pre_q`` to ``u_layer.u_m.part_d_q``
+   ``otf_select``, "69,885", 0, "10,253", 320, 680, 320, n/r, ``count_q`` to ``track_ready``
+   ``otf_egress``, "22,180", 16, "7,371", 414, 414, 449, "1,317", ``slot_start_rec`` to ``u_queue.entry_q``
+   ``otf_pvfind``, "219,546", 0, "28,190", 685, 685, 692, 765, ``in_word`` to ``fifo_q``
+   ``otf_cfg``, "66,901", 0, "9,390", 196, 196, 578, "1,205", ``cfg_dp_idle`` to ``u_bank.shadow_q``
 
 Every unit meets 480 MHz at the slow corner before placement with the port budgets of its constraint file,
-so with the budgets of Paths between units every path between two units meets the clock as well.
+so with the budgets of Paths between units every path between two units meets the clock as well. Every
+measured path between registers keeps more than 208 ps. The paths below 208 ps in the table are port paths
+within their budgets: the combinational ready of the scan and of the scheduler, the worker's result, whose
+last stage has no slack left for the select of the prior regime's r-z block, and the idle flag of
+``otf_cfg``, which arrives through the top-level gates.
 
 The macros are 24 ``fakeregfile_128x64`` in ``otf_ingress``, 16 ``fakeram_256x128`` in ``otf_geom``, 32
 ``fakeram7_128x64`` in ``otf_hitstore``, 96 ``fakeregfile_64x64`` and 6 ``fakeregfile_128x64`` in
 ``otf_hough`` at 8 columns (384 and 6 at 32 columns), 198 ``fakeregfile_64x64`` and 144
 ``fakeregfile_128x64`` in ``otf_kfsched``, 16 ``fakeregfile_128x64`` in ``otf_egress``, 15
 ``fakeregfile_32x46`` and 9 ``fakeregfile_64x64`` in ``otf_kfupd``, and 27 ``fakeregfile_32x46`` and 18
-``fakeregfile_64x64`` in ``otf_refit``.
+``fakeregfile_64x64`` in ``otf_refit``. The 256 bins of ``otf_pvfind`` are flops (10,240 of its 20,620).
 
 Hierarchical units
 ~~~~~~~~~~~~~~~~~~
@@ -286,7 +293,7 @@ module boundary, but logic is not optimized across them.
    :header: "Unit", "Synthesis", "Mapping processes", "Peak memory", "Load average of the machine"
    :widths: 16, 24, 16, 16, 28
 
-   ``otf_kfupd``, 34 min, 4, 3.3 GB, 5 to 25
+   ``otf_kfupd``, 28 min, 4, not recorded, not recorded
    ``otf_kfsched``, about 35 min, 3, below 3 GB, 10 to 25
    ``otf_refit``, about 35 min, 3, below 3 GB, 10 to 25
 
@@ -295,31 +302,31 @@ The worker's mapping time is set by its largest module, the state and covariance
 Worst paths
 ~~~~~~~~~~~
 
-The worker's worst path starts at the captured hit (``hit_q``), runs through a ripple-carry subtraction in
-the prediction (sixteen majority gates) and ends in the first partial product of the multiplier
-``u_predict.u_e``, with 44 ps of slack before wires. Over three runs on the same prediction RTL this path had
-12 to 44 ps, because ABC maps it differently each time. The next paths, with 125 to 160 ps, are steps of the
-prior regime's identities in ``u_minor`` and the shift and sum of the gain terms (``u_gain.gain_q``). The
-output side ends at ``kf_res`` through the select of the prior regime's r-z block.
+The worker runs in 46 stages. Its worst path between registers (417 ps) runs from the product of the z slope
+(``u_predict.g_slope.u_slope.u_h1``) into the first partial product of the innovation
+(``u_innov.g_u[0].u_z``). Every leading-bit search is followed by its shift in the next stage, and every wide
+shift by its rounding or clamp in the next, so no stage holds both. The output side (90 ps) ends at
+``kf_res`` through the select of the prior regime's r-z block. ABC maps the worker differently from run to run,
+which moved its earlier worst path by about 30 ps.
 
-The refit stage at 203,222 cells is 22% of the 914,320 cells of the stage with six ranking layers. Its worst
-path runs from the bank's chi-square cut (``cfg_chi2_cut_rz``) through the comparison of the offered track
-into the write of the queue of failing tracks, with 25 ps. The path from the offered track itself
-(``track_in_trk``) to the same register needs 1383 ps.
+The refit stage registers the offered track and its refit decision before it writes its queues, so the
+bank's chi-square cuts no longer reach the queue write. Its worst path (531 ps) is inside the ranking
+datapath. At 205,930 cells it is 23% of the 914,320 cells of a stage with six ranking layers.
 
-The scheduler's worst path runs from the per-lane counts of the admission (``u_admit.counts_q``) into the
-lane choice by remaining work (``u_admit.lane_work``), with 145 ps. The path from ``cand_beat`` through the
-ranking of the hits of a beat into ``u_admit.counts_q`` needs 1316 ps and keeps 164 ps of its share. The
-scheduler is synthesized with its refit path, whose decision port the wrapper brings out as the inputs
-``refit_valid`` and ``refit_cmd``.
+The scheduler counts a candidate's updates from the number of layers with each hit count, so the lane counts
+no longer wait for the layer order (712 ps between registers). Its worst path is the combinational
+``cand_beat`` to ``cand_ready`` port path (176 ps), and the path from ``cand_beat`` into ``u_admit.counts_q``
+needs 1316 ps of its share. The scheduler is synthesized with its refit path, whose decision port the wrapper
+brings out as the inputs ``refit_valid`` and ``refit_cmd``.
 
 In ``otf_scan`` the worst path runs straight from ``slot_start_ready`` to ``ev_ready`` and carries both port
-budgets. It takes 46 ps at 8 columns and 92 ps at 32 columns, where synthesis buffers it for its larger
-fanout. In ``otf_cfg`` the worst path is the idle flag, which arrives through the top-level gates and takes
-about 650 ps of logic through the shadow bank's write enables. In ``otf_select`` the worst path ends at
-``track_ready``, from the track count (``count_q``), and its retirement FIFO (32 entries of 137 bits in the
-five-parameter build) stays in flops, because it is read in the cycle its pointer points at the entry. In
-geom the worst path runs from ``cfg_ref_radius`` into the radius difference of a lane.
+budgets, and its worst path between registers (1,160 ps at 32 columns) runs from ``u_build.cur_remain_q`` to
+the hit store address. In ``otf_cfg`` the idle flag takes about 650 ps of logic through the shadow bank's write
+enables. In ``otf_select`` the worst path ends at ``track_ready``, from the track count (``count_q``), and its
+retirement FIFO (32 entries of 137 bits in the five-parameter build) stays in flops, because it is read in the
+cycle its pointer points at the entry. In geom the worst path runs from ``cfg_ref_radius`` into the radius
+difference of a lane. In ``otf_pvfind`` the worst path between registers runs from the held window width
+into the window sums.
 
 Whole block
 -----------

@@ -693,7 +693,7 @@ The targets of the requirements and the score figures are listed in the README.
        event's last candidate
      - ``make unit-kfsched``
    * - Worker
-     - 42 stages, every multiply at most 27 x 18 bits. Bit-exact with the model on 10,483 updates of each of
+     - 46 stages, every multiply at most 27 x 18 bits. Bit-exact with the model on 10,483 updates of each of
        the two fits, 700 of them at the ends of the register ranges and 28 from the stress runs of the model.
        Every realistic candidate compared with the float fit lies within 0.1 of its sigma and 5 % of its
        chi-squares, on the default bank (795 and 797 candidates in the two builds) and with SEED_COV[2] =

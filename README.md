@@ -46,7 +46,7 @@ The specification is `doc/interface.rst`, which includes the unit sections, and 
 - A double-buffered hit store and Hough array of systolic cells with four hits per bin, cleared after reset.
 - A scan overlapped with the candidate build, with a layer majority and a cap of 128 candidates.
 - A 256-entry scheduler over six lanes that admits up to four events and filters layers by rising hit count.
-- Six five-parameter Kalman workers (q/pT, phiT, cot(theta), zT, d0) of 42 stages with multiple scattering.
+- Six five-parameter Kalman workers (q/pT, phiT, cot(theta), zT, d0) of 46 stages with multiple scattering.
 - A refit stage that refits a failing six-layer track once without its hit of largest normalised residual.
 - Select with the chi-square and pT cuts, duplicate removal and the overlap flag.
 - Egress with eight event slots, in-order output, trailers and whole-event drops with run-length records.
@@ -96,9 +96,9 @@ every simulation (`make unit-geom SIM_ARGS=+verilator+error+limit+100`). The che
 
 `make score` runs 2,000 seeded generator events of 100 tracks through `otf_top` (default build), requires
 every word to equal the model's, and scores the tracks against the truth and a float64 fit of the same hits.
-It ran at 2051ace, before the release's last change, which clears the worker's carried r-z minor in a child
-with cross covariances. That field is in no output word, and `unit-kfupd` and the top cases pass on the final
-RTL. The runs behind each row are given in `doc/verification.rst` and `doc/implementation.rst`.
+`make score-vertex` does the same on 2,000 events of the generator's vertex mode and scores the vertex finder
+against a float64 version of its search. Both ran on the RTL of this release. The runs behind each row are
+given in `doc/verification.rst` and `doc/implementation.rst`.
 
 | Measurement | Target or bound | Result | Make target |
 |---|---|---|---|
@@ -109,7 +109,7 @@ RTL. The runs behind each row are given in `doc/verification.rst` and `doc/imple
 | Finding efficiency | 97% at pT >= 3 GeV, 5 or more layers | 98.48% (52,700 of 53,511) | `make score` |
 | Fakes | at most 5% of output tracks | 0.00% (0 of 53,117) | `make score` |
 | Throughput | one event every 240 cycles, no drops | period 240, no event dropped, lost or cut | `make score` |
-| Latency | 1,440 cycles after the event's last hit | at most 1,134, mean 902 | `make score` |
+| Latency | 1,440 cycles after the event's last hit | last track at most 1,142, trailer at most 1,173, mean 984 | `make score` |
 | Bit-exact agreement | every output word | 55,117 words of 2,000 events, all equal | `make score` |
 | Tests | all pass | 57 passed, 2 failed (the two scheduler runs listed below) | `make test` |
 | Code coverage | 90% of lines and of branches, every cover point | 99.7%, 98.4%, 45 of 45 | `make coverage` |
@@ -117,11 +117,11 @@ RTL. The runs behind each row are given in `doc/verification.rst` and `doc/imple
 | Formal | four properties proved unbounded | 23 of 23 tasks pass, three properties proved unbounded | `make formal` |
 | Latency with about 32 refits per event | 1,440 cycles | worst 1,128, mean 1,043 | `make test` (`refit_burst`) |
 | Scan period | 240 cycles | 175 to 177 at 100 candidates, 212 at 128 | `make unit-scan` |
-| Scheduler, 100 candidates per 240 cycles | 800-cycle filter share | last track at most 468 cycles after the last candidate | `make unit-kfsched` |
+| Scheduler, 100 candidates per 240 cycles | 800-cycle filter share | last track at most 496 cycles after the last candidate | `make unit-kfsched` |
 | Worker against the model and float fit | bit-exact, within 0.1 sigma and 5% | 10,483 updates per fit bit-exact, every compared candidate within | `make unit-kfupd` |
 | Refit ranking names the displaced hit | none | 129 of 142 tracks, 139 of 146 at FIT_D0 = 0 | `make unit-refit`, `make unit-refit-d0off` |
-| Refit decision latency | 128 cycles | 39 with the queue empty, at most 127 full | `make unit-refit` |
-| Unit synthesis, slow corner | 480 MHz | every unit met, slack 25 ps (otf_refit) to 679 ps (otf_ingress) | `make synth` |
+| Refit decision latency | 129 cycles | 40 with the queue empty, at most 128 full | `make unit-refit` |
+| Unit synthesis, slow corner | 480 MHz, 208 ps between registers | every unit met at its ports, every measured path between registers 417 ps (otf_kfupd) or more | `make synth` |
 | Whole-block synthesis | 480 MHz | no result, the run was stopped before mapping | `make synth-top` |
 | Unit layout | sign-off passes | no unit passes (see Layout) | `make pnr` |
 | Start from X | every control output known | passes on 10 synthesized netlists and the routed otf_ingress | `make gate` |
@@ -138,20 +138,21 @@ layout settings. Only otf_ingress has been laid out with them, and otf_egress ha
 | Unit | Cells | Layout |
 |---|---|---|
 | otf_ingress | 26,873 | Routed with 0 DRC violations and setup met, fails hold (miss after two runs) |
-| otf_egress | 22,269 | Stopped in detailed routing on the earlier shared set-up (miss after three runs) |
+| otf_egress | 22,180 | Stopped in detailed routing on the earlier shared set-up (miss after three runs) |
 | otf_hitstore | 13,881 | Stopped in detailed routing on the earlier shared set-up (miss after two runs) |
-| otf_select, otf_cfg, otf_scan, otf_hough | 69,885, 64,484, 88,723, 94,849 | Not started, because only one layout at a time fits the 24 GB machine |
-| otf_geom, otf_kfsched, otf_kfupd, otf_refit | 166,586, 388,517, 873,722, 203,222 | Not laid out, because a layout above about 150,000 cells does not finish within the four-hour `PNR_TIMEOUT` |
+| otf_select, otf_cfg, otf_scan, otf_hough | 69,885, 66,901, 88,723, 94,849 | Not started, because only one layout at a time fits the 24 GB machine, and a run of these sizes needs the whole machine for more than two hours |
+| otf_geom, otf_kfsched, otf_kfupd, otf_refit, otf_pvfind | 166,586, 385,016, 837,065, 205,930, 219,546 | Not laid out, because a layout above about 150,000 cells does not finish within the four-hour `PNR_TIMEOUT` |
 
 ## Known issues
 
 - `unit-kfsched-refitload` fails. With one in sixteen six-layer tracks refitted, about twice the generator's
-  rate, the four-event limit holds off the scan for 19 cycles (`doc/kfsched.rst`).
+  rate, the four-event limit holds off the scan for 118 cycles (`doc/kfsched.rst`). The 46-stage worker raised
+  this from 19 cycles, because a lane of 43 entries no longer keeps its worker busy at that latency.
 - `unit-kfsched-refitqueue` fails. With one in four six-layer tracks refitted at the refit stage's timing, the
-  last track leaves up to 872 cycles after its event's last candidate, over the 800-cycle filter share, and the
-  scan is held off for 341 cycles. With the refit queue full a refitted last candidate can take 814 to 861
-  cycles, although the 1,440-cycle limit holds in `refit_burst` (`doc/kfsched.rst`, Latency of a refitted
-  track).
+  last track leaves up to 872 cycles after its event's last candidate, over the 800-cycle filter share in five
+  of twelve events, and the scan is held off for 486 cycles. With the refit queue full a refitted last
+  candidate can take 859 to 906 cycles, and six one-hit layers exceed the share by 26 cycles, although the
+  1,440-cycle limit holds in `refit_burst` (`doc/kfsched.rst`, Latency of a refitted track).
 - While its queue of failing tracks is full, the refit stage holds off every input track for up to 7 cycles,
   because its ready comes from the registered room in its queues. The scheduler's formal harness takes every
   track at once, so the proofs do not cover this hold-off.
@@ -163,9 +164,17 @@ layout settings. Only otf_ingress has been laid out with them, and otf_egress ha
   target repeats.
 - The covariance checks skip the minors of a result with the saturation flag set, as the specification allows,
   so a flagged track is not checked to be positive semidefinite (`doc/kalman.rst`, Checks).
-- Synthesis leaves thin margins before wires on the worker (44 ps, 12 to 44 ps over three runs as ABC maps the
-  path differently) and the refit stage (25 ps). The whole block has no result, because its last run was
-  stopped.
+- Seven rows of the synthesis table (ingress, geom, hitstore, both Hough sizes, the 8-column scan and select)
+  come from runs before the report gave the worst path between registers. Their RTL is unchanged and their
+  worst slack of 146 ps or more bounds it from below, but the 8-column scan has no figure of its own. Several
+  port paths keep less than 208 ps within their budgets, the least being the worker's result (90 ps). The
+  whole block has no synthesis result, because its last run was stopped.
+- Mutation rows M47 (the top of the overlap band) and M48 (hit store writes during reset) survive. Neither can
+  change an output word, because no accepted track reaches the top of the band and the scan reads only hits
+  written after the reset, but eqy cannot show it on one unit, and only one waiver of the two allowed is
+  left.
+- otf_pvfind (219,546 cells) is not laid out. It is above the size at which a unit layout finishes within
+  `PNR_TIMEOUT`, mostly because of its 20,620 flops and the shifter that selects the chosen window.
 - `make pnr` does not pass. otf_ingress fails hold at BC on its outputs under the constraints of its run and on
   its inputs at both corners under the present file, so its next layout needs input hold buffers. otf_egress
   and otf_hitstore stopped in routing on the earlier set-up, so the M2 settings that cleared the router's
