@@ -2,18 +2,18 @@ Kalman scheduler
 ================
 
 The Kalman scheduler (``otf_kfsched``) takes candidates from the scan, fits each one layer by layer on the
-Kalman workers, and hands one fitted track per candidate to the refit stage. It owns a table of
-``NUM_ENTRIES`` candidate entries split over ``NUM_WORKERS`` lanes, one lane per worker. A candidate is
-admitted into one lane and stays there until its entry is released. While a candidate waits for the results
-of one layer, other candidates of the same lane issue their updates, so the worker stays busy.
+Kalman workers, and hands one fitted track per candidate to the refit stage. It holds ``NUM_ENTRIES``
+candidate entries split over ``NUM_WORKERS`` lanes, one lane per worker. A candidate is admitted into one lane
+and stays there until its entry is released. While a candidate waits for the results of one layer, other
+candidates of the same lane issue their updates, which keeps the worker busy.
 
 The refit stage returns a decision for every track. It either releases the entry or asks for a refit without
 one layer, which the lane runs in the same entry before the refitted track leaves. Built without the refit
 (``HIT_DROP_REFIT`` = 0), the scheduler frees an entry as its track leaves and the tracks go to select.
 
 The track of a candidate depends only on the contents of its beats, on the configuration bank named in its
-header and on its refit decision. The lane it lands in, the other candidates in flight and any backpressure
-change when the track leaves and the ``lane`` and ``entry`` fields that name its entry, never the fit.
+header and on its refit decision. The lane, the other candidates in flight and any backpressure change only
+when the track leaves and the ``lane`` and ``entry`` fields that name its entry.
 
 Parameters and ports
 --------------------
@@ -82,13 +82,13 @@ Parameters and ports
      - output
      - High when no candidate is held, staged or in a pipeline
 
-Entries are split over the lanes as evenly as possible, the first lanes taking the remainder. The full build
-has 43, 43, 43, 43, 42 and 42 entries.
+Entries are split over the lanes as evenly as possible, and the first lanes take the remainder. The full
+build has 43, 43, 43, 43, 42 and 42 entries.
 
 Filtering
 ---------
 
-This section is the model of the scheduler. Every track field follows from it.
+This section is the model of the scheduler, and every track field follows from it.
 
 Candidate hits
 ~~~~~~~~~~~~~~
@@ -99,8 +99,8 @@ with ``header`` and ``last`` both set. A header without hits followed by hit bea
 layer *l* has a hit list, empty before the header. The beats are taken in order, header first, and within a
 beat the positions *i* = 0 to 7 with ``hit_valid[i]`` set are taken in increasing *i*. Each such hit
 (``cand_hit_t``: layer, idx, pos) is appended to the list of its layer. The list of layer *l* has
-*n*\ :sub:`l` hits, and hit *k* of the list is numbered *k* = 0 to *n*\ :sub:`l` - 1. The ``counts`` field
-of the header is not used. The header carries at most eight hits and a candidate at most 24.
+*n*\ :sub:`l` hits, numbered *k* = 0 to *n*\ :sub:`l` - 1. The ``counts`` field of the header is not used.
+The header carries at most eight hits and a candidate at most 24.
 
 The scan never sends more than four hits of one layer or a layer number above 5. Such a hit is not stored,
 and a checker flags it.
@@ -108,14 +108,14 @@ and a checker flags it.
 Layer order
 ~~~~~~~~~~~
 
-The layers with at least one hit are processed in increasing order of *n*\ :sub:`l`. Layers with the same
-count are processed in increasing layer number. Layers without hits are skipped. For example, counts of
+The layers with at least one hit are processed in increasing order of *n*\ :sub:`l`, and layers with the same
+count in increasing layer number. Layers without hits are skipped. For example, counts of
 (2, 1, 1, 0, 2, 1) for layers 0 to 5 give the order 1, 2, 5, 0, 4.
 
 Kept states
 ~~~~~~~~~~~
 
-A state record holds a ``kf_state_t``, and for each layer a chosen flag, the number *k* of the chosen hit and
+A state record holds a ``kf_state_t`` and, for each layer, a chosen flag, the number *k* of the chosen hit and
 the chi-square increment of that update. The total chi-square of a record is ``chi2_rphi + chi2_rz`` of its
 state as a 17-bit unsigned sum.
 
@@ -132,10 +132,10 @@ Each request carries ``layer`` = *L*, ``bank`` = ``hdr.bank``, ``state`` = the s
 adds for layer *L* the chosen flag, the hit number *k* and the increment ``dchi2_rphi + dchi2_rz`` limited to
 65,535.
 
-The new kept list is made of the four children with the lowest total chi-square, sorted by total. Children
-with equal totals are kept in issue order (lower *c* first), so the list is the first four entries of a
-stable sort of the children by total. It replaces the previous list. A child whose ``state.sat`` is set
-competes like any other child and keeps its flag.
+The new kept list replaces the previous one. It is made of the four children with the lowest total
+chi-square, sorted by total, and children with equal totals are kept in issue order (lower *c* first). The
+list is therefore the first four entries of a stable sort of the children by total. A child whose
+``state.sat`` is set competes like any other child and keeps its flag.
 
 Track
 ~~~~~
@@ -185,10 +185,10 @@ refitted track is always released by its decision, so a candidate is refitted at
 Order and timing
 ~~~~~~~~~~~~~~~~
 
-Tracks leave in any order, which is free, because egress places each track by slot and candidate id. The
-requests of one candidate appear on the worker of its lane in the order above, each burst in consecutive
-cycles. How the bursts of different candidates interleave, and the ``tag`` of each request, depend on
-timing and are not part of the model.
+Tracks can leave in any order, because egress places each track by slot and candidate id. The requests of one
+candidate appear on the worker of its lane in the order above, each burst in consecutive cycles. How the
+bursts of different candidates interleave, and the ``tag`` of each request, depend on timing and are not part
+of the model.
 
 Flow control
 ------------
@@ -198,46 +198,43 @@ Admission
 
 Hit beats are always accepted. A header beat is accepted when both of these hold:
 
-* an entry is free in some lane after the candidates already accepted are counted, and
+* an entry is free in some lane after the candidates already accepted are counted;
 * the scheduler holds candidates of fewer than ``NUM_EVENTS`` events, or the header's ``slot`` is one of them.
 
 Otherwise ``cand.ready`` stays low until an entry is freed or an event leaves. An event leaves the scheduler
-when the entry of its last held candidate is freed. Without the refit this happens as the candidate's track
+when the entry of its last held candidate is freed, which without the refit happens as the candidate's track
 leaves on ``track``. ``cand.ready`` is low during reset.
 
-Two cycles after the last beat of a candidate, the candidate is committed to the lane with the fewest updates
-still to issue among the lanes with a free entry (the lowest lane number on a tie), and to the lowest free
-entry of that lane. The count of a lane grows by the updates of each candidate committed to it, which follow
-from its hit counts (one per kept state and hit at every layer step), and by the updates of each refit it
-starts. It falls by one with every request to the lane's worker. Choosing by work rather than by free entries
-keeps the last candidates of an event out of a lane that is still busy with the heavy candidates of the
-previous event.
+Two cycles after the last beat of a candidate, the candidate is committed to the lowest free entry of the lane
+with the fewest updates still to issue among the lanes with a free entry (the lowest lane number on a tie).
+The count of a lane grows by the updates of each candidate committed to it (one per kept state and hit at
+every layer step) and by the updates of each refit it starts, and falls by one with every request to the
+lane's worker. The lane is chosen by work rather than by free entries to keep the last candidates of an event
+out of a lane that is still busy with the heavy candidates of the previous event.
 
 One-beat candidates can be accepted in consecutive cycles, and their commits then follow in consecutive
-cycles, into the same lane if only that lane has free entries. The lane is chosen one cycle before the commit
-and its free count and update count are changed at once, so the next choice sees them. The lane picks its
-lowest free entry in the same cycle, and the commit reaches every lane and every entry as a registered enable
-of its own, which keeps the choice out of the path that updates the entry table. The updates of a candidate
-are counted from the number of its layers with one, two, three and four hits, without the layer order, which
-gives the same count in fewer logic levels before the update count is written.
+cycles, into the same lane if only that lane has free entries. The lane is chosen one cycle before the commit,
+and its free count and update count are changed at once, so the next choice sees them. The commit reaches
+every lane and entry as a registered enable of its own. The updates of a candidate are counted from the
+number of its layers with one, two, three and four hits, which gives the same count as the layer order.
 
-A candidate's refit budget is its own entry, which stays reserved until the refit stage releases it. A new
-candidate is therefore admitted only when that candidate's worst-case refit budget is free, and admission
-needs no further check for refits.
+A candidate's refit runs in its own entry, which stays reserved until the refit stage releases it, so
+admission needs no further check for refits.
 
 Issue
 ~~~~~
 
 Each lane issues one burst at a time, one request per cycle on its worker, and a new burst can follow in the
 next cycle. The candidates whose next burst is waiting are served in the order in which they were admitted,
-which is oldest event first and then lowest candidate id because the scan sends events in order and candidates
-in id order. Refits come first: an entry that starts a refit is placed in the age order behind the entries
-already refitting and ahead of every other entry, so refit bursts are served before new seeds and every other
-waiting burst, and among themselves in the order of their decisions. Each result returns with the tag of its
-request (lane-local entry and child number), and the children overwrite the candidate's records in place. This
-is safe because the worker latency exceeds the longest burst, so every parent has been read before the first
-child is written. A candidate can issue its next burst once the last child of the current one has been
-inserted.
+which is oldest event first and then lowest candidate id, because the scan sends events in order and
+candidates in id order. Refits come first. An entry that starts a refit is placed in the age order behind the
+entries already refitting and ahead of every other entry, so refit bursts are served before new seeds and
+every other waiting burst, and among themselves in the order of their decisions.
+
+Each result returns with the tag of its request (lane-local entry and child number), and the children
+overwrite the candidate's records in place. This is safe because the worker latency exceeds the longest
+burst, so every parent has been read before the first child is written. A candidate can issue its next burst
+once the last child of the current one has been inserted.
 
 Retirement
 ~~~~~~~~~~
@@ -253,11 +250,11 @@ for its decision, and a refitted candidate produces a second track.
 Refit decisions
 ~~~~~~~~~~~~~~~
 
-The refit stage sends exactly one decision for every track, naming ``track.lane`` and ``track.entry``, at
-any time after the track has left on ``track``. Decisions arrive at most one per cycle over all lanes, never
-two for one entry, and cannot be held off. A decision is registered once, and then its lane reads the layer
-order of the candidate from a small memory and closes the gap of the dropped layer. The entry is freed
-(``refit`` = 0) or restarted for its refit (``refit`` = 1) three cycles after the decision arrives.
+The refit stage sends exactly one decision for every track, naming ``track.lane`` and ``track.entry``, at any
+time after the track has left on ``track``. Decisions arrive at most one per cycle over all lanes, never two
+for one entry, and cannot be held off. A decision is registered, and its lane then reads the layer order of
+the candidate from a small memory and closes the gap of the dropped layer. The entry is freed (``refit`` = 0)
+or restarted for its refit (``refit`` = 1) three cycles after the decision arrives.
 
 Retirement bound
 ~~~~~~~~~~~~~~~~
@@ -270,9 +267,9 @@ Without the refit, a candidate's entry is freed within *B* cycles of its commit:
 
    *B* = (*E* - 1)(6 x 16 + 1) + 6(2 x 16 + *E* + *L* + 8) + 8
 
-The first term covers the bursts of every candidate admitted earlier, which are served first, and the
-second covers six layer steps of the candidate itself, each waiting for one burst in progress and one track
-read per held entry. For 43 entries and the worker latency of 46 the bound is 4,856 cycles.
+The first term covers the bursts of every candidate admitted earlier, which are served first. The second
+covers six layer steps of the candidate itself, each waiting for one burst in progress and one track read per
+held entry. For 43 entries and the worker latency of 46 the bound is 4,856 cycles.
 
 With the refit, an entry is released within *B*\ :sub:`R` cycles of its commit, a refit included:
 
@@ -280,7 +277,7 @@ With the refit, an entry is released within *B*\ :sub:`R` cycles of its commit, 
 
 The first fit waits for the bursts and track reads of every candidate admitted earlier, first fit and refit
 (112 cycles per entry). Refits of candidates admitted later also go first, but such a candidate issues no
-more refit bursts than the first-fit bursts it issued while this candidate waited for its own results, which
+more refit bursts than the first-fit bursts it issued while this candidate waited for its own results. This
 limits them to 6(*L* + 23) + 14, counted once for the bursts and once for the track reads between them. Six
 layer steps of its own and one burst in progress per step complete the first fit. The refit waits only for
 refits decided earlier (10 cycles per entry), and takes five steps of *L* + 8 cycles and a burst in progress
@@ -307,8 +304,7 @@ The part up to the effect of the first decision, the first fit and one decision,
 For 43 entries, *L* = 46 and *R* = 143 it is 6,242 cycles.
 
 The lane checker asserts these bounds for every entry in simulation. The formal harness checks the same
-assertions at reduced size in bounded runs, with the tighter bound of its own candidates, as described under
-Verification.
+assertions at reduced size, with the tighter bound of its own candidates (see Formal proofs).
 
 Lane pipeline
 -------------
@@ -425,6 +421,9 @@ Bound checker modules hold these properties as concurrent assertions.
 Verification
 ------------
 
+Unit testbench
+~~~~~~~~~~~~~~
+
 The unit testbench (``make unit-kfsched``) runs the scheduler at full size with the refit, six stub workers
 and the seed module of the worker. The stub workers take their latency from ``KfLatency`` of the worker
 package (46 cycles), so the unit test follows the worker when its pipeline changes. The stub worker derives
@@ -452,7 +451,8 @@ passes ``REFIT_LATENCY`` = 143 to the scheduler, as the top level does, and the 
 testbench reports, per phase, the longest refit decision, the largest number of failing tracks queued, the
 cycles the queue was full and the cycles and longest run in which a track was held off.
 
-The test starts with a reset while the first candidates are in the filter, checks that ``cand.ready`` and
+The plusarg ``+load_refit_per64=N`` sets how many six-layer tracks in 64 are refitted at load. The test
+starts with a reset while the first candidates are in the filter, checks that ``cand.ready`` and
 ``track.valid`` stay low during it, presents the first beat again in the first cycle after it, and then runs
 five phases.
 
@@ -470,9 +470,9 @@ five phases.
        held off 20% of the time and half of the tracks refitted
    * - Load
      - Twelve events of 100 candidates at the mix of a five-of-six majority (11.7 updates per candidate), one
-       event every 240 cycles, no track refitted (``make unit-kfsched``), one in sixteen six-layer tracks
-       refitted (``make unit-kfsched-refitload``), or one in four refitted at the refit stage's timing
-       (``make unit-kfsched-refitqueue``)
+       event every 240 cycles, with no track refitted (``make unit-kfsched``), one in sixteen six-layer
+       tracks refitted (``make unit-kfsched-refitload``, ``+load_refit_per64=4``) or one in four refitted at
+       the refit stage's timing (``make unit-kfsched-refitqueue``, ``+load_refit_per64=16 +refit_queue``)
    * - Stress
      - Six events of 100 candidates of 6 to 18 hits (32.9 updates per candidate), sent as fast as admitted,
        half of the tracks refitted
@@ -480,24 +480,23 @@ five phases.
      - Two events of 128 one-beat candidates fill the table. Tracks of lane 3 are released and all others
        refitted, and once lane 3 alone has 16 free entries, 16 one-beat candidates are sent back to back
 
-The one-lane phase fails unless its 16 candidates are committed to lane 3 in 16 consecutive cycles. The test
-also fails if the scan is held off in the load phase, or if the last track of a load event leaves more than
-800 cycles after the event's last candidate, which is the filter's share of the 1,440-cycle output latency
-with one refit.
-The plusarg ``+load_refit_per64=N`` sets how many six-layer tracks in 64 are refitted at load.
-``make unit-kfsched-refitqueue`` runs with ``+load_refit_per64=16 +refit_queue``, so its load phase checks
-the 800-cycle share at four times the refit rate of ``make unit-kfsched-refitload`` and with the stage's
-decision times.
+The test fails unless the 16 candidates of the one-lane phase are committed to lane 3 in 16 consecutive
+cycles. It also fails if the scan is held off in the load phase, or if the last track of a load event leaves
+more than 800 cycles after the event's last candidate, which is the filter's share of the 1,440-cycle output
+latency with one refit.
+
+Results
+~~~~~~~
 
 .. list-table::
    :header-rows: 1
    :widths: 32 17 17 17 17
 
    * - Result
-     - Load
-     - Load, one in sixteen refitted
-     - Load, one in four refitted at the stage's timing
-     - Stress
+     - Load, ``make unit-kfsched``
+     - Load, ``make unit-kfsched-refitload``
+     - Load, ``make unit-kfsched-refitqueue``
+     - Stress, ``make unit-kfsched``
    * - Candidates refitted
      - 0
      - 65 of 1,200
@@ -526,35 +525,28 @@ decision times.
 
 ``make unit-kfsched`` passes. All 2,479 tracks and 732 refitted tracks match the model, the one-lane burst is
 committed in 16 consecutive cycles, and the load phase without refits keeps up with one event every 240
-cycles. ``make unit-kfsched-refitload`` runs the same test with one in sixteen six-layer load tracks
-refitted, about twice the refit rate of the generator's events at the default cuts. All its tracks match the
-model as well, and its last track of a load event leaves at most 762 cycles after the event's last
-candidate, within the filter share. It fails because the scan is held off for 118 cycles at load. These
-cycles all fall on the limit of four events, never on a full table. At the top level, ``refit_burst`` (about
-32 refits per event at one event every 240 cycles) passes with its last trailer at most 1,167 cycles after
-the last hit of its event. ``refit_burst_stall`` and ``full_load`` passed with the 42-cycle worker and have
-not been run with the present one.
+cycles. In the stress phase the table is full for 1,072 of the 1,075 cycles held off, and the workers are busy
+96% of the cycles in which fewer than 16 entries are free.
 
-``make unit-kfsched-refitqueue`` refits one in four six-layer load tracks at the refit stage's timing, and all
-its tracks match the model as well. It fails, because the last track of a load event leaves 691 to 872 cycles
-after the event's last candidate, over the 800-cycle share in five of the twelve events, and the scan is held
-off for 486 cycles, again all on the limit of four events. The refit queue held at most 4 failing tracks and
-never filled, so no track was held off at ``track``, and the longest refit decision took 54 cycles. With the
-42-cycle worker the same load with the stub's decisions of 1 to 12 cycles gave at most 793 cycles and 220
-cycles held off, so at this load the share was exceeded only with the stage's decision times. The test does not reach the case of a full
-refit queue, which the next section bounds.
+``make unit-kfsched-refitload`` refits about twice the share of the generator's events at the default cuts.
+All its tracks match the model, and the last track of a load event leaves 612 to 762 cycles after the
+event's last candidate, within the filter share. The target fails, because the scan is held off for 118
+cycles at load, all of them on the limit of four events and none on a full table. While events arrive, each
+worker has 199 updates to issue in every 240 cycles (83%), and a burst in progress is never cut short, so an
+entry that becomes ready finds its worker busy most of the time.
 
-The same build run with ``+load_refit_per64=64`` (``make unit-kfsched BUILD=build/refitqueue
-VEXTRA=-GREFIT_LATENCY=143 UNIT_ARGS="+load_refit_per64=64 +refit_queue"``) refits every six-layer load track
-(780 of 1,200) and fills the refit queue. With the 42-cycle worker, in its load phase the queue is full for 2,620 cycles, a track is
-held off in every one of them and for at most 5 in a row, and refit decisions take up to 128 cycles. Every
-track still matches the model, and the run fails its 800-cycle check, because the last track of a load event
-leaves up to 1,335 cycles after the event's last candidate. A design-time run of the same load on an earlier
-stage that held off only failing tracks gave 1,246 cycles, because passing tracks then went through while the
-queue was full. No target repeats that run.
+``make unit-kfsched-refitqueue`` fails, although all its tracks match the model. The last track of a load
+event leaves 691 to 872 cycles after the event's last candidate, over the 800-cycle share in five of the
+twelve events, and the scan is held off for 486 cycles, again all on the limit of four events. The refit
+queue held at most 4 failing tracks and never filled, so no track was held off at ``track``, and the longest
+refit decision took 54 cycles. The test does not reach a full refit queue, which the next section bounds.
+Refitting every six-layer load track (``make unit-kfsched BUILD=build/refitqueue
+VEXTRA=-GREFIT_LATENCY=143 UNIT_ARGS="+load_refit_per64=64 +refit_queue"``) fills the queue, and has not been
+run with the 46-cycle worker.
 
-In the stress phase the table is full for 1,072 of the 1,075 cycles held off, and the workers are busy 96%
-of the cycles in which fewer than 16 entries are free.
+At the top level (``make top-tests``), ``refit_burst`` (about 32 refits per event at one event every 240
+cycles) passes with its last trailer at most 1,167 cycles after the last hit of its event.
+``refit_burst_stall`` and ``full_load`` have not been run with the 46-cycle worker.
 
 Latency of a refitted track
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -566,10 +558,10 @@ lane. Its refitted track leaves
 
    *T* = *c* + 11 *L* + 85 + (*n*\ :sub:`1` + ... + *n*\ :sub:`6`) + *d* + *a*
 
-cycles after the last header of the event, where *c* is the time from that header to the candidate's commit
-(two cycles if the candidate is that one-beat header, negative if it is committed before it), *d* the time
-from its first track's read to the decision, including any wait of that track at the output, and *a* the time
-its refitted track waits at the output. Each time is counted to the cycle in which the step shows in the entry
+cycles after the last header of the event. *c* is the time from that header to the candidate's commit (two
+cycles if the candidate is that one-beat header, negative if it is committed before it). *d* is the time from
+its first track's read to the decision, including any wait of that track at the output, and *a* the time its
+refitted track waits at the output. Each time is counted to the cycle in which the step shows in the entry
 table. The first fit takes 6(*L* + 6) cycles and its bursts, the refit 5(*L* + 7), and the two track reads,
 the restart and the way out 14 cycles. A drop layer that is not among the candidate's layers leaves six layers
 to refit, which adds *L* + 7 cycles.
@@ -581,10 +573,10 @@ ahead can all be failing tracks. The first of them is held off for up to 7 cycle
 every six cycles, so they leave within 7 + 6 ``NUM_WORKERS`` = 43 cycles. The candidate's first track is a
 failing track as well and is taken up to six cycles later, and its decision comes up to 129 cycles after its
 handshake, so *d* is up to 129 + 7 + 6(``NUM_WORKERS`` + 1) = 178 cycles. The refitted track waits behind
-the same tracks, and because the stage holds off every track while its queue is full, the refitted track is
-then held off itself until the next slot frees, so *a* is up to 43 + 6 = 49 cycles. The table gives the
-chain for six one-hit layers, where *T* = 11 *L* + 93 + *d* + *a*, with *L* = 46. The first two rows take the
-output as free.
+the same tracks, and because the stage holds off every track while its queue is full, it is then held off
+itself until the next slot frees, so *a* is up to 43 + 6 = 49 cycles. The table gives the chain for six
+one-hit layers, where *T* = 11 *L* + 93 + *d* + *a*, with *L* = 46. The first two rows take the output as
+free.
 
 .. list-table::
    :header-rows: 1
@@ -624,28 +616,21 @@ With the refit queue full, as at the load of ``refit_burst`` (about 32 failing t
 be exceeded without any lane queueing. Six one-hit layers exceed it by 26 cycles. The last candidate of an
 event sent in two beats (*c* = 3) with two hits on every layer (bursts of 2, 4, 8, 8, 8 and 8) gives
 *T* = 859 cycles, and one of 24 hits sent in three beats (*c* = 4, bursts of 4 and five of 16) gives 906
-cycles. The 800-cycle share is the target and is not met in this case. The 1,440-cycle limit is checked at the top level, where
-``refit_burst`` passes (see Verification).
+cycles. The 800-cycle share is the target and is not met in this case. The 1,440-cycle limit is checked at
+the top level, where ``refit_burst`` passes.
 
-In the test with one in sixteen load tracks refitted, the last refitted track of an event leaves 612 to 762
-cycles after the event's last candidate. While events arrive, each worker has 199 updates to issue in every
-240 cycles (83%), and a burst in progress is never cut short, so an entry that becomes ready finds its worker
-busy most of the time.
+Candidates are not reordered within an event by the layer steps they have left, because that lets later
+candidates of an event pass an earlier one, which the retirement bound does not allow for.
 
-Two changes shortened the tail. The lane of a new candidate is chosen by the updates it still has to issue,
-and a lane reads a second track while the first waits for the output. On the earlier RTL without them, the
-same test gave 880 cycles from the last candidate to the last track and 180 cycles held off, with workers of
-latency 42. A pick that serves the candidate with the most layer steps left first within its event was also
-tried in a copy of the scheduler. It gave 724 cycles and 12 cycles held off but was not kept, because it lets
-later candidates of an event pass an earlier one, which the retirement bound does not allow for. Both are
-design-time measurements that no target repeats.
+Formal proofs
+~~~~~~~~~~~~~
 
-The formal harness (``formal/kfsched``) runs the scheduler with the refit, two lanes and two events, with
-one or two entries per lane. Candidates have at most two hits, both on one layer, so a candidate takes one
-layer step and its refit at most one, and the output is never held off. The stub workers have a latency of
-three cycles, or two where every candidate has a single hit, which is the shortest latency that still
-exceeds the longest burst. The contents of the state and hit memories and of the tracks are left free,
-because no control decision depends on them, and the workers return free chi-squares below four so that
+The formal harness (``formal/kfsched``, run by ``make formal``) runs the scheduler with the refit, two lanes
+and two events, with one or two entries per lane. Candidates have at most two hits, both on one layer, so a
+candidate takes one layer step and its refit at most one, and the output is never held off. The stub workers
+have a latency of three cycles, or two where every candidate has a single hit, which is the shortest latency
+that still exceeds the longest burst. The contents of the state and hit memories and of the tracks are left
+free, because no control decision depends on them, and the workers return free chi-squares below four so that
 ties are frequent.
 
 The harness plays the refit stage as a free input within its protocol. Every track gets exactly one decision
@@ -663,20 +648,20 @@ candidates, where *n* is the longest burst:
    *B*\ :sub:`F` = 2(*L* + *n* + *R* + 17) + 12(*E* - 1)
 
 It follows the derivation of *B*\ :sub:`R` for candidates with one layer step. Each of the two fits takes a
-layer step of at most *L* + *n* + 7 cycles, a track read, a decision of *R* + 9 cycles and one cycle at the output
-arbiter, and a second entry in the lane adds its own burst, track read and refit burst ahead of each. The
-part up to the effect of the first decision is bound at *L* + *n* + *R* + 17 + 12(*E* - 1). At the harness's
-sizes *B*\ :sub:`F` lies far below *B*\ :sub:`R` (42 against 762 cycles with one entry, *L* = 2 and
-*R* = 1), so a proof of *B*\ :sub:`F` also proves *B*\ :sub:`R` for these candidates. The harness adds two
-invariants of admission: the free-entry counter of each lane plus a commit on its way to that lane equals the
-number of its free entries, and the entries not yet promised plus the candidates not yet given a lane equal
-the free entries.
+layer step of at most *L* + *n* + 7 cycles, a track read, a decision of *R* + 9 cycles and one cycle at the
+output arbiter, and a second entry in the lane adds its own burst, track read and refit burst ahead of each.
+The part up to the effect of the first decision is bound at *L* + *n* + *R* + 17 + 12(*E* - 1). At the
+harness's sizes *B*\ :sub:`F` lies far below *B*\ :sub:`R` (42 against 762 cycles with one entry, *L* = 2
+and *R* = 1), so a proof of *B*\ :sub:`F` also proves *B*\ :sub:`R` for these candidates. The harness adds
+two invariants of admission: the free-entry counter of each lane plus a commit on its way to that lane equals
+the number of its free entries, and the entries not yet promised plus the candidates not yet given a lane
+equal the free entries.
 
 .. list-table::
    :header-rows: 1
    :widths: 18 32 22 28
 
-   * - Task
+   * - Task (``make formal``)
      - Harness
      - Properties
      - Result
@@ -710,33 +695,28 @@ the free entries.
      - Ownership and decision properties of the lane checks, with the invariants below
      - Proved by 3-induction
 
-These are bounded proofs, so each holds for every input sequence of its length. Step 0 is the reset cycle,
-the first candidate is committed at step 4 at the earliest, and an entry held past a bound *B* fails its
-assertion no earlier than *B* + 3 steps after its commit. A run of *D* steps therefore checks the whole bound
-of every candidate committed by step *D* - *B* - 4, unless its track waits at the lane output, because those
-cycles are not counted.
+The bounded tasks hold for every input sequence of their length. Step 0 is the reset cycle, the first
+candidate is committed at step 4 at the earliest, and an entry held past a bound *B* fails its assertion no
+earlier than *B* + 3 steps after its commit. A run of *D* steps therefore checks the whole bound of every
+candidate committed by step *D* - *B* - 4, unless its track waits at the lane output, because those cycles are
+not counted.
 
 The ``bound`` task proves the whole retirement bound with a refit for the first candidate of each lane
 (commits at steps 4 and 5), for every sequence of decisions, and the part before the refit for every candidate
 committed by step 26. The ``bound_two`` task proves the part before the refit for the first candidate of each
-lane, which a later candidate can join in the lane's second entry. The whole bound with two entries per lane
-(54 cycles, 62 steps) was tried at design time with ``a_retire`` alone and had not finished step 61 after 50
-minutes. No target repeats that run. Later candidates are checked only for the part of their bound that ends
-by the last step. In ``one_entry`` and ``two_entries`` neither bound is reached (48 and 60 cycles with a
-refit, 24 and 36 before it), and these tasks check the ownership, decision and accounting properties.
-
-The bound tasks hold only the bound properties, because solver time grows quickly once a bound can be
-exceeded. In design-time runs of the ``bound`` harness, which no target repeats, each of the other properties
-made every step from about 25 on several times slower than ``a_retire`` and ``a_decision`` together. That an
-entry is released only while it waits for its
-decision, and so at most once per candidate, is proved unbounded by the ``own`` task below.
+lane, which a later candidate can join in the lane's second entry. Later candidates are checked only for the
+part of their bound that ends by the last step. In ``one_entry`` and ``two_entries`` neither bound is reached
+(48 and 60 cycles with a refit, 24 and 36 before it), and these tasks check the ownership, decision and
+accounting properties. The bound tasks hold only the bound properties, because solver time grows quickly once
+a bound can be exceeded.
 
 The ``bound_reach`` task shows that the ``bound`` harness reaches the release of a refitted candidate. It
 claims that no refitted entry of lane 0 is released after a layer step and expects the counterexample. In
 the trace a one-hit candidate is committed at step 4, takes its layer step, is refitted without that layer
 and is released at step 33.
 
-The ``own`` task proves that no entry is ever owned twice, unbounded, at two lanes with two entries each.
+The ``own`` task proves, unbounded, that no entry is ever owned twice, at two lanes with two entries each. It
+also shows that an entry is released only while it waits for its decision, and so at most once per candidate.
 Its properties are ``a_own_commit``, ``a_own_next``, ``a_own_both``, ``a_own_leave``, ``a_own_release``,
 ``a_cmd_wait`` and ``a_decide_wait`` of both lane checkers. As in every task of this harness, the ``track``
 output is never held off, so the proof does not cover backpressure from the refit stage. The harness adds
@@ -771,19 +751,12 @@ these invariants, which the task proves with them.
    * - ``a_lemma_wait``
      - A waiting track has waited from 1 to ``REFIT_WAIT_MAX`` cycles, and no two waiting tracks equally long
 
-The retirement bound stays bounded. An induction for an age bound must reach back past the whole bound,
-because only then does the assumed history force the entry to have been freed, and each of those steps costs
-minutes. A design-time 46-induction on the ``bound`` harness (one entry per lane, *B*\ :sub:`F` = 42), with
-the bound properties and an earlier form of the invariants above in which ``a_lemma_wait`` had no rule on
-equal waits, was stopped after 35 minutes. No target repeats it. A shorter induction would need an invariant
-that gives, for every pipeline state of an entry and of the entries ahead of it, the most cycles it can still
-need.
-
-Unbounded proofs with the engines of ABC (PDR, ``dprove`` and interpolation) did not converge on the
-``bound`` model either, because the bound needs invariants that tie each entry's age to its pipeline state.
-These too were design-time runs that no target repeats, and each ended undecided after 6 to 20 minutes. The
-retirement bound with a refit is therefore proved for the first candidates only, and the full-size bound
-*B*\ :sub:`R` is checked in simulation, where every entry of the unit test retired within it.
+The retirement bound is proved only in bounded runs. An induction for an age bound must reach back past the
+whole bound before the assumed history forces the entry to have been freed, and a shorter one would need an
+invariant that gives, for every pipeline state of an entry and of the entries ahead of it, the most cycles it
+can still need. The retirement bound with a refit is therefore proved for the first candidates only, and the
+full-size bound *B*\ :sub:`R` is checked in simulation, where every entry of ``make unit-kfsched`` retired
+within it.
 
 Reset
 -----
