@@ -13,14 +13,14 @@ command on its ``refit`` port, which names the track's lane and entry:
 
 The hit to drop is the one with the largest contribution to the fit, measured by its residual against the
 final fitted state and normalised by the variance of that residual. The chi-square increments recorded
-while filtering (``dchi2``) are not used. A noise hit accepted on an inner layer under a loose seed pulls
-the early state toward it, so the good hit of the next layer gets a large increment, while the final state
-lies on the good hits and shows the noise hit as the outlier.
+while filtering (``dchi2``) are not used, because a noise hit accepted on an inner layer under a loose seed
+pulls the early state toward it and gives the good hit of the next layer the large increment. The final
+state lies on the good hits and shows the noise hit as the outlier.
 
-The stage takes one track per cycle while its queues have room, and a track that is forwarded is released at
-once. Only a track that is refitted is ranked. One ranking datapath serves its six layers in turn, one layer
-per cycle, and failing tracks wait for it in a queue of their own. Tracks leave toward select in the order in
-which they arrived.
+The stage takes one track per cycle while its queues have room, and a forwarded track is released at once.
+Only a refitted track is ranked. One ranking datapath serves its six layers in turn, one layer per cycle, and
+failing tracks wait for it in a queue of their own. Tracks leave toward select in the order in which they
+arrived.
 
 Ports and parameters
 --------------------
@@ -107,16 +107,16 @@ Ranking
 The ranking is integer arithmetic in the conventions of the Kalman worker section (``>>``, ``rshr``,
 ``shf``, ``place``, ``sat``, ``bitlen``, the constants KR, KBA, KI, G1, G2, D1, D2 and the formats of the state
 and the hit). No clamp here sets a flag, and the state's ``sat`` is ignored. The prediction is written out
-in full below, so this section does not change when the worker's numerics do, and you can write a bit-exact
-model of the ranking from this section alone.
+in full, so a bit-exact model of the ranking can be written from this section alone and the section does not
+change when the worker's numerics do.
 
 The symbols are ``p[i]`` = ``state.par[i]`` and ``P(i, j)`` = ``state.cov`` at the packed upper-triangle
 index of (i, j), both signed 27-bit, and ``rt`` = REF_RADIUS. With FIT_D0 = 1 the fitted d0 (``p[4]``)
 enters the phi prediction through the lever W, and its covariance enters HPH'. With FIT_D0 = 0, ``p[4]`` and
-every ``P(i, 4)`` are read as zero and W is zero, which gives the four-parameter ranking. The d0 term
-matters because the fit can take up a noise hit on an inner layer partly in d0. A prediction without d0
-then misses every layer by the d0 term, and the ranking tends to drop the innermost layer. The steps are
-carried out for every layer *l* = 0 to 5, with ``r``, ``phi`` and ``z`` taken from ``hit_pos[l]``.
+every ``P(i, 4)`` are read as zero and W is zero, which gives the four-parameter ranking. The d0 term is
+needed because the fit can take up a noise hit on an inner layer partly in d0, and a prediction without d0
+then misses every layer by the d0 term and tends to drop the innermost layer. The steps are carried out for
+every layer *l* = 0 to 5, with ``r``, ``phi`` and ``z`` taken from ``hit_pos[l]``.
 
 Measurement variance
 ~~~~~~~~~~~~~~~~~~~~
@@ -234,14 +234,13 @@ largest total, and among equal totals the lowest layer number.
 Timing
 ------
 
-A track is taken in a cycle in which ``track_in.valid`` and ``track_in.ready`` are both high. The decision
-rule above is applied to the track in the cycle in which it is taken. The track and its decision are
-registered, and the track is written into one of the two queues in the next cycle. A track holds its slot
-from its handshake, so ``ready`` is high while both queues have a free slot after the track in the input
-register is counted, whichever way the offered track goes. ``ready`` is formed from registers alone. It
-depends neither on ``track_in.valid`` nor on the track offered, and no combinational path runs from
-``track_in`` back to ``ready``. The input register keeps the chi-square cuts and the offered track out of
-the paths that write the queues.
+A track is taken in a cycle in which ``track_in.valid`` and ``track_in.ready`` are both high, and the
+decision rule is applied to it in that cycle. The track and its decision are registered, and the track is
+written into one of the two queues in the next cycle. A track holds its slot from its handshake, so ``ready``
+is high while both queues have a free slot after the track in the input register is counted, whichever way
+the offered track goes. ``ready`` is formed from registers alone. It depends neither on ``track_in.valid``
+nor on the track offered, and no combinational path runs from ``track_in`` back to ``ready``. The input
+register keeps the chi-square cuts and the offered track out of the paths that write the queues.
 
 Every command appears on ``refit`` with ``refit.valid`` high for one cycle, at most one per cycle, and has no
 ready. Commands do not keep the order of the tracks, because a failing track is ranked while later tracks
@@ -280,18 +279,13 @@ command follows in the cycle after the total of layer 5. With the queue empty, a
 the queue in the cycle after its handshake and read in the next, its layer 0 enters in the cycle after that,
 and its command comes ``RefitRankLatency`` (40) cycles after the handshake.
 
-The queue is sized from the load. Each failing track takes six cycles of the datapath, so the stage ranks up
-to 40 tracks per event at one event every 240 cycles. The generator's events bring 2.58 failing tracks on
-average and at most 12, and ``refit_burst`` about 32 per event, which keeps the datapath busy 80% of the time.
-The scheduler sends the tracks of an event as its candidates finish, up to one per cycle, so the failing
-tracks arrive in bursts. A queue of 16 tracks holds 96 cycles of ranking. In ``refit_burst`` it was full in 66
-cycles of the run and held off tracks in 65 cycles, at most 5 in a row. A design-time run of the same case on
-a copy of an earlier stage with 32 slots, which held off only failing tracks, queued at most 24 tracks and
-held off none. Its latencies were those of the stage of that time to the cycle (worst 1,128 cycles, mean
-1,043), because the ranking itself sets the pace, and the earlier hold-off makes no difference to a queue
-that never fills. No target repeats that run. The queue RAM is one macro deep up to 32 tracks, so a longer
-queue would need no more RAM, but every slot adds 12 cycles to the scheduler's retirement bound, and 16 slots
-were kept.
+The stage ranks up to 40 tracks per event at one event every 240 cycles. The generator's events bring 2.58
+failing tracks on average and at most 12, and ``refit_burst`` about 32 per event, which keeps the datapath
+busy 80% of the time. The scheduler sends the tracks of an event as its candidates finish, up to one per
+cycle, so the failing tracks arrive in bursts, and a queue of 16 tracks holds 96 cycles of ranking. The queue
+RAM is one macro deep up to 32 tracks, but every slot adds 12 cycles to the scheduler's retirement bound, so
+the queue is kept at 16. In ``refit_burst`` (``make top-tests``) the queue was full in 66 cycles of the run
+and held off tracks in 65 cycles, at most 5 in a row.
 
 While the queue is full, any track offered on ``track_in`` is held off until the track being ranked enters its
 last layer, which takes at most ``RefitHoldMax`` (7) cycles. A track that would be forwarded is held off as
@@ -427,8 +421,7 @@ In every cycle in which the testbench offers a track, it first drives the same t
 for one time step between the clock edges, then the track itself, and it fails if ``ready`` differs between
 the two. A failing track is made to pass by setting both chi-squares to zero, and a passing track is made to
 fail with all six layers, a clear ``refit`` flag and both chi-squares at 65,535. The stage is in the same
-state for both, because no clock edge falls between them. The earlier stage, whose ``ready`` depended on the
-offered track, fails this check in every cycle in which it held off a failing track.
+state for both, because no clock edge falls between them.
 
 .. list-table::
    :header-rows: 1
@@ -463,30 +456,30 @@ offered track, fails this check in every cycle in which it held off a failing tr
      - The queue fills and holds off every track while 16 failing tracks are queued. A passing track is held
        off only while the queue is full, and is taken in the cycle it is offered while the queue has room
 
-Both builds pass. The results are given below, where a displaced track is a refitted generator track
-with exactly one displaced hit. Tracks released just before the reset are emptied from the output queue
-by it, so one or two fewer tracks are forwarded than released. Because 60% of the generator tracks and most
-random tracks fail, the stream is faster than the ranking, and the queue is full for much of the run.
+Both targets pass. In the table below a displaced track is a refitted generator track with exactly one
+displaced hit. Tracks released just before the reset are emptied from the output queue by it, so one or two
+fewer tracks are forwarded than released. Because 60% of the generator tracks and most random tracks fail,
+the stream is faster than the ranking, and the queue is full for much of the run.
 
 .. list-table::
    :header-rows: 1
    :widths: 16 14 14 14 14 14 14
 
-   * - FIT_D0
+   * - Target
      - Commands
      - Refits
      - Forwarded
      - Displaced tracks
      - Ranking names the displaced layer
      - Largest increment on the displaced layer
-   * - 1
+   * - ``make unit-refit`` (FIT_D0 = 1)
      - 1,246
      - 663
      - 581
      - 142
      - 129
      - 14
-   * - 0
+   * - ``make unit-refit-d0off`` (FIT_D0 = 0)
      - 1,245
      - 669
      - 575
@@ -498,7 +491,7 @@ random tracks fail, the stream is faster than the ranking, and the queue is full
    :header-rows: 1
    :widths: 40 30 30
 
-   * - Timing result (both builds)
+   * - Timing result (``make unit-refit`` and ``make unit-refit-d0off``)
      - Measured
      - Bound
    * - Refit decision, handshake to command
@@ -523,16 +516,12 @@ random tracks fail, the stream is faster than the ranking, and the queue is full
      - 3,735 and 3,770, of them 2,410 and 2,445 with the queue full (FIT_D0 = 1 and 0), no difference
      - no difference
 
-On an earlier RTL whose ranking left out the d0 terms, a design-time run with FIT_D0 = 1 and the same
-generator named the displaced layer in only 40 of 143 displaced tracks. No target repeats that run.
+The top-level case ``refit_noise_l1`` (``make top-tests``) runs with the default d0 seed variance. Its six
+refits all drop layer 1, and one refitted track is kept in each of the three events, while the largest
+recorded increment is on layer 2.
 
-The top case ``refit_noise_l1`` runs with the default d0 seed variance. Its six refits all drop layer 1,
-and one refitted track is kept in each of the three events, while the largest recorded increment is on
-layer 2. Without the d0 terms this case needed a 16 um d0 seed sigma, because the fit took up the
-noise hit in d0 and every refitted track was discarded.
-
-Yosys elaborates the top level built with HIT_DROP_REFIT = 1 with no latch, combinational loop, undriven or
-multiply driven net.
+``make elab`` elaborates the top level built with HIT_DROP_REFIT = 1 in Yosys with no latch, combinational
+loop, undriven or multiply driven net.
 
 The stage is synthesised on its own by ``make synth`` (``scripts/syn.sh synth otf_refit``), through the
 wrapper ``otf_syn_refit``, which gives it flat ports and ties off the configuration fields it does not read.
@@ -544,10 +533,10 @@ The run maps the stage module by module and times the netlist by OpenSTA at the 
    :header-rows: 1
    :widths: 50 50
 
-   * - Result (FIT_D0 = 1)
+   * - ``make synth`` result (FIT_D0 = 1)
      - Value
    * - Cells, including submodules
-     - 205,930, against 914,320 for the earlier stage with six ranking layers
+     - 205,930
    * - RAM macros
      - 45 (27 fakeregfile_32x46 and 18 fakeregfile_64x64)
    * - Area
