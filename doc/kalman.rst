@@ -484,8 +484,7 @@ An update has a *wide ratio* when
    ``S11`` >= ``V1`` * 2^(15 + 2 fz) outside the prior regime.
 
 Generator candidates reach ratios of 2^14.5 in r-phi, on a first hit on layer 5 with the default registers,
-so they do not have it (none of the 55,743 updates of the first 100 events of the score seed has one, and 77%
-of them take the finer z column). HIT_VAR_RPHI of 5 on the layer of a first hit gives about 2^18, and the largest
+so they do not have it. HIT_VAR_RPHI of 5 on the layer of a first hit gives about 2^18, and the largest
 SEED_COV more. A wide ratio reduces the inverse (see "Inverse") and directs every element of the covariance
 update (see "Covariance update"). It sets no flag.
 
@@ -639,11 +638,10 @@ can lower a minor by up to about (P'(i, i) + P'(j, j) + 2 \|P'(i, j)\|) / 2, whi
 are small: a cot(theta) variance of 100 LSB (a sigma of 1.2e-3) is typical at the end of a fit, and a hit
 variance of one LSB in z drives P(2, 2) and P(3, 3) down to a few LSB. Elements whose two variances are 2^8 or
 more keep rounding half up, because the bias of a directed rounding, about half an LSB per update, moves the
-fit where a pair is strongly correlated (most likely q/pT and phiT). With every element directed, fewer tracks
-met all accuracy targets at once in the selection runs under "Pipeline". The r-z variances are always
-directed, because a cot(theta)-zT pair is strongly correlated and a nearest variance of a few LSB can lower
-its minor below zero. Directing the whole r-z block on the previous arithmetic left 98.74% of the tracks
-within all targets at once in the same runs, so the r-z covariance is directed only on a wide ratio.
+fit where a pair is strongly correlated (most likely q/pT and phiT), and fewer tracks then meet all accuracy
+targets at once. The r-z variances are always directed, because a cot(theta)-zT pair is strongly correlated
+and a nearest variance of a few LSB can lower its minor below zero. The r-z covariance is directed only on a
+wide ratio, because directing the whole r-z block costs accuracy in the same way.
 
 In the prior regime ``P'(2, 2)``, ``P'(2, 3)`` and ``P'(3, 3)`` come from the identities below instead, and the
 clamps of their terms and sums above do not set the flag. The covariances between the r-phi and the r-z
@@ -729,10 +727,11 @@ P(3, 3) V.
 These roundings are directed as in "Covariance update": the variances are rounded up and the covariance
 toward zero. The roundings of steps 7 and 10 can only raise the minor of the new words. Apart from the rounding of the place
 term of N23, which is far below the LSB of the words, the words then keep a nonnegative minor whenever the
-parent's minor is nonnegative, however small the hit variance. In a design-time run of the model, which no
-target repeats, the first update from the default seed of bin (16, 32) on 1,251 hits at 250 to 263 mm (z of
-0, 100 and -200 mm) with HIT_VAR_Z[0] of 1, 8, 48 and 164 left no child with a negative minor. A copy of the
-model with every rounding to nearest left 492 when HIT_VAR_Z[0] was 1.
+parent's minor is nonnegative, however small the hit variance.
+
+The second r-z update conditions V on the phi row rather than leaving out H1 and S01, because q/pT is still
+poorly measured at that point. Without the prior regime, the second r-z update cancels up to 18 bits of the
+cot(theta) variance and the narrow arithmetic leaves negative minors.
 
 Chi-square
 ~~~~~~~~~~
@@ -979,102 +978,6 @@ is formed again to meet them in cycle 42. Their result comes in cycle 46, with t
      - 42 to 46
      - Result in cycle 46
 
-The arithmetic was chosen on the model chain, in design-time runs of earlier versions of the model that no
-target repeats. The first runs took 200 generator events with the seed of the score case (112,647 updates,
-25,756 of them in the prior regime) and were scored by ``dv/model/score.py`` against the float fit. A negative
-minor is counted when a valid parent without ``sat`` gives a child without ``sat`` that fails the minor check
-of "Checks" below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 12 12 12 12 12
-
-   * - Arithmetic and float reference
-     - Negative minors
-     - cot(theta) within 10%
-     - z0 within 10%
-     - Chi-square within 5%
-     - All accuracy targets
-   * - Full width (the previous worker)
-     - 0
-     - 100.00%
-     - 99.98%
-     - 99.71%
-     - 99.66%
-   * - Narrow with the prior regime and the conditioned V (the previous narrow worker)
-     - 0
-     - 100.00%
-     - 100.00%
-     - 99.66%
-     - 99.62%
-
-The rounding of the covariance update was then chosen on the first 400 events of the score seed (222,611
-updates, scored on the model's words), with the top-level ``kf_`` cases and the stress cases of
-``dv/model/stress`` for the negative minors. The last row is this design, and its negative minors are
-repeated by ``python3 dv/model/minor_count.py kf_small_var FOLDER`` and the same command for
-``kf_ref_radius_scaled``, which both report none. Its accuracy figures and the other rows are from the
-design-time runs.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 12 12 12 12 12
-
-   * - Rounding of the covariance elements
-     - Negative minors in kf_small_var and kf_ref_radius_scaled
-     - cot(theta) within 10%
-     - z0 within 10%
-     - Chi-square within 5%
-     - All accuracy targets
-   * - Half up everywhere (the previous narrow worker)
-     - 4 and 2
-     - 100.00%
-     - 100.00%
-     - 99.71%
-     - 99.68%
-   * - Directed everywhere
-     - 0 and 0
-     - 99.96%
-     - 99.45%
-     - 99.34%
-     - 98.83%
-   * - Directed on the diagonal only
-     - 2 and 0
-     - 100.00%
-     - 99.93%
-     - 99.67%
-     - 99.58%
-   * - Directed off the diagonal only
-     - 0 and 0
-     - 99.99%
-     - 99.84%
-     - 99.52%
-     - 99.34%
-   * - Directed next to a variance below 2^8 (the previous worker)
-     - 0 and 0
-     - 100.00%
-     - 99.93%
-     - 99.68%
-     - 99.58%
-   * - Symmetric update, finer z column, directed r-z variances and wide ratios (this design)
-     - 0 and 0
-     - 100.00%
-     - 99.89%
-     - 99.49%
-     - 99.38%
-
-The negative minors here are those the worker's own checker tests (parent and child without ``sat``). Directed
-off the diagonal only still leaves 2 in a stress case with HIT_VAR_Z of 1, and a bound of 2^5 instead of 2^8
-leaves 3 and 2 in the two cases. A bound of 2^12 leaves none in them but meets all targets on only 98.77% of
-the tracks (z0 99.39%, chi-square 99.33%), most likely because it also directs elements of the strongly
-correlated q/pT-phiT pair (not isolated further). The last row was run on the same 400 events (222,606
-updates, 16 of them with ``sat``, none breaking an invariant). Its q/pT and phi0 shares are 100.00% and
-99.97%.
-
-If the second r-z update leaves out H1 and S01 instead of conditioning V, only 98.59% of the chi-squares and
-98.55% of the tracks meet the targets, because q/pT is still poorly measured at that point. Without the
-prior regime, the narrow arithmetic leaves thousands of negative minors on the same kind of events, because
-the second r-z update cancels up to 18 bits of the cot(theta) variance.
-
 Float reference
 ---------------
 
@@ -1139,7 +1042,7 @@ once the updates in flight have finished. The cases below are run for each build
      - 700 updates
      - Bit-exact, covariance checks hold, no negative minor in the model. 10 results have ``sat``, the
        saturating update of each setting
-   * - Updates of the stress runs in ``dv/model/stress`` that the previous arithmetic flagged or left with a
+   * - Updates of the stress runs in ``dv/model/stress`` that an earlier arithmetic flagged or left with a
        broken invariant, from parents without ``sat`` that keep the invariants, each on bank 1 with the
        registers of its run
      - 28 updates
@@ -1205,8 +1108,7 @@ only the increments after its second r-z hit, so it is small and its relative di
 The directed 3 GeV track at eta = 1 with its outermost hit first (q = +1, phi0 = 0.02 rad, z0 = 50 mm, d0 = 0,
 layer order 5, 0 to 4) checks the coupling of the second r-z update. Its z0 must lie within 0.1 of the float
 RMS resolution of z0 (0.564 mm on generator tracks) from the float fit, or the vector script fails. It
-differs by 0.028 in the four-parameter build and by 0.014 in the five-parameter build. A copy of the model
-that drops H1 and S01 in the prior regime gives 0.37 and 0.34.
+differs by 0.028 in the four-parameter build and by 0.014 in the five-parameter build.
 
 In ``make test`` the 38 top-level cases of the default build pass with this worker, among them ``sat_track``,
 ``kf_small_var``, ``kf_ref_radius_scaled`` (REF_RADIUS from 250 to 1,080 mm), ``kf_range_ends``,
@@ -1266,6 +1168,10 @@ count is stricter than the checkers for a flagged child.
      - 0
      - 0
 
+The same script counts the negative minors of the top-level cases (``python3 dv/model/minor_count.py
+kf_small_var FOLDER`` and the same command for ``kf_ref_radius_scaled``), where a valid parent without ``sat``
+gives a child without ``sat`` that fails the minor check of "Checks". It reports none for both cases.
+
 The stress runs sample the ranges and do not prove the invariants for every register value. The table of
 ``make score`` below was measured on the whole chain with this worker, in the default build, bit-exact with
 the model (55,117 words), and scored by ``dv/model/score.py`` against the exact float64 fit of the same hits.
@@ -1303,15 +1209,27 @@ flat in \|eta\|. The r-phi value is low because the scattering variance of each 
 were independent of the other layers, while most of the displacement of a real track is absorbed by q/pT
 and phiT.
 
-Yosys elaborates the present worker (through its synthesis wrapper, ``FIT_D0`` = 1, with the checks of
+Yosys elaborates the worker (through its synthesis wrapper, ``FIT_D0`` = 1, with the checks of
 ``syn/elab.ys``) with no latch, combinational loop, undriven or multiply driven net.
 
-The present worker was synthesized with ``FIT_D0`` = 1 by ``scripts/syn.sh synth otf_kfupd``, the worker's
-run of ``make synth``. It has 837,065 cells (24 of them RAM macros) and 108,657 um2 of cell area. At the slow
-corner before wires, the worst path between registers has 417 ps of slack (H1 of the prediction into the
-partial products of the z column of U), which is above the 208 ps, a tenth of the period, that every path
-between registers must keep. The ports meet their budgets with 249 ps on the input side and 90 ps on the
-output side, where the worst path runs from the regime flag of the prior regime to the result. The release
-worker, with 42 stages, had 44 ps between registers, on the path from the captured hit through the
-subtraction of dr into its multiply. The zero test of the cross covariances that selects the minor field of
-the result is registered in the apply stage, because on the result path it failed the output budget by 87 ps.
+The worker is synthesized with ``FIT_D0`` = 1 by ``scripts/syn.sh synth otf_kfupd``, its run of
+``make synth``, and timed at the ASAP7 slow corner before wires. Every path between registers must keep
+208 ps of slack, a tenth of the period. The zero test of the cross covariances that selects the minor field of
+the result is registered in the apply stage, because it does not meet the output budget on the result path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - ``make synth`` result (FIT_D0 = 1)
+     - Value
+   * - Cells
+     - 837,065, of them 24 RAM macros
+   * - Cell area
+     - 108,657 um2
+   * - Worst slack between registers
+     - +417 ps, from H1 of the prediction into the partial products of the z column of U
+   * - Worst input-side slack
+     - +249 ps
+   * - Worst output-side slack
+     - +90 ps, from the regime flag of the prior regime to the result
