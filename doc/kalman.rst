@@ -1175,8 +1175,6 @@ gives a child without ``sat`` that fails the minor check of "Checks". It reports
 The stress runs sample the ranges and do not prove the invariants for every register value. The table of
 ``make score`` below was measured on the whole chain with this worker, in the default build, bit-exact with
 the model (55,117 words), and scored by ``dv/model/score.py`` against the exact float64 fit of the same hits.
-The run was made before the rule that a child with cross covariances carries no minor (see Prior regime),
-which changes no output word.
 
 .. list-table::
    :header-rows: 1
@@ -1202,7 +1200,7 @@ which changes no output word.
      - 0.00% (0 of 53,117)
    * - Last track of an event
      - at most 1,440 cycles
-     - 1,134 cycles (trailer), 902 on average
+     - 1,142 cycles (1,173 for the trailer), 984 on average
 
 The chi-square per degree of freedom of matched tracks is 0.44 to 0.46 in r-phi and 0.86 to 0.89 in r-z,
 flat in \|eta\|. The r-phi value is low because the scattering variance of each layer is added as if it

@@ -545,7 +545,7 @@ VEXTRA=-GREFIT_LATENCY=143 UNIT_ARGS="+load_refit_per64=64 +refit_queue"``) fill
 run with the 46-cycle worker.
 
 At the top level (``make top-tests``), ``refit_burst`` (about 32 refits per event at one event every 240
-cycles) passes with its last trailer at most 1,167 cycles after the last hit of its event.
+cycles) passes with its last trailer at most 1,204 cycles after the last hit of its event.
 ``refit_burst_stall`` and ``full_load`` have not been run with the 46-cycle worker.
 
 Latency of a refitted track

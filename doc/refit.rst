@@ -284,8 +284,8 @@ failing tracks on average and at most 12, and ``refit_burst`` about 32 per event
 busy 80% of the time. The scheduler sends the tracks of an event as its candidates finish, up to one per
 cycle, so the failing tracks arrive in bursts, and a queue of 16 tracks holds 96 cycles of ranking. The queue
 RAM is one macro deep up to 32 tracks, but every slot adds 12 cycles to the scheduler's retirement bound, so
-the queue is kept at 16. In ``refit_burst`` (``make top-tests``) the queue was full in 66 cycles of the run
-and held off tracks in 65 cycles, at most 5 in a row.
+the queue is kept at 16. In ``refit_burst`` (``make top-tests``) the queue was full in 74 cycles of the run
+and held off tracks in 74 cycles, at most 5 in a row.
 
 While the queue is full, any track offered on ``track_in`` is held off until the track being ranked enters its
 last layer, which takes at most ``RefitHoldMax`` (7) cycles. A track that would be forwarded is held off as

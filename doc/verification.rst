@@ -655,10 +655,8 @@ compiler cache, which the test step fills as well. It runs ``NPROC`` rows at a t
 Results
 -------
 
-The figures below come from the last run of each target. The ``make score`` run (1,537 s) was made at
-2051ace, before the release's last change, which clears the worker's carried r-z minor in a child with cross
-covariances. That field is in no output word, and ``unit-kfupd`` and the top cases pass on the final RTL.
-The targets of the requirements and the score figures are listed in the README.
+The figures below come from the last run of each target. ``make score`` and ``make score-vertex`` ran on the
+RTL of this release. The targets of the requirements and the score figures are listed in the README.
 
 .. list-table::
    :header-rows: 1
@@ -681,15 +679,16 @@ The targets of the requirements and the score figures are listed in the README.
        0.86 to 0.89 in r-z over the four \|eta\| bins up to 1, in the RTL and the float fit alike
      - ``make score``
    * - Refit under load
-     - About 32 refits per event at one event every 240 cycles: worst latency 1,128 cycles (mean 1,043), the
-       last track at most 776 cycles after its event's last candidate (mean 704) with the refit queue full,
-       and 1,967 cycles with 40 % output backpressure and a 1,500-cycle output stall, which has no limit
+     - About 32 refits per event at one event every 240 cycles: worst latency 1,204 cycles (mean 1,125), the
+       last track at most 819 cycles after its event's last candidate (mean 754, two of eight events over
+       800) with the refit queue full, and 1,991 cycles with 40 % output backpressure and a 1,500-cycle
+       output stall, which has no limit
      - ``make test`` (``refit_burst``, ``refit_burst_stall``)
    * - Scan time of an event
      - 175 to 177 cycles for 100 candidates and 212 for 128, from one buffer release to the next
      - ``make unit-scan``
    * - Scheduler at one 100-candidate event every 240 cycles
-     - 11.7 updates per candidate, 71.7 % of the six workers busy, last track at most 468 cycles after the
+     - 11.7 updates per candidate, 71.1 % of the six workers busy, last track at most 496 cycles after the
        event's last candidate
      - ``make unit-kfsched``
    * - Worker
@@ -708,8 +707,8 @@ The targets of the requirements and the score figures are listed in the README.
        139 of 146 in the four-parameter build
      - ``make unit-refit``, ``make unit-refit-d0off``
    * - Refit decision latency
-     - 39 cycles from a failing track's arrival to its refit command with the queue empty, at most 127 with
-       the queue full (bound 128), and a release after 2 to 5 cycles
+     - 40 cycles from a failing track's arrival to its refit command with the queue empty, at most 128 with
+       the queue full (bound 129), and a release after 3 to 6 cycles
      - ``make unit-refit``
    * - Coverage
      - Lines 99.7 %, branches 98.4 % (target 90 % each), 45 of 45 cover points (see Coverage)

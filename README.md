@@ -115,7 +115,7 @@ given in `doc/verification.rst` and `doc/implementation.rst`.
 | Code coverage | 90% of lines and of branches, every cover point | 99.7%, 98.4%, 45 of 45 | `make coverage` |
 | Mutation table | every row killed or proved, at most two waived | 40 rows: 34 killed, 5 proved equivalent, 1 waived | `make mutants` |
 | Formal | four properties proved unbounded | 23 of 23 tasks pass, three properties proved unbounded | `make formal` |
-| Latency with about 32 refits per event | 1,440 cycles | worst 1,128, mean 1,043 | `make test` (`refit_burst`) |
+| Latency with about 32 refits per event | 1,440 cycles | worst 1,204, mean 1,125 | `make test` (`refit_burst`) |
 | Scan period | 240 cycles | 175 to 177 at 100 candidates, 212 at 128 | `make unit-scan` |
 | Scheduler, 100 candidates per 240 cycles | 800-cycle filter share | last track at most 496 cycles after the last candidate | `make unit-kfsched` |
 | Worker against the model and float fit | bit-exact, within 0.1 sigma and 5% | 10,483 updates per fit bit-exact, every compared candidate within | `make unit-kfupd` |
