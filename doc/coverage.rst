@@ -58,43 +58,46 @@ Results
    :header: "Kind", "Result", "Target"
    :widths: 40, 30, 30
 
-   Lines, 99.7 %, 90 %
-   Branches, 98.4 %, 90 %
-   Cover points, 45 of 45, every one
+   Lines, 99.6 %, 90 %
+   Branches, 98.7 %, 90 %
+   Cover points, 50 of 50, every one
 
 That run had the two known failures of ``make test`` (``unit-kfsched-refitload`` and
-``unit-kfsched-refitqueue``), and its figures by unit are not given here. The table below is from an earlier
-``.ci/run``, before the worker's symmetric covariance update and the two register cases, when ``make test``
-had one known failure (``unit-kfsched-refitload``). The top row counts the few points of ``otf_top`` itself.
-Excluded points are left out of both columns.
+``unit-kfsched-refitqueue``) and one failure of ``pv_reset_search``, whose reset had moved out of the
+vertex search with the 46-stage worker and which was placed again afterwards. Seven waivers excluded nine
+points. The top row counts the few points of ``otf_top`` itself. Excluded points are left out of both
+columns.
 
-.. csv-table:: By unit, earlier run
+.. csv-table:: By unit, last run
    :header: "Unit", "Lines hit", "Branches hit"
    :widths: 20, 40, 40
 
-   cfg, 91 of 91 (100 %), 52 of 52 (100 %)
+   cfg, 99 of 99 (100 %), 52 of 52 (100 %)
    common, 15 of 15 (100 %), 10 of 10 (100 %)
-   egress, 54 of 54 (100 %), 94 of 94 (100 %)
+   egress, 53 of 53 (100 %), 92 of 92 (100 %)
    geom, 35 of 35 (100 %), 18 of 18 (100 %)
    hitstore, 10 of 10 (100 %), 6 of 6 (100 %)
    hough, 45 of 45 (100 %), 76 of 76 (100 %)
-   ingress, 101 of 101 (100 %), 148 of 148 (100 %)
-   kfsched, 127 of 127 (100 %), 184 of 186 (98.9 %)
-   kfupd, 221 of 222 (99.5 %), 73 of 78 (93.6 %)
-   refit, 64 of 68 (94.1 %), 48 of 50 (96.0 %)
+   ingress, 104 of 104 (100 %), 152 of 152 (100 %)
+   kfsched, 135 of 135 (100 %), 188 of 190 (98.9 %)
+   kfupd, 305 of 306 (99.7 %), 152 of 160 (95.0 %)
+   pvfind, 67 of 68 (98.5 %), 76 of 76 (100 %)
+   refit, 60 of 62 (96.8 %), 55 of 58 (94.8 %)
    scan, 74 of 74 (100 %), 110 of 110 (100 %)
    select, 11 of 11 (100 %), 20 of 20 (100 %)
    top, 2 of 2 (100 %), 4 of 4 (100 %)
-   Total, 99.4 %, 98.9 %
+   Total, 99.6 %, 98.7 %
 
-In that run seven waivers excluded nine points, both line and branch targets were met, and all 33 cover
-points of the tree at the time were hit (``c_flag_sat`` by the top case ``sat_track``).
+The one line of ``otf_pvfind`` that is not hit is the upper clamp of the vertex z0
+(``otf_pvfind_mean.sv``). The mean lies inside its window, so the clamp cannot be reached, and it is kept as
+a guard of the 16-bit field.
 
 Points not hit
 --------------
 
-The points below were not hit in the earlier run of the table above. The points missed by the last run are
-listed in its ``build/coverage/missed.txt`` and are not given here.
+The points below were not hit in an earlier run, before the vertex finder. ``make coverage`` writes the
+points missed by each run to ``build/missed.txt``, and the last run missed 17, the vertex clamp above among
+them.
 
 .. csv-table::
    :header: "Point", "State"

@@ -666,11 +666,11 @@ RTL of this release. The targets of the requirements and the score figures are l
      - Result
      - Make target
    * - Tests
-     - 12 unit runs (the nine unit testbenches, the refit stage's four-parameter run and the scheduler's
-       refit-load and refit-queue runs) and 38 top-level cases on the default build, with 5 cases on the other
-       three builds. The last CI run gave 57 passed and 2 failed, the failures being the listed
-       ``unit-kfsched-refitload`` and ``unit-kfsched-refitqueue``. Every output word is compared except where
-       the interface specification marks an outcome as timing-dependent
+     - 13 unit runs (the ten unit testbenches, the refit stage's four-parameter run and the scheduler's
+       refit-load and refit-queue runs) and 51 top-level cases on the default build, with 5 cases on the other
+       three builds, 73 results with the four builds. The failures are the listed ``unit-kfsched-refitload``
+       and ``unit-kfsched-refitqueue``. Every output word is compared except where the interface
+       specification marks an outcome as timing-dependent
      - ``make test``
    * - Score, beyond the targets
      - 341 output tracks repeat a track already matched in the same event and are not counted as fakes. The
@@ -711,12 +711,11 @@ RTL of this release. The targets of the requirements and the score figures are l
        the queue full (bound 129), and a release after 3 to 6 cycles
      - ``make unit-refit``
    * - Coverage
-     - Lines 99.7 %, branches 98.4 % (target 90 % each), 45 of 45 cover points (see Coverage)
+     - Lines 99.6 %, branches 98.7 % (target 90 % each), 50 of 50 cover points (see Coverage)
      - ``make coverage``
    * - Mutation table
-     - 40 rows, all run by CI: 34 killed, 5 proved equivalent by eqy (M05, M19, M37, M39 and M41) and 1 waived
-       (M35). Of the seven restored rows, M17, M24, M31, M32 and M36 are killed, and M19 and M39 are proved
-       equivalent
+     - 56 rows, all run by CI: 47 killed, 6 proved equivalent by eqy with the sby strategy (M05, M19, M37, M39,
+       M41 and M46), 1 waived (M35) and 2 listed survivors (M47 and M48)
      - ``make mutants``
    * - Formal
      - 23 of 23 tasks pass. Three of the four required properties are proved unbounded, and the retirement

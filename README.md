@@ -111,9 +111,15 @@ given in `doc/verification.rst` and `doc/implementation.rst`.
 | Throughput | one event every 240 cycles, no drops | period 240, no event dropped, lost or cut | `make score` |
 | Latency | 1,440 cycles after the event's last hit | last track at most 1,142, trailer at most 1,173, mean 984 | `make score` |
 | Bit-exact agreement | every output word | 55,117 words of 2,000 events, all equal | `make score` |
-| Tests | all pass | 57 passed, 2 failed (the two scheduler runs listed below) | `make test` |
-| Code coverage | 90% of lines and of branches, every cover point | 99.7%, 98.4%, 45 of 45 | `make coverage` |
-| Mutation table | every row killed or proved, at most two waived | 40 rows: 34 killed, 5 proved equivalent, 1 waived | `make mutants` |
+| Vertex events | a vertex in the same events as the float version | 1,992 of 2,000 in both, none differs | `make score-vertex` |
+| Vertex accuracy | 99% within 10% of the float version's core resolution | 99.30% (core resolution 0.277 mm) | `make score-vertex` |
+| Vertex against the hard scatter | within 1 mm in 95% of events | 96.60% (1,932 of 2,000) | `make score-vertex` |
+| Vertex trailers | bit-exact with the model | 2,000 of 2,000 equal | `make score-vertex` |
+| Vertex-mode throughput and latency | 240 cycles, no drops, 1,440 cycles | period 240, no drops, last track at most 1,012 (trailer 1,043) | `make score-vertex` |
+| Vertex finder unit | bit-exact, fixed latencies of 2 and 32 cycles | 148 sent events and 20 dropped trailers bit-exact, latencies exact | `make unit-pvfind` |
+| Tests | all pass | 73 runs (13 unit runs, 51 top cases, 5 cases on the other builds, 4 builds), 2 listed failures | `make test` |
+| Code coverage | 90% of lines and of branches, every cover point | 99.6%, 98.7%, 50 of 50 | `make coverage` |
+| Mutation table | every row killed or proved, at most two waived | 56 rows: 47 killed, 6 proved equivalent, 1 waived, 2 survivors listed | `make mutants` |
 | Formal | four properties proved unbounded | 23 of 23 tasks pass, three properties proved unbounded | `make formal` |
 | Latency with about 32 refits per event | 1,440 cycles | worst 1,204, mean 1,125 | `make test` (`refit_burst`) |
 | Scan period | 240 cycles | 175 to 177 at 100 candidates, 212 at 128 | `make unit-scan` |
@@ -124,7 +130,7 @@ given in `doc/verification.rst` and `doc/implementation.rst`.
 | Unit synthesis, slow corner | 480 MHz, 208 ps between registers | every unit met at its ports, every measured path between registers 417 ps (otf_kfupd) or more | `make synth` |
 | Whole-block synthesis | 480 MHz | no result, the run was stopped before mapping | `make synth-top` |
 | Unit layout | sign-off passes | no unit passes (see Layout) | `make pnr` |
-| Start from X | every control output known | passes on 10 synthesized netlists and the routed otf_ingress | `make gate` |
+| Start from X | every control output known | passes on the netlists of 11 units and the routed otf_ingress, otf_kfupd's from its 42-stage RTL | `make gate` |
 | Gate-level top case | bit-exact | `smoke` passes on a generic reduced netlist | `make gate-top` |
 | CI time | 30-minute aim | 1,670 s on eight cores, all six steps passed | `.ci/run` |
 
