@@ -638,12 +638,11 @@ compiler cache, which the test step fills as well. It runs ``NPROC`` rows at a t
 
    * - Run
      - Result
-   * - Clean clone of bb9cd1f, empty HOME, eight cores, with a gate-level model compiling at low priority on
-       three cores beside it
-     - 1,670 s (28 minutes), within the 30-minute aim. Lint 99 s, formal 671 s, elab 875 s, test 1,453 s,
-       coverage 3 s and mutants 843 s, all six passed. Test gave 57 passed and 2 failed (both listed),
-       coverage lines 99.7 %, branches 98.4 % and 45 of 45 cover points, formal 23 of 23, and mutants 40 rows
-       run of 40: 34 killed, 5 proved equivalent by eqy, 1 waived and none unlisted
+   * - Clean clone of the release, empty HOME, eight cores, nothing else running
+     - 1,262 s (21 minutes), within the 30-minute aim. Lint 52 s, formal 359 s, elab 431 s, test 773 s,
+       coverage 3 s and mutants 821 s, all six passed. Test gave 71 passed and 2 failed (both listed),
+       coverage lines 99.6 %, branches 98.7 % and 50 of 50 cover points, formal 23 of 23, and mutants 56 rows
+       run of 56: 47 killed, 6 proved equivalent by eqy, 1 waived, 2 listed survivors and none unlisted
    * - The previous landing, on the CI service
      - Passed in 1,603 s
    * - ``NPROC=2``, pinned to two cores of the same machine (other jobs shared those cores for the first 20
