@@ -237,7 +237,7 @@ worst of all paths, of the paths that start at an input, of the paths that end a
 between registers. A positive input or output side means that the unit fits its share of every connection on
 that side. Every unit must keep at least 10% of the period (208 ps) between registers.
 
-The rows of ``otf_kfupd``, ``otf_refit``, ``otf_kfsched``, ``otf_scan`` at 32 columns, ``otf_egress``,
+The rows of ``otf_kfupd``, ``otf_refit``, ``otf_kfsched``, ``otf_scan`` at both sizes, ``otf_egress``,
 ``otf_cfg`` and ``otf_pvfind`` were measured on the present RTL. The other rows come from earlier runs on RTL
 that has not changed since, apart from the wider bank type, whose new fields those units do not read. Their
 report did not yet give the worst path between registers (n/r), which is at least their worst slack. The
@@ -254,7 +254,7 @@ from the constraints, so the mapping is the same.
    ``otf_hitstore``, "13,881", 32, "12,743", 483, 634, 483, n/r, ``rd_buf_qq`` to ``hs_data``
    ``otf_hough`` (8 columns), "94,849", 102, "37,763", 484, 568, 484, n/r, ``u_cell.rd_hbuf_q`` to ``bin_rd_data``
    ``otf_hough`` (32 columns), "362,538", 390, "143,722", 437, 566, 437, n/r, ``u_cell.rd_hbuf_q`` to ``bin_rd_data``
-   ``otf_scan`` (8 columns), "88,723", 0, "11,196", 146, 146, 146, n/r, ``slot_start_ready`` to ``ev_ready`` (combinational)
+   ``otf_scan`` (8 columns), "88,725", 0, "11,196", 146, 146, 146, "1,181", ``slot_start_ready`` to ``ev_ready`` (combinational)
    ``otf_scan`` (32 columns), "128,603", 0, "16,511", 100, 100, 100, "1,160", ``slot_start_ready`` to ``ev_ready`` (combinational)
    ``otf_kfsched``, "385,016", 342, "139,365", 176, 176, 176, 712, ``cand_beat`` to ``cand_ready`` (combinational)
    ``otf_kfupd``, "837,065", 24, "108,657", 90, 249, 90, 417, ``u_minor.u_regime_d`` to ``kf_res``

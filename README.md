@@ -170,11 +170,10 @@ layout settings. Only otf_ingress has been laid out with them, and otf_egress ha
   target repeats.
 - The covariance checks skip the minors of a result with the saturation flag set, as the specification allows,
   so a flagged track is not checked to be positive semidefinite (`doc/kalman.rst`, Checks).
-- Seven rows of the synthesis table (ingress, geom, hitstore, both Hough sizes, the 8-column scan and select)
-  come from runs before the report gave the worst path between registers. Their RTL is unchanged and their
-  worst slack of 146 ps or more bounds it from below, but the 8-column scan has no figure of its own. Several
-  port paths keep less than 208 ps within their budgets, the least being the worker's result (90 ps). The
-  whole block has no synthesis result, because its last run was stopped.
+- Six rows of the synthesis table (ingress, geom, hitstore, both Hough sizes and select) come from runs before
+  the report gave the worst path between registers. Their RTL is unchanged and their worst slack of 320 ps or
+  more bounds it from below. Several port paths keep less than 208 ps within their budgets, the least being
+  the worker's result (90 ps). The whole block has no synthesis result, because its last run was stopped.
 - Mutation rows M47 (the top of the overlap band) and M48 (hit store writes during reset) survive. Neither can
   change an output word, because no accepted track reaches the top of the band and the scan reads only hits
   written after the reset, but eqy cannot show it on one unit, and only one waiver of the two allowed is
