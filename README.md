@@ -157,8 +157,12 @@ layout settings. Only otf_ingress has been laid out with them, and otf_egress ha
 - `unit-kfsched-refitqueue` fails. With one in four six-layer tracks refitted at the refit stage's timing, the
   last track leaves up to 872 cycles after its event's last candidate, over the 800-cycle filter share in five
   of twelve events, and the scan is held off for 486 cycles. With the refit queue full a refitted last
-  candidate can take 859 to 906 cycles, and six one-hit layers exceed the share by 26 cycles, although the
-  1,440-cycle limit holds in `refit_burst` (`doc/kfsched.rst`, Latency of a refitted track).
+  candidate can take 859 to 906 cycles, and six one-hit layers exceed the share by 26 cycles. In `refit_burst`
+  the last track of two of eight events leaves 819 cycles after the last candidate, over the share, although
+  the 1,440-cycle limit holds (worst 1,204) (`doc/kfsched.rst`, Latency of a refitted track).
+- The cases `pv_reset_search` and `pv_commit_pending` place a reset and a stall from the vertex finder's
+  measured timing, so a change of the block's latency moves them. Their testbench checks then fail the case
+  rather than let it pass without the situation, as happened once when the worker grew to 46 stages.
 - While its queue of failing tracks is full, the refit stage holds off every input track for up to 7 cycles,
   because its ready comes from the registered room in its queues. The scheduler's formal harness takes every
   track at once, so the proofs do not cover this hold-off.
