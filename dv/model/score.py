@@ -154,17 +154,22 @@ def read_track_hits(folder):
         return json.load(handle)["events"]
 
 
-def align_hits(out_events, hit_events):
-    """Model hit record of each output event, paired in order by tag."""
+def align_entries(out_events, hit_events):
+    """hits.json entry of each output event, paired in order by tag, or None."""
     out = []
     k = 0
     for event in out_events:
         tag = event["trailer"]["tag"]
         while k < len(hit_events) and hit_events[k]["tag"] != tag:
             k += 1
-        out.append(hit_events[k]["tracks"] if k < len(hit_events) else {})
+        out.append(hit_events[k] if k < len(hit_events) else None)
         k += 1
     return out
+
+
+def align_hits(out_events, hit_events):
+    """Model hit record of each output event, paired in order by tag."""
+    return [entry["tracks"] if entry is not None else {} for entry in align_entries(out_events, hit_events)]
 
 
 def refit_report(folder, words):

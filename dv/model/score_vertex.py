@@ -88,19 +88,6 @@ def trailer_check(words, expected):
     return len(sent), differ
 
 
-def align_entries(out_events, hit_events):
-    """hits.json entry of each output event, paired in order by tag."""
-    out = []
-    k = 0
-    for event in out_events:
-        tag = event["trailer"]["tag"]
-        while k < len(hit_events) and hit_events[k]["tag"] != tag:
-            k += 1
-        out.append(hit_events[k] if k < len(hit_events) else None)
-        k += 1
-    return out
-
-
 def event_tracks(event, hits, records, fit_d0):
     """(z0, q/pT) of the float fit of every sent track without sat, or None if one cannot be fitted."""
     out = []
@@ -129,7 +116,7 @@ def main():
     words, markers, truth = score.read_run(folder)
     out_events = score.split_events(words)
     pairs, missing = score.align_events(out_events, truth["events"])
-    entries = align_entries([event for event, _ in pairs], score.read_track_hits(folder))
+    entries = score.align_entries([event for event, _ in pairs], score.read_track_hits(folder))
     generated = len(truth["events"])
     print("score_vertex: {} output events, {} generated, {} without a trailer".format(
         len(out_events), generated, missing))
