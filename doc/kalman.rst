@@ -7,14 +7,77 @@ and configuration bank of that hit. The result is the child state, with its chi-
 an r-phi and an r-z part. Two small companions use the same formats: ``otf_kf_seed`` builds the seed state of
 a candidate from its Hough bin, and ``otf_kf_export`` converts a final state to the fields of the track word.
 
-The state describes the helix at the reference radius rT (REF_RADIUS, 650 mm by default). Its parameters are
-q/pT, phiT (the azimuth at rT), cot(theta), zT (z at rT) and the transverse impact parameter d0. The default
-build (``FIT_D0`` = 1) fits all five. With ``FIT_D0`` = 0 the fit has four parameters, every d0 element of the
-state is zero on every output, and the d0 field of the track word reads zero. The measurement of a hit is its
+The state describes the helix at the reference radius rT (REF_RADIUS, 650 mm by default) by q/pT, phiT (the
+azimuth at rT), cot(theta), zT (z at rT) and the transverse impact parameter d0. The default build
+(``FIT_D0`` = 1) fits all five. With ``FIT_D0`` = 0 the fit has four parameters, every d0 element of the state
+is zero on every output, and the d0 field of the track word reads zero. The measurement of a hit is its
 (phi, z) at the hit's radius r.
 
-Every step below is integer arithmetic on two's complement numbers. You can write a bit-exact model from this
-page alone. The two tables, the reciprocal ROM and the polar-angle factors, are given as formulas.
+Every step is integer arithmetic on two's complement numbers, and you can write a bit-exact model from this
+page alone. The reciprocal ROM and the polar-angle factors are given as formulas, from which
+``scripts/gen_kf_tables.py`` writes both.
+
+Ports and latency
+-----------------
+
+.. csv-table:: otf_kfupd, parameter FIT_D0 (0)
+   :header: "Port", "Type", "Use"
+   :widths: 20, 25, 55
+
+   "``clk``, ``rst_n``", input, Clock and synchronous active-low reset
+   ``cfg``, ``otf_cfg_if.unit``, "Banks, read for REF_RADIUS, HIT_VAR_* and MS_*"
+   ``kf``, ``otf_kf_if.worker``, "Requests in, results out"
+
+.. csv-table:: otf_kf_seed, parameters NUM_COLS, NUM_ROWS, FIT_D0
+   :header: "Port", "Type", "Use"
+   :widths: 20, 25, 55
+
+   "``clk``, ``rst_n``", input, Clock and reset
+   "``in_valid``, ``col``, ``row``", input, Bin of the candidate
+   ``seed_cov``, input, SEED_COV[0..4] of the candidate's bank
+   "``out_valid``, ``state``", output, "Seed state, ``KfSeedLatency`` (2) cycles after ``in_valid``"
+
+.. csv-table:: otf_kf_export, parameters NUM_COLS, NUM_ROWS, FIT_D0
+   :header: "Port", "Type", "Use"
+   :widths: 20, 25, 55
+
+   "``clk``, ``rst_n``", input, Clock and reset
+   "``in_valid``, ``state``, ``ref_radius``", input, Final state and REF_RADIUS of its bank
+   ``out_valid``, output, "``KfExportLatency`` (23) cycles after ``in_valid``"
+   "``qopt``, ``phi0``, ``cot_theta``, ``z0``, ``d0``, ``chi2_rphi``, ``chi2_rz``, ``sat``", output, Track word fields
+   "``col``, ``row``, ``on_grid``, ``phit``", output, Fitted bin and phiT
+
+A request with ``req_valid`` in cycle t gives its result with ``res_valid`` in cycle t + ``KfLatency``
+(46, in ``otf_kf_pkg``), one result per request and in request order. The tag travels unchanged. There is no
+backpressure. A reset drops every update in flight, and no ``res_valid`` follows a request made before the
+reset ended. The bank registers are read in the first two cycles of an update, so a bank may change while
+updates that use the other bank are in flight.
+
+Pipeline
+--------
+
+.. csv-table::
+   :header: "Step", "Cycles", "Result"
+   :widths: 30, 20, 50
+
+   Request capture, 1, "State, hit, layer, bank, REF_RADIUS"
+   Measurement variance, 2 to 10, "V0, V1 in cycle 10"
+   Prediction and Jacobian, 2 to 16, "H0, L, W and H1 in cycle 16"
+   Residuals, 17 to 20, "``rp``, ``rz`` in cycle 20"
+   U and S, 17 to 21, S in cycle 21
+   Inverse, 22 to 33, "``s00``, ``s01``, ``s11``, h0, h1, n"
+   Gain, 34 to 41, "Narrow inverse and narrow U in cycle 35, ``kap``, ``f``, ``kw``, ``fw``"
+   Prior regime, 2 to 46, r-z block and minor of the child
+   Chi-square, 32 to 42, Increments and new chi-squares
+   State and covariance update, 42 to 46, Result in cycle 46
+
+Every multiply takes two stages. The first registers the partial products of nine-bit slices of the second
+operand, and the second adds them with the addend of the step. One operand is at most 27 bits wide and the
+other at most 18, and the multipliers ``otf_kf_mul`` and ``otf_kf_mul2`` stop elaboration with an error when
+an instance is wider. A rounding shift or clamp is done at the start of the stage that follows its product,
+and a bit search that feeds a wide shift takes a stage of its own. The parent state and U wait for 40 and 14
+cycles in two-port RAMs used as circular buffers (``otf_hold``). The prior regime runs beside the main path
+with a fourth copy of the reciprocal ROM.
 
 Arithmetic conventions
 ----------------------
@@ -22,217 +85,108 @@ Arithmetic conventions
 The following operations are used throughout. All other operations (``+``, ``-``, ``*``) are exact on
 unbounded integers.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
+.. csv-table::
+   :header: "Operation", "Definition"
+   :widths: 22, 78
 
-   * - Operation
-     - Definition
-   * - ``x >> n``
-     - Arithmetic shift right by *n* >= 0, rounding toward minus infinity (floor of x / 2^n)
-   * - ``x << n``
-     - Multiplication by 2^n
-   * - ``rshr(x, n)``
-     - Round half up, for *n* >= 1: ``(x + 2^(n-1)) >> n``
-   * - ``shf(x, n)``
-     - ``x >> n`` when *n* >= 0, otherwise ``x << -n``
-   * - ``place(x, n)``
-     - ``rshr(x, n)`` when *n* >= 1, ``x`` when *n* = 0, ``x << -n`` when *n* < 0
-   * - ``sat(x, w)``
-     - Clamp to [-2^(w-1), 2^(w-1) - 1]. Where the text says *flag*, a clamp sets the saturation flag
-   * - ``ssat(x, w)``
-     - Clamp to the symmetric range [-(2^(w-1) - 1), 2^(w-1) - 1], so that squares stay below 2^(2w-2)
-   * - ``bitlen(x)``
-     - Number of bits of x without its sign: the bit length of x for x >= 0 and of -x - 1 for x < 0
-       (``bitlen(0)`` = 0, ``bitlen(-1)`` = 0, ``bitlen(5)`` = 3)
-   * - ``mant(x)``
-     - The narrow mantissa m and its exponent g, so that x is about m 2^g. With g = max(0, bitlen(x) - 17),
-       m = x when g = 0 and m = min(2^17 - 1, rshr(x, g)) otherwise, so m fits s18
-   * - ``norm(x, w)``
-     - A truncated mantissa m and its exponent g. With g = max(0, bitlen(x) - (w - 1)), m = x >> g
-   * - ``up(x, n)``, ``in(x, n)``
-     - x / 2^n rounded toward plus infinity, and toward zero, for n >= 1. Both are x for n = 0 and x 2^-n
-       for n < 0
+   "``x >> n``", "Arithmetic shift right by *n* >= 0, rounding toward minus infinity (floor of x / 2^n)"
+   "``x << n``", "Multiplication by 2^n"
+   "``rshr(x, n)``", "Round half up, for *n* >= 1: ``(x + 2^(n-1)) >> n``"
+   "``shf(x, n)``", "``x >> n`` when *n* >= 0, otherwise ``x << -n``"
+   "``place(x, n)``", "``rshr(x, n)`` when *n* >= 1, ``x`` when *n* = 0, ``x << -n`` when *n* < 0"
+   "``sat(x, w)``", "Clamp to [-2^(w-1), 2^(w-1) - 1]. Where the text says *flag*, a clamp sets the saturation flag"
+   "``ssat(x, w)``", "Clamp to the symmetric range [-(2^(w-1) - 1), 2^(w-1) - 1], so that squares stay below 2^(2w-2)"
+   "``bitlen(x)``", "Number of bits of x without its sign: the bit length of x for x >= 0 and of -x - 1 for x < 0 (``bitlen(0)`` = 0, ``bitlen(-1)`` = 0, ``bitlen(5)`` = 3)"
+   "``mant(x)``", "The narrow mantissa m and its exponent g, so that x is about m 2^g. With g = max(0, bitlen(x) - 17), m = x when g = 0 and m = min(2^17 - 1, rshr(x, g)) otherwise, so m fits s18"
+   "``norm(x, w)``", "A truncated mantissa m and its exponent g. With g = max(0, bitlen(x) - (w - 1)), m = x >> g"
+   "``up(x, n)``, ``in(x, n)``", "x / 2^n rounded toward plus infinity, and toward zero, for n >= 1. Both are x for n = 0 and x 2^-n for n < 0"
 
-The physics constants are k = 0.5 x 0.299792458e-3 x 3.8 = 5.696056702e-4 per mm per c/GeV (so that the
-half curvature is k x q/pT) and one binary-angle unit (BA) = 2 pi / 2^20 rad. The integer constants derived
-from them are fixed in the design:
+The physics constants are k = 0.5 x 0.299792458e-3 x 3.8 = 5.696056702e-4 per mm per c/GeV (the half
+curvature is k x q/pT) and one binary-angle unit (BA) = 2 pi / 2^20 rad. The integer constants are:
 
-.. list-table::
-   :header-rows: 1
-   :widths: 20 20 60
+.. csv-table::
+   :header: "Name", "Value", "Meaning"
+   :widths: 20, 20, 60
 
-   * - Name
-     - Value
-     - Meaning
-   * - ``KR``
-     - 76451
-     - round(k x 2^27), k times r with r in its own LSB
-   * - ``KBA``
-     - 97341
-     - round(k x 2^20 / (2 pi) x 2^10), phi bending per mm per c/GeV in BA, LSB 2^-10
-   * - ``G1``, ``G2``
-     - 21845, 9830
-     - round(2^17 / 6), round(2^17 x 3 / 40)
-   * - ``D1``, ``D2``
-     - 65536, 49152
-     - 2^17 / 2, 2^17 x 3 / 8
-   * - ``PIC``
-     - 102944
-     - round(pi x 2^15), BA to radians in the export
-   * - ``KI``
-     - 83443
-     - round(2^20 / (2 pi) / 2), one radian in BA, halved
+   ``KR``, 76451, "round(k x 2^27), k times r with r in its own LSB"
+   ``KBA``, 97341, "round(k x 2^20 / (2 pi) x 2^10), phi bending per mm per c/GeV in BA, LSB 2^-10"
+   "``G1``, ``G2``", "21845, 9830", "round(2^17 / 6), round(2^17 x 3 / 40)"
+   "``D1``, ``D2``", "65536, 49152", "2^17 / 2, 2^17 x 3 / 8"
+   "``E1``, ``E2``", "43691, 39322", "round(2^17 / 3), round(2^17 x 3 / 10)"
+   ``PIC``, 102944, "round(pi x 2^15), BA to radians in the export"
+   ``KI``, 83443, "round(2^20 / (2 pi) / 2), one radian in BA, halved"
 
 Formats
 -------
 
-Each element has a fixed binary point, chosen from the range of a float64 fit of generator tracks plus two
-bits of headroom. For a covariance element (i, j) the LSB is 2^(c_i + c_j).
+Each parameter has a fixed binary point, chosen from the range of a float64 fit of generator tracks plus two
+bits of headroom. The LSB of covariance element (i, j) is 2^(c_i + c_j).
 
-.. list-table::
-   :header-rows: 1
-   :widths: 8 16 14 18 18 26
+.. csv-table::
+   :header: "Index", "Parameter", "Width", "Parameter LSB", "c_i", "Range of the parameter"
+   :widths: 8, 16, 14, 18, 18, 26
 
-   * - Index
-     - Parameter
-     - Width
-     - Parameter LSB
-     - c_i
-     - Range of the parameter
-   * - 0
-     - q/pT
-     - s27
-     - 2^-25 c/GeV
-     - -18
-     - +-2 c/GeV
-   * - 1
-     - phiT
-     - s27
-     - 2^-9 BA
-     - -3
-     - +-2^17 BA (+-pi/4)
-   * - 2
-     - cot(theta)
-     - s27
-     - 2^-23
-     - -13
-     - +-8
-   * - 3
-     - zT
-     - s27
-     - 2^-14 mm
-     - -5
-     - +-4096 mm
-   * - 4
-     - d0
-     - s27
-     - 2^-18 mm
-     - -14
-     - +-256 mm
+   0, q/pT, s27, 2^-25 c/GeV, -18, +-2 c/GeV
+   1, phiT, s27, 2^-9 BA, -3, +-2^17 BA (+-pi/4)
+   2, cot(theta), s27, 2^-23, -13, +-8
+   3, zT, s27, 2^-14 mm, -5, +-4096 mm
+   4, d0, s27, 2^-18 mm, -14, +-256 mm
 
 The covariance elements are s27, so the diagonal ranges are 2^-10 (c/GeV)^2, 2^20 BA^2, 1, 2^16 mm^2 and
-2^-2 mm^2.
+2^-2 mm^2. A Kalman update never increases a variance, so these ranges hold when the seed diagonal is at most
+a quarter of them, which is the case for the defaults of SEED_COV. The chi-squares ``chi2_rphi`` and
+``chi2_rz`` are u16 with LSB 2^-6, so they saturate at 1023.98.
 
-The state also carries the r-z minor D = P(2, 2) P(3, 3) - P(2, 3)^2 during the first two r-z updates of a
-candidate (see "Prior regime" below). It is a float with an unsigned 18-bit mantissa ``minor_mant`` and a
-6-bit exponent ``minor_exp``, worth ``minor_mant`` 2^``minor_exp`` in units of 2^-36, the product of the
-LSBs of P(2, 2) and P(3, 3). A nonzero exponent comes with a mantissa of 2^17 or more. The field is zero
-outside the prior regime, and a zero mantissa means that no minor is carried.
-A Kalman update never increases a variance, so these ranges hold when the seed diagonal is at most a quarter
-of them, which is the case for the defaults of SEED_COV. The chi-squares ``chi2_rphi`` and ``chi2_rz`` are
-u16 with LSB 2^-6, so they saturate at 1023.98.
+During the first two r-z updates of a candidate the state also carries the r-z minor
+D = P(2, 2) P(3, 3) - P(2, 3)^2 (see "Prior regime"). It is a float with an unsigned 18-bit mantissa
+``minor_mant`` and a 6-bit exponent ``minor_exp``, worth ``minor_mant`` 2^``minor_exp`` in units of 2^-36,
+the product of the LSBs of P(2, 2) and P(3, 3). A nonzero exponent comes with a mantissa of 2^17 or more. The
+field is zero outside the prior regime, and a zero mantissa means that no minor is carried.
 
-The intermediate quantities have these formats. The measurement units carry the exponents c_m0 = c_1 = -3
+The intermediate quantities have the formats below. The measurement units carry the exponents c_m0 = c_1 = -3
 (phi) and c_m1 = c_3 = -5 (z). The z column of U and the z row of S take fz = 6 more fraction bits in an
 update whose z column is small, and fz = 0 otherwise (see "Innovation covariance").
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 14 64
+.. csv-table::
+   :header: "Quantity", "Width", "LSB"
+   :widths: 22, 14, 64
 
-   * - Quantity
-     - Width
-     - LSB
-   * - hit ``r``
-     - u16
-     - 2^-5 mm
-   * - hit ``phi``
-     - s20
-     - 1 BA, relative to the sector centre
-   * - hit ``z``
-     - s18
-     - 2^-6 mm
-   * - rT (REF_RADIUS)
-     - u16
-     - 2^-5 mm
-   * - residual ``rp`` (phi)
-     - s27
-     - 2^-9 BA
-   * - residual ``rz`` (z)
-     - s27
-     - 2^-14 mm
-   * - ``H0`` = d phi / d q/pT
-     - s18
-     - 2 BA per c/GeV
-   * - ``L`` = d z / d cot(theta)
-     - s18
-     - 2^-6 mm
-   * - ``W`` = d phi / d d0
-     - s18
-     - 2^-6 BA per mm
-   * - ``A``, ``At`` (one radian over r, rT)
-     - s18
-     - 2^-6 BA per mm
-   * - ``H1`` = d z / d q/pT
-     - s18
-     - 2^-7 mm per c/GeV
-   * - ``U[i][0]``, ``U[i][1]`` (P H')
-     - s27
-     - 2^(c_i - 1), 2^(c_i - 3 - fz)
-   * - ``S00``, ``S01``, ``S11``
-     - s34
-     - 2^-6 BA^2, 2^(-8 - fz) BA mm, 2^(-10 - 2 fz) mm^2
-   * - ``V0``, ``V1``
-     - u20
-     - 2^-1 BA^2, 2^-10 mm^2
+   hit ``r``, u16, 2^-5 mm
+   hit ``phi``, s20, "1 BA, relative to the sector centre"
+   hit ``z``, s18, 2^-6 mm
+   rT (REF_RADIUS), u16, 2^-5 mm
+   residual ``rp`` (phi), s27, 2^-9 BA
+   residual ``rz`` (z), s27, 2^-14 mm
+   ``H0`` = d phi / d q/pT, s18, 2 BA per c/GeV
+   ``L`` = d z / d cot(theta), s18, 2^-6 mm
+   ``W`` = d phi / d d0, s18, 2^-6 BA per mm
+   "``A``, ``At`` (one radian over r, rT)", s18, 2^-6 BA per mm
+   ``H1`` = d z / d q/pT, s18, 2^-7 mm per c/GeV
+   "``U[i][0]``, ``U[i][1]`` (P H')", s27, "2^(c_i - 1), 2^(c_i - 3 - fz)"
+   "``S00``, ``S01``, ``S11``", s34, "2^-6 BA^2, 2^(-8 - fz) BA mm, 2^(-10 - 2 fz) mm^2"
+   "``V0``, ``V1``", u20, "2^-1 BA^2, 2^-10 mm^2"
 
 Registers
 ---------
 
 The Kalman registers belong to the banked configuration, and each update uses the bank named in its request.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 10 68
+.. csv-table::
+   :header: "Register", "Bits", "Meaning"
+   :widths: 22, 10, 68
 
-   * - Register
-     - Bits
-     - Meaning
-   * - SEED_COV[p]
-     - u27
-     - Seed variance of parameter *p*, in the covariance format of element (p, p)
-   * - HIT_VAR_RPHI[l]
-     - u16
-     - Variance of the hit phi on layer *l*, LSB 2^-1 BA^2
-   * - HIT_VAR_Z[l]
-     - u16
-     - Variance of the hit z on layer *l*, LSB 2^-10 mm^2
-   * - MS_RPHI[l][b]
-     - u16
-     - Multiple-scattering variance of the hit phi on layer *l* in \|q/pT\| bucket *b* at eta = 0,
-       LSB 2^-1 BA^2
-   * - MS_Z[l][b]
-     - u16
-     - Multiple-scattering variance of the hit z at eta = 0, LSB 2^-10 mm^2
+   SEED_COV[p], u27, "Seed variance of parameter *p*, in the covariance format of element (p, p)"
+   HIT_VAR_RPHI[l], u16, "Variance of the hit phi on layer *l*, LSB 2^-1 BA^2"
+   HIT_VAR_Z[l], u16, "Variance of the hit z on layer *l*, LSB 2^-10 mm^2"
+   MS_RPHI[l][b], u16, "Multiple-scattering variance of the hit phi on layer *l* in \|q/pT\| bucket *b* at eta = 0, LSB 2^-1 BA^2"
+   MS_Z[l][b], u16, "Multiple-scattering variance of the hit z at eta = 0, LSB 2^-10 mm^2"
 
 Defaults
 ~~~~~~~~
 
 Every SEED_COV[p] defaults to 2^24 (0x1000000). That is a seed sigma of 2^-6 c/GeV for q/pT (about
 three quarters of a Hough column), 512 BA for phiT (0.56 row), 0.5 for cot(theta), 128 mm for zT and 0.25 mm
-for d0. The prior pulls the fitted cot(theta) and zT by less than 2% of their resolution, and the chi-square leaves
-out its share (see "Chi-square" below).
+for d0.
 
 The hit variances follow from the generator's resolution (25 um in r-phi on layers 0 to 2 and 30 um on layers
 3 to 5, 0.4 mm and 1.2 mm in z) at the nominal radii 250, 350, 500, 680, 880 and 1,080 mm.
@@ -274,8 +228,7 @@ layer *l*, for a track at eta = 0 with \|q/pT\| at the centre of bucket *b*, q =
 
    var_z(l) = sum over i < l of (theta_i (R_l - R_i))^2 (mm^2), stored as min(65535, round(1024 var_z))
 
-Layer 0 has no material inside it, so its tables are zero. The worker scales both tables by fixed factors of
-the polar angle, given below, so the registers hold the values at eta = 0.
+Layer 0 has no material inside it, so its tables are zero.
 
 .. list-table:: MS_RPHI[l][b], b = 0 to 15
    :header-rows: 1
@@ -325,12 +278,12 @@ fitted parameters (5 with ``FIT_D0`` = 1, 4 with ``FIT_D0`` = 0). With NP = 4 th
 every ``P(i, 4)`` as zero, whatever the request holds. Every flagged clamp sets the child's ``sat``, which is
 also set when the parent's is.
 
-The parent is in the prior regime when every covariance between an r-phi parameter (q/pT, phiT, d0) and an
+The parent is in the *prior regime* when every covariance between an r-phi parameter (q/pT, phiT, d0) and an
 r-z parameter (cot(theta), zT) is zero and either its minor mantissa is nonzero or ``P(2, 3)`` is zero. A seed
 is in the regime, and so is the child of its first update, which carries its minor. The child of the second
-update carries none, and its ``P(2, 3)`` is nonzero unless the two hits happen to make it exactly zero, so the
-regime ends there for a seeded candidate, whatever the bank. In the regime the r-z block is taken from the
-identities of "Prior regime", and every other element and every parameter from the normal update.
+update carries none, and its ``P(2, 3)`` is nonzero unless the two hits happen to make it exactly zero. In the
+regime the r-z block is taken from the identities of "Prior regime", and every other element and every
+parameter from the normal update.
 
 Measurement variance
 ~~~~~~~~~~~~~~~~~~~~
@@ -338,8 +291,7 @@ Measurement variance
 The q/pT bucket is taken from the parent's \|q/pT\| with buckets of 1/32 c/GeV, and the polar-angle bucket
 from the parent's \|cot(theta)\| with buckets of 1/8. The table entry holds the variance at the centre of its
 bucket, and the worker scales it by the square of the ratio of \|q/pT\| to that centre, because the
-scattering angle is proportional to q/pT. This keeps the variance continuous in q/pT, which matters on the
-outer layers, where scattering dominates the hit variance below about 20 GeV.
+scattering angle is proportional to q/pT.
 
    b = min(15, \|p[0]\| >> 20), bc = min(15, \|p[2]\| >> 20)
 
@@ -354,38 +306,30 @@ outer layers, where scattering dominates the hit variance below about 20 GeV.
 
    V1 = min(2^20 - 1, HIT_VAR_Z[l] + rshr(MS_Z[l][b] * fz, 8))
 
-The two clamps do not set the flag. FR and FZ are u12 factors with LSB 2^-8. A track at polar angle theta
-crosses 1/sin(theta) times the material, and its momentum is pT/sin(theta). The azimuthal kick then grows as
+The two clamps do not set the flag. FR and FZ are u12 factors with LSB 2^-8 that scale the tables from eta = 0
+to the polar angle. The material crossed and the momentum grow as 1/sin(theta), so the azimuthal kick grows as
 1/sin(theta) in variance and the z displacement as 1/sin(theta)^3, each times the change of the logarithmic
-term of the scattering formula. With c = (bc + 0.5) / 8, s = 1 / sqrt(1 + c^2) and
+term. With c = (bc + 0.5) / 8, s = 1 / sqrt(1 + c^2) and
 lg = (1 + 0.038 ln(0.015 / s)) / (1 + 0.038 ln 0.015):
 
    FR[bc] = round(256 lg^2 / s), FZ[bc] = round(256 lg^2 / s^3)
 
-.. list-table:: Polar-angle factors, bc = 0 to 15
-   :header-rows: 1
-   :widths: 8 92
+.. csv-table:: Polar-angle factors, bc = 0 to 15
+   :header: "Table", "Values"
+   :widths: 8, 92
 
-   * - Table
-     - Values
-   * - FR
-     - 257 261 269 282 297 316 337 361 386 413 442 471 502 533 565 598
-   * - FZ
-     - 258 270 296 336 391 466 560 678 823 996 1203 1445 1727 2052 2423 2844
-
-The first z update of a candidate sees the seed's cot(theta) of zero, so it takes bucket 0. The script
-``scripts/gen_kf_tables.py`` writes both factor tables and the reciprocal ROM below from these formulas.
+   FR, 257 261 269 282 297 316 337 361 386 413 442 471 502 533 565 598
+   FZ, 258 270 296 336 391 466 560 678 823 996 1203 1445 1727 2052 2423 2844
 
 Prediction and Jacobian
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The predicted phi and z use the helix to fifth order in x = k r q/pT, through the series
-asin(x) = x (1 + x^2/6 + 3 x^4/40) and its derivative 1 + x^2/2 + 3 x^4/8. The model error of the series is
-below 1 um at 1,080 mm for 3 GeV. With L the arc length difference between r and rT and D its derivative with
-respect to k q/pT, the prediction is phi = phiT - k L q/pT + W d0 and z = zT + L cot(theta), and the Jacobian
-has d phi / d q/pT = -k D, d phi / d phiT = 1, d phi / d d0 = W, d z / d q/pT = cot(theta) dL / d q/pT
-(called H1 below), d z / d cot(theta) = L and d z / d zT = 1. The small dependences of W on q/pT and of z on d0
-are left out of the Jacobian.
+asin(x) = x (1 + x^2/6 + 3 x^4/40) and its derivative 1 + x^2/2 + 3 x^4/8, whose model error is below 1 um at
+1,080 mm for 3 GeV. With L the arc length difference between r and rT and D its derivative with respect to
+k q/pT, the prediction is phi = phiT - k L q/pT + W d0 and z = zT + L cot(theta). The Jacobian has
+d phi / d q/pT = -k D, d phi / d phiT = 1, d phi / d d0 = W, d z / d q/pT = cot(theta) dL / d q/pT (H1),
+d z / d cot(theta) = L and d z / d zT = 1. The dependences of W on q/pT and of z on d0 are left out.
 
 The d0 term is first order in d0 and carries the same series. A circle with impact parameter d0 reaches
 radius r at the azimuth phi0 - asin(x) + (d0 / r) (1 - 3 x^2/2 - 5 x^4/8), so
@@ -393,18 +337,13 @@ W = (1 - 3 x^2/2 - 5 x^4/8) / r - (1 - 3 xt^2/2 - 5 xt^4/8) / rT, in BA per mm. 
 point of closest approach to the left of the track direction phi0.
 
 1. ``qh = p[0] >> 9``, ``dr = r - rt``
-
 2. ``kr = rshr(r * KR, 16)``, ``krt = rshr(rt * KR, 16)``
-
 3. ``x = ssat(rshr(kr * qh, 15), 18)``, ``xt = ssat(rshr(krt * qh, 15), 18)`` (flag)
-
 4. ``x2 = rshr(x * x, 17)``, ``x4 = rshr(x2 * x2, 17)``, and ``xt2``, ``xt4`` from ``xt`` in the same way
-
 5. ``g = rshr(x2 * G1 + x4 * G2, 17)``, ``gp = rshr(x2 * D1 + x4 * D2, 17)``, and ``gt``, ``gpt`` from
    ``xt2``, ``xt4``
 
 6. ``eg = r * g - rt * gt``, ``ed = r * gp - rt * gpt``
-
 7. ``corr = sat(rshr(eg, 12), 18)`` (flag), LSB 2^-10 mm
 
    ``L = sat(rshr(dr * 2^17 + eg, 16), 18)`` (flag)
@@ -412,24 +351,18 @@ point of closest approach to the left of the track direction phi0.
    ``D = sat(rshr(dr * 2^17 + ed, 16), 18)`` (flag), LSB 2^-6 mm
 
 8. ``H0 = sat(rshr(-(D * KBA), 17), 18)`` (flag)
-
 9. ``M = sat(rshr((p[0] * dr) * 2^5 + p[0] * corr, 21), 27)`` (flag), q/pT times L with LSB 2^-14 mm c/GeV
-
 10. ``rp = sat(phi * 2^9 - p[1] + rshr(M * KBA, 15) - rshr(p[4] * W, 15), 27)`` (flag)
-
 11. ``rz = sat(z * 2^8 - p[3] - rshr(p[2] * L, 15), 27)`` (flag)
 
 The lever W of step 10 comes from the reciprocal of each radius, taken from the reciprocal ROM without a
 Newton step. For a radius v (r or rt), with ``nv = bitlen(v)``:
 
 12. ``mv = v * 2^(26 - nv)``, so that 2^25 <= ``mv`` < 2^26, and ``yv`` is the interpolated seed of ``mv``
-    (inverse step 6 below)
-
+    (step 6 of "Inverse")
 13. ``A = sat(rshr(yv * KI, 3 + nv), 18)`` (flag when NP = 5), the value for v = r, and ``At`` for v = rt.
     A radius of zero gives 0 without a flag.
-
 14. ``m = rshr(12 x2 + 5 x4, 3)``, ``mt = rshr(12 xt2 + 5 xt4, 3)``
-
 15. ``W = sat(rshr(A * (2^17 - m) - At * (2^17 - mt), 17), 18)`` (flag when NP = 5)
 
 ``A`` is one radian in BA over the radius, 2^20 / (2 pi v) per mm. Radii below 81.5 mm saturate it.
@@ -438,12 +371,8 @@ The z Jacobian in q/pT uses dL / d q/pT = k r^2 g'(x) - k rT^2 g'(xt), with g'(x
 derivative of the series term of L:
 
 16. ``rk = rshr(r * kr, 16)``, ``rtk = rshr(rt * krt, 16)``, k times the squared radius with LSB 2^-5 mm
-
-17. ``gd = rshr(x * (E1 + rshr(x2 * E2, 17)), 17)``, and ``gdt`` from ``xt``, ``xt2`` in the same way, with
-    E1 = 43691 (round(2^17 / 3)) and E2 = 39322 (round(2^17 x 3 / 10))
-
+17. ``gd = rshr(x * (E1 + rshr(x2 * E2, 17)), 17)``, and ``gdt`` from ``xt``, ``xt2`` in the same way
 18. ``LQ = sat(rshr(rk * gd - rtk * gdt, 16), 18)`` (flag), dL / d q/pT with LSB 2^-6 mm per c/GeV
-
 19. ``H1 = sat(rshr(p[2] * LQ, 22), 18)`` (flag), LSB 2^-7 mm per c/GeV
 
 Innovation covariance
@@ -462,8 +391,7 @@ fz = 0 otherwise:
 
    ``U[i][1] = Z_i >> 16`` when fz = 6, and ``U[i][1] = sat(rshr(Z_i, 22), 27)`` (flag) when fz = 0
 
-The finer column is truncated because it is taken from the sum with the rounding constant of the coarse one,
-and its bound of 2^20 needs no clamp. Then
+The finer column is truncated, and its bound of 2^20 needs no clamp. Then
 
    ``S00 = rshr(8 H0 * U[0][0] + U[1][0] * 2^17 + W * U[4][0] + V0 * 2^20, 15)``
 
@@ -472,10 +400,8 @@ and its bound of 2^20 needs no clamp. Then
    ``S11 = rshr(64 L * U[2][1] + H1 * U[0][1] + U[3][1] * 2^20 + V1 * 2^(18 + fz), 18 - fz)``
 
 With NP = 4 the terms in W are zero, because ``P(i, 4)`` reads as zero and ``U[4]`` does not exist. If
-``S00`` < 1 it becomes 1 (flag), and the same holds for ``S11``. The bound on U[i][1] keeps S11 below 2^33
-with fz = 6, so both cases fit the same inverse. Without the finer column, U[3][1] has an LSB of 4 LSB of
-P(3, 3) and S11 one LSB of V1, which is a large part of the r-z words once several hits with HIT_VAR_Z of 1
-have driven them to a few LSB.
+``S00`` < 1 it becomes 1 (flag), and the same holds for ``S11``. With fz = 6 S11 stays below 2^33, so both
+cases fit the same inverse.
 
 An update has a *wide ratio* when
 
@@ -483,10 +409,9 @@ An update has a *wide ratio* when
 
    ``S11`` >= ``V1`` * 2^(15 + 2 fz) outside the prior regime.
 
-Generator candidates reach ratios of 2^14.5 in r-phi, on a first hit on layer 5 with the default registers,
-so they do not have it. HIT_VAR_RPHI of 5 on the layer of a first hit gives about 2^18, and the largest
-SEED_COV more. A wide ratio reduces the inverse (see "Inverse") and directs every element of the covariance
-update (see "Covariance update"). It sets no flag.
+A wide ratio reduces the inverse (see "Inverse") and directs every element of the covariance update (see
+"Covariance update"). It sets no flag. HIT_VAR_RPHI of 5 on the layer of a first hit gives a ratio of about
+2^18, and the largest SEED_COV more.
 
 Inverse
 ~~~~~~~
@@ -495,34 +420,23 @@ S is scaled to a matrix with diagonal elements of 25 or 26 bits, inverted throug
 reciprocal of that determinant, and the scale is carried in the exponents h0, h1 and n.
 
 1. ``h0 = (bitlen(S00) - 25) >> 1``, ``h1 = (bitlen(S11) - 25) >> 1`` (both between -12 and 4)
-
 2. ``a = shf(S00, 2 h0)``, ``b = shf(S11, 2 h1)``, ``c = sat(shf(S01, h0 + h1), 27)`` (flag)
-
 3. ``bn = ssat(up(b, 9), 18)``, ``cn = ssat(in(c, 9), 18)``, and ``det = a * bn - c * cn``. If ``det`` < 1 it
    becomes 1 (flag)
-
 4. ``n = bitlen(det) + 9``, ``md = shf(det, n - 35)``, so that 2^25 <= ``md`` < 2^26
-
 5. ``idx = (md >> 18) & 127``, ``fr = (md >> 7) & 2047``, and ``Y``, ``DY`` are entry ``idx`` of the
    reciprocal ROM
-
 6. ``y = Y - rshr(DY * fr, 11)``, the interpolated seed, about 2^41 / ``md``
-
 7. ``em = rshr(2^41 - md * y, 9)``, the scaled error of the seed (between -2^17 and 2^17)
-
 8. ``ya = rshr(a * y, 16)``, ``yb = rshr(b * y, 16)``, ``yc = sat(rshr(-(c * y), 16), 27)`` (flag)
-
 9. ``s00 = sat(rshr(yb * em + yb * rd, 32), 27)``, ``s11 = sat(rshr(ya * em + ya * rd, 32), 27)`` and
    ``s01 = sat(rshr(yc * em + yc * rd, 32), 27)`` (flag), and s10 = s01, with rd = 2^32 - 2^17 on a wide
    ratio and rd = 2^32 otherwise
 
-Steps 7 to 9 are one Newton step, applied to the adjugate rather than to the reciprocal so that it adds only
-one multiply to the chain. The seed of step 6 is within 2^-15 of 2^41 / ``md``, so after the step the inverse
-of the narrow determinant is exact to about 2^-30 before the rounding of step 8. The determinant itself is
-exact to about 2^-16, because ``bn`` and ``cn`` keep 16 or 17 bits of ``b`` and ``c``. The rounding of step 3
-never leaves it below ``a b - c c``, so the error of the narrow determinant is a common factor of the three
-elements that never enlarges the inverse. On a wide ratio, rd takes away another 2^-15, which covers the
-rounding of the 18-bit mantissas of the gain (see "Covariance update"). s00 approximates
+Steps 7 to 9 are one Newton step, applied to the adjugate so that it adds only one multiply to the chain. The
+seed is within 2^-15 of 2^41 / ``md``, and the determinant is exact to about 2^-16 and never below
+``a b - c c``, so the error of the inverse is a common factor that never enlarges it. On a wide ratio rd takes
+away another 2^-15, which covers the rounding of the 18-bit mantissas of the gain. s00 approximates
 ``b`` 2^(n - 1) / (``a b - c c``) and s11 approximates ``a`` 2^(n - 1) / (``a b - c c``), the reciprocal of
 S11 - S01^2 / S00 in the scale of ``b``.
 
@@ -556,53 +470,38 @@ i < NP and k in {0, 1}:
    and its exponent, with fw = max(0, bitlen(T) - 26), kw = T when fw = 0 and
    kw = min(2^26 - 1, rshr(T, fw)) otherwise
 
-``kap`` is an 18-bit mantissa of the gain for the state update, ``kw`` a 27-bit one for the covariance
-update, and ``f`` and ``fw`` their exponents. Every shift of T is to the left, so T is exact.
+``kap`` is the 18-bit gain mantissa of the state update, ``kw`` the 27-bit one of the covariance update, and
+``f`` and ``fw`` their exponents. Every shift of T is to the left, so T is exact.
 
 State update
 ~~~~~~~~~~~~
 
-With the residual vector (``rp``, ``rz``) as res[0], res[1] and the constants
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - i
-     - A[i][0]
-     - A[i][1]
-   * - 0 (q/pT)
-     - 0
-     - 3
-   * - 1 (phiT)
-     - 1
-     - 4
-   * - 2 (cot(theta))
-     - -3
-     - 0
-   * - 3 (zT)
-     - -2
-     - 1
-   * - 4 (d0)
-     - 3
-     - 6
-
-each parameter i < NP becomes, with hr_0 = h0 and hr_1 = h1r,
+With the residuals ``rp`` and ``rz`` as res[0] and res[1], hr_0 = h0, hr_1 = h1r and the constants A[i][k]
+below, each parameter i < NP becomes
 
    ``t_k = sat(place(kap[i][k] * res[k], A[i][k] + n + hr_k - f[i][k]), 40)`` (flag)
 
    ``p'[i] = sat(p[i] + t_0 + t_1, 27)`` (flag)
 
+.. csv-table::
+   :header: "i", "A[i][0]", "A[i][1]"
+   :widths: 40, 30, 30
+
+   0 (q/pT), 0, 3
+   1 (phiT), 1, 4
+   2 (cot(theta)), -3, 0
+   3 (zT), -2, 1
+   4 (d0), 3, 6
+
 Covariance update
 ~~~~~~~~~~~~~~~~~
 
-The covariance uses the form P' = P - M Q M', computed on the upper triangle only, where M holds the
-mantissas m of U and Q the narrow inverse. The product of ``kw[i][k]`` with ``m[j][k]`` gives element (i, j)
-of M Q M' to 2^-26 of its size, so the subtracted matrix is symmetric and of the rank of the measurement.
-For every i <= j < NP the two terms have the exponents ``s_k = n + h_k - fw[i][k] - gu[j][k] - 1``. An
-element is *directed* when ``P(i, i)`` < 2^8 or ``P(j, j)`` < 2^8 (signed comparisons of the parent's
-words), when it is ``P'(2, 2)`` or ``P'(3, 3)``, or when the update has a wide ratio, and *nearest*
-otherwise.
+The covariance uses the form P' = P - M Q M' on the upper triangle, where M holds the mantissas m of U and Q
+the narrow inverse. The product of ``kw[i][k]`` with ``m[j][k]`` gives element (i, j) of M Q M' to 2^-26 of
+its size, so the subtracted matrix is symmetric and of the rank of the measurement. For every i <= j < NP the
+two terms have the exponents ``s_k = n + h_k - fw[i][k] - gu[j][k] - 1``. An element is *directed* when
+``P(i, i)`` < 2^8 or ``P(j, j)`` < 2^8 (signed comparisons of the parent's words), when it is ``P'(2, 2)`` or
+``P'(3, 3)``, or when the update has a wide ratio, and *nearest* otherwise.
 
 A nearest element rounds each term half up:
 
@@ -622,61 +521,36 @@ A directed element rounds each term toward minus infinity and notes whether the 
 
    elsewhere ``P'(i, j) = sat(t, 27)`` when t <= 0 and ``sat(max(0, t - d_0 - d_1), 27)`` when t > 0 (flag)
 
-On the diagonal a result below 1 becomes 1 (flag), so every variance stays positive. The Joseph form is not
-used. P - M Q M' keeps the invariants of an exact update when Q^-1 exceeds M' P^-1 M, and the exact update
-has a margin of V there, because M' P^-1 M is about H P H' and S = H P H' + V. The 18-bit mantissas of M and
-Q take up to about 2^-16 of S from that margin, which matters only when S is far above V. The directed
-determinant keeps the inverse from exceeding the exact one, and on a wide ratio the reduction of the inverse
-by 2^-15 restores the margin. The reduction leaves about 2^-15 of H P H' more variance along the measured
-direction, at most 2^7 V for the largest SEED_COV with HIT_VAR_RPHI of 5.
+On the diagonal a result below 1 becomes 1 (flag), so every variance stays positive.
 
-With X(i, j) = P(i, j) minus the two products at their exact binary point, t >= X > t - d_0 - d_1. A directed
-variance is therefore at or above X, and a directed covariance is t when t <= 0, t - d_0 - d_1 when that is 0
-or more, and 0 otherwise: never larger in magnitude than X. A 2 x 2 minor P'(i, i) P'(j, j) - P'(i, j)^2 of
-directed words is then at least the minor of X, so the rounding to the word never lowers it. Rounding half up
-can lower a minor by up to about (P'(i, i) + P'(j, j) + 2 \|P'(i, j)\|) / 2, which matters only when the words
-are small: a cot(theta) variance of 100 LSB (a sigma of 1.2e-3) is typical at the end of a fit, and a hit
-variance of one LSB in z drives P(2, 2) and P(3, 3) down to a few LSB. Elements whose two variances are 2^8 or
-more keep rounding half up, because the bias of a directed rounding, about half an LSB per update, moves the
-fit where a pair is strongly correlated (most likely q/pT and phiT), and fewer tracks then meet all accuracy
-targets at once. The r-z variances are always directed, because a cot(theta)-zT pair is strongly correlated
-and a nearest variance of a few LSB can lower its minor below zero. The r-z covariance is directed only on a
-wide ratio, because directing the whole r-z block costs accuracy in the same way.
+Directed rounding never lowers a 2 x 2 minor, while rounding half up can lower it by up to about
+(P'(i, i) + P'(j, j) + 2 \|P'(i, j)\|) / 2. Elements with larger variances still round half up, because the
+bias of directed rounding, about half an LSB per update, costs accuracy where a pair is strongly correlated.
 
-In the prior regime ``P'(2, 2)``, ``P'(2, 3)`` and ``P'(3, 3)`` come from the identities below instead, and the
-clamps of their terms and sums above do not set the flag. The covariances between the r-phi and the r-z
-parameters come from the normal update. They stay zero in the first update from a seed, whose cot(theta) of
-zero gives H1 = 0, and the second update makes them nonzero.
+In the prior regime ``P'(2, 2)``, ``P'(2, 3)`` and ``P'(3, 3)`` come from the identities of "Prior regime"
+instead, and the clamps of their terms and sums above do not set the flag. The covariances between the r-phi
+and the r-z parameters come from the normal update.
 
 Prior regime
 ~~~~~~~~~~~~
 
-The seed's r-z prior (0.5 on cot(theta) and 128 mm on zT with the defaults) is wide against a hit sigma of
-about 1 mm. After the first r-z hit the minor D of the block is 2^-15 to 2^-18 of P(2, 2) P(3, 3), and the
-second update has to resolve it. Every form that starts from the stored words needs products of two 27-bit
-words for that, so the minor is carried in the state instead.
-
-Because the parent has no cross covariances, the z row acts on the r-z block as a scalar measurement once it
-is conditioned on the phi row. Its variance then includes the part of q/pT that the phi row leaves open:
+After the first r-z hit the minor D of the r-z block is 2^-15 to 2^-18 of P(2, 2) P(3, 3). Every form that
+starts from the stored words would need products of two 27-bit words to resolve it, so the minor is carried in
+the state instead. Because the parent has no cross covariances, the z row acts on the r-z block as a scalar
+measurement once it is conditioned on the phi row. With L the lever of the z row, the exact update of the
+block is
 
    V = V1 + H1^2 (P(0, 0) - U[0][0]^2 / S00), S = L^2 P(2, 2) + 2 L P(2, 3) + P(3, 3) + V = S11 - S01^2 / S00
-
-With L the lever of the z row, the exact update of the block is
 
    P'(2, 2) = (D + P(2, 2) V) / S, P'(2, 3) = (P(2, 3) V - L D) / S, P'(3, 3) = (L^2 D + P(3, 3) V) / S,
    D' = D V / S
 
-In the first update from a seed H1 is zero and V is V1. The reciprocal of S is the s11 of "Inverse". Every
-term is a product of positive numbers or of a stored word with an 18-bit factor, so no bits cancel. The minor
-of the new words is (D V (S - V) + V^2 (P(2, 2) P(3, 3) - P(2, 3)^2)) / S^2, which is nonnegative whenever D and
-the parent's minor are, for any rounding of 1 / S. The parameters use the normal state update. Its gains for
-cot(theta) and zT apply (L P(i, 2) + P(i, 3)) / S to the conditioned residual rz - (S01 / S00) rp, which is
-the same update.
+The reciprocal of S is the s11 of "Inverse". No bits cancel, and the minor of the new words is nonnegative
+whenever D and the parent's minor are. The parameters use the normal state update.
 
 The minor of the parent is taken from its field, or from its words when the mantissa is zero:
 
 1. With a nonzero mantissa, ``(dm, de)`` is the field, and an exponent above 36 becomes 36 (flag)
-
 2. Otherwise ``(p33, g33) = mant(P(3, 3))``, ``(p23, g23) = mant(P(2, 3))``,
    ``w = max(0, (P(2, 2) * p33) * 2^g33 - (P(2, 3) * p23) * 2^g23)`` and ``(dm, de) = norm(w, 19)``.
    A seed has ``P(2, 3)`` = 0, so its minor is P(2, 2) P(3, 3) rounded to 18 bits
@@ -684,21 +558,17 @@ The minor of the parent is taken from its field, or from its words when the mant
 V is formed from U[0][0], S00 and H1:
 
 3. ``(uq, gu) = mant(U[0][0])`` and ``(um, su) = norm(U[0][0] * uq, 27)``
-
 4. ``ss = bitlen(S00) - 26``, and ``ys`` is the seed of steps 5 and 6 of "Inverse" taken for
    ``md = shf(S00, ss)``, about 2^41 / ``md``
-
 5. ``R = max(0, P(0, 0) - place(um * ys, 37 + ss - su - gu))``, the variance of q/pT left after the phi row
-
 6. ``(hq, gh) = mant(H1 * H1)`` and ``V = V1 + rshr(R * hq, 40 - gh)``, with LSB 2^-10 mm^2 and below 2^22
 
-The seed is used without a Newton step, because its error of up to 2^-15 moves V by at most 2^-15 H1^2 P(0, 0)
-and the accuracy targets are met without it. Then
+The seed is used without a Newton step, because its error of up to 2^-15 moves V by at most 2^-15 H1^2 P(0, 0).
+Then
 
 7. ``(vq, gv) = mant(V)``, and the lever times the minor ``ld = L * dm`` with a 27-bit mantissa ``lm`` rounded
    away from zero: sl = max(0, bitlen(ld) - 26), ``lm = up(ld, sl)`` for ld >= 0 and ``lm = ld >> sl``
    otherwise, and lm = 2^25 with sl + 1 when that gives 2^26
-
 8. ``N22 = dm * 2^de + (P(2, 2) * vq) * 2^gv``
 
    ``N23 = (P(2, 3) * vq) * 2^gv - place(L * dm, 14 - de)``
@@ -706,12 +576,10 @@ and the accuracy targets are met without it. Then
    ``N33 = (P(3, 3) * vq) * 2^gv + up(L * lm, 28 - de - sl)``
 
 9. ``B = n + 2 h1r - 1 - g11``, so that 1 / S is about q11 2^-B
-
 10. for each N of step 8, with sn = max(0, bitlen(N) - 26), the mantissa ``nm = up(N, sn)`` for N22 and N33
     and ``nm = in(N, sn)`` for N23. A mantissa of 2^26 becomes 2^25 with sn + 1. Then
     ``P'(2, 2) = sat(up(nm * q11, B - sn), 27)``, ``P'(3, 3)`` in the same way and
     ``P'(2, 3) = sat(in(nm * q11, B - sn), 27)`` (flag). On the diagonal a result below 1 becomes 1 (flag)
-
 11. ``(mm, sm) = norm(dm * vq, 27)``, ``y = mm * q11``, ``t = B - sm - de - gv``,
     ``e' = max(0, bitlen(y) - 18 - t)`` and ``m' = shf(y, t + e')``. If e' > 63 the new minor is
     m' = 2^18 - 1, e' = 63 (flag)
@@ -719,19 +587,12 @@ and the accuracy targets are met without it. Then
 The child carries (m', e') when the parent's mantissa was zero, which is the first update of the regime, and
 every covariance of the child between the r-phi and the r-z parameters is zero. Otherwise the field is zero.
 A seed has a cot(theta) of zero, so H1 = 0 and its first r-z update leaves those covariances at zero. A parent
-that enters the regime later, with an r-z block of a few LSB and P(2, 3) of exactly 0, gets nonzero cross
-covariances from H1 in the same update, so its child is out of the regime and carries no minor, and the next
-update starts from its words. The shifts 14 and 28 of step 8 bring L D and L^2 D to the formats of P(2, 3) V and
-P(3, 3) V.
+that enters the regime later with P(2, 3) of exactly 0 gets nonzero cross covariances from H1 in the same
+update, so its child carries no minor.
 
-These roundings are directed as in "Covariance update": the variances are rounded up and the covariance
-toward zero. The roundings of steps 7 and 10 can only raise the minor of the new words. Apart from the rounding of the place
-term of N23, which is far below the LSB of the words, the words then keep a nonnegative minor whenever the
-parent's minor is nonnegative, however small the hit variance.
-
-The second r-z update conditions V on the phi row rather than leaving out H1 and S01, because q/pT is still
-poorly measured at that point. Without the prior regime, the second r-z update cancels up to 18 bits of the
-cot(theta) variance and the narrow arithmetic leaves negative minors.
+The roundings of steps 7 and 10 can only raise the minor of the new words. Apart from the rounding of the place
+term of N23, far below the LSB of the words, the words keep a nonnegative minor whenever the parent's minor is
+nonnegative, however small the hit variance.
 
 Chi-square
 ~~~~~~~~~~
@@ -750,10 +611,9 @@ Then for j in {0, 1}:
 
 An r-z increment counts only once the parent's cot(theta) is measured: e_1 is replaced by 0 when the
 parent's ``P(2, 2)`` is 2^20 or more (a cot(theta) sigma of 1/8 or more). The first two r-z hits of a
-candidate only place the track against the seed prior, so their increment measures the distance of the
-track from the prior (about 40 for \|eta\| = 1, because zT reaches 900 mm against a prior sigma of 128 mm)
-and not the quality of the hits. With the default registers the variance is below 2^13 after two r-z hits on
-any pair of layers, and above 2^22 after one. The r-z chi-square of a track with m r-z hits then has m - 2 degrees of freedom.
+candidate only place the track against the seed prior. With the default registers the variance is below 2^13
+after two r-z hits on any pair of layers, and above 2^22 after one, so the r-z chi-square of a track with m
+r-z hits has m - 2 degrees of freedom.
 
 ``dchi2_rphi`` = e_0 and ``dchi2_rz`` = e_1 go out on the result, and the state's chi-squares become
 ``min(65535, chi2_rphi + e_0)`` and ``min(65535, chi2_rz + e_1)``. A chi-square clamp does not set the
@@ -763,10 +623,10 @@ Saturation flag
 ~~~~~~~~~~~~~~~
 
 The child's ``sat`` is the parent's ``sat`` ORed with every clamp marked *flag* above: x and xt, corr, L, D,
-H0, M, rp, rz, LQ, H1, A, At and W (only when NP = 5), any U, S00 or S11 below 1, c, det below 1, yc, s00, s01 or s11, any state or covariance term t_k or u_k, any
-parameter, any covariance element, and a variance below 1. In the prior regime the terms and elements of the
-r-z block are replaced by the identities, whose flags are the clamp of the minor exponent, the three new
-elements and the new minor.
+H0, M, rp, rz, LQ, H1, A, At and W (only when NP = 5), any U, S00 or S11 below 1, c, det below 1, yc, s00, s01
+or s11, any state or covariance term t_k or u_k, any parameter, any covariance element, and a variance below
+1. In the prior regime the terms and elements of the r-z block are replaced by the identities, whose flags are
+the clamp of the minor exponent, the three new elements and the new minor.
 
 Seed
 ----
@@ -781,9 +641,9 @@ columns cover q/pT from -1/3 to 1/3 c/GeV and the rows cover the 20 degree secto
 
    ``p[2] = p[3] = p[4] = 0``
 
-The covariance diagonal is SEED_COV[p] for p < NP, limited to 2^26 - 1, and every other element is zero.
-SEED_COV is an unsigned 27-bit register, and a value of 2^26 or more would read as a negative s27 element. The minor field, the chi-squares and
-``sat`` are zero. These values put the state at the centre of the bin.
+These values put the state at the centre of the bin. The covariance diagonal is SEED_COV[p] for p < NP,
+limited to 2^26 - 1, because a value of 2^26 or more would read as a negative s27 element. Every other
+element, the minor field, the chi-squares and ``sat`` are zero.
 
 Export
 ------
@@ -792,202 +652,34 @@ Export
 r = 0, phi = 0 and z = 0 and the state's own REF_RADIUS. With ``FIT_D0`` = 0 it reads ``p[4]`` as zero and the
 clamps of A, At and W do not set the flag, as in the worker. Then ``phi0f = -rp`` (LSB 2^-9 BA) and
 ``z0f = -rz`` (LSB 2^-14 mm), both as 28-bit values. Because A is zero for r = 0, phi0f is the direction of
-the track at its point of closest approach, phiT + asin(xt) - d0 (1 - 3 xt^2/2 - 5 xt^4/8) / rT. The track
-word fields are:
+the track at its point of closest approach, phiT + asin(xt) - d0 (1 - 3 xt^2/2 - 5 xt^4/8) / rT.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 20 50 30
+.. csv-table::
+   :header: "Field", "Value", "Format"
+   :widths: 20, 50, 30
 
-   * - Field
-     - Value
-     - Format
-   * - ``qopt``
-     - ``sat(rshr(p[0], 9), 16)`` (flag)
-     - s16, 2^-16 c/GeV
-   * - ``phi0``
-     - ``sat(rshr(phi0f * PIC, 26), 18)`` (flag)
-     - s18, 2^-17 rad
-   * - ``cot_theta``
-     - ``sat(rshr(p[2], 9), 16)`` (flag)
-     - s16, 2^-14
-   * - ``z0``
-     - ``sat(rshr(z0f, 8), 16)`` (flag)
-     - s16, 2^-6 mm
-   * - ``d0``
-     - ``sat(rshr(p[4], 8), 16)`` (flag), 0 with ``FIT_D0`` = 0
-     - s16, 2^-10 mm
-   * - ``chi2_rphi``, ``chi2_rz``
-     - ``min(chi2, 16383)`` (no flag)
-     - u14, 2^-6
+   ``qopt``, "``sat(rshr(p[0], 9), 16)`` (flag)", "s16, 2^-16 c/GeV"
+   ``phi0``, "``sat(rshr(phi0f * PIC, 26), 18)`` (flag)", "s18, 2^-17 rad"
+   ``cot_theta``, "``sat(rshr(p[2], 9), 16)`` (flag)", "s16, 2^-14"
+   ``z0``, "``sat(rshr(z0f, 8), 16)`` (flag)", "s16, 2^-6 mm"
+   ``d0``, "``sat(rshr(p[4], 8), 16)`` (flag), 0 with ``FIT_D0`` = 0", "s16, 2^-10 mm"
+   "``chi2_rphi``, ``chi2_rz``", "``min(chi2, 16383)`` (no flag)", "u14, 2^-6"
+   ``sat``, The state's flag ORed with the flags of the prediction steps and of the field clamps above, 1 bit
+   "``col``, ``row``", "The fitted column ``(p[0] * 3 NUM_COLS / 2 + 2^24 NUM_COLS) >> 25`` and row ``(p[1] * 18 NUM_ROWS + 2^28 NUM_ROWS) >> 29``, low bits", "Meaningless when ``on_grid`` is 0"
+   ``on_grid``, "Set when the column is in 0 to NUM_COLS - 1 and the row in 0 to NUM_ROWS - 1", 1 bit
+   ``phit``, "``rshr(p[1], 9)``", "20-bit binary angle relative to the sector centre"
 
-The export also gives:
-
-* ``sat``: the state's flag ORed with the flags of the prediction steps and of the field clamps above;
-* the fitted column ``(p[0] * 3 NUM_COLS / 2 + 2^24 NUM_COLS) >> 25`` and row
-  ``(p[1] * 18 NUM_ROWS + 2^28 NUM_ROWS) >> 29`` (48 and 1152 are the multipliers of the full build), with
-  ``on_grid`` set when the column is in 0 to NUM_COLS - 1 and the row in 0 to NUM_ROWS - 1; the ``col`` and
-  ``row`` outputs are the low bits of these values and mean nothing when ``on_grid`` is 0;
-* ``phit = rshr(p[1], 9)``, phiT as a 20-bit binary angle relative to the sector centre.
-
-Ports and latency
------------------
-
-.. list-table:: otf_kfupd, parameter FIT_D0 (0)
-   :header-rows: 1
-   :widths: 20 25 55
-
-   * - Port
-     - Type
-     - Use
-   * - ``clk``, ``rst_n``
-     - input
-     - Clock and synchronous active-low reset
-   * - ``cfg``
-     - ``otf_cfg_if.unit``
-     - Banks, read for REF_RADIUS, HIT_VAR_* and MS_*
-   * - ``kf``
-     - ``otf_kf_if.worker``
-     - Requests in, results out
-
-A request with ``req_valid`` in cycle t gives its result with ``res_valid`` in cycle t + ``KfLatency``
-(46, in ``otf_kf_pkg``), one result per request and in request order. The tag travels unchanged. There is no
-backpressure. A reset drops every update in flight, and no ``res_valid`` follows a request made before the
-reset ended. The bank registers are read in the first two cycles of an update, so a bank may change while
-updates that use the other bank are in flight.
-
-.. list-table:: otf_kf_seed, parameters NUM_COLS, NUM_ROWS, FIT_D0
-   :header-rows: 1
-   :widths: 20 25 55
-
-   * - Port
-     - Type
-     - Use
-   * - ``clk``, ``rst_n``
-     - input
-     - Clock and reset
-   * - ``in_valid``, ``col``, ``row``
-     - input
-     - Bin of the candidate
-   * - ``seed_cov``
-     - input
-     - SEED_COV[0..4] of the candidate's bank
-   * - ``out_valid``, ``state``
-     - output
-     - Seed state, ``KfSeedLatency`` (2) cycles after ``in_valid``
-
-.. list-table:: otf_kf_export, parameters NUM_COLS, NUM_ROWS, FIT_D0
-   :header-rows: 1
-   :widths: 20 25 55
-
-   * - Port
-     - Type
-     - Use
-   * - ``clk``, ``rst_n``
-     - input
-     - Clock and reset
-   * - ``in_valid``, ``state``, ``ref_radius``
-     - input
-     - Final state and REF_RADIUS of its bank
-   * - ``out_valid``
-     - output
-     - ``KfExportLatency`` (23) cycles after ``in_valid``
-   * - ``qopt``, ``phi0``, ``cot_theta``, ``z0``, ``d0``, ``chi2_rphi``, ``chi2_rz``, ``sat``
-     - output
-     - Track word fields
-   * - ``col``, ``row``, ``on_grid``, ``phit``
-     - output
-     - Fitted bin and phiT
-
-Pipeline
---------
-
-Every multiply takes two stages. Its second operand is split into slices of at most nine bits, the partial
-products are registered, and the second stage adds them with the addend of the step (a rounding constant,
-another term or a second product). Rounding shifts and clamps of a product are done at the start of the
-following stage. Where a bit search feeds a wide shift, as in the mantissas of the gain and most steps of
-the prior regime, the first stage finds the bit length and the exponent and the second shifts, rounds and
-clamps. A rounding shift by a variable amount n shifts by n - 1 and then adds one and drops the last bit,
-which gives the same result as adding 2^(n-1) first. The two terms of the gain are shifted in one stage and
-added in the next, with their exponents formed while the products form. No subtraction, negation or
-constant addition comes ahead of the partial products of a multiply: dr is registered, the x E1 term of step
-17 of the prediction is a second product, the determinant takes -c rounded from the complement of c, and the
-reciprocal table gives -y beside y.
-
-In the covariance update (cycles 42 to 46) the choice between a nearest and a directed element is made from
-the parent's variances in cycle 41 and carried with the products. Cycle 44 shifts every term right by one bit
-less than its exponent, or left with its overflow test. Cycle 45 rounds a nearest term with an increment,
-and truncates the last bit of a directed term and ORs its dropped bits. The final stage forms t,
-t - d_0 - d_1 and the choice between t, that value and 0 beside the clamp. The parent state and U wait in
-two-port RAMs used as circular buffers (``otf_hold``), because they are needed 40 and 14 cycles after they
-are registered. U is registered in cycle 19, one cycle after its sums, together with the choice of its z
-column, so that the choice stays off the path into S. S01 and S11 are formed twice, from the coarse and from
-the finer column, by two more two-product multipliers, and the stage that clamps S selects one pair by the
-registered choice ahead of its bit search. The wide ratio is compared in cycle 22. It selects the addend of
-the Newton step and joins the directed flag of the covariance update. The 18-bit mantissas of U are formed
-in the first two stages of the gain beside those of the inverse and wait in registers for the covariance
-update. The pulls of the chi-square are formed two cycles before the inverse is ready, so the increments
-finish four cycles ahead of the state.
-
-Every multiply has one operand of at most 27 bits and the other of at most 18. The multipliers
-``otf_kf_mul`` and ``otf_kf_mul2`` stop elaboration with an error when an instance is wider, so lint and
-elaboration check the rule on every build. The determinant takes the
-narrow ``bn`` and ``cn``, the gain multiplies the 18-bit mantissas of U by the narrow inverse, the state
-update takes the 18-bit gain mantissa, and the covariance update takes the 27-bit gain mantissa against the
-18-bit mantissa of U. The r-z identities of the prior regime run beside the main path. They read the parent's
-words in cycle 1, L and H1 in cycle 16, U[0][0] in cycle 18 and S00 in cycle 21. The seed of 1 / S00 comes
-in cycle 25 from a fourth copy of the reciprocal ROM (the others serve the inverse and the two radii). V is
-ready in cycle 33 and the numerators in cycle 41, and the narrow s11, which the main path has in cycle 35,
-is formed again to meet them in cycle 42. Their result comes in cycle 46, with the rest of the update.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 20 50
-
-   * - Step
-     - Cycles
-     - Result
-   * - Request capture
-     - 1
-     - State, hit, layer, bank, REF_RADIUS
-   * - Measurement variance
-     - 2 to 10
-     - V0, V1 in cycle 10
-   * - Prediction and Jacobian
-     - 2 to 16
-     - H0, L, W and H1 in cycle 16
-   * - Residuals
-     - 17 to 20
-     - ``rp``, ``rz`` in cycle 20
-   * - U and S
-     - 17 to 21
-     - S in cycle 21
-   * - Inverse
-     - 22 to 33
-     - ``s00``, ``s01``, ``s11``, h0, h1, n
-   * - Gain
-     - 34 to 41
-     - Narrow inverse and narrow U in cycle 35, ``kap``, ``f``, ``kw``, ``fw``
-   * - Prior regime
-     - 2 to 46
-     - r-z block and minor of the child
-   * - Chi-square
-     - 32 to 42
-     - Increments and new chi-squares
-   * - State and covariance update
-     - 42 to 46
-     - Result in cycle 46
+The multipliers 3 NUM_COLS / 2 and 18 NUM_ROWS are 48 and 1152 in the full build.
 
 Float reference
 ---------------
 
 Accuracy is measured against the same filter in float64: the prediction and Jacobian of the series above
 with exact real arithmetic (W included when d0 is fitted), V0 / 2 BA^2 and V1 / 1024 mm^2 from the same
-registers, buckets, q/pT scaling and factor tables, S = H P H' + V, the inverse of S, K = P H' S^-1, x' = x + K r,
-P' = P - K H P and the chi-square split as above. Seed and hits are the same as for the integer filter.
-
-The z row of H keeps its q/pT entry in every update, and its d0 entry when d0 is fitted, so the reference is
-the exact float filter also in the prior regime.
+registers, buckets, q/pT scaling and factor tables, S = H P H' + V, the inverse of S, K = P H' S^-1,
+x' = x + K r, P' = P - K H P and the chi-square split as above. Seed and hits are the same as for the integer
+filter. The z row of H keeps its q/pT entry in every update, and its d0 entry when d0 is fitted, so the
+reference is the exact float filter also in the prior regime.
 
 Checks
 ------
@@ -1011,99 +703,39 @@ The unit testbench (``make unit-kfupd``) runs two workers side by side, one buil
 one with ``FIT_D0`` = 1, each on its own vectors from the bit-exact model of this page, and the seed and the
 export of each build. The requests come back to back with occasional gaps, from both banks. Bank 0 holds
 the defaults and bank 1 random values of every Kalman register and a different REF_RADIUS. For the range
-ends below, bank 1 of each worker takes other values between phases of the requests (file ``phase.vec``),
-once the updates in flight have finished. The cases below are run for each build.
+ends, bank 1 of each worker takes other values between phases of the requests (file ``phase.vec``), once the
+updates in flight have finished. Each build runs the cases below.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 50 15 35
+.. csv-table::
+   :header: "Case", "Count", "Result"
+   :widths: 50, 15, 35
 
-   * - Case
-     - Count
-     - Result
-   * - Realistic candidates, seeded from their bin and fitted over six layers, with d0 ~ N(0, 0.3 mm) in
-       the five-parameter build, one in ten with the outermost layer first
-     - 6,000 updates
-     - Bit-exact, no saturation
-   * - Directed updates: steep tracks at \|eta\| about 1, 3 GeV tracks, the first r-z update from the seed on
-       every layer, the second r-z update with its two hits on both sides of REF_RADIUS (also on bank 1),
-       the widest lever (r of 2,048 mm, then r = 0), a prior regime that ends after one update on bank 1,
-       a 3 GeV track at eta = 1 with its outermost hit first, seed variances of cot(theta) of 1, 2^20 - 1
-       and 2^20 and 20 candidates with 2^20 - 1, x saturated at both signs, P(2, 2) on both sides of 2^20,
-       A saturated at r = 50 mm, r = 0, d0 = -256 mm
-     - 242 updates
-     - Bit-exact, covariance checks hold
-   * - Register range ends, on bank 1: HIT_VAR_Z of 1 with HIT_VAR_RPHI of 5 on every layer (a 10 um r-phi
-       resolution at 1,080 mm), the default variances and the largest SEED_COV (2^26 - 1), each at REF_RADIUS
-       of 250 and 1,080 mm, and HIT_VAR_Z[0] of 8 and 48 with the default HIT_VAR_RPHI and with 5. On each,
-       8 realistic candidates, a steep track at eta = 0.99, a 3 GeV track, a 3 GeV track at eta = -1 with its
-       outermost hit first, three first r-z updates from the seed on layer 0 and a residual beyond the range
-       of rp
-     - 700 updates
-     - Bit-exact, covariance checks hold, no negative minor in the model. 10 results have ``sat``, the
-       saturating update of each setting
-   * - Updates of the stress runs in ``dv/model/stress`` that an earlier arithmetic flagged or left with a
-       broken invariant, from parents without ``sat`` that keep the invariants, each on bank 1 with the
-       registers of its run
-     - 28 updates
-     - Bit-exact, covariance checks hold, no ``sat``
-   * - Random states with a positive definite covariance, random and on-layer hits
-     - 1,500 updates
-     - Bit-exact, covariance checks hold
-   * - Random bit patterns in every state field
-     - 600 updates
-     - Bit-exact, saturation and clamps exercised
-   * - 150 realistic candidates on a bank with the defaults except SEED_COV[2] = 0xFFFFF, and candidates
-       seeded from banks with SEED_COV[2] of 1, 0xFFFFF and 0x100000
-     - 936 updates
-     - Bit-exact, 149 and 148 candidates compared with the float fit, all within 0.1 of its sigma and 5% of
-       its chi-squares
-   * - First r-z updates from the seed of bin (16, 32), one layer-0 hit for every eighth r from 8000 to 8416
-       at z of 0, 6400 and -12800, with HIT_VAR_Z[0] of 1, 8 and 48
-     - 477 updates
-     - Bit-exact, covariance checks hold, the minor of the new words within 0.43 of its rounding bound from D'
-   * - Reset with 20 updates in flight
-     - 1
-     - No result after the reset
-   * - Seeds and exports
-     - 300 and 10,483
-     - Bit-exact
+   "Realistic candidates, seeded from their bin and fitted over six layers, with d0 ~ N(0, 0.3 mm) in the five-parameter build, one in ten with the outermost layer first", "6,000 updates", "Bit-exact, no saturation"
+   "Directed updates: steep tracks at \|eta\| about 1, 3 GeV tracks, the first r-z update from the seed on every layer, the second r-z update with its two hits on both sides of REF_RADIUS (also on bank 1), the widest lever (r of 2,048 mm, then r = 0), a prior regime that ends after one update on bank 1, a 3 GeV track at eta = 1 with its outermost hit first, seed variances of cot(theta) of 1, 2^20 - 1 and 2^20 and 20 candidates with 2^20 - 1, x saturated at both signs, P(2, 2) on both sides of 2^20, A saturated at r = 50 mm, r = 0, d0 = -256 mm", 242 updates, "Bit-exact, covariance checks hold"
+   "Register range ends, on bank 1: HIT_VAR_Z of 1 with HIT_VAR_RPHI of 5 on every layer (a 10 um r-phi resolution at 1,080 mm), the default variances and the largest SEED_COV (2^26 - 1), each at REF_RADIUS of 250 and 1,080 mm, and HIT_VAR_Z[0] of 8 and 48 with the default HIT_VAR_RPHI and with 5. On each, 8 realistic candidates, a steep track at eta = 0.99, a 3 GeV track, a 3 GeV track at eta = -1 with its outermost hit first, three first r-z updates from the seed on layer 0 and a residual beyond the range of rp", 700 updates, "Bit-exact, covariance checks hold, no negative minor in the model. 10 results have ``sat``, the saturating update of each setting"
+   "Hard updates from the stress runs in ``dv/model/stress``, from parents without ``sat`` that keep the invariants, each on bank 1 with the registers of its run", 28 updates, "Bit-exact, covariance checks hold, no ``sat``"
+   "Random states with a positive definite covariance, random and on-layer hits", "1,500 updates", "Bit-exact, covariance checks hold"
+   Random bit patterns in every state field, 600 updates, "Bit-exact, saturation and clamps exercised"
+   "150 realistic candidates on a bank with the defaults except SEED_COV[2] = 0xFFFFF, and candidates seeded from banks with SEED_COV[2] of 1, 0xFFFFF and 0x100000", 936 updates, "Bit-exact, 149 and 148 candidates compared with the float fit, all within 0.1 of its sigma and 5% of its chi-squares"
+   "First r-z updates from the seed of bin (16, 32), one layer-0 hit for every eighth r from 8000 to 8416 at z of 0, 6400 and -12800, with HIT_VAR_Z[0] of 1, 8 and 48", 477 updates, "Bit-exact, covariance checks hold, the minor of the new words within 0.43 of its rounding bound from D'"
+   Reset with 20 updates in flight, 1, No result after the reset
+   Seeds and exports, "300 and 10,483", Bit-exact
 
 The realistic candidates on the default bank (about 800 of them, the others use bank 1) are also fitted in
-float64 as described above. The difference of the five-parameter integer fit, in units of the float fit's
-standard deviation, is:
+float64 as described under "Float reference". The vector script fails when, on either bank, fewer than 99% of
+the compared candidates lie within 0.1 of the float fit's standard deviation in every parameter and within 5%
+in each chi-square, or fewer than 95% can be compared (no ``sat`` and no full chi-square). The difference of
+the five-parameter integer fit, in units of the float fit's standard deviation, is:
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 11 11 11 11 11 11 11
+.. csv-table::
+   :header: "Difference", "q/pT", "phiT", "cot(theta)", "zT", "d0", "chi2_rphi", "chi2_rz"
+   :widths: 22, 11, 11, 11, 11, 11, 11, 11
 
-   * - Difference
-     - q/pT
-     - phiT
-     - cot(theta)
-     - zT
-     - d0
-     - chi2_rphi
-     - chi2_rz
-   * - Worst case
-     - 0.012
-     - 0.011
-     - 0.041
-     - 0.022
-     - 0.021
-     - 2.8%
-     - 4.7%
-   * - 99th percentile
-     - 0.009
-     - 0.006
-     - 0.033
-     - 0.016
-     - 0.012
-     - 2.4%
-     - 2.7%
+   Worst case, 0.012, 0.011, 0.041, 0.022, 0.021, 2.8%, 4.7%
+   99th percentile, 0.009, 0.006, 0.033, 0.016, 0.012, 2.4%, 2.7%
 
-The chi-square differences are relative, with a floor of one unit. The r-z chi-square of a track holds
-only the increments after its second r-z hit, so it is small and its relative difference is the largest.
+The chi-square differences are relative, with a floor of one unit. The r-z chi-square of a track holds only
+the increments after its second r-z hit, so it is small and its relative difference is the largest.
 
 The directed 3 GeV track at eta = 1 with its outermost hit first (q = +1, phi0 = 0.02 rad, z0 = 50 mm, d0 = 0,
 layer order 5, 0 to 4) checks the coupling of the second r-z update. Its z0 must lie within 0.1 of the float
@@ -1114,120 +746,19 @@ In ``make test`` the 38 top-level cases of the default build pass with this work
 ``kf_small_var``, ``kf_ref_radius_scaled`` (REF_RADIUS from 250 to 1,080 mm), ``kf_range_ends``,
 ``kf_large_var``, ``kf_seed_edges``, ``kf_ms_edges`` and ``kf_chi2_cuts``, and so do the five cases of the
 other three builds (``smoke`` and ``random_bp`` on both four-parameter builds, ``smoke`` on the five-parameter
-build with ``HIT_DROP_REFIT`` = 0). Their testbench checker (``dv/checkers/otf_kf_cov_checker.sv``) applies the
-rule of "Checks" above to every update: positive variances in every child of a parent that keeps the
-invariants, and nonnegative minors in those of its children whose ``sat`` is clear.
+build with ``HIT_DROP_REFIT`` = 0). The verification plan, section Checkers, gives the covariance checker that
+these cases run on every update.
 
 The stress runs of the model (``python3 dv/model/minor_count.py CASE DIR`` on each case of
 ``dv/model/stress``) put the candidates of generator events through the worker at the ends of the accepted
-register ranges. A failing update breaks an invariant from a parent that keeps them, flagged or not, so the
-count is stricter than the checkers for a flagged child.
+register ranges. An update fails when it breaks an invariant from a parent that keeps them, flagged or not, so
+the count is stricter than the checkers. No update of the nine cases has ``sat`` and none fails:
+``range_large_var`` (315 updates), ``range_low_var`` (371), ``range_low_var_per_layer`` (326),
+``range_mixed_z`` (646), ``range_ms_max`` (509), ``range_ref_radius`` (790), ``range_seed_max`` (980),
+``range_z1_a`` (1,016) and ``range_z1_b`` (1,052). The runs sample the ranges and do not prove the invariants
+for every register value. The same script reports no negative minor in the top-level cases ``kf_small_var``
+and ``kf_ref_radius_scaled`` (``python3 dv/model/minor_count.py kf_small_var FOLDER``).
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - Case
-     - Updates
-     - With ``sat``
-     - Failing
-   * - ``range_large_var``
-     - 315
-     - 0
-     - 0
-   * - ``range_low_var``
-     - 371
-     - 0
-     - 0
-   * - ``range_low_var_per_layer``
-     - 326
-     - 0
-     - 0
-   * - ``range_mixed_z``
-     - 646
-     - 0
-     - 0
-   * - ``range_ms_max``
-     - 509
-     - 0
-     - 0
-   * - ``range_ref_radius``
-     - 790
-     - 0
-     - 0
-   * - ``range_seed_max``
-     - 980
-     - 0
-     - 0
-   * - ``range_z1_a``
-     - 1,016
-     - 0
-     - 0
-   * - ``range_z1_b``
-     - 1,052
-     - 0
-     - 0
-
-The same script counts the negative minors of the top-level cases (``python3 dv/model/minor_count.py
-kf_small_var FOLDER`` and the same command for ``kf_ref_radius_scaled``), where a valid parent without ``sat``
-gives a child without ``sat`` that fails the minor check of "Checks". It reports none for both cases.
-
-The stress runs sample the ranges and do not prove the invariants for every register value. The table of
-``make score`` below was measured on the whole chain with this worker, in the default build, bit-exact with
-the model (55,117 words), and scored by ``dv/model/score.py`` against the exact float64 fit of the same hits.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 25 25
-
-   * - Target
-     - Requirement
-     - Measured
-   * - q/pT, phi0, cot(theta), z0 within 10% of the float RMS
-     - 99% of matched tracks
-     - 100.00%, 99.97%, 100.00%, 99.91%
-   * - Chi-square within 5%
-     - 99%
-     - 99.53%
-   * - All of the above together
-     - 99%
-     - 99.43%
-   * - Efficiency at pT >= 3 GeV, five or more layers
-     - 97%
-     - 98.48% (52,700 of 53,511)
-   * - Fakes
-     - at most 5%
-     - 0.00% (0 of 53,117)
-   * - Last track of an event
-     - at most 1,440 cycles
-     - 1,142 cycles (1,173 for the trailer), 984 on average
-
-The chi-square per degree of freedom of matched tracks is 0.44 to 0.46 in r-phi and 0.86 to 0.89 in r-z,
-flat in \|eta\|. The r-phi value is low because the scattering variance of each layer is added as if it
-were independent of the other layers, while most of the displacement of a real track is absorbed by q/pT
-and phiT.
-
-Yosys elaborates the worker (through its synthesis wrapper, ``FIT_D0`` = 1, with the checks of
-``syn/elab.ys``) with no latch, combinational loop, undriven or multiply driven net.
-
-The worker is synthesized with ``FIT_D0`` = 1 by ``scripts/syn.sh synth otf_kfupd``, its run of
-``make synth``, and timed at the ASAP7 slow corner before wires. Every path between registers must keep
-208 ps of slack, a tenth of the period. The zero test of the cross covariances that selects the minor field of
-the result is registered in the apply stage, because it does not meet the output budget on the result path.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 50
-
-   * - ``make synth`` result (FIT_D0 = 1)
-     - Value
-   * - Cells
-     - 837,065, of them 24 RAM macros
-   * - Cell area
-     - 108,657 um2
-   * - Worst slack between registers
-     - +417 ps, from H1 of the prediction into the partial products of the z column of U
-   * - Worst input-side slack
-     - +249 ps
-   * - Worst output-side slack
-     - +90 ps, from the regime flag of the prior regime to the result
+The accuracy of the whole chain with this worker (``make score``) is listed in the README under Measured
+results, and the worker's synthesis result (``make synth``) in the implementation notes, section Synthesis
+results.
