@@ -4,8 +4,8 @@ Kalman scheduler
 The Kalman scheduler (``otf_kfsched``) takes candidates from the scan, fits each one layer by layer on the
 Kalman workers, and hands one fitted track per candidate to the refit stage. It holds ``NUM_ENTRIES``
 candidate entries split over ``NUM_WORKERS`` lanes, one lane per worker. A candidate is admitted into one lane
-and stays there until its entry is released. While a candidate waits for the results of one layer, other
-candidates of the same lane issue their updates, which keeps the worker busy.
+and stays in its entry until the entry is released. While a candidate waits for the results of one layer,
+other candidates of the same lane issue their updates, which keeps the worker busy.
 
 The refit stage returns a decision for every track. It either releases the entry or asks for a refit without
 one layer, which the lane runs in the same entry before the refitted track leaves. Built without the refit
@@ -18,69 +18,30 @@ when the track leaves and the ``lane`` and ``entry`` fields that name its entry.
 Parameters and ports
 --------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 15 60
+.. csv-table::
+   :header: "Parameter", "Default", "Meaning"
+   :widths: 25, 15, 60
 
-   * - Parameter
-     - Default
-     - Meaning
-   * - ``NUM_WORKERS``
-     - 6
-     - Lanes and workers
-   * - ``NUM_ENTRIES``
-     - 256
-     - Candidate entries over all lanes
-   * - ``NUM_EVENTS``
-     - 4
-     - Events whose candidates the scheduler holds at once
-   * - ``WORKER_LATENCY``
-     - 48
-     - Cycles from a request to its result on ``kf``, which must equal ``KfLatency`` of the worker
-   * - ``MAX_BURST``
-     - 16
-     - Longest burst. The worker latency must exceed it, which elaboration checks
-   * - ``NUM_COLS``, ``NUM_ROWS``, ``FIT_D0``
-     - 32, 64, 0
-     - Passed to ``otf_kf_seed``
-   * - ``HIT_DROP_REFIT``
-     - 1
-     - Entries wait for a decision on ``refit`` and can be refitted. With 0 the ``refit`` port is unused
-   * - ``REFIT_LATENCY``
-     - 34
-     - Longest time in cycles from a track leaving on ``track`` to its decision on ``refit``, with the
-       refit stage's hold-off of that track and of the track ahead of it, while select takes every track.
-       It is used only by the retirement bound of the checker, and the top level passes the refit stage's
-       ``RefitLatency`` (143)
+   ``NUM_WORKERS``, 6, Lanes and workers
+   ``NUM_ENTRIES``, 256, Candidate entries over all lanes
+   ``NUM_EVENTS``, 4, Events whose candidates the scheduler holds at once
+   ``WORKER_LATENCY``, 48, "Cycles from a request to its result on ``kf``, which must equal ``KfLatency`` of the worker"
+   ``MAX_BURST``, 16, "Longest burst. The worker latency must exceed it, which elaboration checks"
+   "``NUM_COLS``, ``NUM_ROWS``, ``FIT_D0``", "32, 64, 0", Passed to ``otf_kf_seed``
+   ``HIT_DROP_REFIT``, 1, "Entries wait for a decision on ``refit`` and can be refitted. With 0 the ``refit`` port is unused"
+   ``REFIT_LATENCY``, 34, "Longest time in cycles from a track leaving on ``track`` to its decision on ``refit``, with the refit stage's hold-off of that track and of the track ahead of it, while select takes every track. Only the retirement bound of the checker uses it, and the top level passes the refit stage's ``RefitLatency`` (143)"
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 20 55
+.. csv-table::
+   :header: "Port", "Type", "Use"
+   :widths: 25, 20, 55
 
-   * - Port
-     - Type
-     - Use
-   * - ``clk``, ``rst_n``
-     - input
-     - Clock and synchronous active-low reset
-   * - ``cfg``
-     - ``otf_cfg_if.unit``
-     - Configuration banks, read for the seed covariance
-   * - ``cand``
-     - ``otf_cand_if.dst``
-     - Candidate beats from the scan
-   * - ``kf[NUM_WORKERS]``
-     - ``otf_kf_if.sched``
-     - One worker per lane
-   * - ``track``
-     - ``otf_track_if.src``
-     - Fitted tracks toward the refit stage, or toward select without the refit
-   * - ``refit``
-     - ``otf_refit_if.dst``
-     - Decisions of the refit stage, one per track
-   * - ``idle``
-     - output
-     - High when no candidate is held, staged or in a pipeline
+   "``clk``, ``rst_n``", input, Clock and synchronous active-low reset
+   ``cfg``, ``otf_cfg_if.unit``, "Configuration banks, read for the seed covariance"
+   ``cand``, ``otf_cand_if.dst``, Candidate beats from the scan
+   ``kf[NUM_WORKERS]``, ``otf_kf_if.sched``, One worker per lane
+   ``track``, ``otf_track_if.src``, "Fitted tracks toward the refit stage, or toward select without the refit"
+   ``refit``, ``otf_refit_if.dst``, "Decisions of the refit stage, one per track"
+   ``idle``, output, "High when no candidate is held, staged or in a pipeline"
 
 Entries are split over the lanes as evenly as possible, and the first lanes take the remainder. The full
 build has 43, 43, 43, 43, 42 and 42 entries.
@@ -94,13 +55,12 @@ Candidate hits
 ~~~~~~~~~~~~~~
 
 A candidate arrives as a header beat followed by up to three hit beats, and the beat with ``last`` set ends
-it. The header beat can carry hits like a hit beat, so a candidate of at most eight hits can be a single beat
-with ``header`` and ``last`` both set. A header without hits followed by hit beats is also accepted. Each
-layer *l* has a hit list, empty before the header. The beats are taken in order, header first, and within a
-beat the positions *i* = 0 to 7 with ``hit_valid[i]`` set are taken in increasing *i*. Each such hit
-(``cand_hit_t``: layer, idx, pos) is appended to the list of its layer. The list of layer *l* has
-*n*\ :sub:`l` hits, numbered *k* = 0 to *n*\ :sub:`l` - 1. The ``counts`` field of the header is not used.
-The header carries at most eight hits and a candidate at most 24.
+it. The header beat can carry hits like a hit beat, so a candidate of at most eight hits can be a single beat,
+and a header without hits is also accepted. The beats are taken in order, header first, and within a beat the
+positions *i* = 0 to 7 with ``hit_valid[i]`` set are taken in increasing *i*. Each such hit (``cand_hit_t``:
+layer, idx, pos) is appended to the hit list of its layer, which is empty before the header. The list of layer
+*l* has *n*\ :sub:`l` hits, numbered *k* = 0 to *n*\ :sub:`l` - 1. The ``counts`` field of the header is not
+used. The header carries at most eight hits and a candidate at most 24.
 
 The scan never sends more than four hits of one layer or a layer number above 5. Such a hit is not stored,
 and a checker flags it.
@@ -119,22 +79,20 @@ A state record holds a ``kf_state_t`` and, for each layer, a chosen flag, the nu
 the chi-square increment of that update. The total chi-square of a record is ``chi2_rphi + chi2_rz`` of its
 state as a 17-bit unsigned sum.
 
-The kept list holds one to four records, ordered best first. Before the first layer it holds only the seed.
-The seed state is the output of ``otf_kf_seed`` for the header's ``col`` and ``row`` and the configuration
-bank ``cfg.bank[hdr.bank]``, and no layer is chosen.
+The kept list holds one to four records, ordered best first. Before the first layer it holds only the seed,
+which is the output of ``otf_kf_seed`` for the header's ``col`` and ``row`` and the configuration bank
+``cfg.bank[hdr.bank]``, with no layer chosen.
 
 For each layer *L* of the order, one update is requested for every pair of a kept record and a hit of *L*.
 The children are numbered in issue order: for each kept record *p* in best-first order, for each hit *k* of
 the list in list order, child *c* = *p* x *n*\ :sub:`L` + *k*. A burst therefore has at most 16 children.
-
 Each request carries ``layer`` = *L*, ``bank`` = ``hdr.bank``, ``state`` = the state of record *p* and ``hit``
 = ``pos`` of hit *k*. The child record takes the ``state`` of the result and the parent's layer choices, and
 adds for layer *L* the chosen flag, the hit number *k* and the increment ``dchi2_rphi + dchi2_rz`` limited to
 65,535.
 
-The new kept list replaces the previous one. It is made of the four children with the lowest total
-chi-square, sorted by total, and children with equal totals are kept in issue order (lower *c* first). The
-list is therefore the first four entries of a stable sort of the children by total. A child whose
+The new kept list replaces the previous one. It holds the first four entries of a stable sort of the children
+by total chi-square, so children with equal totals are kept in issue order (lower *c* first). A child whose
 ``state.sat`` is set competes like any other child and keeps its flag.
 
 Track
@@ -143,28 +101,18 @@ Track
 After the last layer the first record of the kept list is the track. A candidate without any hit gives the
 seed as its track.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
+.. csv-table::
+   :header: "``track_t`` field", "Value"
+   :widths: 25, 75
 
-   * - ``track_t`` field
-     - Value
-   * - ``slot``, ``cand``, ``col``, ``row``, ``bank``
-     - From the header
-   * - ``state``
-     - State of the best record
-   * - ``layer_mask``
-     - Bit *l* set for every layer with at least one hit
-   * - ``hit_idx[l]``
-     - ``idx`` of the chosen hit of layer *l*, zero for a layer without hits
-   * - ``dchi2[l]``
-     - Increment of the chosen update of layer *l*, zero for a layer without hits
-   * - ``hit_pos[l]``
-     - ``pos`` of the chosen hit of layer *l*, zero for a layer without hits
-   * - ``lane``, ``entry``
-     - Lane and lane-local entry that hold the candidate, to be named by the decision
-   * - ``refit``
-     - Zero
+   "``slot``, ``cand``, ``col``, ``row``, ``bank``", From the header
+   ``state``, State of the best record
+   ``layer_mask``, Bit *l* set for every layer with at least one hit
+   ``hit_idx[l]``, "``idx`` of the chosen hit of layer *l*, zero for a layer without hits"
+   ``dchi2[l]``, "Increment of the chosen update of layer *l*, zero for a layer without hits"
+   ``hit_pos[l]``, "``pos`` of the chosen hit of layer *l*, zero for a layer without hits"
+   "``lane``, ``entry``", "Lane and lane-local entry that hold the candidate, to be named by the decision"
+   ``refit``, Zero
 
 Refit
 ~~~~~
@@ -208,28 +156,25 @@ leaves on ``track``. ``cand.ready`` is low during reset.
 Two cycles after the last beat of a candidate, the candidate is committed to the lowest free entry of the lane
 with the fewest updates still to issue among the lanes with a free entry (the lowest lane number on a tie).
 The count of a lane grows by the updates of each candidate committed to it (one per kept state and hit at
-every layer step) and by the updates of each refit it starts, and falls by one with every request to the
-lane's worker. The lane is chosen by work rather than by free entries to keep the last candidates of an event
-out of a lane that is still busy with the heavy candidates of the previous event.
+every layer step, counted from the number of its layers with one, two, three and four hits) and by the updates
+of each refit it starts, and falls by one with every request to the lane's worker. The lane is chosen by work
+rather than by free entries to keep the last candidates of an event out of a lane that is still busy with the
+heavy candidates of the previous event.
 
 One-beat candidates can be accepted in consecutive cycles, and their commits then follow in consecutive
 cycles, into the same lane if only that lane has free entries. The lane is chosen one cycle before the commit,
-and its free count and update count are changed at once, so the next choice sees them. The commit reaches
-every lane and entry as a registered enable of its own. The updates of a candidate are counted from the
-number of its layers with one, two, three and four hits, which gives the same count as the layer order.
-
-A candidate's refit runs in its own entry, which stays reserved until the refit stage releases it, so
-admission needs no further check for refits.
+and its free count and update count change at once, so the next choice sees them. A candidate's refit runs in
+its own entry, which stays reserved until the refit stage releases it, so admission needs no further check
+for refits.
 
 Issue
 ~~~~~
 
 Each lane issues one burst at a time, one request per cycle on its worker, and a new burst can follow in the
-next cycle. The candidates whose next burst is waiting are served in the order in which they were admitted,
-which is oldest event first and then lowest candidate id, because the scan sends events in order and
-candidates in id order. Refits come first. An entry that starts a refit is placed in the age order behind the
-entries already refitting and ahead of every other entry, so refit bursts are served before new seeds and
-every other waiting burst, and among themselves in the order of their decisions.
+next cycle. Waiting bursts are served in admission order, which is oldest event first and then lowest
+candidate id, with refits ahead of all others. An entry that starts a refit is placed in the age order behind
+the entries already refitting and ahead of every other entry, so refit bursts are served among themselves in
+the order of their decisions.
 
 Each result returns with the tag of its request (lane-local entry and child number), and the children
 overwrite the candidate's records in place. This is safe because the worker latency exceeds the longest
@@ -241,20 +186,19 @@ Retirement
 
 After its last layer a candidate's best record is read and sent to the two-entry holding FIFO of its lane.
 Reading a track takes one cycle of the lane's state memory and is done between bursts, ahead of any waiting
-burst. A lane starts a track read while fewer than two of its tracks are being read or held, so a second read
-can follow while the first track waits for the output. The lanes share the ``track`` output through a
-round-robin arbiter and a two-entry FIFO. Without the refit the entry is freed when the track leaves the
-holding FIFO, and every admitted candidate produces exactly one track. With the refit the entry then waits
-for its decision, and a refitted candidate produces a second track.
+burst. A lane starts a track read while fewer than two of its tracks are being read or held. The lanes share
+the ``track`` output through a round-robin arbiter and a two-entry FIFO. Without the refit the entry is freed
+when the track leaves the holding FIFO, and every admitted candidate produces exactly one track. With the
+refit the entry then waits for its decision, and a refitted candidate produces a second track.
 
 Refit decisions
 ~~~~~~~~~~~~~~~
 
 The refit stage sends exactly one decision for every track, naming ``track.lane`` and ``track.entry``, at any
 time after the track has left on ``track``. Decisions arrive at most one per cycle over all lanes, never two
-for one entry, and cannot be held off. A decision is registered, and its lane then reads the layer order of
-the candidate from a small memory and closes the gap of the dropped layer. The entry is freed (``refit`` = 0)
-or restarted for its refit (``refit`` = 1) three cycles after the decision arrives.
+for one entry, and cannot be held off. The lane reads the layer order of the candidate from its order memory
+and closes the gap of the dropped layer. The entry is freed (``refit`` = 0) or restarted for its refit
+(``refit`` = 1) three cycles after the decision arrives.
 
 Retirement bound
 ~~~~~~~~~~~~~~~~
@@ -263,45 +207,35 @@ Retirement bound
 which a track waits at the output of the lane are not counted. Select is taken to accept every track, so only
 the refit stage holds off the ``track`` output, and *R* includes that hold-off.
 
-Without the refit, a candidate's entry is freed within *B* cycles of its commit:
+Without the refit, a candidate's entry is freed within *B* cycles of its commit. With the refit, an entry is
+released within *B*\ :sub:`R` cycles of its commit, a refit included, and reaches the effect of its first
+decision within *B*\ :sub:`D` cycles:
 
    *B* = (*E* - 1)(6 x 16 + 1) + 6(2 x 16 + *E* + *L* + 8) + 8
 
-The first term covers the bursts of every candidate admitted earlier, which are served first. The second
-covers six layer steps of the candidate itself, each waiting for one burst in progress and one track read per
-held entry. For 43 entries and the worker latency of 46 the bound is 4,856 cycles.
-
-With the refit, an entry is released within *B*\ :sub:`R` cycles of its commit, a refit included:
-
    *B*\ :sub:`R` = 122(*E* - 1) + 23 *L* + 2 *R* + 714
-
-The first fit waits for the bursts and track reads of every candidate admitted earlier, first fit and refit
-(112 cycles per entry). Refits of candidates admitted later also go first, but such a candidate issues no
-more refit bursts than the first-fit bursts it issued while this candidate waited for its own results. This
-limits them to 6(*L* + 23) + 14, counted once for the bursts and once for the track reads between them. Six
-layer steps of its own and one burst in progress per step complete the first fit. The refit waits only for
-refits decided earlier (10 cycles per entry), and takes five steps of *L* + 8 cycles and a burst in progress
-per step. Each of the two decisions adds *R* + 8 cycles from the lane's output to the entry.
-
-The refit stage ranks failing tracks one at a time behind a queue (see the refit stage section), so *R* is
-made of three parts:
-
-   *R* = *D* + *W* + 2 *H*
-
-*D* is the stage's decision time for a failing track that finds its queue empty (40 cycles). *W* is the
-longest extra wait in that queue, 6(*Q* - 1) - 1 cycles for a queue of *Q* tracks, because every track ahead
-takes six cycles of the ranking. *H* is the longest time the stage holds off a track, failing or not, while
-its queue is full (7 cycles). Admission lets up to ``NUM_ENTRIES`` candidates send a failing track, but no
-more than *Q* of them are in the queue. Any other failing track waits in the scheduler, either in a lane,
-whose waiting cycles are not counted, or in the two-entry output FIFO. A track in that FIFO waits behind at
-most one track that is held off, and is held off itself at most once, which gives the term 2 *H*. With
-*Q* = 16, *W* is 89 cycles and *R* is 143 cycles, so for 43 entries and *L* = 46 the bound is 7,182 cycles.
-
-The part up to the effect of the first decision, the first fit and one decision, is bounded on its own:
 
    *B*\ :sub:`D` = 112(*E* - 1) + 18 *L* + *R* + 567
 
-For 43 entries, *L* = 46 and *R* = 143 it is 6,242 cycles.
+*B* covers the bursts of every candidate admitted earlier, which are served first, and six layer steps of the
+candidate itself, each waiting for one burst in progress and one track read per held entry. *B*\ :sub:`R` also
+counts the refits of other candidates, which go first, the candidate's own refit of five layer steps, and its
+two decisions, each of *R* + 8 cycles from the lane's output to the entry.
+
+*R* is made of three parts of the refit stage's timing (Refit stage, Failing tracks):
+
+   *R* = *D* + *W* + 2 *H*
+
+*D* is the decision time of a failing track that finds the refit queue empty (40 cycles), *W* the longest
+extra wait in that queue (89 cycles for its 16 tracks) and *H* the longest hold-off of a track while the queue
+is full (7 cycles). A failing track in the two-entry output FIFO waits behind at most one held track and is
+held off itself at most once, which gives the term 2 *H*. Waits in a lane are not counted.
+
+.. csv-table:: Bounds of the full build
+   :header: "*E*", "*L*", "*R*", "*B*", "*B*\ :sub:`R`", "*B*\ :sub:`D`"
+   :widths: 16, 16, 16, 16, 18, 18
+
+   43, 46, 143, "4,856", "7,182", "6,242"
 
 The lane checker asserts these bounds for every entry in simulation. The formal harness checks the same
 assertions at reduced size, with the tighter bound of its own candidates (see Formal proofs).
@@ -309,114 +243,60 @@ assertions at reduced size, with the tighter bound of its own candidates (see Fo
 Lane pipeline
 -------------
 
-Each lane works in the stages below. One operation (a burst or a track read) is chosen per cycle in which the
-previous one ends, so bursts follow each other without a gap.
+Each lane works in the stages below. One operation (a burst or a track read) is chosen in every cycle in which
+the previous one ends, so bursts follow each other without a gap.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 15 85
+.. csv-table::
+   :header: "Stage", "Work"
+   :widths: 15, 85
 
-   * - Stage
-     - Work
-   * - Pick
-     - The oldest entry waiting for its next burst, or the oldest entry waiting for its track read, is chosen
-       from an age matrix over the lane's entries and loaded into the operation register. Refitting entries
-       are the oldest in the matrix.
-   * - Operation
-     - The operation register steps through the (kept record, hit) pairs, one per cycle, and starts the
-       seed, which takes two cycles.
-   * - Fetch
-     - The state memory is read at the record of the pair, and the hit memory of the layer (all six for a
-       track read) at the entry.
-   * - Data
-     - The parent is taken from the state memory, or from the seed before the first layer. The request is
-       registered and its parent's layer choices are written to the flight memory, which keeps them until the
-       result returns. The first refit burst reads the best record of the first fit for its hit numbers and
-       takes the seed state with no layer chosen, and every refit burst takes the hit of the parent's hit
-       number on the layer.
-   * - Result
-     - The result is registered and its flight record is read. The child's total and its increment are formed.
-   * - Insert
-     - The child is placed in the best-four list of the burst being returned. With the last child of a burst
-       the entry's kept list and layer progress are updated.
-   * - Write
-     - A kept child is written to the state memory at the location it took, two cycles before the next burst
-       of the entry can read it.
+   Pick, "The oldest entry waiting for its next burst or its track read, from an age matrix in which refitting entries are the oldest"
+   Operation, "Steps through the (kept record, hit) pairs, one per cycle, and starts the seed, which takes two cycles"
+   Fetch, "Reads the state memory at the record and the hit memory of the layer (all six for a track read)"
+   Data, "Takes the parent from the state memory or the seed, registers the request and writes the parent's layer choices to the flight memory. A refit burst takes the hit of the parent's hit number on the layer, and the first one the seed with the hit numbers of the first fit's best record"
+   Result, "Registers the result, reads its flight record and forms the child's total and increment"
+   Insert, "Places the child in the best-four list of its burst, and with the last child updates the entry's kept list and layer progress"
+   Write, "Writes a kept child to the state memory, two cycles before the next burst of the entry can read it"
 
 A layer step of a burst of *n* updates takes *L* + *n* + 6 cycles from the cycle in which the entry becomes
 ready until it is ready again. A candidate of six one-hit layers therefore needs at least 6(*L* + 7) + 10
 cycles, 328 at the worker latency of 46.
 
-Memories
-~~~~~~~~
+.. csv-table::
+   :header: "Memory (per lane)", "Words x bits", "Contents"
+   :widths: 20, 20, 60
 
-.. list-table::
-   :header-rows: 1
-   :widths: 20 20 60
-
-   * - Memory (per lane)
-     - Words x bits
-     - Contents
-   * - State
-     - 4 *E* x 711
-     - Four records per entry (``kf_state_t``, chosen flags, hit numbers and increments per layer)
-   * - Hits
-     - 6 of *E* x 260
-     - Per layer, the four hits of each entry (``idx`` and ``pos``)
-   * - Flight
-     - 64 x 120
-     - Per request in flight, the parent's layer choices, the layer, the hit number and a last-child flag
-   * - Order
-     - *E* x 24
-     - Per entry, the slot, the number of layers and the layer order, read by a refit decision (refit only)
+   State, 4 *E* x 711, "Four records per entry (``kf_state_t``, chosen flags, hit numbers and increments per layer)"
+   Hits, 6 of *E* x 260, "Per layer, the four hits of each entry (``idx`` and ``pos``)"
+   Flight, 64 x 120, "Per request in flight, the parent's layer choices, the layer, the hit number and a last-child flag"
+   Order, *E* x 24, "Per entry, the slot, the number of layers and the layer order, read by a refit decision (refit only)"
 
 The entry table (status, header fields, remaining layers, kept list, refit flag), the age matrix and the
-two-track holding FIFO are held in flops. The first refit burst reads the hit numbers from the first fit's
-best record, and every refit child carries them forward, so the refit needs no storage beyond the order
-memory.
+two-track holding FIFO are held in flops. Every refit child carries the hit numbers forward, so the refit needs
+no storage beyond the order memory.
 
 Checks
 ------
 
 Bound checker modules hold these properties as concurrent assertions.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
+.. csv-table::
+   :header: "Property", "Checker"
+   :widths: 60, 40
 
-   * - Property
-     - Checker
-   * - An entry is committed only while free and not in two consecutive cycles, its track is taken only after
-       its track read, and it is released only while waiting for its decision
-     - ``otf_kfsched_lane_checks``
-   * - A decision names an entry whose track has left and that has no decision in flight
-     - ``otf_kfsched_lane_checks``
-   * - Every entry is released within the bound *B*, or *B*\ :sub:`R` with the refit, and reaches the effect
-       of its first decision within *B*\ :sub:`D`
-     - ``otf_kfsched_lane_checks``
-   * - Results return exactly ``WORKER_LATENCY`` cycles after their request, with its tag
-     - ``otf_kfsched_lane_checks``
-   * - No child is written to an entry whose burst is still issuing
-     - ``otf_kfsched_lane_checks``
-   * - The flight memory never overflows, and no result arrives without a request
-     - ``otf_kfsched_lane_checks``
-   * - At most ``NUM_EVENTS`` events are held
-     - ``otf_kfsched_checks``
-   * - Every track belongs to an admitted candidate or a refit, every release and every decision to a held
-       candidate, and no more candidates are held than entries
-     - ``otf_kfsched_checks``
-   * - A lane is chosen only with a free entry, candidates are committed in arrival order, and the hits
-       committed are those received for the candidate (simulation only)
-     - ``otf_kfsched_checks``
-   * - Beats arrive as a header and then hit beats, never more than four hits of a layer
-     - ``otf_kfsched_checks``
-   * - A track stays valid and unchanged until it is taken
-     - ``otf_kfsched_checks``
-   * - Every update a lane issues has been counted for it, and a lane that holds nothing has no updates left
-       to issue
-     - ``otf_kfsched_checks``
-   * - The output FIFO and every holding FIFO are never pushed while full or popped while empty
-     - ``otf_kfsched_fifo_checks``
+   "An entry is committed only while free and not in two consecutive cycles, its track is taken only after its track read, and it is released only while waiting for its decision", ``otf_kfsched_lane_checks``
+   A decision names an entry whose track has left and that has no decision in flight, ``otf_kfsched_lane_checks``
+   "Every entry is released within the bound *B*, or *B*\ :sub:`R` with the refit, and reaches the effect of its first decision within *B*\ :sub:`D`", ``otf_kfsched_lane_checks``
+   "Results return exactly ``WORKER_LATENCY`` cycles after their request, with its tag", ``otf_kfsched_lane_checks``
+   No child is written to an entry whose burst is still issuing, ``otf_kfsched_lane_checks``
+   "The flight memory never overflows, and no result arrives without a request", ``otf_kfsched_lane_checks``
+   At most ``NUM_EVENTS`` events are held, ``otf_kfsched_checks``
+   "Every track belongs to an admitted candidate or a refit, every release and every decision to a held candidate, and no more candidates are held than entries", ``otf_kfsched_checks``
+   "A lane is chosen only with a free entry, candidates are committed in arrival order, and the hits committed are those received for the candidate (simulation only)", ``otf_kfsched_checks``
+   "Beats arrive as a header and then hit beats, never more than four hits of a layer", ``otf_kfsched_checks``
+   A track stays valid and unchanged until it is taken, ``otf_kfsched_checks``
+   "Every update a lane issues has been counted for it, and a lane that holds nothing has no updates left to issue", ``otf_kfsched_checks``
+   The output FIFO and every holding FIFO are never pushed while full or popped while empty, ``otf_kfsched_fifo_checks``
 
 Verification
 ------------
@@ -426,59 +306,40 @@ Unit testbench
 
 The unit testbench (``make unit-kfsched``) runs the scheduler at full size with the refit, six stub workers
 and the seed module of the worker. The stub workers take their latency from ``KfLatency`` of the worker
-package (46 cycles), so the unit test follows the worker when its pipeline changes. The stub worker derives
-each child and both increments from a hash of the parent state and the hit, so equal totals are frequent and
-the tie rule is exercised. A Python model of the filtering and refit rules above, with the same stub worker,
-gives the expected track and the expected refitted track of every candidate, and every track is compared in
-full except ``lane`` and ``entry``. Half of the candidates carry their first hits in the header beat, which
-makes a single beat of a candidate of up to eight hits, and the rest are sent with an empty header.
+package (46 cycles) and derive each child and both increments from a hash of the parent state and the hit, so
+equal totals are frequent and the tie rule is exercised. A Python model of the filtering and refit rules above,
+with the same stub worker, gives the expected track and refitted track of every candidate, and every track is
+compared in full except ``lane`` and ``entry``. Half of the candidates carry their first hits in the header
+beat, and the rest are sent with an empty header.
 
-The testbench plays the refit stage. It takes every track, waits a random 1 to 12 cycles, and sends the
-oldest decision that is due, so at most one per cycle and never later than 12 cycles. It refits a track when
-a hash of its chi-squares and candidate id says so, and drops the layer with the largest increment (the lowest
-layer on a tie) or, one time in eight, any layer number from 0 to 7. The model computes the drop layer with
-the same rule from its own track.
+The testbench plays the refit stage. It takes every track, waits a random 1 to 12 cycles, and sends the oldest
+decision that is due, at most one per cycle. It refits a track when a hash of its chi-squares and candidate id
+says so, and drops the layer with the largest increment (the lowest layer on a tie) or, one time in eight, any
+layer number from 0 to 7. The model computes the drop layer with the same rule from its own track.
 
-With the plusarg ``+refit_queue`` the testbench keeps the refit stage's timing instead, and the tracks it
-refits stand for the stage's failing tracks. The one-lane phase keeps the decisions above, because the table
-state that its burst waits for is not reached at the stage's timing. A failing track is ranked behind the
-failing tracks queued ahead of it. It is read from the queue two cycles after its handshake at the earliest
-and six cycles after the track ahead, and its refit decision comes 38 cycles after that, which is 40 cycles
-after the handshake with the queue empty. Up to 16 failing tracks are queued, each until its last layer
-enters. While all 16 are queued, ``track.ready`` is held low whatever track is offered, and otherwise every
-track is taken at once. Releases come three cycles after the handshake, behind the refit decisions. This build
-passes ``REFIT_LATENCY`` = 143 to the scheduler, as the top level does, and the test stops if it is lower. The
-testbench reports, per phase, the longest refit decision, the largest number of failing tracks queued, the
-cycles the queue was full and the cycles and longest run in which a track was held off.
+With the plusarg ``+refit_queue`` the testbench follows the refit stage's timing instead, and the tracks it
+refits stand for the stage's failing tracks. Up to 16 failing tracks are queued, each until its last layer
+enters. A failing track is read from the queue two cycles after its handshake at the earliest and six cycles
+after the track ahead, and its decision comes 38 cycles after that, 40 cycles after the handshake with the
+queue empty. While 16 are queued, ``track.ready`` is held low whatever track is offered, and otherwise every
+track is taken at once. Releases come three cycles after the handshake, behind the refit decisions. The
+one-lane phase keeps the decisions above, because its table state is not reached at the stage's timing. This
+build passes ``REFIT_LATENCY`` = 143 to the scheduler, as the top level does, and the test stops if it is
+lower. The testbench reports the queue's occupancy and hold-offs per phase.
 
-The plusarg ``+load_refit_per64=N`` sets how many six-layer tracks in 64 are refitted at load. The test
-starts with a reset while the first candidates are in the filter, checks that ``cand.ready`` and
-``track.valid`` stay low during it, presents the first beat again in the first cycle after it, and then runs
-five phases.
+The plusarg ``+load_refit_per64=N`` sets how many six-layer tracks in 64 are refitted at load. The test starts
+with a reset while the first candidates are in the filter, checks that ``cand.ready`` and ``track.valid`` stay
+low during it, presents the first beat again in the first cycle after it, and then runs five phases.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 20 80
+.. csv-table::
+   :header: "Phase", "Candidates"
+   :widths: 20, 80
 
-   * - Phase
-     - Candidates
-   * - Directed
-     - Six candidates: the layer order example above, full bursts of 16, a single hit, 24 hits, holes in
-       ``hit_valid`` and header counts that disagree with the beats
-   * - Random
-     - 401 candidates over ten events with random hit counts, random gaps on ``cand``, the ``track`` output
-       held off 20% of the time and half of the tracks refitted
-   * - Load
-     - Twelve events of 100 candidates at the mix of a five-of-six majority (11.7 updates per candidate), one
-       event every 240 cycles, with no track refitted (``make unit-kfsched``), one in sixteen six-layer
-       tracks refitted (``make unit-kfsched-refitload``, ``+load_refit_per64=4``) or one in four refitted at
-       the refit stage's timing (``make unit-kfsched-refitqueue``, ``+load_refit_per64=16 +refit_queue``)
-   * - Stress
-     - Six events of 100 candidates of 6 to 18 hits (32.9 updates per candidate), sent as fast as admitted,
-       half of the tracks refitted
-   * - One lane
-     - Two events of 128 one-beat candidates fill the table. Tracks of lane 3 are released and all others
-       refitted, and once lane 3 alone has 16 free entries, 16 one-beat candidates are sent back to back
+   Directed, "Six candidates: the layer order example above, full bursts of 16, a single hit, 24 hits, holes in ``hit_valid`` and header counts that disagree with the beats"
+   Random, "401 candidates over ten events with random hit counts, random gaps on ``cand``, the ``track`` output held off 20% of the time and half of the tracks refitted"
+   Load, "Twelve events of 100 candidates at the mix of a five-of-six majority (11.7 updates per candidate), one event every 240 cycles, with no track refitted (``make unit-kfsched``), one in sixteen six-layer tracks refitted (``make unit-kfsched-refitload``, ``+load_refit_per64=4``) or one in four refitted at the refit stage's timing (``make unit-kfsched-refitqueue``, ``+load_refit_per64=16 +refit_queue``)"
+   Stress, "Six events of 100 candidates of 6 to 18 hits (32.9 updates per candidate), sent as fast as admitted, half of the tracks refitted"
+   One lane, "Two events of 128 one-beat candidates fill the table. Tracks of lane 3 are released and all others refitted, and once lane 3 alone has 16 free entries, 16 one-beat candidates are sent back to back"
 
 The test fails unless the 16 candidates of the one-lane phase are committed to lane 3 in 16 consecutive
 cycles. It also fails if the scan is held off in the load phase, or if the last track of a load event leaves
@@ -488,64 +349,34 @@ latency with one refit.
 Results
 ~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-   :widths: 32 17 17 17 17
+.. csv-table::
+   :header: "Result", "Load, ``make unit-kfsched``", "Load, ``make unit-kfsched-refitload``", "Load, ``make unit-kfsched-refitqueue``", "Stress, ``make unit-kfsched``"
+   :widths: 32, 17, 17, 17, 17
 
-   * - Result
-     - Load, ``make unit-kfsched``
-     - Load, ``make unit-kfsched-refitload``
-     - Load, ``make unit-kfsched-refitqueue``
-     - Stress, ``make unit-kfsched``
-   * - Candidates refitted
-     - 0
-     - 65 of 1,200
-     - 209 of 1,200
-     - 312 of 600
-   * - Cycles held off at ``cand``
-     - 0
-     - 118
-     - 486
-     - 1,075
-   * - Updates per cycle over six workers
-     - 4.27
-     - 4.03
-     - 4.08
-     - 4.81
-   * - Candidate latency to its last track, mean and maximum (cycles)
-     - 405, 512
-     - 426, 778
-     - 476, 893
-     - 1,283, 1,904
-   * - Last candidate of an event to its last track, maximum (cycles)
-     - 496
-     - 762
-     - 872
-     - 1,867
+   Candidates refitted, 0, "65 of 1,200", "209 of 1,200", "312 of 600"
+   Cycles held off at ``cand``, 0, 118, 486, "1,075"
+   Updates per cycle over six workers, 4.27, 4.03, 4.08, 4.81
+   "Candidate latency to its last track, mean and maximum (cycles)", "405, 512", "426, 778", "476, 893", "1,283, 1,904"
+   "Last candidate of an event to its last track, maximum (cycles)", 496, 762, 872, "1,867"
 
-``make unit-kfsched`` passes. All 2,479 tracks and 732 refitted tracks match the model, the one-lane burst is
-committed in 16 consecutive cycles, and the load phase without refits keeps up with one event every 240
-cycles. In the stress phase the table is full for 1,072 of the 1,075 cycles held off, and the workers are busy
-96% of the cycles in which fewer than 16 entries are free.
+``make unit-kfsched`` passes, with all 2,479 tracks and 732 refitted tracks equal to the model. In the stress
+phase the table is full for 1,072 of the 1,075 cycles held off, and the workers are busy 96% of the cycles in
+which fewer than 16 entries are free.
 
-``make unit-kfsched-refitload`` refits about twice the share of the generator's events at the default cuts.
-All its tracks match the model, and the last track of a load event leaves 612 to 762 cycles after the
-event's last candidate, within the filter share. The target fails, because the scan is held off for 118
-cycles at load, all of them on the limit of four events and none on a full table. While events arrive, each
-worker has 199 updates to issue in every 240 cycles (83%), and a burst in progress is never cut short, so an
-entry that becomes ready finds its worker busy most of the time.
+``make unit-kfsched-refitload`` refits about twice the share of the generator's events at the default cuts. All
+its tracks match the model, and the last track of a load event leaves 612 to 762 cycles after the event's last
+candidate, within the filter share. The test fails because the scan is held off for 118 cycles at load, all of
+them on the limit of four events and none on a full table. While events arrive, each worker has 199 updates to
+issue in every 240 cycles (83%), so an entry that becomes ready finds its worker busy most of the time.
 
 ``make unit-kfsched-refitqueue`` fails, although all its tracks match the model. The last track of a load
 event leaves 691 to 872 cycles after the event's last candidate, over the 800-cycle share in five of the
-twelve events, and the scan is held off for 486 cycles, again all on the limit of four events. The refit
-queue held at most 4 failing tracks and never filled, so no track was held off at ``track``, and the longest
-refit decision took 54 cycles. The test does not reach a full refit queue, which the next section bounds.
-Refitting every six-layer load track (``make unit-kfsched BUILD=build/refitqueue
-VEXTRA=-GREFIT_LATENCY=143 UNIT_ARGS="+load_refit_per64=64 +refit_queue"``) fills the queue, and has not been
-run with the 46-cycle worker.
+twelve events, and the scan is held off for 486 cycles, again all on the limit of four events. The refit queue
+held at most 4 failing tracks and never filled, so no track was held off at ``track``, and the longest refit
+decision took 54 cycles. The next section bounds a full refit queue. Refitting every six-layer load track
+(``make unit-kfsched BUILD=build/refitqueue VEXTRA=-GREFIT_LATENCY=143 UNIT_ARGS="+load_refit_per64=64
++refit_queue"``) fills the queue, and has not been run with the 46-cycle worker.
 
-At the top level (``make top-tests``), ``refit_burst`` (about 32 refits per event at one event every 240
-cycles) passes with its last trailer at most 1,204 cycles after the last hit of its event.
 ``refit_burst_stall`` and ``full_load`` have not been run with the 46-cycle worker.
 
 Latency of a refitted track
@@ -567,57 +398,34 @@ the restart and the way out 14 cycles. A drop layer that is not among the candid
 to refit, which adds *L* + 7 cycles.
 
 A track at the output of its lane can find up to ``NUM_WORKERS`` + 1 tracks ahead of it, two in the output
-FIFO and one at the output of each other lane. While the refit queue has a free slot, the refit stage takes
-every track in the cycle it is offered, so each track ahead costs one cycle. With the queue full, the tracks
-ahead can all be failing tracks. The first of them is held off for up to 7 cycles and the stage then takes one
-every six cycles, so they leave within 7 + 6 ``NUM_WORKERS`` = 43 cycles. The candidate's first track is a
-failing track as well and is taken up to six cycles later, and its decision comes up to 129 cycles after its
-handshake, so *d* is up to 129 + 7 + 6(``NUM_WORKERS`` + 1) = 178 cycles. The refitted track waits behind
-the same tracks, and because the stage holds off every track while its queue is full, it is then held off
-itself until the next slot frees, so *a* is up to 43 + 6 = 49 cycles. The table gives the chain for six
-one-hit layers, where *T* = 11 *L* + 93 + *d* + *a*, with *L* = 46. The first two rows take the output as
-free.
+FIFO and one at the output of each other lane. Each costs one cycle while the refit queue has a free slot.
+With the queue full they can all be failing tracks, so *d* is up to 129 + 7 + 6(``NUM_WORKERS`` + 1) = 178
+cycles and *a* up to 7 + 6 ``NUM_WORKERS`` + 6 = 49 cycles. For six one-hit layers
+*T* = 11 *L* + 93 + *d* + *a*, which the table gives with *L* = 46. The first two rows take the output as free.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 20 20
+.. csv-table::
+   :header: "Decisions", "*d*", "*a*", "*T*"
+   :widths: 40, 20, 20, 20
 
-   * - Decisions
-     - *d*
-     - *a*
-     - *T*
-   * - Unit testbench stub, 1 to 12 cycles
-     - 1 to 12
-     - 0
-     - 600 to 611
-   * - Refit stage, queue empty
-     - 40
-     - 0
-     - 639
-   * - Refit stage, queue not full
-     - up to 136
-     - up to 7
-     - up to 742
-   * - Refit stage, queue full
-     - up to 178
-     - up to 49
-     - up to 826
+   "Unit testbench stub, 1 to 12 cycles", 1 to 12, 0, 600 to 611
+   "Refit stage, queue empty", 40, 0, 639
+   "Refit stage, queue not full", up to 136, up to 7, up to 742
+   "Refit stage, queue full", up to 178, up to 49, up to 826
 
-The filter share is taken from the latency budget of the architecture, which gives about 50 cycles to each of
-the six layer steps of the first fit, about 50 cycles to the refit's decision and about 50 to each of its five
-layer steps, and the rest to lane queueing. A refit adds 5(*L* + 7) + *d* + *a* + 14 cycles, which is 319 at the
-top level's latencies with the refit queue empty. A refitted track of six one-hit layers at the end of an
-event that never waits for its lane then leaves 161 cycles of the share for queueing, and 58 cycles while the
-refit queue does not fill. The generator's events bring at most 12 failing tracks, which the queue of 16
-holds, so the share holds for them unless lane queueing takes more than that. No other document states a
-share for a refitted track. The bounds *B*\ :sub:`R` and *B*\ :sub:`D` limit retirement, not latency.
+The 800-cycle filter share gives about 50 cycles to each of the six layer steps of the first fit, to the
+refit's decision and to each of the refit's five layer steps, and the rest to lane queueing. A refit adds
+5(*L* + 7) + *d* + *a* + 14 cycles, 319 at the top level's latencies with the refit queue empty. A refitted
+track of six one-hit layers at the end of an event that never waits for its lane then leaves 161 cycles of the
+share for queueing, and 58 cycles while the refit queue does not fill. The generator's events bring at most 12
+failing tracks, which the queue of 16 holds, so the share holds for them unless lane queueing takes more than
+that. The bounds *B*\ :sub:`R` and *B*\ :sub:`D` limit retirement, not latency.
 
 With the refit queue full, as at the load of ``refit_burst`` (about 32 failing tracks per event), the share can
 be exceeded without any lane queueing. Six one-hit layers exceed it by 26 cycles. The last candidate of an
 event sent in two beats (*c* = 3) with two hits on every layer (bursts of 2, 4, 8, 8, 8 and 8) gives
 *T* = 859 cycles, and one of 24 hits sent in three beats (*c* = 4, bursts of 4 and five of 16) gives 906
 cycles. The 800-cycle share is the target and is not met in this case. The 1,440-cycle limit is checked at
-the top level, where ``refit_burst`` passes.
+the top level (Verification plan, Results).
 
 Candidates are not reordered within an event by the layer steps they have left, because that lets later
 candidates of an event pass an earlier one, which the retirement bound does not allow for.
