@@ -11,80 +11,39 @@ command on its ``refit`` port, which names the track's lane and entry:
   the track is already held in the stage's output queue;
 * ``refit`` = 1 with ``drop_layer`` when the track is to be refitted. Such a track is not forwarded.
 
-The hit to drop is the one with the largest contribution to the fit, measured by its residual against the
-final fitted state and normalised by the variance of that residual. The chi-square increments recorded
-while filtering (``dchi2``) are not used, because a noise hit accepted on an inner layer under a loose seed
-pulls the early state toward it and gives the good hit of the next layer the large increment. The final
-state lies on the good hits and shows the noise hit as the outlier.
-
-The stage takes one track per cycle while its queues have room, and a forwarded track is released at once.
-Only a refitted track is ranked. One ranking datapath serves its six layers in turn, one layer per cycle, and
-failing tracks wait for it in a queue of their own. Tracks leave toward select in the order in which they
-arrived.
+The layer to drop is the one whose hit has the largest residual against the final fitted state, normalised
+by the variance of that residual (interface specification, Refit). The stage takes one track per cycle while
+its queues have room, and a forwarded track is released at once. Only a refitted track is ranked. One ranking
+datapath serves its six layers in turn, one layer per cycle, and failing tracks wait for it in a queue of
+their own. Tracks leave toward select in the order in which they arrived.
 
 Ports and parameters
 --------------------
 
-.. list-table:: otf_refit
-   :header-rows: 1
-   :widths: 20 25 55
+.. csv-table:: otf_refit
+   :header: "Port", "Type", "Use"
+   :widths: 20, 25, 55
 
-   * - Port
-     - Type
-     - Use
-   * - ``clk``, ``rst_n``
-     - input
-     - Clock and synchronous active-low data path reset
-   * - ``cfg``
-     - ``otf_cfg_if.unit``
-     - Banks, read for REF_RADIUS, CHI2_CUT_RPHI, CHI2_CUT_RZ, HIT_VAR_* and MS_* of the track's bank
-   * - ``track_in``
-     - ``otf_track_if.dst``
-     - Fitted tracks from the scheduler, valid/ready. ``ready`` depends only on the room in the stage's queues
-   * - ``track_out``
-     - ``otf_track_if.src``
-     - Forwarded tracks toward select, valid/ready
-   * - ``refit``
-     - ``otf_refit_if.src``
-     - One command per track taken, at most one per cycle, never held off
-   * - ``stat``
-     - output
-     - ``stat.refit`` is high with every command that has ``refit`` = 1
-   * - ``idle``
-     - output
-     - No track held, queued, ranked or waiting for its command
-   * - ``FIT_D0``
-     - parameter
-     - 1 (default) when the workers fit d0, so that the ranking predicts with it
+   "``clk``, ``rst_n``", input, Clock and synchronous active-low data path reset
+   ``cfg``, ``otf_cfg_if.unit``, "Banks, read for REF_RADIUS, CHI2_CUT_RPHI, CHI2_CUT_RZ, HIT_VAR_* and MS_* of the track's bank"
+   ``track_in``, ``otf_track_if.dst``, "Fitted tracks from the scheduler, valid/ready. ``ready`` depends only on the room in the stage's queues"
+   ``track_out``, ``otf_track_if.src``, "Forwarded tracks toward select, valid/ready"
+   ``refit``, ``otf_refit_if.src``, "One command per track taken, at most one per cycle, never held off"
+   ``stat``, output, "``stat.refit`` is high with every command that has ``refit`` = 1"
+   ``idle``, output, "No track held, queued, ranked or waiting for its command"
+   ``FIT_D0``, parameter, "1 (default) when the workers fit d0, so that the ranking predicts with it"
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 15 60
+.. csv-table::
+   :header: "Constant (``otf_refit_pkg``)", "Value", "Meaning"
+   :widths: 25, 15, 60
 
-   * - Constant (``otf_refit_pkg``)
-     - Value
-     - Meaning
-   * - ``RefitRankLatency``
-     - 40
-     - Cycles from the handshake of a failing track to its command when the queue is empty
-   * - ``RefitQueue``
-     - 16
-     - Failing tracks held, the one in the input register and the one being ranked included
-   * - ``RefitWaitMax``
-     - 89
-     - Longest extra wait of a failing track in the queue, 6(``RefitQueue`` - 1) - 1
-   * - ``RefitHoldMax``
-     - 7
-     - Longest hold-off of a track while the queue of failing tracks is full
-   * - ``RefitLatency``
-     - 143
-     - REFIT_LATENCY of the scheduler, ``RefitRankLatency`` + ``RefitWaitMax`` + 2 ``RefitHoldMax``
-   * - ``RefitSlots``
-     - 64
-     - Forwarded tracks held between ``track_in`` and ``track_out``
-   * - ``RefitReleases``
-     - 32
-     - Releases waiting for the command port
+   ``RefitRankLatency``, 40, Cycles from the handshake of a failing track to its command when the queue is empty
+   ``RefitQueue``, 16, "Failing tracks held, the one in the input register and the one being ranked included"
+   ``RefitWaitMax``, 89, "Longest extra wait of a failing track in the queue, 6(``RefitQueue`` - 1) - 1"
+   ``RefitHoldMax``, 7, Longest hold-off of a track while the queue of failing tracks is full
+   ``RefitLatency``, 143, "REFIT_LATENCY of the scheduler, ``RefitRankLatency`` + ``RefitWaitMax`` + 2 ``RefitHoldMax``"
+   ``RefitSlots``, 64, Forwarded tracks held between ``track_in`` and ``track_out``
+   ``RefitReleases``, 32, Releases waiting for the command port
 
 Decision
 --------
@@ -106,23 +65,19 @@ Ranking
 
 The ranking is integer arithmetic in the conventions of the Kalman worker section (``>>``, ``rshr``,
 ``shf``, ``place``, ``sat``, ``bitlen``, the constants KR, KBA, KI, G1, G2, D1, D2 and the formats of the state
-and the hit). No clamp here sets a flag, and the state's ``sat`` is ignored. The prediction is written out
-in full, so a bit-exact model of the ranking can be written from this section alone and the section does not
-change when the worker's numerics do.
+and the hit). No clamp here sets a flag, and the state's ``sat`` is ignored. The prediction is written out in
+full, so this section does not change when the worker's numerics do.
 
 The symbols are ``p[i]`` = ``state.par[i]`` and ``P(i, j)`` = ``state.cov`` at the packed upper-triangle
 index of (i, j), both signed 27-bit, and ``rt`` = REF_RADIUS. With FIT_D0 = 1 the fitted d0 (``p[4]``)
 enters the phi prediction through the lever W, and its covariance enters HPH'. With FIT_D0 = 0, ``p[4]`` and
-every ``P(i, 4)`` are read as zero and W is zero, which gives the four-parameter ranking. The d0 term is
-needed because the fit can take up a noise hit on an inner layer partly in d0, and a prediction without d0
-then misses every layer by the d0 term and tends to drop the innermost layer. The steps are carried out for
-every layer *l* = 0 to 5, with ``r``, ``phi`` and ``z`` taken from ``hit_pos[l]``.
+every ``P(i, 4)`` are read as zero and W is zero, which gives the four-parameter ranking. The steps are carried
+out for every layer *l* = 0 to 5, with ``r``, ``phi`` and ``z`` taken from ``hit_pos[l]``.
 
 Measurement variance
 ~~~~~~~~~~~~~~~~~~~~
 
-The multiple-scattering bucket is taken from the final state, so the variance matches the one the last
-updates of the fit used:
+The multiple-scattering bucket is taken from the final state:
 
    ``b = min(15, |p[0]| >> 20)``
 
@@ -135,56 +90,41 @@ The final state is evaluated at the hit's radius with the helix series to fifth 
 section, except that x and xt are clamped by ``sat`` where the worker uses ``ssat``:
 
 1. ``qh = p[0] >> 9``, ``dr = r - rt``
-
 2. ``kr = rshr(r * KR, 16)``, ``krt = rshr(rt * KR, 16)``
-
 3. ``x = sat(rshr(kr * qh, 15), 18)``, ``xt = sat(rshr(krt * qh, 15), 18)``
-
 4. ``x2 = rshr(x * x, 17)``, ``x4 = rshr(x2 * x2, 17)``, and ``xt2``, ``xt4`` from ``xt`` in the same way
-
 5. ``g = rshr(x2 * G1 + x4 * G2, 17)``, ``gp = rshr(x2 * D1 + x4 * D2, 17)``, and ``gt``, ``gpt`` from
    ``xt2``, ``xt4``
-
 6. ``eg = r * g - rt * gt``, ``ed = r * gp - rt * gpt``
-
 7. ``corr = sat(rshr(eg, 12), 18)``, ``L = sat(rshr(dr * 2^17 + eg, 16), 18)``,
    ``D = sat(rshr(dr * 2^17 + ed, 16), 18)``
-
 8. ``H0 = sat(rshr(-(D * KBA), 17), 18)``
-
 9. ``M = sat(rshr((p[0] * dr) * 2^5 + p[0] * corr, 21), 27)``
-
 10. ``rp = sat(phi * 2^9 - p[1] + rshr(M * KBA, 15) - rshr(p[4] * W, 15), 27)``, LSB 2^-9 BA
-
 11. ``rz = sat(z * 2^8 - p[3] - rshr(p[2] * L, 15), 27)``, LSB 2^-14 mm
 
 The lever W of d0 is formed as in the worker, from one radian over each radius and the series
 1 - 3 x^2/2 - 5 x^4/8. For a radius v (``r`` or ``rt``), with ``nv = bitlen(v)``:
 
 12. ``mv = v * 2^(26 - nv)``, ``idx = (mv >> 18) & 127``, ``fr = (mv >> 7) & 2047``
-
-13. ``yv = Y[idx] - rshr(DY[idx] * fr, 11)``, with Y and DY from the table below
-
+13. ``yv = Y[idx] - rshr(DY[idx] * fr, 11)``, with Y and DY from the reciprocal ROM below
 14. ``A = sat(rshr(yv * KI, 3 + nv), 18)`` for v = ``r``, and ``At`` for v = ``rt``. A radius of zero gives 0.
-
 15. ``m = rshr(12 x2 + 5 x4, 3)``, ``mt = rshr(12 xt2 + 5 xt4, 3)``
-
 16. ``W = sat(rshr(A * (2^17 - m) - At * (2^17 - mt), 17), 18)``, LSB 2^-6 BA per mm
 
-The 128-entry table holds the reciprocal at the start of each interval and its drop across the interval.
-With Q = 2^25 + 2^18 idx + 2^6 and Q' = Q + 2^18:
+The stage instantiates the worker's reciprocal ROM (``otf_kf_recip_rom``). Its 128 entries hold the
+reciprocal at the start of each interval and its drop across the interval. With Q = 2^25 + 2^18 idx + 2^6 and
+Q' = Q + 2^18:
 
    ``Y = floor((2^42 + Q) / (2 Q))``, ``DY = Y - floor((2^42 + Q') / (2 Q'))``
 
-Entry 0 is Y = 65536, DY = 508, and entry 127 is Y = 32896, DY = 128. This is the worker's reciprocal
-ROM (``otf_kf_recip_rom``), which the stage instantiates.
+Entry 0 is Y = 65536, DY = 508, and entry 127 is Y = 32896, DY = 128.
 
 Residual variance
 ~~~~~~~~~~~~~~~~~
 
 The measurement rows are H = (H0, 1, 0, 0, W) for phi and (0, 0, L, 1, 0) for z. HPH' is formed from the
-final covariance in the worker's formats, and its correlation term between phi and z is not used. For
-i = 0, 1 and 4:
+final covariance in the worker's formats, without the correlation term between phi and z. For i = 0, 1 and 4:
 
    ``Ui = sat(rshr(8 H0 * P(i, 0) + P(i, 1) * 2^17 + W * P(i, 4), 19), 27)``
 
@@ -196,14 +136,12 @@ i = 0, 1 and 4:
 
    ``T1 = rshr(L * W0 + W1 * 2^14, 12)``, LSB 2^-10 mm^2
 
-The residual variances are V - HPH', floored at one sixteenth of V and at one LSB:
+The residual variances are V - HPH', floored at one sixteenth of V and at one LSB, so that a small variance
+of an inconsistent state does not turn a moderate residual into the largest contribution:
 
    ``R0 = max(V0 * 2^5 - T0, V0 * 2, 1)``, LSB 2^-6 BA^2
 
    ``R1 = max(V1 - T1, V1 >> 4, 1)``, LSB 2^-10 mm^2
-
-For a hit that took part in the fit V - HPH' is positive, so the floor acts only on inconsistent states. It
-keeps a small variance from turning a moderate residual into the largest contribution.
 
 Contribution
 ~~~~~~~~~~~~
@@ -213,20 +151,14 @@ Each view (phi with ``rp`` and ``R0``, z with ``rz`` and ``R1``) gives a contrib
 variance and a reciprocal table:
 
 1. ``a = |res|``, ``e = bitlen(a)``, ``mr = shf(a, e - 12)``, so ``mr`` is 0 or in [2^11, 2^12)
-
 2. ``n = bitlen(R)``, ``mv = shf(R, n - 9)``, so ``mv`` is in [2^8, 2^9)
-
 3. ``y = min(131071, floor((2^26 + mv) / (2 mv)))``, entry ``mv - 256`` of a 256-entry table
-
 4. ``prod = mr * mr * y``
-
 5. ``c = min(2^24 - 1, place(prod, n + 44 - 2 e))`` for phi and ``min(2^24 - 1, place(prod, n + 50 - 2 e))``
    for z
 
-``y`` is 2^25 / ``mv`` rounded to the nearest integer, limited to 17 bits, so the first entry is 131071 and
-the last (``mv`` = 511) is 65664. The shifts follow from the formats: a^2 / R is close to
-``prod`` x 2^(2 e - n - 40), and the LSBs of the residual and the variance add 2^-12 for phi and 2^-18 for z.
-``prod`` is below 2^41 and both results are nonnegative.
+``y`` is 2^25 / ``mv`` rounded to the nearest integer and limited to 17 bits, so the first entry is 131071 and
+the last (``mv`` = 511) is 65664. ``prod`` is below 2^41 and both results are nonnegative.
 
 The total of layer *l* is ``c0 + c1``, the sum of its two views. The dropped layer is the one with the
 largest total, and among equal totals the lowest layer number.
@@ -239,8 +171,7 @@ decision rule is applied to it in that cycle. The track and its decision are reg
 written into one of the two queues in the next cycle. A track holds its slot from its handshake, so ``ready``
 is high while both queues have a free slot after the track in the input register is counted, whichever way
 the offered track goes. ``ready`` is formed from registers alone. It depends neither on ``track_in.valid``
-nor on the track offered, and no combinational path runs from ``track_in`` back to ``ready``. The input
-register keeps the chi-square cuts and the offered track out of the paths that write the queues.
+nor on the track offered, and no combinational path runs from ``track_in`` back to ``ready``.
 
 Every command appears on ``refit`` with ``refit.valid`` high for one cycle, at most one per cycle, and has no
 ready. Commands do not keep the order of the tracks, because a failing track is ranked while later tracks
@@ -256,12 +187,11 @@ handshake. Its slot is free from the cycle after select takes it, because ``trac
 ``track_out`` for long enough.
 
 The release command of a forwarded track is written into a FIFO of ``RefitReleases`` entries and appears three
-cycles after the handshake, unless refit commands take the port. A refit command goes first, and the
-releases behind it wait one cycle. The FIFO grows only in a cycle in which a refit command meets a new
-release, and it shrinks in every other cycle in which it is not empty and no release arrives. Every refit
-command belongs to a failing track, whose own handshake brought no release, so while the FIFO is not empty it
-grows by no more than the number of failing tracks held when it started to fill: 16 in the queue and the
-input register and 6 in the datapath. It therefore never holds more than 23 releases.
+cycles after the handshake, unless refit commands take the port. A refit command goes first, and the releases
+behind it wait one cycle. The FIFO grows only in a cycle in which a refit command meets a new release, and it
+shrinks in every other cycle in which it is not empty and no release arrives. While it is not empty it grows by
+no more than the number of failing tracks held when it started to fill (16 in the queue and the input register
+and 6 in the datapath), so it never holds more than 23 releases.
 
 Failing tracks
 ~~~~~~~~~~~~~~
@@ -270,8 +200,8 @@ A failing track is written into the queue of ``RefitQueue`` tracks, which keeps 
 reads: the state and the nine covariance elements of the ranking, the six hits, the bank, the lane and the
 entry. The oldest track is read from the queue, and its layers 0 to 5 enter the ranking datapath in six
 consecutive cycles. The next track is read as the last layer of the current one enters, so the datapath
-takes a new track every six cycles. A slot is held from the handshake of its track and is freed when the last
-layer of the track enters the datapath, because the RAM holds the track's fields on its read port until then.
+takes a new track every six cycles, up to 40 tracks per event at one event every 240 cycles. A slot is held
+from the handshake of its track and is freed when the last layer of the track enters the datapath.
 
 The six totals of a track leave the datapath in consecutive cycles. A running maximum keeps the largest
 total and its layer, replacing it only with a strictly larger total, so the lower layer wins a tie. The
@@ -279,95 +209,56 @@ command follows in the cycle after the total of layer 5. With the queue empty, a
 the queue in the cycle after its handshake and read in the next, its layer 0 enters in the cycle after that,
 and its command comes ``RefitRankLatency`` (40) cycles after the handshake.
 
-The stage ranks up to 40 tracks per event at one event every 240 cycles. The generator's events bring 2.58
-failing tracks on average and at most 12, and ``refit_burst`` about 32 per event, which keeps the datapath
-busy 80% of the time. The scheduler sends the tracks of an event as its candidates finish, up to one per
-cycle, so the failing tracks arrive in bursts, and a queue of 16 tracks holds 96 cycles of ranking. The queue
-RAM is one macro deep up to 32 tracks, but every slot adds 12 cycles to the scheduler's retirement bound, so
-the queue is kept at 16. In ``refit_burst`` (``make top-tests``) the queue was full in 74 cycles of the run
-and held off tracks in 74 cycles, at most 5 in a row.
-
 While the queue is full, any track offered on ``track_in`` is held off until the track being ranked enters its
 last layer, which takes at most ``RefitHoldMax`` (7) cycles. A track that would be forwarded is held off as
-well, because the stage does not look at the track to set ``ready``. The scheduler offers its tracks in one
-stream through its two-entry output FIFO, so a track behind a held track waits with it. With only failing
-tracks offered, the stage takes one track every six cycles, and each track waits at most its own hold-off and
-that of the track ahead of it. A failing track waits in the queue for at most ``RefitWaitMax`` (89) cycles
-beyond ``RefitRankLatency``, so its command comes at most 129 cycles after its handshake. The scheduler's
-retirement bound takes ``RefitLatency`` = 129 + 2 x 7 = 143 cycles (Kalman scheduler section, Retirement
-bound).
+well, because the stage does not look at the track to set ``ready``. With only failing tracks offered, the
+stage takes one track every six cycles, and each track waits at most its own hold-off and that of the track
+ahead of it. A failing track waits in the queue for at most ``RefitWaitMax`` (89) cycles beyond
+``RefitRankLatency``, so its command comes at most 129 cycles after its handshake. The scheduler's retirement
+bound takes ``RefitLatency`` = 129 + 2 x 7 = 143 cycles (Kalman scheduler, Retirement bound).
+
+Each queue slot adds 12 cycles to the scheduler's retirement bound, so the queue is kept at 16 tracks, which
+hold 96 cycles of ranking. The about 32 failing tracks per event of ``refit_burst`` keep the datapath busy 80%
+of the time.
 
 Configuration
 ~~~~~~~~~~~~~
 
 The chi-square cuts are read in the cycle in which a track is taken. REF_RADIUS is read as each layer of a
 failing track enters the datapath, and the hit and multiple-scattering variances of the layer in the next
-cycle. The stage does not capture these fields when the track arrives, because the bank named by the track
-cannot change while the track is held here.
-
-A bank is written only by a commit, and a commit waits until no event stamped with that bank is in flight
-(Registers section, Commit). An event is in flight until its trailer leaves the output or egress drops it.
-Egress sends the trailer only after every candidate of the event has retired, and a candidate retires only
-through select, from the track that the stage forwards for it. A failing track in the queue or in the datapath
-is not forwarded, and its refitted track follows its command, so the event stays in flight until every read of
-the ranking is done. An event that egress drops holds no slot and sends no candidate, so no track of it
-reaches the stage, and a reset of the data path empties the stage. The checker of the configuration unit
-asserts that a bank with events in flight does not change. For the same reason select, which reads the cuts
-again when its export of a forwarded track is done, always applies the cuts that the stage applied.
+cycle. These fields are not captured when the track arrives, because the bank named by a track cannot change
+while the track is held here. A commit waits until no event stamped with its bank is in flight (Registers,
+Commit), and an event stays in flight until all its candidates have retired through select. A candidate
+retires only from a track that the stage forwards, and a refitted track follows its command, so the event
+stays in flight until every read of the ranking is done. For the same reason select, which reads the cuts
+again for its export of a forwarded track, applies the cuts that the stage applied. The checker of the
+configuration unit asserts that a bank with events in flight does not change.
 
 Datapath
 ~~~~~~~~
 
 The cycles below count from the cycle in which a layer's fields are read from the queue RAM (cycle 0). A
 multiply takes two cycles, and the rounding shift and clamp of a product are done at the start of the cycle
-that uses it. The series, the lever product and the two radius products of one radius are formed by
-``otf_refit_terms``. The stage holds one instance for rT and one inside the ranking layer
-(``otf_refit_layer``) for the hit, and both take a new layer every cycle. Fields that are used late are
-carried through two RAM delay lines.
+that uses it. ``otf_refit_terms`` forms the series, the lever product and the two radius products of one
+radius. The stage holds one instance for rT and one inside the ranking layer (``otf_refit_layer``) for the
+hit, and both take a new layer every cycle. Fields that are used late are carried through two RAM delay lines.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 20 50
+.. csv-table::
+   :header: "Step", "Cycles", "Result"
+   :widths: 30, 20, 50
 
-   * - Step
-     - Cycles
-     - Result
-   * - Layer fields from the queue, bucket
-     - 0
-     - State, hit of the layer, multiple-scattering bucket
-   * - Capture, REF_RADIUS
-     - 1
-     - rT, ``dr``
-   * - Measurement variance
-     - 1
-     - V0, V1 of the layer
-   * - Series at the hit and at rT
-     - 1 to 10
-     - ``g``, ``gp``, ``gt``, ``gpt``
-   * - Lever of d0
-     - 1 to 13
-     - ``A``, ``At``, ``W``
-   * - Arc length, Jacobian, bending
-     - 11 to 15
-     - ``L``, ``H0``, ``M``
-   * - Residuals
-     - 14 to 18
-     - ``rz`` and ``rp``
-   * - Residual variance
-     - 14 to 20
-     - R0, R1
-   * - Contribution
-     - 21 to 29
-     - ``c0``, ``c1``
-   * - Total
-     - 30
-     - ``c0 + c1`` of the layer
-   * - Running maximum
-     - 31
-     - Dropped layer, with the total of layer 5
-   * - Command
-     - 32
-     - ``refit.valid``, after layer 5
+   "Layer fields from the queue, bucket", 0, "State, hit of the layer, multiple-scattering bucket"
+   "Capture, REF_RADIUS", 1, "rT, ``dr``"
+   Measurement variance, 1, "V0, V1 of the layer"
+   Series at the hit and at rT, 1 to 10, "``g``, ``gp``, ``gt``, ``gpt``"
+   Lever of d0, 1 to 13, "``A``, ``At``, ``W``"
+   "Arc length, Jacobian, bending", 11 to 15, "``L``, ``H0``, ``M``"
+   Residuals, 14 to 18, "``rz`` and ``rp``"
+   Residual variance, 14 to 20, "R0, R1"
+   Contribution, 21 to 29, "``c0``, ``c1``"
+   Total, 30, ``c0 + c1`` of the layer
+   Running maximum, 31, "Dropped layer, with the total of layer 5"
+   Command, 32, "``refit.valid``, after layer 5"
 
 Reset
 -----
@@ -411,142 +302,56 @@ Verification
 The unit testbench (``make unit-refit``) runs the stage against the bit-exact refit model. The fitted
 tracks come from the scheduler and worker models, and the expected command of every track from the model
 of this section. Every command is matched to its track by lane and entry and checked for ``refit`` and
-``drop_layer``, and every forwarded track is compared in full and in order. The testbench reports the
-shortest and longest decision times, and it fails if the shortest refit decision is not
-``RefitRankLatency``. ``track_out`` is held off in 25% of the cycles at random. The testbench has its own
-FIT_D0 parameter, and it stops if the vectors were made for the other build. ``make unit-refit-d0off`` runs
-the four-parameter build, and ``make test`` runs both.
+``drop_layer``, and every forwarded track is compared in full and in order. ``track_out`` is held off in 25%
+of the cycles at random. The testbench fails if the shortest refit decision is not ``RefitRankLatency``. It
+has its own FIT_D0 parameter and stops if the vectors were made for the other build. ``make unit-refit-d0off``
+runs the four-parameter build, and ``make test`` runs both.
 
 In every cycle in which the testbench offers a track, it first drives the same track with the other verdict
 for one time step between the clock edges, then the track itself, and it fails if ``ready`` differs between
 the two. A failing track is made to pass by setting both chi-squares to zero, and a passing track is made to
-fail with all six layers, a clear ``refit`` flag and both chi-squares at 65,535. The stage is in the same
-state for both, because no clock edge falls between them.
+fail with all six layers, a clear ``refit`` flag and both chi-squares at 65,535.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 60 40
+.. csv-table::
+   :header: "Case", "Expected command"
+   :widths: 60, 40
 
-   * - Case
-     - Expected command
-   * - Noise hit on layer 1 accepted under the loose seed, with the largest increment on layer 2
-     - Refit, layer 1
-   * - Six good hits and a displaced hit on layer 5
-     - Refit, layer 5
-   * - Equal totals on layers 2 and 4, on layers 0, 3 and 5, and on all six layers (zero residuals)
-     - Refit, layers 2, 0 and 0
-   * - Six-layer track that passes
-     - Release
-   * - Five-layer track that fails, and a refitted six-layer track that fails
-     - Release
-   * - Each chi-square equal to its cut, one above it, and both at 65,535
-     - Release, refit, refit
-   * - ``chi2_rz`` of 40,000 with CHI2_CUT_RZ = 16,383
-     - Release
-   * - 600 generator tracks fitted through the scheduler model, 60% with a displaced hit, some with a
-       second hit or a missing layer, on both banks
-     - From the model
-   * - 600 random bit patterns in the state, the hits, ``layer_mask`` and ``refit``
-     - From the model
-   * - Reset with 20 tracks in flight, the next track presented during the reset
-     - No command for the 20, the next track taken in the first cycle after the reset
-   * - ``track_out`` held off for 200 cycles in a stream of back-to-back tracks
-     - The input is held off once the output queue is full, no track is lost
-   * - 24 failing tracks back to back, then 12 passing tracks back to back
-     - The queue fills and holds off every track while 16 failing tracks are queued. A passing track is held
-       off only while the queue is full, and is taken in the cycle it is offered while the queue has room
+   "Noise hit on layer 1 accepted under the loose seed, with the largest increment on layer 2", "Refit, layer 1"
+   Six good hits and a displaced hit on layer 5, "Refit, layer 5"
+   "Equal totals on layers 2 and 4, on layers 0, 3 and 5, and on all six layers (zero residuals)", "Refit, layers 2, 0 and 0"
+   Six-layer track that passes, Release
+   "Five-layer track that fails, and a refitted six-layer track that fails", Release
+   "Each chi-square equal to its cut, one above it, and both at 65,535", "Release, refit, refit"
+   "``chi2_rz`` of 40,000 with CHI2_CUT_RZ = 16,383", Release
+   "600 generator tracks fitted through the scheduler model, 60% with a displaced hit, some with a second hit or a missing layer, on both banks", From the model
+   "600 random bit patterns in the state, the hits, ``layer_mask`` and ``refit``", From the model
+   "Reset with 20 tracks in flight, the next track presented during the reset", "No command for the 20, the next track taken in the first cycle after the reset"
+   "``track_out`` held off for 200 cycles in a stream of back-to-back tracks", "The input is held off once the output queue is full, no track is lost"
+   "24 failing tracks back to back, then 12 passing tracks back to back", "The queue fills and holds off every track while 16 failing tracks are queued. A passing track is held off only while the queue is full, and is taken in the cycle it is offered while the queue has room"
 
-Both targets pass. In the table below a displaced track is a refitted generator track with exactly one
-displaced hit. Tracks released just before the reset are emptied from the output queue by it, so one or two
-fewer tracks are forwarded than released. Because 60% of the generator tracks and most random tracks fail,
-the stream is faster than the ranking, and the queue is full for much of the run.
+Both targets pass. Tracks released just before the reset are emptied from the output queue by it, so one or
+two fewer tracks are forwarded than released. Because 60% of the generator tracks and most random tracks fail,
+the stream is faster than the ranking, and the queue is full for much of the run. The bounds of the time from
+handshake to command are 40 to 129 cycles for a refit and 3 to 31 for a release. The Verification plan,
+section Results, gives the measured times and how often the ranking names a single displaced hit.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 16 14 14 14 14 14 14
+.. csv-table::
+   :header: "Result", "``make unit-refit`` (FIT_D0 = 1)", "``make unit-refit-d0off`` (FIT_D0 = 0)", "Bound"
+   :widths: 40, 20, 20, 20
 
-   * - Target
-     - Commands
-     - Refits
-     - Forwarded
-     - Displaced tracks
-     - Ranking names the displaced layer
-     - Largest increment on the displaced layer
-   * - ``make unit-refit`` (FIT_D0 = 1)
-     - 1,246
-     - 663
-     - 581
-     - 142
-     - 129
-     - 14
-   * - ``make unit-refit-d0off`` (FIT_D0 = 0)
-     - 1,245
-     - 669
-     - 575
-     - 146
-     - 139
-     - 29
+   Commands, "1,246", "1,245",
+   Refits, 663, 669,
+   Forwarded, 581, 575,
+   "Displaced tracks whose largest recorded increment is on the displaced layer", 14 of 142, 29 of 146,
+   Failing tracks queued, 16 (full), 16 (full), 16
+   Hold-off of a track by the full queue, 5 cycles at most, 5 cycles at most, 7
+   Releases waiting, 4 at most, 4 at most, 23
+   Passing tracks of the queue case held off by the full queue, 5 cycles, 5 cycles, at least 1
+   Cycles with ``ready`` probed with both verdicts (with the queue full), "3,735 (2,410)", "3,770 (2,445)", no difference
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
+In the top-level case ``refit_noise_l1`` (``make top-tests``), run with the default d0 seed variance, all six
+refits drop layer 1 and one refitted track is kept in each of the three events. In ``refit_burst`` the refit
+queue was full in 74 cycles of the run and held off tracks in 74 cycles, at most 5 in a row.
 
-   * - Timing result (``make unit-refit`` and ``make unit-refit-d0off``)
-     - Measured
-     - Bound
-   * - Refit decision, handshake to command
-     - 40 to 128 cycles
-     - 40 to 129
-   * - Release, handshake to command
-     - 3 to 6 cycles
-     - 3 to 31
-   * - Failing tracks queued
-     - 16 (full)
-     - 16
-   * - Hold-off of a track by the full queue
-     - 5 cycles at most
-     - 7
-   * - Releases waiting
-     - 4 at most
-     - 23
-   * - Passing tracks of the queue case held off by the full queue
-     - 5 cycles
-     - at least 1
-   * - Cycles with ``ready`` probed with both verdicts
-     - 3,735 and 3,770, of them 2,410 and 2,445 with the queue full (FIT_D0 = 1 and 0), no difference
-     - no difference
-
-The top-level case ``refit_noise_l1`` (``make top-tests``) runs with the default d0 seed variance. Its six
-refits all drop layer 1, and one refitted track is kept in each of the three events, while the largest
-recorded increment is on layer 2.
-
-``make elab`` elaborates the top level built with HIT_DROP_REFIT = 1 in Yosys with no latch, combinational
-loop, undriven or multiply driven net.
-
-The stage is synthesised on its own by ``make synth`` (``scripts/syn.sh synth otf_refit``), through the
-wrapper ``otf_syn_refit``, which gives it flat ports and ties off the configuration fields it does not read.
-The run maps the stage module by module and times the netlist by OpenSTA at the ASAP7 slow corner at
-2,083 ps, with an ideal clock and no repair or placement, against the port budgets of
-``syn/sdc/otf_refit.sdc``. The implementation notes give the budgets and the other units.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 50
-
-   * - ``make synth`` result (FIT_D0 = 1)
-     - Value
-   * - Cells, including submodules
-     - 205,930
-   * - RAM macros
-     - 45 (27 fakeregfile_32x46 and 18 fakeregfile_64x64)
-   * - Area
-     - 31,766 um2
-   * - Worst setup slack
-     - +531 ps, between registers of the ranking layer, from the registered bend correction
-       (``u_layer.corr_pre_q``) into the first partial products of the multiplier ``u_layer.u_m``
-   * - Worst input-side slack
-     - +573 ps, from ``cfg_ms_rphi`` into the measurement variance (``var_rphi_q``)
-   * - Worst output-side slack
-     - +540 ps, from the layer counter of the feed (``u_feed.issue_layer``) to ``track_in_ready``
-   * - Worst slack between registers
-     - +531 ps
+The stage's synthesis result (``make synth``, through the wrapper ``otf_syn_refit``) is given in the
+implementation notes, section Synthesis results.
