@@ -742,7 +742,7 @@ layer order 5, 0 to 4) checks the coupling of the second r-z update. Its z0 must
 RMS resolution of z0 (0.564 mm on generator tracks) from the float fit, or the vector script fails. It
 differs by 0.028 in the four-parameter build and by 0.014 in the five-parameter build.
 
-In ``make test`` the 38 top-level cases of the default build pass with this worker, among them ``sat_track``,
+In ``make test`` every top-level case of the default build passes with this worker, among them ``sat_track``,
 ``kf_small_var``, ``kf_ref_radius_scaled`` (REF_RADIUS from 250 to 1,080 mm), ``kf_range_ends``,
 ``kf_large_var``, ``kf_seed_edges``, ``kf_ms_edges`` and ``kf_chi2_cuts``, and so do the five cases of the
 other three builds (``smoke`` and ``random_bp`` on both four-parameter builds, ``smoke`` on the five-parameter

@@ -377,7 +377,7 @@ decision took 54 cycles. The next section bounds a full refit queue. Refitting e
 (``make unit-kfsched BUILD=build/refitqueue VEXTRA=-GREFIT_LATENCY=143 UNIT_ARGS="+load_refit_per64=64
 +refit_queue"``) fills the queue, and has not been run with the 46-cycle worker.
 
-``refit_burst_stall`` and ``full_load`` have not been run with the 46-cycle worker.
+``refit_burst_stall`` and ``full_load`` pass in ``make test`` with the 46-cycle worker.
 
 Latency of a refitted track
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
