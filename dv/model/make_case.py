@@ -64,6 +64,20 @@ def register_address(name):
     return addresses[0]
 
 
+def resolve_accesses(items):
+    """Give each access of a case its address, from a register name (reg) or a number (addr)."""
+    out = []
+    for item in items:
+        item = dict(item)
+        if "reg" in item:
+            item["addr"] = register_address(item.pop("reg"))
+        for key in ("addr", "data", "mask", "strobe"):
+            if isinstance(item.get(key), str) and item[key] not in ("model", "module"):
+                item[key] = int(item[key], 0)
+        out.append(item)
+    return out
+
+
 def register_writes(spec):
     return {address: int(value) for name, value in (spec or {}).items()
             for address in register_addresses(name)}
@@ -118,6 +132,36 @@ def make_events(geometry, phase, seed, first_tag):
     return gen.generate_events(geometry, count, seed, per_event=per_event, tags=tags, **options)
 
 
+def edit_beats(name, events, phase):
+    """Replace markers by malformed ones, add bad hit beats or set the reserved bits of hit beats."""
+    events = list(events)
+    for edit in phase.get("edits", []):
+        number = edit["event"]
+        event = events[number]
+        kind = edit["kind"]
+        if kind == "marker":
+            word = fmt.marker_beat(event.tag)
+            if "type" in edit:
+                word = (word & ~(3 << 62)) | (edit["type"] << 62)
+            for bit in edit.get("rsvd_bits", []):
+                word |= 1 << bit
+            links = [list(beats) for beats in event.links]
+            if not links[edit["link"]] or links[edit["link"]][-1][0] != 1:
+                raise SystemExit("make_case: {} event {} has no marker on link {}".format(name, number, edit["link"]))
+            links[edit["link"]][-1] = (1, word)
+            event = vec.EditedEvent(event, links)
+        elif kind == "bad_hit":
+            event = vec.with_bad_hit(event, edit["link"], edit.get("position", 0), edit["btype"])
+        elif kind == "hit_rsvd":
+            links = [[(tlast, data if tlast else data | edit["value"]) for tlast, data in beats]
+                     for beats in event.links]
+            event = vec.EditedEvent(event, links)
+        else:
+            raise SystemExit("make_case: unknown beat edit {}".format(kind))
+        events[number] = event
+    return events
+
+
 def check_expectations(name, events, phase):
     """Check that directed events carry the situation they were built for."""
     for rule in phase.get("require", []):
@@ -164,6 +208,7 @@ def build_scenario(name, case):
         if kind == "events":
             events = make_events(geometry, phase, phase_seed, tag)
             events = offset_hits(name, geometry, events, phase)
+            events = edit_beats(name, events, phase)
             phase["made_tags"] = [event.tag for event in events]
             check_expectations(name, events, phase)
             all_events += events
@@ -179,29 +224,45 @@ def build_scenario(name, case):
                                      dropped=phase.get("dropped"), drain=phase.get("drain", True),
                                      mid_writes=mid_writes, discards=discards))
         elif kind == "reset":
-            reset = vec.Reset(datapath=phase.get("datapath", True), apb=phase.get("apb", False))
+            reset = vec.Reset(datapath=phase.get("datapath", True), apb=phase.get("apb", False),
+                              length=phase.get("length", vec.RESET_CYCLES), at=phase.get("at", 0),
+                              during=resolve_accesses(phase.get("during", [])),
+                              after=resolve_accesses(phase.get("after", [])),
+                              after_start=phase.get("after_start", 2))
             phases.append(reset)
             # Events cut by the reset never reach the model
             for spec in phase.get("inject", []):
                 spec = dict(spec)
+                # A presetn with it clears the count of the events it cut
+                spec["counted"] = not reset.apb
                 events = make_events(geometry, spec, phase_seed, spec.get("first_tag", tag))
                 all_events += events
                 resets = len([p for p in phases if isinstance(p, vec.Reset) and p.datapath])
                 injected.append((resets, spec, events))
             if "next_tag" in phase:
                 tag = phase["next_tag"]
+        elif kind == "access":
+            phases.append(vec.Access(resolve_accesses(phase["accesses"]), at=phase.get("at", 0)))
         elif kind == "config":
             writes = register_writes(phase.get("writes"))
             writes.update(phase.get("address_writes", {}))
             phases.append(vec.Config(writes=writes,
                                      commit=phase.get("commit", True),
-                                     enable=phase.get("enable", True)))
+                                     enable=phase.get("enable", True),
+                                     geometry=phase.get("geometry", False)))
         else:
             raise SystemExit("make_case: unknown phase kind {}".format(kind))
 
     # Load only the modules that carry hits, to keep the table load short
     keep = used_modules(all_events)
     geometry.table = {mid: entry for mid, entry in geometry.table.items() if mid in keep}
+
+    # Give accesses that name a module by its place among the loaded ones its id
+    modules = sorted(geometry.table)
+    for phase in phases:
+        for item in getattr(phase, "accesses", []) + getattr(phase, "during", []) + getattr(phase, "after", []):
+            if item.get("data") == "module":
+                item["data"] = modules[item.pop("module")]
     scenario = vec.Scenario(name, geometry, {}, phases, seed=seed)
     return scenario, injected
 
@@ -612,7 +673,8 @@ def apply_tweaks(folder, case, injected):
     last = 0
     for number, spec, events in injected:
         inject_events(folder, number, spec, events)
-        count_injected(folder, len(events))
+        if spec.get("counted", True):
+            count_injected(folder, len(events))
     for tweak in case.get("tweaks", []):
         kind = tweak["kind"]
         if kind in LOAD_TWEAKS:
@@ -682,7 +744,7 @@ def expect_build(folder):
     out = []
     for line in read_lines(path):
         parts = line.split()
-        if len(parts) == 5 and parts[1] == "R" and parts[2] == build:
+        if len(parts) >= 5 and parts[1] == "R" and parts[2] == build:
             value = int(parts[3], 16) & ~bit
             parts[3] = format(value | (bit if refit.build_enabled() else 0), "08x")
             line = " ".join(parts)

@@ -237,18 +237,22 @@ module tb_top
       op.addr  = 16'(parse_hex(tok[2]));
       op.data  = '0;
       op.mask  = '1;
-      if (tok[1] == "W") begin
-        op.kind = OpWrite;
+      op.strb  = '1;
+      op.prot  = '0;
+      // Writes take optional byte strobes and pprot, reads an optional pprot
+      if (tok[1] == "W" || tok[1] == "WE") begin
+        op.kind = (tok[1] == "W") ? OpWrite : OpWriteErr;
         op.data = 32'(parse_hex(tok[3]));
-      end else if (tok[1] == "WE") begin
-        op.kind = OpWriteErr;
-        op.data = 32'(parse_hex(tok[3]));
+        if (tok.size() > 4) op.strb = 4'(parse_hex(tok[4]));
+        if (tok.size() > 5) op.prot = 3'(parse_hex(tok[5]));
       end else if (tok[1] == "R") begin
         op.kind = OpRead;
         op.data = 32'(parse_hex(tok[3]));
         op.mask = 32'(parse_hex(tok[4]));
+        if (tok.size() > 5) op.prot = 3'(parse_hex(tok[5]));
       end else if (tok[1] == "RE") begin
         op.kind = OpReadErr;
+        if (tok.size() > 3) op.prot = 3'(parse_hex(tok[3]));
       end else if (tok[1] == "RT") begin
         op.kind = OpReadTally;
         if (tok[3] == "events_in") op.tally = TallyEventsIn;
@@ -689,6 +693,8 @@ module tb_top
     pwrite <= (op.kind == OpWrite || op.kind == OpWriteErr);
     paddr <= op.addr;
     pwdata <= op.data;
+    pstrb <= op.strb;
+    pprot <= op.prot;
     apb_cur   = op;
     apb_state = ApbSetup;
   endtask
@@ -701,6 +707,8 @@ module tb_top
     op.addr = IdAddr;
     op.data = IdValue;
     op.mask = '1;
+    op.strb = '1;
+    op.prot = '0;
     apb_probe = 1'b1;
     apb_probe_name = name;
     $display("[%0d] APB %s started", cycle, name);

@@ -34,6 +34,8 @@ package tb_top_pkg;
     logic [15:0] addr;
     logic [31:0] data;
     logic [31:0] mask;
+    logic [3:0] strb;
+    logic [2:0] prot;
     tally_e tally;
   } apb_op_t;
 

@@ -60,12 +60,37 @@ class Events:
 
 
 class Reset:
-    """A data path reset, an APB reset, or both."""
+    """A data path reset, an APB reset, or both.
 
-    def __init__(self, datapath=True, apb=False, length=RESET_CYCLES):
+    at moves the reset back by that many cycles into the link beats of the phase before it. during holds
+    accesses made while rst_n alone is low, and after holds accesses that start the given number of cycles
+    after the release.
+    """
+
+    def __init__(self, datapath=True, apb=False, length=RESET_CYCLES, at=0, during=None, after=None,
+                 after_start=2):
         self.datapath = datapath
         self.apb = apb
         self.length = length
+        self.at = at
+        self.during = list(during or [])
+        self.after = list(after or [])
+        self.after_start = after_start
+
+
+class Access:
+    """Register accesses in order, from at cycles before the end of the phase before it.
+
+    With at, the next phase starts after the accesses, although the phase before them may still be stalled.
+
+    Each access is a dict with op (W, WE, R, RE or wait), addr, data, and optionally strobe, prot, mask,
+    cycles for a wait, and model false for a write that the model must not see. A read without data, or
+    data "model", takes the model's value.
+    """
+
+    def __init__(self, accesses, at=0):
+        self.accesses = list(accesses)
+        self.at = at
 
 
 class Scenario:
@@ -95,6 +120,7 @@ class _Writer:
         self.expect = []
         self.cycle = 0
         self.apb_cycle = 0
+        self.apb_busy = 0
         self.link_free = [0] * fmt.NUM_LINKS
         self.need_primer = True
         self.primed = [[] for _ in range(fmt.NUM_LINKS)]
@@ -107,26 +133,100 @@ class _Writer:
     def apb_at(self, cycle):
         self.apb_cycle = max(self.apb_cycle, cycle)
 
-    def write(self, addr, data, model=True):
-        self.apb.append("{} W {} {}".format(self.apb_cycle, _hex(addr, 4), _hex(data, 8)))
+    def issue(self, line):
+        self.apb.append("{} {}".format(self.apb_cycle, line))
         self.apb_cycle += APB_CYCLES
+        self.apb_busy = self.apb_cycle
+
+    def write(self, addr, data, model=True, strobe=0xF, prot=0):
+        extra = "" if strobe == 0xF and not prot else " {:x} {:x}".format(strobe, prot)
+        self.issue("W {} {}{}".format(_hex(addr, 4), _hex(data, 8), extra))
         if model:
-            self.model.apb_write(addr, data)
+            self.model.apb_write(addr, self.merge(addr, data, strobe))
         if regs.is_shadow(addr):
             self.written_shadows.add(addr)
 
-    def read(self, addr, expected, check_mask=0xFFFFFFFF):
-        self.apb.append("{} R {} {} {}".format(
-            self.apb_cycle, _hex(addr, 4), _hex(expected, 8), _hex(check_mask, 8)))
-        self.apb_cycle += APB_CYCLES
+    def read(self, addr, expected, check_mask=0xFFFFFFFF, prot=0):
+        extra = " {:x}".format(prot) if prot else ""
+        self.issue("R {} {} {}{}".format(_hex(addr, 4), _hex(expected, 8), _hex(check_mask, 8), extra))
 
-    def write_error(self, addr, data):
-        self.apb.append("{} WE {} {}".format(self.apb_cycle, _hex(addr, 4), _hex(data, 8)))
-        self.apb_cycle += APB_CYCLES
+    def write_error(self, addr, data, strobe=0xF, prot=0):
+        extra = "" if strobe == 0xF and not prot else " {:x} {:x}".format(strobe, prot)
+        self.issue("WE {} {}{}".format(_hex(addr, 4), _hex(data, 8), extra))
 
-    def read_error(self, addr):
-        self.apb.append("{} RE {}".format(self.apb_cycle, _hex(addr, 4)))
-        self.apb_cycle += APB_CYCLES
+    def read_error(self, addr, prot=0):
+        extra = " {:x}".format(prot) if prot else ""
+        self.issue("RE {}{}".format(_hex(addr, 4), extra))
+
+    def model_read(self, addr):
+        """Value that a read of addr returns in the model, for the registers it holds."""
+        model = self.model
+        if regs.is_shadow(addr):
+            return model.shadows[addr]
+        if addr == regs.ID:
+            return regs.ID_VALUE
+        if addr == regs.BUILD:
+            return regs.BUILD_VALUE
+        if addr == regs.CTRL:
+            return regs.CTRL_ENABLE if model.enabled else 0
+        if regs.BLOCK_LAYER_BASE <= addr < regs.BLOCK_LAYER_BASE + 4 * fmt.GEOM_BLOCKS:
+            return model.blk_layer[(addr - regs.BLOCK_LAYER_BASE) // 4]
+        if addr == regs.GEO_ADDR:
+            return model.geo_addr
+        if regs.GEO_DATA_BASE <= addr < regs.GEO_DATA_BASE + 16:
+            return model.geo_data[(addr - regs.GEO_DATA_BASE) // 4]
+        raise ValueError("the model holds no read value for {:04x}".format(addr))
+
+    def merge(self, addr, data, strobe):
+        """Value of a write after its byte strobes, from the bytes the register keeps."""
+        if strobe == 0xF:
+            return data
+        if addr == regs.GEO_CMD:
+            current = 0
+        else:
+            current = self.model_read(addr)
+        keep = 0
+        for byte in range(4):
+            if strobe >> byte & 1:
+                keep |= 0xFF << (8 * byte)
+        return (current & ~keep & 0xFFFFFFFF) | (data & keep)
+
+    def accesses(self, items):
+        for item in items:
+            op = item["op"]
+            if op == "wait":
+                self.apb_cycle += item["cycles"]
+                continue
+            addr = item["addr"]
+            strobe = item.get("strobe", 0xF)
+            prot = item.get("prot", 0)
+            if item.get("data") == "model":
+                item = dict(item, data=self.model_read(addr))
+            if op == "W":
+                self.write(addr, item["data"], model=item.get("model", True), strobe=strobe, prot=prot)
+            elif op == "WE":
+                self.write_error(addr, item["data"], strobe=strobe, prot=prot)
+            elif op == "R":
+                data = item["data"] if "data" in item else self.model_read(addr)
+                self.read(addr, data, item.get("mask", 0xFFFFFFFF), prot=prot)
+            elif op == "RE":
+                self.read_error(addr, prot=prot)
+            else:
+                raise ValueError("unknown access {}".format(op))
+
+    def access(self, phase):
+        start = self.cycle + phase.at
+        if start < self.apb_busy:
+            raise ValueError("{}: accesses at {} overlap the access that ends at {}".format(
+                self.scenario.name, start, self.apb_busy))
+        self.apb_cycle = start
+        self.accesses(phase.accesses)
+        # Accesses moved back let the next phase start behind them, inside the stalls of the phase before
+        if phase.at:
+            self.cycle = self.apb_cycle + 32
+        else:
+            self.cycle = max(self.cycle, self.apb_cycle + 32)
+        self.link_free = [max(t, self.cycle) for t in self.link_free]
 
     def error_accesses(self):
         self.read_error(0x010)
@@ -142,17 +242,39 @@ class _Writer:
             self.write_error(regs.BLOCK_LAYER_BASE, 1)
 
     def reset(self, phase):
-        start = max(self.cycle, self.apb_cycle)
+        if phase.at:
+            start = self.cycle + phase.at
+            if start < self.apb_busy + 2:
+                raise ValueError("{}: the reset at {} cuts the access that ends at {}".format(
+                    self.scenario.name, start, self.apb_busy))
+        else:
+            start = max(self.cycle, self.apb_cycle)
         if phase.datapath:
             self.ctrl.append("{} RST_N 0".format(start))
             self.ctrl.append("{} RST_N 1".format(start + phase.length))
-            self.model.reset_datapath()
             self.need_primer = True
         if phase.apb:
             self.ctrl.append("{} PRESETN 0".format(start))
             self.ctrl.append("{} PRESETN 1".format(start + phase.length))
+        if phase.datapath and phase.apb:
+            # spec: both resets together are a power-on reset, which also resets the banks and BLOCK_LAYER
+            self.model.power_on()
+        elif phase.datapath:
+            self.model.reset_datapath()
+        elif phase.apb:
             self.model.reset_apb()
-        self.cycle = start + phase.length + RESET_SETTLE
+        if phase.during:
+            if phase.apb:
+                raise ValueError("{}: no access is taken while presetn is low".format(self.scenario.name))
+            self.apb_cycle = start + 4
+            self.accesses(phase.during)
+            if self.apb_cycle > start + phase.length:
+                raise ValueError("{}: the accesses during the reset end at {}, after its release".format(
+                    self.scenario.name, self.apb_cycle))
+        if phase.after:
+            self.apb_cycle = start + phase.length + phase.after_start
+            self.accesses(phase.after)
+        self.cycle = max(start + phase.length + RESET_SETTLE, self.apb_cycle)
         if phase.datapath:
             self.drained = True
         self.apb_cycle = self.cycle
@@ -303,6 +425,8 @@ class _Writer:
                 self.events(phase)
             elif isinstance(phase, Reset):
                 self.reset(phase)
+            elif isinstance(phase, Access):
+                self.access(phase)
             else:
                 raise TypeError("unknown phase {!r}".format(phase))
         if self.scenario.reads:
