@@ -98,6 +98,34 @@ unevenly over the layers (one to five blocks each, every block owned).
      - Start-up after each reset with older, malformed and newer first markers on some links
    * - ``enable_changes``
      - ENABLE cleared and set again, a link leaving and rejoining, counters cleared
+   * - ``reset_dp_apb``
+     - ``rst_n`` alone for 96 cycles with three events held in the back end. Before it, one COMMIT is copied
+       at once and a second, written twice, waits for the held events of its bank. During the reset STATUS
+       must show DP_IN_RESET, ENABLED clear and exactly one copy made, ID must read back, and GEO_CMD and
+       BLOCK_LAYER writes must end with PSLVERR and change nothing. After it a table read returns the loaded
+       entry and the events use the committed bank
+   * - ``reset_dp_first_access``
+     - A BLOCK_LAYER write and a table read command in the first cycle after ``rst_n`` ends, with ENABLE
+       clear and nothing in flight, which must be accepted
+   * - ``reset_apb_commit``
+     - ``presetn`` alone in the middle of an event, with a COMMIT pending behind three held events and a
+       shadow written while it waits. The commit must be cancelled and the active bank kept, the open event
+       completes on its bank, the shadows and counters read their reset values, beats sent while ENABLE is
+       0 are discarded without being counted, and the next events use the bank of the earlier commit
+   * - ``reset_both``
+     - Both resets together with two events in flight. STATUS, the shadows and BLOCK_LAYER must read their
+       power-on values, and after the table is loaded again the events must use the reset values of bank 0
+   * - ``apb_strobes``
+     - Unmapped, unaligned and read-only addresses, GEO_CMD values other than 1 and 2, byte strobes on
+       shadows, GEO_CMD and CTRL, a clamp after the strobe merge and a nonzero ``pprot`` on every access. The
+       events after the commit use the merged values
+   * - ``geo_busy``
+     - ENABLE cleared in the middle of an event, then table and BLOCK_LAYER writes that must end with PSLVERR
+       and change nothing while the events are held in the back end, and be accepted once DP_IDLE is set
+   * - ``link_formats``
+     - Markers of types 0, 2 and 3 and with reserved bits set, markers with an older tag on two links, bad
+       hits of types 1, 2 and 3 (one on every link in the same cycle), and hit beats whose reserved bits are
+       set, which must give the same words as clean beats
    * - ``cand_cap``
      - An event with exactly 128 candidates, one with more (CAND_CAP set, the rest dropped), and two clean
        events after it, which use both Hough buffers once the sweep has cleared them
@@ -348,6 +376,21 @@ A case file can set these fields beside its phases and tweaks.
      - Marks later ``presetn`` resets by number, counting from 0 after the power-on reset. For each reset in
        ``held`` the testbench starts an ID read one cycle before ``presetn`` falls and holds it through the
        reset. For each reset in ``early`` it presents an ID read in the cycle in which ``presetn`` rises
+   * - phase ``access``
+     - Register accesses in order, each with ``op`` (``W``, ``WE``, ``R``, ``RE`` or ``wait``), ``reg`` or
+       ``addr``, ``data`` and optionally ``strobe``, ``prot``, ``mask`` and ``cycles``. A read without
+       ``data``, or with ``"model"``, expects the model's value, ``"module"`` with ``module`` names a loaded
+       module by its place, and ``"model": false`` keeps a write from the model. ``at`` moves the accesses
+       back into the phase before, and the next phase then starts behind them
+   * - ``length``, ``at``, ``during``, ``after`` of a reset phase
+     - The reset's length in cycles, a start moved back into the beats of the phase before, accesses made
+       while ``rst_n`` alone is low, and accesses from ``after_start`` cycles after the release (2 by default)
+   * - ``geometry`` of a config phase
+     - Loads BLOCK_LAYER and the table again, as after a reset of both domains
+   * - ``edits`` of an events phase
+     - Replace an event's marker on a link by one of another ``type``, with ``rsvd_bits`` set or with a
+       ``tag_offset``, add a ``bad_hit`` of type ``btype``, or set the reserved bits of every hit beat
+       (``hit_rsvd``)
    * - tweak ``pause_after``
      - Delays every link beat, register access and control step after the last marker of ``tag`` by
        ``cycles``, so that a backlog drains before the next phase
@@ -669,7 +712,9 @@ RTL of this release. The targets of the requirements and the score figures are l
        refit-load and refit-queue runs) and 51 top-level cases on the default build, with 5 cases on the other
        three builds, 73 results with the four builds. The failures are the listed ``unit-kfsched-refitload``
        and ``unit-kfsched-refitqueue``. Every output word is compared except where the interface
-       specification marks an outcome as timing-dependent
+       specification marks an outcome as timing-dependent. The seven cases from ``reset_dp_apb`` to
+       ``link_formats`` came after that run and were run one at a time (``scripts/run_tests.sh case``). Six
+       pass, and ``reset_dp_first_access`` fails as listed
      - ``make test``
    * - Score, beyond the targets
      - 341 output tracks repeat a track already matched in the same event and are not counted as fakes. The

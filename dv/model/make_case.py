@@ -140,7 +140,7 @@ def edit_beats(name, events, phase):
         event = events[number]
         kind = edit["kind"]
         if kind == "marker":
-            word = fmt.marker_beat(event.tag)
+            word = fmt.marker_beat(event.tag + edit.get("tag_offset", 0))
             if "type" in edit:
                 word = (word & ~(3 << 62)) | (edit["type"] << 62)
             for bit in edit.get("rsvd_bits", []):
