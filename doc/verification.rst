@@ -126,6 +126,9 @@ unevenly over the layers (one to five blocks each, every block owned).
      - Markers of types 0, 2 and 3 and with reserved bits set, markers with an older tag on two links, bad
        hits of types 1, 2 and 3 (one on every link in the same cycle), and hit beats whose reserved bits are
        set, which must give the same words as clean beats
+   * - ``tag_wrap``
+     - Tags from 244 across the wrap to 0 while the output is held off, so that one drop record runs from tag
+       252 to tag 1, and a marker of tag 254 where tag 4 is expected, which is older and flushed
    * - ``cand_cap``
      - An event with exactly 128 candidates, one with more (CAND_CAP set, the rest dropped), and two clean
        events after it, which use both Hough buffers once the sweep has cleared them
@@ -712,8 +715,8 @@ RTL of this release. The targets of the requirements and the score figures are l
        refit-load and refit-queue runs) and 51 top-level cases on the default build, with 5 cases on the other
        three builds, 73 results with the four builds. The failures are the listed ``unit-kfsched-refitload``
        and ``unit-kfsched-refitqueue``. Every output word is compared except where the interface
-       specification marks an outcome as timing-dependent. The seven cases from ``reset_dp_apb`` to
-       ``link_formats`` came after that run and were run one at a time (``scripts/run_tests.sh case``). Six
+       specification marks an outcome as timing-dependent. The eight cases from ``reset_dp_apb`` to
+       ``tag_wrap`` came after that run and were run one at a time (``scripts/run_tests.sh case``). Seven
        pass, and ``reset_dp_first_access`` fails as listed
      - ``make test``
    * - Score, beyond the targets
