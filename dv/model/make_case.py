@@ -591,7 +591,7 @@ def mask_counters(folder):
     out = []
     for line in read_lines(path):
         parts = line.split()
-        if len(parts) == 5 and parts[1] == "R" and COUNTER_LOW <= int(parts[2], 16) < COUNTER_HIGH:
+        if len(parts) >= 5 and parts[1] == "R" and COUNTER_LOW <= int(parts[2], 16) < COUNTER_HIGH:
             parts[4] = "00000000"
             line = " ".join(parts)
         out.append(line)
@@ -622,7 +622,7 @@ def count_injected(folder, events):
     out = []
     for line in read_lines(path):
         parts = line.split()
-        if len(parts) == 5 and parts[1] == "R" and int(parts[2], 16) == regs.COUNTERS["EVENTS_IN"]:
+        if len(parts) >= 5 and parts[1] == "R" and int(parts[2], 16) == regs.COUNTERS["EVENTS_IN"]:
             parts[3] = format(int(parts[3], 16) + events, "08x")
             line = " ".join(parts)
         out.append(line)
@@ -636,7 +636,7 @@ def expect_late_link(folder, link):
     out = []
     for line in read_lines(path):
         parts = line.split()
-        if len(parts) == 5 and parts[1] == "R" and parts[2] == status:
+        if len(parts) >= 5 and parts[1] == "R" and parts[2] == status:
             value = int(parts[3], 16) & ~(0xFFF << regs.STATUS_LATE_LINKS_BIT)
             parts[3] = format(value | (1 << (link + regs.STATUS_LATE_LINKS_BIT)), "08x")
             line = " ".join(parts)
@@ -939,7 +939,7 @@ def tally_counters(folder):
     out = []
     for line in read_lines(path):
         parts = line.split()
-        if len(parts) == 5 and parts[1] == "R" and int(parts[2], 16) in names:
+        if len(parts) >= 5 and parts[1] == "R" and int(parts[2], 16) in names:
             line = "{} RT {} {}".format(parts[0], parts[2], names[int(parts[2], 16)])
         out.append(line)
     write_lines(path, out)
