@@ -239,7 +239,8 @@ updates with their tag, bin, layer and hit. Such a run still prints TEST FAILED 
 assertions, as described at the top of this page.
 
 Every case ends by reading STATUS, BUILD, the written shadows, BLOCK_LAYER and the counters, and by making
-ten accesses that must end with PSLVERR. In every case the testbench also fails when ``link_tready`` is low in
+ten accesses that must end with PSLVERR. Every access of a case must complete after exactly one wait state,
+except a GEO_CMD table read command, which may hold ``pready`` low for longer. In every case the testbench also fails when ``link_tready`` is low in
 any cycle in which the data path is out of reset, and it reports the cycles per event between the first and
 the last trailer and the worst latency from the last hit of an event to its trailer. The last hit is the
 latest hit beat, over all links, before the markers that carry the event's tag, or the latest such marker

@@ -14,6 +14,8 @@ module tb_top
   localparam int unsigned Links = 12;
   localparam logic [31:0] IdValue = 32'h4F54_4611;
   localparam logic [15:0] IdAddr = 16'h0000;
+  localparam logic [15:0] GeoCmdAddr = 16'h0394;
+  localparam logic [7:0] GeoCmdRead = 8'h02;
   localparam longint QuietCycles = 1000;
   localparam longint ApbTimeout = 20000;
   localparam longint ProgressEvery = 20000;
@@ -699,6 +701,12 @@ module tb_top
     apb_state = ApbSetup;
   endtask
 
+  // A GEO_CMD write whose byte 0 asks for a table read
+  function automatic bit geo_read_command(apb_op_t op);
+    return (op.kind == OpWrite || op.kind == OpWriteErr) && op.addr == GeoCmdAddr && op.strb[0] &&
+        op.data[7:0] == GeoCmdRead;
+  endfunction
+
   // Read ID as the first access after a presetn
   task automatic start_probe(string name);
     apb_op_t op;
@@ -735,6 +743,15 @@ module tb_top
         end
         if (pready) begin
           if (apb_probe) $display("[%0d] APB %s completed", cycle, apb_probe_name);
+          // Check the one wait state, which a table read command may extend
+          if (!apb_probe && cycle - apb_start != 2 && !geo_read_command(apb_cur))
+            status.error($sformatf(
+                         "[%0d] APB %s %04h completed after %0d wait states, expected one",
+                         cycle,
+                         op_name(apb_cur.kind),
+                         apb_cur.addr,
+                         cycle - apb_start - 1
+                         ));
           check_apb(apb_cur, prdata, pslverr, apb_probe);
           if (!apb_probe) apb_done++;
           apb_probe = 1'b0;
