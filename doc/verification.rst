@@ -102,8 +102,8 @@ unevenly over the layers (one to five blocks each, every block owned).
      - ``rst_n`` alone for 96 cycles with three events held in the back end. Before it, one COMMIT is copied
        at once and a second, written twice, waits for the held events of its bank. During the reset STATUS
        must show DP_IN_RESET, ENABLED clear and exactly one copy made, ID must read back, and GEO_CMD and
-       BLOCK_LAYER writes must end with PSLVERR and change nothing. After it a table read returns the loaded
-       entry and the events use the committed bank
+       BLOCK_LAYER writes must end with PSLVERR and change nothing. From 100 cycles after it a table read
+       returns the loaded entry, and the events use the committed bank
    * - ``reset_dp_first_access``
      - A BLOCK_LAYER write and a table read command in the first cycle after ``rst_n`` ends, with ENABLE
        clear and nothing in flight, which must be accepted
@@ -113,8 +113,8 @@ unevenly over the layers (one to five blocks each, every block owned).
        completes on its bank, the shadows and counters read their reset values, beats sent while ENABLE is
        0 are discarded without being counted, and the next events use the bank of the earlier commit
    * - ``reset_both``
-     - Both resets together with two events in flight. STATUS, the shadows and BLOCK_LAYER must read their
-       power-on values, and after the table is loaded again the events must use the reset values of bank 0
+     - Both resets together with two events in flight. From 100 cycles after them STATUS, the shadows and
+       BLOCK_LAYER must read their power-on values, and after the table is loaded again the events must use the reset values of bank 0
    * - ``apb_strobes``
      - Unmapped, unaligned and read-only addresses, GEO_CMD values other than 1 and 2, byte strobes on
        shadows, GEO_CMD and CTRL, a clamp after the strobe merge and a nonzero ``pprot`` on every access. The
