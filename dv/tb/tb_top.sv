@@ -14,6 +14,8 @@ module tb_top
   localparam int unsigned Links = 12;
   localparam logic [31:0] IdValue = 32'h4F54_4611;
   localparam logic [15:0] IdAddr = 16'h0000;
+  localparam logic [15:0] GeoCmdAddr = 16'h0394;
+  localparam logic [7:0] GeoCmdRead = 8'h02;
   localparam longint QuietCycles = 1000;
   localparam longint ApbTimeout = 20000;
   localparam longint ProgressEvery = 20000;
@@ -237,18 +239,22 @@ module tb_top
       op.addr  = 16'(parse_hex(tok[2]));
       op.data  = '0;
       op.mask  = '1;
-      if (tok[1] == "W") begin
-        op.kind = OpWrite;
+      op.strb  = '1;
+      op.prot  = '0;
+      // Writes take optional byte strobes and pprot, reads an optional pprot
+      if (tok[1] == "W" || tok[1] == "WE") begin
+        op.kind = (tok[1] == "W") ? OpWrite : OpWriteErr;
         op.data = 32'(parse_hex(tok[3]));
-      end else if (tok[1] == "WE") begin
-        op.kind = OpWriteErr;
-        op.data = 32'(parse_hex(tok[3]));
+        if (tok.size() > 4) op.strb = 4'(parse_hex(tok[4]));
+        if (tok.size() > 5) op.prot = 3'(parse_hex(tok[5]));
       end else if (tok[1] == "R") begin
         op.kind = OpRead;
         op.data = 32'(parse_hex(tok[3]));
         op.mask = 32'(parse_hex(tok[4]));
+        if (tok.size() > 5) op.prot = 3'(parse_hex(tok[5]));
       end else if (tok[1] == "RE") begin
         op.kind = OpReadErr;
+        if (tok.size() > 3) op.prot = 3'(parse_hex(tok[3]));
       end else if (tok[1] == "RT") begin
         op.kind = OpReadTally;
         if (tok[3] == "events_in") op.tally = TallyEventsIn;
@@ -689,9 +695,17 @@ module tb_top
     pwrite <= (op.kind == OpWrite || op.kind == OpWriteErr);
     paddr <= op.addr;
     pwdata <= op.data;
+    pstrb <= op.strb;
+    pprot <= op.prot;
     apb_cur   = op;
     apb_state = ApbSetup;
   endtask
+
+  // A GEO_CMD write whose byte 0 asks for a table read
+  function automatic bit geo_read_command(apb_op_t op);
+    return (op.kind == OpWrite || op.kind == OpWriteErr) && op.addr == GeoCmdAddr && op.strb[0] &&
+        op.data[7:0] == GeoCmdRead;
+  endfunction
 
   // Read ID as the first access after a presetn
   task automatic start_probe(string name);
@@ -701,6 +715,8 @@ module tb_top
     op.addr = IdAddr;
     op.data = IdValue;
     op.mask = '1;
+    op.strb = '1;
+    op.prot = '0;
     apb_probe = 1'b1;
     apb_probe_name = name;
     $display("[%0d] APB %s started", cycle, name);
@@ -727,6 +743,15 @@ module tb_top
         end
         if (pready) begin
           if (apb_probe) $display("[%0d] APB %s completed", cycle, apb_probe_name);
+          // Check the one wait state, which a table read command may extend
+          if (!apb_probe && cycle - apb_start != 2 && !geo_read_command(apb_cur))
+            status.error($sformatf(
+                         "[%0d] APB %s %04h completed after %0d wait states, expected one",
+                         cycle,
+                         op_name(apb_cur.kind),
+                         apb_cur.addr,
+                         cycle - apb_start - 1
+                         ));
           check_apb(apb_cur, prdata, pslverr, apb_probe);
           if (!apb_probe) apb_done++;
           apb_probe = 1'b0;
