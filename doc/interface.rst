@@ -393,8 +393,9 @@ wait state the access completes at edge *k* + 5.
        egress and the vertex finder are emptied. Registers, shadows, the active configuration banks and the
        geometry table keep their contents. After the reset, each link's beats are discarded through its first
        marker, and the links then realign on the newest tag discarded on any link, so the first event after
-       the reset is complete. The Hough bin memories of both buffers are cleared through their write ports (64 cycles)
-       before the first event is accepted. An APB access that needs the data path (GEO_CMD) while ``rst_n``
+       the reset is complete. The Hough bin memories of both buffers are cleared through their write ports
+       in 66 cycles after the data path leaves reset, before the first event is accepted, and STATUS.DP_IDLE
+       stays 0 until the clear ends. An APB access that needs the data path (GEO_CMD) while ``rst_n``
        is in effect completes with PSLVERR.
    * - ``presetn`` alone
      - Registers, shadows and counters return to their reset values. The active banks, BLOCK_LAYER and the

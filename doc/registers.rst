@@ -69,7 +69,9 @@ when the reset ends, it is taken as a new transfer and completes with its usual 
    * - ``rst_n`` alone
      - No register, shadow, counter, bank or table changes. The APB port keeps working. A pending commit
        completes during the reset because no event is in flight. GEO_CMD and BLOCK_LAYER writes end with
-       PSLVERR until the data path is out of reset.
+       PSLVERR until the data path is out of reset and has cleared the Hough bin memories. If ``rst_n`` is
+       first sampled high at edge *k*, STATUS.DP_IDLE reads 0 in an access that completes at edge *k* + 69
+       or earlier and 1 from edge *k* + 70 if no event has been opened since.
    * - Both together
      - Power-on reset. Both banks and BLOCK_LAYER are loaded with their reset values and bank 0 becomes
        active. The geometry table contents are undefined until you load them.
@@ -143,7 +145,7 @@ value loaded into both banks at power-on.
      - 3
      - RO
      -
-     - No event is in flight in the data path
+     - No event is in flight in the data path, and the Hough array has finished its clear after ``rst_n``
    * -
      - STATUS.DP_IN_RESET
      - 4

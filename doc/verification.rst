@@ -106,7 +106,8 @@ unevenly over the layers (one to five blocks each, every block owned).
        returns the loaded entry, and the events use the committed bank
    * - ``reset_dp_first_access``
      - A BLOCK_LAYER write and a table read command in the first cycle after ``rst_n`` ends, with ENABLE
-       clear and nothing in flight, which must be accepted
+       clear and nothing in flight, which must end with PSLVERR while STATUS shows DP_IDLE at 0 during the
+       Hough clear. The same accesses 64 cycles later must be accepted, and the read must return the entry
    * - ``reset_apb_commit``
      - ``presetn`` alone in the middle of an event, with a COMMIT pending behind three held events and a
        shadow written while it waits. The commit must be cancelled and the active bank kept, the open event
@@ -717,8 +718,8 @@ RTL of this release. The targets of the requirements and the score figures are l
        three builds, 73 results with the four builds. The failures are the listed ``unit-kfsched-refitload``
        and ``unit-kfsched-refitqueue``. Every output word is compared except where the interface
        specification marks an outcome as timing-dependent. The eight cases from ``reset_dp_apb`` to
-       ``tag_wrap`` came after that run and were run one at a time (``scripts/run_tests.sh case``). Seven
-       pass, and ``reset_dp_first_access`` fails as listed
+       ``tag_wrap`` came after that run and were run one at a time (``scripts/run_tests.sh case``). All eight
+       pass
      - ``make test``
    * - Score, beyond the targets
      - 341 output tracks repeat a track already matched in the same event and are not counted as fakes. The

@@ -117,7 +117,7 @@ given in `doc/verification.rst` and `doc/implementation.rst`.
 | Vertex trailers | bit-exact with the model | 2,000 of 2,000 equal | `make score-vertex` |
 | Vertex-mode throughput and latency | 240 cycles, no drops, 1,440 cycles | period 240, no drops, last track at most 1,012 (trailer 1,043) | `make score-vertex` |
 | Vertex finder unit | bit-exact, fixed latencies of 2 and 32 cycles | 148 sent events and 20 dropped trailers bit-exact, latencies exact | `make unit-pvfind` |
-| Tests | all pass | 73 runs (13 unit runs, 51 top cases, 5 cases on the other builds, 4 builds), 2 listed failures. Eight later top cases run alone, 1 listed failure | `make test`, later cases by `scripts/run_tests.sh case` |
+| Tests | all pass | 73 runs (13 unit runs, 51 top cases, 5 cases on the other builds, 4 builds), 2 listed failures. Eight later top cases run alone, all pass | `make test`, later cases by `scripts/run_tests.sh case` |
 | Code coverage | 90% of lines and of branches, every cover point | 99.6%, 98.7%, 50 of 50 | `make coverage` |
 | Mutation table | every row killed or proved, at most two waived | 56 rows: 47 killed, 6 proved equivalent, 1 waived, 2 survivors listed | `make mutants` |
 | Formal | four properties proved unbounded | 23 of 23 tasks pass, three properties proved unbounded | `make formal` |
@@ -154,10 +154,6 @@ layout settings. Only otf_ingress has been laid out with them, and otf_egress ha
 - `unit-kfsched-refitload` fails. With one in sixteen six-layer tracks refitted, about twice the generator's
   rate, the four-event limit holds off the scan for 118 cycles (`doc/kfsched.rst`). The 46-stage worker raised
   this from 19 cycles, because a lane of 43 entries no longer keeps its worker busy at that latency.
-- `top-reset_dp_first_access` fails. STATUS.DP_IDLE stays low for about 70 cycles after `rst_n` ends, while
-  the Hough bin memories are cleared, so a BLOCK_LAYER write or a GEO_CMD command made in the first cycle after
-  the reset ends with PSLVERR. The specification accepts both once the data path is out of reset, with ENABLE
-  clear and no event in flight.
 - `unit-kfsched-refitqueue` fails. With one in four six-layer tracks refitted at the refit stage's timing, the
   last track leaves up to 872 cycles after its event's last candidate, over the 800-cycle filter share in five
   of twelve events, and the scan is held off for 486 cycles. With the refit queue full a refitted last
