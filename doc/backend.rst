@@ -66,8 +66,9 @@ Track word flags
 phiT is a 20-bit binary angle relative to the sector centre (2^20 = 2 pi), the same format as SECTOR_PHI and
 OVERLAP_BAND. The sector edges lie at plus and minus 10 degrees, which is EdgePhi = 29127 = round(2^20 / 36).
 With A = \|phiT\| taken as a 20-bit unsigned value, the flag is set when EdgePhi - OVERLAP_BAND <= A <=
-EdgePhi + OVERLAP_BAND, with the lower bound clamped at zero. The flag is computed for every track but appears
-only on kept ones.
+EdgePhi + OVERLAP_BAND, with the lower bound clamped at zero. The bounds hold for every value of the 20-bit
+field: the upper bound does not wrap, so a band of 2^20 - EdgePhi = 1,019,449 or more flags every track. The
+flag is computed for every track but appears only on kept ones.
 
 SAT_TRACKS counts every track whose final state reaches select with its saturation flag set, whether kept or
 not. The clamps of the export set the track word flag but are not counted.

@@ -47,6 +47,10 @@ unevenly over the layers (one to five blocks each, every block owned).
      - A track crossing the phi wrap at the sector edge, sector centre near plus or minus pi
    * - ``overlap_hits``
      - Two hits of one track on overlapping modules of one layer
+   * - ``overlap_band_ends``
+     - OVERLAP_BAND at 0, at 1,019,449 (where the top of the band, EdgePhi + OVERLAP_BAND, reaches 2^20) and
+       at 0xFFFFF, the end of its 20-bit field, two events each. A band of 0 flags only \|phiT\| = 29,127, and
+       the two wide bands flag every kept track
    * - ``bin_full``
      - A fifth hit landing in a full bin layer
    * - ``row_forward``
@@ -406,15 +410,18 @@ Unit testbenches
 Checkers
 --------
 
-The bound checker modules in ``rtl/*/`` hold the handshake, FIFO and invariant assertions of each unit. The
-testbench adds two more in ``dv/checkers/``. One checks after every worker update from a parent with
-positive variances and nonnegative 2x2 principal minors that every covariance diagonal of the child is
-positive and, unless the child's saturation flag is set, that every 2x2 principal minor is nonnegative, in
-exact integer arithmetic (``a_cov_invariant`` in ``dv/checkers/otf_kf_cov_checker.sv``). This is the rule of
-the worker's specification (``doc/kalman.rst``, Checks) and of ``a_minors`` in the worker's own checker,
-because a flagged clamp of a variance can lower a minor, so the covariance of a flagged track is not checked
-to be positive semidefinite. The other
-checks that every hit index of an event enters the Hough array exactly once.
+The bound checker modules in ``rtl/*/`` hold the handshake, FIFO and invariant assertions of each unit. Most
+are disabled while their unit is in reset. The hit store's write check is not, because it must see a bank write
+during reset: a bank may be written only in the cycle after a hit for it was taken from geom outside reset. It
+holds from one edge after the first edge with ``rst_n`` low, before which the registers on both sides hold
+their start-up values, and it counts an unknown ``rst_n`` as no hit taken. The testbench adds two more in
+``dv/checkers/``. One checks after every worker update from a parent with positive variances and nonnegative
+2x2 principal minors that every covariance diagonal of the child is positive and, unless the child's saturation
+flag is set, that every 2x2 principal minor is nonnegative, in exact integer arithmetic (``a_cov_invariant`` in
+``dv/checkers/otf_kf_cov_checker.sv``). This is the rule of the worker's specification (``doc/kalman.rst``,
+Checks) and of ``a_minors`` in the worker's own checker, because a flagged clamp of a variance can lower a
+minor, so the covariance of a flagged track is not checked to be positive semidefinite. The other checks that
+every hit index of an event enters the Hough array exactly once.
 
 Other builds
 ------------
@@ -512,6 +519,10 @@ because every element set on its own line is set again below it. The proofs of M
 about 1,000 partitions each and take 9 to 13 minutes on a loaded eight-core machine, against about a
 minute with ``sat``, so they lengthen the mutation step in CI.
 
+The last full run gave 47 killed, 6 proved equivalent, 1 waived and 2 listed survivors (M47 and M48). Both
+survivors are killed since, each in a run of its own row (``scripts/mutants.py run M47 M48``), so the table
+below counts them as killed. The full table has not been run again since.
+
 .. list-table:: Mutation results
    :header-rows: 1
 
@@ -522,10 +533,10 @@ minute with ``sat``, so they lengthen the mutation step in CI.
      - Known survivors
      - Unlisted
    * - 56
-     - 47
+     - 49
      - 6
      - 1
-     - 2
+     - 0
      - 0
 
 .. list-table:: Survivors
@@ -558,13 +569,28 @@ minute with ``sat``, so they lengthen the mutation step in CI.
    * - M46
      - With ``overlap_band`` equal to the sector edge, both arms of the lower band limit give zero
      - Proved equivalent by eqy on ``otf_select`` in a wrapper with plain ports, with the export as a black box
+
+M47 and M48 survived until the changes below, and neither is waived.
+
+.. list-table:: Former survivors
+   :header-rows: 1
+   :widths: 8 52 40
+
+   * - Row
+     - Fault
+     - Caught by
    * - M47
-     - A track on the grid never lies beyond the sector edge, so raising the top of the overlap band changes
-       only the flags of rejected tracks, whose words egress never stores
-     - Known survivor. eqy cannot show it on the select stage alone, where the export is a black box
+     - The top of the overlap band gains 2^20 in a 21-bit sum. With OVERLAP_BAND below 1,019,449 the band
+       only grows upward, which no case saw. From 1,019,449 on the sum wraps, and the top of the band falls to
+       OVERLAP_BAND - 1,019,449, so kept tracks lose the flag. The fault is not equivalent, and no eqy proof
+       of it can pass
+     - ``top-overlap_band_ends``: with OVERLAP_BAND at 1,019,449 the kept tracks leave without the overlap
+       flag that the model sets
    * - M48
-     - Bank writes enabled during reset leave stale words that are written again before the scan reads them
-     - Known survivor. The bank contents differ, so eqy cannot show it on the hit store alone
+     - Every bank write is enabled during reset, which writes stale data to stale addresses. The scan reads
+       only hits written after the reset, so no output word changes
+     - ``top-reset_mid_event``: the hit store's bound checker requires that a bank is written only in the
+       cycle after a hit for it was taken from geom outside reset, and fails in the first reset
 
 Rows that left and came back
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -669,7 +695,8 @@ RTL of this release. The targets of the requirements and the score figures are l
        refit-load and refit-queue runs) and 51 top-level cases on the default build, with 5 cases on the other
        three builds, 73 results with the four builds. The failures are the listed ``unit-kfsched-refitload``
        and ``unit-kfsched-refitqueue``. Every output word is compared except where the interface
-       specification marks an outcome as timing-dependent
+       specification marks an outcome as timing-dependent. These are the figures of the last full run.
+       ``overlap_band_ends``, added since as the 52nd case, passes when run alone
      - ``make test``
    * - Score, beyond the targets
      - 341 output tracks repeat a track already matched in the same event and are not counted as fakes. The
@@ -713,8 +740,9 @@ RTL of this release. The targets of the requirements and the score figures are l
      - Lines 99.6 %, branches 98.7 % (target 90 % each), 50 of 50 cover points (see Coverage)
      - ``make coverage``
    * - Mutation table
-     - 56 rows, all run by CI: 47 killed, 6 proved equivalent by eqy with the sby strategy (M05, M19, M37, M39,
-       M41 and M46), 1 waived (M35) and 2 listed survivors (M47 and M48)
+     - 56 rows, all run by CI: 49 killed, 6 proved equivalent by eqy with the sby strategy (M05, M19, M37, M39,
+       M41 and M46), 1 waived (M35) and no survivors. The last full run gave 47 killed and 2 listed survivors
+       (M47 and M48), which are killed since in runs of their own rows
      - ``make mutants``
    * - Formal
      - 23 of 23 tasks pass. Three of the four required properties are proved unbounded, and the retirement

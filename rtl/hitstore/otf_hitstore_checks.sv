@@ -28,6 +28,38 @@ module otf_hitstore_checks (
       !((|wr_en_q) && (|rd_en_q) && (wr_buf_q == rd_buf_q)))
   else $error("hitstore: read and write of one buffer in one cycle");
 
+  // A bank is written only in the cycle after a hit for it was taken from geom outside reset
+  // No write during reset or in the first cycle after it. The check is not disabled by reset, which would hide
+  // a write during reset. It starts one edge after the first edge with rst_n low, because until the reset has
+  // acted the registers on both sides hold their start-up values and rst_n itself can be unknown. An unknown
+  // reset counts as no hit taken, and an unknown write enable after the start fails the check.
+  logic armed_q;
+  logic [NumHsBanks-1:0] hit_taken_q;
+
+  // Plain always block: both flags start cleared, and only an edge with rst_n low arms the check
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) armed_q <= 1'b1;
+    for (int unsigned bank = 0; bank < NumHsBanks; bank++) begin
+      hit_taken_q[bank] <= 1'b0;
+      for (int unsigned lane = 0; lane < NumLayers; lane++) begin
+        if ((rst_n === 1'b1) && (geo_valid[lane] === 1'b1) &&
+            (geo_idx[lane][BankSelW-1:0] == BankSelW'(bank))) begin
+          hit_taken_q[bank] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  initial begin
+    armed_q = 1'b0;
+    hit_taken_q = '0;
+  end
+
+  for (genvar bank = 0; bank < NumHsBanks; bank++) begin : g_write_bank
+    assert property (@(posedge clk) !armed_q || !wr_en_q[bank] || hit_taken_q[bank])
+    else $error("hitstore: bank %0d written without a hit taken in the cycle before, outside reset", bank);
+  end
+
 endmodule
 
 bind otf_hitstore otf_hitstore_checks u_checks (

@@ -117,9 +117,9 @@ given in `doc/verification.rst` and `doc/implementation.rst`.
 | Vertex trailers | bit-exact with the model | 2,000 of 2,000 equal | `make score-vertex` |
 | Vertex-mode throughput and latency | 240 cycles, no drops, 1,440 cycles | period 240, no drops, last track at most 1,012 (trailer 1,043) | `make score-vertex` |
 | Vertex finder unit | bit-exact, fixed latencies of 2 and 32 cycles | 148 sent events and 20 dropped trailers bit-exact, latencies exact | `make unit-pvfind` |
-| Tests | all pass | 73 runs (13 unit runs, 51 top cases, 5 cases on the other builds, 4 builds), 2 listed failures | `make test` |
+| Tests | all pass | 73 runs (13 unit runs, 51 top cases, 5 cases on the other builds, 4 builds), 2 listed failures, in the last full run. The top case `overlap_band_ends`, added since, passes when run alone | `make test` |
 | Code coverage | 90% of lines and of branches, every cover point | 99.6%, 98.7%, 50 of 50 | `make coverage` |
-| Mutation table | every row killed or proved, at most two waived | 56 rows: 47 killed, 6 proved equivalent, 1 waived, 2 survivors listed | `make mutants` |
+| Mutation table | every row killed or proved, at most two waived | 56 rows: 49 killed, 6 proved equivalent, 1 waived, no survivors (the last full run's 47 killed and 2 survivors, with M47 and M48 since killed in runs of their own rows) | `make mutants` |
 | Formal | four properties proved unbounded | 23 of 23 tasks pass, three properties proved unbounded | `make formal` |
 | Latency with about 32 refits per event | 1,440 cycles | worst 1,204, mean 1,125 | `make test` (`refit_burst`) |
 | Scan period | 240 cycles | 175 to 177 at 100 candidates, 212 at 128 | `make unit-scan` |
@@ -178,10 +178,6 @@ layout settings. Only otf_ingress has been laid out with them, and otf_egress ha
   the report gave the worst path between registers. Their RTL is unchanged and their worst slack of 320 ps or
   more bounds it from below. Several port paths keep less than 208 ps within their budgets, the least being
   the worker's result (90 ps). The whole block has no synthesis result, because its last run was stopped.
-- Mutation rows M47 (the top of the overlap band) and M48 (hit store writes during reset) survive. Neither can
-  change an output word, because no accepted track reaches the top of the band and the scan reads only hits
-  written after the reset, but eqy cannot show it on one unit, and only one waiver of the two allowed is
-  left.
 - otf_pvfind (219,546 cells) is not laid out. It is above the size at which a unit layout finishes within
   `PNR_TIMEOUT`, mostly because of its 20,620 flops and the shifter that selects the chosen window.
 - `make pnr` does not pass. otf_ingress fails hold at BC on its outputs under the constraints of its run and on
