@@ -28,15 +28,13 @@ module otf_hitstore_checks (
       !((|wr_en_q) && (|rd_en_q) && (wr_buf_q == rd_buf_q)))
   else $error("hitstore: read and write of one buffer in one cycle");
 
-  // A bank is written only in the cycle after a hit for it was taken from geom outside reset
-  // No write during reset or in the first cycle after it. The check is not disabled by reset, which would hide
-  // a write during reset. It starts one edge after the first edge with rst_n low, because until the reset has
-  // acted the registers on both sides hold their start-up values and rst_n itself can be unknown. An unknown
-  // reset counts as no hit taken, and an unknown write enable after the start fails the check.
+  // Bank writes only after a hit taken outside reset
+  // The check is not disabled by reset, so that it sees a write during reset. It is armed by the first edge
+  // with rst_n low, because the registers hold start-up values before that.
   logic armed_q;
   logic [NumHsBanks-1:0] hit_taken_q;
 
-  // Plain always block: both flags start cleared, and only an edge with rst_n low arms the check
+  // Arm on the first reset edge
   always @(posedge clk) begin
     if (rst_n === 1'b0) armed_q <= 1'b1;
     for (int unsigned bank = 0; bank < NumHsBanks; bank++) begin
