@@ -54,7 +54,7 @@ lint:
 		echo "lint: verilator and slang FIT_D0=$$d0 HIT_DROP_REFIT=$$rf"; \
 		{ $(VERILATOR) --lint-only -Wall lint/verilator.vlt -f rtl/otf.f -f rtl/checks.f --top-module otf_top \
 			-GFIT_D0=$$d0 -GHIT_DROP_REFIT=$$rf && \
-		  slang -q -f rtl/otf.f --top otf_top -G FIT_D0=$$d0 -G HIT_DROP_REFIT=$$rf; } \
+		  slang -q -f rtl/otf.f -f rtl/checks.f --top otf_top -G FIT_D0=$$d0 -G HIT_DROP_REFIT=$$rf; } \
 			> $(BUILD)/lint/lint-$$d0$$rf.log 2>&1 & pids="$$pids $$!"; \
 	done; \
 	status=0; for p in $$pids; do wait $$p || status=1; done; \

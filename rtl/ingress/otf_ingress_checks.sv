@@ -193,6 +193,6 @@ bind otf_ingress otf_ingress_checks #(
     .merge_idle   (merge_idle),
     .close_valid  (close_valid),
     .close_tag    (close_tag),
-    .close_full   (close_flags[FlagLinkFull])
+    .close_full   (close_flags[otf_pkg::FlagLinkFull])
 );
 `endif
