@@ -237,29 +237,23 @@ worst of all paths, of the paths that start at an input, of the paths that end a
 between registers. A positive input or output side means that the unit fits its share of every connection on
 that side. Every unit must keep at least 10% of the period (208 ps) between registers.
 
-The rows of ``otf_kfupd``, ``otf_refit``, ``otf_kfsched``, ``otf_scan`` at both sizes, ``otf_egress``,
-``otf_cfg`` and ``otf_pvfind`` were measured on the present RTL. The other rows come from earlier runs on RTL
-that has not changed since, apart from the wider bank type, whose new fields those units do not read. Their
-report did not yet give the worst path between registers (n/r), which is at least their worst slack. The
-flat units of those rows were synthesized with the earlier shared constraint file (625 ps on every port) and
-then timed against their unit files with ``scripts/syn.sh time <unit>``. ABC takes only the clock period
-from the constraints, so the mapping is the same.
+Every row was measured on the RTL of this release, each unit against its own constraint file.
 
 .. csv-table:: Synthesis and slow-corner timing at 480 MHz against the unit budgets (``make synth``)
    :header: "Unit", "Cells", "RAM macros", "Area (um2)", "Worst slack (ps)", "Input side (ps)", "Output side (ps)", "Between registers (ps)", "Worst path"
    :widths: 14, 8, 6, 8, 7, 7, 7, 8, 35
 
-   ``otf_ingress``, "26,873", 24, "10,513", 679, 688, 679, n/r, ``u_merge.g_lane[3].u_zipper.stage_count`` to ``idle``
-   ``otf_geom``, "166,586", 16, "45,875", 470, 470, 697, n/r, ``cfg_ref_radius`` to ``g_lane[1].u_lane.radius_diff_s28``
-   ``otf_hitstore``, "13,881", 32, "12,743", 483, 634, 483, n/r, ``rd_buf_qq`` to ``hs_data``
-   ``otf_hough`` (8 columns), "94,849", 102, "37,763", 484, 568, 484, n/r, ``u_cell.rd_hbuf_q`` to ``bin_rd_data``
-   ``otf_hough`` (32 columns), "362,538", 390, "143,722", 437, 566, 437, n/r, ``u_cell.rd_hbuf_q`` to ``bin_rd_data``
+   ``otf_ingress``, "26,993", 24, "10,527", 701, 704, 701, "1,286", ``u_merge.g_lane[0].u_zipper.stage_count`` to ``idle``
+   ``otf_geom``, "166,586", 16, "45,875", 470, 470, 697, 494, ``cfg_ref_radius`` to ``g_lane[1].u_lane.radius_diff_s28``
+   ``otf_hitstore``, "13,881", 32, "12,743", 483, 634, 483, "1,670", ``rd_buf_qq`` to ``hs_data``
+   ``otf_hough`` (8 columns), "94,851", 102, "37,763", 484, 568, 484, "1,351", ``u_cell.rd_hbuf_q`` to ``bin_rd_data``
+   ``otf_hough`` (32 columns), "362,540", 390, "143,722", 437, 566, 437, "1,310", ``u_cell.rd_hbuf_q`` to ``bin_rd_data``
    ``otf_scan`` (8 columns), "88,725", 0, "11,196", 146, 146, 146, "1,181", ``slot_start_ready`` to ``ev_ready`` (combinational)
    ``otf_scan`` (32 columns), "128,603", 0, "16,511", 100, 100, 100, "1,160", ``slot_start_ready`` to ``ev_ready`` (combinational)
    ``otf_kfsched``, "385,016", 342, "139,365", 176, 176, 176, 712, ``cand_beat`` to ``cand_ready`` (combinational)
    ``otf_kfupd``, "837,065", 24, "108,657", 90, 249, 90, 417, ``u_minor.u_regime_d`` to ``kf_res``
    ``otf_refit``, "205,930", 45, "31,766", 531, 573, 540, 531, ``u_layer.corr_pre_q`` to ``u_layer.u_m.part_d_q``
-   ``otf_select``, "69,885", 0, "10,253", 320, 680, 320, n/r, ``count_q`` to ``track_ready``
+   ``otf_select``, "69,177", 0, "10,173", 362, 678, 362, 395, ``count_q`` to ``track_ready``
    ``otf_egress``, "22,180", 16, "7,371", 414, 414, 449, "1,317", ``slot_start_rec`` to ``u_queue.entry_q``
    ``otf_pvfind``, "219,546", 0, "28,190", 685, 685, 692, 765, ``in_word`` to ``fifo_q``
    ``otf_cfg``, "66,901", 0, "9,390", 196, 196, 578, "1,205", ``cfg_dp_idle`` to ``u_bank.shadow_q``

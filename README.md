@@ -143,10 +143,10 @@ layout settings. Only otf_ingress has been laid out with them, and otf_egress ha
 
 | Unit | Cells | Layout |
 |---|---|---|
-| otf_ingress | 26,873 | Routed with 0 DRC violations and setup met, fails hold (miss after two runs) |
+| otf_ingress | 26,993 | Routed with 0 DRC violations and setup met, fails hold (miss after two runs) |
 | otf_egress | 22,180 | Stopped in detailed routing on the earlier shared set-up (miss after three runs) |
 | otf_hitstore | 13,881 | Stopped in detailed routing on the earlier shared set-up (miss after two runs) |
-| otf_select, otf_cfg, otf_scan, otf_hough | 69,885, 66,901, 88,723, 94,849 | Not started, because only one layout at a time fits the 24 GB machine, and a run of these sizes needs the whole machine for more than two hours |
+| otf_select, otf_cfg, otf_scan, otf_hough | 69,177, 66,901, 88,725, 94,851 | Not started, because only one layout at a time fits the 24 GB machine, and a run of these sizes needs the whole machine for more than two hours |
 | otf_geom, otf_kfsched, otf_kfupd, otf_refit, otf_pvfind | 166,586, 385,016, 837,065, 205,930, 219,546 | Not laid out, because a layout above about 150,000 cells does not finish within the four-hour `PNR_TIMEOUT` |
 
 ## Known issues
@@ -174,10 +174,7 @@ layout settings. Only otf_ingress has been laid out with them, and otf_egress ha
   target repeats.
 - The covariance checks skip the minors of a result with the saturation flag set, as the specification allows,
   so a flagged track is not checked to be positive semidefinite (`doc/kalman.rst`, Checks).
-- Six rows of the synthesis table (ingress, geom, hitstore, both Hough sizes and select) come from runs before
-  the report gave the worst path between registers. Their RTL is unchanged and their worst slack of 320 ps or
-  more bounds it from below. Several port paths keep less than 208 ps within their budgets, the least being
-  the worker's result (90 ps). The whole block has no synthesis result, because its last run was stopped.
+- Several port paths keep less than 208 ps within their budgets, the least being the worker's result (90 ps). The whole block has no synthesis result, because its last run was stopped.
 - otf_pvfind (219,546 cells) is not laid out. It is above the size at which a unit layout finishes within
   `PNR_TIMEOUT`, mostly because of its 20,620 flops and the shifter that selects the chosen window.
 - `make pnr` does not pass. otf_ingress fails hold at BC on its outputs under the constraints of its run and on
