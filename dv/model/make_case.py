@@ -935,6 +935,23 @@ def hold_output_over_reset(folder, tweak):
     write_lines(path, lines)
 
 
+def search_trigger(folder, tweak):
+    """Start an output stall a delay after a trailer enters the vertex search, and the lines after it with it."""
+    stalls = sorted(ctrl_cycles(folder, "READY", 0))
+    number = tweak.get("stall", 0)
+    if number >= len(stalls):
+        raise SystemExit("make_case: the case has {} output stalls, the trigger needs stall {}".format(
+            len(stalls), number))
+    if tweak["delay"] < 1:
+        raise SystemExit("make_case: a trigger delay must be 1 cycle or more")
+    path = os.path.join(folder, "ctrl.vec")
+    lines = read_lines(path)
+    lines.insert(1, "{} TRIGGER {} {}".format(stalls[number], tweak["tag"] & 0xFF, tweak["delay"]))
+    write_lines(path, lines)
+    print("make_case: the output stall planned at {} starts {} cycles after tag {} enters the search".format(
+        stalls[number], tweak["delay"], tweak["tag"]))
+
+
 def presetn_access(folder, tweak):
     """Hold a read across the listed presetn falls, or present one at the listed releases."""
     path = os.path.join(folder, "ctrl.vec")
@@ -991,7 +1008,7 @@ def pause_after(folder, tweak):
 
 LOAD_TWEAKS = {"load_events": load_events, "first_cycle_beats": first_cycle_beats,
                "hold_output_over_reset": hold_output_over_reset, "pause_after": pause_after,
-               "presetn_access": presetn_access}
+               "presetn_access": presetn_access, "search_trigger": search_trigger}
 
 
 def trailer_field(word, name):

@@ -23,6 +23,9 @@ module otf_pv_search_tap
 
   trailer_word_t   leaving;
 
+  longint                   started_q;
+  logic          [TagW-1:0] started_tag_q;
+
   assign trailer = trailer_word_t'(in_word);
   assign leaving = trailer_word_t'(out_data);
 
@@ -34,6 +37,14 @@ module otf_pv_search_tap
     reset_seen = 1'b0;
     entered = 1'b0;
     age = 0;
+    started_q = 0;
+    started_tag_q = '0;
+  end
+
+  // Pass the taken trailers on to the testbench's trigger
+  always_comb begin
+    tb_top_pkg::pv_searches_started = started_q;
+    tb_top_pkg::pv_search_tag = 8'(started_tag_q);
   end
 
   // Count the resets that fall while a sent event's trailer is within its search latency, and the
@@ -43,7 +54,12 @@ module otf_pv_search_tap
       if (!reset_seen && entered) begin
         $display("otf_pv_search_tap: rst_n %0d cycles after the trailer of tag %02h entered the search, %s",
                  age + 1, trailer_tag_q, searching ? "still in the unit" : "which has left");
-        if (searching && age + 1 < PvSearchLatency) tb_top_pkg::pv_resets_in_search++;
+        if (searching && age + 1 < PvSearchLatency) begin
+          tb_top_pkg::pv_resets_in_search++;
+          if (!tb_top_pkg::pv_resets_by_tag.exists(trailer_tag_q))
+            tb_top_pkg::pv_resets_by_tag[trailer_tag_q] = 0;
+          tb_top_pkg::pv_resets_by_tag[trailer_tag_q]++;
+        end
       end
       reset_seen <= 1'b1;
       searching <= 1'b0;
@@ -51,7 +67,12 @@ module otf_pv_search_tap
     end else begin
       reset_seen <= 1'b0;
       age <= age + 1;
-      if (searching && !out_ready) tb_top_pkg::pv_held_cycles++;
+      if (searching && !out_ready) begin
+        tb_top_pkg::pv_held_cycles++;
+        if (!tb_top_pkg::pv_held_by_tag.exists(trailer_tag_q))
+          tb_top_pkg::pv_held_by_tag[trailer_tag_q] = 0;
+        tb_top_pkg::pv_held_by_tag[trailer_tag_q]++;
+      end
       if (out_valid && out_ready && out_last && leaving.tag == trailer_tag_q && searching) begin
         searching <= 1'b0;
         if (age + 1 < PvSearchLatency)
@@ -63,6 +84,8 @@ module otf_pv_search_tap
         entered <= 1'b1;
         trailer_tag_q <= trailer.tag;
         age <= 0;
+        started_q <= started_q + 1;
+        started_tag_q <= trailer.tag;
       end
     end
   end

@@ -166,6 +166,23 @@ module tb_top
   longint resets_in_search_required;
   longint held_cycles_required;
 
+  // Trigger on a trailer taken into the vertex search. Vector lines planned from its anchor on wait
+  // for it and then follow with the anchor moved to the cycle in which it fires.
+  typedef enum int unsigned {
+    TriggerNone,
+    TriggerArmed,
+    TriggerCounting,
+    TriggerFired
+  } trigger_state_e;
+
+  trigger_state_e trigger_state;
+  longint trigger_anchor;
+  logic [7:0] trigger_tag;
+  longint trigger_delay;
+  longint trigger_taken;
+  longint trigger_shift;
+  longint searches_seen;
+
   // Beats lost by full link FIFOs
   LinkLossCheck loss_check;
 
@@ -304,7 +321,10 @@ module tb_top
       else if (tok[1] == "MIN_DROPPED") op.kind = CtrlMinDropped;
       else if (tok[1] == "RESET_IN_SEARCH") op.kind = CtrlResetInSearch;
       else if (tok[1] == "TRAILER_HELD") op.kind = CtrlTrailerHeld;
-      else if (tok[1] == "END") begin
+      else if (tok[1] == "TRIGGER") begin
+        arm_trigger(op.cycle, tok);
+        continue;
+      end else if (tok[1] == "END") begin
         op.kind   = CtrlEnd;
         end_cycle = op.cycle;
       end else status.error({"ctrl.vec: unknown operation ", tok[1]});
@@ -340,9 +360,104 @@ module tb_top
     ctrl_q.sort() with (item.cycle);
   endtask
 
+  // Take the trigger of a TRIGGER line: anchor cycle, tag and delay after the trailer's transfer
+  task automatic arm_trigger(longint anchor, string tok[$]);
+    if (tok.size() != 4) begin
+      status.error("ctrl.vec: a TRIGGER line needs a tag and a delay");
+      return;
+    end
+    if (trigger_state != TriggerNone) begin
+      status.error("ctrl.vec: more than one TRIGGER line");
+      return;
+    end
+    trigger_state = TriggerArmed;
+    trigger_anchor = anchor;
+    trigger_tag = 8'(tok[2].atoi());
+    trigger_delay = longint'(tok[3].atoi());
+    if (trigger_delay < 1) status.error("ctrl.vec: a TRIGGER delay must be 1 or more");
+  endtask
+
+  // Cycle at which a vector line planned for the given cycle is due, or -1 while it waits for the trigger
+  function automatic longint scheduled(longint planned);
+    if (trigger_state == TriggerNone || planned < trigger_anchor) return planned;
+    if (trigger_state != TriggerFired) return -1;
+    return planned + trigger_shift;
+  endfunction
+
+  function automatic bit due(longint planned);
+    longint at;
+    at = scheduled(planned);
+    return at >= 0 && at <= cycle;
+  endfunction
+
+  // Count the vector lines planned before the trigger's anchor that are not yet due
+  function automatic longint lines_before_anchor();
+    longint count;
+    count = 0;
+    foreach (link_q[i]) begin
+      foreach (link_q[i][k]) begin
+        if (link_q[i][k].cycle >= trigger_anchor) break;
+        if (link_q[i][k].cycle > cycle) count++;
+      end
+    end
+    foreach (apb_q[k]) begin
+      if (apb_q[k].kind != OpWaitOutput && apb_q[k].cycle > cycle && apb_q[k].cycle < trigger_anchor)
+        count++;
+    end
+    foreach (ctrl_q[k]) begin
+      if (ctrl_q[k].cycle > cycle && ctrl_q[k].cycle < trigger_anchor) count++;
+    end
+    return count;
+  endfunction
+
+  // Fire the trigger its delay after the trailer of its tag is taken into the vertex search
+  task automatic step_trigger();
+    longint early;
+    string  direction;
+    if (trigger_state == TriggerNone || trigger_state == TriggerFired) return;
+    if (!pv_search_tapped) begin
+      status.error("no vertex search tap, the trigger cannot fire");
+      trigger_state = TriggerFired;
+      return;
+    end
+
+    // Note the transfer, which the tap shows from the edge after it
+    if (trigger_state == TriggerArmed && pv_searches_started != searches_seen) begin
+      searches_seen = pv_searches_started;
+      if (pv_search_tag == trigger_tag) begin
+        trigger_taken = cycle - 1;
+        trigger_state = TriggerCounting;
+        $display(
+            "[%0d] trailer of tag %02h taken into the vertex search at %0d, trigger in %0d cycles",
+            cycle, trigger_tag, trigger_taken, trigger_delay);
+      end
+    end
+    if (trigger_state != TriggerCounting || cycle - trigger_taken < trigger_delay) return;
+
+    // Move the lines planned from the anchor on to this cycle
+    trigger_shift = cycle - trigger_anchor;
+    trigger_state = TriggerFired;
+    if (trigger_shift < 0) direction = "earlier";
+    else direction = "later";
+    $display("[%0d] trigger fired, lines planned from %0d on follow %0d cycles %s", cycle,
+             trigger_anchor, trigger_shift < 0 ? -trigger_shift : trigger_shift, direction);
+
+    // A trigger that fires before lines planned ahead of it have run would reorder the case
+    early = lines_before_anchor();
+    if (early > 0)
+      status.error($sformatf(
+                   "[%0d] trigger fired with %0d vector lines planned before cycle %0d still to come",
+                   cycle,
+                   early,
+                   trigger_anchor
+                   ));
+  endtask
+
   // Apply control operations due at this cycle
   task automatic apply_ctrl();
-    while (ctrl_q.size() > 0 && ctrl_q[0].cycle <= cycle) begin
+    while (ctrl_q.size() > 0 && due(
+        ctrl_q[0].cycle
+    )) begin
       ctrl_op_t op;
       op = ctrl_q.pop_front();
       case (op.kind)
@@ -751,12 +866,12 @@ module tb_top
     endcase
 
     // Start a probe read held across presetn, or one presented with its release
-    if (apb_held_q.size() > 0 && apb_held_q[0] <= cycle) begin
+    if (apb_held_q.size() > 0 && due(apb_held_q[0])) begin
       void'(apb_held_q.pop_front());
       if (apb_state == ApbIdle) start_probe("read held across presetn");
       else status.error($sformatf("[%0d] APB busy before presetn, held access not tried", cycle));
     end
-    if (apb_early_q.size() > 0 && apb_early_q[0] <= cycle) begin
+    if (apb_early_q.size() > 0 && due(apb_early_q[0])) begin
       void'(apb_early_q.pop_front());
       if (apb_state == ApbIdle) start_probe("read presented at the presetn release");
       else
@@ -775,7 +890,7 @@ module tb_top
           apb_done++;
           $display("[%0d] output complete, APB accesses continue", cycle);
         end
-      end else if (apb_q.size() > 0 && apb_q[0].cycle <= cycle) begin
+      end else if (apb_q.size() > 0 && due(apb_q[0].cycle)) begin
         apb_setup(apb_q.pop_front());
       end
     end else if (!apb_probe && apb_low_edge > 0 && cycle - apb_low_edge == ProbeStart && presetn) begin
@@ -857,7 +972,7 @@ module tb_top
       end
     end
     for (int i = 0; i < Links; i++) begin
-      if (link_q[i].size() > 0 && link_q[i][0].cycle <= cycle) begin
+      if (link_q[i].size() > 0 && due(link_q[i][0].cycle)) begin
         link_tvalid[i] <= 1'b1;
         link_tdata[i]  <= link_q[i][0].data;
         link_tlast[i]  <= link_q[i][0].last;
@@ -922,7 +1037,15 @@ module tb_top
 
     if (status.errors >= MaxErrors) finish_run();
     if (inputs_done && cycle - done_since >= QuietCycles) finish_run();
-    if (cycle >= end_cycle) begin
+    if (trigger_state != TriggerNone && trigger_state != TriggerFired && cycle >= end_cycle) begin
+      status.error($sformatf(
+                   "watchdog at cycle %0d: no trailer of tag %02h was taken into the vertex search",
+                   cycle,
+                   trigger_tag
+                   ));
+      finish_run();
+    end
+    if (due(end_cycle)) begin
       if (!inputs_done)
         status.error($sformatf(
                      "watchdog at cycle %0d: beats %0d/%0d, APB %0d/%0d, words %0d/%0d",
@@ -939,6 +1062,9 @@ module tb_top
   endtask
 
   task automatic finish_run();
+    string  which;
+    longint resets_met;
+    longint held_met;
     $fclose(out_fd);
     loss_check.finish(status);
     if (trailers_seen > 1) begin
@@ -965,27 +1091,39 @@ module tb_top
     if (drop_checked > 0)
       $display("[%0d] %0d dropped trailers checked to follow the one before them on the next ready cycle",
                cycle, drop_checked);
+    // Count for the trigger's trailer alone when the case has a trigger
+    if (trigger_state != TriggerNone) begin
+      which = $sformatf("the trailer of tag %02h", trigger_tag);
+      resets_met = pv_resets_by_tag.exists(trigger_tag) ? pv_resets_by_tag[trigger_tag] : 0;
+      held_met = pv_held_by_tag.exists(trigger_tag) ? pv_held_by_tag[trigger_tag] : 0;
+    end else begin
+      which = "a trailer";
+      resets_met = pv_resets_in_search;
+      held_met = pv_held_cycles;
+    end
+    if (trigger_state != TriggerNone && trigger_state != TriggerFired)
+      status.error($sformatf("the trigger on the search of tag %02h never fired", trigger_tag));
     if (resets_in_search_required > 0) begin
       if (!pv_search_tapped) status.error("no vertex search tap, the reset-in-search check cannot run");
-      else if (pv_resets_in_search < resets_in_search_required)
+      else if (resets_met < resets_in_search_required)
         status.error($sformatf(
-                     "%0d rst_n fell with a trailer in the vertex search, at least %0d expected",
-                     pv_resets_in_search,
+                     "%0d rst_n fell with %s in the vertex search, at least %0d expected",
+                     resets_met,
+                     which,
                      resets_in_search_required
                      ));
-      else
-        $display("[%0d] %0d rst_n fell with a trailer in the vertex search", cycle,
-                 pv_resets_in_search);
+      else $display("[%0d] %0d rst_n fell with %s in the vertex search", cycle, resets_met, which);
     end
     if (held_cycles_required > 0) begin
       if (!pv_search_tapped) status.error("no vertex search tap, the held-trailer check cannot run");
-      else if (pv_held_cycles < held_cycles_required)
+      else if (held_met < held_cycles_required)
         status.error($sformatf(
-                     "a trailer was held in the vertex finder for %0d cycles, at least %0d expected",
-                     pv_held_cycles,
+                     "%s was held in the vertex finder for %0d cycles, at least %0d expected",
+                     which,
+                     held_met,
                      held_cycles_required
                      ));
-      else $display("[%0d] a trailer was held in the vertex finder for %0d cycles", cycle, pv_held_cycles);
+      else $display("[%0d] %s was held in the vertex finder for %0d cycles", cycle, which, held_met);
     end
     if (load_dropped < min_dropped)
       status.error($sformatf(
@@ -1061,6 +1199,13 @@ module tb_top
     drop_checked = 0;
     resets_in_search_required = 0;
     held_cycles_required = 0;
+    trigger_state = TriggerNone;
+    trigger_anchor = 0;
+    trigger_tag = '0;
+    trigger_delay = 0;
+    trigger_taken = -1;
+    trigger_shift = 0;
+    searches_seen = 0;
     tready_low = 0;
     first_beat_required = 1'b0;
     first_beat_resets = 0;
@@ -1119,6 +1264,7 @@ module tb_top
   always @(posedge clk) begin
     cycle = cycle + 1;
     check_resets();
+    step_trigger();
     step_losses();
     step_links();
     step_output();

@@ -245,7 +245,14 @@ package tb_top_pkg;
   // the unit by the output, counted by a tap where the unit exists
   longint pv_resets_in_search;
   longint pv_held_cycles;
+  longint pv_resets_by_tag[bit [7:0]];
+  longint pv_held_by_tag[bit [7:0]];
   bit pv_search_tapped;
+
+  // Sent trailers taken into the search so far and the tag of the last one, as registered by the tap,
+  // so a reader at a clock edge sees the trailers taken up to the edge before
+  longint pv_searches_started;
+  logic [7:0] pv_search_tag;
 
   // Link beats as taken at the ports
   typedef struct {
