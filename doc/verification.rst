@@ -180,6 +180,21 @@ unevenly over the layers (one to five blocks each, every block owned).
        1,440-cycle latency limit
    * - ``refit_burst_stall``
      - The refit burst with a 1,500-cycle output stall and 40 % backpressure
+   * - ``pv_reset_search``
+     - ``rst_n`` during a vertex search. Three events pass, and two more are cut by the reset. The output is
+       held 8 cycles after the trailer of tag 3 is taken into the vertex search, and ``rst_n`` falls 4 cycles
+       later for 16 cycles, so it reaches the finder within the 32-cycle search. The track words of tag 3
+       have left by then and must appear, while its trailer and every word of tag 4 must not. Three events
+       follow the reset, with a link beat in its first cycle. The case fails unless the reset met the
+       trailer of tag 3 in the search
+   * - ``pv_commit_pending``
+     - A COMMIT that waits for a trailer held in the vertex finder. Tags 0 to 2 use bank 1, and a commit of
+       PV_MIN_SUM = 1 then makes bank 0 active. A second COMMIT (PV_WINDOW = 1, PV_BIN_SHIFT = 3,
+       PV_MIN_SUM = 4,095) is written while tag 2 is in flight. The output is held for 425 cycles from 12
+       cycles after the trailer of tag 2 is taken into the vertex search, and tags 3 and 4 open during the
+       hold. They must take bank 0, because the copy into bank 1 waits until that trailer has left the
+       output port, and tag 5 must take bank 1 with the new settings and NO_VERTEX. The case fails unless
+       the trailer of tag 2 was held for at least 300 cycles
    * - ``random_long``
      - 200 generator events with 10 % backpressure (``make random``)
    * - ``score``
@@ -216,6 +231,28 @@ when the event has no hits. A bound tap also reports the worst and mean time fro
 at the scheduler to its last track at select, and how many events exceed the 800-cycle filter share. An
 event is counted once select has retired every candidate that the scan reported for it. A run ends with a
 watchdog error when the expected words have not all been seen by the END cycle of the case.
+
+Cases placed from the vertex search
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``pv_reset_search`` and ``pv_commit_pending`` need a reset or a stall while one trailer is in the vertex
+finder, a moment that moves with the latency of the block. Each case therefore starts its output stall from a
+``search_trigger`` on that trailer, and the steps planned after the stall follow it. The expected words are the
+same for every delay that keeps the situation. In ``pv_reset_search`` the finder loses the trailer of tag 3
+whenever the reset falls after its last track word has left and before the trailer has, and the model expects
+those track words and no trailer.
+
+Copies of the two cases with other delays, written by ``make_case.py`` and run on the top-level testbench,
+pass from 1 to 24 cycles in ``pv_reset_search`` and from 1 to 30 cycles in ``pv_commit_pending``. At 25 cycles
+the reset reaches the finder after the search, and at 31 the trailer of tag 2 leaves before the hold, so the
+case fails its own check. Copies that start the cut events of ``pv_reset_search`` 240 or 100 cycles earlier or
+100 or 250 cycles later, or the second run of events of ``pv_commit_pending`` 250 or 100 cycles earlier or later,
+move the search against the planned cycles as a change of latency would. They pass with the trigger and fail
+with the stall at its planned cycle.
+
+The lines planned ahead of the stall keep their cycles. If the search began more than about 250 cycles
+earlier than planned in ``pv_reset_search``, the trigger would fire before the beats of tag 4 were sent, and
+the testbench then fails the case.
 
 Load events
 ~~~~~~~~~~~
@@ -319,6 +356,13 @@ A case file can set these fields beside its phases and tweaks.
        that no longer builds its situation stops in ``make_case.py``
    * - ``sat_tracks``
      - The fewest kept tracks with the saturation flag in the model's output, checked in the same way
+   * - ``reset_in_search``
+     - The fewest ``rst_n`` resets that must reach ``otf_pvfind`` while a sent trailer is within its 32-cycle
+       search, as a tap bound into the unit counts them. With a ``search_trigger`` only the trigger's
+       trailer counts
+   * - ``trailer_held``
+     - The fewest cycles in which a sent trailer must be in ``otf_pvfind`` with the output held off, counted
+       by the same tap, and again only for the trigger's trailer when there is one
    * - phase ``sweep``
      - Expands into a config phase and an events phase for every bank: the banks of ``corners`` (each over
        ``corner_base`` and the defaults of the swept registers), then ``banks`` random banks drawn from
@@ -351,6 +395,12 @@ A case file can set these fields beside its phases and tweaks.
    * - tweak ``pause_after``
      - Delays every link beat, register access and control step after the last marker of ``tag`` by
        ``cycles``, so that a backlog drains before the next phase
+   * - tweak ``search_trigger``
+     - Starts output stall number ``stall`` (0, the first, by default) ``delay`` cycles after the tap sees
+       the trailer of ``tag`` taken into the vertex search, whatever the cycle that the case planned for it.
+       Every link beat, register access and control step planned from that stall on moves with it, END and
+       a reset after the stall included. The run fails when the trailer never enters the search, or when
+       the trigger fires while lines planned ahead of the stall are still to come
 
 Unit testbenches
 ----------------

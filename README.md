@@ -160,9 +160,11 @@ layout settings. Only otf_ingress has been laid out with them, and otf_egress ha
   candidate can take 859 to 906 cycles, and six one-hit layers exceed the share by 26 cycles. In `refit_burst`
   the last track of two of eight events leaves 819 cycles after the last candidate, over the share, although
   the 1,440-cycle limit holds (worst 1,204) (`doc/kfsched.rst`, Latency of a refitted track).
-- The cases `pv_reset_search` and `pv_commit_pending` place a reset and a stall from the vertex finder's
-  measured timing, so a change of the block's latency moves them. Their testbench checks then fail the case
-  rather than let it pass without the situation, as happened once when the worker grew to 46 stages.
+- The cases `pv_reset_search` and `pv_commit_pending` start their stall, and the reset after it, from the
+  vertex search of a named trailer, but the link beats and register writes planned ahead of the stall keep
+  their cycles. If the search of tag 3 began more than about 250 cycles earlier than planned, the trigger of
+  `pv_reset_search` would fire before tag 4 has been sent, and the testbench would fail the case
+  (`doc/verification.rst`, Cases placed from the vertex search).
 - While its queue of failing tracks is full, the refit stage holds off every input track for up to 7 cycles,
   because its ready comes from the registered room in its queues. The scheduler's formal harness takes every
   track at once, so the proofs do not cover this hold-off.
