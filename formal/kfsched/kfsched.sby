@@ -2,6 +2,7 @@
 one_entry small
 two_entries two
 bound single retire
+bound_free free_single retire
 bound_two two_single decision_only
 bound_reach reach_single reach
 cover small
@@ -13,9 +14,11 @@ one_entry: depth 30
 two_entries: mode bmc
 two_entries: depth 24
 bound: mode bmc
-bound: depth 51
+bound: depth 60
+bound_free: mode bmc
+bound_free: depth 51
 bound_two: mode bmc
-bound_two: depth 42
+bound_two: depth 56
 bound_reach: mode bmc
 bound_reach: depth 40
 bound_reach: expect fail
@@ -29,17 +32,19 @@ multiclock off
 one_entry: abc bmc3
 two_entries: abc bmc3
 bound: abc bmc3
+bound_free: abc bmc3
 bound_two: abc bmc3
 bound_reach: abc bmc3
 cover: smtbmc yices
 own: smtbmc yices
 
 [script]
-small: read_slang -DSYNTHESIS -DFORMAL -G NUM_ENTRIES=2 --top otf_kfsched_formal otf_pkg.sv otf_cand_if.sv otf_kf_if.sv otf_track_if.sv otf_refit_if.sv otf_cfg_if.sv otf_ram_1r1w.sv otf_kfsched_pkg.sv otf_kfsched_order.sv otf_kfsched_admit.sv otf_kfsched_ctx.sv otf_kfsched_decide.sv otf_kfsched_best4.sv otf_kfsched_fifo.sv otf_kfsched_lane.sv otf_kfsched_out.sv otf_kfsched.sv otf_kfsched_checks.sv otf_kfsched_lane_checks.sv otf_kfsched_fifo_checks.sv otf_kf_pkg.sv otf_kf_seed.sv otf_kfsched_formal.sv
-single: read_slang -DSYNTHESIS -DFORMAL -G NUM_ENTRIES=2 -G MAX_BURST=1 -G WORKER_LATENCY=2 -G REFIT_WAIT_MAX=1 --top otf_kfsched_formal otf_pkg.sv otf_cand_if.sv otf_kf_if.sv otf_track_if.sv otf_refit_if.sv otf_cfg_if.sv otf_ram_1r1w.sv otf_kfsched_pkg.sv otf_kfsched_order.sv otf_kfsched_admit.sv otf_kfsched_ctx.sv otf_kfsched_decide.sv otf_kfsched_best4.sv otf_kfsched_fifo.sv otf_kfsched_lane.sv otf_kfsched_out.sv otf_kfsched.sv otf_kfsched_checks.sv otf_kfsched_lane_checks.sv otf_kfsched_fifo_checks.sv otf_kf_pkg.sv otf_kf_seed.sv otf_kfsched_formal.sv
-reach_single: read_slang -DSYNTHESIS -DFORMAL -DREACH -G NUM_ENTRIES=2 -G MAX_BURST=1 -G WORKER_LATENCY=2 -G REFIT_WAIT_MAX=1 --top otf_kfsched_formal otf_pkg.sv otf_cand_if.sv otf_kf_if.sv otf_track_if.sv otf_refit_if.sv otf_cfg_if.sv otf_ram_1r1w.sv otf_kfsched_pkg.sv otf_kfsched_order.sv otf_kfsched_admit.sv otf_kfsched_ctx.sv otf_kfsched_decide.sv otf_kfsched_best4.sv otf_kfsched_fifo.sv otf_kfsched_lane.sv otf_kfsched_out.sv otf_kfsched.sv otf_kfsched_checks.sv otf_kfsched_lane_checks.sv otf_kfsched_fifo_checks.sv otf_kf_pkg.sv otf_kf_seed.sv otf_kfsched_formal.sv
-two: read_slang -DSYNTHESIS -DFORMAL -G NUM_ENTRIES=4 --top otf_kfsched_formal otf_pkg.sv otf_cand_if.sv otf_kf_if.sv otf_track_if.sv otf_refit_if.sv otf_cfg_if.sv otf_ram_1r1w.sv otf_kfsched_pkg.sv otf_kfsched_order.sv otf_kfsched_admit.sv otf_kfsched_ctx.sv otf_kfsched_decide.sv otf_kfsched_best4.sv otf_kfsched_fifo.sv otf_kfsched_lane.sv otf_kfsched_out.sv otf_kfsched.sv otf_kfsched_checks.sv otf_kfsched_lane_checks.sv otf_kfsched_fifo_checks.sv otf_kf_pkg.sv otf_kf_seed.sv otf_kfsched_formal.sv
-two_single: read_slang -DSYNTHESIS -DFORMAL -G NUM_ENTRIES=4 -G MAX_BURST=1 -G WORKER_LATENCY=2 -G REFIT_WAIT_MAX=1 --top otf_kfsched_formal otf_pkg.sv otf_cand_if.sv otf_kf_if.sv otf_track_if.sv otf_refit_if.sv otf_cfg_if.sv otf_ram_1r1w.sv otf_kfsched_pkg.sv otf_kfsched_order.sv otf_kfsched_admit.sv otf_kfsched_ctx.sv otf_kfsched_decide.sv otf_kfsched_best4.sv otf_kfsched_fifo.sv otf_kfsched_lane.sv otf_kfsched_out.sv otf_kfsched.sv otf_kfsched_checks.sv otf_kfsched_lane_checks.sv otf_kfsched_fifo_checks.sv otf_kf_pkg.sv otf_kf_seed.sv otf_kfsched_formal.sv
+small: read_slang -DSYNTHESIS -DFORMAL -G NUM_ENTRIES=2 --top otf_kfsched_formal otf_pkg.sv otf_refit_pkg.sv otf_cand_if.sv otf_kf_if.sv otf_track_if.sv otf_refit_if.sv otf_cfg_if.sv otf_ram_1r1w.sv otf_kfsched_pkg.sv otf_kfsched_order.sv otf_kfsched_admit.sv otf_kfsched_ctx.sv otf_kfsched_decide.sv otf_kfsched_best4.sv otf_kfsched_fifo.sv otf_kfsched_lane.sv otf_kfsched_out.sv otf_kfsched.sv otf_kfsched_checks.sv otf_kfsched_lane_checks.sv otf_kfsched_fifo_checks.sv otf_kf_pkg.sv otf_kf_seed.sv otf_kfsched_formal.sv
+single: read_slang -DSYNTHESIS -DFORMAL -G NUM_ENTRIES=2 -G MAX_BURST=1 -G WORKER_LATENCY=2 -G REFIT_WAIT_MAX=1 --top otf_kfsched_formal otf_pkg.sv otf_refit_pkg.sv otf_cand_if.sv otf_kf_if.sv otf_track_if.sv otf_refit_if.sv otf_cfg_if.sv otf_ram_1r1w.sv otf_kfsched_pkg.sv otf_kfsched_order.sv otf_kfsched_admit.sv otf_kfsched_ctx.sv otf_kfsched_decide.sv otf_kfsched_best4.sv otf_kfsched_fifo.sv otf_kfsched_lane.sv otf_kfsched_out.sv otf_kfsched.sv otf_kfsched_checks.sv otf_kfsched_lane_checks.sv otf_kfsched_fifo_checks.sv otf_kf_pkg.sv otf_kf_seed.sv otf_kfsched_formal.sv
+free_single: read_slang -DSYNTHESIS -DFORMAL -G NUM_ENTRIES=2 -G MAX_BURST=1 -G WORKER_LATENCY=2 -G REFIT_WAIT_MAX=1 -G HOLD_MAX=0 --top otf_kfsched_formal otf_pkg.sv otf_refit_pkg.sv otf_cand_if.sv otf_kf_if.sv otf_track_if.sv otf_refit_if.sv otf_cfg_if.sv otf_ram_1r1w.sv otf_kfsched_pkg.sv otf_kfsched_order.sv otf_kfsched_admit.sv otf_kfsched_ctx.sv otf_kfsched_decide.sv otf_kfsched_best4.sv otf_kfsched_fifo.sv otf_kfsched_lane.sv otf_kfsched_out.sv otf_kfsched.sv otf_kfsched_checks.sv otf_kfsched_lane_checks.sv otf_kfsched_fifo_checks.sv otf_kf_pkg.sv otf_kf_seed.sv otf_kfsched_formal.sv
+reach_single: read_slang -DSYNTHESIS -DFORMAL -DREACH -G NUM_ENTRIES=2 -G MAX_BURST=1 -G WORKER_LATENCY=2 -G REFIT_WAIT_MAX=1 --top otf_kfsched_formal otf_pkg.sv otf_refit_pkg.sv otf_cand_if.sv otf_kf_if.sv otf_track_if.sv otf_refit_if.sv otf_cfg_if.sv otf_ram_1r1w.sv otf_kfsched_pkg.sv otf_kfsched_order.sv otf_kfsched_admit.sv otf_kfsched_ctx.sv otf_kfsched_decide.sv otf_kfsched_best4.sv otf_kfsched_fifo.sv otf_kfsched_lane.sv otf_kfsched_out.sv otf_kfsched.sv otf_kfsched_checks.sv otf_kfsched_lane_checks.sv otf_kfsched_fifo_checks.sv otf_kf_pkg.sv otf_kf_seed.sv otf_kfsched_formal.sv
+two: read_slang -DSYNTHESIS -DFORMAL -G NUM_ENTRIES=4 --top otf_kfsched_formal otf_pkg.sv otf_refit_pkg.sv otf_cand_if.sv otf_kf_if.sv otf_track_if.sv otf_refit_if.sv otf_cfg_if.sv otf_ram_1r1w.sv otf_kfsched_pkg.sv otf_kfsched_order.sv otf_kfsched_admit.sv otf_kfsched_ctx.sv otf_kfsched_decide.sv otf_kfsched_best4.sv otf_kfsched_fifo.sv otf_kfsched_lane.sv otf_kfsched_out.sv otf_kfsched.sv otf_kfsched_checks.sv otf_kfsched_lane_checks.sv otf_kfsched_fifo_checks.sv otf_kf_pkg.sv otf_kf_seed.sv otf_kfsched_formal.sv
+two_single: read_slang -DSYNTHESIS -DFORMAL -G NUM_ENTRIES=4 -G MAX_BURST=1 -G WORKER_LATENCY=2 -G REFIT_WAIT_MAX=1 --top otf_kfsched_formal otf_pkg.sv otf_refit_pkg.sv otf_cand_if.sv otf_kf_if.sv otf_track_if.sv otf_refit_if.sv otf_cfg_if.sv otf_ram_1r1w.sv otf_kfsched_pkg.sv otf_kfsched_order.sv otf_kfsched_admit.sv otf_kfsched_ctx.sv otf_kfsched_decide.sv otf_kfsched_best4.sv otf_kfsched_fifo.sv otf_kfsched_lane.sv otf_kfsched_out.sv otf_kfsched.sv otf_kfsched_checks.sv otf_kfsched_lane_checks.sv otf_kfsched_fifo_checks.sv otf_kf_pkg.sv otf_kf_seed.sv otf_kfsched_formal.sv
 prep -top otf_kfsched_formal
 flatten
 cutpoint w:*u_state_ram.rdata w:*u_hit_ram.rdata
@@ -55,6 +60,7 @@ memory -nomap
 
 [files]
 ../../rtl/common/otf_pkg.sv
+../../rtl/refit/otf_refit_pkg.sv
 ../../rtl/common/otf_cand_if.sv
 ../../rtl/common/otf_kf_if.sv
 ../../rtl/common/otf_track_if.sv

@@ -8,7 +8,8 @@ module otf_kfsched_formal
     parameter int unsigned NUM_EVENTS = 2,
     parameter int unsigned MAX_BURST = 2,
     parameter int unsigned WORKER_LATENCY = 3,
-    parameter int unsigned REFIT_WAIT_MAX = 2
+    parameter int unsigned REFIT_WAIT_MAX = 2,
+    parameter int unsigned HOLD_MAX = otf_refit_pkg::RefitHoldMax
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,6 +31,8 @@ module otf_kfsched_formal
 
   localparam int unsigned LaneEntries = NUM_ENTRIES / NUM_WORKERS;
   localparam int unsigned AgeW = $clog2(REFIT_WAIT_MAX + 1);
+  localparam int unsigned HoldW = $clog2(HOLD_MAX + 2);
+  localparam int unsigned RefitLatency = REFIT_WAIT_MAX + 2 * HOLD_MAX;
 
   otf_cfg_if cfg_if ();
   otf_cand_if cand_if ();
@@ -56,7 +59,7 @@ module otf_kfsched_formal
       .WORKER_LATENCY(WORKER_LATENCY),
       .MAX_BURST     (MAX_BURST),
       .HIT_DROP_REFIT(1'b1),
-      .REFIT_LATENCY (REFIT_WAIT_MAX)
+      .REFIT_LATENCY (RefitLatency)
   ) u_dut (
       .clk  (clk),
       .rst_n(rst_n),
@@ -197,8 +200,16 @@ module otf_kfsched_formal
     assume property (@(posedge clk) (res_chi2_rphi[w] < 16'd4) && (res_chi2_rz[w] < 16'd4));
   end
 
-  // The output is never held off, so that retirement is bounded
-  assume property (@(posedge clk) track_ready);
+  // Refit stage hold-off: ready is free, but a waiting track is taken after at most HOLD_MAX cycles held off.
+  // The count follows the hold-off count of otf_refit_checks, which asserts the same limit in simulation.
+  logic [HoldW-1:0] held_off_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !track_if.valid || track_ready) held_off_q <= '0;
+    else held_off_q <= held_off_q + 1'b1;
+  end
+
+  assume property (@(posedge clk) !rst_n || !track_if.valid || track_ready || (held_off_q < HoldW'(HOLD_MAX)));
 
   // The free-entry counters of admission agree with the entry status, less a commit on its way to the lane
   for (genvar w = 0; w < NUM_WORKERS; w++) begin : g_lemma
@@ -476,6 +487,10 @@ module otf_kfsched_formal
   cover property (@(posedge clk) rst_n && header_accept && (headers_q == 2'd2) && (results_q >= 3'd3));
   cover property (@(posedge clk) rst_n && refit_if.valid && refit_if.cmd.refit);
   cover property (@(posedge clk) rst_n && u_dut.g_lane[0].u_lane.decide_valid && u_dut.g_lane[0].u_lane.decide_refit);
+
+  // Reach a track taken after the whole hold-off with a second track behind it in the output FIFO
+  cover property (@(posedge clk) rst_n && track_if.valid && track_if.ready && (held_off_q == HoldW'(HOLD_MAX))
+      && (u_dut.u_out.u_fifo.count_q == 2'd2));
 
 `ifdef REACH
   // Claim that no refitted entry of lane 0 is released after a layer step. The run is expected to fail, and its
