@@ -282,14 +282,28 @@ Kalman scheduler
 ----------------
 
 The scheduler's harness and its bounded tasks are described in the Kalman scheduler document, section
-Verification. Its entry ownership is proved there by induction with invariants of the lane pipeline.
+Verification. Its entry ownership is proved there by induction with invariants of the lane pipeline. The
+harness holds off the scheduler's ``track`` output as the refit stage does while its queue of failing tracks
+is full, for up to ``RefitHoldMax`` (7) cycles before it takes a waiting track, and the retirement bounds
+count that hold-off in *R*. Every task but ``bound_free`` runs with the hold-off. ``bound_free`` keeps the
+output free, so that the whole retirement bound with a refit is still proved for the first candidates.
+
+To show that the tasks see the hold-off, a copy of the RTL was run in which ``otf_kfsched_out`` pops its
+output FIFO whenever a track is valid, ready or not, so that a track held off is lost. In a design-time run
+of the copy, which no target repeats, ``one_entry`` and ``two_entries`` failed at step 12 on the check that a
+waiting track stays valid, ``bound`` and ``bound_two`` failed ``a_decision`` at steps 42 and 54 for an entry
+whose track never reached the refit stage, and the induction of ``own`` no longer closed
+(``a_lemma_tokens``). ``bound_free`` passed, because the fault changes nothing while ready is high, as it
+was in every task of the earlier harness. The cover and reachability tasks hold no assertion
+that the fault could break.
 
 Results
 -------
 
-Every task passed in the last ``.ci/run``, which ran all 23 beside its other chains in 1,312 s. Its times by
-task are not given, so the times in the table come from two earlier runs on an eight-core machine shared with
-other jobs, where each task had a fraction of a core. Each time is the task's wall-clock time, followed by its
+Every task passed in the last ``.ci/run``, which ran all 23 tasks of the time beside its other chains in
+1,312 s. The ``kfsched`` tasks have changed since, and ``bound_free`` was added, so that run does not cover
+them. That run gives no times by task, so the times in the table come from earlier runs on an eight-core
+machine shared with other jobs, where each task had a fraction of a core. Each time is the task's wall-clock time, followed by its
 CPU time in parentheses. On eight free cores with the default ``FORMAL_JOBS`` a full run would be bound by its
 longest task, at about 7 minutes, which was not measured.
 
@@ -297,7 +311,8 @@ longest task, at about 7 minutes, which was not measured.
    :header: "Rows", "Run"
    :widths: 30, 70
 
-   ``ingress`` and ``kfsched``, "A full ``make formal`` with ``FORMAL_JOBS=3`` at a load average of 20 to 26: 1,914 s (32 minutes), CPU times adding up to 2,265 s, longest task 396 s (``small_order``)"
+   ``ingress``, "A full ``make formal`` with ``FORMAL_JOBS=3`` at a load average of 20 to 26: 1,914 s (32 minutes), CPU times adding up to 2,265 s, longest task 396 s (``small_order``)"
+   ``kfsched``, "The eight kfsched tasks on the present harness, run one at a time with ``scripts/formal.sh`` and ``FORMAL_JOBS=1`` at a load average of about 20, with CPU times close to the wall-clock times: 1,046 s for the eight, CPU times adding up to 1,035 s, longest task 264 s (``one_entry``)"
    ``egress``, "The eleven egress tasks alone, as two runs of ``scripts/formal.sh`` side by side with ``FORMAL_JOBS=1`` each, at a load average of about 25: 1,488 s for the eight bounded tasks and 586 s for the three order proofs"
 
 .. csv-table:: Tasks of ``make formal``
@@ -320,13 +335,14 @@ longest task, at about 7 minutes, which was not measured.
    ``ingress`` alloc, "``a_index``, ``a_record``, ``a_record_count``, ``a_take_count``", PASS, "bmc, 30 steps, 103 s (65 s)"
    ``ingress`` record_after, ``a_record_after``, PASS, "bmc, 10 steps, 3 s (0 s)"
    ``ingress`` unit, every ingress property but ``a_record_after``, PASS, "bmc, 14 steps, 204 s (118 s)"
-   ``kfsched`` one_entry, "every scheduler property, one entry per lane", PASS, "bmc, 30 steps, 494 s (254 s)"
-   ``kfsched`` two_entries, "every scheduler property, two entries per lane", PASS, "bmc, 24 steps, 651 s (281 s)"
-   ``kfsched`` bound, "``a_retire``, ``a_decision``, one entry per lane, one-hit candidates", PASS, "bmc, 51 steps, 380 s (185 s)"
-   ``kfsched`` bound_two, "``a_decision``, two entries per lane, one-hit candidates", PASS, "bmc, 42 steps, 142 s (55 s)"
-   ``kfsched`` bound_reach, "reachability, refitted candidate released", PASS, "bmc, trace at step 35, 198 s (76 s)"
-   ``kfsched`` cover, "filtered track, entry reuse, refit decision and restart", PASS, "cover, reached by step 26, 371 s (242 s)"
-   ``kfsched`` own, "ownership and decision properties with the lane invariants, two entries per lane", PASS, "prove, k = 3, 69 s (26 s)"
+   ``kfsched`` one_entry, "every scheduler property, one entry per lane, output held off", PASS, "bmc, 30 steps, 264 s (258 s)"
+   ``kfsched`` two_entries, "every scheduler property, two entries per lane, output held off", PASS, "bmc, 24 steps, 253 s (252 s)"
+   ``kfsched`` bound, "``a_retire``, ``a_decision``, one entry per lane, one-hit candidates, output held off", PASS, "bmc, 60 steps, 183 s (179 s)"
+   ``kfsched`` bound_free, "``a_retire``, ``a_decision``, one entry per lane, one-hit candidates, output free", PASS, "bmc, 51 steps, 96 s (97 s)"
+   ``kfsched`` bound_two, "``a_decision``, two entries per lane, one-hit candidates, output held off", PASS, "bmc, 56 steps, 90 s (87 s)"
+   ``kfsched`` bound_reach, "reachability, refitted candidate released", PASS, "bmc, trace at step 35, 33 s (35 s)"
+   ``kfsched`` cover, "filtered track, entry reuse, refit decision and restart, track taken after the whole hold-off", PASS, "cover, reached by step 26, 117 s (117 s)"
+   ``kfsched`` own, "ownership and decision properties with the lane invariants, two entries per lane, output held off", PASS, "prove, k = 3, 10 s (10 s)"
 
 Known failures and limits
 -------------------------
@@ -341,7 +357,7 @@ Of the four properties that the requirements ask to be proved unbounded at the r
    :widths: 30, 22, 48
 
    No entry (state slot) of the scheduler is owned twice, Proved, "``kfsched`` own, 3-induction, two lanes of two entries"
-   "Every admitted candidate retires exactly once within its bound, with refits", Bounded, "``kfsched`` bound, 51 steps, and bound_two, 42 steps, for the first candidates of each lane"
+   "Every admitted candidate retires exactly once within its bound, with refits", Bounded, "``kfsched`` bound_free, 51 steps, output free, whole bound for the first candidate of each lane. With the output held off, bound, 60 steps, and bound_two, 56 steps, up to the effect of the first decision"
    Events leave in tag order, Proved at 4-bit tags, "``egress`` small_order_state, small_order_count and small_order_prove, 2-induction each, two slots and 4-bit tags. At 8-bit tags, small_order, 20 steps at two slots, and order, 15 steps at eight"
    Link alignment never consumes a partial marker, Proved, "``ingress`` align, 4-induction, four links"
 
@@ -355,10 +371,13 @@ Tag order at eight slots and 8-bit tags is also checked in simulation, where the
 bound in the egress testbench.
 
 The retirement bound stays bounded, for the reason given in the Kalman scheduler document: an induction for
-an age bound must reach back past the whole bound (46 steps at the harness's bound of 42 cycles), and a
-design-time run of it, which no target repeats, did not finish in 35 minutes. It is proved over its whole
-depth only for the first candidate of each lane, with one entry per lane, and with two entries per lane only
-up to the refit decision. Candidates admitted later, and the full-size bound, are checked in simulation.
+an age bound must reach back past the whole bound (46 steps at the bound of 42 cycles of ``bound_free``),
+and a design-time run of it, which no target repeats, did not finish in 35 minutes. It is proved over its
+whole depth only for the first candidate of each lane, with one entry per lane and the output free. With the
+output held off it is proved only up to the effect of the first decision, for every candidate committed by
+step 21 with one entry per lane and for the first candidate of each lane with two. The whole bound of 70
+cycles with the hold-off needs 79 steps, and the solver time roughly doubles with every step past 60.
+Candidates admitted later, and the full-size bound, are checked in simulation.
 
 The bounds of the bounded tasks are shallow, because the solver time roughly doubles with every step past
 about 14. With eight egress slots, a dropped event's trailer cannot leave within the bound, because eight

@@ -627,19 +627,27 @@ Formal proofs
 
 The formal harness (``formal/kfsched``, run by ``make formal``) runs the scheduler with the refit, two lanes
 and two events, with one or two entries per lane. Candidates have at most two hits, both on one layer, so a
-candidate takes one layer step and its refit at most one, and the output is never held off. The stub workers
+candidate takes one layer step and its refit at most one. The stub workers
 have a latency of three cycles, or two where every candidate has a single hit, which is the shortest latency
 that still exceeds the longest burst. The contents of the state and hit memories and of the tracks are left
 free, because no control decision depends on them, and the workers return free chi-squares below four so that
 ties are frequent.
 
-The harness plays the refit stage as a free input within its protocol. Every track gets exactly one decision
-1 to *R* cycles after it leaves, in any order and at most one per cycle, with a free choice of refit and drop
-layer, where *R* is the harness parameter ``REFIT_WAIT_MAX``. The harness passes it to the scheduler as
-``REFIT_LATENCY``, so every bound below follows when you change it. A refitted track is always released, so
-a candidate is refitted at most once. The harness takes every track at once, while the refit stage can hold
-off a failing track for up to 7 cycles and decides as late as 129 cycles after it takes a track, so the
-proofs do not cover the hold-off of ``track``.
+The harness plays the refit stage as a free input within its protocol. It holds off ``track`` as the stage
+does while its queue is full. ``track.ready`` is free, but a waiting track is taken after at most *H* cycles
+held off, where *H* is the harness parameter ``HOLD_MAX``, which defaults to the stage's ``RefitHoldMax``
+(7). Every track gets exactly one decision 1 to ``REFIT_WAIT_MAX`` cycles after it is taken, in any order
+and at most one per cycle, with a free choice of refit and drop layer. A refitted track is always released,
+so a candidate is refitted at most once. The harness passes *R* = ``REFIT_WAIT_MAX`` + 2 *H* to the
+scheduler as ``REFIT_LATENCY``, because *R* includes the hold-off of a track and of the track ahead of it,
+and every bound below follows when you change either parameter. The refit stage decides as late as 129
+cycles after it takes a track, and the harness keeps the decision time short so that the bounds stay within
+reach of a bounded run.
+
+The harness counts the hold-off in the same way as ``otf_refit_checks``, which asserts the same limit on the
+refit stage's input in simulation for the cycles in which select takes the stage's tracks. A copy of the RTL
+that loses a track while it is held off fails every task with the hold-off that holds an assertion (see the
+Formal verification document).
 
 The properties are those of the checker modules, written in the one-expression form that both Verilator and
 SymbiYosys accept. The lane checks are bound a second time with the retirement bound of the harness's
@@ -651,8 +659,8 @@ It follows the derivation of *B*\ :sub:`R` for candidates with one layer step. E
 layer step of at most *L* + *n* + 7 cycles, a track read, a decision of *R* + 9 cycles and one cycle at the
 output arbiter, and a second entry in the lane adds its own burst, track read and refit burst ahead of each.
 The part up to the effect of the first decision is bound at *L* + *n* + *R* + 17 + 12(*E* - 1). At the
-harness's sizes *B*\ :sub:`F` lies far below *B*\ :sub:`R` (42 against 762 cycles with one entry, *L* = 2
-and *R* = 1), so a proof of *B*\ :sub:`F` also proves *B*\ :sub:`R` for these candidates. The harness adds
+harness's sizes *B*\ :sub:`F` lies far below *B*\ :sub:`R` (70 against 790 cycles with one entry, *L* = 2
+and *R* = 15), so a proof of *B*\ :sub:`F` also proves *B*\ :sub:`R` for these candidates. The harness adds
 two invariants of admission: the free-entry counter of each lane plus a commit on its way to that lane equals
 the number of its free entries, and the entries not yet promised plus the candidates not yet given a lane
 equal the free entries.
@@ -666,21 +674,25 @@ equal the free entries.
      - Properties
      - Result
    * - ``one_entry``
-     - One entry per lane, *n* = 2, *L* = 3, *R* = 2
+     - One entry per lane, *n* = 2, *L* = 3, *H* = 7, *R* = 16
      - All
      - No failure in 30 steps
    * - ``two_entries``
-     - Two entries per lane, *n* = 2, *L* = 3, *R* = 2
+     - Two entries per lane, *n* = 2, *L* = 3, *H* = 7, *R* = 16
      - All
      - No failure in 24 steps
    * - ``bound``
-     - One entry per lane, *n* = 1, *L* = 2, *R* = 1, *B*\ :sub:`F` = 42
+     - One entry per lane, *n* = 1, *L* = 2, *H* = 7, *R* = 15, *B*\ :sub:`F` = 70
+     - ``a_retire``, ``a_decision``
+     - No failure in 60 steps
+   * - ``bound_free``
+     - As ``bound``, but with the output never held off (*H* = 0), *R* = 1, *B*\ :sub:`F` = 42
      - ``a_retire``, ``a_decision``
      - No failure in 51 steps
    * - ``bound_two``
-     - Two entries per lane, *n* = 1, *L* = 2, *R* = 1, 33 cycles to the first decision
+     - Two entries per lane, *n* = 1, *L* = 2, *H* = 7, *R* = 15, 47 cycles to the first decision
      - ``a_decision``
-     - No failure in 42 steps
+     - No failure in 56 steps
    * - ``bound_reach``
      - As ``bound``
      - Reachability
@@ -701,13 +713,18 @@ earlier than *B* + 3 steps after its commit. A run of *D* steps therefore checks
 candidate committed by step *D* - *B* - 4, unless its track waits at the lane output, because those cycles are
 not counted.
 
-The ``bound`` task proves the whole retirement bound with a refit for the first candidate of each lane
-(commits at steps 4 and 5), for every sequence of decisions, and the part before the refit for every candidate
-committed by step 26. The ``bound_two`` task proves the part before the refit for the first candidate of each
+With the output held off, the ``bound`` task proves the part before the refit (35 cycles) for every
+candidate committed by step 21, for every sequence of hold-offs and decisions. The rest of its retirement bound
+is checked only as far as it ends by step 60, so no candidate is checked over the whole bound of 70 cycles,
+which needs 79 steps. In a design-time run at that depth, which no target repeats, the solver took 76 s for
+step 62 alone, about twice the time of step 61, and the run was stopped there. The ``bound_free`` task keeps
+the output free (*H* = 0) and proves the whole retirement bound with a refit for the first candidate of each
+lane (commits at steps 4 and 5), and the part before the refit for every candidate committed by step 26. The
+``bound_two`` task proves the part before the refit with the output held off for the first candidate of each
 lane, which a later candidate can join in the lane's second entry. Later candidates are checked only for the
 part of their bound that ends by the last step. In ``one_entry`` and ``two_entries`` neither bound is reached
-(48 and 60 cycles with a refit, 24 and 36 before it), and these tasks check the ownership, decision and
-accounting properties. The bound tasks hold only the bound properties, because solver time grows quickly once
+(76 and 88 cycles with a refit, 38 and 50 before it), and these tasks check the ownership, decision,
+accounting and handshake properties. The bound tasks hold only the bound properties, because solver time grows quickly once
 a bound can be exceeded.
 
 The ``bound_reach`` task shows that the ``bound`` harness reaches the release of a refitted candidate. It
@@ -718,9 +735,9 @@ and is released at step 33.
 The ``own`` task proves, unbounded, that no entry is ever owned twice, at two lanes with two entries each. It
 also shows that an entry is released only while it waits for its decision, and so at most once per candidate.
 Its properties are ``a_own_commit``, ``a_own_next``, ``a_own_both``, ``a_own_leave``, ``a_own_release``,
-``a_cmd_wait`` and ``a_decide_wait`` of both lane checkers. As in every task of this harness, the ``track``
-output is never held off, so the proof does not cover backpressure from the refit stage. The harness adds
-these invariants, which the task proves with them.
+``a_cmd_wait`` and ``a_decide_wait`` of both lane checkers. The ``track`` output is held off as in the other
+tasks, so the proof covers the refit stage's hold-off. The harness adds these invariants, which the task
+proves with them.
 
 .. list-table::
    :header-rows: 1
@@ -754,7 +771,8 @@ these invariants, which the task proves with them.
 The retirement bound is proved only in bounded runs. An induction for an age bound must reach back past the
 whole bound before the assumed history forces the entry to have been freed, and a shorter one would need an
 invariant that gives, for every pipeline state of an entry and of the entries ahead of it, the most cycles it
-can still need. The retirement bound with a refit is therefore proved for the first candidates only, and the
+can still need. The retirement bound with a refit is therefore proved in whole only for the first candidates
+with the output free, and with the output held off only up to the effect of the first decision. The
 full-size bound *B*\ :sub:`R` is checked in simulation, where every entry of ``make unit-kfsched`` retired
 within it.
 

@@ -717,7 +717,8 @@ RTL of this release. The targets of the requirements and the score figures are l
        M41 and M46), 1 waived (M35) and 2 listed survivors (M47 and M48)
      - ``make mutants``
    * - Formal
-     - 23 of 23 tasks pass. Three of the four required properties are proved unbounded, and the retirement
-       bound with a refit is bounded (see Formal verification)
+     - 24 tasks pass, the 16 egress and ingress tasks in the last full run and the 8 scheduler tasks one at a
+       time. Three of the four required properties are proved unbounded, and the retirement bound with a
+       refit is bounded (see Formal verification)
      - ``make formal``
 

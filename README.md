@@ -120,7 +120,7 @@ given in `doc/verification.rst` and `doc/implementation.rst`.
 | Tests | all pass | 73 runs (13 unit runs, 51 top cases, 5 cases on the other builds, 4 builds), 2 listed failures | `make test` |
 | Code coverage | 90% of lines and of branches, every cover point | 99.6%, 98.7%, 50 of 50 | `make coverage` |
 | Mutation table | every row killed or proved, at most two waived | 56 rows: 47 killed, 6 proved equivalent, 1 waived, 2 survivors listed | `make mutants` |
-| Formal | four properties proved unbounded | 23 of 23 tasks pass, three properties proved unbounded | `make formal` |
+| Formal | four properties proved unbounded | 24 tasks pass (the 16 egress and ingress tasks in the last full run, the 8 scheduler tasks one at a time), three properties proved unbounded | `make formal` |
 | Latency with about 32 refits per event | 1,440 cycles | worst 1,204, mean 1,125 | `make test` (`refit_burst`) |
 | Scan period | 240 cycles | 175 to 177 at 100 candidates, 212 at 128 | `make unit-scan` |
 | Scheduler, 100 candidates per 240 cycles | 800-cycle filter share | last track at most 496 cycles after the last candidate | `make unit-kfsched` |
@@ -163,9 +163,12 @@ layout settings. Only otf_ingress has been laid out with them, and otf_egress ha
 - The cases `pv_reset_search` and `pv_commit_pending` place a reset and a stall from the vertex finder's
   measured timing, so a change of the block's latency moves them. Their testbench checks then fail the case
   rather than let it pass without the situation, as happened once when the worker grew to 46 stages.
-- While its queue of failing tracks is full, the refit stage holds off every input track for up to 7 cycles,
-  because its ready comes from the registered room in its queues. The scheduler's formal harness takes every
-  track at once, so the proofs do not cover this hold-off.
+- The scheduler's formal harness holds off its track output for up to 7 cycles, as the refit stage does while
+  its queue of failing tracks is full. With that hold-off the retirement bound with a refit is proved only up
+  to the effect of the first decision (`bound`, 60 steps, and `bound_two`, 56 steps), because the whole bound
+  of 70 cycles needs 79 steps. The whole bound is proved for the first candidates only with the output free
+  (`bound_free`). The harness decides 1 or 2 cycles after it takes a track, where the stage can take up to 129
+  (`doc/kfsched.rst`, Formal proofs).
 - The worker's covariance invariants are sampled over the register ranges by the model's stress runs, not
   proved, so other register values or a parent that is not positive semidefinite can exceed the margin of the
   18-bit mantissas (`doc/kalman.rst`, Verification).
