@@ -312,7 +312,7 @@ longest task, at about 7 minutes, which was not measured.
    :widths: 30, 70
 
    ``ingress``, "A full ``make formal`` with ``FORMAL_JOBS=3`` at a load average of 20 to 26: 1,914 s (32 minutes), CPU times adding up to 2,265 s, longest task 396 s (``small_order``)"
-   ``kfsched``, "The eight kfsched tasks on the present harness, run one at a time with ``scripts/formal.sh`` and ``FORMAL_JOBS=1`` at a load average of about 20, with CPU times close to the wall-clock times: 1,046 s for the eight, CPU times adding up to 1,035 s, longest task 264 s (``one_entry``)"
+   ``kfsched``, "The eight kfsched tasks on the present harness, run one at a time with ``scripts/formal.sh`` and ``FORMAL_JOBS=1`` at a load average of about 20, with CPU times close to the wall-clock times: 1,045 s for the eight, CPU times adding up to 1,034 s, longest task 264 s (``one_entry``)"
    ``egress``, "The eleven egress tasks alone, as two runs of ``scripts/formal.sh`` side by side with ``FORMAL_JOBS=1`` each, at a load average of about 25: 1,488 s for the eight bounded tasks and 586 s for the three order proofs"
 
 .. csv-table:: Tasks of ``make formal``
@@ -342,7 +342,7 @@ longest task, at about 7 minutes, which was not measured.
    ``kfsched`` bound_two, "``a_decision``, two entries per lane, one-hit candidates, output held off", PASS, "bmc, 56 steps, 90 s (87 s)"
    ``kfsched`` bound_reach, "reachability, refitted candidate released", PASS, "bmc, trace at step 35, 33 s (35 s)"
    ``kfsched`` cover, "filtered track, entry reuse, refit decision and restart, track taken after the whole hold-off", PASS, "cover, reached by step 26, 117 s (117 s)"
-   ``kfsched`` own, "ownership and decision properties with the lane invariants, two entries per lane, output held off", PASS, "prove, k = 3, 10 s (10 s)"
+   ``kfsched`` own, "ownership and decision properties with the lane invariants, two entries per lane, output held off", PASS, "prove, k = 3, 9 s (9 s)"
 
 Known failures and limits
 -------------------------
@@ -376,7 +376,9 @@ and a design-time run of it, which no target repeats, did not finish in 35 minut
 whole depth only for the first candidate of each lane, with one entry per lane and the output free. With the
 output held off it is proved only up to the effect of the first decision, for every candidate committed by
 step 21 with one entry per lane and for the first candidate of each lane with two. The whole bound of 70
-cycles with the hold-off needs 79 steps, and the solver time roughly doubles with every step past 60.
+cycles with the hold-off needs 79 steps, and in a design-time run the solver's time per step had grown
+from 36 s at step 60 to 76 s at step 62 when it was stopped. A design-time run of the same task with
+``abc pdr`` was stopped undecided after 6 minutes.
 Candidates admitted later, and the full-size bound, are checked in simulation.
 
 The bounds of the bounded tasks are shallow, because the solver time roughly doubles with every step past

@@ -627,11 +627,10 @@ Formal proofs
 
 The formal harness (``formal/kfsched``, run by ``make formal``) runs the scheduler with the refit, two lanes
 and two events, with one or two entries per lane. Candidates have at most two hits, both on one layer, so a
-candidate takes one layer step and its refit at most one. The stub workers
-have a latency of three cycles, or two where every candidate has a single hit, which is the shortest latency
-that still exceeds the longest burst. The contents of the state and hit memories and of the tracks are left
-free, because no control decision depends on them, and the workers return free chi-squares below four so that
-ties are frequent.
+candidate takes one layer step and its refit at most one. The stub workers have a latency of three cycles, or
+two where every candidate has a single hit, which is the shortest latency that still exceeds the longest
+burst. The contents of the state and hit memories and of the tracks are left free, because no control decision
+depends on them, and the workers return free chi-squares below four so that ties are frequent.
 
 The harness plays the refit stage as a free input within its protocol. It holds off ``track`` as the stage
 does while its queue is full. ``track.ready`` is free, but a waiting track is taken after at most *H* cycles
@@ -701,7 +700,8 @@ equal the free entries.
      - As ``one_entry``
      - Cover points
      - A refit decision at step 12, a track after a filtered candidate at step 14, an entry restarted for
-       its refit at step 15, and an entry reused by a third candidate at step 26
+       its refit at step 15, a track taken after the whole hold-off with a second track behind it in the
+       output FIFO at step 18, and an entry reused by a third candidate at step 26
    * - ``own``
      - As ``two_entries``
      - Ownership and decision properties of the lane checks, with the invariants below
@@ -713,19 +713,19 @@ earlier than *B* + 3 steps after its commit. A run of *D* steps therefore checks
 candidate committed by step *D* - *B* - 4, unless its track waits at the lane output, because those cycles are
 not counted.
 
-With the output held off, the ``bound`` task proves the part before the refit (35 cycles) for every
-candidate committed by step 21, for every sequence of hold-offs and decisions. The rest of its retirement bound
-is checked only as far as it ends by step 60, so no candidate is checked over the whole bound of 70 cycles,
-which needs 79 steps. In a design-time run at that depth, which no target repeats, the solver took 76 s for
-step 62 alone, about twice the time of step 61, and the run was stopped there. The ``bound_free`` task keeps
-the output free (*H* = 0) and proves the whole retirement bound with a refit for the first candidate of each
-lane (commits at steps 4 and 5), and the part before the refit for every candidate committed by step 26. The
+With the output held off, the ``bound`` task proves the part before the refit (35 cycles) for every candidate
+committed by step 21, for every sequence of hold-offs and decisions. The rest of its retirement bound is
+checked only as far as it ends by step 60, so no candidate is checked over the whole bound of 70 cycles, which
+needs 79 steps. In a design-time run at that depth, which no target repeats, the solver took 36 s for step 60,
+45 s for step 61 and 76 s for step 62, and the run was stopped there. The ``bound_free`` task keeps the output
+free (*H* = 0) and proves the whole retirement bound with a refit for the first candidate of each lane
+(commits at steps 4 and 5), and the part before the refit for every candidate committed by step 26. The
 ``bound_two`` task proves the part before the refit with the output held off for the first candidate of each
 lane, which a later candidate can join in the lane's second entry. Later candidates are checked only for the
 part of their bound that ends by the last step. In ``one_entry`` and ``two_entries`` neither bound is reached
 (76 and 88 cycles with a refit, 38 and 50 before it), and these tasks check the ownership, decision,
-accounting and handshake properties. The bound tasks hold only the bound properties, because solver time grows quickly once
-a bound can be exceeded.
+accounting and handshake properties. The bound tasks hold only the bound properties, because solver time grows
+quickly once a bound can be exceeded.
 
 The ``bound_reach`` task shows that the ``bound`` harness reaches the release of a refitted candidate. It
 claims that no refitted entry of lane 0 is released after a layer step and expects the counterexample. In
