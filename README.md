@@ -167,7 +167,7 @@ layout settings. Only otf_ingress has been laid out with them, and otf_egress ha
   its queue of failing tracks is full. With that hold-off the retirement bound with a refit is proved only up
   to the effect of the first decision (`bound`, 60 steps, and `bound_two`, 56 steps), because the whole bound
   of 70 cycles needs 79 steps. The whole bound is proved for the first candidates only with the output free
-  (`bound_free`). The harness decides 1 or 2 cycles after it takes a track, where the stage can take up to 129
+  (`bound_free`). The harness decides within 2 cycles of taking a track, where the stage can take up to 129
   (`doc/kfsched.rst`, Formal proofs).
 - The worker's covariance invariants are sampled over the register ranges by the model's stress runs, not
   proved, so other register values or a parent that is not positive semidefinite can exceed the margin of the
