@@ -289,23 +289,22 @@ count that hold-off in *R*. Every task but ``bound_free`` runs with the hold-off
 output free, so that the whole retirement bound with a refit is still proved for the first candidates.
 
 To show that the tasks see the hold-off, a copy of the RTL was run in which ``otf_kfsched_out`` pops its
-output FIFO whenever a track is valid, ready or not, so that a track held off is lost. In a design-time run
-of the copy, which no target repeats, ``one_entry`` and ``two_entries`` failed at step 12 on the check that a
+output FIFO whenever a track is valid, ready or not, so that a track held off is lost. In a design-time run of
+the copy, which no target repeats, ``one_entry`` and ``two_entries`` failed at step 12 on the check that a
 waiting track stays valid, ``bound`` and ``bound_two`` failed ``a_decision`` at steps 42 and 54 for an entry
-whose track never reached the refit stage, and the induction of ``own`` no longer closed
-(``a_lemma_tokens``). ``bound_free`` passed, because the fault changes nothing while ready is high, as it
-was in every task of the earlier harness. The cover and reachability tasks hold no assertion
-that the fault could break.
+whose track never reached the refit stage, and the induction of ``own`` no longer closed (``a_lemma_tokens``).
+``bound_free`` passed, because the fault changes nothing while ready is high, as it was in every task of the
+earlier harness. The cover and reachability tasks hold no assertion that the fault could break.
 
 Results
 -------
 
-Every task passed in the last ``.ci/run``, which ran all 23 tasks of the time beside its other chains in
-1,312 s. The ``kfsched`` tasks have changed since, and ``bound_free`` was added, so that run does not cover
-them. That run gives no times by task, so the times in the table come from earlier runs on an eight-core
-machine shared with other jobs, where each task had a fraction of a core. Each time is the task's wall-clock time, followed by its
-CPU time in parentheses. On eight free cores with the default ``FORMAL_JOBS`` a full run would be bound by its
-longest task, at about 7 minutes, which was not measured.
+Every task passed in the last ``.ci/run``, which ran all 23 tasks of the time beside its other chains in 1,312
+s. The ``kfsched`` tasks have changed since, and ``bound_free`` was added, so that run does not cover them.
+That run gives no times by task, so the times in the table come from earlier runs on an eight-core machine
+shared with other jobs, where each task had a fraction of a core. Each time is the task's wall-clock time,
+followed by its CPU time in parentheses. On eight free cores with the default ``FORMAL_JOBS`` a full run would
+be bound by its longest task, at about 7 minutes, which was not measured.
 
 .. csv-table:: Runs behind the times
    :header: "Rows", "Run"
@@ -370,16 +369,15 @@ summed the trailers due over the places of the unit, was undecided at both width
 Tag order at eight slots and 8-bit tags is also checked in simulation, where the order checker is
 bound in the egress testbench.
 
-The retirement bound stays bounded, for the reason given in the Kalman scheduler document: an induction for
-an age bound must reach back past the whole bound (46 steps at the bound of 42 cycles of ``bound_free``),
-and a design-time run of it, which no target repeats, did not finish in 35 minutes. It is proved over its
-whole depth only for the first candidate of each lane, with one entry per lane and the output free. With the
-output held off it is proved only up to the effect of the first decision, for every candidate committed by
-step 21 with one entry per lane and for the first candidate of each lane with two. The whole bound of 70
-cycles with the hold-off needs 79 steps, and in a design-time run the solver's time per step had grown
-from 36 s at step 60 to 76 s at step 62 when it was stopped. A design-time run of the same task with
-``abc pdr`` was stopped undecided after 6 minutes.
-Candidates admitted later, and the full-size bound, are checked in simulation.
+The retirement bound stays bounded, for the reason given in the Kalman scheduler document: an induction for an
+age bound must reach back past the whole bound (46 steps at the bound of 42 cycles of ``bound_free``), and a
+design-time run of it, which no target repeats, did not finish in 35 minutes. It is proved over its whole
+depth only for the first candidate of each lane, with one entry per lane and the output free. With the output
+held off it is proved only up to the effect of the first decision, for every candidate committed by step 21
+with one entry per lane and for the first candidate of each lane with two. The whole bound of 70 cycles with
+the hold-off needs 79 steps, and in a design-time run the solver's time per step had grown from 36 s at step
+60 to 76 s at step 62 when it was stopped. A design-time run of the same task with ``abc pdr`` was stopped
+undecided after 6 minutes. Candidates admitted later, and the full-size bound, are checked in simulation.
 
 The bounds of the bounded tasks are shallow, because the solver time roughly doubles with every step past
 about 14. With eight egress slots, a dropped event's trailer cannot leave within the bound, because eight
