@@ -443,7 +443,7 @@ script see it without the comparison.
    4.1, None. The fix is a correction of the latency section and has no line in the design to undo, ``unit-kfsched-refitqueue``, "Not run, because the test fails on the design as well (known issue)"
    4.2, ``otf_ingress_head.sv``: a pending loss mark on an empty FIFO does not count (``marked`` is ``counted && head_valid && head.loss``), ``unit-ingress``, "``ingress: link 5 has an empty FIFO and a pending loss mark but is not in the loss state``, from the ingress checker in the late-marker case"
    4.3, "``otf_ingress_fifo.sv``: the pending loss mark is cleared by ``rst_n`` only, not while the FIFO is cleared for a disabled link", ``unit-ingress``, "``ingress: link 7 kept a pending loss mark while disabled``, from the ingress checker in the disable case"
-   5.10, "``otf_top.sv``: the in-flight count takes ``event_out`` from the trailer transfer on the word port from egress instead of the vertex finder's output", top case ``pv_commit_pending``, "``ERROR: word 41 at cycle 19462: expected trailer 81860c05a00000000215017008000000 mask ffff..., seen trailer 81860c05a480000000b0003c04000000``, event 3 on the new bank"
+   5.10, "``otf_top.sv``: the in-flight count takes ``event_out`` from the trailer transfer on the word port from egress instead of the vertex finder's output", top case ``pv_commit_pending``, "``[36499] otf_pvfind_checks.sv:194: Assertion failed ... pvfind: event_out does not follow the sent trailers``, on the case placed from the vertex search"
    5.11, "``otf_pvfind.sv``: a dropped trailer is held for the search like a sent one (``take_held`` without the DROPPED test), and it is still not reported as sent", top case ``pv_long_stall``, "``ERROR: [79217] dropped trailer of tag 09 left 33 ready cycles after the one before it``. Without the drain check: ``ERROR: word 201 at cycle 82792: expected track 012fc12e00f3ff84951bffa3e3b14670 ..., seen trailer ba000000049000000000000000000000``, tag 116 dropped"
    5.12, "The capped table, PV_WEIGHT[0] written as 0x20202020 (bucket 0 at the cap) in a copy of the case (a register value, not a line of the design)", top case ``pv_stiff_track``, "``make_case: undo12_pv_stiff_track tag 0: vtx_z0 -38.812 mm is 1.000 mm or more from 20.0 mm``"
 
