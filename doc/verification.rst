@@ -19,12 +19,18 @@ given ``+verilator+error+limit+N``. Every Verilator testbench ends through the s
 ``dv/common/otf_tb_verdict_pkg.sv``: once its own checks have passed, it asks Verilator through a DPI-C
 function (``dv/common/otf_tb_verdict.cpp``) how many errors the run has reported, counting every failed
 assertion, ``$error`` and ``$stop``, also those the error limit let pass. It prints TEST PASSED only when there
-were none, and otherwise ``TEST FAILED: N failed assertions or $error messages`` and ends with ``$fatal``. A
-top-level case that fails its own checks gives the count beside its error count. The Makefile compiles both
-files into every Verilator build, and ``scripts/gate_top.sh`` into its build on the netlist, and the Icarus
-testbenches of ``dv/gate`` do not use them. ``SIM_ARGS`` adds plusargs to every unit and top-level run, as in
-``make unit-geom SIM_ARGS=+verilator+error+limit+100`` or ``SIM_ARGS=+verilator+error+limit+100 bash
-scripts/run_tests.sh case smoke`` (after ``make build-top``).
+were none, and otherwise ``TEST FAILED: N failed assertions or $error messages`` and ends with ``$fatal``.
+
+The package also holds the helpers that the testbenches share. ``fail`` prints ``TEST FAILED:`` with its reason
+and stops the run, and ``open_vectors`` calls it when a vector file is missing. An ``ErrorLog`` counts the
+errors after which a run can go on, prints each as an ``ERROR:`` line, named by the testbench and the cycle
+where the testbench gives them and up to its report limit, and keeps the first. ``verdict`` ends a run on its
+log, so a testbench with errors prints ``TEST FAILED:`` with the first error, the error count and the count of
+failed assertions, as a top-level case that fails its own checks does. The Makefile compiles the package
+and its C++ file into every Verilator build, and ``scripts/gate_top.sh`` into its build on the netlist, and
+the Icarus testbenches of ``dv/gate`` do not use them. ``SIM_ARGS`` adds plusargs to every unit and top-level
+run, as in ``make unit-geom SIM_ARGS=+verilator+error+limit+100`` or ``SIM_ARGS=+verilator+error+limit+100
+bash scripts/run_tests.sh case smoke`` (after ``make build-top``).
 
 Top-level cases
 ---------------

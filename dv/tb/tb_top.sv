@@ -6,6 +6,7 @@
 module tb_top
   import otf_pkg::*;
   import tb_top_pkg::*;
+  import otf_tb_verdict_pkg::*;
 #(
     parameter bit FIT_D0 = 1'b1,
     parameter bit HIT_DROP_REFIT = 1'b1
@@ -111,7 +112,7 @@ module tb_top
   string case_dir;
   int out_fd;
   Xorshift bp_rng;
-  Status status;
+  ErrorLog status;
 
   longint cycle;
   longint end_cycle;
@@ -920,7 +921,7 @@ module tb_top
     if (!inputs_done) done_since = -1;
     else if (done_since < 0) done_since = cycle;
 
-    if (status.errors >= MaxErrors) finish_run();
+    if (status.count >= MaxErrors) finish_run();
     if (inputs_done && cycle - done_since >= QuietCycles) finish_run();
     if (cycle >= end_cycle) begin
       if (!inputs_done)
@@ -999,13 +1000,7 @@ module tb_top
     $display(
         "[%0d] beats %0d, APB accesses %0d, words %0d (%0d not compared), trailers %0d, resets %0d/%0d",
         cycle, beats_sent, apb_done, words_seen, skipped, trailers_seen, dp_resets, apb_resets);
-    if (status.errors == 0) begin
-      otf_tb_verdict_pkg::pass();
-    end else begin
-      $display("TEST FAILED: %s (%0d errors, %0d failed assertions or $error messages)", status.first,
-               status.errors, otf_tb_verdict_pkg::failed_checks());
-      $fatal(1, "top-level test failed");
-    end
+    verdict(status);
   endtask
 
   // Start of simulation
@@ -1092,20 +1087,13 @@ module tb_top
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     bp_rng = new(seed);
     if (!$value$plusargs("case=%s", case_dir)) begin
-      $display("TEST FAILED: no +case=<dir> given");
-      $fatal(1, "no case");
+      fail("no +case=<dir> given");
     end
     $display("[0] case %s, seed %0d", case_dir, seed);
     load_case();
-    if (status.errors > 0) begin
-      $display("TEST FAILED: %s", status.first);
-      $fatal(1, "bad case");
-    end
+    if (status.count > 0) fail(status.first);
     out_fd = $fopen({case_dir, "/out.txt"}, "w");
-    if (out_fd == 0) begin
-      $display("TEST FAILED: cannot write out.txt");
-      $fatal(1, "no output file");
-    end
+    if (out_fd == 0) fail("cannot write out.txt");
     $display(
         "[0] %0d beats, %0d APB accesses, %0d control operations, %0d expected words, end at %0d",
         beats_total, apb_total, ctrl_q.size(), words_total, end_cycle);

@@ -217,26 +217,6 @@ package tb_top_pkg;
     endfunction
   endclass
 
-  // Error bookkeeping, the first message is read by the testbench at the end
-  class Status;
-    int errors;
-    // verilator lint_off UNUSEDSIGNAL
-    string first;
-    // verilator lint_on UNUSEDSIGNAL
-
-    function new();
-      errors = 0;
-      first  = "";
-    endfunction
-
-    function void error(string message);
-      $display("ERROR: %s", message);
-      if (errors == 0) first = message;
-      errors++;
-    endfunction
-
-  endclass
-
   // FIFO-full pulses of otf_top, driven by a bound tap where the stat bus exists
   bit [otf_pkg::NumLinks-1:0] link_full_pulses;
   bit link_full_tapped;
@@ -354,7 +334,7 @@ package tb_top_pkg;
 
     // Mark the events of every gap under one lag, as the events from the first lost beat's to the
     // first marker written after the gap
-    function void windows(int unsigned lag, bit show, Status status, ref bit need[$],
+    function void windows(int unsigned lag, bit show, otf_tb_verdict_pkg::ErrorLog status, ref bit need[$],
                           ref bit allow[$]);
       foreach (need[k]) need[k] = 1'b0;
       foreach (allow[k]) allow[k] = 1'b0;
@@ -460,7 +440,7 @@ package tb_top_pkg;
       end
     endfunction
 
-    function void finish(Status status);
+    function void finish(otf_tb_verdict_pkg::ErrorLog status);
       bit need[$];
       bit allow[$];
       bit must[$];

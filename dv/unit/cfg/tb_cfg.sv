@@ -2,6 +2,7 @@
 
 module tb_cfg;
   import otf_pkg::*;
+  import otf_tb_verdict_pkg::*;
 
   localparam int unsigned NumCols = 32;
   localparam int unsigned NumWorkers = 6;
@@ -114,11 +115,6 @@ module tb_cfg;
   bit reg_ranged[MaxRegs];
   int reg_index[int];
 
-  task automatic fail(input string reason);
-    $display("TEST FAILED: %s", reason);
-    $fatal(1, reason);
-  endtask
-
   task automatic load_map();
     int fd;
     string line;
@@ -131,8 +127,7 @@ module tb_cfg;
     logic [31:0] low;
     logic [31:0] high;
     int ranged;
-    fd = $fopen("regs.vec", "r");
-    if (fd == 0) fail("regs.vec not found");
+    fd = open_vectors("regs.vec");
     reg_count = 0;
     while ($fgets(line, fd)) begin
       if (line.len() == 0 || line[0] == "#") continue;

@@ -2,6 +2,7 @@
 
 module tb_egress;
   import otf_pkg::*;
+  import otf_tb_verdict_pkg::*;
 
   localparam int unsigned Slots = 8;
   localparam int unsigned OutBuffer = 5;
@@ -84,11 +85,6 @@ module tb_egress;
   bit last_bank;
   bit last_stalled;
   bit sent_last_cycle;
-
-  task automatic fail(input string reason);
-    $display("TEST FAILED: %s", reason);
-    $fatal(1, reason);
-  endtask
 
   function automatic logic [127:0] sent_trailer(input int e);
     trailer_word_t t;

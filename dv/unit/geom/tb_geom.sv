@@ -2,10 +2,12 @@
 
 module tb_geom;
   import otf_pkg::*;
+  import otf_tb_verdict_pkg::*;
 
   localparam int Latency = otf_geom_pkg::GeomLatency;
   localparam int Slots = 64;
   localparam int ReadLatency = 2;
+  localparam int MaxMismatches = 20;
 
   typedef struct {
     bit valid;
@@ -51,7 +53,7 @@ module tb_geom;
   expect_t staged[NumLayers];
   int cycle = 0;
   bit checking = 1'b0;
-  int errors = 0;
+  ErrorLog errors = new();
   int hits_checked = 0;
   int reads_checked = 0;
   int tokens_checked = 0;
@@ -71,30 +73,27 @@ module tb_geom;
     return busy;
   endfunction
 
-  task automatic fail(string what);
-    errors++;
-    $display("cycle %0d: %s", cycle, what);
-    if (errors >= 20) begin
-      $display("TEST FAILED: %0d mismatches", errors);
-      $fatal(1);
-    end
-  endtask
+  // Stop after twenty mismatches
+  function automatic void mismatch(input string what);
+    errors.error_at(cycle, what);
+    if (errors.count >= MaxMismatches) fail($sformatf("%0d mismatches", errors.count));
+  endfunction
 
   // Compare the outputs of this cycle with the model
   task automatic check_outputs();
     int slot = cycle % Slots;
     bit idle_expect = 1'b1;
     for (int c = 0; c < Latency; c++) idle_expect &= !slot_busy(cycle + c);
-    if (idle !== idle_expect) fail($sformatf("idle %b, expected %b", idle, idle_expect));
+    if (idle !== idle_expect) mismatch($sformatf("idle %b, expected %b", idle, idle_expect));
 
     for (int l = 0; l < NumLayers; l++) begin
       expect_t e = expect_hit[slot][l];
       if (geo.valid[l] !== e.valid) begin
-        fail($sformatf("lane %0d valid %b, expected %b", l, geo.valid[l], e.valid));
+        mismatch($sformatf("lane %0d valid %b, expected %b", l, geo.valid[l], e.valid));
       end else if (e.valid) begin
         hits_checked++;
         if (geo.pos[l].r !== e.r || geo.pos[l].phi !== e.phi || geo.pos[l].z !== e.z)
-          fail($sformatf(
+          mismatch($sformatf(
                "lane %0d idx %0d pos r %h phi %h z %h, expected %h %h %h",
                l,
                e.idx,
@@ -106,7 +105,7 @@ module tb_geom;
                e.z
                ));
         if (geo.ht[l].phit !== e.phit || geo.ht[l].step !== e.step)
-          fail($sformatf(
+          mismatch($sformatf(
                "lane %0d idx %0d phit %h step %h, expected %h %h",
                l,
                e.idx,
@@ -117,7 +116,7 @@ module tb_geom;
                ));
         if (geo.ht[l].col_lo !== e.col_lo || geo.ht[l].col_hi !== e.col_hi
             || geo.ht[l].win_valid !== e.win_valid)
-          fail($sformatf(
+          mismatch($sformatf(
                "lane %0d idx %0d window %0d..%0d %b, expected %0d..%0d %b",
                l,
                e.idx,
@@ -129,25 +128,24 @@ module tb_geom;
                e.win_valid
                ));
         if (geo.idx[l] !== e.idx || geo.ht[l].idx !== e.idx)
-          fail($sformatf("lane %0d idx %0d/%0d, expected %0d", l, geo.idx[l], geo.ht[l].idx, e.idx
-               ));
+          mismatch($sformatf("lane %0d idx %0d/%0d, expected %0d", l, geo.idx[l], geo.ht[l].idx, e.idx));
       end
     end
 
     if (geo.eoe !== expect_eoe[slot]) begin
-      fail($sformatf("eoe %b, expected %b", geo.eoe, expect_eoe[slot]));
+      mismatch($sformatf("eoe %b, expected %b", geo.eoe, expect_eoe[slot]));
     end else if (expect_eoe[slot]) begin
       tokens_checked++;
       if (geo.hbuf !== expect_hbuf[slot])
-        fail($sformatf("token hbuf %b, expected %b", geo.hbuf, expect_hbuf[slot]));
+        mismatch($sformatf("token hbuf %b, expected %b", geo.hbuf, expect_hbuf[slot]));
     end
 
     if (geotab.rvalid !== expect_read[slot]) begin
-      fail($sformatf("table rvalid %b, expected %b", geotab.rvalid, expect_read[slot]));
+      mismatch($sformatf("table rvalid %b, expected %b", geotab.rvalid, expect_read[slot]));
     end else if (expect_read[slot]) begin
       reads_checked++;
       if (geotab.rdata !== expect_rdata[slot])
-        fail($sformatf("table read %h, expected %h", geotab.rdata, expect_rdata[slot]));
+        mismatch($sformatf("table read %h, expected %h", geotab.rdata, expect_rdata[slot]));
     end
 
     for (int l = 0; l < NumLayers; l++) expect_hit[slot][l].valid = 1'b0;
@@ -191,11 +189,7 @@ module tb_geom;
     cfg.blk_layer = '1;
     clear_slots();
 
-    fd = $fopen("geom.vec", "r");
-    if (fd == 0) begin
-      $display("TEST FAILED: geom.vec not found");
-      $fatal(1);
-    end
+    fd = open_vectors("geom.vec");
 
     // Start from reset
     rst_n = 1'b0;
@@ -344,15 +338,9 @@ module tb_geom;
 
     $display("tb_geom: %0d hits, %0d end-of-event tokens and %0d table reads checked",
              hits_checked, tokens_checked, reads_checked);
-    if (errors != 0) begin
-      $display("TEST FAILED: %0d mismatches", errors);
-      $fatal(1);
-    end
-    if (hits_checked == 0 || reads_checked == 0 || tokens_checked == 0) begin
-      $display("TEST FAILED: nothing was checked");
-      $fatal(1);
-    end
-    otf_tb_verdict_pkg::pass();
+    if (errors.count != 0) fail($sformatf("%0d mismatches", errors.count));
+    if (hits_checked == 0 || reads_checked == 0 || tokens_checked == 0) fail("nothing was checked");
+    pass();
   end
 
 endmodule

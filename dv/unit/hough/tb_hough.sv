@@ -2,6 +2,7 @@
 
 module tb_hough;
   import otf_pkg::*;
+  import otf_tb_verdict_pkg::*;
 
   localparam int unsigned Cols = 32;
   localparam int unsigned GeomDelay = 32;
@@ -85,7 +86,6 @@ module tb_hough;
   logic [NumLayers-1:0] hit_valid[MaxCycles];
   ht_hit_t hit_data[MaxCycles][NumLayers];
   logic [BinWordW-1:0] expected[longint];
-  int unsigned errors = 0;
 
   function automatic longint word_key(int unsigned ev, int unsigned row, int unsigned col,
                                       int unsigned layer);
@@ -97,8 +97,7 @@ module tb_hough;
     int code;
     string tag;
     int unsigned total_cycles = 0;
-    fd = $fopen("hough_vectors.txt", "r");
-    if (fd == 0) fail("hough_vectors.txt not found");
+    fd = open_vectors("hough_vectors.txt");
     while (!$feof(
         fd
     )) begin
@@ -172,11 +171,6 @@ module tb_hough;
     $fclose(fd);
     $display("tb_hough: %0d events, %0d hit cycles, %0d expected bins", num_events, total_cycles,
              expected.num());
-  endtask
-
-  task automatic fail(string reason);
-    $display("TEST FAILED: %s", reason);
-    $fatal(1, reason);
   endtask
 
   // Ingress model with the geom delay line
@@ -578,7 +572,7 @@ module tb_hough;
     if (cases_passed != NamedCases) begin
       fail($sformatf("%0d named cases passed, expected %0d", cases_passed, NamedCases));
     end
-    otf_tb_verdict_pkg::pass();
+    pass();
   end
 
   initial begin

@@ -31,9 +31,7 @@ module tb_ingress;
     if ((full_errors == 0) && (small_errors == 0)) begin
       otf_tb_verdict_pkg::pass("twelve-link and four-link builds");
     end else begin
-      $display("TEST FAILED: %0d errors with twelve links, %0d with four", full_errors,
-               small_errors);
-      $fatal(1, "ingress unit test failed");
+      otf_tb_verdict_pkg::fail($sformatf("%0d errors with twelve links, %0d with four", full_errors, small_errors));
     end
   end
 

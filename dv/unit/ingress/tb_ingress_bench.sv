@@ -88,7 +88,7 @@ module tb_ingress_bench #(
   always @(posedge clk) cycle <= cycle + 1;
 
   // Test state
-  int errors;
+  otf_tb_verdict_pkg::ErrorLog errors = new();
   int case_count;
   string case_name;
 
@@ -246,8 +246,7 @@ module tb_ingress_bench #(
         end
         pend_v[i] = 1'b0;
       end else if (rst_n && stat.link_full[i]) begin
-        $display("ERROR: link %0d reported a discard without a beat", i);
-        errors++;
+        errors.error($sformatf("link %0d reported a discard without a beat", i));
       end
 
       // A link outside the set has its FIFO emptied, and its pending loss mark with it
@@ -319,16 +318,13 @@ module tb_ingress_bench #(
       for (int l = 0; l < NumLayers; l++) begin
         if (lane.valid[l]) begin
           if (l >= NLanes) begin
-            $display("ERROR: hit on unused lane %0d", l);
-            errors++;
+            errors.error($sformatf("hit on unused lane %0d", l));
           end else begin
             if (int'(lane.hit[l].idx) != next_idx) begin
-              $display("ERROR: lane %0d index %0d, expected %0d", l, lane.hit[l].idx, next_idx);
-              errors++;
+              errors.error($sformatf("lane %0d index %0d, expected %0d", l, lane.hit[l].idx, next_idx));
             end
             if ((cur.hits != 0) && ((lane.hbuf != cur.hbuf) || (lane.bank != cur.bank))) begin
-              $display("ERROR: hbuf or bank changed within an event");
-              errors++;
+              errors.error("hbuf or bank changed within an event");
             end
             cur.hbuf = lane.hbuf;
             cur.bank = lane.bank;
@@ -342,8 +338,7 @@ module tb_ingress_bench #(
       end
       if (lane.eoe) begin
         if ((cur.hits != 0) && ((lane.hbuf != cur.hbuf) || (lane.bank != cur.bank))) begin
-          $display("ERROR: end-of-event hbuf or bank differs from the hits");
-          errors++;
+          errors.error("end-of-event hbuf or bank differs from the hits");
         end
         cur.hbuf = lane.hbuf;
         cur.bank = lane.bank;
@@ -372,9 +367,7 @@ module tb_ingress_bench #(
       cnt_jump += int'(stat.tag_jump);
       cnt_event_in += int'(stat.event_in);
       if (stat.event_in && (stat.event_in_bank != cfg.active_bank)) begin
-        $display("ERROR: event_in_bank %0d with active bank %0d", stat.event_in_bank,
-                 cfg.active_bank);
-        errors++;
+        errors.error($sformatf("event_in_bank %0d with active bank %0d", stat.event_in_bank, cfg.active_bank));
       end
     end
   end

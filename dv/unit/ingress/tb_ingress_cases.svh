@@ -87,8 +87,7 @@ task automatic drain();
     if (tx_empty() && idle && !ev.valid && (rel_q.size() == 0)) quiet++;
     else quiet = 0;
     if (cycle - start > Watchdog) begin
-      $display("ERROR: %s: unit did not settle within %0d cycles", case_name, Watchdog);
-      errors++;
+      errors.error($sformatf("%s: unit did not settle within %0d cycles", case_name, Watchdog));
       break;
     end
   end
@@ -100,8 +99,7 @@ task automatic wait_records(int n);
   while (rec_q.size() < n) begin
     @(posedge clk);
     if (cycle - start > Watchdog) begin
-      $display("ERROR: %s: waiting for %0d records, %0d seen", case_name, n, rec_q.size());
-      errors++;
+      errors.error($sformatf("%s: waiting for %0d records, %0d seen", case_name, n, rec_q.size()));
       break;
     end
   end
@@ -109,10 +107,10 @@ endtask
 
 task automatic case_end(logic bank = 1'b0);
   int errors_before;
-  errors_before = errors;
+  errors_before = errors.count;
   drain();
   check_segment(bank);
-  $display("  %s", (errors == errors_before) ? "passed" : "FAILED");
+  $display("  %s", (errors.count == errors_before) ? "passed" : "FAILED");
 endtask
 
 // First markers that start-up discards
@@ -274,9 +272,8 @@ task automatic case_overflow();
   sent = 400 + 120 * 6 + 7;
   victim = 4;
   if ((drops[victim] == 0) || (accepted[victim] > 256 + 8 + 20)) begin
-    $display("ERROR: %s: link 4 accepted %0d and discarded %0d beats", case_name, accepted[victim],
-             drops[victim]);
-    errors++;
+    errors.error($sformatf("%s: link 4 accepted %0d and discarded %0d beats", case_name, accepted[victim], drops[victim]
+                 ));
   end
   $display("  link 4 discarded %0d of %0d beats", drops[victim], sent);
   force_stall = 0;
@@ -315,8 +312,7 @@ task automatic case_overflow_markers();
   foreach (seg[4][k]) if (seg[4][k].last) markers++;
   $display("  link 4 kept %0d of 13 markers", markers);
   if (markers >= 13) begin
-    $display("ERROR: %s: link 4 lost no marker", case_name);
-    errors++;
+    errors.error($sformatf("%s: link 4 lost no marker", case_name));
   end
   case_end();
 endtask
@@ -336,8 +332,7 @@ task automatic case_late_loss();
   repeat (20) @(posedge clk);
   $display("  link 5 discarded %0d of 272 hits", drops[5]);
   if (drops[5] == 0) begin
-    $display("ERROR: %s: link 5 discarded no hit", case_name);
-    errors++;
+    errors.error($sformatf("%s: link 5 discarded no hit", case_name));
   end
 
   // Link 5 drains and goes late with the loss mark pending
@@ -370,8 +365,7 @@ task automatic case_disable_loss();
   repeat (20) @(posedge clk);
   $display("  link 7 discarded %0d of 293 beats", drops[7]);
   if (!lossflag[7]) begin
-    $display("ERROR: %s: link 7 has no pending loss mark", case_name);
-    errors++;
+    errors.error($sformatf("%s: link 7 has no pending loss mark", case_name));
   end
 
   // Take link 7 out while event 191 is open, so that it leaves at the close
@@ -418,10 +412,10 @@ task automatic case_reset();
   while (!tx_empty()) @(posedge clk);
   repeat (5) @(posedge clk);
   drive_en = 0;
-  errors_before = errors;
+  errors_before = errors.count;
   check_counts = 0;
   check_segment(1'b0);
-  $display("  %s before the reset", (errors == errors_before) ? "passed" : "FAILED");
+  $display("  %s before the reset", (errors.count == errors_before) ? "passed" : "FAILED");
 
   // The sources go on where they stopped
   for (int i = 0; i < NL; i++) begin
@@ -515,9 +509,9 @@ task automatic case_enable();
   cfg.enable = 1'b0;
   wait_records(3);
   drain();
-  errors_before = errors;
+  errors_before = errors.count;
   check_segment(1'b0);
-  $display("  %s before the enable", (errors == errors_before) ? "passed" : "FAILED");
+  $display("  %s before the enable", (errors.count == errors_before) ? "passed" : "FAILED");
   new_segment();
 
   // Beats while disabled are discarded
@@ -526,8 +520,7 @@ task automatic case_enable();
   while (!tx_empty()) @(posedge clk);
   repeat (20) @(posedge clk);
   if (!idle || (got_q.size() != 0) || (cnt_event_in != 0)) begin
-    $display("ERROR: %s: activity while disabled", case_name);
-    errors++;
+    errors.error($sformatf("%s: activity while disabled", case_name));
   end
 
   // Start-up again after the enable
@@ -668,13 +661,11 @@ task automatic case_throughput();
   end
   for (int i = 0; i < NL; i++) begin
     if (drops[i] != 0) begin
-      $display("ERROR: %s: link %0d discarded %0d beats", case_name, i, drops[i]);
-      errors++;
+      errors.error($sformatf("%s: link %0d discarded %0d beats", case_name, i, drops[i]));
     end
   end
   if ((n > 1) && (period_sum / (longint'(n) - 1) > 240)) begin
-    $display("ERROR: %s: events leave slower than they arrive", case_name);
-    errors++;
+    errors.error($sformatf("%s: events leave slower than they arrive", case_name));
   end
   case_end();
 endtask
@@ -710,8 +701,7 @@ task automatic case_startup_changes();
   cfg.enable = 1'b1;
   repeat (4) @(posedge clk);
   if (got_q.size() != 0 || rec_q.size() != 0) begin
-    $display("ERROR: %s: event out of an unfinished start-up", case_name);
-    errors++;
+    errors.error($sformatf("%s: event out of an unfinished start-up", case_name));
   end
   new_segment();
   send_first(8'd219);
@@ -736,14 +726,13 @@ task automatic case_startup_malformed();
   // Each enabled link counts its first marker as a bad marker
   for (int i = 0; i < NL; i++) begin
     if (cnt_bad_marker[i] != int'(links[i])) begin
-      $display("ERROR: %s: link %0d counts %0d bad markers, expected %0d", case_name, i,
-               cnt_bad_marker[i], int'(links[i]));
-      errors++;
+      errors.error($sformatf(
+                   "%s: link %0d counts %0d bad markers, expected %0d", case_name, i, cnt_bad_marker[i], int'(links[i])
+                   ));
     end
   end
   if (got_q.size() != 0 || rec_q.size() != 0) begin
-    $display("ERROR: %s: event without a well-formed first marker", case_name);
-    errors++;
+    errors.error($sformatf("%s: event without a well-formed first marker", case_name));
   end
   new_segment();
   send_first(8'd239, links);
@@ -764,9 +753,7 @@ task automatic case_record_overlap();
   rec_align = 0;
   case_end();
   if (rec_overlaps < 11) begin
-    $display("ERROR: %s: %0d records taken as an event closed, expected 11", case_name,
-             rec_overlaps);
-    errors++;
+    errors.error($sformatf("%s: %0d records taken as an event closed, expected 11", case_name, rec_overlaps));
   end
 endtask
 
@@ -774,7 +761,6 @@ initial begin
   done = 1'b0;
   error_count = 0;
   cycle = 0;
-  errors = 0;
   case_count = 0;
   uniq = 0;
   rst_n = 1'b0;
@@ -834,6 +820,6 @@ initial begin
     case_random(5);
   end
 
-  error_count = errors;
+  error_count = errors.count;
   done = 1'b1;
 end

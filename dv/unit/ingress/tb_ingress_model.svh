@@ -79,8 +79,7 @@ function automatic void ref_run(logic bank);
       end
     end
     if (!found) begin
-      $display("ERROR: reference: link %0d has no first marker", i);
-      errors++;
+      errors.error($sformatf("reference: link %0d has no first marker", i));
       return;
     end
   end
@@ -93,8 +92,7 @@ function automatic void ref_run(logic bank);
     end
   end
   if (!found) begin
-    $display("ERROR: reference: no well-formed first marker");
-    errors++;
+    errors.error("reference: no well-formed first marker");
     return;
   end
   x = newest + 1'b1;
@@ -315,14 +313,14 @@ task automatic check_segment(logic bank);
   ref_run(bank);
   n = exp_q.size();
   if ((got_q.size() < n) || (rec_q.size() < n)) begin
-    $display("ERROR: %s: %0d events expected, %0d lane events and %0d records seen", case_name, n,
-             got_q.size(), rec_q.size());
-    errors++;
+    errors.error(
+        $sformatf(
+        "%s: %0d events expected, %0d lane events and %0d records seen", case_name, n, got_q.size(), rec_q.size()));
     n = (got_q.size() < rec_q.size()) ? got_q.size() : rec_q.size();
   end else if ((got_q.size() > n) || (rec_q.size() > n)) begin
-    $display("ERROR: %s: %0d events expected, %0d lane events and %0d records seen", case_name, n,
-             got_q.size(), rec_q.size());
-    errors++;
+    errors.error(
+        $sformatf(
+        "%s: %0d events expected, %0d lane events and %0d records seen", case_name, n, got_q.size(), rec_q.size()));
   end
   for (int k = 0; k < n; k++) begin
     exp_event e;
@@ -335,32 +333,53 @@ task automatic check_segment(logic bank);
     if ((r.tag != e.tag) || (r.flags != e.flags) || (r.late_links != NumLinks'(e.late)) ||
         (int'(r.hit_count) != e.hit_count) || (r.bank != e.bank) ||
         (r.hbuf != 1'(epoch_events + k))) begin
-      $display("ERROR: %s: event %0d record tag %0d flags %h late %h hits %0d bank %0d hbuf %0d",
-               case_name, k, r.tag, r.flags, r.late_links, r.hit_count, r.bank, r.hbuf);
+      errors.error($sformatf(
+                   "%s: event %0d record tag %0d flags %h late %h hits %0d bank %0d hbuf %0d",
+                   case_name,
+                   k,
+                   r.tag,
+                   r.flags,
+                   r.late_links,
+                   r.hit_count,
+                   r.bank,
+                   r.hbuf
+                   ));
       $display("       expected tag %0d flags %h late %h hits %0d bank %0d hbuf %0d", e.tag, e.flags,
                e.late, e.hit_count, e.bank, 1'(epoch_events + k));
-      errors++;
     end
     if ((g.hbuf != r.hbuf) || (g.hits != int'(r.hit_count)) || ((g.hits != 0) && (g.bank != r.bank))) begin
-      $display("ERROR: %s: event %0d lanes carry %0d hits in buffer %0d, record %0d in %0d", case_name,
-               k, g.hits, g.hbuf, r.hit_count, r.hbuf);
-      errors++;
+      errors.error($sformatf(
+                   "%s: event %0d lanes carry %0d hits in buffer %0d, record %0d in %0d",
+                   case_name,
+                   k,
+                   g.hits,
+                   g.hbuf,
+                   r.hit_count,
+                   r.hbuf
+                   ));
     end
     for (int l = 0; l < NLanes; l++) begin
       bit prefix;
       prefix = (e.total_hits > MaxHits);
       if ((!prefix && (g.lanes[l].size() != e.lanes[l].size())) ||
           (prefix && (g.lanes[l].size() > e.lanes[l].size()))) begin
-        $display("ERROR: %s: event %0d lane %0d has %0d hits, expected %0d", case_name, k, l,
-                 g.lanes[l].size(), e.lanes[l].size());
-        errors++;
+        errors.error(
+            $sformatf(
+            "%s: event %0d lane %0d has %0d hits, expected %0d", case_name, k, l, g.lanes[l].size(), e.lanes[l].size()
+            ));
         continue;
       end
       for (int h = 0; h < g.lanes[l].size(); h++) begin
         if (g.lanes[l][h].fields != e.lanes[l][h]) begin
-          $display("ERROR: %s: event %0d lane %0d hit %0d is %h, expected %h", case_name, k, l, h,
-                   g.lanes[l][h].fields, e.lanes[l][h]);
-          errors++;
+          errors.error($sformatf(
+                       "%s: event %0d lane %0d hit %0d is %h, expected %h",
+                       case_name,
+                       k,
+                       l,
+                       h,
+                       g.lanes[l][h].fields,
+                       e.lanes[l][h]
+                       ));
           break;
         end
       end
@@ -373,19 +392,33 @@ task automatic check_segment(logic bank);
     for (int i = 0; i < NL; i++) begin
       if ((cnt_bad_hit[i] != exp_bad_hit[i]) || (cnt_bad_marker[i] != exp_bad_marker[i]) ||
           (cnt_stale[i] != exp_stale[i])) begin
-        $display("ERROR: %s: link %0d counts bad hit %0d bad marker %0d stale %0d, expected %0d %0d %0d",
-                 case_name, i, cnt_bad_hit[i], cnt_bad_marker[i], cnt_stale[i], exp_bad_hit[i],
-                 exp_bad_marker[i], exp_stale[i]);
-        errors++;
+        errors.error($sformatf(
+                     "%s: link %0d counts bad hit %0d bad marker %0d stale %0d, expected %0d %0d %0d",
+                     case_name,
+                     i,
+                     cnt_bad_hit[i],
+                     cnt_bad_marker[i],
+                     cnt_stale[i],
+                     exp_bad_hit[i],
+                     exp_bad_marker[i],
+                     exp_stale[i]
+                     ));
       end
     end
     if ((cnt_wrong != exp_wrong) || (cnt_cap != exp_cap) || (cnt_timeout != exp_timeout) ||
         (cnt_mismatch != exp_mismatch) || (cnt_jump != exp_jump) || (cnt_event_in != exp_q.size())) begin
-      $display("ERROR: %s: counts wrong layer %0d cap %0d timeout %0d mismatch %0d jump %0d in %0d",
-               case_name, cnt_wrong, cnt_cap, cnt_timeout, cnt_mismatch, cnt_jump, cnt_event_in);
+      errors.error($sformatf(
+                   "%s: counts wrong layer %0d cap %0d timeout %0d mismatch %0d jump %0d in %0d",
+                   case_name,
+                   cnt_wrong,
+                   cnt_cap,
+                   cnt_timeout,
+                   cnt_mismatch,
+                   cnt_jump,
+                   cnt_event_in
+                   ));
       $display("       expected %0d %0d %0d %0d %0d %0d", exp_wrong, exp_cap, exp_timeout,
                exp_mismatch, exp_jump, exp_q.size());
-      errors++;
     end
   end
   $display("  %0d events checked", exp_q.size());

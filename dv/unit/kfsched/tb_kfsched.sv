@@ -4,6 +4,7 @@ module tb_kfsched #(
     parameter int unsigned REFIT_LATENCY = 12
 );
   import otf_pkg::*;
+  import otf_tb_verdict_pkg::*;
 
   localparam int unsigned Workers = 6;
   localparam int unsigned Entries = 256;
@@ -163,30 +164,28 @@ module tb_kfsched #(
     logic [BeatW-1:0] word;
     logic [TrackW-1:0] track;
     logic [TrackW-1:0] refit;
-    fd = $fopen("cands.vec", "r");
-    if (fd == 0) $fatal(1, "TEST FAILED: cands.vec not found");
+    fd = open_vectors("cands.vec");
     while (!$feof(
         fd
     )) begin
       code = $fgets(line, fd);
       if (code <= 0 || line.len() < 3 || line[0] == "#") continue;
       code = $sscanf(line, "%d %d %h", phase, event_num, word);
-      if (code != 3) $fatal(1, "TEST FAILED: bad line in cands.vec: %s", line);
+      if (code != 3) fail($sformatf("bad line in cands.vec: %s", line));
       beat_phase[num_beats] = phase;
       beat_event[num_beats] = event_num;
       beat_word[num_beats]  = word;
       num_beats++;
     end
     $fclose(fd);
-    fd = $fopen("expect.vec", "r");
-    if (fd == 0) $fatal(1, "TEST FAILED: expect.vec not found");
+    fd = open_vectors("expect.vec");
     while (!$feof(
         fd
     )) begin
       code = $fgets(line, fd);
       if (code <= 0 || line.len() < 3 || line[0] == "#") continue;
       code = $sscanf(line, "%d %d %h %h", event_num, cand, track, refit);
-      if (code != 4) $fatal(1, "TEST FAILED: bad line in expect.vec: %s", line);
+      if (code != 4) fail($sformatf("bad line in expect.vec: %s", line));
       expect_track[event_num][cand] = track;
       expect_refit[event_num][cand] = refit;
       if (event_num >= num_events) num_events = event_num + 1;
@@ -467,7 +466,7 @@ module tb_kfsched #(
              got.state.chi2_rphi, got.state.chi2_rz, got.state.sat);
     $display("  want mask %b hits %p dchi2 %p chi2 %0d/%0d sat %0d", want.layer_mask, want.hit_idx, want.dchi2,
              want.state.chi2_rphi, want.state.chi2_rz, want.state.sat);
-    $fatal(1, "TEST FAILED: %s of event %0d cand %0d differs", what, event_num, got.cand);
+    fail($sformatf("%s of event %0d cand %0d differs", what, event_num, got.cand));
   endtask
 
   always @(posedge clk) begin
@@ -482,7 +481,7 @@ module tb_kfsched #(
       cand = 32'(got.cand);
       phase = event_phase[event_num];
       if (!expect_track.exists(event_num) || !expect_refit[event_num].exists(cand)) begin
-        $fatal(1, "TEST FAILED: unexpected track slot %0d cand %0d", got.slot, got.cand);
+        fail($sformatf("unexpected track slot %0d cand %0d", got.slot, got.cand));
       end
       decision.lane   = got.lane;
       decision.entry  = got.entry;
@@ -498,7 +497,7 @@ module tb_kfsched #(
       decision.event_num = event_num;
       if (!got.refit) begin
         if (!expect_track[event_num].exists(cand)) begin
-          $fatal(1, "TEST FAILED: second track of event %0d cand %0d", event_num, cand);
+          fail($sformatf("second track of event %0d cand %0d", event_num, cand));
         end
         check_track(expect_track[event_num][cand], got, event_num, "track");
         expect_track[event_num].delete(cand);
@@ -519,7 +518,7 @@ module tb_kfsched #(
         end
       end else begin
         if (!refit_sent.exists(event_num) || !refit_sent[event_num].exists(cand)) begin
-          $fatal(1, "TEST FAILED: refitted track of event %0d cand %0d without a refit", event_num, cand);
+          fail($sformatf("refitted track of event %0d cand %0d without a refit", event_num, cand));
         end
         check_track(expect_refit[event_num][cand], got, event_num, "refitted track");
         expect_refit[event_num].delete(cand);
@@ -555,7 +554,7 @@ module tb_kfsched #(
     refit_if.cmd   = '0;
     if (rst_n) begin
       foreach (decisions[i]) begin
-        if (decisions[i].deadline < cycle) $fatal(1, "TEST FAILED: refit stub missed a deadline");
+        if (decisions[i].deadline < cycle) fail("refit stub missed a deadline");
       end
       pick = -1;
       foreach (decisions[i]) begin
@@ -678,7 +677,7 @@ module tb_kfsched #(
     $display("tb_kfsched: %0d in 64 six-layer tracks refitted at load", load_refit_per64);
     refit_queue = $test$plusargs("refit_queue");
     if (refit_queue && REFIT_LATENCY < StageLatency) begin
-      $fatal(1, "TEST FAILED: REFIT_LATENCY %0d is below the refit stage's %0d", REFIT_LATENCY, StageLatency);
+      fail($sformatf("REFIT_LATENCY %0d is below the refit stage's %0d", REFIT_LATENCY, StageLatency));
     end
     if (refit_queue) begin
       $display("tb_kfsched: refit decisions at the refit stage's timing, queue of %0d, REFIT_LATENCY %0d", RankSlots,
@@ -694,12 +693,12 @@ module tb_kfsched #(
 
     // Reset while candidates are in the filter, then start again from the first beat
     repeat (45) @(negedge clk);
-    if (num_got != 0 || beat_index == 0) $fatal(1, "TEST FAILED: no candidate in flight at the reset");
+    if (num_got != 0 || beat_index == 0) fail("no candidate in flight at the reset");
     $display("tb_kfsched: reset at cycle %0d with %0d beats taken", cycle, beat_index);
     rst_n = 1'b0;
     repeat (6) begin
       @(negedge clk);
-      if (cand_if.ready || track_if.valid) $fatal(1, "TEST FAILED: handshake enabled during reset");
+      if (cand_if.ready || track_if.valid) fail("handshake enabled during reset");
     end
     beat_index = 0;
     decisions.delete();
@@ -719,16 +718,28 @@ module tb_kfsched #(
     stress_updates = total_updates() - updates_mark;
     while ((num_released < num_expected || decisions.size() != 0) && cycle < Watchdog) @(posedge clk);
     if (num_got != num_expected || num_refits_got != num_refits || num_released != num_expected) begin
-      $fatal(1, "TEST FAILED: %0d of %0d tracks, %0d of %0d refitted tracks, %0d releases after %0d cycles", num_got,
-             num_expected, num_refits_got, num_refits, num_released, cycle);
+      fail($sformatf(
+           "%0d of %0d tracks, %0d of %0d refitted tracks, %0d releases after %0d cycles",
+           num_got,
+           num_expected,
+           num_refits_got,
+           num_refits,
+           num_released,
+           cycle
+           ));
     end
     repeat (20) @(posedge clk);
-    if (!idle) $fatal(1, "TEST FAILED: scheduler not idle after the last release");
+    if (!idle) fail("scheduler not idle after the last release");
     $display("tb_kfsched: all %0d tracks and %0d refitted tracks match the model", num_got, num_refits_got);
     if (burst_commits != BurstCands || burst_lane_commits != BurstCands || burst_last - burst_first != BurstCands - 1)
     begin
-      $fatal(1, "TEST FAILED: one-lane burst of %0d candidates took %0d commits in lane %0d over %0d cycles",
-             BurstCands, burst_lane_commits, OnlyLane, burst_last - burst_first + 1);
+      fail($sformatf(
+           "one-lane burst of %0d candidates took %0d commits in lane %0d over %0d cycles",
+           BurstCands,
+           burst_lane_commits,
+           OnlyLane,
+           burst_last - burst_first + 1
+           ));
     end
     $display("tb_kfsched: one-lane burst: %0d one-beat candidates committed to lane %0d in %0d consecutive cycles",
              burst_commits, OnlyLane, burst_last - burst_first + 1);
@@ -756,8 +767,8 @@ module tb_kfsched #(
                PhaseLoad), FilterBudget);
       load_failed = 1'b1;
     end
-    if (load_failed) $fatal(1, "TEST FAILED: load figures out of budget");
-    otf_tb_verdict_pkg::pass();
+    if (load_failed) fail("load figures out of budget");
+    pass();
   end
 
 endmodule

@@ -3,11 +3,13 @@
 module tb_kfupd;
   import otf_pkg::*;
   import otf_kf_pkg::*;
+  import otf_tb_verdict_pkg::*;
 
   localparam int unsigned MaxReqs = 16384;
   localparam int unsigned MaxPhases = 64;
   localparam int unsigned NumBuilds = 2;
   localparam int unsigned BurstReqs = 20;
+  localparam int unsigned MaxReport = 20;
   localparam int unsigned ExportFieldW = 16 + 18 + 16 + 16 + 16 + 14 + 14 + 1 + ColW + RowW + 1 + PhiW;
 
   logic clk = 1'b0;
@@ -21,11 +23,6 @@ module tb_kfupd;
   logic start_updates = 1'b0;
   logic start_burst = 1'b0;
   logic start_tables = 1'b0;
-
-  task automatic fail(input string reason);
-    $display("TEST FAILED: %s", reason);
-    $fatal(1, reason);
-  endtask
 
   // Print the fields of a result that differ from the model
   task automatic show_mismatch(input kf_res_t got, input kf_res_t expected);
@@ -91,7 +88,7 @@ module tb_kfupd;
     int unsigned num_reqs;
     int unsigned num_res;
     int unsigned results_seen = 0;
-    int unsigned errors = 0;
+    ErrorLog errors = new({"kfupd ", Name}, MaxReport);
     logic updates_done = 1'b0;
     logic burst_done = 1'b0;
     logic tables_done = 1'b0;
@@ -101,8 +98,7 @@ module tb_kfupd;
       int unsigned gap;
       kf_req_t req;
       kf_res_t res;
-      fd = $fopen({dir, "/req", Suffix, ".vec"}, "r");
-      if (fd == 0) fail({"req", Suffix, ".vec missing"});
+      fd = open_vectors({dir, "/req", Suffix, ".vec"});
       num_reqs = 0;
       while ($fscanf(
           fd, "%d %h\n", gap, req
@@ -113,8 +109,7 @@ module tb_kfupd;
         num_reqs++;
       end
       $fclose(fd);
-      fd = $fopen({dir, "/res", Suffix, ".vec"}, "r");
-      if (fd == 0) fail({"res", Suffix, ".vec missing"});
+      fd = open_vectors({dir, "/res", Suffix, ".vec"});
       num_res = 0;
       while ($fscanf(
           fd, "%h\n", res
@@ -151,11 +146,8 @@ module tb_kfupd;
         if (results_seen >= num_res) begin
           fail({Name, ": more results than requests"});
         end else if (kf.res !== exp_res[results_seen]) begin
-          errors++;
-          if (errors <= 10) begin
-            $display("kfupd %s: mismatch at result %0d tag %0h", Name, results_seen, kf.res.tag);
-            show_mismatch(kf.res, exp_res[results_seen]);
-          end
+          errors.error($sformatf("mismatch at result %0d tag %0h", results_seen, kf.res.tag));
+          if (errors.reporting()) show_mismatch(kf.res, exp_res[results_seen]);
         end
         results_seen++;
         if (results_seen % 2000 == 0) $display("kfupd %s: %0d results checked", Name, results_seen);
@@ -250,8 +242,7 @@ module tb_kfupd;
       int unsigned bank;
       int unsigned count;
       kf_state_t expected;
-      fd = $fopen({dir, "/seed", Suffix, ".vec"}, "r");
-      if (fd == 0) fail({"seed", Suffix, ".vec missing"});
+      fd = open_vectors({dir, "/seed", Suffix, ".vec"});
       count = 0;
       while ($fscanf(
           fd, "%h %h %h %h\n", col, row, bank, expected
@@ -266,8 +257,7 @@ module tb_kfupd;
         @(negedge clk);
         if (!seed_out_valid) fail({Name, ": seed valid not two cycles after its input"});
         if (seed_state !== expected) begin
-          $display("kfupd %s: seed mismatch col %0d row %0d", Name, col, row);
-          errors++;
+          errors.error($sformatf("seed mismatch col %0d row %0d", col, row));
         end
         count++;
       end
@@ -293,8 +283,7 @@ module tb_kfupd;
       logic [0:0] f_grid;
       logic [PhiW-1:0] f_phit;
       logic [ExportFieldW-1:0] expected[$];
-      fd = $fopen({dir, "/export", Suffix, ".vec"}, "r");
-      if (fd == 0) fail({"export", Suffix, ".vec missing"});
+      fd = open_vectors({dir, "/export", Suffix, ".vec"});
       count = 0;
       fork
         begin
@@ -334,15 +323,7 @@ module tb_kfupd;
             if (exp_out_valid) begin
               if (expected.size() == 0) fail({Name, ": export result without input"});
               if (exp_fields !== expected[0]) begin
-                errors++;
-                if (errors <= 20)
-                  $display(
-                      "kfupd %s: export mismatch at %0d: got %h expected %h",
-                      Name,
-                      count,
-                      exp_fields,
-                      expected[0]
-                  );
+                errors.error($sformatf("export mismatch at %0d: got %h expected %h", count, exp_fields, expected[0]));
               end
               void'(expected.pop_front());
               count++;
@@ -409,8 +390,7 @@ module tb_kfupd;
   initial begin
     int fd;
     if (!$value$plusargs("vectors=%s", dir)) dir = ".";
-    fd = $fopen({dir, "/banks.vec"}, "r");
-    if (fd == 0) fail("banks.vec missing");
+    fd = open_vectors({dir, "/banks.vec"});
     for (int b = 0; b < 2; b++) begin
       if ($fscanf(fd, "%h\n", banks[b]) != 1) fail("banks.vec short");
     end
@@ -438,11 +418,11 @@ module tb_kfupd;
     start_tables = 1'b1;
     wait (g_build[0].tables_done && g_build[1].tables_done);
 
-    if (g_build[0].errors + g_build[1].errors != 0)
-      fail($sformatf(
-           "%0d mismatches with FIT_D0=0, %0d with FIT_D0=1", g_build[0].errors, g_build[1].errors
+    if (g_build[0].errors.count + g_build[1].errors.count != 0)
+      fail($sformatf("%0d mismatches with FIT_D0=0, %0d with FIT_D0=1", g_build[0].errors.count, g_build[1].errors.count
            ));
-    otf_tb_verdict_pkg::pass($sformatf("%0d and %0d updates of the two builds, seeds and exports bit-exact",
+    pass($sformatf(
+         "%0d and %0d updates of the two builds, seeds and exports bit-exact",
                                        g_build[0].results_seen, g_build[1].results_seen));
   end
 

@@ -2,6 +2,7 @@
 
 module tb_pvfind;
   import otf_pkg::*;
+  import otf_tb_verdict_pkg::*;
 
   localparam int unsigned MaxLines = 16384;
   localparam int unsigned MaxOut = 16384;
@@ -68,7 +69,7 @@ module tb_pvfind;
   int take_cycle[$];
   bit take_exact[$];
   int out_index = 0;
-  int errors = 0;
+  ErrorLog errors = new("tb_pvfind", MaxReport);
   int offer_cycle;
   bit offered = 1'b0;
   bit sent_last = 1'b0;
@@ -81,22 +82,11 @@ module tb_pvfind;
   int max_track_latency = 0;
   int max_trailer_latency = 0;
 
-  task automatic fail(input string reason);
-    $display("TEST FAILED: %s", reason);
-    $fatal(1, reason);
-  endtask
-
-  function automatic void error(input string text);
-    errors++;
-    if (errors <= MaxReport) $display("tb_pvfind: error at cycle %0d: %s", cycle, text);
-  endfunction
-
   task automatic load_vectors();
     int fd;
     string line;
     int n;
-    fd = $fopen("in.vec", "r");
-    if (fd == 0) fail("in.vec not found");
+    fd = open_vectors("in.vec");
     num_lines = 0;
     while ($fgets(
         line, fd
@@ -133,8 +123,7 @@ module tb_pvfind;
     end
     $fclose(fd);
 
-    fd = $fopen("out.vec", "r");
-    if (fd == 0) fail("out.vec not found");
+    fd = open_vectors("out.vec");
     num_exp = 0;
     while ($fgets(
         line, fd
@@ -206,7 +195,7 @@ module tb_pvfind;
     repeat (4) begin
       @(posedge clk);
       #1;
-      if (in_if.ready !== 1'b0) error("in.ready high during reset");
+      if (in_if.ready !== 1'b0) errors.error_at(cycle, "in.ready high during reset");
     end
     rst_n = 1'b1;
     in_reset = 1'b0;
@@ -216,7 +205,7 @@ module tb_pvfind;
     offered   = 1'b0;
     sent_last = 1'b0;
     #1;
-    if (in_if.ready !== 1'b1) error("in.ready low in the first cycle after reset");
+    if (in_if.ready !== 1'b1) errors.error_at(cycle, "in.ready low in the first cycle after reset");
   endtask
 
   // Stimulus
@@ -256,13 +245,12 @@ module tb_pvfind;
     wait_idle();
     repeat (10) @(posedge clk);
     if (out_index != num_exp)
-      error($sformatf("%0d of %0d expected words seen", out_index, num_exp));
+      errors.error_at(cycle, $sformatf("%0d of %0d expected words seen", out_index, num_exp));
     $display("tb_pvfind: %0d words, %0d events out, %0d vertices, %0d stalled cycles", out_index,
              events_out, vertices_out, stalls);
     $display("tb_pvfind: largest latency %0d cycles for a track word, %0d for a held trailer",
              max_track_latency, max_trailer_latency);
-    if (errors != 0) fail($sformatf("%0d errors", errors));
-    otf_tb_verdict_pkg::pass();
+    verdict(errors);
   end
 
   // Output backpressure
@@ -277,7 +265,7 @@ module tb_pvfind;
     stat_t stat_expected;
 
     if (rst_n && !in_reset) begin
-      if (take_cycle.size() != 0 && idle) error("idle with words inside the unit");
+      if (take_cycle.size() != 0 && idle) errors.error_at(cycle, "idle with words inside the unit");
 
       if (in_if.valid && in_if.ready) begin
         take_cycle.push_back(cycle);
@@ -291,7 +279,7 @@ module tb_pvfind;
         int latency;
         int minimum;
         if (take_cycle.size() == 0) begin
-          error("word offered that was never taken");
+          errors.error_at(cycle, "word offered that was never taken");
         end else begin
           latency = cycle - take_cycle[0];
           minimum = (out_tlast && !out_tdata[74+FlagDropped]) ? PvSearchLatency : TrackLatency;
@@ -299,7 +287,7 @@ module tb_pvfind;
           if (minimum != TrackLatency && latency > max_trailer_latency)
             max_trailer_latency = latency;
           if (latency < minimum || (take_exact[0] && latency != minimum)) begin
-            error($sformatf(
+            errors.error_at(cycle, $sformatf(
                   "word %0d offered %0d cycles after it was taken, expected %0d",
                   out_index,
                   latency,
@@ -313,7 +301,7 @@ module tb_pvfind;
 
       // In a section without stalls the next event's first word is taken right after the trailer leaves
       if (ready_due && exact && !in_if.ready)
-        error("in.ready low in the cycle after a trailer left");
+        errors.error_at(cycle, "in.ready low in the cycle after a trailer left");
       ready_due = 1'b0;
 
       // Counter pulses follow the sent trailers by one cycle
@@ -322,20 +310,20 @@ module tb_pvfind;
       stat_expected.event_out_bank = sent_last && sent_bank_last[0];
       stat_expected.event_vertex = sent_last && sent_found_last[0];
       if (stat !== stat_expected) begin
-        error($sformatf("stat %h, expected %h", stat, stat_expected));
+        errors.error_at(cycle, $sformatf("stat %h, expected %h", stat, stat_expected));
       end
       sent_last = 1'b0;
 
       if (out_tvalid && out_tready) begin
         if (out_index >= num_exp) begin
-          error("more words than expected");
+          errors.error_at(cycle, "more words than expected");
         end else begin
           if (out_tdata !== exp_word[out_index]) begin
-            error($sformatf("word %0d is %h, expected %h", out_index, out_tdata, exp_word[out_index]
-                  ));
+            errors.error_at(cycle, $sformatf("word %0d is %h, expected %h", out_index, out_tdata,
+                                             exp_word[out_index]));
           end
           if (out_tlast !== exp_word[out_index][OutW-1])
-            error($sformatf("word %0d with wrong tlast", out_index));
+            errors.error_at(cycle, $sformatf("word %0d with wrong tlast", out_index));
           if (exp_kind[out_index] == KindSent) begin
             sent_last = 1'b1;
             sent_bank_last = exp_bank[out_index];

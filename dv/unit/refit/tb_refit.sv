@@ -5,6 +5,7 @@ module tb_refit #(
 );
   import otf_pkg::*;
   import otf_refit_pkg::*;
+  import otf_tb_verdict_pkg::*;
 
   localparam int unsigned MaxTracks = 2000;
   localparam int unsigned MaxOps = 4000;
@@ -69,7 +70,7 @@ module tb_refit #(
   int unsigned owed_idx[int unsigned];
   longint unsigned owed_cycle[int unsigned];
   int unsigned forward_idx[$];
-  int unsigned errors = 0;
+  ErrorLog errors = new("tb_refit", MaxReport);
   int unsigned commands = 0;
   int unsigned refits = 0;
   int unsigned forwarded = 0;
@@ -99,16 +100,6 @@ module tb_refit #(
     return int'(u_dut.u_feed.u_queue.held_q) - int'(u_dut.u_feed.u_queue.sent);
   endfunction
 
-  task automatic fail(input string reason);
-    $display("TEST FAILED: %s", reason);
-    $fatal(1, reason);
-  endtask
-
-  function automatic void error(input string text);
-    errors++;
-    if (errors <= MaxReport) $display("tb_refit: error at cycle %0d: %s", cycle, text);
-  endfunction
-
   task automatic load_vectors();
     int fd;
     int code;
@@ -118,8 +109,7 @@ module tb_refit #(
     int unsigned b;
 
     // Check that the vectors were made for this build
-    fd = $fopen({dir, "/build.vec"}, "r");
-    if (fd == 0) fail("build.vec missing");
+    fd = open_vectors({dir, "/build.vec"});
     code = $fscanf(fd, "%d\n", a);
     if (code != 1) fail("build.vec short");
     $fclose(fd);
@@ -128,20 +118,17 @@ module tb_refit #(
     end
     $display("tb_refit: FIT_D0 = %0d", FIT_D0);
 
-    fd = $fopen({dir, "/banks.vec"}, "r");
-    if (fd == 0) fail("banks.vec missing");
+    fd = open_vectors({dir, "/banks.vec"});
     for (int k = 0; k < 2; k++) begin
       code = $fscanf(fd, "%h\n", banks[k]);
       if (code != 1) fail("banks.vec short");
     end
     $fclose(fd);
-    fd = $fopen({dir, "/tracks.vec"}, "r");
-    if (fd == 0) fail("tracks.vec missing");
+    fd = open_vectors({dir, "/tracks.vec"});
     num_tracks = 0;
     while (num_tracks < MaxTracks && $fscanf(fd, "%h\n", tracks[num_tracks]) == 1) num_tracks++;
     $fclose(fd);
-    fd = $fopen({dir, "/expect.vec"}, "r");
-    if (fd == 0) fail("expect.vec missing");
+    fd = open_vectors({dir, "/expect.vec"});
     for (int unsigned k = 0; k < num_tracks; k++) begin
       code = $fscanf(fd, "%d %d\n", a, b);
       if (code != 2) fail("expect.vec short");
@@ -149,8 +136,7 @@ module tb_refit #(
       exp_drop[k]  = LayerW'(b);
     end
     $fclose(fd);
-    fd = $fopen({dir, "/labels.txt"}, "r");
-    if (fd == 0) fail("labels.txt missing");
+    fd = open_vectors({dir, "/labels.txt"});
     for (int unsigned k = 0; k < num_tracks; k++) begin
       int space;
       code  = $fgets(line, fd);
@@ -159,8 +145,7 @@ module tb_refit #(
       labels[k] = line.substr(space + 1, line.len() - 2);
     end
     $fclose(fd);
-    fd = $fopen({dir, "/ops.vec"}, "r");
-    if (fd == 0) fail("ops.vec missing");
+    fd = open_vectors({dir, "/ops.vec"});
     num_ops = 0;
     while (num_ops < MaxOps && $fscanf(
         fd, "%s %d %d\n", kind, a, b
@@ -186,21 +171,22 @@ module tb_refit #(
       owed_idx.delete();
       owed_cycle.delete();
       forward_idx.delete();
-      if (in_if.ready) error("track_in.ready high during reset");
+      if (in_if.ready) errors.error_at(cycle, "track_in.ready high during reset");
     end else begin
       if (in_if.valid && !in_if.ready) begin
         if (exp_refit[current_track]) failing_stalls++;
         else passing_stalls++;
         if (current_must_pass) begin
           if (failing_held() == RefitQueue) passing_held_full++;
-          else error($sformatf("passing track %0d held off while the queue had room", current_track));
+          else errors.error_at(cycle, $sformatf("passing track %0d held off while the queue had room", current_track));
         end
       end
       if (out_if.valid && !out_if.ready) output_holds++;
       if (in_if.valid && in_if.ready) begin
         int unsigned key;
         key = key_of(tracks[current_track].lane, tracks[current_track].entry);
-        if (owed_idx.exists(key)) error($sformatf("track %0d taken while its entry is owed a command", current_track));
+        if (owed_idx.exists(key))
+          errors.error_at(cycle, $sformatf("track %0d taken while its entry is owed a command", current_track));
         owed_idx[key]   = current_track;
         owed_cycle[key] = cycle;
         if (!exp_refit[current_track]) forward_idx.push_back(current_track);
@@ -209,7 +195,8 @@ module tb_refit #(
         int unsigned key;
         key = key_of(cmd_if.cmd.lane, cmd_if.cmd.entry);
         if (!owed_idx.exists(key)) begin
-          error($sformatf("command for lane %0d entry %0d without a track", cmd_if.cmd.lane, cmd_if.cmd.entry));
+          errors.error_at(cycle, $sformatf(
+                          "command for lane %0d entry %0d without a track", cmd_if.cmd.lane, cmd_if.cmd.entry));
         end else begin
           int unsigned idx;
           longint unsigned latency;
@@ -219,7 +206,7 @@ module tb_refit #(
           owed_cycle.delete(key);
           commands++;
           if (cmd_if.cmd.refit != exp_refit[idx] || cmd_if.cmd.drop_layer != exp_drop[idx])
-            error($sformatf(
+            errors.error_at(cycle, $sformatf(
                   "track %0d (%s): refit %0d drop %0d, expected refit %0d drop %0d",
                   idx,
                   labels[idx],
@@ -249,12 +236,12 @@ module tb_refit #(
       end
       if (out_if.valid && out_if.ready) begin
         if (forward_idx.size() == 0) begin
-          error("output track that was not forwarded");
+          errors.error_at(cycle, "output track that was not forwarded");
         end else begin
           int unsigned idx;
           idx = forward_idx.pop_front();
           forwarded++;
-          if (out_if.trk != tracks[idx]) error($sformatf("track %0d forwarded changed", idx));
+          if (out_if.trk != tracks[idx]) errors.error_at(cycle, $sformatf("track %0d forwarded changed", idx));
         end
       end
       if (owed_idx.size() + forward_idx.size() > max_held) max_held = owed_idx.size() + forward_idx.size();
@@ -287,7 +274,7 @@ module tb_refit #(
     probes++;
     if (failing_held() == RefitQueue) probes_full++;
     if (ready !== other_ready) begin
-      error($sformatf(
+      errors.error_at(cycle, $sformatf(
             "ready %0b for track %0d but %0b with the other verdict, %0d failing tracks queued",
             ready,
             idx,
@@ -312,7 +299,7 @@ module tb_refit #(
       rst_n = 1'b1;
       reset_cycles = 0;
       @(posedge clk);
-      if (!in_if.ready) error("track not taken in the first cycle after reset");
+      if (!in_if.ready) errors.error_at(cycle, "track not taken in the first cycle after reset");
       $display("tb_refit: reset with tracks in flight at cycle %0d", cycle);
     end else begin
       wait_start = cycle;
@@ -378,14 +365,14 @@ module tb_refit #(
              RefitQueue);
     $display("tb_refit: ready probed in %0d cycles with both verdicts, %0d of them with the queue full", probes,
              probes_full);
-    if (passing_stalls == 0) error("the output hold-off never reached the input");
-    if (failing_stalls == 0) error("the queue of failing tracks never held off the input");
-    if (passing_held_full == 0) error("no passing track met a full queue");
-    if (probes_full == 0) error("ready never probed with the queue full");
+    if (passing_stalls == 0) errors.error_at(cycle, "the output hold-off never reached the input");
+    if (failing_stalls == 0) errors.error_at(cycle, "the queue of failing tracks never held off the input");
+    if (passing_held_full == 0) errors.error_at(cycle, "no passing track met a full queue");
+    if (probes_full == 0) errors.error_at(cycle, "ready never probed with the queue full");
     if (refit_latency_min != RefitRankLatency)
-      error($sformatf("shortest refit decision %0d cycles, expected %0d", refit_latency_min, RefitRankLatency));
-    if (errors != 0) fail($sformatf("%0d errors", errors));
-    otf_tb_verdict_pkg::pass();
+      errors.error_at(cycle, $sformatf(
+                      "shortest refit decision %0d cycles, expected %0d", refit_latency_min, RefitRankLatency));
+    verdict(errors);
   end
 
 endmodule

@@ -2,6 +2,7 @@
 
 module tb_scan;
   import otf_pkg::*;
+  import otf_tb_verdict_pkg::*;
 
   localparam int unsigned Cols = 32;
   localparam int unsigned MaxEvents = 32;
@@ -82,17 +83,11 @@ module tb_scan;
   gpos_t pos_list[$];
   cand_beat_t beat_list[$];
 
-  task automatic fail(string reason);
-    $display("TEST FAILED: %s", reason);
-    $fatal(1, reason);
-  endtask
-
   task automatic load_vectors();
     int fd;
     int code;
     string tag;
-    fd = $fopen("scan_vectors.txt", "r");
-    if (fd == 0) fail("scan_vectors.txt not found");
+    fd = open_vectors("scan_vectors.txt");
     forever begin
       code = $fscanf(fd, "%s", tag);
       if (code != 1 || tag == "END") break;
@@ -542,7 +537,7 @@ module tb_scan;
     if (resets != 1) fail("reset in mid-event not exercised");
     check_cases();
     if (stat_cap != 1) fail($sformatf("cand_cap pulsed %0d times, expected once", stat_cap));
-    otf_tb_verdict_pkg::pass();
+    pass();
   end
 
   initial begin
