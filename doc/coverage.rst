@@ -25,7 +25,7 @@ What is measured
 
 Points are merged by file, line and kind over every instance and every run, so a point counts as hit when any
 instance reaches it in any test. Line and branch points are counted in every file under ``rtl/`` except the
-bound checker modules (``*_checks.sv`` and ``*_chk.sv``). Testbench files are not counted. The script
+bound checker modules (``*_checks.sv``). Testbench files are not counted. The script
 prints the figures by unit, that is by folder of ``rtl/``, and lists every point not hit in
 ``build/coverage/missed.txt`` as file, line, kind and Verilator's name for the point.
 

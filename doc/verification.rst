@@ -412,8 +412,11 @@ Unit testbenches
 Checkers
 --------
 
-The bound checker modules in ``rtl/*/`` hold the handshake, FIFO and invariant assertions of each unit. The
-testbench adds two more in ``dv/checkers/``. One checks after every worker update from a parent with
+The bound checker modules in ``rtl/*/`` hold the handshake, FIFO and invariant assertions of each unit. Each
+is named after the module it is bound to with ``_checks`` added (``otf_scan_fifo_checks`` for ``otf_scan_fifo``)
+and is listed in its unit's ``rtl/<unit>/<unit>_checks.f``. A unit testbench reads its unit's list, and
+``rtl/checks.f`` reads every list for the top level. The top-level testbench adds two more checkers in
+``dv/checkers/``. One checks after every worker update from a parent with
 positive variances and nonnegative 2x2 principal minors that every covariance diagonal of the child is
 positive and, unless the child's saturation flag is set, that every 2x2 principal minor is nonnegative, in
 exact integer arithmetic (``a_cov_invariant`` in ``dv/checkers/otf_kf_cov_checker.sv``). This is the rule of

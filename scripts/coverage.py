@@ -6,7 +6,7 @@ import re
 import sys
 
 TARGET = 90.0
-CHECKER = re.compile(r"_(checks|chk)\.sv$")
+CHECKER = re.compile(r"_checks\.sv$")
 
 
 def read_points(path, points):

@@ -59,7 +59,7 @@ def candidate_lines():
     lines = []
     for unit in units():
         for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
-            if path.name.endswith(("_checks.sv", "_chk.sv")):
+            if path.name.endswith("_checks.sv"):
                 continue
             text = path.read_text().splitlines()
             if text and "generated" in text[0].lower():

@@ -1,3 +1,3 @@
-rtl/hough/otf_hough_fifo_chk.sv
-rtl/hough/otf_hough_cell_chk.sv
-rtl/hough/otf_hough_chk.sv
+rtl/hough/otf_hough_fifo_checks.sv
+rtl/hough/otf_hough_cell_checks.sv
+rtl/hough/otf_hough_checks.sv

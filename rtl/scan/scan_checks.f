@@ -1,2 +1,2 @@
-rtl/scan/otf_scan_fifo_chk.sv
-rtl/scan/otf_scan_chk.sv
+rtl/scan/otf_scan_fifo_checks.sv
+rtl/scan/otf_scan_checks.sv

@@ -1,3 +1,3 @@
-rtl/cfg/otf_cfg_checks.sv
+-f rtl/cfg/cfg_checks.f
 +incdir+dv/unit/cfg
 dv/unit/cfg/tb_cfg.sv

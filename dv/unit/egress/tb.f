@@ -1,4 +1,4 @@
-rtl/egress/otf_egress_checks.sv
+-f rtl/egress/egress_checks.f
 +incdir+dv/unit/egress
 dv/unit/egress/tb_egress.sv
 formal/egress/otf_egress_props.sv

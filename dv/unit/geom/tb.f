@@ -1,2 +1,2 @@
-rtl/geom/otf_geom_checks.sv
+-f rtl/geom/geom_checks.f
 dv/unit/geom/tb_geom.sv

@@ -1,5 +1,4 @@
-rtl/ingress/otf_ingress_fifo_checks.sv
-rtl/ingress/otf_ingress_checks.sv
+-f rtl/ingress/ingress_checks.f
 +incdir+dv/unit/ingress
 dv/unit/ingress/tb_ingress_bench.sv
 dv/unit/ingress/tb_ingress.sv

@@ -1,2 +1,2 @@
-rtl/pvfind/otf_pvfind_checks.sv
+-f rtl/pvfind/pvfind_checks.f
 dv/unit/pvfind/tb_pvfind.sv

@@ -1,5 +1,3 @@
 rtl/kfupd/otf_kf_recip_rom.sv
-rtl/refit/otf_refit_checks.sv
-rtl/refit/otf_refit_queue_checks.sv
-rtl/refit/otf_refit_feed_checks.sv
+-f rtl/refit/refit_checks.f
 dv/unit/refit/tb_refit.sv

@@ -1,6 +1,6 @@
 // Scan queue checks
 
-module otf_scan_fifo_chk #(
+module otf_scan_fifo_checks #(
     parameter  int unsigned Depth  = 8,
     localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
@@ -19,9 +19,9 @@ module otf_scan_fifo_chk #(
 
 endmodule
 
-bind otf_scan_fifo otf_scan_fifo_chk #(
+bind otf_scan_fifo otf_scan_fifo_checks #(
     .Depth(Depth)
-) u_chk (
+) u_checks (
     .clk  (clk),
     .rst_n(rst_n),
     .push (push),

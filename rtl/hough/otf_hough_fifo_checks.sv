@@ -1,6 +1,6 @@
 // Hough lane FIFO checks
 
-module otf_hough_fifo_chk #(
+module otf_hough_fifo_checks #(
     parameter  int unsigned Depth = 128,
     localparam int unsigned PtrW  = $clog2(Depth)
 ) (
@@ -20,9 +20,9 @@ module otf_hough_fifo_chk #(
 
 endmodule
 
-bind otf_hough_fifo otf_hough_fifo_chk #(
+bind otf_hough_fifo otf_hough_fifo_checks #(
     .Depth(Depth)
-) u_chk (
+) u_checks (
     .clk      (clk),
     .rst_n    (rst_n),
     .wr_en    (wr_en),

@@ -1,6 +1,6 @@
 // Scan checks
 
-module otf_scan_chk
+module otf_scan_checks
   import otf_pkg::*;
 (
     input logic                        clk,
@@ -139,7 +139,7 @@ module otf_scan_chk
 
 endmodule
 
-bind otf_scan otf_scan_chk u_chk (
+bind otf_scan otf_scan_checks u_checks (
     .clk          (clk),
     .rst_n        (rst_n),
     .sweep_done   (sweep_done),

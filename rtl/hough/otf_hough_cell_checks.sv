@@ -1,6 +1,6 @@
 // Hough cell checks
 
-module otf_hough_cell_chk
+module otf_hough_cell_checks
   import otf_pkg::*;
   import otf_hough_pkg::*;
 (
@@ -66,7 +66,7 @@ module otf_hough_cell_chk
 
 endmodule
 
-bind otf_hough_cell otf_hough_cell_chk u_chk (
+bind otf_hough_cell otf_hough_cell_checks u_checks (
     .clk        (clk),
     .rst_n      (rst_n),
     .queue_count(queue_count_q),

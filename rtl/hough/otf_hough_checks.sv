@@ -1,6 +1,6 @@
 // Hough array checks
 
-module otf_hough_chk
+module otf_hough_checks
   import otf_pkg::*;
 (
     input logic                    clk,
@@ -92,7 +92,7 @@ module otf_hough_chk
 
 endmodule
 
-bind otf_hough otf_hough_chk u_chk (
+bind otf_hough otf_hough_checks u_checks (
     .clk       (clk),
     .rst_n     (rst_n),
     .geo_valid (geo.valid),

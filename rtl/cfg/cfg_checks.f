@@ -1,0 +1,1 @@
+rtl/cfg/otf_cfg_checks.sv

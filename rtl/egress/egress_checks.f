@@ -1,0 +1,1 @@
+rtl/egress/otf_egress_checks.sv

@@ -1,0 +1,1 @@
+rtl/geom/otf_geom_checks.sv

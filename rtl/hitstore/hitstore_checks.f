@@ -1,0 +1,1 @@
+rtl/hitstore/otf_hitstore_checks.sv

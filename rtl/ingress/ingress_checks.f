@@ -1,0 +1,2 @@
+rtl/ingress/otf_ingress_fifo_checks.sv
+rtl/ingress/otf_ingress_checks.sv

@@ -1,0 +1,3 @@
+rtl/kfsched/otf_kfsched_checks.sv
+rtl/kfsched/otf_kfsched_lane_checks.sv
+rtl/kfsched/otf_kfsched_fifo_checks.sv

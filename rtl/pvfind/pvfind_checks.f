@@ -1,0 +1,1 @@
+rtl/pvfind/otf_pvfind_checks.sv

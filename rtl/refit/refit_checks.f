@@ -1,0 +1,3 @@
+rtl/refit/otf_refit_checks.sv
+rtl/refit/otf_refit_queue_checks.sv
+rtl/refit/otf_refit_feed_checks.sv

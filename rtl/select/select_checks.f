@@ -1,0 +1,1 @@
+rtl/select/otf_select_checks.sv

@@ -230,7 +230,7 @@ otf_ingress, whole-block synthesis to a result, and a top-level test on a full-s
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | One folder per unit with its `.f` file list, `rtl/otf.f` for the whole design, `rtl/checks.f` for the bound checkers |
+| `rtl/` | One folder per unit with its `.f` file list and the `_checks.f` list of its bound checkers, `rtl/otf.f` for the whole design, `rtl/checks.f` for every checker list |
 | `dv/` | Top-level testbench, checkers and cover points, unit and gate-level testbenches, the Python model and generator, cases in `dv/tests/cases/`, coverage exclusions |
 | `doc/` | Specification, design review, verification plan, coverage, formal, gate-level and implementation notes |
 | `formal/` | SymbiYosys harnesses |
