@@ -19,12 +19,18 @@ given ``+verilator+error+limit+N``. Every Verilator testbench ends through the s
 ``dv/common/otf_tb_verdict_pkg.sv``: once its own checks have passed, it asks Verilator through a DPI-C
 function (``dv/common/otf_tb_verdict.cpp``) how many errors the run has reported, counting every failed
 assertion, ``$error`` and ``$stop``, also those the error limit let pass. It prints TEST PASSED only when there
-were none, and otherwise ``TEST FAILED: N failed assertions or $error messages`` and ends with ``$fatal``. A
-top-level case that fails its own checks gives the count beside its error count. The Makefile compiles both
-files into every Verilator build, and ``scripts/gate_top.sh`` into its build on the netlist, and the Icarus
-testbenches of ``dv/gate`` do not use them. ``SIM_ARGS`` adds plusargs to every unit and top-level run, as in
-``make unit-geom SIM_ARGS=+verilator+error+limit+100`` or ``SIM_ARGS=+verilator+error+limit+100 bash
-scripts/run_tests.sh case smoke`` (after ``make build-top``).
+were none, and otherwise ``TEST FAILED: N failed assertions or $error messages`` and ends with ``$fatal``.
+
+The package also holds the helpers that the testbenches share. ``fail`` prints ``TEST FAILED:`` with its reason
+and stops the run, and ``open_vectors`` calls it when a vector file is missing. An ``ErrorLog`` counts the
+errors after which a run can go on, prints each as an ``ERROR:`` line, named by the testbench and the cycle
+where the testbench gives them and up to its report limit, and keeps the first. ``verdict`` ends a run on its
+log, so a testbench with errors prints ``TEST FAILED:`` with the first error, the error count and the count of
+failed assertions, as a top-level case that fails its own checks does. The Makefile compiles the package
+and its C++ file into every Verilator build, and ``scripts/gate_top.sh`` into its build on the netlist, and
+the Icarus testbenches of ``dv/gate`` do not use them. ``SIM_ARGS`` adds plusargs to every unit and top-level
+run, as in ``make unit-geom SIM_ARGS=+verilator+error+limit+100`` or ``SIM_ARGS=+verilator+error+limit+100
+bash scripts/run_tests.sh case smoke`` (after ``make build-top``).
 
 Top-level cases
 ---------------
@@ -508,18 +514,23 @@ Unit testbenches
 Checkers
 --------
 
-The bound checker modules in ``rtl/*/`` hold the handshake, FIFO and invariant assertions of each unit. Most
-are disabled while their unit is in reset. The hit store's write check is not, because it must see a bank write
-during reset: a bank may be written only in the cycle after a hit for it was taken from geom outside reset. It
-holds from one edge after the first edge with ``rst_n`` low, before which the registers on both sides hold
-their start-up values, and it counts an unknown ``rst_n`` as no hit taken. The testbench adds two more in
-``dv/checkers/``. One checks after every worker update from a parent with positive variances and nonnegative
-2x2 principal minors that every covariance diagonal of the child is positive and, unless the child's saturation
-flag is set, that every 2x2 principal minor is nonnegative, in exact integer arithmetic (``a_cov_invariant`` in
-``dv/checkers/otf_kf_cov_checker.sv``). This is the rule of the worker's specification (``doc/kalman.rst``,
-Checks) and of ``a_minors`` in the worker's own checker, because a flagged clamp of a variance can lower a
-minor, so the covariance of a flagged track is not checked to be positive semidefinite. The other checks that
-every hit index of an event enters the Hough array exactly once.
+The bound checker modules in ``rtl/*/`` hold the handshake, FIFO and invariant assertions of each unit. Each
+is named after the module it is bound to with ``_checks`` added (``otf_scan_fifo_checks`` for ``otf_scan_fifo``)
+and is listed in its unit's ``rtl/<unit>/<unit>_checks.f``. A unit testbench reads its unit's list, and
+``rtl/checks.f`` reads every list for the top level. Most checks are disabled while their unit is in reset.
+The hit store's write check is not, because it must see a bank write during reset: a bank may be written only
+in the cycle after a hit for it was taken from geom outside reset. It holds from one edge after the first edge
+with ``rst_n`` low, before which the registers on both sides hold their start-up values, and it counts an
+unknown ``rst_n`` as no hit taken.
+
+The top-level testbench adds two more checkers in ``dv/checkers/``. One checks after every worker update from
+a parent with positive variances and nonnegative 2x2 principal minors that every covariance diagonal of the
+child is positive and, unless the child's saturation flag is set, that every 2x2 principal minor is
+nonnegative, in exact integer arithmetic (``a_cov_invariant`` in ``dv/checkers/otf_kf_cov_checker.sv``). This
+is the rule of the worker's specification (``doc/kalman.rst``, Checks) and of ``a_minors`` in the worker's own
+checker, because a flagged clamp of a variance can lower a minor, so the covariance of a flagged track is not
+checked to be positive semidefinite. The other checks that every hit index of an event enters the Hough array
+exactly once.
 
 Other builds
 ------------
