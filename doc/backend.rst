@@ -130,9 +130,58 @@ off. A drop record of *m* events takes *m* + 2 cycles.
 The output port is driven from registers. Once ``out.valid`` is high, ``out.word`` and ``out.bank`` hold their
 values until a cycle in which ``out.ready`` is high. ``out.bank`` is the bank of the event that the word
 belongs to, because a track word does not carry it. For a track word and the trailer of a sent event it is the
-bank of the event record, and for a trailer expanded from a drop record it is the record's bank. A four-word
-FIFO sits in front of the output register, and a word is issued only when the FIFO has room for it, so the RAM
-read pipeline never has to stop.
+bank of the event record, and for a trailer expanded from a drop record it is the record's bank. The words
+pass through a four-word output FIFO (Output FIFO, below) with the bank as their side bit, and a word is issued
+only when the FIFO has room for it, so the RAM read pipeline never has to stop.
+
+Output FIFO
+~~~~~~~~~~~
+
+Egress and the vertex finder drive their outputs through the same module, otf_out_fifo. It is a FIFO of DEPTH
+words in front of an output register, and both units use a depth of 4. Each word carries one side bit, which
+is stored and registered with it. Egress puts the event's bank there, and the vertex finder puts ``tlast``.
+A second source, the held word, is loaded into the output register directly. The vertex finder uses it for
+the trailer that waits for the vertex search, and egress ties ``held_valid`` low.
+
+.. list-table:: otf_out_fifo, parameter DEPTH (4)
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Port
+     - Direction
+     - Use
+   * - ``clk``, ``rst_n``
+     - input
+     - Clock and synchronous active-low reset of the pointers, the count and the output flags
+   * - ``in_valid``, ``in_word``, ``in_side``
+     - input
+     - Word written into the FIFO, with its side bit
+   * - ``room``
+     - output
+     - The FIFO count plus ``in_valid`` is below DEPTH
+   * - ``held_valid``, ``held_word``, ``held_side``
+     - input
+     - Held word waiting to be loaded, with its side bit
+   * - ``held_leaves``
+     - output
+     - The held word is transferred at the output
+   * - ``out_valid``, ``out_word``, ``out_side``
+     - output
+     - Output register
+   * - ``out_ready``
+     - input
+     - The output register is taken
+   * - ``empty``
+     - output
+     - FIFO and output register empty
+
+``room`` counts the word written in the current cycle but not a word leaving in it, so it does not depend on
+``out_ready``. A writer that writes only in a cycle after ``room`` was high never overflows the FIFO, and
+both units register it. The output register is loaded from the FIFO head in every cycle in which the FIFO
+holds a word and the register is empty or being taken, so a word written in cycle t is offered from cycle
+t + 2. The held word is loaded under the same condition, but only when the FIFO is empty, so it leaves behind
+every word written before it. It is loaded once, and ``held_valid`` is ignored until ``held_leaves``. The
+source must therefore lower ``held_valid`` in the cycle after ``held_leaves``, or the word is loaded again.
 
 Trailer of a sent event
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -171,11 +171,14 @@ latency limit of the block applies to the last track as before. Output backpress
 Pipeline
 ~~~~~~~~
 
-Every word that is not held for the search goes into a 4-word FIFO in the cycle of its transfer, and from there
-into the output register. The unit takes a word while the FIFO count plus the word taken in the current cycle
-is below 4 and no trailer is held. ``in.ready`` is that registered flag ANDed with ``rst_n``, so it does not
-depend on ``out_tready`` in the same cycle. When the output is stalled with words arriving at full rate, the
-FIFO stays full, and each word then waits up to 4 more cycles until a gap in the input lets the FIFO drain.
+The output FIFO and register are the same module as egress's, otf_out_fifo with a depth of 4 (Back end,
+Output FIFO). Every word that is not held for the search is written into the FIFO in the cycle of its
+transfer, with bit 127 as its side bit, which becomes ``out_tlast``. The held trailer is the module's held
+word. It is offered when the search latency has passed, the FIFO has drained and the output register is free.
+The unit takes a word while the FIFO's ``room`` is high and no trailer is held. ``in.ready`` is that flag
+registered and ANDed with ``rst_n``, so it does not depend on ``out_tready`` in the same cycle. When the output
+is stalled with words arriving at full rate, the FIFO stays full, and each word then waits up to 4 more cycles
+until a gap in the input lets the FIFO drain.
 
 A track word also goes through three stages toward the histogram: its z0, q/pT and ``sat`` are registered, then
 its bin, range, offset and weight are formed, and then the bin is decoded to one select line per bin and

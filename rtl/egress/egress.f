@@ -1,4 +1,3 @@
 rtl/egress/otf_egress_queue.sv
 rtl/egress/otf_egress_emit.sv
-rtl/egress/otf_egress_out.sv
 rtl/egress/otf_egress.sv

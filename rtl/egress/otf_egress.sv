@@ -256,21 +256,28 @@ module otf_egress #(
   // Pick the track word or the trailer
   assign issue_word = issue_trailer_q ? trailer_q : region_rdata[issue_slot_q];
 
-  otf_egress_out #(
-      .FIFO_DEPTH(OutFifoDepth)
+  // Carry the bank beside each word, with no held word
+  /* verilator lint_off PINCONNECTEMPTY */
+  otf_out_fifo #(
+      .DEPTH(OutFifoDepth)
   ) u_out (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (issue_q),
-      .in_data  (issue_word),
-      .in_bank  (issue_bank_q),
-      .can_issue(can_issue),
-      .out_valid(out.valid),
-      .out_word (out.word),
-      .out_bank (out.bank),
-      .out_ready(out.ready),
-      .empty    (out_empty)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (issue_q),
+      .in_word    (issue_word),
+      .in_side    (issue_bank_q),
+      .room       (can_issue),
+      .held_valid (1'b0),
+      .held_word  ('0),
+      .held_side  (1'b0),
+      .held_leaves(),
+      .out_valid  (out.valid),
+      .out_word   (out.word),
+      .out_side   (out.bank),
+      .out_ready  (out.ready),
+      .empty      (out_empty)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Mark the cycle after a sent trailer leaves
   assign out_trailer = trailer_word_t'(out.word);

@@ -16,8 +16,6 @@ module otf_pvfind
 );
 
   localparam int unsigned FifoDepth = 4;
-  localparam int unsigned PtrW = $clog2(FifoDepth);
-  localparam int unsigned CountW = $clog2(FifoDepth + 1);
   localparam int unsigned WaitW = $clog2(PvSearchLatency);
   localparam int unsigned SearchDepth = PvHistLatency + PvWindowLatency + PvMaxLatency + PvPickLatency +
       PvMeanLatency;
@@ -84,15 +82,9 @@ module otf_pvfind
   logic no_vertex;
 
   // Output FIFO and register
-  logic [FifoDepth-1:0][OutW-1:0] fifo_q;
-  logic [PtrW-1:0] rd_ptr_q;
-  logic [PtrW-1:0] wr_ptr_q;
-  logic [CountW-1:0] count_q;
-  logic out_free;
-  logic load_word;
-  logic load_trailer;
-  logic out_held_q;
+  logic out_room;
   logic held_leaves;
+  logic out_empty;
 
   // Counter pulses
   // Only the vertex flag of the outgoing trailer is needed
@@ -126,14 +118,11 @@ module otf_pvfind
   end
 
   // Take words while the FIFO has room and no trailer is held
-  // The credit counts the word taken in this cycle but not the one leaving, so out_tready stays off the
-  // path to in.ready.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ready_q <= 1'b1;
     end else begin
-      ready_q <= !take_held && !(hold_q && !held_leaves) &&
-          ((count_q + CountW'(push)) < CountW'(FifoDepth));
+      ready_q <= !take_held && !(hold_q && !held_leaves) && out_room;
     end
   end
 
@@ -294,50 +283,27 @@ module otf_pvfind
     trailer_out.flags[FlagNoVertex] = no_vertex;
   end
 
-  // Output FIFO
-  assign out_free = !out_tvalid || out_tready;
-  assign load_word = (count_q != '0) && out_free;
-  assign load_trailer = result_ready && !out_held_q && (count_q == '0) && out_free;
-  assign held_leaves = out_held_q && out_tvalid && out_tready;
-
-  always_ff @(posedge clk) begin
-    if (push) fifo_q[wr_ptr_q] <= pass_word;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rd_ptr_q <= '0;
-      wr_ptr_q <= '0;
-      count_q  <= '0;
-    end else begin
-      if (push) wr_ptr_q <= wr_ptr_q + 1'b1;
-      if (load_word) rd_ptr_q <= rd_ptr_q + 1'b1;
-      count_q <= count_q + CountW'(push) - CountW'(load_word);
-    end
-  end
-
-  // Output register
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_tvalid <= 1'b0;
-      out_held_q <= 1'b0;
-    end else begin
-      if (load_word || load_trailer) out_tvalid <= 1'b1;
-      else if (out_tready) out_tvalid <= 1'b0;
-      if (load_trailer) out_held_q <= 1'b1;
-      else if (held_leaves) out_held_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (load_word) begin
-      out_tdata <= fifo_q[rd_ptr_q];
-      out_tlast <= fifo_q[rd_ptr_q][OutW-1];
-    end else if (load_trailer) begin
-      out_tdata <= trailer_out;
-      out_tlast <= 1'b1;
-    end
-  end
+  // Queue the passing words and offer the held trailer once the FIFO has drained
+  // The side bit of each word is its tlast.
+  otf_out_fifo #(
+      .DEPTH(FifoDepth)
+  ) u_out (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (push),
+      .in_word    (pass_word),
+      .in_side    (in_is_trailer),
+      .room       (out_room),
+      .held_valid (result_ready),
+      .held_word  (trailer_out),
+      .held_side  (1'b1),
+      .held_leaves(held_leaves),
+      .out_valid  (out_tvalid),
+      .out_word   (out_tdata),
+      .out_side   (out_tlast),
+      .out_ready  (out_tready),
+      .empty      (out_empty)
+  );
 
   // Report each sent event when its trailer leaves
   assign out_trailer = trailer_word_t'(out_tdata);
@@ -363,6 +329,6 @@ module otf_pvfind
     stat.event_vertex = event_vertex_q;
   end
 
-  assign idle = (count_q == '0) && !out_tvalid && !hold_q && !dirty_q && !clear_q;
+  assign idle = out_empty && !hold_q && !dirty_q && !clear_q;
 
 endmodule
