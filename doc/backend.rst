@@ -183,6 +183,11 @@ t + 2. The held word is loaded under the same condition, but only when the FIFO 
 every word written before it. It is loaded once, and ``held_valid`` is ignored until ``held_leaves``. The
 source must therefore lower ``held_valid`` in the cycle after ``held_leaves``, or the word is loaded again.
 
+The bound checker ``otf_out_fifo_checks`` asserts that no word is written into a full FIFO unless the head
+leaves in the same cycle, and that ``held_valid`` is low in the cycle after ``held_leaves``. Each assertion
+was seen to fail on a copy with a fault planted for it: ``room`` compared with ``<=`` in ``unit-egress``, and
+the vertex finder's ``held_valid`` held one cycle too long in ``unit-pvfind``.
+
 Trailer of a sent event
 ~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -1,4 +1,5 @@
 rtl/cfg/otf_cfg_checks.sv
+rtl/common/otf_out_fifo_checks.sv
 rtl/egress/otf_egress_checks.sv
 rtl/geom/otf_geom_checks.sv
 rtl/hitstore/otf_hitstore_checks.sv

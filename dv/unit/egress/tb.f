@@ -1,3 +1,4 @@
+rtl/common/otf_out_fifo_checks.sv
 rtl/egress/otf_egress_checks.sv
 +incdir+dv/unit/egress
 dv/unit/egress/tb_egress.sv
