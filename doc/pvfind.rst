@@ -171,7 +171,7 @@ latency limit of the block applies to the last track as before. Output backpress
 Pipeline
 ~~~~~~~~
 
-The output FIFO and register are the same module as egress's, otf_out_fifo with a depth of 4 (Back end,
+The output FIFO and register are the same module as egress's, otf_out_fifo with a depth of 4 (Egress,
 Output FIFO). Every word that is not held for the search is written into the FIFO in the cycle of its
 transfer, with bit 127 as its side bit, which becomes ``out_tlast``. The held trailer is the module's held
 word. It is offered when the search latency has passed, the FIFO has drained and the output register is free.
