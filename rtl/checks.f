@@ -1,3 +1,4 @@
+-f rtl/common/common_checks.f
 -f rtl/ingress/ingress_checks.f
 -f rtl/geom/geom_checks.f
 -f rtl/hitstore/hitstore_checks.f

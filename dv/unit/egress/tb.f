@@ -1,3 +1,4 @@
+-f rtl/common/common_checks.f
 -f rtl/egress/egress_checks.f
 +incdir+dv/unit/egress
 dv/unit/egress/tb_egress.sv

@@ -1,0 +1,1 @@
+rtl/common/otf_out_fifo_checks.sv
