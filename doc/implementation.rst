@@ -446,7 +446,7 @@ Every run was made on a shared machine, so the times are wall-clock times under 
    :header: "Unit", "Set-up", "Result"
    :widths: 18, 28, 54
 
-   ``otf_ingress``, Unit constraints and settings, "Routed with 0 DRC violations, FAIL on BC hold (second run)"
+   ``otf_ingress``, Unit constraints and settings, "Routed with 0 DRC violations and setup met, FAIL on hold at WC and BC (third run)"
    ``otf_egress``, Earlier shared set-up, Stopped in the first detailed-routing pass (third run). Placed on the unit settings since
    ``otf_hitstore``, Earlier shared set-up, Stopped after the first detailed-routing pass (second run)
    "``otf_select``, ``otf_cfg``, ``otf_scan``, ``otf_hough``", Unit constraints and settings, "Not started, because only one layout at a time fits the 24 GB machine beside other work"
@@ -458,49 +458,39 @@ with ``PLACE_DENSITY`` 0.60, no cell padding, the platform's layer adjustment of
 otf_ingress
 ~~~~~~~~~~~
 
-The second run is the first with a unit's own constraint file (``syn/sdc/otf_ingress.sdc``) and layout
-settings. It ran with ``NUM_CORES=3`` beside a worker synthesis and was routed to the end in 74 minutes
-(``make pnr``, 4,438 s from synthesis to the final report).
+The third run used the present constraint file and unit settings with ``NUM_CORES=4``, with other builds
+beside it that were held while the router ran. It was routed to the end with no router violation and meets
+setup at both corners, but fails hold on extracted parasitics (``make pnr``, 3,081 s from synthesis to the
+final report).
 
-.. csv-table:: ``otf_ingress``, second run (``make pnr``)
+.. csv-table:: ``otf_ingress``, third run (``make pnr``)
    :header: "Item", "Result"
    :widths: 45, 55
 
-   Hold buffers, "562 in clock tree synthesis and 1,591 after global routing"
-   Worst hold slack at WC after global routing, "0.03 ps, from -41 ps on ``lane_hit``, ``ev_rec`` and ``stat``"
-   Router violations after each pass, "5,778, 518, 180, then 0"
-   Detailed routing, "49 minutes, peak 18.0 GB"
-   "Routed nets, router DRC violations", "38,886 and 0"
-   WC setup and hold on extracted parasitics, 286.7 ps and 52.7 ps
-   BC setup and hold on extracted parasitics, 513.2 ps and -179.7 ps
-   Design area and utilization, "11,800 um2, 33.3 %"
-   Result, FAIL on BC hold only
+   Hold buffers, "4,889 in clock tree synthesis and 125 after global routing (5,014 in the netlist)"
+   Worst hold slack after global routing, "0.03 ps on estimated wires, every corner"
+   Router violations after each pass, "6,152, 533, 167, 2, then 0"
+   Detailed routing, "33 minutes, peak 17.9 GB"
+   "Routed nets, router DRC violations", "37,977 and 0"
+   WC setup and hold on extracted parasitics, 324.5 ps and -77.5 ps
+   BC setup and hold on extracted parasitics, 464.1 ps and -121.1 ps
+   Hold endpoints failing on extracted parasitics, "99 at WC and 1,390 at BC, all but 218 of them write data pins of the link FIFO macros"
+   Design area and utilization, "11,750 um2, 33.1 %"
+   Result, "FAIL on hold at WC and BC"
 
-The BC hold failure is on outputs such as ``idle``. The constraint file of that run (05ee2f7) held the
-outputs against ``clk_io`` with the WC insertion of 400 ps at both corners, while the unit's own tree reaches
-its registers in about 135 ps at BC, so a register that launches through two buffers to ``idle`` at 245 ps
-was held against a capture at 425 ps. The same pessimism at WC is what the 1,591 hold buffers after global
-routing pay for. Lowering the latency of ``clk_io`` in the final timing alone moved the failure to the inputs
-(-10 ps at 275 ps and -70 ps at 215 ps), because the inputs are launched by the same virtual clock. The routed database was then timed by ``scripts/syn.sh ports otf_ingress`` with the current
-constraints, and with copies of the files of 05ee2f7 (``OTF_SDC_DIR`` and ``SDC_FILE`` on the flow's make
-command line), which reproduce ``signoff.rpt``.
+Every failing path runs from a link input to the write data of a FIFO macro, where an input must take the
+140 ps insertion spread plus the macro's 50 ps hold time. The hold repair before routing works on estimated
+wires, and on the long nets from the input buffers to the macro pins these estimates are far larger than the
+extracted ones. On ``link_tdata[27]`` to a macro of link 0 the estimate gives the last buffer 99 ps and its
+wire 31 ps at BC, while the routed net gives 20 ps and nothing, so a path that the repair saw with 14 ps to
+spare fails by 121 ps. A hold repair on the extracted parasitics of the routed database (``repair_timing
+-hold``) clears every endpoint in the resizer's view with 87 resized cells and 3 buffers, leaving 55 ps of
+WC setup slack. Routing those changes again incrementally did not work here: the router restarted with
+405,975 violations and was stopped by the kernel at 20 GB, so no routed result exists with the repair.
 
-.. csv-table:: ``otf_ingress``, worst slack of the routed database (ps, ``scripts/syn.sh ports otf_ingress``)
-   :header: "Check", "Paths", "05ee2f7, WC", "05ee2f7, BC", "Current, WC", "Current, BC"
-   :widths: 10, 18, 14, 16, 21, 21
-
-   Setup, From inputs, 286.7, 513.2, 286.7, 513.2
-   Setup, To outputs, 543.5, 878.4, 543.5, 878.4
-   Setup, Between registers, 1183.7, 1653.3, 1183.7, 1653.3
-   Hold, From inputs, 103.5, 160.3, "-81.1 (1,240 endpoints)", "-123.9 (1,923 endpoints)"
-   Hold, To outputs, 52.9, -179.7 (494 endpoints), 207.1, 85.4
-   Hold, Between registers, 52.7, 19.5, 52.7, 19.5
-
-With the current constraints the outputs meet hold at both corners and the inputs fail at both. At BC, 1,344
-of the failing endpoints are write data pins of the link FIFO macros, whose library hold time is 50 ps
-(``link_tdata`` to ``wdata_in``), and 579 are flops (``link_valid`` to ``stat``, worst -80 ps). The earlier
-constraints in effect launched every input 260 ps after the clock edge at both corners, while the macro that
-captures ``link_tdata`` is clocked at 116 ps at BC, so they hid these paths.
+The second run (05ee2f7) had routed with 0 violations and failed hold only at BC, on its outputs, under a
+constraint file that held them against the WC insertion at both corners. That file has since been replaced
+by the present one, whose port hold checks ignore the clock latency (see Hold at the ports).
 
 otf_egress
 ~~~~~~~~~~
@@ -566,7 +556,7 @@ Open items
    :header: "Miss", "What it needs next"
    :widths: 28, 72
 
-   ``otf_ingress`` fails hold, "A layout on the current constraint file, whose hold repair places buffers on the inputs (-81.1 ps at WC, -123.9 ps at BC in the re-timed database)"
+   ``otf_ingress`` fails hold, "Hold repair that holds on extracted wires: a hold margin for the repair before routing of about the 135 ps by which the estimate exceeded the extraction on the macro nets (with a buffer limit above the flow's 20 %), or a repair after routing whose changes the router takes incrementally (-77.5 ps at WC, -121.1 ps at BC)"
    "``otf_egress``, ``otf_hitstore`` not routed", "A layout on the unit constraints and settings, which have not been routed on these units. The router needs about 17 GB and several hours, alone on the machine"
    "``otf_select``, ``otf_cfg``, ``otf_scan``, ``otf_hough`` not laid out", "A first layout of each, one at a time"
    "``otf_geom``, ``otf_kfsched``, ``otf_kfupd``, ``otf_refit`` not laid out", A larger machine or a longer ``PNR_TIMEOUT``

@@ -143,7 +143,7 @@ layout settings. Only otf_ingress has been laid out with them, and otf_egress ha
 
 | Unit | Cells | Layout |
 |---|---|---|
-| otf_ingress | 26,993 | Routed with 0 DRC violations and setup met, fails hold (miss after two runs) |
+| otf_ingress | 26,993 | Routed with 0 DRC violations and setup met, fails hold at both corners on the inputs to its FIFO macros (miss after three runs) |
 | otf_egress | 22,180 | Stopped in detailed routing on the earlier shared set-up (miss after three runs) |
 | otf_hitstore | 13,881 | Stopped in detailed routing on the earlier shared set-up (miss after two runs) |
 | otf_select, otf_cfg, otf_scan, otf_hough | 69,177, 66,901, 88,725, 94,851 | Not started, because only one layout at a time fits the 24 GB machine, and a run of these sizes needs the whole machine for more than two hours |
@@ -182,11 +182,11 @@ layout settings. Only otf_ingress has been laid out with them, and otf_egress ha
 - Several port paths keep less than 208 ps within their budgets, the least being the worker's result (90 ps). The whole block has no synthesis result, because its last run was stopped.
 - otf_pvfind (219,546 cells) is not laid out. It is above the size at which a unit layout finishes within
   `PNR_TIMEOUT`, mostly because of its 20,620 flops and the shifter that selects the chosen window.
-- `make pnr` does not pass. otf_ingress fails hold at BC on its outputs under the constraints of its run and on
-  its inputs at both corners under the present file, so its next layout needs input hold buffers. otf_egress
-  and otf_hitstore stopped in routing on the earlier set-up, so the M2 settings that cleared the router's
-  violations on otf_ingress are untried on them, and four units were not started (`doc/implementation.rst`,
-  Layout results).
+- `make pnr` does not pass. otf_ingress, routed with 0 violations on the present constraint file, fails hold
+  by up to 121 ps at BC on the paths from its link inputs to the FIFO macros, because the hold repair before
+  routing sees these nets through wire estimates far larger than the extracted wires. otf_egress and
+  otf_hitstore stopped in routing on the earlier set-up, and four units were not started
+  (`doc/implementation.rst`, Layout results).
 - The port hold checks assume that the top-level clock tree keeps neighbouring registers within each unit's
   insertion spread. No top-level tree exists to check it, and the present constraint file has not been through
   a layout.
