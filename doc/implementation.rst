@@ -254,8 +254,8 @@ Every row was measured on the RTL of this release, each unit against its own con
    ``otf_kfupd``, "837,065", 24, "108,657", 90, 249, 90, 417, ``u_minor.u_regime_d`` to ``kf_res``
    ``otf_refit``, "205,930", 45, "31,766", 531, 573, 540, 531, ``u_layer.corr_pre_q`` to ``u_layer.u_m.part_d_q``
    ``otf_select``, "69,177", 0, "10,173", 362, 678, 362, 395, ``count_q`` to ``track_ready``
-   ``otf_egress``, "22,180", 16, "7,371", 414, 414, 449, "1,317", ``slot_start_rec`` to ``u_queue.entry_q``
-   ``otf_pvfind``, "219,546", 0, "28,190", 685, 685, 692, 765, ``in_word`` to ``fifo_q``
+   ``otf_egress``, "22,168", 16, "7,358", 373, 373, 500, "1,292", ``slot_start_rec`` to ``u_queue.entry_q``
+   ``otf_pvfind``, "218,260", 0, "28,075", 632, 678, 692, 632, ``u_mean.u_refine.p`` to ``u_mean.u_quotient.part_q``
    ``otf_cfg``, "66,901", 0, "9,390", 196, 196, 578, "1,205", ``cfg_dp_idle`` to ``u_bank.shadow_q``
 
 Every unit meets 480 MHz at the slow corner before placement with the port budgets of its constraint file,
@@ -270,7 +270,7 @@ The macros are 24 ``fakeregfile_128x64`` in ``otf_ingress``, 16 ``fakeram_256x12
 ``otf_hough`` at 8 columns (384 and 6 at 32 columns), 198 ``fakeregfile_64x64`` and 144
 ``fakeregfile_128x64`` in ``otf_kfsched``, 16 ``fakeregfile_128x64`` in ``otf_egress``, 15
 ``fakeregfile_32x46`` and 9 ``fakeregfile_64x64`` in ``otf_kfupd``, and 27 ``fakeregfile_32x46`` and 18
-``fakeregfile_64x64`` in ``otf_refit``. The 256 bins of ``otf_pvfind`` are flops (10,240 of its 20,620).
+``fakeregfile_64x64`` in ``otf_refit``. The 256 bins of ``otf_pvfind`` are flops (10,240 of its 20,622).
 
 Hierarchical units
 ~~~~~~~~~~~~~~~~~~

@@ -240,30 +240,10 @@ histogram has been cleared or has taken no track word since the last clear.
 Synthesis
 ~~~~~~~~~
 
-``scripts/syn.sh synth otf_pvfind`` gives the row below, at the slow corner before placement and against
-``syn/sdc/otf_pvfind.sdc``, in the form of the synthesis results of the implementation document. There are no
-RAM macros. The 20,620 flops take 7,516 um2 of the area, 10,240 of them in the histogram.
+The unit's row of the synthesis results is given in the implementation document (Synthesis results). There
+are no RAM macros, and 10,240 of its flops hold the histogram.
 
-.. list-table:: Synthesis and slow-corner timing at 480 MHz against the unit budgets
-   :header-rows: 1
-
-   * - Cells
-     - Area (um2)
-     - Worst slack (ps)
-     - Input side (ps)
-     - Output side (ps)
-     - Between registers (ps)
-     - Worst path
-   * - 219,546
-     - 28,190
-     - 685
-     - 685
-     - 692
-     - 765
-     - ``in_word`` to ``fifo_q``
-
-The worst path between registers runs from the window setting (``window_q``) through the window sums into
-``u_window.sums``. The connection with egress is budgeted from the needs of a first run (314 ps after
+The connection with egress is budgeted from the needs of a first run (314 ps after
 ``in_word`` and 134 ps before ``in_ready``) and egress's own (348 ps on its outputs and 516 ps on its inputs).
 Egress therefore drives ``in_valid``, ``in_word`` and ``in_bank`` against an output delay of 1,049 ps and takes
 ``in_ready`` with an input delay of 876 ps. ``in_ready`` also depends on ``rst_n``, which leaves that path 378 ps

@@ -144,10 +144,10 @@ layout settings. Only otf_ingress has been laid out with them, and otf_egress ha
 | Unit | Cells | Layout |
 |---|---|---|
 | otf_ingress | 26,993 | Routed with 0 DRC violations and setup met, fails hold at both corners on the inputs to its FIFO macros (miss after three runs) |
-| otf_egress | 22,180 | Stopped in detailed routing on the earlier shared set-up (miss after three runs) |
+| otf_egress | 22,168 | Stopped in detailed routing on the earlier shared set-up (miss after three runs) |
 | otf_hitstore | 13,881 | Stopped in detailed routing on the earlier shared set-up (miss after two runs) |
 | otf_select, otf_cfg, otf_scan, otf_hough | 69,177, 66,901, 88,725, 94,851 | Not started, because only one layout at a time fits the 24 GB machine, and a run of these sizes needs the whole machine for more than two hours |
-| otf_geom, otf_kfsched, otf_kfupd, otf_refit, otf_pvfind | 166,586, 385,016, 837,065, 205,930, 219,546 | Not laid out, because a layout above about 150,000 cells does not finish within the four-hour `PNR_TIMEOUT` |
+| otf_geom, otf_kfsched, otf_kfupd, otf_refit, otf_pvfind | 166,586, 385,016, 837,065, 205,930, 218,260 | Not laid out, because a layout above about 150,000 cells does not finish within the four-hour `PNR_TIMEOUT` |
 
 ## Known issues
 
@@ -180,8 +180,8 @@ layout settings. Only otf_ingress has been laid out with them, and otf_egress ha
 - The covariance checks skip the minors of a result with the saturation flag set, as the specification allows,
   so a flagged track is not checked to be positive semidefinite (`doc/kalman.rst`, Checks).
 - Several port paths keep less than 208 ps within their budgets, the least being the worker's result (90 ps). The whole block has no synthesis result, because its last run was stopped.
-- otf_pvfind (219,546 cells) is not laid out. It is above the size at which a unit layout finishes within
-  `PNR_TIMEOUT`, mostly because of its 20,620 flops and the shifter that selects the chosen window.
+- otf_pvfind (218,260 cells) is not laid out. It is above the size at which a unit layout finishes within
+  `PNR_TIMEOUT`, mostly because of its 20,622 flops and the shifter that selects the chosen window.
 - `make pnr` does not pass. otf_ingress, routed with 0 violations on the present constraint file, fails hold
   by up to 121 ps at BC on the paths from its link inputs to the FIFO macros, because the hold repair before
   routing sees these nets through wire estimates far larger than the extracted wires. otf_egress and
