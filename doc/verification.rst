@@ -222,6 +222,53 @@ unevenly over the layers (one to five blocks each, every block owned).
        1,440-cycle latency limit
    * - ``refit_burst_stall``
      - The refit burst with a 1,500-cycle output stall and 40 % backpressure
+   * - ``pv_tie``
+     - Three tracks of 21 to 23 GeV at z0 = -51 mm and three at +61 mm in each of two events, so that two
+       separate windows share the largest sum and the vertex must come from the lower one, within 1 mm of
+       -51 mm
+   * - ``pv_stiff_track``
+     - PV_MIN_SUM at 16 and two events, each with two tracks of 3.7 to 4.3 GeV at one z0 (20 and 35 mm) and
+       one track of 80 or 90 GeV at -40 or -60 mm, where all three tracks must be sent and the vertex must
+       lie within 1 mm of the soft pair, because the stiffest bucket weighs only 16 (vertex finder review,
+       row 12)
+   * - ``pv_histogram_ends``
+     - PV_BIN_SHIFT at 7 (2 mm bins from -256 to +256 mm) and two events with three tracks at z0 = -255 mm
+       and then at +255 mm, each beside one track at 30 mm on the other side of zero, so that the chosen
+       window must be the first (bin 0) and then the last (bin 253)
+   * - ``pv_out_of_range``
+     - Two events with three tracks of 20 to 22 GeV just below the histogram of the default 1 mm bins
+       (z0 = -129.5 mm) and three just above it (+129.5 mm), which would outweigh the two 7 GeV tracks at
+       10 mm, so that at least two tracks must fall outside each end and the vertex must lie within 1 mm of
+       10 mm
+   * - ``pv_saturation``
+     - PV_BIN_SHIFT at 8 and every weight at 255, with 20 tracks at z0 = 6 mm in the first event, whose bin
+       must saturate at 4,095 with the vertex still within 1 mm of 6 mm, and 11 tracks at each of 2, 6 and
+       10 mm in the second, whose window sum must saturate so that the lowest window of that sum (bin 127)
+       is chosen
+   * - ``pv_sat_only``
+     - PV_BIN_SHIFT at 8 and four events with two tracks at z0 = -600 and +560 mm, which leave with the
+       saturation flag (at least 8 in all), so that the first three events must report no vertex and the
+       fourth, with two more tracks at 30 mm, a vertex within 2 mm of 30 mm
+   * - ``pv_no_tracks``
+     - An event without hits, an event of 60 noise hits and no track, and an event of 20 tracks, where the
+       first two must leave with no track, NO_VERTEX set and zero vertex fields, and the third must report a
+       vertex
+   * - ``pv_bank_switch``
+     - Six events of 30 tracks with a COMMIT of PV_BIN_SHIFT 5, PV_WINDOW 7, PV_MIN_SUM 100 and weights of
+       16 to 112 written while tag 2 is in flight, so that tags 0 to 2 must use bank 1 and tags 3 to 5
+       bank 0, each vertex checked against the search with the settings of its own bank
+   * - ``pv_stall_held``
+     - Four events of 30 tracks under six output stalls of 1 to 600 cycles and four more under 60 % output
+       backpressure, where in at least one cycle a sent trailer must be held in the vertex finder with the
+       output held off
+   * - ``pv_drop_run``
+     - The output held for 4,860 cycles from the first of 14 events, so that events 8 to 13 are dropped and
+       their trailers must leave the vertex finder with NO_VERTEX set, each on the ready cycle after the one
+       before it, ahead of three clean events
+   * - ``pv_long_stall``
+     - An output stall over 108 events that ends 600 cycles after the last of them starts, so that events 8
+       to 107 are dropped, and 16 events sent from 200 cycles after the release, which must all leave
+       undropped behind the 100 dropped trailers (vertex finder review, row 11)
    * - ``pv_reset_search``
      - ``rst_n`` during a vertex search. Three events pass, and two more are cut by the reset. The output is
        held 8 cycles after the trailer of tag 3 is taken into the vertex search, and ``rst_n`` falls 4 cycles
@@ -505,6 +552,13 @@ Unit testbenches
    * - ``unit-egress``
      - Out-of-order retirements, backpressure with stable data, long stalls with tag jumps and bank changes,
        a full drop record queue
+   * - ``unit-pvfind``
+     - Track and trailer words against the model at every bin shift and window width with other settings in
+       the second bank, tracks on and just outside the histogram edges, equal window sums, saturated bins and
+       windows, the minimum sum and zero weights, runs of dropped trailers, output stalls and a reset in
+       mid-event. A track word or dropped trailer must leave no sooner than 2 cycles after it is taken and a
+       sent trailer no sooner than 32, exactly then while the output is always ready, with the status pulses
+       one cycle after each sent trailer and the unit idle after the last word
    * - ``unit-cfg``
      - Every register's reset value and access type, byte strobes, PSLVERR cases, COMMIT with events in
        flight, table writes while enabled, first access after each reset. Every register of the accepted
@@ -730,8 +784,8 @@ place stay as well. M34 (the refit queue's free test) was killed before its line
      - ``- 30`` made ``+ 30``, unchanged
      - Killed by ``unit-kfupd``
    * - M31
-     - The determinant's negated cross term moved from ``c_q`` on the first operand to the narrow
-       ``c_narrow_q`` on the second
+     - The determinant's negated cross term moved from ``c_q`` on the first operand to a narrow copy on the
+       second, now the register ``c_neg_narrow_q`` that holds -c
      - The negated operand cast to one bit below its own width, as the original fault did to ``c_q``
      - Killed by ``unit-kfupd``
    * - M32
