@@ -27,7 +27,7 @@ Points are merged by file, line and kind over every instance and every run, so a
 instance reaches it in any test. Line and branch points are counted in every file under ``rtl/`` except the
 bound checker modules (``*_checks.sv``). Testbench files are not counted. The script
 prints the figures by unit, that is by folder of ``rtl/``, and lists every point not hit in
-``build/coverage/missed.txt`` as file, line, kind and Verilator's name for the point.
+``build/missed.txt`` as file, line, kind and Verilator's name for the point.
 
 Verilator gives no expression, toggle or state-machine coverage here, so the figures say only that each
 block and each arm was entered. Note that Verilator 5.052 never counts a branch of a function that ends in

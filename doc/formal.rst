@@ -2,10 +2,12 @@ Formal verification
 ===================
 
 The ordering and accounting rules that simulation misses most easily are checked with SymbiYosys. Each
-unit with such rules has a folder under ``formal/`` holding a harness, a checker module with the properties
-and a ``.sby`` file with one task per group of properties. The harness drives the unit from free inputs
-under assumptions that follow the interface contract. A bounded run checks every legal input sequence up to
-its stated depth, and a proof covers every state that the harness can reach, however long the run.
+unit with such rules has a folder under ``formal/`` holding a harness and a ``.sby`` file with one task per
+group of properties. The egress and ingress folders also hold checker modules with the properties, and the
+scheduler's harness reads the scheduler's own bound checkers from ``rtl/kfsched/``. The harness drives the
+unit from free inputs under assumptions that follow the interface contract. A bounded run checks every legal
+input sequence up to its stated depth, and a proof covers every state that the harness can reach, however
+long the run.
 
 Every property is written twice in the checker module. The proof uses a single clocked expression per
 property, which is the form the Yosys front end accepts, and simulation uses the same condition as concurrent

@@ -36,6 +36,7 @@ handshake idle, releases the resets and samples the control outputs at every fal
    ``otf_kfsched``, "``cand_ready``, ``kf_req_valid`` (six lanes), ``track_valid``, ``idle``"
    ``otf_refit``, "``track_in_ready``, ``track_out_valid``, ``refit_valid``, the ``refit`` and ``drop_layer`` fields of ``refit_cmd``, ``stat``, ``idle``"
    ``otf_kfupd``, ``kf_res_valid``
+   ``otf_pvfind``, "``in_ready``, ``out_tvalid``, ``stat``, ``idle``"
 
 An output that is read only together with its own valid or enable, and comes from a register or RAM without
 reset, is left out. The ``event_in_bank`` and ``event_out_bank`` bits of ``stat`` are left out in every unit,
@@ -56,6 +57,7 @@ and no testbench. The probes in the last column are single runs that no make tar
    ``otf_kfsched``, ``kf_req`` and ``track_trk`` with their flags, "Both banks of ``cfg_seed_cov`` at ``27'h1000000``, ``cand_beat`` at 0, because ``cand_ready`` follows its header bit also while ``cand_valid`` is low", ""
    ``otf_refit``, "``track_out_trk``, the ``lane`` and ``entry`` fields of ``refit_cmd``", "Power-on radius, cuts and hit variances in both banks, scattering tables at zero", All three at X after reset
    ``otf_kfupd``, "``kf_res`` with its ``sat`` flag. The default 32 cycles suffice for the 42 stages, because ``kf_res_valid`` ends a shift register that the reset clears in every stage", "No request. Power-on radius and hit variances, scattering tables at zero", "640 of the 645 bits of ``kf_res``, the whole tag among them, at X in the first cycle"
+   ``otf_pvfind``, "``out_tdata`` and ``out_tlast``, loaded with each word and read only with ``out_tvalid``", "No input word, the output always ready, the same vertex settings in both banks", ""
 
 Icarus reads the hierarchical netlists as the flow writes them: 96 modules of ``otf_kfsched`` (97 s, peak
 4.1 GB), 88 of ``otf_refit``, and 343 of ``otf_kfupd`` (162 s, peak 9.1 GB, most of it in the compile).

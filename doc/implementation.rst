@@ -26,7 +26,7 @@ folder. Every run writes to ``build/syn/<unit>``.
 
    ``scripts/syn.sh synth <unit>``, "Synthesis, then slow-corner timing of the netlist (``timing.rpt``, ``summary.txt``)"
    ``NUM_COLS=32 scripts/syn.sh synth otf_hough``, "The same at another column count for the Hough array or the scan, in ``build/syn/<unit>_<columns>``"
-   ``scripts/syn.sh synth all`` (``make synth``), "The same for all eleven units in turn, the Hough array and the scan at 8 and 32 columns"
+   ``scripts/syn.sh synth all`` (``make synth``), "The same for all twelve units in turn, the Hough array and the scan at 8 and 32 columns"
    ``scripts/syn.sh time <unit>``, Slow-corner timing of a finished synthesis run alone
    ``make synth-top``, Synthesis and timing of the whole block at full size (``scripts/syn.sh synth otf_top``)
    ``scripts/syn.sh pnr <unit>`` (``make pnr`` for every laid-out unit), "The whole flow to a routed and finished block, then the checks in ``signoff.rpt``"
@@ -36,8 +36,8 @@ folder. Every run writes to ``build/syn/<unit>``.
    ``scripts/gate_top.sh`` (``make gate-top``), "Top case ``smoke`` on a gate netlist of a reduced build (Gate-level checks, Top-level test on a netlist)"
 
 ``<unit>`` is one of ``otf_ingress``, ``otf_geom``, ``otf_hitstore``, ``otf_hough``, ``otf_scan``,
-``otf_kfupd``, ``otf_kfsched``, ``otf_refit``, ``otf_select``, ``otf_egress`` and ``otf_cfg``. ``NUM_COLS``
-(default 8) applies to ``otf_hough`` and ``otf_scan`` only, and the 8-column runs keep the folder
+``otf_kfupd``, ``otf_kfsched``, ``otf_refit``, ``otf_select``, ``otf_egress``, ``otf_pvfind`` and ``otf_cfg``.
+``NUM_COLS`` (default 8) applies to ``otf_hough`` and ``otf_scan`` only, and the 8-column runs keep the folder
 ``build/syn/<unit>`` that layout and the gate-level checks use.
 
 The script prints one line per step and ends with a ``FAIL`` line and a non-zero exit code when a step fails,
@@ -62,13 +62,15 @@ Flow settings
    Corners, "WC for optimization (``CORNER``), WC and BC for analysis (``CORNERS``)"
    ``ADDER_MAP_FILE``, empty
    ``GDS_ALLOW_EMPTY``, ``fake.*`` (the macros have no layout)
-   ``SYNTH_MEMORY_MAX_BITS``, 8192 for ``otf_cfg`` and ``otf_top``
+   ``SYNTH_MEMORY_MAX_BITS``, "8192 for ``otf_cfg``, ``otf_select``, ``otf_pvfind`` and ``otf_top``"
    Hierarchy, "Flattened, except in ``otf_kfsched``, ``otf_kfupd``, ``otf_refit`` and ``otf_top``, which keep every module (``SYNTH_HIERARCHICAL`` = 1, ``SYNTH_MINIMUM_KEEP_SIZE`` = 0)"
    Floorplan and routing, Set per unit (see Layout settings)
 
 The flow fails when an inferred memory above 4096 bits is left to flops. The two configuration banks of
 ``otf_cfg`` are read whole every cycle, so they must be flops, and the flow sees them as one 2 x 3565 array.
-The limit is raised for that unit and for the whole block.
+The limit is raised for that unit and for the whole block, and also for ``otf_select``, whose retirement FIFO
+stays in flops (Worst paths), and for ``otf_pvfind``, whose reciprocal table of 256 entries of 17 bits is
+mapped to logic.
 
 The flow treats the macros as black boxes from their liberty views. ``syn/models`` holds simulation models of
 the five macros (one-cycle read, old data on a read of the address being written) for netlist simulation.
@@ -339,7 +341,8 @@ Note that ``share`` runs in both coarse passes of a module-by-module run and onl
 Place and route
 ---------------
 
-You start a unit layout with ``scripts/syn.sh pnr <unit>``, and ``make pnr`` runs every unit in turn. After
+You start a unit layout with ``scripts/syn.sh pnr <unit>``, and ``make pnr`` runs ``otf_select``, ``otf_cfg``,
+``otf_egress``, ``otf_hitstore``, ``otf_ingress``, ``otf_scan`` and ``otf_hough`` in turn. After
 the flow's ``finish`` step, ``syn/signoff.tcl`` loads the final database, extracts parasitics with the
 platform's RCX rules and writes ``signoff.rpt``. The run passes only when that report ends with
 ``signoff: PASS``.
@@ -450,7 +453,7 @@ Every run was made on a shared machine, so the times are wall-clock times under 
    ``otf_egress``, Earlier shared set-up, Stopped in the first detailed-routing pass (third run). Placed on the unit settings since
    ``otf_hitstore``, Earlier shared set-up, Stopped after the first detailed-routing pass (second run)
    "``otf_select``, ``otf_cfg``, ``otf_scan``, ``otf_hough``", Unit constraints and settings, "Not started, because only one layout at a time fits the 24 GB machine beside other work"
-   "``otf_geom``, ``otf_kfsched``, ``otf_kfupd``, ``otf_refit``", None, "Not in ``make pnr``, because a layout of more than about 150,000 cells does not finish within ``PNR_TIMEOUT``"
+   "``otf_geom``, ``otf_kfsched``, ``otf_kfupd``, ``otf_refit``, ``otf_pvfind``", None, "Not in ``make pnr``, because a layout of more than about 150,000 cells does not finish within ``PNR_TIMEOUT``"
 
 The earlier shared set-up is one constraint file with 625 ps on every port and a clock latency of 400 ps,
 with ``PLACE_DENSITY`` 0.60, no cell padding, the platform's layer adjustment of 0.25 and free pins.
@@ -559,7 +562,7 @@ Open items
    ``otf_ingress`` fails hold, "Hold repair that holds on extracted wires: a hold margin for the repair before routing of about the 135 ps by which the estimate exceeded the extraction on the macro nets (with a buffer limit above the flow's 20 %), or a repair after routing whose changes the router takes incrementally (-77.5 ps at WC, -121.1 ps at BC)"
    "``otf_egress``, ``otf_hitstore`` not routed", "A layout on the unit constraints and settings, which have not been routed on these units. The router needs about 17 GB and several hours, alone on the machine"
    "``otf_select``, ``otf_cfg``, ``otf_scan``, ``otf_hough`` not laid out", "A first layout of each, one at a time"
-   "``otf_geom``, ``otf_kfsched``, ``otf_kfupd``, ``otf_refit`` not laid out", A larger machine or a longer ``PNR_TIMEOUT``
+   "``otf_geom``, ``otf_kfsched``, ``otf_kfupd``, ``otf_refit``, ``otf_pvfind`` not laid out", A larger machine or a longer ``PNR_TIMEOUT``
    Port hold assumption, "A top-level clock tree that keeps neighbouring registers within each unit's insertion spread at both corners, checked once such a tree exists"
    Worker margin of 12 to 44 ps before wires, The subtraction after ``hit_q`` registered or mapped to a faster adder before layout
    Refit stage margin of 25 ps before wires, "Timing with wires, which no layout of the unit gives yet"
