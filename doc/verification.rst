@@ -229,8 +229,8 @@ unevenly over the layers (one to five blocks each, every block owned).
    * - ``pv_stiff_track``
      - PV_MIN_SUM at 16 and two events, each with two tracks of 3.7 to 4.3 GeV at one z0 (20 and 35 mm) and
        one track of 80 or 90 GeV at -40 or -60 mm, where all three tracks must be sent and the vertex must
-       lie within 1 mm of the soft pair, because the stiffest bucket weighs only 16 (vertex finder review,
-       row 12)
+       lie within 1 mm of the soft pair, because the stiffest bucket weighs only 16 (design review,
+       Primary-vertex finder, row 12)
    * - ``pv_histogram_ends``
      - PV_BIN_SHIFT at 7 (2 mm bins from -256 to +256 mm) and two events with three tracks at z0 = -255 mm
        and then at +255 mm, each beside one track at 30 mm on the other side of zero, so that the chosen
@@ -268,7 +268,7 @@ unevenly over the layers (one to five blocks each, every block owned).
    * - ``pv_long_stall``
      - An output stall over 108 events that ends 600 cycles after the last of them starts, so that events 8
        to 107 are dropped, and 16 events sent from 200 cycles after the release, which must all leave
-       undropped behind the 100 dropped trailers (vertex finder review, row 11)
+       undropped behind the 100 dropped trailers (design review, Primary-vertex finder, row 11)
    * - ``pv_reset_search``
      - ``rst_n`` during a vertex search. Three events pass, and two more are cut by the reset. The output is
        held 8 cycles after the trailer of tag 3 is taken into the vertex search, and ``rst_n`` falls 4 cycles
