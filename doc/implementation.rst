@@ -138,9 +138,9 @@ of its register or macro, of which the 25 ps of the minimum input delay count at
 must only hold 25 ps after its own clock. Each path between two units is then checked once with the whole
 skew.
 
-The setup budgets do not depend on these checks. ``scripts/syn.sh time otf_ingress`` gives the same report
-with the current and the earlier constraints (worst setup slack 679 ps, input side 688 ps, output side
-679 ps). Note that the script reads the constraints that the flow wrote at synthesis (``1_synth.sdc``), so
+The setup budgets do not depend on these checks. ``scripts/syn.sh time otf_ingress`` gave the same report
+with the current and the earlier constraints on an earlier netlist of the unit (worst setup slack 679 ps,
+input side 688 ps, output side 679 ps). Note that the script reads the constraints that the flow wrote at synthesis (``1_synth.sdc``), so
 that file must be written again from the current unit file before such a run.
 
 Port budgets
@@ -253,7 +253,7 @@ Every row was measured on the RTL of this release, each unit against its own con
    ``otf_scan`` (8 columns), "88,725", 0, "11,196", 146, 146, 146, "1,181", ``slot_start_ready`` to ``ev_ready`` (combinational)
    ``otf_scan`` (32 columns), "128,603", 0, "16,511", 100, 100, 100, "1,160", ``slot_start_ready`` to ``ev_ready`` (combinational)
    ``otf_kfsched``, "385,016", 342, "139,365", 176, 176, 176, 712, ``cand_beat`` to ``cand_ready`` (combinational)
-   ``otf_kfupd``, "837,065", 24, "108,657", 90, 249, 90, 417, ``u_minor.u_regime_d`` to ``kf_res``
+   ``otf_kfupd``, "837,104", 24, "108,660", 90, 183, 90, 417, ``u_minor.u_regime_d`` to ``kf_res``
    ``otf_refit``, "205,930", 45, "31,766", 531, 573, 540, 531, ``u_layer.corr_pre_q`` to ``u_layer.u_m.part_d_q``
    ``otf_select``, "69,177", 0, "10,173", 362, 678, 362, 395, ``count_q`` to ``track_ready``
    ``otf_egress``, "22,168", 16, "7,358", 373, 373, 500, "1,292", ``slot_start_rec`` to ``u_queue.entry_q``
