@@ -682,9 +682,8 @@ because every element set on its own line is set again below it. The proofs of M
 about 1,000 partitions each and take 9 to 13 minutes on a loaded eight-core machine, against about a
 minute with ``sat``, so they lengthen the mutation step in CI.
 
-The last full run gave 47 killed, 6 proved equivalent, 1 waived and 2 listed survivors (M47 and M48). Both
-survivors are killed since, each in a run of its own row (``scripts/mutants.py run M47 M48``), so the table
-below counts them as killed. The full table has not been run again since.
+M47 and M48 survived an earlier run of the table. M47 is killed by ``overlap_band_ends`` and M48 by the hit
+store's write check, and the full run below confirms both.
 
 .. list-table:: Mutation results
    :header-rows: 1
@@ -827,13 +826,13 @@ compiler cache, which the test step fills as well. It runs ``NPROC`` rows at a t
 
    * - Run
      - Result
-   * - Clean clone of the release, empty HOME, eight cores, nothing else running
-     - 1,262 s (21 minutes), within the 30-minute aim. Lint 52 s, formal 359 s, elab 431 s, test 773 s,
-       coverage 3 s and mutants 821 s, all six passed. Test gave 71 passed and 2 failed (both listed),
-       coverage lines 99.6 %, branches 98.7 % and 50 of 50 cover points, formal 23 of 23, and mutants 56 rows
-       run of 56: 47 killed, 6 proved equivalent by eqy, 1 waived, 2 listed survivors and none unlisted
+   * - Clean clone of the release, empty HOME, eight cores, beside a unit synthesis with four mapping jobs
+     - 1,790 s (30 minutes), at the 30-minute aim. Lint 86 s, formal 1,008 s, elab 439 s, test 1,269 s,
+       coverage 4 s and mutants 1,049 s, all six passed. Test gave 80 passed and 2 failed (both listed),
+       coverage lines 99.6 %, branches 98.7 % and 50 of 50 cover points, formal 24 of 24, and mutants 56 rows
+       run of 56: 49 killed, 6 proved equivalent by eqy, 1 waived and none unlisted
    * - The previous landing, on the CI service
-     - Passed in 1,603 s
+     - Passed in 1,407 s
    * - ``NPROC=2``, pinned to two cores of the same machine (other jobs shared those cores for the first 20
        minutes), on the tree at 97e62b1, before the two register cases and the seven restored mutation rows
      - 5,936 s (99 minutes), within the 120-minute limit of CI. Lint 219 s, formal 2,845 s, elab 897 s,
@@ -855,12 +854,10 @@ RTL of this release. The targets of the requirements and the score figures are l
      - Make target
    * - Tests
      - 13 unit runs (the ten unit testbenches, the refit stage's four-parameter run and the scheduler's
-       refit-load and refit-queue runs) and 51 top-level cases on the default build, with 5 cases on the other
-       three builds, 73 results with the four builds. The failures are the listed ``unit-kfsched-refitload``
+       refit-load and refit-queue runs) and 60 top-level cases on the default build, with 5 cases on the other
+       three builds, 82 results with the four builds. The failures are the listed ``unit-kfsched-refitload``
        and ``unit-kfsched-refitqueue``. Every output word is compared except where the interface
-       specification marks an outcome as timing-dependent. The nine cases from ``reset_dp_apb`` to
-       ``tag_wrap`` and ``overlap_band_ends`` came after that run and were run one at a time
-       (``scripts/run_tests.sh case``). All nine pass
+       specification marks an outcome as timing-dependent
      - ``make test``
    * - Score, beyond the targets
      - 341 output tracks repeat a track already matched in the same event and are not counted as fakes. The
@@ -905,12 +902,10 @@ RTL of this release. The targets of the requirements and the score figures are l
      - ``make coverage``
    * - Mutation table
      - 56 rows, all run by CI: 49 killed, 6 proved equivalent by eqy with the sby strategy (M05, M19, M37, M39,
-       M41 and M46), 1 waived (M35) and no survivors. The last full run gave 47 killed and 2 listed survivors
-       (M47 and M48), which are killed since in runs of their own rows
+       M41 and M46), 1 waived (M35) and no survivors
      - ``make mutants``
    * - Formal
-     - 24 tasks pass, the 16 egress and ingress tasks in the last full run and the 8 scheduler tasks one at a
-       time. Three of the four required properties are proved unbounded, and the retirement bound with a
+     - 24 of 24 tasks pass. Three of the four required properties are proved unbounded, and the retirement bound with a
        refit is bounded (see Formal verification)
      - ``make formal``
 

@@ -117,10 +117,10 @@ given in `doc/verification.rst` and `doc/implementation.rst`.
 | Vertex trailers | bit-exact with the model | 2,000 of 2,000 equal | `make score-vertex` |
 | Vertex-mode throughput and latency | 240 cycles, no drops, 1,440 cycles | period 240, no drops, last track at most 1,012 (trailer 1,043) | `make score-vertex` |
 | Vertex finder unit | bit-exact, fixed latencies of 2 and 32 cycles | 148 sent events and 20 dropped trailers bit-exact, latencies exact | `make unit-pvfind` |
-| Tests | all pass | 73 runs (13 unit runs, 51 top cases, 5 cases on the other builds, 4 builds), 2 listed failures. Nine later top cases run alone, all pass | `make test`, later cases by `scripts/run_tests.sh case` |
+| Tests | all pass | 82 runs (13 unit runs, 60 top cases, 5 cases on the other builds, 4 builds), 2 listed failures | `make test` |
 | Code coverage | 90% of lines and of branches, every cover point | 99.6%, 98.7%, 50 of 50 | `make coverage` |
-| Mutation table | every row killed or proved, at most two waived | 56 rows: 49 killed, 6 proved equivalent, 1 waived, no survivors (the last full run's 47 killed and 2 survivors, with M47 and M48 since killed in runs of their own rows) | `make mutants` |
-| Formal | four properties proved unbounded | 24 tasks pass (the 16 egress and ingress tasks in the last full run, the 8 scheduler tasks one at a time), three properties proved unbounded | `make formal` |
+| Mutation table | every row killed or proved, at most two waived | 56 rows: 49 killed, 6 proved equivalent, 1 waived, no survivors | `make mutants` |
+| Formal | four properties proved unbounded | 24 of 24 tasks pass, three properties proved unbounded | `make formal` |
 | Latency with about 32 refits per event | 1,440 cycles | worst 1,204, mean 1,125 | `make test` (`refit_burst`) |
 | Scan period | 240 cycles | 175 to 177 at 100 candidates, 212 at 128 | `make unit-scan` |
 | Scheduler, 100 candidates per 240 cycles | 800-cycle filter share | last track at most 496 cycles after the last candidate | `make unit-kfsched` |
@@ -132,7 +132,7 @@ given in `doc/verification.rst` and `doc/implementation.rst`.
 | Unit layout | sign-off passes | no unit passes (see Layout) | `make pnr` |
 | Start from X | every control output known | passes on the netlists of 11 units and the routed otf_ingress, otf_kfupd's from its 42-stage RTL | `make gate` |
 | Gate-level top case | bit-exact | `smoke` passes on a generic reduced netlist | `make gate-top` |
-| CI time | 30-minute aim | 1,262 s on eight cores, all six steps passed | `.ci/run` |
+| CI time | 30-minute aim | 1,790 s on eight cores beside a four-job synthesis, all six steps passed | `.ci/run` |
 
 ## Layout
 
