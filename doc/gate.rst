@@ -56,27 +56,28 @@ and no testbench. The probes in the last column are single runs that no make tar
    ``otf_geom``, "``geotab_rdata``, ``geo_idx``, ``geo_pos``, ``geo_ht`` (``win_valid`` included), ``geo_hbuf``", "Both banks at their power-on values, every table block unowned (``NoLayer``)", All five at X in the first cycle
    ``otf_kfsched``, ``kf_req`` and ``track_trk`` with their flags, "Both banks of ``cfg_seed_cov`` at ``27'h1000000``, ``cand_beat`` at 0, because ``cand_ready`` follows its header bit also while ``cand_valid`` is low", ""
    ``otf_refit``, "``track_out_trk``, the ``lane`` and ``entry`` fields of ``refit_cmd``", "Power-on radius, cuts and hit variances in both banks, scattering tables at zero", All three at X after reset
-   ``otf_kfupd``, "``kf_res`` with its ``sat`` flag. The default 32 cycles suffice for the 42 stages, because ``kf_res_valid`` ends a shift register that the reset clears in every stage", "No request. Power-on radius and hit variances, scattering tables at zero", "640 of the 645 bits of ``kf_res``, the whole tag among them, at X in the first cycle"
+   ``otf_kfupd``, "``kf_res`` with its ``sat`` flag. The default 32 cycles suffice for the 46 stages, because ``kf_res_valid`` ends a shift register that the reset clears in every stage", "No request. Power-on radius and hit variances, scattering tables at zero", "640 of the 645 bits of ``kf_res``, the whole tag among them, at X in the first cycle"
    ``otf_pvfind``, "``out_tdata`` and ``out_tlast``, loaded with each word and read only with ``out_tvalid``", "No input word, the output always ready, the same vertex settings in both banks", ""
 
 Icarus reads the hierarchical netlists as the flow writes them: 96 modules of ``otf_kfsched`` (97 s, peak
-4.1 GB), 88 of ``otf_refit``, and 343 of ``otf_kfupd`` (162 s, peak 9.1 GB, most of it in the compile).
+4.1 GB), 88 of ``otf_refit``, and those of ``otf_kfupd`` (153 s, peak 8.7 GB, most of it in the compile).
 
 .. csv-table:: Gate-level reset checks (``make gate``)
    :header: "Unit", "Netlist", "Result"
    :widths: 18, 52, 30
 
-   ``otf_egress``, ``1_2_yosys.v`` of the unit synthesis, PASS
-   ``otf_ingress``, ``1_2_yosys.v`` of the unit synthesis, PASS
-   ``otf_ingress``, "``6_final.v`` of its second layout, with 2,153 hold buffers (``scripts/gate.sh otf_ingress final``)", PASS
-   ``otf_cfg``, ``1_2_yosys.v`` of the unit synthesis, "PASS (64,484 cells)"
-   ``otf_select``, ``1_2_yosys.v`` of the unit synthesis, "PASS (69,885 cells)"
-   ``otf_scan``, ``1_2_yosys.v`` of the unit synthesis at 8 columns, "PASS (88,723 cells)"
-   ``otf_hough``, ``1_2_yosys.v`` of the unit synthesis at 8 columns, "PASS (94,849 cells)"
+   ``otf_egress``, ``1_2_yosys.v`` of the unit synthesis, "PASS (22,168 cells)"
+   ``otf_ingress``, ``1_2_yosys.v`` of the unit synthesis, "PASS (26,993 cells)"
+   ``otf_ingress``, "``6_final.v`` of its third layout, with 5,014 hold buffers (``scripts/gate.sh otf_ingress final``)", PASS
+   ``otf_cfg``, ``1_2_yosys.v`` of the unit synthesis, "PASS (66,901 cells)"
+   ``otf_select``, ``1_2_yosys.v`` of the unit synthesis, "PASS (69,177 cells)"
+   ``otf_scan``, ``1_2_yosys.v`` of the unit synthesis at 8 columns, "PASS (88,725 cells)"
+   ``otf_hough``, ``1_2_yosys.v`` of the unit synthesis at 8 columns, "PASS (94,851 cells)"
    ``otf_geom``, ``1_2_yosys.v`` of the unit synthesis, "PASS (166,586 cells)"
+   ``otf_pvfind``, ``1_2_yosys.v`` of the unit synthesis, "PASS (218,260 cells)"
    ``otf_kfsched``, ``1_2_yosys.v`` of the unit synthesis, "PASS (388,517 cells)"
    ``otf_refit``, "``1_2_yosys.v`` of the unit synthesis, every module kept", "PASS (203,222 cells)"
-   ``otf_kfupd``, "``1_2_yosys.v`` of the unit synthesis, every module kept", "PASS (873,722 cells)"
+   ``otf_kfupd``, "``1_2_yosys.v`` of the unit synthesis, every module kept", "PASS (837,104 cells)"
 
 To show that the check can fail, copies of eight of the netlists with ``rst_n`` tied to 1 were simulated.
 
