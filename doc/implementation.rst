@@ -254,7 +254,7 @@ Every row was measured on the RTL of this release, each unit against its own con
    ``otf_scan`` (32 columns), "128,603", 0, "16,511", 100, 100, 100, "1,160", ``slot_start_ready`` to ``ev_ready`` (combinational)
    ``otf_kfsched``, "385,016", 342, "139,365", 176, 176, 176, 712, ``cand_beat`` to ``cand_ready`` (combinational)
    ``otf_kfupd``, "837,104", 24, "108,660", 90, 183, 90, 417, ``u_minor.u_regime_d`` to ``kf_res``
-   ``otf_refit``, "205,930", 45, "31,766", 531, 573, 540, 531, ``u_layer.corr_pre_q`` to ``u_layer.u_m.part_d_q``
+   ``otf_refit``, "205,968", 45, "31,764", 531, 576, 540, 531, ``u_layer.corr_pre_q`` to ``u_layer.u_m.part_d_q``
    ``otf_select``, "69,177", 0, "10,173", 362, 678, 362, 395, ``count_q`` to ``track_ready``
    ``otf_egress``, "22,168", 16, "7,358", 373, 373, 500, "1,292", ``slot_start_rec`` to ``u_queue.entry_q``
    ``otf_pvfind``, "218,260", 0, "28,075", 632, 678, 692, 632, ``u_mean.u_refine.p`` to ``u_mean.u_quotient.part_q``
@@ -307,7 +307,7 @@ which moved its earlier worst path by about 30 ps.
 
 The refit stage registers the offered track and its refit decision before it writes its queues, so the
 bank's chi-square cuts no longer reach the queue write. Its worst path (531 ps) is inside the ranking
-datapath. At 205,930 cells it is 23% of the 914,320 cells of a stage with six ranking layers.
+datapath. At 205,968 cells it is 23% of the 914,320 cells of a stage with six ranking layers.
 
 The scheduler counts a candidate's updates from the number of layers with each hit count, so the lane counts
 no longer wait for the layer order (712 ps between registers). Its worst path is the combinational

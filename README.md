@@ -130,7 +130,7 @@ given in `doc/verification.rst` and `doc/implementation.rst`.
 | Unit synthesis, slow corner | 480 MHz, 208 ps between registers | every unit met at its ports, every measured path between registers 417 ps (otf_kfupd) or more | `make synth` |
 | Whole-block synthesis | 480 MHz | no result, the run was stopped before mapping | `make synth-top` |
 | Unit layout | sign-off passes | no unit passes (see Layout) | `make pnr` |
-| Start from X | every control output known | passes on the netlists of 11 units and the routed otf_ingress, otf_kfupd's from its 42-stage RTL | `make gate` |
+| Start from X | every control output known | passes on the synthesized netlists of 11 units and the routed otf_ingress | `make gate` |
 | Gate-level top case | bit-exact | `smoke` passes on a generic reduced netlist | `make gate-top` |
 | CI time | 30-minute aim | 1,790 s on eight cores beside a four-job synthesis, all six steps passed | `.ci/run` |
 
@@ -147,7 +147,7 @@ layout settings. Only otf_ingress has been laid out with them, and otf_egress ha
 | otf_egress | 22,168 | Stopped in detailed routing on the earlier shared set-up (miss after three runs) |
 | otf_hitstore | 13,881 | Stopped in detailed routing on the earlier shared set-up (miss after two runs) |
 | otf_select, otf_cfg, otf_scan, otf_hough | 69,177, 66,901, 88,725, 94,851 | Not started, because only one layout at a time fits the 24 GB machine, and a run of these sizes needs the whole machine for more than two hours |
-| otf_geom, otf_kfsched, otf_kfupd, otf_refit, otf_pvfind | 166,586, 385,016, 837,104, 205,930, 218,260 | Not laid out, because a layout above about 150,000 cells does not finish within the four-hour `PNR_TIMEOUT` |
+| otf_geom, otf_kfsched, otf_kfupd, otf_refit, otf_pvfind | 166,586, 385,016, 837,104, 205,968, 218,260 | Not laid out, because a layout above about 150,000 cells does not finish within the four-hour `PNR_TIMEOUT` |
 
 ## Known issues
 
