@@ -826,11 +826,13 @@ compiler cache, which the test step fills as well. It runs ``NPROC`` rows at a t
 
    * - Run
      - Result
-   * - Clean clone of the release, empty HOME, eight cores, beside a unit synthesis with four mapping jobs
-     - 1,790 s (30 minutes), at the 30-minute aim. Lint 86 s, formal 1,008 s, elab 439 s, test 1,269 s,
-       coverage 4 s and mutants 1,049 s, all six passed. Test gave 80 passed and 2 failed (both listed),
+   * - Clean clone of the release, empty HOME, eight cores, nothing else running
+     - 1,561 s (26 minutes), within the 30-minute aim. Lint 64 s, formal 835 s, elab 370 s, test 1,053 s,
+       coverage 4 s and mutants 1,000 s, all six passed. Test gave 80 passed and 2 failed (both listed),
        coverage lines 99.6 %, branches 98.7 % and 50 of 50 cover points, formal 24 of 24, and mutants 56 rows
        run of 56: 49 killed, 6 proved equivalent by eqy, 1 waived and none unlisted
+   * - The same tree, beside a unit synthesis with four mapping jobs
+     - 1,790 s, all six passed with the same results (formal 1,008 s)
    * - The previous landing, on the CI service
      - Passed in 1,407 s
    * - ``NPROC=2``, pinned to two cores of the same machine (other jobs shared those cores for the first 20

@@ -132,7 +132,7 @@ given in `doc/verification.rst` and `doc/implementation.rst`.
 | Unit layout | sign-off passes | no unit passes (see Layout) | `make pnr` |
 | Start from X | every control output known | passes on the synthesized netlists of 11 units and the routed otf_ingress | `make gate` |
 | Gate-level top case | bit-exact | `smoke` passes on a generic reduced netlist | `make gate-top` |
-| CI time | 30-minute aim | 1,790 s on eight cores beside a four-job synthesis, all six steps passed | `.ci/run` |
+| CI time | 30-minute aim | 1,561 s on eight cores, all six steps passed | `.ci/run` |
 
 ## Layout
 
