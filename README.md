@@ -179,7 +179,8 @@ layout settings. Only otf_ingress has been laid out with them, and otf_egress ha
   target repeats.
 - The covariance checks skip the minors of a result with the saturation flag set, as the specification allows,
   so a flagged track is not checked to be positive semidefinite (`doc/kalman.rst`, Checks).
-- Several port paths keep less than 208 ps within their budgets, the least being the worker's result (90 ps). The whole block has no synthesis result, because its last run was stopped.
+- Several port paths keep less than 208 ps within their budgets, the least being the worker's result (90 ps).
+  The whole block has no synthesis result, because its last run was stopped.
 - otf_pvfind (218,260 cells) is not laid out. It is above the size at which a unit layout finishes within
   `PNR_TIMEOUT`, mostly because of its 20,622 flops and the shifter that selects the chosen window.
 - `make pnr` does not pass. otf_ingress, routed with 0 violations on the present constraint file, fails hold
@@ -188,8 +189,7 @@ layout settings. Only otf_ingress has been laid out with them, and otf_egress ha
   otf_hitstore stopped in routing on the earlier set-up, and four units were not started
   (`doc/implementation.rst`, Layout results).
 - The port hold checks assume that the top-level clock tree keeps neighbouring registers within each unit's
-  insertion spread. No top-level tree exists to check it, and the present constraint file has not been through
-  a layout.
+  insertion spread. No top-level tree exists to check it.
 - The port budgets come from synthesis runs with 625 ps on every port, except between the scan, the scheduler
   and the refit stage, and the refit stage's 150 ps share of its ready is an estimate.
 - Of the four properties that must be proved, the retirement bound with a refit stays bounded, because no
