@@ -39,12 +39,12 @@ cover: smtbmc yices
 own: smtbmc yices
 
 [script]
-small: read_slang -DSYNTHESIS -DFORMAL -G NUM_ENTRIES=2 --top otf_kfsched_formal otf_pkg.sv otf_refit_pkg.sv otf_cand_if.sv otf_kf_if.sv otf_track_if.sv otf_refit_if.sv otf_cfg_if.sv otf_ram_1r1w.sv otf_kfsched_pkg.sv otf_kfsched_order.sv otf_kfsched_admit.sv otf_kfsched_ctx.sv otf_kfsched_decide.sv otf_kfsched_best4.sv otf_kfsched_fifo.sv otf_kfsched_lane.sv otf_kfsched_out.sv otf_kfsched.sv otf_kfsched_checks.sv otf_kfsched_lane_checks.sv otf_kfsched_fifo_checks.sv otf_kf_pkg.sv otf_kf_seed.sv otf_kfsched_formal.sv
-single: read_slang -DSYNTHESIS -DFORMAL -G NUM_ENTRIES=2 -G MAX_BURST=1 -G WORKER_LATENCY=2 -G REFIT_WAIT_MAX=1 --top otf_kfsched_formal otf_pkg.sv otf_refit_pkg.sv otf_cand_if.sv otf_kf_if.sv otf_track_if.sv otf_refit_if.sv otf_cfg_if.sv otf_ram_1r1w.sv otf_kfsched_pkg.sv otf_kfsched_order.sv otf_kfsched_admit.sv otf_kfsched_ctx.sv otf_kfsched_decide.sv otf_kfsched_best4.sv otf_kfsched_fifo.sv otf_kfsched_lane.sv otf_kfsched_out.sv otf_kfsched.sv otf_kfsched_checks.sv otf_kfsched_lane_checks.sv otf_kfsched_fifo_checks.sv otf_kf_pkg.sv otf_kf_seed.sv otf_kfsched_formal.sv
-free_single: read_slang -DSYNTHESIS -DFORMAL -G NUM_ENTRIES=2 -G MAX_BURST=1 -G WORKER_LATENCY=2 -G REFIT_WAIT_MAX=1 -G HOLD_MAX=0 --top otf_kfsched_formal otf_pkg.sv otf_refit_pkg.sv otf_cand_if.sv otf_kf_if.sv otf_track_if.sv otf_refit_if.sv otf_cfg_if.sv otf_ram_1r1w.sv otf_kfsched_pkg.sv otf_kfsched_order.sv otf_kfsched_admit.sv otf_kfsched_ctx.sv otf_kfsched_decide.sv otf_kfsched_best4.sv otf_kfsched_fifo.sv otf_kfsched_lane.sv otf_kfsched_out.sv otf_kfsched.sv otf_kfsched_checks.sv otf_kfsched_lane_checks.sv otf_kfsched_fifo_checks.sv otf_kf_pkg.sv otf_kf_seed.sv otf_kfsched_formal.sv
-reach_single: read_slang -DSYNTHESIS -DFORMAL -DREACH -G NUM_ENTRIES=2 -G MAX_BURST=1 -G WORKER_LATENCY=2 -G REFIT_WAIT_MAX=1 --top otf_kfsched_formal otf_pkg.sv otf_refit_pkg.sv otf_cand_if.sv otf_kf_if.sv otf_track_if.sv otf_refit_if.sv otf_cfg_if.sv otf_ram_1r1w.sv otf_kfsched_pkg.sv otf_kfsched_order.sv otf_kfsched_admit.sv otf_kfsched_ctx.sv otf_kfsched_decide.sv otf_kfsched_best4.sv otf_kfsched_fifo.sv otf_kfsched_lane.sv otf_kfsched_out.sv otf_kfsched.sv otf_kfsched_checks.sv otf_kfsched_lane_checks.sv otf_kfsched_fifo_checks.sv otf_kf_pkg.sv otf_kf_seed.sv otf_kfsched_formal.sv
-two: read_slang -DSYNTHESIS -DFORMAL -G NUM_ENTRIES=4 --top otf_kfsched_formal otf_pkg.sv otf_refit_pkg.sv otf_cand_if.sv otf_kf_if.sv otf_track_if.sv otf_refit_if.sv otf_cfg_if.sv otf_ram_1r1w.sv otf_kfsched_pkg.sv otf_kfsched_order.sv otf_kfsched_admit.sv otf_kfsched_ctx.sv otf_kfsched_decide.sv otf_kfsched_best4.sv otf_kfsched_fifo.sv otf_kfsched_lane.sv otf_kfsched_out.sv otf_kfsched.sv otf_kfsched_checks.sv otf_kfsched_lane_checks.sv otf_kfsched_fifo_checks.sv otf_kf_pkg.sv otf_kf_seed.sv otf_kfsched_formal.sv
-two_single: read_slang -DSYNTHESIS -DFORMAL -G NUM_ENTRIES=4 -G MAX_BURST=1 -G WORKER_LATENCY=2 -G REFIT_WAIT_MAX=1 --top otf_kfsched_formal otf_pkg.sv otf_refit_pkg.sv otf_cand_if.sv otf_kf_if.sv otf_track_if.sv otf_refit_if.sv otf_cfg_if.sv otf_ram_1r1w.sv otf_kfsched_pkg.sv otf_kfsched_order.sv otf_kfsched_admit.sv otf_kfsched_ctx.sv otf_kfsched_decide.sv otf_kfsched_best4.sv otf_kfsched_fifo.sv otf_kfsched_lane.sv otf_kfsched_out.sv otf_kfsched.sv otf_kfsched_checks.sv otf_kfsched_lane_checks.sv otf_kfsched_fifo_checks.sv otf_kf_pkg.sv otf_kf_seed.sv otf_kfsched_formal.sv
+small: read_slang -DSYNTHESIS -DFORMAL -G NUM_ENTRIES=2 --top otf_kfsched_formal -f kfsched.f
+single: read_slang -DSYNTHESIS -DFORMAL -G NUM_ENTRIES=2 -G MAX_BURST=1 -G WORKER_LATENCY=2 -G REFIT_WAIT_MAX=1 --top otf_kfsched_formal -f kfsched.f
+free_single: read_slang -DSYNTHESIS -DFORMAL -G NUM_ENTRIES=2 -G MAX_BURST=1 -G WORKER_LATENCY=2 -G REFIT_WAIT_MAX=1 -G HOLD_MAX=0 --top otf_kfsched_formal -f kfsched.f
+reach_single: read_slang -DSYNTHESIS -DFORMAL -DREACH -G NUM_ENTRIES=2 -G MAX_BURST=1 -G WORKER_LATENCY=2 -G REFIT_WAIT_MAX=1 --top otf_kfsched_formal -f kfsched.f
+two: read_slang -DSYNTHESIS -DFORMAL -G NUM_ENTRIES=4 --top otf_kfsched_formal -f kfsched.f
+two_single: read_slang -DSYNTHESIS -DFORMAL -G NUM_ENTRIES=4 -G MAX_BURST=1 -G WORKER_LATENCY=2 -G REFIT_WAIT_MAX=1 --top otf_kfsched_formal -f kfsched.f
 prep -top otf_kfsched_formal
 flatten
 cutpoint w:*u_state_ram.rdata w:*u_hit_ram.rdata
@@ -59,6 +59,7 @@ opt_clean
 memory -nomap
 
 [files]
+kfsched.f
 ../../rtl/common/otf_pkg.sv
 ../../rtl/refit/otf_refit_pkg.sv
 ../../rtl/common/otf_cand_if.sv
