@@ -68,6 +68,23 @@ All ports are synchronous to ``clk``. Both resets are synchronous and active low
      - in
      - 1
      - Output backpressure
+   * - ``sb_tx_tdata[s]``
+     - out
+     - 2 x 64
+     - Sideband beat to the neighbour chip, ``s`` = 0 lower, 1 upper
+   * - ``sb_tx_tvalid[s]``, ``sb_tx_tlast[s]``
+     - out
+     - 2 each
+     - Sideband beat valid, and the marker beat
+   * - ``sb_rx_tdata[s]``
+     - in
+     - 2 x 64
+     - Sideband beat from the neighbour chip, ``s`` = 0 lower, 1 upper
+   * - ``sb_rx_tvalid[s]``, ``sb_rx_tlast[s]``
+     - in
+     - 2 each
+     - Sideband beat valid, and the marker beat. The block takes every beat while the data path is out of
+       reset
    * - ``psel``, ``penable``, ``pwrite``
      - in
      - 1 each
@@ -260,7 +277,7 @@ set. Events leave in the order in which they arrived, which is tag order.
      - Event tag
    * - 118:111
      - track_count
-     - Track words sent for the event
+     - Track words sent for the event, after the sideband removal
    * - 110:103
      - cand_count
      - Candidates built by the scan (at most 128)
@@ -285,7 +302,10 @@ set. Events leave in the order in which they arrived, which is tag order.
    * - 33:26
      - vtx_tracks
      - Tracks in the vertex window
-   * - 25:0
+   * - 25:18
+     - sb_removed
+     - Tracks removed as duplicates of the neighbours' tracks (Sideband duplicate removal)
+   * - 17:0
      - reserved
      - 0
 
@@ -338,9 +358,12 @@ set. Events leave in the order in which they arrived, which is tag order.
    * - 13
      - NO_VERTEX
      - The vertex window's weight sum is zero or below PV_MIN_SUM, or the event was dropped
-   * - 15:14
-     - reserved
-     - 0
+   * - 14
+     - SB_LO_MISSING
+     - The event sent a track to the lower neighbour and its marker was not taken in time, or was bad
+   * - 15
+     - SB_HI_MISSING
+     - The same for the upper neighbour
 
 Event flow
 ----------
@@ -355,10 +378,11 @@ When the scan starts an event it takes one of eight event slots from egress. The
 candidates to the scheduler, which fits each one on the worker of its lane. Select applies the cuts and the
 duplicate removal, and every candidate retires to egress exactly once, accepted with its track word or
 rejected. Egress sends an event once the scan has reported its candidate count and every candidate has
-retired. Within an event the tracks are sent in candidate-id order. The vertex finder passes the track words
-to the output, fills a z0 histogram from them, and holds the trailer while it searches the histogram for the
+retired. Within an event the tracks are sent in candidate-id order. The sideband unit sends the event's
+overlap tracks to the neighbouring chips, waits for theirs, and removes the tracks that the neighbours keep.
+The vertex finder passes the track words to the output, fills a z0 histogram from them, and holds the trailer while it searches the histogram for the
 primary vertex, whose position it writes into the trailer. Every output word is a function of the input
-contents alone, apart from the four cases listed under Timing-dependent outcomes.
+contents alone, apart from the five cases listed under Timing-dependent outcomes.
 
 Throughput and latency
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -376,8 +400,10 @@ last stage of each tree, and every port handshake is driven from it.
 
 If ``rst_n`` is first sampled high at clock edge *k*, the data path logic leaves reset at edge *k* + 2 and
 ``link_tready`` and the output handshake are enabled after edge *k* + 2, so the first link beat and the first
-output word can transfer at edge *k* + 3. If ``rst_n`` is sampled low at edge *j*, ``link_tready`` and
-``trk_tvalid`` fall after edge *j*, before any logic is reset. ``presetn`` works the same way for the APB
+output word can transfer at edge *k* + 3. The sideband receive links are taken from the same edge as the hit
+links, so the first sideband beat taken is the one sampled at edge *k* + 3. If ``rst_n`` is sampled low at
+edge *j*, ``link_tready``, ``trk_tvalid`` and ``sb_tx_tvalid`` fall after edge *j*, before any logic is
+reset, and sideband beats are no longer taken from edge *j* + 1. ``presetn`` works the same way for the APB
 port: ``pready`` stays low while the APB side is in reset, so no transfer is accepted. If ``presetn`` is
 first sampled high at edge *k*, the setup cycle of the first access can end at edge *k* + 3, and with its one
 wait state the access completes at edge *k* + 5.
@@ -390,7 +416,7 @@ wait state the access completes at edge *k* + 5.
      - Effect
    * - ``rst_n`` alone
      - Every event in flight is lost without a trailer. Link FIFOs, the Hough array, the scheduler,
-       egress and the vertex finder are emptied. Registers, shadows, the active configuration banks and the
+       egress, the sideband unit and the vertex finder are emptied. Registers, shadows, the active configuration banks and the
        geometry table keep their contents. After the reset, each link's beats are discarded through its first
        marker, and the links then realign on the newest tag discarded on any link, so the first event after
        the reset is complete. The Hough bin memories of both buffers are cleared through their write ports
@@ -450,6 +476,11 @@ Requests that meet
        the event's own settings.
    * - Consecutive track words into one histogram bin
      - Both are added, in order. The saturation rule of the bin applies to them in that order.
+   * - A neighbour's track matches several own tracks, or an own track several of the neighbour's
+     - Each own track is decided against all held tracks of its side. Any matching pair that belongs to the
+       neighbour removes the own track.
+   * - A neighbour is ahead by several events
+     - Its beats wait in the receive FIFO. Beats beyond its 128 entries are lost and their events are bad.
 
 Errors
 ------
@@ -497,11 +528,20 @@ Errors
    * - Drop record queue full
      - Trailer of the dropped event lost
      - TRAILER_LOST on the next trailer, counter
+   * - Neighbour's sideband marker late or missing
+     - Event passed without removal on that side
+     - SB_LO_MISSING or SB_HI_MISSING, SB_MISSING counter
+   * - Neighbour event bad (count mismatch, more than 32 tracks, lost beat)
+     - Its tracks not used
+     - SB_RX_BAD counter, and the missing flag of an event that needed it
+   * - Sideband receive FIFO full
+     - Beat lost
+     - SB_RX_LOST counter
 
 Timing-dependent outcomes
 -------------------------
 
-Four outcomes depend on the timing of the inputs and not on their contents alone. In each, the testbench
+Five outcomes depend on the timing of the inputs and not on their contents alone. In each, the testbench
 checks the trailer flags and counts under a mask and checks every other event word for word.
 
 .. list-table::
@@ -522,6 +562,9 @@ checks the trailer flags and counts under a mask and checks every other event wo
    * - Which event first uses a committed bank
      - The bank bit of each trailer is masked. Events are compared word for word against the expected
        output for the bank they report, and the bank never returns to the old one once changed.
+   * - Whether a neighbour's sideband marker arrives before the timeout
+     - The testbench sends every marker that the case needs within the timeout and withholds the others, and
+       then compares word for word.
 
 Refit
 -----
@@ -589,6 +632,9 @@ Unit specifications
    :start-line: 2
 
 .. include:: backend.rst
+   :start-line: 2
+
+.. include:: sideband.rst
    :start-line: 2
 
 .. include:: pvfind.rst

@@ -101,7 +101,7 @@ value loaded into both banks at power-on.
      - ID
      - 31:0
      - RO
-     - 0x4F544611
+     - 0x4F544612
      - Block identifier. Bits 31:8 hold 0x4F5446 ("OTF" in ASCII), bits 7:4 the major and bits 3:0 the minor
        version of the release (1.1)
    * - 0x004
@@ -183,7 +183,7 @@ value loaded into both banks at power-on.
      - RO
      - build
      - Kalman workers
-   * - 0x100 to 0x1B0
+   * - 0x100 to 0x1C0
      - counters
      - 31:0
      - RO
@@ -306,6 +306,42 @@ value loaded into both banks at power-on.
      - SH
      - See below
      - Track weights of the vertex finder, byte *j* holds the weight of \|q/pT\| bucket 4m + *j*, *m* = 0 to 3
+   * - 0x2C0
+     - SB_CTRL
+     - 1:0
+     - SH
+     - 0
+     - Sideband sides in use, bit 0 LO_EN (lower neighbour), bit 1 HI_EN (upper neighbour)
+   * - 0x2C4
+     - SB_TIMEOUT
+     - 11:0
+     - SH
+     - 0x100
+     - Cycles that an event waits for the neighbours' markers, 1 to 4,095, a write of 0 is stored as 1
+   * - 0x2C8
+     - SB_TOL_QOPT
+     - 15:0
+     - SH
+     - 0x0200
+     - Largest q/pT difference of a sideband match, LSB 2^-16 c/GeV
+   * - 0x2CC
+     - SB_TOL_PHI0
+     - 17:0
+     - SH
+     - 0x00100
+     - Largest phi0 difference of a sideband match, LSB 2^-17 rad
+   * - 0x2D0
+     - SB_TOL_COT
+     - 13:0
+     - SH
+     - 0x0040
+     - Largest cot(theta) difference of a sideband match, LSB 2^-12
+   * - 0x2D4
+     - SB_TOL_Z0
+     - 13:0
+     - SH
+     - 0x0040
+     - Largest z0 difference of a sideband match, LSB 2^-4 mm
    * - 0x300 + 4k
      - BLOCK_LAYER[k]
      - 2:0
@@ -350,7 +386,7 @@ The cuts and the overlap band are used by select as described in the back-end se
 Accepted ranges
 ~~~~~~~~~~~~~~~
 
-REF_RADIUS, the hit variances, PV_BIN_SHIFT and PV_WINDOW accept only part of their fields. A write that
+REF_RADIUS, the hit variances, PV_BIN_SHIFT, PV_WINDOW and SB_TIMEOUT accept only part of their fields. A write that
 would leave one of them outside its range is clamped to the nearest end of the range. The clamp acts on the value after the byte
 strobes have been merged, the write completes without PSLVERR, and the register then reads back the clamped
 value, which is also the value that a commit copies into the bank. The Kalman worker must keep its
@@ -505,6 +541,18 @@ a per-link pulse vector advances by the number of links that pulse in one cycle.
    * - 0x1B0
      - VERTICES
      - Events whose trailer left the output with NO_VERTEX clear
+   * - 0x1B4
+     - SB_REMOVED
+     - Tracks removed as duplicates of a neighbour's tracks
+   * - 0x1B8
+     - SB_MISSING
+     - Needed sideband sides that were missing, one per side and event
+   * - 0x1BC
+     - SB_RX_BAD
+     - Neighbour events discarded as bad, summed over the sides
+   * - 0x1C0
+     - SB_RX_LOST
+     - Sideband beats lost to a full receive FIFO, summed over the sides
 
 Commit
 ~~~~~~

@@ -12,6 +12,7 @@ rtl/common/otf_track_if.sv
 rtl/common/otf_refit_if.sv
 rtl/common/otf_retire_if.sv
 rtl/common/otf_word_if.sv
+rtl/common/otf_sb_if.sv
 rtl/common/otf_cfg_if.sv
 rtl/common/otf_geotab_if.sv
 rtl/common/otf_ram_1r1w.sv

@@ -136,7 +136,9 @@ package otf_pkg;
     FlagDropped = 10,
     FlagBadHit = 11,
     FlagTrailerLost = 12,
-    FlagNoVertex = 13
+    FlagNoVertex = 13,
+    FlagSbLoMissing = 14,
+    FlagSbHiMissing = 15
   } ev_flag_e;
 
   // Event record from ingress
@@ -250,6 +252,37 @@ package otf_pkg;
   localparam int unsigned PvCountW = 8;
   localparam int unsigned PvSearchLatency = 32;
 
+  // Sideband duplicate removal
+  localparam int unsigned SbSides = 2;
+  localparam int unsigned SbSideLo = 0;
+  localparam int unsigned SbSideHi = 1;
+  localparam int unsigned SbW = 64;
+  localparam int unsigned SbCap = 32;
+  localparam int unsigned SbCountW = 8;
+  localparam int unsigned SbRxDepth = 128;
+  localparam int unsigned SbBufDepth = 256;
+  localparam int unsigned SbTimeoutW = 12;
+  localparam int unsigned SbQoptW = 16;
+  localparam int unsigned SbPhiW = 18;
+  localparam int unsigned SbCotW = 14;
+  localparam int unsigned SbZW = 14;
+  localparam logic signed [SbPhiW-1:0] SectorPhi0 = 18'sd45752;
+
+  typedef struct packed {
+    logic [1:0] rsvd;
+    logic signed [SbZW-1:0] z0;
+    logic signed [SbCotW-1:0] cot_theta;
+    logic signed [SbPhiW-1:0] phi0;
+    logic signed [SbQoptW-1:0] qopt;
+  } sb_track_t;
+
+  typedef struct packed {
+    logic [46:0] rsvd;
+    logic dropped;
+    logic [SbCountW-1:0] count;
+    logic [TagW-1:0] tag;
+  } sb_marker_t;
+
   typedef struct packed {
     logic is_trailer;
     logic [CandIdW-1:0] cand;
@@ -279,7 +312,8 @@ package otf_pkg;
     logic signed [15:0] vtx_z0;
     logic [PvSumW-1:0] vtx_sum;
     logic [PvCountW-1:0] vtx_tracks;
-    logic [25:0] rsvd;
+    logic [SbCountW-1:0] sb_removed;
+    logic [17:0] rsvd;
   } trailer_word_t;
 
   typedef struct packed {
@@ -316,6 +350,12 @@ package otf_pkg;
     logic [PvWindowW-1:0] pv_window;
     logic [PvSumW-1:0] pv_min_sum;
     logic [PvBuckets-1:0][PvWeightW-1:0] pv_weight;
+    logic [SbSides-1:0] sb_enable;
+    logic [SbTimeoutW-1:0] sb_timeout;
+    logic [SbQoptW-1:0] sb_tol_qopt;
+    logic [SbPhiW-1:0] sb_tol_phi0;
+    logic [SbCotW-1:0] sb_tol_cot;
+    logic [SbZW-1:0] sb_tol_z0;
   } bank_cfg_t;
 
   // Status pulses toward the counters
@@ -342,6 +382,10 @@ package otf_pkg;
     logic sat_track;
     logic refit;
     logic refit_reject;
+    logic sb_removed;
+    logic [SbSides-1:0] sb_missing;
+    logic [SbSides-1:0] sb_rx_bad;
+    logic [SbSides-1:0] sb_rx_lost;
   } stat_t;
 
 endpackage
