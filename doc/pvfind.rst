@@ -4,7 +4,7 @@ Otoro-TF vertex finder
 Vertex finder
 -------------
 
-otf_pvfind finds the primary vertex of each event from the z0 of its output tracks. It sits between egress and
+otf_pvfind finds the primary vertex of each event from the z0 of its output tracks. It sits between the sideband unit and
 the track output port, so it sees every accepted track of an event in candidate-id order and then the event's
 trailer. Each track word adds its weight to one bin of a 256-bin z0 histogram. When the trailer arrives, the
 unit stops taking words, searches the histogram for the window of adjacent bins with the largest weight, and
@@ -26,7 +26,7 @@ registers of the output port, and it is present in every build.
      - Banks, read for the vertex settings of the bank of each word
    * - ``in``
      - ``otf_word_if.dst``
-     - Track and trailer words from egress, with the event's bank, valid/ready
+     - Track and trailer words from the sideband unit, with the event's bank, valid/ready
    * - ``out_tdata``, ``out_tvalid``, ``out_tlast``, ``out_tready``
      - AXI4-Stream master
      - The block's track output, driven from registers
@@ -117,13 +117,14 @@ boundary, so it can differ from the exactly rounded quotient by one LSB. The bit
 steps.
 
 The search is a pipeline with a fixed latency. The trailer is offered at the output PvSearchLatency (32)
-cycles after egress transfers it, when the output register is free, and the unit takes no word in between.
+cycles after it is transferred on ``in``, when the output register is free, and the unit takes no word in between.
 The pipeline has no loop that waits on data, so its latency does not depend on the histogram.
 
 Trailer fields
 ~~~~~~~~~~~~~~
 
-The trailer leaves with its egress fields unchanged and these fields added:
+The trailer leaves with the fields it had on arrival (from egress and the sideband unit, including
+``sb_removed``) unchanged and these fields added:
 
 .. list-table::
    :header-rows: 1
@@ -141,9 +142,6 @@ The trailer leaves with its egress fields unchanged and these fields added:
    * - 33:26
      - vtx_tracks
      - T, the tracks in the chosen window
-   * - 25:0
-     - reserved
-     - 0
 
 Flag NO_VERTEX (bit 13 of the event flags) is set when A[i*] is zero or below PV_MIN_SUM. When A[i*] is
 zero, the three vertex fields are zero. When A[i*] is below PV_MIN_SUM but not zero, the fields hold the
@@ -152,7 +150,7 @@ window found, so you can see how close the event came to the minimum.
 Dropped events
 ~~~~~~~~~~~~~~
 
-A trailer with DROPPED set skips the search. It is offered at the output 2 cycles after egress transfers it,
+A trailer with DROPPED set skips the search. It is offered at the output 2 cycles after it is transferred on ``in``,
 like a track word, with zero vertex fields and NO_VERTEX set. A run of dropped trailers therefore drains at
 one per cycle, as it did before the unit was added, so an output that is released after a long stall drops no
 further event beyond those whose slots were taken. The histogram is already empty at a dropped trailer, because
@@ -161,7 +159,7 @@ a dropped event has no track words.
 Timing and throughput
 ~~~~~~~~~~~~~~~~~~~~~
 
-A track word is offered at the output 2 cycles after egress transfers it, when the output is free. The unit
+A track word is offered at the output 2 cycles after it is transferred on ``in``, when the output is free. The unit
 takes one word per cycle while its output is not held off. An event with n tracks therefore occupies the unit
 for about n + PvSearchLatency + 2 cycles, at most 162 for the 128-candidate cap, which is within the
 240-cycle event period. The trailer's hold delays the next event's words, not the event's own tracks, so the

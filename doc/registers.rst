@@ -314,10 +314,11 @@ value loaded into both banks at power-on.
      - Sideband sides in use, bit 0 LO_EN (lower neighbour), bit 1 HI_EN (upper neighbour)
    * - 0x2C4
      - SB_TIMEOUT
-     - 11:0
+     - 7:0
      - SH
-     - 0x100
-     - Cycles that an event waits for the neighbours' markers, 1 to 4,095, a write of 0 is stored as 1
+     - 0x80
+     - Cycles after its own markers that an event waits for the neighbours' markers, 1 to 255, a write of 0
+       is stored as 1
    * - 0x2C8
      - SB_TOL_QOPT
      - 15:0

@@ -120,57 +120,81 @@ Receiving
 ~~~~~~~~~
 
 Each side has a receive FIFO of 128 beats (SbRxDepth). A beat that finds the FIFO full is lost and counted in
-SB_RX_LOST. From the FIFO, the beats of one neighbour event at a time are loaded into the side's hold register
-of 32 tracks, with the marker's tag, dropped flag and a bad flag. The neighbour event is bad when more than 32
-track beats arrive before its marker, when the marker's count differs from the track beats loaded, or when a
-beat of the side was lost since the previous marker. A bad event is counted in SB_RX_BAD and its tracks are
-never used. The hold register keeps the event until the decision rule below releases it, and the next event
-is loaded only after that. Beats of disabled sides are loaded and released in the same way, so the FIFO of a
-side drains whatever its enable.
+SB_RX_LOST, and the next beat written to the FIFO after a loss carries a lost mark. From the FIFO, the beats of
+one neighbour event at a time are loaded into the side's hold register of 32 tracks, with the marker's tag,
+dropped flag and a bad flag. The neighbour event is bad when more than 32 track beats arrive before its
+marker, when the marker's count differs from the track beats loaded, or when one of its beats carries the lost
+mark. A bad event is counted in SB_RX_BAD once, when it is released, and its tracks are never used. The hold
+register keeps the event until the rules below release it, and the next event is loaded only after that, at
+one beat per cycle. Beats of disabled sides are loaded and released in the same way, so the FIFO of a side
+drains whatever its enable.
 
 Tags are compared as 8-bit differences. With t the tag of the own event and m the tag of the held neighbour
 event, d = (m - t) mod 256 taken as a signed value from -128 to 127. The neighbour event is the same event
-when d = 0, older when d < 0, and newer when d > 0.
+when d = 0, newer when 1 <= d <= 64, and older otherwise. A neighbour event more than 64 tags ahead is taken
+as a stale event from before a long stall or a reset, not as a future one, so it is released.
 
 Waiting and timeout
 ~~~~~~~~~~~~~~~~~~~
 
-The event at the head of the event buffer is decided once its trailer is in the buffer. Side *s* is needed
-when at least one of the event's tracks was sent on it. For each needed side:
+Events are decided one at a time in the order in which their trailers were taken, apart from their read-out,
+so a held-off output does not delay a decision. The buffer holds at most four events whose trailers have been
+taken and which have not left it (SbEvents), and a trailer is taken only while fewer than four are held.
 
-* a held event that is older is released and the next one is loaded;
-* a held event with the same tag and not bad makes the side ready;
-* a held event with the same tag that is bad, a held event that is newer, or the timeout makes the side
-  missing.
+Each event gets a deadline when its trailer is taken: the cycle in which its markers leave on ``tx``, plus
+SB_TIMEOUT of the event's bank. Side *s* is needed when at least one of the event's tracks was sent on it. When
+the event is the oldest undecided one, each needed side applies these rules until it is ready or missing:
 
-The timeout counter starts in the cycle after the trailer is written into the buffer and expires after
-SB_TIMEOUT cycles of the event's bank. The event is decided when every needed side is ready or missing. An
-event that needs no side is decided at once. After the decision, every held event whose tag is the decided
-event's tag or older is released, on both sides and whether the side was needed or not.
+* a held event that is older is released, and the next one is loaded;
+* a held event with the same tag that is not bad makes the side ready;
+* a held event with the same tag that is bad, or a held event that is newer, makes the side missing;
+* with no complete held event, the side is missing once the deadline has passed and no marker beat is waiting
+  in the side's FIFO or being loaded. Otherwise loading goes on.
+
+A marker therefore counts as in time when it is taken at the ``sb_rx`` pins no later than SB_TIMEOUT cycles
+after the cycle in which the own chip sends its marker for the same tag on ``sb_tx``, whatever the state of the
+output. The event is decided when every needed side is ready or missing, and an event that needs no side is
+decided at once. After the decision, every held event whose tag is the decided event's tag or older is
+released, on both sides and whether the side was needed or not.
 
 Decision
 ~~~~~~~~
 
-For a sent track of the own event on a ready side, every track held for that side is compared with it. All
-the values below are taken from the beat fields (the own track reduced to its beat in the same way), with the
-neighbour's phi0 moved into the own frame by SectorPhi0 = 45,752 = round(2^17 * 2 pi / 18). With o the own
-track and n a neighbour track on side *s*:
+On a ready side, every track that the own event sent on that side is compared with every track held for it.
+The unit keeps the beat fields of the tracks it sends, 32 per side, for this. All the values below are beat
+fields, with the neighbour's phi0 moved into the own frame by SectorPhi0 = 45,753 = round(2^17 * 2 pi / 18).
+With o an own track and n a neighbour track on side *s*:
 
 * dq = o.qopt - n.qopt;
-* dp = o.phi0 - n.phi0 - SectorPhi0 for the lower side, o.phi0 - n.phi0 + SectorPhi0 for the upper side;
+* dp = o.phi0 - n.phi0 + SectorPhi0 for the lower side, o.phi0 - n.phi0 - SectorPhi0 for the upper side;
 * dc = o.cot_theta - n.cot_theta, dz = o.z0 - n.z0.
 
-The pair matches when \|dq\| <= SB_TOL_QOPT, \|dp\| <= SB_TOL_PHI0, \|dc\| <= SB_TOL_COT and \|dz\| <=
-SB_TOL_Z0, all differences computed without overflow. A matched pair belongs to the lower sector of the two
-when o.phi0 + n.phi0 <= 0 (both in their own frames), and to the upper sector otherwise, which places it in the
-sector that holds the mean phi0 of the pair. A track is removed when it matches at least one held track whose
-pair belongs to the neighbour. That is the case for a pair on the lower side when o.phi0 + n.phi0 <= 0, and on
-the upper side when o.phi0 + n.phi0 > 0.
+For example, a track 10.2 degrees above the centre of the lower sector has phi0 = 23,334 there and -22,419 in
+the upper sector, and the upper chip finds dp = -22,419 - 23,334 + 45,753 = 0. The pair matches when \|dq\| <=
+SB_TOL_QOPT, \|dp\| <= SB_TOL_PHI0, \|dc\| <= SB_TOL_COT and \|dz\| <= SB_TOL_Z0, all differences computed
+without overflow (dq 17 bits, dp 20, dc and dz 15).
 
-Tracks not sent, tracks on a missing side and all tracks of an event that needs no side are never removed.
-Because each chip applies the same rule to the same pairs, exactly one track of a matched pair is kept when
-both chips decide with each other's tracks. When one chip times out, that chip removes nothing, so at least one
-track of every set of matching tracks is kept in every case. Both chips must use the same tolerances.
+Only pairs that match one to one are resolved: an own track that matches exactly one held track, which in turn
+matches exactly one own track of the side. A track that matches two or more tracks of the other chip, or whose
+partner does, is kept, so a group of nearby tracks passes whole and no real track is lost to an ambiguous
+match. A one-to-one pair belongs to the lower sector of the two when o.phi0 + n.phi0 <= 0 (both in their own
+frames), and to the upper sector otherwise, which places it in the sector that holds the mean phi0 of the
+pair. The own track of a one-to-one pair is removed when the pair belongs to the neighbour, which on the lower
+side is when o.phi0 + n.phi0 <= 0, and on the upper side when o.phi0 + n.phi0 > 0.
+
+The unit compares one own track with all 32 held tracks of its side in a cycle, both sides at once, so the
+comparison of an event takes at most 32 cycles after its sides are ready. Tracks not sent, tracks on a missing
+side and all tracks of an event that needs no side are never removed.
+
+Both chips see the same pairs and apply the same rule, so when both decide with each other's tracks, exactly
+one track of every one-to-one pair is kept and every other track is kept. A chip whose side is missing removes
+nothing on that side, so at least one track of every one-to-one pair is kept whatever the timing. Both chips
+must use the same tolerances. Two cases can still lose or keep both copies, and are left to the user:
+
+* a reset of one chip after its neighbour has removed its copy of a track loses that track;
+* the two chips can switch to a new bank at different events, because the event that first uses a bank
+  depends on timing, so while the tolerances or enables differ, a pair can match in one chip only. Change the
+  sideband settings with the facing sides disabled in both chips.
 
 Output
 ~~~~~~
@@ -193,7 +217,7 @@ vertex finder with its bank. The trailer is changed as follows and keeps every o
    * - flags bit 15, SB_HI_MISSING
      - The upper side was needed and missing
 
-The event buffer holds 256 words (SbBufDepth), two events of the largest size. A word is taken only while the
+The event buffer holds 256 words (SbBufDepth), just under two events of the largest size (129 words each). A word is taken only while the
 buffer has a free entry. An event whose bank has both sides disabled is not held: each of its words can be read
 from the buffer as soon as it has been written, once the events ahead of it have left. Every word takes the
 same path through the buffer, so a word of such an event reaches the vertex finder SbLatency cycles after it
@@ -231,9 +255,38 @@ Timing-dependent outcomes
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Whether a needed side is ready or missing depends on when the neighbour's marker arrives relative to the
-timeout, and therefore on timing. The rest of the decision depends on the contents alone. A testbench that
-sends every needed marker within the timeout, and withholds every marker that it wants missing, makes the
-output a function of the contents.
+deadline, and therefore on timing. The rest of the decision depends on the contents alone. A testbench that
+sends every needed marker before the own chip sends its marker for the same tag, and withholds every marker
+that it wants missing, makes the output a function of the contents.
+
+Latency
+~~~~~~~
+
+The latency target of 1,440 cycles from an event's last hit to its last track holds with both sides enabled
+when the neighbours' markers are in time and SB_TIMEOUT is at most its reset value of 128. The budget below
+starts from the trailer leaving egress, which is at most 1,141 cycles after the last hit in ``make score``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Step
+     - Cycles, at most
+   * - Trailer taken to markers sent
+     - 1
+   * - Wait for the neighbours' markers (deadline)
+     - SB_TIMEOUT, 128 by default
+   * - Loading of a marker in the FIFO at the deadline, one beat per cycle
+     - 33
+   * - Comparison of 32 sent tracks
+     - 32 plus the pipeline
+   * - Read-out of the event, one word per cycle
+     - the event's words, 129 at most
+
+A neighbour that is silent on a needed side costs each event the full SB_TIMEOUT, and an event whose
+words do not all leave before 1,440 cycles then breaks the target. This is why SB_TIMEOUT accepts only 1 to
+255. The read-out adds one cycle per word after the decision, so an event of many tracks that waits for a
+late marker is the worst case.
 
 Settings
 ~~~~~~~~
@@ -247,7 +300,7 @@ Settings
    * - SB_CTRL.LO_EN, SB_CTRL.HI_EN
      - Sides that send and remove
    * - SB_TIMEOUT
-     - Cycles that an event waits for its needed markers
+     - Cycles after the own markers that an event waits for the neighbours' markers
    * - SB_TOL_QOPT, SB_TOL_PHI0, SB_TOL_COT, SB_TOL_Z0
      - Match tolerances, in the LSB of the beat fields
 

@@ -261,12 +261,13 @@ package otf_pkg;
   localparam int unsigned SbCountW = 8;
   localparam int unsigned SbRxDepth = 128;
   localparam int unsigned SbBufDepth = 256;
-  localparam int unsigned SbTimeoutW = 12;
+  localparam int unsigned SbEvents = 4;
+  localparam int unsigned SbTimeoutW = 8;
   localparam int unsigned SbQoptW = 16;
   localparam int unsigned SbPhiW = 18;
   localparam int unsigned SbCotW = 14;
   localparam int unsigned SbZW = 14;
-  localparam logic signed [SbPhiW-1:0] SectorPhi0 = 18'sd45752;
+  localparam logic signed [SbPhiW-1:0] SectorPhi0 = 18'sd45753;
 
   typedef struct packed {
     logic [1:0] rsvd;
