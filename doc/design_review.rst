@@ -527,3 +527,235 @@ reset value, so the faulty table was programmed through PV_WEIGHT[0] in a copy o
      - ``make score-vertex``
      - Passes: a vertex in the same 1,992 of 2,000 events as the float version, 99.30% of them within 10% of
        its core resolution of 0.277 mm, and the vertex within 1 mm of the hard scatter in 96.60% of events
+
+Review of the sideband duplicate removal
+----------------------------------------
+
+This review covers the sideband unit between egress and the vertex finder, from its specification text before
+its RTL was written. The cases were worked through the unit section, the new ports, trailer fields, registers
+and counters of the interface, and the latency that the present block measured.
+
+.. list-table:: Checks of the sideband duplicate removal without a finding
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Check
+     - Result
+   * - Symmetry of the match test between the two chips
+     - Each difference in one chip is the negative of the same difference in the other, both chips cut
+       cot(theta) and z0 to 14 bits in the same way for both tracks, and the ownership sum is the same in
+       both. With equal tolerances both chips find the same pairs and give every pair to the same chip
+   * - Widths of the differences
+     - dp needs 20 signed bits (an 18-bit phi0 difference plus the frame shift), dq 17, dc and dz 15, and the
+       ownership sum 19
+   * - Two chips that wait for each other
+     - A head event waits only for markers of its own tag, a marker leaves when its trailer enters the
+       buffer, and one event of 129 words fits the buffer alone. A chain of waits therefore runs to strictly
+       older tags and cannot close on itself, and the timeout ends every wait
+   * - At least one track of every connected set of matching tracks, under the plan's rule
+     - Holds, also with unequal tolerances. If every track were removed, the track of B with the largest
+       phi0 would need a partner a with a sum of 0 or less, and a would need a partner of B with a larger
+       phi0
+   * - Dropped events and lost trailers
+     - A dropped event's marker carries a count of 0, so the neighbour removes nothing against it. A lost
+       trailer sends no marker, and the neighbour's wait ends at the next marker (newer) or the timeout
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 27 22 10
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - 1
+     - The frame shift has the wrong sign on both sides. A track 10.2 degrees above the centre of chip A
+       has phi0 = 23,334 in A and -22,419 in its upper neighbour B. A computes dp = 23,334 + 22,419 +
+       45,752 = 91,505 and B computes -91,505, where a shift in the right direction gives 1. No pair
+       matches at any tolerance below 91,505, so no track is ever removed.
+     - high
+     - Move the lower neighbour's phi0 down and the upper neighbour's up: dp = o.phi0 - n.phi0 + SectorPhi0
+       on the lower side and o.phi0 - n.phi0 - SectorPhi0 on the upper side.
+     - ``unit-sideband`` with two instances whose facing links are crossed, fed from the model with the
+       streams of two neighbouring sectors. A track found by both must leave exactly once, and the pair of
+       this row must give dp = 1 in A and -1 in B.
+     - proposed
+   * - 2
+     - A matched pair can lose both copies, against the plan's claim that exactly one is kept. With the sign
+       of row 1 corrected, A sends a1 (phi0 22,876) and B sends b1 (-22,880) and b2 (-22,870), two different
+       tracks that both match a1. The pair (a1, b2) has a sum of 6 and belongs to B, so A removes a1. The
+       pair (a1, b1) has a sum of -4 and belongs to A, so B removes b1. The track of a1 and b1 leaves
+       neither chip, and no flag shows it.
+     - high
+     - Remove a track only when it and its partner match each other and no other track of the pair of
+       chips, and the pair belongs to the neighbour. Both chips see the same sent tracks, so they find the
+       same one-to-one pairs. A track in a larger group is kept, which can let a duplicate through but never
+       loses a track.
+     - ``unit-sideband``, crossed instances with the three tracks of this row, where a1 or b1 must leave.
+       A random case on the model checks that every larger group leaves whole.
+     - proposed
+   * - 3
+     - The plan has no latency budget, and its default timeout uses more than the requirement leaves. In the
+       score's worst event the last track leaves 1,142 cycles after the last hit, so egress hands over the
+       trailer at 1,141. If that event sent a track to a neighbour in reset, or to one whose facing side is
+       disabled (the plan's own case of a side enabled in one chip only), the default SB_TIMEOUT of 256 ends
+       the wait at 1,398, and the last of n tracks cannot leave before 1,400 + n, over 1,440 from n = 41.
+       With the refit load of ``refit_burst`` (worst last track 1,204) the wait alone ends at 1,462.
+       SB_TIMEOUT accepts up to 4,095, and SbLatency has no value.
+     - high
+     - Give the budget in the plan, with SbLatency and the decision latency as numbers. End the wait at the
+       earlier of SB_TIMEOUT and a deadline of 1,440 cycles after the event closed at ingress less the
+       read-out of its words, SbLatency and the vertex finder's 2 cycles, and narrow the accepted range of
+       SB_TIMEOUT to what the budget leaves.
+     - Top case ``sb_silent_neighbour``: 200 generator events with HI_EN set and no marker from the upper
+       neighbour, every last track within 1,440 cycles. The same with the load of ``refit_burst``.
+     - proposed
+   * - 4
+     - The plan gives one timeout counter, started when the trailer is written, but the buffer can hold many
+       waiting events. With the upper neighbour silent and every event sending it a track, a counter that
+       serves only the head event keeps each event for 257 cycles plus its read-out, about 285 at the mean
+       load. That is more than the event period of 240 cycles, so the buffer fills and egress drops whole
+       events. With a deadline per event and SB_TIMEOUT = 4,095, about 17 events wait at once, 470 words at
+       the score's mean of 26.6 tracks, which overflows the 256-word buffer with the same drops.
+     - medium
+     - Keep a deadline for every buffered event that needs a side, for example stored with its trailer.
+       Bound SB_TIMEOUT so that the words arriving during one wait fit the buffer at the specification's
+       load, together with the bound of row 3.
+     - ``sb_silent_neighbour`` of row 3 with no event dropped, and ``unit-sideband`` with SB_TIMEOUT at the
+       top of its accepted range and both neighbours silent.
+     - proposed
+   * - 5
+     - Only the head event is decided, and the plan does not say whether a held event of the same tag or
+       the expired timeout wins when both hold, as in a cycle in which a marker is loaded as the timeout
+       expires. With SB_TIMEOUT = 256, event 20 is decided at cycle c and the output is then held off for
+       400 cycles. The upper marker of event 21 is loaded at c + 40, inside its timeout, which expires at
+       c + 287. Event 21 reaches the head at c + 400 or later, both ready and timed out. If the timeout wins,
+       its removals depend on ``trk_tready``, and a testbench that sends every marker in time does not get
+       an output that is a function of the contents.
+     - medium
+     - Decide each event in order as soon as its trailer is in and each needed side is ready or timed out,
+       apart from the read-out, and keep a removal bit per buffered track. A side whose same-tag event is
+       held in the cycle its timeout expires is ready. Give the testbench's rule for a marker in time as a
+       pin cycle, counting the beats ahead of it in the receive FIFO.
+     - Top case ``sb_output_hold``: the output held off for 400 cycles across two events whose markers
+       arrive in time, compared word for word. A ``unit-sideband`` case loads a marker in the cycle of the
+       expiry.
+     - proposed
+   * - 6
+     - A neighbour that falls 128 or more events behind is read as ahead and blocks its side. B's output is
+       held off for 33,600 cycles (140 events) from event n, so its egress drops events. B's sideband unit
+       takes events up to n + 9 and sends their markers, and the marker of n + 10 leaves only after the
+       stall, when A is at about n + 141. That gives d = -131, read as +125, newer. Every A event
+       that needs the upper side is then missing at once, the held event is never released, because a
+       decision releases only the same tag or older, and B's later beats overflow the FIFO. About 125 events later the stale event reads as the same tag, and its tracks,
+       256 events old, are compared with A's. A chance match there removes a track that B never had.
+     - medium
+     - Treat a held event that is newer than the head event by more than a bound, such as 64 events, as
+       stale. Release it at once and count it in SB_RX_BAD. A larger lead arises only while the own output
+       is held off, and the own events of that time are dropped and need no side.
+     - ``unit-sideband``, a neighbour stream 140 events behind followed by the current stream. The side
+       must be ready again within three events, and no stale event may be compared.
+     - proposed
+   * - 7
+     - The vertex finder's trailer table still gives bits 25:0 as reserved zero, so a finder built to it
+       clears ``sb_removed``, which the sideband unit writes into bits 25:18 ahead of it. A removal then
+       shows only as a track_count below the accepted tracks, with ``sb_removed`` = 0.
+     - medium
+     - The vertex finder passes bits 25:18 through, and its table gives 17:0 as reserved. Its checker
+       names 25:18 among the fields that leave unchanged.
+     - ``unit-pvfind`` with nonzero bits 25:18 in its input trailers, and a top case ``sb_remove`` in which
+       the testbench plays both neighbours from the model and checks ``sb_removed`` at the port.
+     - proposed
+   * - 8
+     - The plan says neither how many pairs are compared per cycle nor when the comparisons end against the
+       release of the held event. An event that sends 32 tracks on each side, against 32 held tracks on
+       each side, has 2,048 pairs. At one pair per cycle and side the decision takes 1,024 cycles, four event
+       periods. If the comparisons run during the read-out, the held event must stay after the decision,
+       which the release rule does not allow.
+     - medium
+     - Compare one own sent track with all 32 held tracks of its side per cycle, both sides at once, so an
+       event takes at most 32 cycles plus the pipeline. Finish the comparisons before the held events are
+       released, and give the decision latency in the budget of row 3.
+     - ``unit-sideband``, 32 sent and 32 held tracks on both sides in every event at one event every 240
+       cycles, with the decision latency checked against its bound and no stall towards egress.
+     - proposed
+   * - 9
+     - The 256-word buffer is said to hold two events of the largest size, but an event of 128 tracks and
+       its trailer has 129 words, so two need 258. With two such events in a row and the first waiting, the
+       second trailer cannot be written until the first leaves, so its markers reach the neighbours late and
+       can time out there.
+     - low
+     - Size the buffer from the waits of rows 3 and 4, at least 258 words, and give the figure it must hold.
+     - ``unit-sideband``, two 128-track events back to back with the first waiting for its marker. The
+       second event's markers must leave in the cycle after egress offers its trailer.
+     - proposed
+   * - 10
+     - The overlap flag comes from phiT, but the side from the sign of phi0, and the two differ by up to
+       asin(k rT q/pT). At REF_RADIUS = 1,000 mm, which the register accepts, a track with \|q/pT\| =
+       0.33 c/GeV at phiT = 9.9 degrees has phi0 = 9.9 - 10.8 = -0.9 degrees for one charge. It goes to the
+       lower neighbour, which cannot hold a copy, and the copy in B is never compared with it, so both
+       copies leave. The lower side is needed for nothing and the event waits for its marker. At the default
+       650 mm the difference stays under 7.1 degrees and the sign is right for every track of a 1-degree
+       band.
+     - low
+     - Select records the edge whose band set the overlap flag in the track word (bit 119 is free), and the
+       unit chooses the side from it.
+     - Top case ``sb_wide_radius`` at REF_RADIUS = 1,000 mm, with 3 GeV tracks of both charges at phiT of
+       plus and minus 9.9 degrees, each sent on the side of its band.
+     - proposed
+   * - 11
+     - The tolerances and enables are banked, and which event first uses a committed bank depends on timing
+       in each chip, so two chips cannot be made to switch at the same event. With SB_TOL_PHI0 raised from
+       256 to 512 in both, A's first event on the new bank is 41 and B's is 43. In event 42 a pair with
+       \|dp\| = 300 that belongs to A matches in A but not in B, so both copies leave with no flag. An
+       enable that reaches one chip first makes the other wait for the timeout.
+     - low
+     - List the sideband settings across a commit as a timing-dependent outcome, and tell the user to change
+       them with the facing sides disabled in both chips.
+     - Top case in which the testbench plays the neighbour on the old tolerance for two events after the
+       switch, checked under the mask of that outcome.
+     - proposed
+   * - 12
+     - The claim that at least one track of every set is kept in every case fails across a reset. A's event 7
+       has a1 and B's has b1 with a sum of -4, so the pair belongs to A. Both markers arrive in time, and B
+       removes b1 and sends event 7. A has decided event 7 but its output is held off, and A's ``rst_n``
+       then loses the event without a trailer, so the track leaves neither chip.
+     - low
+     - None in the logic, because the neighbour's removal cannot be undone. The Decision and Resets sections
+       state that a reset also loses the neighbours' copies of the own tracks in the unit, and the claim is
+       limited to events that leave.
+     - The crossed-instance case of row 1 asserts ``rst_n`` on one instance while a decided event waits and
+       checks the stated loss.
+     - proposed
+   * - 13
+     - The rule for a beat "lost since the previous marker" can be read at the FIFO output, where the loss
+       is not. The
+       FIFO holds events 5 (being loaded, 10 beats), 6, 7 and 8 (33 beats each) and 19 beats of event 9 when
+       beat 20 of event 9 is lost. A loss flag cleared by the next marker loaded marks the complete event 5
+       bad, and event 9 is caught by its count anyway.
+     - low
+     - Mark the next beat written after a loss, as the ingress links do, and make bad the event whose beats
+       carry the mark.
+     - ``unit-sideband`` with that FIFO content, where only event 9 is bad and SB_RX_BAD advances by one.
+     - proposed
+   * - 14
+     - ``sb_missing``, ``sb_rx_bad`` and ``sb_rx_lost`` count once per side but are named as single status
+       bits. An event that sent tracks to both neighbours while both are in reset is decided with both sides
+       missing in one cycle, and a one-bit pulse advances SB_MISSING by one instead of two. Both FIFOs can
+       lose a beat in one cycle in the same way.
+     - low
+     - Make the three per-side signals two-bit vectors, and let each counter advance by the number of bits
+       set, as the per-link counters do.
+     - ``unit-sideband`` and the top case of row 3 with both neighbours silent, SB_MISSING advancing by two
+       per event.
+     - proposed
+   * - 15
+     - SectorPhi0 is given as 45,752 = round(2^17 2 pi / 18), but 2^17 2 pi / 18 = 45,752.76, which rounds
+       to 45,753. The two neighbouring values of SECTOR_PHI for a 20-degree sector differ by 58,254 or
+       58,255 BA, 45,752.6 or 45,753.4 LSB of phi0. The bias of one LSB is symmetric between the chips.
+     - low
+     - Use 45,753, so the constant and its formula agree.
+     - ``unit-sideband``, the model computes the shift from the formula.
+     - proposed
