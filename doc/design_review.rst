@@ -573,8 +573,10 @@ and counters of the interface, and the latency that the present block measured.
    * - 1
      - The frame shift has the wrong sign on both sides. A track 10.2 degrees above the centre of chip A
        has phi0 = 23,334 in A and -22,419 in its upper neighbour B. A computes dp = 23,334 + 22,419 +
-       45,752 = 91,505 and B computes -91,505, where a shift in the right direction gives 1. No pair
-       matches at any tolerance below 91,505, so no track is ever removed.
+       45,752 = 91,505 and B computes -91,505, where a shift in the right direction gives 1. A sends up only
+       tracks with phi0 of zero or more and B sends down only tracks with negative phi0, so dp is always
+       above 45,752. No pair matches at any tolerance below that, and no track is ever removed at the
+       default of 256.
      - high
      - Move the lower neighbour's phi0 down and the upper neighbour's up: dp = o.phi0 - n.phi0 + SectorPhi0
        on the lower side and o.phi0 - n.phi0 - SectorPhi0 on the upper side.
@@ -649,8 +651,9 @@ and counters of the interface, and the latency that the present block measured.
        takes events up to n + 9 and sends their markers, and the marker of n + 10 leaves only after the
        stall, when A is at about n + 141. That gives d = -131, read as +125, newer. Every A event
        that needs the upper side is then missing at once, the held event is never released, because a
-       decision releases only the same tag or older, and B's later beats overflow the FIFO. About 125 events later the stale event reads as the same tag, and its tracks,
-       256 events old, are compared with A's. A chance match there removes a track that B never had.
+       decision releases only the same tag or older, and B's later beats overflow the FIFO. About 125
+       events later the stale event reads as the same tag, and its tracks, 256 events old, are compared
+       with A's. A chance match there removes a track that B never had.
      - medium
      - Treat a held event that is newer than the head event by more than a bound, such as 64 events, as
        stale. Release it at once and count it in SB_RX_BAD. A larger lead arises only while the own output
