@@ -9,5 +9,6 @@
 -f rtl/refit/refit_checks.f
 -f rtl/select/select_checks.f
 -f rtl/egress/egress_checks.f
+-f rtl/sideband/sideband_checks.f
 -f rtl/pvfind/pvfind_checks.f
 -f rtl/cfg/cfg_checks.f

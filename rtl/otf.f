@@ -9,6 +9,7 @@
 -f rtl/refit/refit.f
 -f rtl/select/select.f
 -f rtl/egress/egress.f
+-f rtl/sideband/sideband.f
 -f rtl/pvfind/pvfind.f
 -f rtl/cfg/cfg.f
 -f rtl/top/top.f

@@ -73,6 +73,9 @@ module tb_top
   logic pready;
   logic [31:0] prdata;
   logic pslverr;
+  logic [1:0][63:0] sb_tx_tdata;
+  logic [1:0] sb_tx_tvalid;
+  logic [1:0] sb_tx_tlast;
 
   otf_top #(
       .FIT_D0        (FIT_D0),
@@ -89,6 +92,12 @@ module tb_top
       .trk_tvalid (trk_tvalid),
       .trk_tlast  (trk_tlast),
       .trk_tready (trk_tready),
+      .sb_tx_tdata (sb_tx_tdata),
+      .sb_tx_tvalid(sb_tx_tvalid),
+      .sb_tx_tlast (sb_tx_tlast),
+      .sb_rx_tdata ('0),
+      .sb_rx_tvalid('0),
+      .sb_rx_tlast ('0),
       .psel       (psel),
       .penable    (penable),
       .pwrite     (pwrite),

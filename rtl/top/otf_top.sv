@@ -21,6 +21,12 @@ module otf_top #(
     output logic                       trk_tvalid,
     output logic                       trk_tlast,
     input  logic                       trk_tready,
+    output logic [          1:0][63:0] sb_tx_tdata,
+    output logic [          1:0]       sb_tx_tvalid,
+    output logic [          1:0]       sb_tx_tlast,
+    input  logic [          1:0][63:0] sb_rx_tdata,
+    input  logic [          1:0]       sb_rx_tvalid,
+    input  logic [          1:0]       sb_rx_tlast,
     input  logic                       psel,
     input  logic                       penable,
     input  logic                       pwrite,
@@ -44,6 +50,7 @@ module otf_top #(
     LeafSched,
     LeafSelect,
     LeafEgress,
+    LeafSideband,
     LeafPvfind,
     LeafCfg,
     LeafWorker0
@@ -73,6 +80,9 @@ module otf_top #(
   otf_track_if track_if ();
   otf_retire_if retire_if ();
   otf_word_if word_if ();
+  otf_word_if pv_word_if ();
+  otf_sb_if sb_tx_if[SbSides] ();
+  otf_sb_if sb_rx_if[SbSides] ();
 
   stat_t ingress_stat;
   stat_t hough_stat;
@@ -80,6 +90,7 @@ module otf_top #(
   stat_t refit_stat;
   stat_t select_stat;
   stat_t egress_stat;
+  stat_t sideband_stat;
   stat_t pvfind_stat;
 
   logic ingress_idle;
@@ -89,11 +100,16 @@ module otf_top #(
   logic sched_idle;
   logic refit_idle;
   logic egress_idle;
+  logic sideband_idle;
   logic pvfind_idle;
 
   logic [NUM_LINKS-1:0][63:0] link_data_q;
   logic [NUM_LINKS-1:0] link_valid_q;
   logic [NUM_LINKS-1:0] link_last_q;
+
+  logic [SbSides-1:0][SbW-1:0] sb_rx_data_q;
+  logic [SbSides-1:0] sb_rx_valid_q;
+  logic [SbSides-1:0] sb_rx_last_q;
 
   logic [OutW-1:0] pvfind_tdata;
   logic pvfind_tvalid;
@@ -139,6 +155,33 @@ module otf_top #(
     end
   end
 
+  // Register the sideband beats before the sideband unit, taken like the link beats
+  always_ff @(posedge clk) begin
+    if (!dp_rst_n[LeafSideband]) begin
+      sb_rx_valid_q <= '0;
+    end else begin
+      sb_rx_valid_q <= sb_rx_tvalid & {SbSides{dp_rst_done}};
+    end
+  end
+
+  for (genvar side = 0; side < SbSides; side++) begin : g_sb_link
+    always_ff @(posedge clk) begin
+      if (sb_rx_tvalid[side] && dp_rst_done) begin
+        sb_rx_data_q[side] <= sb_rx_tdata[side];
+        sb_rx_last_q[side] <= sb_rx_tlast[side];
+      end
+    end
+
+    assign sb_rx_if[side].valid = sb_rx_valid_q[side];
+    assign sb_rx_if[side].data = sb_rx_data_q[side];
+    assign sb_rx_if[side].last = sb_rx_last_q[side];
+
+    // Sideband handshake follows reset-done
+    assign sb_tx_tdata[side] = sb_tx_if[side].data;
+    assign sb_tx_tlast[side] = sb_tx_if[side].last;
+    assign sb_tx_tvalid[side] = sb_tx_if[side].valid && dp_rst_done;
+  end
+
   // Configuration
   otf_cfg #(
       .FIT_D0        (FIT_D0),
@@ -166,11 +209,11 @@ module otf_top #(
   );
 
   assign cfg_if.stat = ingress_stat | hough_stat | scan_stat | refit_stat | select_stat | egress_stat |
-      pvfind_stat;
+      sideband_stat | pvfind_stat;
   assign cfg_if.late_valid = event_if.valid && event_if.ready;
   assign cfg_if.late_links = event_if.rec.late_links;
   assign cfg_if.dp_idle = ingress_idle && geom_idle && hough_idle && scan_idle && sched_idle &&
-      refit_idle && egress_idle && pvfind_idle;
+      refit_idle && egress_idle && sideband_idle && pvfind_idle;
 
   // Front end
   otf_ingress #(
@@ -297,7 +340,7 @@ module otf_top #(
     assign refit_idle = 1'b1;
   end
 
-  // Select, egress and the vertex finder
+  // Select, egress, sideband and the vertex finder
   otf_select #(
       .NUM_COLS(NUM_COLS),
       .NUM_ROWS(NUM_ROWS),
@@ -323,11 +366,23 @@ module otf_top #(
       .idle (egress_idle)
   );
 
+  otf_sideband u_sideband (
+      .clk  (clk),
+      .rst_n(dp_rst_n[LeafSideband]),
+      .cfg  (cfg_if),
+      .in   (word_if),
+      .out  (pv_word_if),
+      .tx   (sb_tx_if),
+      .rx   (sb_rx_if),
+      .stat (sideband_stat),
+      .idle (sideband_idle)
+  );
+
   otf_pvfind u_pvfind (
       .clk       (clk),
       .rst_n     (dp_rst_n[LeafPvfind]),
       .cfg       (cfg_if),
-      .in        (word_if),
+      .in        (pv_word_if),
       .out_tdata (pvfind_tdata),
       .out_tvalid(pvfind_tvalid),
       .out_tlast (pvfind_tlast),

@@ -1,0 +1,196 @@
+// Sideband duplicate removal with the neighbouring sector chips
+
+module otf_sideband
+  import otf_pkg::*, otf_sideband_pkg::*;
+(
+    input  logic           clk,
+    input  logic           rst_n,
+           otf_cfg_if.unit cfg,
+           otf_word_if.dst in,
+           otf_word_if.src out,
+           otf_sb_if.src   tx   [SbSides],
+           otf_sb_if.dst   rx   [SbSides],
+    output stat_t          stat,
+    output logic           idle
+);
+
+  localparam int unsigned HoldCountW = $clog2(SbCap + 1);
+
+  // Input words
+  // Only the trailer's tag and the track's beat fields are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  track_word_t in_track;
+  trailer_word_t in_trailer;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic in_is_trailer;
+  logic ready_q;
+  logic take;
+  logic take_held;
+  sb_track_t beat;
+  logic [SbPtrW-1:0] wr_ptr_q;
+  logic [SbPtrW-1:0] rd_ptr;
+  logic [SbPtrW-1:0] used;
+  logic [SbPtrW-1:0] used_next;
+  sb_buf_t buf_wdata;
+
+  // Sides
+  logic [SbSides-1:0] send;
+  logic [SbSides-1:0][SbCountW-1:0] sent_count;
+  sb_sent_t sent_entry;
+  logic [SbSides-1:0] release_hold;
+  logic [SbSides-1:0] hold_full;
+  logic [SbSides-1:0][TagW-1:0] hold_tag;
+  logic [SbSides-1:0] hold_bad;
+  // The neighbour's drop flag is kept with its event but takes no part in the decision
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SbSides-1:0] hold_dropped;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SbSides-1:0][HoldCountW-1:0] hold_count;
+  sb_track_t [SbSides-1:0][SbCap-1:0] hold_tracks;
+  logic [SbSides-1:0] rx_lost;
+  logic [SbSides-1:0] rx_bad;
+
+  // Decision
+  logic aux_we;
+  logic [SbAddrW-1:0] aux_addr;
+  sb_aux_t aux_wdata;
+  logic [SbPtrW-1:0] limit;
+  logic removed;
+  logic [SbSides-1:0] missing;
+  logic engine_idle;
+  logic out_empty;
+
+  // Take words while the buffer has a free entry
+  assign in_track = track_word_t'(in.word);
+  assign in_trailer = trailer_word_t'(in.word);
+  assign in_is_trailer = in.word[OutW-1];
+  assign in.ready = rst_n && ready_q;
+  assign take = in.valid && in.ready;
+  assign take_held = |cfg.bank[in.bank].sb_enable;
+
+  assign used = wr_ptr_q - rd_ptr;
+  assign used_next = used + SbPtrW'(take);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr_q <= '0;
+      ready_q  <= 1'b1;
+    end else begin
+      if (take) wr_ptr_q <= wr_ptr_q + 1'b1;
+      ready_q <= used_next < SbPtrW'(SbBufDepth);
+    end
+  end
+
+  // Reduce the track to its sideband beat
+  always_comb begin
+    beat = '0;
+    beat.z0 = in_track.z0[15:2];
+    beat.cot_theta = in_track.cot_theta[15:2];
+    beat.phi0 = in_track.phi0;
+    beat.qopt = in_track.qopt;
+  end
+
+  // Send overlap tracks and markers to the neighbours
+  for (genvar side = 0; side < SbSides; side++) begin : g_side
+    otf_sideband_tx #(
+        .SIDE(side)
+    ) u_tx (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .take  (take),
+        .word  (in.word),
+        .beat  (beat),
+        .enable(cfg.bank[in.bank].sb_enable[side]),
+        .tx    (tx[side]),
+        .send  (send[side]),
+        .count (sent_count[side])
+    );
+
+    otf_sideband_rx u_rx (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .rx          (rx[side]),
+        .release_hold(release_hold[side]),
+        .hold_full   (hold_full[side]),
+        .hold_tag    (hold_tag[side]),
+        .hold_bad    (hold_bad[side]),
+        .hold_dropped(hold_dropped[side]),
+        .hold_count  (hold_count[side]),
+        .hold_tracks (hold_tracks[side]),
+        .lost        (rx_lost[side]),
+        .bad_released(rx_bad[side])
+    );
+  end
+
+  // List each sent track with its side and buffer entry
+  always_comb begin
+    sent_entry.beat = beat;
+    sent_entry.side = send[SbSideHi];
+    sent_entry.addr = wr_ptr_q[SbAddrW-1:0];
+  end
+
+  // Write every word into the event buffer
+  always_comb begin
+    buf_wdata.held = take_held;
+    buf_wdata.sent = |send;
+    buf_wdata.bank = in.bank;
+    buf_wdata.word = in.word;
+  end
+
+  // Decide each event once its neighbours' markers are in or its timeout has expired
+  otf_sideband_engine u_engine (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .take        (take),
+      .take_trailer(in_is_trailer),
+      .take_held   (take_held),
+      .take_tag    (in_trailer.tag),
+      .take_bank   (in.bank),
+      .wr_ptr      (wr_ptr_q),
+      .sent_count  (sent_count),
+      .sent_push   (|send),
+      .sent_entry  (sent_entry),
+      .hold_full   (hold_full),
+      .hold_tag    (hold_tag),
+      .hold_bad    (hold_bad),
+      .hold_count  (hold_count),
+      .hold_tracks (hold_tracks),
+      .release_hold(release_hold),
+      .aux_we      (aux_we),
+      .aux_addr    (aux_addr),
+      .aux_wdata   (aux_wdata),
+      .limit       (limit),
+      .removed     (removed),
+      .missing     (missing),
+      .idle        (engine_idle)
+  );
+
+  // Pass the decided words on
+  otf_sideband_out u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .buf_we   (take),
+      .buf_waddr(wr_ptr_q[SbAddrW-1:0]),
+      .buf_wdata(buf_wdata),
+      .aux_we   (aux_we),
+      .aux_waddr(aux_addr),
+      .aux_wdata(aux_wdata),
+      .limit    (limit),
+      .rd_ptr   (rd_ptr),
+      .out      (out),
+      .empty    (out_empty)
+  );
+
+  // Counter pulses
+  always_comb begin
+    stat = '0;
+    stat.sb_removed = removed;
+    stat.sb_missing = missing;
+    stat.sb_rx_bad = rx_bad;
+    stat.sb_rx_lost = rx_lost;
+  end
+
+  assign idle = (used == '0) && out_empty && engine_idle;
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/sideband/otf_sideband_checks.sv
