@@ -220,8 +220,8 @@ vertex finder with its bank. The trailer is changed as follows and keeps every o
 The event buffer holds 256 words (SbBufDepth), just under two events of the largest size (129 words each). A word is taken only while the
 buffer has a free entry. An event whose bank has both sides disabled is not held: each of its words can be read
 from the buffer as soon as it has been written, once the events ahead of it have left. Every word takes the
-same path through the buffer, so a word of such an event reaches the vertex finder SbLatency cycles after it
-is taken when nothing is ahead of it and the vertex finder is ready. An event with a side enabled is read no
+same path through the buffer, so a word of such an event is offered to the vertex finder SbLatency (4) cycles
+after it is transferred on ``in`` when nothing is ahead of it and the vertex finder is ready. An event with a side enabled is read no
 sooner than its decision.
 
 Counters

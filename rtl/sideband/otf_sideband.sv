@@ -24,6 +24,7 @@ module otf_sideband
   /* verilator lint_on UNUSEDSIGNAL */
   logic in_is_trailer;
   logic ready_q;
+  logic trailer_ok_q;
   logic take;
   logic take_held;
   sb_track_t beat;
@@ -32,11 +33,13 @@ module otf_sideband
   logic [SbPtrW-1:0] used;
   logic [SbPtrW-1:0] used_next;
   sb_buf_t buf_wdata;
+  logic [SbSeqW-1:0] taken_seq;
+  logic [SbSeqW-1:0] read_seq;
+  logic [SbSeqW-1:0] events_next;
 
   // Sides
   logic [SbSides-1:0] send;
   logic [SbSides-1:0][SbCountW-1:0] sent_count;
-  sb_sent_t sent_entry;
   logic [SbSides-1:0] release_hold;
   logic [SbSides-1:0] hold_full;
   logic [SbSides-1:0][TagW-1:0] hold_tag;
@@ -47,37 +50,41 @@ module otf_sideband
   /* verilator lint_on UNUSEDSIGNAL */
   logic [SbSides-1:0][HoldCountW-1:0] hold_count;
   sb_track_t [SbSides-1:0][SbCap-1:0] hold_tracks;
+  logic [SbSides-1:0] marker_pending;
   logic [SbSides-1:0] rx_lost;
   logic [SbSides-1:0] rx_bad;
 
   // Decision
-  logic aux_we;
-  logic [SbAddrW-1:0] aux_addr;
-  sb_aux_t aux_wdata;
-  logic [SbPtrW-1:0] limit;
+  logic open_held;
+  sb_slot_t [SbEvents-1:0] slots;
+  logic [SbEvents-1:0] decided;
+  sb_record_t [SbEvents-1:0] records;
   logic removed;
   logic [SbSides-1:0] missing;
   logic engine_idle;
   logic out_empty;
 
-  // Take words while the buffer has a free entry
+  // Take words while the buffer has a free entry, and a trailer while fewer than SbEvents are held
   assign in_track = track_word_t'(in.word);
   assign in_trailer = trailer_word_t'(in.word);
   assign in_is_trailer = in.word[OutW-1];
-  assign in.ready = rst_n && ready_q;
+  assign in.ready = rst_n && ready_q && (!in_is_trailer || trailer_ok_q);
   assign take = in.valid && in.ready;
   assign take_held = |cfg.bank[in.bank].sb_enable;
 
   assign used = wr_ptr_q - rd_ptr;
   assign used_next = used + SbPtrW'(take);
+  assign events_next = taken_seq - read_seq + SbSeqW'(take && in_is_trailer);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wr_ptr_q <= '0;
-      ready_q  <= 1'b1;
+      ready_q <= 1'b1;
+      trailer_ok_q <= 1'b1;
     end else begin
       if (take) wr_ptr_q <= wr_ptr_q + 1'b1;
       ready_q <= used_next < SbPtrW'(SbBufDepth);
+      trailer_ok_q <= events_next < SbSeqW'(SbEvents);
     end
   end
 
@@ -107,63 +114,61 @@ module otf_sideband
     );
 
     otf_sideband_rx u_rx (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .rx          (rx[side]),
-        .release_hold(release_hold[side]),
-        .hold_full   (hold_full[side]),
-        .hold_tag    (hold_tag[side]),
-        .hold_bad    (hold_bad[side]),
-        .hold_dropped(hold_dropped[side]),
-        .hold_count  (hold_count[side]),
-        .hold_tracks (hold_tracks[side]),
-        .lost        (rx_lost[side]),
-        .bad_released(rx_bad[side])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .rx            (rx[side]),
+        .release_hold  (release_hold[side]),
+        .hold_full     (hold_full[side]),
+        .hold_tag      (hold_tag[side]),
+        .hold_bad      (hold_bad[side]),
+        .hold_dropped  (hold_dropped[side]),
+        .hold_count    (hold_count[side]),
+        .hold_tracks   (hold_tracks[side]),
+        .marker_pending(marker_pending[side]),
+        .lost          (rx_lost[side]),
+        .bad_released  (rx_bad[side])
     );
   end
 
-  // List each sent track with its side and buffer entry
+  // Write every word into the event buffer, a sent track with its side and send index
   always_comb begin
-    sent_entry.beat = beat;
-    sent_entry.side = send[SbSideHi];
-    sent_entry.addr = wr_ptr_q[SbAddrW-1:0];
+    buf_wdata.held  = take_held;
+    buf_wdata.sent  = |send;
+    buf_wdata.side  = send[SbSideHi];
+    buf_wdata.index = sent_count[send[SbSideHi]][SbIndexW-1:0];
+    buf_wdata.bank  = in.bank;
+    buf_wdata.word  = in.word;
   end
 
-  // Write every word into the event buffer
-  always_comb begin
-    buf_wdata.held = take_held;
-    buf_wdata.sent = |send;
-    buf_wdata.bank = in.bank;
-    buf_wdata.word = in.word;
-  end
-
-  // Decide each event once its neighbours' markers are in or its timeout has expired
+  // Decide each event once its needed markers are held or its deadline has passed
   otf_sideband_engine u_engine (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg         (cfg),
-      .take        (take),
-      .take_trailer(in_is_trailer),
-      .take_held   (take_held),
-      .take_tag    (in_trailer.tag),
-      .take_bank   (in.bank),
-      .wr_ptr      (wr_ptr_q),
-      .sent_count  (sent_count),
-      .sent_push   (|send),
-      .sent_entry  (sent_entry),
-      .hold_full   (hold_full),
-      .hold_tag    (hold_tag),
-      .hold_bad    (hold_bad),
-      .hold_count  (hold_count),
-      .hold_tracks (hold_tracks),
-      .release_hold(release_hold),
-      .aux_we      (aux_we),
-      .aux_addr    (aux_addr),
-      .aux_wdata   (aux_wdata),
-      .limit       (limit),
-      .removed     (removed),
-      .missing     (missing),
-      .idle        (engine_idle)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .take          (take),
+      .take_trailer  (in_is_trailer),
+      .take_held     (take_held),
+      .take_tag      (in_trailer.tag),
+      .take_bank     (in.bank),
+      .take_timeout  (cfg.bank[in.bank].sb_timeout),
+      .wr_ptr        (wr_ptr_q),
+      .send          (send),
+      .sent_count    (sent_count),
+      .beat          (beat),
+      .hold_full     (hold_full),
+      .hold_tag      (hold_tag),
+      .hold_bad      (hold_bad),
+      .hold_count    (hold_count),
+      .hold_tracks   (hold_tracks),
+      .marker_pending(marker_pending),
+      .release_hold  (release_hold),
+      .taken_seq     (taken_seq),
+      .open_held     (open_held),
+      .slots         (slots),
+      .decided       (decided),
+      .records       (records),
+      .missing       (missing),
+      .idle          (engine_idle)
   );
 
   // Pass the decided words on
@@ -173,12 +178,16 @@ module otf_sideband
       .buf_we   (take),
       .buf_waddr(wr_ptr_q[SbAddrW-1:0]),
       .buf_wdata(buf_wdata),
-      .aux_we   (aux_we),
-      .aux_waddr(aux_addr),
-      .aux_wdata(aux_wdata),
-      .limit    (limit),
+      .wr_ptr   (wr_ptr_q),
+      .taken_seq(taken_seq),
+      .open_held(open_held),
+      .slots    (slots),
+      .decided  (decided),
+      .records  (records),
       .rd_ptr   (rd_ptr),
+      .read_seq (read_seq),
       .out      (out),
+      .removed  (removed),
       .empty    (out_empty)
   );
 

@@ -26,6 +26,8 @@ module otf_sideband_checks
     input logic [SbSides-1:0]              hold_consume,
     input logic [SbSides-1:0]              hold_full,
     input logic                            take_held,
+    input logic [ SbSeqW-1:0]              taken_seq,
+    input logic [ SbSeqW-1:0]              read_seq,
     input logic                            unit_idle,
     input logic                            read_valid,
     input logic [   OutW-1:0]              read_word,
@@ -152,6 +154,10 @@ module otf_sideband_checks
       sent && out_word[OutW-1] |->
       ((out_word & ~DecisionMask) == (shadow_q[leave_q[leave_head_q]] & ~DecisionMask)))
   else $error("sideband: trailer out of order or changed outside the sideband fields");
+
+  // Trailers taken and not yet read
+  assert property (@(posedge clk) disable iff (!rst_n) SbSeqW'(taken_seq - read_seq) <= SbSeqW'(SbEvents))
+  else $error("sideband: more than %0d events held", SbEvents);
 
   // Only sent track words are removed
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -295,6 +301,8 @@ bind otf_sideband otf_sideband_checks u_checks (
     .hold_consume({g_side[1].u_rx.consume, g_side[0].u_rx.consume}),
     .hold_full   (hold_full),
     .take_held   (take_held),
+    .taken_seq   (taken_seq),
+    .read_seq    (read_seq),
     .unit_idle   (idle),
     .read_valid  (u_out.rvalid_q),
     .read_word   (u_out.entry.word),

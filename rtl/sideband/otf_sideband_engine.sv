@@ -1,108 +1,109 @@
-// Sideband wait, decision and release of the buffered events
+// Sideband wait and decision of the events in the buffer
 
 module otf_sideband_engine
   import otf_pkg::*, otf_sideband_pkg::*;
 #(
     localparam int unsigned HoldCountW = $clog2(SbCap + 1)
 ) (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-           otf_cfg_if.unit                               cfg,
-    input  logic                                         take,
-    input  logic                                         take_trailer,
-    input  logic                                         take_held,
-    input  logic           [   TagW-1:0]                 take_tag,
-    input  logic                                         take_bank,
-    input  logic           [ SbPtrW-1:0]                 wr_ptr,
-    input  logic           [SbSides-1:0][  SbCountW-1:0] sent_count,
-    input  logic                                         sent_push,
-    input  sb_sent_t                                     sent_entry,
-    input  logic           [SbSides-1:0]                 hold_full,
-    input  logic           [SbSides-1:0][      TagW-1:0] hold_tag,
-    input  logic           [SbSides-1:0]                 hold_bad,
-    input  logic           [SbSides-1:0][HoldCountW-1:0] hold_count,
-    input  sb_track_t      [SbSides-1:0][     SbCap-1:0] hold_tracks,
-    output logic           [SbSides-1:0]                 release_hold,
-    output logic                                         aux_we,
-    output logic           [SbAddrW-1:0]                 aux_addr,
-    output sb_aux_t                                      aux_wdata,
-    output logic           [ SbPtrW-1:0]                 limit,
-    output logic                                         removed,
-    output logic           [SbSides-1:0]                 missing,
-    output logic                                         idle
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+           otf_cfg_if.unit                                  cfg,
+    input  logic                                            take,
+    input  logic                                            take_trailer,
+    input  logic                                            take_held,
+    input  logic           [      TagW-1:0]                 take_tag,
+    input  logic                                            take_bank,
+    input  logic           [SbTimeoutW-1:0]                 take_timeout,
+    input  logic           [    SbPtrW-1:0]                 wr_ptr,
+    input  logic           [   SbSides-1:0]                 send,
+    input  logic           [   SbSides-1:0][  SbCountW-1:0] sent_count,
+    input  sb_track_t                                       beat,
+    input  logic           [   SbSides-1:0]                 hold_full,
+    input  logic           [   SbSides-1:0][      TagW-1:0] hold_tag,
+    input  logic           [   SbSides-1:0]                 hold_bad,
+    input  logic           [   SbSides-1:0][HoldCountW-1:0] hold_count,
+    input  sb_track_t      [   SbSides-1:0][     SbCap-1:0] hold_tracks,
+    input  logic           [   SbSides-1:0]                 marker_pending,
+    output logic           [   SbSides-1:0]                 release_hold,
+    output logic           [    SbSeqW-1:0]                 taken_seq,
+    output logic                                            open_held,
+    output sb_slot_t       [  SbEvents-1:0]                 slots,
+    output logic           [  SbEvents-1:0]                 decided,
+    output sb_record_t     [  SbEvents-1:0]                 records,
+    output logic           [   SbSides-1:0]                 missing,
+    output logic                                            idle
 );
 
-  localparam int unsigned QueueAddrW = $clog2(SbQueueDepth);
-  localparam int unsigned ListAddrW = $clog2(SbBufDepth);
-  localparam int unsigned TotalW = SbSentW + 1;
+  localparam int unsigned ListAddrW = SbSeqW + SbIndexW;
+  localparam int unsigned ListDepth = 2 ** ListAddrW;
 
-  typedef enum logic [2:0] {
-    StIdle,
-    StLoad,
+  typedef enum logic [1:0] {
     StWait,
     StCompare,
-    StFinish
+    StResolve,
+    StCount
   } state_e;
 
+  // Own track against the held tracks: a single match, its entry, and whether the pair is the neighbour's
+  typedef struct packed {
+    logic single;
+    logic [SbIndexW-1:0] entry;
+    logic theirs;
+  } own_result_t;
+
   state_e state_q;
-  logic [SbStampW-1:0] now_q;
-
-  // Open event at the write side
-  logic open_q;
+  logic [SbSeqW-1:0] taken_seq_q;
+  logic [SbSeqW-1:0] decide_seq_q;
   logic open_held_q;
-  logic ahead_clear;
+  sb_slot_t [SbEvents-1:0] slot_q;
+  logic [SbEvents-1:0][SbTimerW-1:0] timer_q;
+  logic [SbEvents-1:0] decided_q;
+  sb_record_t [SbEvents-1:0] record_q;
 
-  // Trailer stage
-  logic new_valid_q;
-  logic new_direct_q;
-  sb_event_t new_event_q;
-
-  // Event queue
-  logic [QueueAddrW:0] queue_wr_q;
-  logic [QueueAddrW:0] queue_rd_q;
-  logic [QueueAddrW:0] queue_used;
-  logic queue_push;
-  logic queue_pop;
-  sb_event_t queue_rdata;
-
-  // Sent track list
-  logic [ListAddrW:0] list_wr_q;
-  logic [ListAddrW:0] list_rd_q;
-  logic list_read;
-  logic list_rvalid_q;
-  sb_sent_t list_rdata;
-
-  // Event under decision, whose bank is read from the queue as it loads
+  // Oldest undecided event
+  logic head_valid;
+  logic [SbSlotW-1:0] head_slot;
+  // The read side uses the buffer fields of the event
   /* verilator lint_off UNUSEDSIGNAL */
-  sb_event_t cur_q;
+  sb_slot_t head;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [SbTimeoutW-1:0] timeout_q;
+  logic expired;
+  logic [SbSides-1:0] needed;
+  logic [SbSides-1:0] same_now;
+  logic [SbSides-1:0] newer_now;
+  logic [SbSides-1:0] ready_now;
+  logic [SbSides-1:0] missing_now;
+  logic [SbSides-1:0] older_now;
+  logic [SbSides-1:0] open_side;
+  logic [SbSides-1:0] ready_next;
+  logic [SbSides-1:0] missing_next;
+  logic all_done;
+  logic [SbSides-1:0] ready_q;
+  logic [SbSides-1:0] missing_q;
+  logic finish;
+  logic [SbSides-1:0][SbCap-1:0] finish_remove;
+  logic [SbCountW-1:0] finish_count;
+
+  // Comparison
+  logic [SbSides-1:0][SbSentW-1:0] compare_count_q;
+  logic [SbSentW-1:0] issue_q;
+  logic [SbSides-1:0][SbSentW-1:0] results_q;
+  logic [SbSides-1:0] list_read;
+  logic [SbSides-1:0] list_rvalid_q;
+  sb_track_t [SbSides-1:0] list_rdata;
+  logic [SbIndexW-1:0] issue_index_q;
   logic [SbQoptW-1:0] tol_qopt_q;
   logic [SbPhiW-1:0] tol_phi0_q;
   logic [SbCotW-1:0] tol_cot_q;
   logic [SbZW-1:0] tol_z0_q;
-  logic [SbSides-1:0] needed;
-  logic [SbSides-1:0] ready_q;
-  logic [SbSides-1:0] missing_q;
-  logic [SbSides-1:0] ready_now;
-  logic [SbSides-1:0] missing_now;
-  logic [SbSides-1:0] older_now;
-  logic [SbSides-1:0] done_now;
-  logic expired;
-  logic [TotalW-1:0] total;
-  logic [TotalW-1:0] issued_q;
-  logic [TotalW-1:0] results_q;
-  logic [SbCountW-1:0] removed_q;
-
-  // Match pipeline
-  logic match_valid;
-  logic [SbAddrW-1:0] match_addr;
-  logic match_remove;
-
-  // Releases at a decision
-  logic [TagW-1:0] decide_tag;
-  logic decide;
-  logic [SbSides-1:0] not_newer;
+  logic [SbSides-1:0] match_valid;
+  logic [SbSides-1:0][SbIndexW-1:0] match_index;
+  logic [SbSides-1:0][SbCap-1:0] match_hit;
+  logic [SbSides-1:0][SbCap-1:0] match_theirs;
+  own_result_t [SbSides-1:0][SbCap-1:0] own_q;
+  logic [SbSides-1:0][SbCap-1:0] seen_q;
+  logic [SbSides-1:0][SbCap-1:0] multiple_q;
+  logic [SbSides-1:0][SbCap-1:0] remove_q;
 
   // Signed tag distance of a held event from an own event
   function automatic logic signed [TagW-1:0] tag_distance(input logic [TagW-1:0] held,
@@ -110,246 +111,259 @@ module otf_sideband_engine
     return $signed(held - own);
   endfunction
 
-  // Count cycles for the timeouts
-  always_ff @(posedge clk) begin
-    if (!rst_n) now_q <= '0;
-    else now_q <= now_q + 1'b1;
-  end
+  // A neighbour up to 64 tags ahead is newer, and further ahead it is stale
+  function automatic logic tag_newer(input logic [TagW-1:0] held, input logic [TagW-1:0] own);
+    logic signed [TagW-1:0] distance;
+    distance = tag_distance(held, own);
+    return (distance >= 1) && (distance <= 64);
+  endfunction
 
-  // Follow the open event at the write side
+  function automatic logic [SbCountW-1:0] count_ones(input logic [SbSides*SbCap-1:0] bits);
+    logic [SbCountW-1:0] total;
+    total = '0;
+    for (int b = 0; b < SbSides * SbCap; b++) total = total + SbCountW'(bits[b]);
+    return total;
+  endfunction
+
+  // Enter each taken trailer into the event table
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      open_q <= 1'b0;
+      taken_seq_q <= '0;
       open_held_q <= 1'b0;
     end else if (take) begin
-      open_q <= !take_trailer;
-      open_held_q <= take_held;
-    end
-  end
-
-  // Nothing taken before is still waiting for its decision
-  assign ahead_clear = (state_q == StIdle) && (queue_used == '0) && !(new_valid_q && !new_direct_q);
-
-  // Stage every trailer, and decide at once an unheld event with nothing ahead
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      new_valid_q  <= 1'b0;
-      new_direct_q <= 1'b0;
-    end else begin
-      new_valid_q  <= take && take_trailer;
-      new_direct_q <= take && take_trailer && !take_held && ahead_clear;
+      if (take_trailer) taken_seq_q <= taken_seq_q + 1'b1;
+      open_held_q <= take_held && !take_trailer;
     end
   end
 
   always_ff @(posedge clk) begin
     if (take && take_trailer) begin
-      new_event_q.tag   <= take_tag;
-      new_event_q.bank  <= take_bank;
-      new_event_q.stamp <= now_q;
-      new_event_q.ptr   <= wr_ptr;
+      slot_q[taken_seq_q[SbSlotW-1:0]].tag  <= take_tag;
+      slot_q[taken_seq_q[SbSlotW-1:0]].bank <= take_bank;
+      slot_q[taken_seq_q[SbSlotW-1:0]].held <= take_held;
+      slot_q[taken_seq_q[SbSlotW-1:0]].ptr  <= wr_ptr;
       for (int side = 0; side < SbSides; side++) begin
-        new_event_q.sent[side] <= SbSentW'(sent_count[side]);
+        slot_q[taken_seq_q[SbSlotW-1:0]].sent[side] <= SbSentW'(sent_count[side]);
       end
     end
   end
 
-  // Queue the other events in order
-  assign queue_push = new_valid_q && !new_direct_q;
-  assign queue_used = queue_wr_q - queue_rd_q;
-  assign queue_pop  = (state_q == StIdle) && (queue_used != '0);
-
-  otf_ram_1r1w #(
-      .Depth(SbQueueDepth),
-      .Width($bits(sb_event_t))
-  ) u_queue (
-      .clk  (clk),
-      .we   (queue_push),
-      .waddr(queue_wr_q[QueueAddrW-1:0]),
-      .wdata(new_event_q),
-      .re   (queue_pop),
-      .raddr(queue_rd_q[QueueAddrW-1:0]),
-      .rdata(queue_rdata)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      queue_wr_q <= '0;
-      queue_rd_q <= '0;
-    end else begin
-      if (queue_push) queue_wr_q <= queue_wr_q + 1'b1;
-      if (queue_pop) queue_rd_q <= queue_rd_q + 1'b1;
+  // Run each event's deadline from its trailer
+  // The timer ends one cycle after the deadline, so that a marker taken at the pins in the deadline
+  // cycle is already counted as waiting in its FIFO.
+  for (genvar slot = 0; slot < SbEvents; slot++) begin : g_timer
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        timer_q[slot]   <= '0;
+        decided_q[slot] <= 1'b0;
+      end else begin
+        if (take && take_trailer && (taken_seq_q[SbSlotW-1:0] == SbSlotW'(slot))) begin
+          timer_q[slot]   <= SbTimerW'(take_timeout) + 1'b1;
+          decided_q[slot] <= 1'b0;
+        end else begin
+          if (timer_q[slot] != '0) timer_q[slot] <= timer_q[slot] - 1'b1;
+          if (finish && (head_slot == SbSlotW'(slot))) decided_q[slot] <= 1'b1;
+        end
+      end
     end
   end
 
-  // List the sent tracks in order
-  otf_ram_1r1w #(
-      .Depth(SbBufDepth),
-      .Width($bits(sb_sent_t))
-  ) u_list (
-      .clk  (clk),
-      .we   (sent_push),
-      .waddr(list_wr_q[ListAddrW-1:0]),
-      .wdata(sent_entry),
-      .re   (list_read),
-      .raddr(list_rd_q[ListAddrW-1:0]),
-      .rdata(list_rdata)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      list_wr_q <= '0;
-      list_rd_q <= '0;
-      list_rvalid_q <= 1'b0;
-    end else begin
-      if (sent_push) list_wr_q <= list_wr_q + 1'b1;
-      if (list_read) list_rd_q <= list_rd_q + 1'b1;
-      list_rvalid_q <= list_read;
-    end
+  // Keep the own beats of the sent tracks, by event and send index
+  for (genvar side = 0; side < SbSides; side++) begin : g_list
+    otf_ram_1r1w #(
+        .Depth(ListDepth),
+        .Width($bits(sb_track_t))
+    ) u_list (
+        .clk  (clk),
+        .we   (send[side]),
+        .waddr({taken_seq_q, sent_count[side][SbIndexW-1:0]}),
+        .wdata(beat),
+        .re   (list_read[side]),
+        .raddr({decide_seq_q, issue_q[SbIndexW-1:0]}),
+        .rdata(list_rdata[side])
+    );
   end
 
-  // Wait for the needed sides
-  assign total   = TotalW'(cur_q.sent[SbSideLo]) + TotalW'(cur_q.sent[SbSideHi]);
-  assign expired = (now_q - cur_q.stamp) > SbStampW'(timeout_q);
+  // Apply the wait rules to the oldest undecided event
+  assign head_valid = decide_seq_q != taken_seq_q;
+  assign head_slot = decide_seq_q[SbSlotW-1:0];
+  assign head = slot_q[head_slot];
+  assign expired = timer_q[head_slot] == '0;
 
   always_comb begin
     for (int side = 0; side < SbSides; side++) begin
-      logic signed [TagW-1:0] distance;
-      distance = tag_distance(hold_tag[side], cur_q.tag);
-      needed[side] = cur_q.sent[side] != '0;
-      ready_now[side] = hold_full[side] && (distance == 0) && !hold_bad[side];
-      missing_now[side] = !ready_now[side] && (expired || (hold_full[side] && (distance >= 0)));
-      older_now[side] = hold_full[side] && (distance < 0) && !missing_now[side];
-      done_now[side] = !needed[side] || ready_q[side] || missing_q[side] || ready_now[side] ||
-          missing_now[side];
+      needed[side] = head.sent[side] != '0;
+      open_side[side] = needed[side] && !ready_q[side] && !missing_q[side];
+      same_now[side] = tag_distance(hold_tag[side], head.tag) == 0;
+      newer_now[side] = tag_newer(hold_tag[side], head.tag);
+      ready_now[side] = hold_full[side] && same_now[side] && !hold_bad[side];
+      missing_now[side] = hold_full[side] ? ((same_now[side] && hold_bad[side]) || newer_now[side]) :
+          (expired && !marker_pending[side]);
+      older_now[side] = hold_full[side] && !same_now[side] && !newer_now[side];
+      ready_next[side] = ready_q[side] || (open_side[side] && ready_now[side]);
+      missing_next[side] = missing_q[side] || (open_side[side] && missing_now[side]);
     end
+    all_done = &(~needed | ready_next | missing_next);
   end
 
-  // Step through one event
+  // Step through the decision
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q   <= StIdle;
-      ready_q   <= '0;
+      state_q <= StWait;
+      decide_seq_q <= '0;
+      ready_q <= '0;
       missing_q <= '0;
-      issued_q  <= '0;
-      results_q <= '0;
-      removed_q <= '0;
     end else begin
       case (state_q)
-        StIdle: begin
-          if (queue_pop) state_q <= StLoad;
-        end
-        StLoad: begin
-          ready_q   <= '0;
-          missing_q <= '0;
-          issued_q  <= '0;
-          results_q <= '0;
-          removed_q <= '0;
-          state_q   <= StWait;
-        end
         StWait: begin
-          for (int side = 0; side < SbSides; side++) begin
-            if (needed[side] && !ready_q[side] && !missing_q[side]) begin
-              ready_q[side]   <= ready_now[side];
-              missing_q[side] <= missing_now[side];
-            end
+          if (head_valid) begin
+            ready_q   <= ready_next;
+            missing_q <= missing_next;
+            if (all_done && ((ready_next & needed) != '0)) state_q <= StCompare;
           end
-          if (&done_now) state_q <= (total != '0) ? StCompare : StFinish;
         end
         StCompare: begin
-          if (list_read) issued_q <= issued_q + 1'b1;
-          if (match_valid) begin
-            results_q <= results_q + 1'b1;
-            removed_q <= removed_q + SbCountW'(match_remove);
-          end
-          if (match_valid && (results_q + 1'b1 == total)) state_q <= StFinish;
+          if (results_q == compare_count_q) state_q <= StResolve;
         end
-        StFinish: begin
-          state_q <= StIdle;
-        end
-        default: state_q <= StIdle;
+        StResolve: state_q <= StCount;
+        StCount:   state_q <= StWait;
+        default:   state_q <= StWait;
       endcase
+      if (finish) begin
+        decide_seq_q <= decide_seq_q + 1'b1;
+        ready_q <= '0;
+        missing_q <= '0;
+      end
     end
   end
 
+  // Decide at once with no side ready, otherwise after the comparison
+  assign finish = ((state_q == StWait) && head_valid && all_done && ((ready_next & needed) == '0)) ||
+      (state_q == StCount);
+
+  // Compare the sent tracks of every ready side, both sides at once
   always_ff @(posedge clk) begin
-    if (state_q == StLoad) begin
-      cur_q <= queue_rdata;
-      timeout_q <= cfg.bank[queue_rdata.bank].sb_timeout;
-      tol_qopt_q <= cfg.bank[queue_rdata.bank].sb_tol_qopt;
-      tol_phi0_q <= cfg.bank[queue_rdata.bank].sb_tol_phi0;
-      tol_cot_q <= cfg.bank[queue_rdata.bank].sb_tol_cot;
-      tol_z0_q <= cfg.bank[queue_rdata.bank].sb_tol_z0;
+    if (state_q == StWait) begin
+      for (int side = 0; side < SbSides; side++) begin
+        compare_count_q[side] <= ready_next[side] ? head.sent[side] : '0;
+      end
+      tol_qopt_q <= cfg.bank[head.bank].sb_tol_qopt;
+      tol_phi0_q <= cfg.bank[head.bank].sb_tol_phi0;
+      tol_cot_q  <= cfg.bank[head.bank].sb_tol_cot;
+      tol_z0_q   <= cfg.bank[head.bank].sb_tol_z0;
     end
   end
-
-  // Compare every sent track of the event with the held tracks of its side
-  assign list_read = (state_q == StCompare) && (issued_q != total);
-
-  otf_sideband_match #(
-      .AddrW(SbAddrW)
-  ) u_match (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (list_rvalid_q),
-      .in_beat    (list_rdata.beat),
-      .in_side    (list_rdata.side),
-      .in_addr    (list_rdata.addr),
-      .side_ready (ready_q),
-      .hold_count (hold_count),
-      .hold_tracks(hold_tracks),
-      .tol_qopt   (tol_qopt_q),
-      .tol_phi0   (tol_phi0_q),
-      .tol_cot    (tol_cot_q),
-      .tol_z0     (tol_z0_q),
-      .out_valid  (match_valid),
-      .out_addr   (match_addr),
-      .out_remove (match_remove)
-  );
-
-  // Write each track's decision, then the event's beside its trailer
-  always_comb begin
-    aux_we = 1'b0;
-    aux_addr = match_addr;
-    aux_wdata = '0;
-    if (state_q == StFinish) begin
-      aux_we = 1'b1;
-      aux_addr = cur_q.ptr[SbAddrW-1:0];
-      aux_wdata.count = removed_q;
-      aux_wdata.missing = missing_q;
-    end else if (match_valid) begin
-      aux_we = 1'b1;
-      aux_wdata.removed = match_remove;
-    end
-  end
-
-  // Release every held event up to the decided tag, on both sides
-  assign decide = (state_q == StFinish) || (new_valid_q && new_direct_q);
-  assign decide_tag = (state_q == StFinish) ? cur_q.tag : new_event_q.tag;
 
   always_comb begin
     for (int side = 0; side < SbSides; side++) begin
-      not_newer[side] = tag_distance(hold_tag[side], decide_tag) <= 0;
-      release_hold[side] = hold_full[side] && ((decide && not_newer[side]) ||
-          ((state_q == StWait) && needed[side] && !ready_q[side] && !missing_q[side] && older_now[side]));
+      list_read[side] = (state_q == StCompare) && (issue_q < compare_count_q[side]);
     end
   end
 
-  // Move the read limit past every event that may leave
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      limit <= '0;
-    end else if (state_q == StFinish) begin
-      limit <= cur_q.ptr + 1'b1;
-    end else if (ahead_clear) begin
-      if (take && !take_held) limit <= wr_ptr + 1'b1;
-      else if (!take && open_q && !open_held_q) limit <= wr_ptr;
+      issue_q <= '0;
+      results_q <= '0;
+      list_rvalid_q <= '0;
+    end else begin
+      list_rvalid_q <= list_read;
+      if (state_q == StWait) begin
+        issue_q   <= '0;
+        results_q <= '0;
+      end else begin
+        if (list_read != '0) issue_q <= issue_q + 1'b1;
+        for (int side = 0; side < SbSides; side++) begin
+          if (match_valid[side]) results_q[side] <= results_q[side] + 1'b1;
+        end
+      end
     end
   end
 
-  // Counter pulses
-  assign removed = match_valid && match_remove;
-  assign missing = (state_q == StFinish) ? missing_q : '0;
+  always_ff @(posedge clk) begin
+    if (list_read != '0) issue_index_q <= issue_q[SbIndexW-1:0];
+  end
 
-  assign idle = (state_q == StIdle) && (queue_used == '0) && !new_valid_q;
+  for (genvar side = 0; side < SbSides; side++) begin : g_match
+    otf_sideband_match #(
+        .SIDE  (side),
+        .IndexW(SbIndexW)
+    ) u_match (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_valid   (list_rvalid_q[side]),
+        .in_beat    (list_rdata[side]),
+        .in_index   (issue_index_q),
+        .hold_count (hold_count[side]),
+        .hold_tracks(hold_tracks[side]),
+        .tol_qopt   (tol_qopt_q),
+        .tol_phi0   (tol_phi0_q),
+        .tol_cot    (tol_cot_q),
+        .tol_z0     (tol_z0_q),
+        .out_valid  (match_valid[side]),
+        .out_index  (match_index[side]),
+        .out_match  (match_hit[side]),
+        .out_theirs (match_theirs[side])
+    );
+
+    // Record each own track's single match and count the own matches of each held track
+    always_ff @(posedge clk) begin
+      if (match_valid[side]) begin
+        own_q[side][match_index[side]].single <= (match_hit[side] != '0) &&
+            ((match_hit[side] & (match_hit[side] - 1'b1)) == '0);
+        own_q[side][match_index[side]].theirs <= (match_hit[side] & match_theirs[side]) != '0;
+        for (int entry = 0; entry < SbCap; entry++) begin
+          if (match_hit[side][entry]) own_q[side][match_index[side]].entry <= SbIndexW'(entry);
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (state_q == StWait) begin
+        seen_q[side] <= '0;
+        multiple_q[side] <= '0;
+      end else if (match_valid[side]) begin
+        seen_q[side] <= seen_q[side] | match_hit[side];
+        multiple_q[side] <= multiple_q[side] | (seen_q[side] & match_hit[side]);
+      end
+    end
+
+    // Remove the own track of a one-to-one pair that belongs to the neighbour
+    always_ff @(posedge clk) begin
+      if (state_q == StResolve) begin
+        for (int own = 0; own < SbCap; own++) begin
+          remove_q[side][own] <= (SbSentW'(own) < compare_count_q[side]) && own_q[side][own].single &&
+              own_q[side][own].theirs && !multiple_q[side][own_q[side][own].entry];
+        end
+      end
+    end
+  end
+
+  // Write the decision and release every held event up to the decided tag
+  assign finish_remove = (state_q == StCount) ? remove_q : '0;
+  assign finish_count  = count_ones(finish_remove);
+
+  always_ff @(posedge clk) begin
+    if (finish) begin
+      record_q[head_slot].remove  <= finish_remove;
+      record_q[head_slot].count   <= finish_count;
+      record_q[head_slot].missing <= missing_next & needed;
+    end
+  end
+
+  always_comb begin
+    for (int side = 0; side < SbSides; side++) begin
+      release_hold[side] = hold_full[side] && ((finish && !newer_now[side]) ||
+          ((state_q == StWait) && head_valid && open_side[side] && older_now[side]));
+    end
+  end
+
+  // Outputs
+  assign taken_seq = taken_seq_q;
+  assign open_held = open_held_q;
+  assign slots = slot_q;
+  assign decided = decided_q;
+  assign records = record_q;
+  assign missing = finish ? (missing_next & needed) : '0;
+  assign idle = !head_valid && (state_q == StWait);
 
 endmodule

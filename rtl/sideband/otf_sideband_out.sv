@@ -3,18 +3,22 @@
 module otf_sideband_out
   import otf_pkg::*, otf_sideband_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         buf_we,
-    input  logic           [SbAddrW-1:0] buf_waddr,
-    input  sb_buf_t                      buf_wdata,
-    input  logic                         aux_we,
-    input  logic           [SbAddrW-1:0] aux_waddr,
-    input  sb_aux_t                      aux_wdata,
-    input  logic           [ SbPtrW-1:0] limit,
-    output logic           [ SbPtrW-1:0] rd_ptr,
-           otf_word_if.src               out,
-    output logic                         empty
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          buf_we,
+    input  logic           [ SbAddrW-1:0] buf_waddr,
+    input  sb_buf_t                       buf_wdata,
+    input  logic           [  SbPtrW-1:0] wr_ptr,
+    input  logic           [  SbSeqW-1:0] taken_seq,
+    input  logic                          open_held,
+    input  sb_slot_t       [SbEvents-1:0] slots,
+    input  logic           [SbEvents-1:0] decided,
+    input  sb_record_t     [SbEvents-1:0] records,
+    output logic           [  SbPtrW-1:0] rd_ptr,
+    output logic           [  SbSeqW-1:0] read_seq,
+           otf_word_if.src                out,
+    output logic                          removed,
+    output logic                          empty
 );
 
   localparam int unsigned FifoDepth = 4;
@@ -22,10 +26,16 @@ module otf_sideband_out
   localparam int unsigned FifoCountW = $clog2(FifoDepth + 1);
 
   logic [SbPtrW-1:0] rd_ptr_q;
+  logic [SbSeqW-1:0] read_seq_q;
+  logic [SbSlotW-1:0] head_slot;
+  logic head_taken;
+  logic readable;
   logic issue;
+  logic trailer_issue;
   logic rvalid_q;
+  logic [SbSlotW-1:0] rslot_q;
   sb_buf_t entry;
-  sb_aux_t aux;
+  sb_record_t record;
   trailer_word_t trailer;
   logic is_trailer;
   logic remove;
@@ -40,22 +50,35 @@ module otf_sideband_out
   logic out_free;
   logic load;
 
-  // Read up to the limit while the output has credit for the word
+  // Read a held event after its decision and an unheld one at once
+  assign head_taken = read_seq_q != taken_seq;
+  assign head_slot = read_seq_q[SbSlotW-1:0];
+  assign readable = head_taken ? (!slots[head_slot].held || decided[head_slot]) : !open_held;
+
+  // Read while the output has credit for the word
   // The word leaving the output register is not counted, so out.ready stays off the read path.
-  assign issue = (rd_ptr_q != limit) &&
+  assign issue = (rd_ptr_q != wr_ptr) && readable &&
       ((fifo_count_q + FifoCountW'(rvalid_q)) < FifoCountW'(FifoDepth));
+  assign trailer_issue = issue && head_taken && (rd_ptr_q == slots[head_slot].ptr);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rd_ptr_q <= '0;
-      rvalid_q <= 1'b0;
+      rd_ptr_q   <= '0;
+      read_seq_q <= '0;
+      rvalid_q   <= 1'b0;
     end else begin
       if (issue) rd_ptr_q <= rd_ptr_q + 1'b1;
+      if (trailer_issue) read_seq_q <= read_seq_q + 1'b1;
       rvalid_q <= issue;
     end
   end
 
-  assign rd_ptr = rd_ptr_q;
+  always_ff @(posedge clk) begin
+    if (issue) rslot_q <= head_slot;
+  end
+
+  assign rd_ptr   = rd_ptr_q;
+  assign read_seq = read_seq_q;
 
   otf_ram_1r1w #(
       .Depth(SbBufDepth),
@@ -70,31 +93,20 @@ module otf_sideband_out
       .rdata(entry)
   );
 
-  otf_ram_1r1w #(
-      .Depth(SbBufDepth),
-      .Width($bits(sb_aux_t))
-  ) u_aux (
-      .clk  (clk),
-      .we   (aux_we),
-      .waddr(aux_waddr),
-      .wdata(aux_wdata),
-      .re   (issue),
-      .raddr(rd_ptr_q[SbAddrW-1:0]),
-      .rdata(aux)
-  );
-
   // Drop removed tracks and write the decision into a held event's trailer
+  assign record = records[rslot_q];
   assign is_trailer = entry.word[OutW-1];
-  assign remove = !is_trailer && entry.sent && aux.removed;
+  assign remove = !is_trailer && entry.held && entry.sent && record.remove[entry.side][entry.index];
   assign push = rvalid_q && !remove;
+  assign removed = rvalid_q && remove;
 
   always_comb begin
     trailer = trailer_word_t'(entry.word);
     if (entry.held) begin
-      trailer.track_count = trailer.track_count - aux.count;
-      trailer.sb_removed = aux.count;
-      trailer.flags[FlagSbLoMissing] = aux.missing[SbSideLo];
-      trailer.flags[FlagSbHiMissing] = aux.missing[SbSideHi];
+      trailer.track_count = trailer.track_count - record.count;
+      trailer.sb_removed = record.count;
+      trailer.flags[FlagSbLoMissing] = record.missing[SbSideLo];
+      trailer.flags[FlagSbHiMissing] = record.missing[SbSideHi];
     end
     pass_word = is_trailer ? OutW'(trailer) : entry.word;
   end

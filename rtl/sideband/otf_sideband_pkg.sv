@@ -5,9 +5,11 @@ package otf_sideband_pkg;
 
   localparam int unsigned SbAddrW = $clog2(SbBufDepth);
   localparam int unsigned SbPtrW = SbAddrW + 1;
+  localparam int unsigned SbIndexW = $clog2(SbCap);
   localparam int unsigned SbSentW = $clog2(SbCap + 1);
-  localparam int unsigned SbStampW = 16;
-  localparam int unsigned SbQueueDepth = SbBufDepth;
+  localparam int unsigned SbSlotW = $clog2(SbEvents);
+  localparam int unsigned SbSeqW = SbSlotW + 1;
+  localparam int unsigned SbTimerW = SbTimeoutW + 1;
 
   // Cycles from the take of a word to its offer to the vertex finder
   localparam int unsigned SbLatency = 4;
@@ -16,31 +18,26 @@ package otf_sideband_pkg;
   typedef struct packed {
     logic held;
     logic sent;
+    logic side;
+    logic [SbIndexW-1:0] index;
     logic bank;
     logic [OutW-1:0] word;
   } sb_buf_t;
 
-  // Decision written beside the buffer, per sent track or per trailer
-  typedef struct packed {
-    logic removed;
-    logic [SbCountW-1:0] count;
-    logic [SbSides-1:0] missing;
-  } sb_aux_t;
-
-  // Event waiting for its decision
+  // Event whose trailer has been taken
   typedef struct packed {
     logic [TagW-1:0] tag;
     logic bank;
-    logic [SbStampW-1:0] stamp;
-    logic [SbSides-1:0][SbSentW-1:0] sent;
+    logic held;
     logic [SbPtrW-1:0] ptr;
-  } sb_event_t;
+    logic [SbSides-1:0][SbSentW-1:0] sent;
+  } sb_slot_t;
 
-  // Track sent to a neighbour, kept for the decision
+  // Decision of an event
   typedef struct packed {
-    sb_track_t beat;
-    logic side;
-    logic [SbAddrW-1:0] addr;
-  } sb_sent_t;
+    logic [SbSides-1:0][SbCap-1:0] remove;
+    logic [SbCountW-1:0] count;
+    logic [SbSides-1:0] missing;
+  } sb_record_t;
 
 endpackage

@@ -13,6 +13,7 @@ module otf_sideband_rx
     output logic                               hold_dropped,
     output logic         [$clog2(SbCap+1)-1:0] hold_count,
     output sb_track_t    [          SbCap-1:0] hold_tracks,
+    output logic                               marker_pending,
     output logic                               lost,
     output logic                               bad_released
 );
@@ -36,6 +37,7 @@ module otf_sideband_rx
   logic write;
   logic lost_q;
   rx_entry_t wr_entry;
+  logic [AddrW:0] markers_q;
 
   logic read;
   logic rvalid_q;
@@ -48,6 +50,7 @@ module otf_sideband_rx
 
   logic full_q;
   logic over_q;
+  logic lost_seen_q;
   logic [HoldCountW-1:0] count_q;
   logic [TagW-1:0] tag_q;
   logic bad_q;
@@ -61,11 +64,11 @@ module otf_sideband_rx
   assign write = rx.valid && !fifo_full;
   assign lost = rx.valid && fifo_full;
 
-  // A marker carries the loss of any beat since the previous marker
+  // Mark the next beat written after a loss
   always_comb begin
     wr_entry = '0;
     wr_entry.last = rx.last;
-    wr_entry.lost = rx.last && lost_q;
+    wr_entry.lost = lost_q;
     wr_entry.beat = rx.data[BeatW-1:0];
   end
 
@@ -76,9 +79,20 @@ module otf_sideband_rx
     end else begin
       if (write) wr_ptr_q <= wr_ptr_q + 1'b1;
       if (lost) lost_q <= 1'b1;
-      else if (write && rx.last) lost_q <= 1'b0;
+      else if (write) lost_q <= 1'b0;
     end
   end
+
+  // Count the markers in the FIFO and the one being written
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      markers_q <= '0;
+    end else begin
+      markers_q <= markers_q + (AddrW + 1)'(write && rx.last) - (AddrW + 1)'(consume && rd_entry.last);
+    end
+  end
+
+  assign marker_pending = (markers_q != '0) || (write && rx.last);
 
   otf_ram_1r1w #(
       .Depth(SbRxDepth),
@@ -113,18 +127,21 @@ module otf_sideband_rx
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      full_q  <= 1'b0;
-      over_q  <= 1'b0;
+      full_q <= 1'b0;
+      over_q <= 1'b0;
+      lost_seen_q <= 1'b0;
       count_q <= '0;
     end else begin
       if (release_hold && full_q) begin
-        full_q  <= 1'b0;
-        over_q  <= 1'b0;
+        full_q <= 1'b0;
+        over_q <= 1'b0;
+        lost_seen_q <= 1'b0;
         count_q <= '0;
       end else if (consume) begin
         if (rd_entry.last) full_q <= 1'b1;
         else if (count_q == HoldCountW'(SbCap)) over_q <= 1'b1;
         else count_q <= count_q + 1'b1;
+        if (!rd_entry.last && rd_entry.lost) lost_seen_q <= 1'b1;
       end
     end
   end
@@ -133,7 +150,7 @@ module otf_sideband_rx
     if (consume && rd_entry.last) begin
       tag_q <= marker.tag;
       dropped_q <= marker.dropped;
-      bad_q <= over_q || rd_entry.lost || (marker.count != SbCountW'(count_q));
+      bad_q <= over_q || lost_seen_q || rd_entry.lost || (marker.count != SbCountW'(count_q));
     end
   end
 
