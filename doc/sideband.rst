@@ -139,7 +139,10 @@ Waiting and timeout
 
 Events are decided one at a time in the order in which their trailers were taken, apart from their read-out,
 so a held-off output does not delay a decision. The buffer holds at most four events whose trailers have been
-taken and which have not left it (SbEvents), and a trailer is taken only while fewer than four are held.
+taken and which have not left it (SbEvents), and a trailer is taken only while fewer than four are held. While
+four are held, a track word is taken no sooner than the cycle after egress first offers it, because the
+unit's ready does not depend on the offered word. An event has left the buffer when its trailer has been
+read from it.
 
 Each event gets a deadline when its trailer is taken: the cycle in which its markers leave on ``tx``, plus
 SB_TIMEOUT of the event's bank. Side *s* is needed when at least one of the event's tracks was sent on it. When

@@ -25,6 +25,7 @@ module otf_sideband
   logic in_is_trailer;
   logic ready_q;
   logic trailer_ok_q;
+  logic track_waits_q;
   logic take;
   logic take_held;
   sb_track_t beat;
@@ -65,10 +66,12 @@ module otf_sideband
   logic out_empty;
 
   // Take words while the buffer has a free entry, and a trailer while fewer than SbEvents are held
+  // Ready is not decoded from the offered word, so that egress sees no path through this unit. With
+  // SbEvents held, a track word is taken only once it has waited a cycle, when its type is known.
   assign in_track = track_word_t'(in.word);
   assign in_trailer = trailer_word_t'(in.word);
   assign in_is_trailer = in.word[OutW-1];
-  assign in.ready = rst_n && ready_q && (!in_is_trailer || trailer_ok_q);
+  assign in.ready = rst_n && ready_q && (trailer_ok_q || track_waits_q);
   assign take = in.valid && in.ready;
   assign take_held = |cfg.bank[in.bank].sb_enable;
 
@@ -81,10 +84,12 @@ module otf_sideband
       wr_ptr_q <= '0;
       ready_q <= 1'b1;
       trailer_ok_q <= 1'b1;
+      track_waits_q <= 1'b0;
     end else begin
       if (take) wr_ptr_q <= wr_ptr_q + 1'b1;
       ready_q <= used_next < SbPtrW'(SbBufDepth);
       trailer_ok_q <= events_next < SbSeqW'(SbEvents);
+      track_waits_q <= in.valid && !take && !in_is_trailer;
     end
   end
 
