@@ -26,7 +26,7 @@ folder. Every run writes to ``build/syn/<unit>``.
 
    ``scripts/syn.sh synth <unit>``, "Synthesis, then slow-corner timing of the netlist (``timing.rpt``, ``summary.txt``)"
    ``NUM_COLS=32 scripts/syn.sh synth otf_hough``, "The same at another column count for the Hough array or the scan, in ``build/syn/<unit>_<columns>``"
-   ``scripts/syn.sh synth all`` (``make synth``), "The same for all twelve units in turn, the Hough array and the scan at 8 and 32 columns"
+   ``scripts/syn.sh synth all`` (``make synth``), "The same for all thirteen units in turn, the Hough array and the scan at 8 and 32 columns"
    ``scripts/syn.sh time <unit>``, Slow-corner timing of a finished synthesis run alone
    ``make synth-top``, Synthesis and timing of the whole block at full size (``scripts/syn.sh synth otf_top``)
    ``scripts/syn.sh pnr <unit>`` (``make pnr`` for every laid-out unit), "The whole flow to a routed and finished block, then the checks in ``signoff.rpt``"

@@ -18,7 +18,7 @@ EOF
 }
 
 ROOT=$(cd "$(dirname "$0")/.." && pwd)
-UNITS="otf_cfg otf_egress otf_pvfind otf_select otf_hitstore otf_ingress otf_scan otf_hough otf_geom otf_kfsched otf_kfupd otf_refit"
+UNITS="otf_cfg otf_egress otf_sideband otf_pvfind otf_select otf_hitstore otf_ingress otf_scan otf_hough otf_geom otf_kfsched otf_kfupd otf_refit"
 SIZED_UNITS="otf_scan otf_hough"
 LAYOUT_COLS=8
 FULL_COLS=32

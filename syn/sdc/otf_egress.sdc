@@ -17,7 +17,7 @@ output_budget 1251 {slot_start_ready slot_start_drop slot_start_slot slot_done_r
 input_budget 1069 {ret_valid ret_ret}
 output_budget 1192 ret_ready
 
-# Words to otf_pvfind
+# Words to otf_sideband
 output_budget 1049 {out_valid out_word out_bank}
 input_budget 876 out_ready
 

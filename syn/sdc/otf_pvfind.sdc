@@ -7,7 +7,7 @@ source $::env(OTF_SDC_DIR)/otf_clock.sdc
 input_budget 448 rst_n
 input_budget 734 {cfg_pv_bin_shift cfg_pv_window cfg_pv_min_sum cfg_pv_weight}
 
-# Words from otf_egress
+# Words from otf_sideband
 input_budget 1084 {in_valid in_word in_bank}
 output_budget 1257 in_ready
 

@@ -38,7 +38,7 @@ module otf_syn_pvfind
     end
   end
 
-  // Words from egress
+  // Words from the sideband unit
   assign in_if.valid = in_valid;
   assign in_if.word = in_word;
   assign in_if.bank = in_bank;

@@ -29,6 +29,10 @@ found on a z0 histogram of its tracks. The block is configured over APB4.
                                           otf_egress
                                           reorder, trailers, drop records
                                                |
+                                          otf_sideband <----> 2 sideband links
+                                          duplicates shared   to the neighbouring
+                                          with the neighbours sector chips
+                                               |
                                           otf_pvfind
                                           z0 histogram, vertex search,
                                           vertex fields in the trailer
@@ -50,6 +54,9 @@ The specification is `doc/interface.rst`, which includes the unit sections, and 
 - A refit stage that refits a failing six-layer track once without its hit of largest normalised residual.
 - Select with the chi-square and pT cuts, duplicate removal and the overlap flag.
 - Egress with eight event slots, in-order output, trailers and whole-event drops with run-length records.
+- Duplicate removal with the two neighbouring sector chips over 64-bit sideband links, which sends the overlap
+  tracks, waits for the neighbours' markers up to a deadline, and removes the own track of every one-to-one
+  match that belongs to the neighbour (`doc/sideband.rst`). Both sides are disabled after reset.
 - A primary-vertex finder that fills a 256-bin z0 histogram with pT-dependent track weights and writes the
   weighted mean z0 of the heaviest window, its weight and its track count into the trailer (`doc/pvfind.rst`).
 - APB4 registers with shadows, two banks switched at event boundaries, range clamps and counters.
@@ -151,6 +158,9 @@ layout settings. Only otf_ingress has been laid out with them, and otf_egress ha
 
 ## Known issues
 
+- otf_cfg does not yet hold the SB_* registers and counters of `doc/registers.rst`, so both sideband sides stay
+  disabled and otf_sideband passes every word unchanged and sends nothing. No committed test drives the
+  sideband links or checks a removal. The top cases run with both sides disabled.
 - `unit-kfsched-refitload` fails. With one in sixteen six-layer tracks refitted, about twice the generator's
   rate, the four-event limit holds off the scan for 118 cycles (`doc/kfsched.rst`). The 46-stage worker raised
   this from 19 cycles, because a lane of 43 entries no longer keeps its worker busy at that latency.
