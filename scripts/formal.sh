@@ -41,10 +41,27 @@ mkdir -p "$tags"
 sed -e 's/localparam int unsigned NumSlots = 8;/localparam int unsigned NumSlots = 2;/' \
     -e 's/localparam int unsigned TagW = 8;/localparam int unsigned TagW = 4;/' \
     -e 's/logic \[45:0\] rsvd;/logic [53:0] rsvd;/' \
-    -e 's/logic \[25:0\] rsvd;/logic [29:0] rsvd;/' \
+    -e 's/logic \[17:0\] rsvd;/logic [21:0] rsvd;/' \
+    -e 's/logic \[46:0\] rsvd;/logic [50:0] rsvd;/' \
     "$root/rtl/common/otf_pkg.sv" > "$tags/otf_pkg.sv"
-if [ "$(diff "$root/rtl/common/otf_pkg.sv" "$tags/otf_pkg.sv" | grep -c '^>')" -ne 4 ]; then
+if [ "$(diff "$root/rtl/common/otf_pkg.sv" "$tags/otf_pkg.sv" | grep -c '^>')" -ne 5 ]; then
     echo "formal: cannot derive the package with 4-bit tags"
+    echo "0 passed, 1 failed"
+    exit 1
+fi
+
+# Derive the small sideband package
+# Two tracks per side and event, four-beat receive FIFOs, an eight-word event buffer and two events held keep
+# every state of the unit within reach of the bounded runs.
+small=$root/build/formal/sb_small
+mkdir -p "$small"
+sed -e 's/localparam int unsigned SbCap = 32;/localparam int unsigned SbCap = 2;/' \
+    -e 's/localparam int unsigned SbRxDepth = 128;/localparam int unsigned SbRxDepth = 4;/' \
+    -e 's/localparam int unsigned SbBufDepth = 256;/localparam int unsigned SbBufDepth = 8;/' \
+    -e 's/localparam int unsigned SbEvents = 4;/localparam int unsigned SbEvents = 2;/' \
+    "$root/rtl/common/otf_pkg.sv" > "$small/otf_pkg.sv"
+if [ "$(diff "$root/rtl/common/otf_pkg.sv" "$small/otf_pkg.sv" | grep -c '^>')" -ne 4 ]; then
+    echo "formal: cannot derive the small sideband package"
     echo "0 passed, 1 failed"
     exit 1
 fi
