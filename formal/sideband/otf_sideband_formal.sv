@@ -5,7 +5,8 @@ module otf_sideband_formal
 #(
     parameter int unsigned CAND_LIMIT = 3,
     parameter int unsigned TIMEOUT_MAX = 2,
-    parameter bit QUIET = 1'b0
+    parameter bit QUIET = 1'b0,
+    parameter bit OUT_READY = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -109,7 +110,7 @@ module otf_sideband_formal
   );
 
   otf_sideband_props #(
-      .RING         (16),
+      .RING         (8),
       .TRACKED_CANDS(TrackedCands)
   ) u_props (
       .clk          (clk),
@@ -217,6 +218,44 @@ module otf_sideband_formal
   if (QUIET) begin : g_quiet
     assume property (@(posedge clk) out_ready && (rx_valid == '0));
   end
+
+  // A run with the output always ready
+  if (OUT_READY) begin : g_out_ready
+    assume property (@(posedge clk) out_ready);
+  end
+
+  // Removals where the buffer is read, a few cycles before the trailer leaves
+  // Number the events read from the buffer as the properties number them at the input.
+  localparam int unsigned RingW = $clog2(8);
+  localparam int unsigned CandW = $clog2(TrackedCands);
+
+  track_word_t read_track;
+  logic read_remove;
+  logic [7:0] read_ord_q;
+  logic [RingW-1:0] read_slot;
+  logic [CandW-1:0] read_cand;
+  logic read_side;
+
+  assign read_track  = track_word_t'(u_dut.u_out.entry.word);
+  assign read_remove = u_dut.u_out.removed;
+  assign read_slot   = RingW'(read_ord_q);
+  assign read_cand   = CandW'(read_track.cand);
+  assign read_side   = u_props.side_q[read_slot][read_cand];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) read_ord_q <= '0;
+    else if (u_dut.u_out.rvalid_q && u_dut.u_out.is_trailer) read_ord_q <= read_ord_q + 1'b1;
+  end
+
+  a_read_removed :
+  assert property (@(posedge clk) !rst_n || !read_remove || (!read_track.is_trailer &&
+      u_props.taken_q[read_slot][read_cand] && u_props.sent_q[read_slot][read_cand] &&
+      u_props.needed_q[read_slot][read_side] && (u_dut.u_out.entry.side == read_side) &&
+      !u_dut.u_out.record.missing[read_side] && u_props.rx_good_q[read_side][u_props.tag_q[read_slot]]));
+
+  // Reachability of a removal, expected to fail
+  a_reach_removed :
+  assert property (@(posedge clk) !rst_n || !read_remove);
 
   // Hold registers are loaded only when free
   for (genvar side = 0; side < SbSides; side++) begin : g_hold

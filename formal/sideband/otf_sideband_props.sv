@@ -5,8 +5,7 @@ module otf_sideband_props
 #(
     parameter int unsigned RING = 16,
     parameter int unsigned TRACKED_CANDS = MaxCands,
-    parameter int unsigned DECIDE_SLACK = 8,
-    parameter int unsigned PROGRESS_SLACK = 8,
+    parameter int unsigned PROGRESS_SLACK = 2,
     localparam int unsigned RingW = $clog2(RING),
     localparam int unsigned TrackW = $clog2(TRACKED_CANDS)
 ) (
@@ -43,6 +42,11 @@ module otf_sideband_props
   localparam int unsigned WordsW = 16;
   localparam int unsigned BeatsW = $clog2(SbCap + 2);
   localparam int unsigned TagCount = 2 ** TagW;
+
+  // Markers, loading, comparison, one decision per event held and the read pipeline, beside the timeout and
+  // the words ahead
+  localparam int unsigned ProgressFixed = 1 + (SbCap + 1) + SbCap + SbEvents + otf_sideband_pkg::SbLatency +
+      PROGRESS_SLACK;
 
   // Bits that the unit writes into the trailer of a held event
   function automatic logic [OutW-1:0] decision_bits();
@@ -382,8 +386,7 @@ module otf_sideband_props
       trailer_q <= in_word;
       trailer_bank_q <= in_bank;
       trailer_held_q <= |take_enable;
-      wait_bound_q <= WordsW'(1 + SbCap + 1 + PROGRESS_SLACK) + WordsW'(timeout_max) +
-          WordsW'(SbEvents * (SbCap + DECIDE_SLACK)) + (taken_words_q - left_words_q) + 1'b1;
+      wait_bound_q <= WordsW'(ProgressFixed) + WordsW'(timeout_max) + (taken_words_q - left_words_q) + 1'b1;
     end
   end
 

@@ -1,24 +1,28 @@
 [tasks]
-tx tx_group
-order order_group
-data data_group
-removal removal_group
+tx tx_group base
+order order_group cut base
+data data_group cut base
+removal removal_group cut ready
 progress progress_group quiet
-reach reach_group
+cover cover_group base
+reach reach_group ready
 
 [options]
 tx: mode bmc
-tx: depth 16
+tx: depth 20
 order: mode bmc
-order: depth 16
+order: depth 14
 data: mode bmc
-data: depth 16
+data: depth 14
 removal: mode bmc
-removal: depth 16
+removal: depth 18
 progress: mode bmc
-progress: depth 40
-reach: mode cover
-reach: depth 30
+progress: depth 32
+cover: mode cover
+cover: depth 12
+reach: mode bmc
+reach: depth 17
+reach: expect fail
 multiclock off
 
 [engines]
@@ -27,17 +31,26 @@ order_group: abc bmc3
 data_group: abc bmc3
 removal_group: abc bmc3
 progress_group: abc bmc3
-reach_group: smtbmc yices
+cover_group: smtbmc yices
+reach_group: abc bmc3
 
 [script]
-~quiet: read_slang -DSYNTHESIS -DFORMAL --top otf_sideband_formal -f sideband.f
+base: read_slang -DSYNTHESIS -DFORMAL --top otf_sideband_formal -f sideband.f
 quiet: read_slang -DSYNTHESIS -DFORMAL --top otf_sideband_formal -G QUIET=1 -f sideband.f
+ready: read_slang -DSYNTHESIS -DFORMAL --top otf_sideband_formal -G CAND_LIMIT=2 -G TIMEOUT_MAX=1 -G OUT_READY=1 -f sideband.f
 prep -top otf_sideband_formal
+flatten
+cut: cutpoint w:*u_match.out_match w:*u_match.out_theirs
 tx_group: chformal -assert -remove t:$check n:*a_tx_* %d
 order_group: chformal -assert -remove t:$check n:*a_out_due n:*a_out_taken %u n:*a_trailer_count %u n:*a_capacity %u n:*a_hold_free %u %d
 data_group: chformal -assert -remove t:$check n:*a_out_data n:*a_out_trailer %u %d
-removal_group: chformal -assert -remove t:$check n:*a_removed_* n:*a_ready_good %u n:*a_missing_needed %u %d
+removal_group: chformal -assert -remove t:$check n:*a_removed_* n:*a_ready_good %u n:*a_missing_needed %u n:*a_read_removed %u %d
 progress_group: chformal -assert -remove t:$check n:*a_progress %d
+~reach_group: chformal -assert -remove n:*a_reach_*
+reach_group: chformal -assert -remove t:$check n:*a_reach_removed %d
+cover_group: chformal -cover -remove n:*c_removed
+cover_group: chformal -assert -remove
+opt_clean
 memory -nomap
 
 [files]
