@@ -3,7 +3,7 @@ Formal verification
 
 The ordering and accounting rules that simulation misses most easily are checked with SymbiYosys. Each
 unit with such rules has a folder under ``formal/`` holding a harness and a ``.sby`` file with one task per
-group of properties. The egress and ingress folders also hold checker modules with the properties, and the
+group of properties. The egress, ingress and sideband folders also hold checker modules with the properties, and the
 scheduler's harness reads the scheduler's own bound checkers from ``rtl/kfsched/``. The harness drives the
 unit from free inputs under assumptions that follow the interface contract. A bounded run checks every legal
 input sequence up to its stated depth, and a proof covers every state that the harness can reach, however
@@ -297,6 +297,86 @@ waiting track stays valid, ``bound`` and ``bound_two`` failed ``a_decision`` at 
 whose track never reached the refit stage, and the induction of ``own`` no longer closed (``a_lemma_tokens``).
 ``bound_free`` passed, because the fault changes nothing while ready is high, as it was in every task of the
 earlier harness. The cover and reachability tasks hold no assertion that the fault could break.
+
+Sideband
+--------
+
+Harness
+~~~~~~~
+
+``otf_sideband_formal`` drives ``otf_sideband`` at a reduced size, from a copy of the package that
+``scripts/formal.sh`` derives with ``SbCap`` = 2, ``SbRxDepth`` = 4, ``SbBufDepth`` = 8 and ``SbEvents`` = 2.
+Tags keep their eight bits. The RAMs of the unit are the real ones at these depths. The environment follows
+the egress side of the interface and leaves the neighbours free:
+
+* a word holds its value and bank until it is taken, and every word of an event has the same bank;
+* track words come in rising candidate order with candidate ids below ``CAND_LIMIT`` (3), so an event has at
+  most three tracks and the cap of two per side is reached;
+* a trailer counts the tracks of its event in ``track_count``, carries its bank, has ``sb_removed`` and both
+  missing flags clear, has no tracks when DROPPED is set, and its tag is one or two above the last one;
+* both banks hold any sideband settings for the whole run, with SB_TIMEOUT from 1 to ``TIMEOUT_MAX`` (2);
+* the receive links carry any beat in any cycle, and ``out.ready`` is free.
+
+Two configurations restrict this. The quiet one holds ``out.ready`` high and the receive links silent, for
+the progress bound. The ready one holds ``out.ready`` high, allows two tracks per event and SB_TIMEOUT = 1,
+so that a removal is reached within a depth that the solver can finish.
+
+The order and removal tasks cut the match results (``out_match`` and ``out_theirs`` of each
+``otf_sideband_match``) to free values. Which tracks match is then left open, which only adds behaviour, and
+the track fields and tolerances drop out of the cone of influence. The data task compares a slice of every
+word (the type, the candidate id or the tag, the counts, the flags, the bank, ``sb_removed`` and the lowest
+byte), and the other bits drop out in the same way. In simulation both comparisons take the whole word.
+
+Properties
+~~~~~~~~~~
+
+The properties are in ``otf_sideband_props``, which binds itself to ``otf_sideband`` outside the proof, so
+listing ``formal/sideband/otf_sideband_props.sv`` in a testbench file list runs them there. Each property is
+written once, as a clocked expression with a message, which both Yosys and Verilator accept. The checker
+numbers events at the input and at the output by their trailers, and keeps for each event in flight the
+candidate ids taken, left and sent and the side of each. It also keeps, for each receive link and tag,
+whether a good neighbour event has arrived: a marker written to the FIFO whose count equals the track beats
+written since the previous written marker, at most ``SbCap`` of them, with no beat lost in between. A loss is
+read from ``stat.sb_rx_lost`` in the cycle of the beat.
+
+.. csv-table::
+   :header: "Property", "Statement"
+   :widths: 22, 78
+
+   ``a_tx_beat``, "Each transmit link carries, in the cycle after each take, exactly the beat that the Sending rules give: the beat fields of a track sent on it, or a marker with the trailer's tag, the tracks sent and DROPPED"
+   ``a_tx_cap``, At most ``SbCap`` track beats leave on a side between two markers
+   ``a_tx_count``, The count of each marker equals the track beats sent on its side since the previous marker
+   ``a_tx_marker``, "A marker leaves only in the cycle after a trailer is taken and carries its tag, so markers leave in the order of the trailers"
+   ``a_tx_disabled``, A beat leaves on a side only in the cycle after a word is taken whose bank enables that side
+   ``a_out_due``, A trailer leaves only while an event whose trailer was taken has not left
+   ``a_out_taken``, "Each track word that leaves was taken in the event whose trailer leaves next, and has not left before"
+   ``a_out_order``, The tracks of an event leave in rising candidate order
+   ``a_out_data``, "A watched track leaves unchanged, with its bank"
+   ``a_out_trailer``, "The *n*-th trailer taken is the *n*-th to leave, with its bank and every field but ``track_count``, ``sb_removed`` and the missing flags unchanged, and wholly unchanged when its bank enables neither side"
+   ``a_trailer_count``, "Each trailer leaves with ``track_count`` equal to the tracks of its event that left and ``sb_removed`` equal to those taken that did not"
+   ``a_missing_needed``, A side is marked missing only when the event sent a track on it
+   ``a_removed_sent``, Every removed track was sent on its side
+   ``a_removed_ready``, "A side with a removed track is not marked missing, and a good neighbour event with the event's tag has arrived on it"
+   ``a_ready_good``, "A needed side that is not marked missing has received a good neighbour event with the event's tag, so a bad event is never used"
+   ``a_progress``, "With ``out.ready`` high and no receive beat since reset, a trailer leaves no later than *W* + *T* + 2 ``SbCap`` + ``SbEvents`` + ``SbLatency`` + 5 cycles after it is taken (*W* + *T* + 15 at the reduced size)"
+   ``a_capacity``, The checker never follows more events than its ring (eight in the proof and 16 in simulation)
+
+In ``a_progress``, *W* is the number of words in the unit when the trailer is taken, its own included, and
+*T* the larger SB_TIMEOUT of the two banks, because an event is decided only after those ahead of it. The
+terms follow the Latency section of the Sideband specification: one cycle to the markers, the timeout,
+``SbCap`` + 1 for loading, ``SbCap`` for the comparison, one decision per event held, ``SbLatency`` for the
+read pipeline, one word per cycle and two cycles of slack, counted from the cycle after the take.
+
+The harness adds two assertions over the unit's own signals, which are checked only in the proof.
+``a_hold_free`` states that a hold register takes a beat only while it holds no event, which the unit's
+checker also asserts in simulation. ``a_read_removed`` states the removal properties where a track is
+dropped at the buffer read, a few cycles before its trailer leaves: the track was taken and sent on the side
+recorded with it, the side was needed, its decision does not mark it missing, and a good neighbour event with
+the event's tag has arrived on it.
+
+The tasks show that the cases are reached. The cover task reaches a marker with the cap of two tracks at
+step 5 and a trailer with a missing side at step 10, and the reachability task, on the ready configuration
+and the real match, drops a removed track at the buffer read at step 16.
 
 Results
 -------

@@ -333,6 +333,22 @@ module otf_sideband_props
   assign out_removed = taken_q[out_slot] & ~left_q[out_slot];
   assign out_missing = {out_trailer.flags[FlagSbHiMissing], out_trailer.flags[FlagSbLoMissing]};
 
+  // Last track to leave in the event at the output
+  logic out_open_q;
+  logic [TrackW-1:0] out_last_cand_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_open_q <= 1'b0;
+    end else if (word_out) begin
+      out_open_q <= track_out;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (track_out) out_last_cand_q <= out_cand;
+  end
+
   // One watched track word, picked at its take
   logic word_watch_q;
   logic [OrdW-1:0] word_ord_q;
@@ -447,6 +463,10 @@ module otf_sideband_props
   assert property (@(posedge clk) !rst_n || !track_out ||
       ((out_cand == out_track.cand) && taken_q[out_slot][out_cand] && !left_q[out_slot][out_cand]))
   else $error("sideband props: track %0d left that was not taken or had left", out_track.cand);
+
+  a_out_order :
+  assert property (@(posedge clk) !rst_n || !(track_out && out_open_q) || (out_cand > out_last_cand_q))
+  else $error("sideband props: track %0d left after track %0d of its event", out_cand, out_last_cand_q);
 
   a_out_data :
   assert property (@(posedge clk) !rst_n || !(word_watch_q && track_out && (out_ord_q == word_ord_q) &&

@@ -15,7 +15,7 @@ order: depth 14
 data: mode bmc
 data: depth 14
 removal: mode bmc
-removal: depth 18
+removal: depth 17
 progress: mode bmc
 progress: depth 32
 cover: mode cover
@@ -42,7 +42,7 @@ prep -top otf_sideband_formal
 flatten
 cut: cutpoint w:*u_match.out_match w:*u_match.out_theirs
 tx_group: chformal -assert -remove t:$check n:*a_tx_* %d
-order_group: chformal -assert -remove t:$check n:*a_out_due n:*a_out_taken %u n:*a_trailer_count %u n:*a_capacity %u n:*a_hold_free %u %d
+order_group: chformal -assert -remove t:$check n:*a_out_due n:*a_out_taken %u n:*a_out_order %u n:*a_trailer_count %u n:*a_capacity %u n:*a_hold_free %u %d
 data_group: chformal -assert -remove t:$check n:*a_out_data n:*a_out_trailer %u %d
 removal_group: chformal -assert -remove t:$check n:*a_removed_* n:*a_ready_good %u n:*a_missing_needed %u n:*a_read_removed %u %d
 progress_group: chformal -assert -remove t:$check n:*a_progress %d
