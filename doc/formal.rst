@@ -386,7 +386,8 @@ s. The ``kfsched`` tasks have changed since, and ``bound_free`` was added, so th
 That run gives no times by task, so the times in the table come from earlier runs on an eight-core machine
 shared with other jobs, where each task had a fraction of a core. Each time is the task's wall-clock time,
 followed by its CPU time in parentheses. On eight free cores with the default ``FORMAL_JOBS`` a full run would
-be bound by its longest task, at about 7 minutes, which was not measured.
+be bound by its longest task, at about 7 minutes, which was not measured. The sideband tasks were added after
+that run and have been run only on their own.
 
 .. csv-table:: Runs behind the times
    :header: "Rows", "Run"
@@ -394,6 +395,7 @@ be bound by its longest task, at about 7 minutes, which was not measured.
 
    ``ingress``, "A full ``make formal`` with ``FORMAL_JOBS=3`` at a load average of 20 to 26: 1,914 s (32 minutes), CPU times adding up to 2,265 s, longest task 396 s (``small_order``)"
    ``kfsched``, "The eight kfsched tasks on the present harness, run one at a time with ``scripts/formal.sh`` and ``FORMAL_JOBS=1`` at a load average of about 20, with CPU times close to the wall-clock times: 1,045 s for the eight, CPU times adding up to 1,034 s, longest task 264 s (``one_entry``)"
+   ``sideband``, "The seven sideband tasks alone, run two at a time with ``scripts/formal.sh`` and ``FORMAL_JOBS=2`` at a load average of about 5, with CPU times equal to the wall-clock times. The longest task is ``removal`` (227 s)"
    ``egress``, "The eleven egress tasks alone, as two runs of ``scripts/formal.sh`` side by side with ``FORMAL_JOBS=1`` each, at a load average of about 25: 1,488 s for the eight bounded tasks and 586 s for the three order proofs"
 
 .. csv-table:: Tasks of ``make formal``
@@ -424,6 +426,13 @@ be bound by its longest task, at about 7 minutes, which was not measured.
    ``kfsched`` bound_reach, "reachability, refitted candidate released", PASS, "bmc, trace at step 35, 33 s (35 s)"
    ``kfsched`` cover, "filtered track, entry reuse, refit decision and restart, track taken after the whole hold-off", PASS, "cover, reached by step 26, 117 s (117 s)"
    ``kfsched`` own, "ownership and decision properties with the lane invariants, two entries per lane, output held off", PASS, "prove, k = 3, 9 s (9 s)"
+   ``sideband`` tx, "``a_tx_beat`` to ``a_tx_disabled``", PASS, "bmc, 30 steps, 20 s (20 s)"
+   ``sideband`` order, "``a_out_due``, ``a_out_taken``, ``a_out_order``, ``a_trailer_count``, ``a_capacity``, ``a_hold_free``, match results free", PASS, "bmc, 14 steps, 59 s (59 s)"
+   ``sideband`` data, "``a_out_data``, ``a_out_trailer``, match results free", PASS, "bmc, 14 steps, 67 s (67 s)"
+   ``sideband`` removal, "``a_removed_sent``, ``a_removed_ready``, ``a_ready_good``, ``a_missing_needed``, ``a_read_removed``, ready configuration, match results free", PASS, "bmc, 17 steps, 227 s (227 s)"
+   ``sideband`` progress, "``a_progress``, quiet configuration", PASS, "bmc, 32 steps, 85 s (85 s)"
+   ``sideband`` cover, "marker at the cap, missing side", PASS, "cover, reached by step 10, 8 s (7 s)"
+   ``sideband`` reach, "reachability, removed track at the buffer read, ready configuration", PASS, "bmc, trace at step 16, 14 s (14 s)"
 
 Known failures and limits
 -------------------------
@@ -468,6 +477,17 @@ by simulation.
 
 The ingress harnesses keep the FIFO depth of 256 beats (``FIFO_DEPTH`` at its default ``FifoDepth``), so no
 bounded run reaches a full FIFO. ``a_input`` and the loss marks are therefore exercised only in simulation.
+
+The sideband properties are checked only to the depths of their bounded tasks, at the reduced size. No
+induction was set up for them, and in a design-time run, which no target repeats, ``abc pdr`` on the order
+task was stopped undecided after 5 minutes. The solver time grows about threefold with every step past about
+12, so the order and data tasks reach 14 steps, which covers the first one or two events through the output.
+A removal needs 16 steps to reach the buffer read and about 19 to reach the output, so removals are checked
+only where the buffer is read (``a_read_removed``), and only on the ready configuration, with the output always
+ready. Within that bound no trailer of an event with a ready side leaves, so ``a_removed_sent``,
+``a_removed_ready`` and ``a_ready_good`` are exercised in the proof only by events with a missing side or with
+no side needed. The progress bound holds for the trailers that leave within 32 steps, with the output ready and
+the receive links silent. Full size, backpressure during a removal and later events are left to simulation.
 
 The invariants of the proofs are asserted only in the formal harnesses. The properties that they support
 are written in both forms in the checker modules and run in simulation.

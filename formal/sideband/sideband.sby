@@ -9,7 +9,7 @@ reach reach_group ready
 
 [options]
 tx: mode bmc
-tx: depth 20
+tx: depth 30
 order: mode bmc
 order: depth 14
 data: mode bmc

@@ -127,7 +127,7 @@ given in `doc/verification.rst` and `doc/implementation.rst`.
 | Tests | all pass | 82 runs (13 unit runs, 60 top cases, 5 cases on the other builds, 4 builds), 2 listed failures | `make test` |
 | Code coverage | 90% of lines and of branches, every cover point | 99.6%, 98.7%, 50 of 50 | `make coverage` |
 | Mutation table | every row killed or proved, at most two waived | 56 rows: 49 killed, 6 proved equivalent, 1 waived, no survivors | `make mutants` |
-| Formal | four properties proved unbounded | 24 of 24 tasks pass, three properties proved unbounded | `make formal` |
+| Formal | four properties proved unbounded | 24 of 24 tasks pass, three properties proved unbounded. The 7 sideband tasks, added since, pass when run on their own | `make formal` |
 | Latency with about 32 refits per event | 1,440 cycles | worst 1,204, mean 1,125 | `make test` (`refit_burst`) |
 | Scan period | 240 cycles | 175 to 177 at 100 candidates, 212 at 128 | `make unit-scan` |
 | Scheduler, 100 candidates per 240 cycles | 800-cycle filter share | last track at most 496 cycles after the last candidate | `make unit-kfsched` |
@@ -161,6 +161,9 @@ layout settings. Only otf_ingress has been laid out with them, and otf_egress ha
 - otf_cfg does not yet hold the SB_* registers and counters of `doc/registers.rst`, so both sideband sides stay
   disabled and otf_sideband passes every word unchanged and sends nothing. No committed test drives the
   sideband links or checks a removal. The top cases run with both sides disabled.
+- The sideband proofs are bounded runs at a reduced size (two tracks per side, an eight-word buffer), 14 to 32
+  steps deep. Removals are reached only at the buffer read, on a run with the output always ready, and the
+  progress bound only with the output ready and the receive links silent (`doc/formal.rst`).
 - `unit-kfsched-refitload` fails. With one in sixteen six-layer tracks refitted, about twice the generator's
   rate, the four-event limit holds off the scan for 118 cycles (`doc/kfsched.rst`). The 46-stage worker raised
   this from 19 cycles, because a lane of 43 entries no longer keeps its worker busy at that latency.
