@@ -85,7 +85,9 @@ module otf_sideband_props
 
   // Beat fields of a track word
   function automatic sb_track_t beat_of(input logic [OutW-1:0] word);
+    /* verilator lint_off UNUSEDSIGNAL */
     track_word_t track;
+    /* verilator lint_on UNUSEDSIGNAL */
     sb_track_t   beat;
     track = track_word_t'(word);
     beat = '0;
