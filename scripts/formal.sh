@@ -34,8 +34,8 @@ if ! grep -q 'localparam int unsigned NumSlots = 2;' "$slots/otf_pkg.sv"; then
 fi
 
 # Derive the two-slot package with 4-bit tags for the egress order proof
-# The reserved fields of the marker beat and the trailer word grow by the bits the tag loses, so that both
-# keep their width and the trailer flag stays the top bit of the output word.
+# The reserved fields of the link marker beat, the trailer word and the sideband marker grow by the bits the
+# tag loses, so that each keeps its width and the trailer flag stays the top bit of the output word.
 tags=$root/build/formal/tag4
 mkdir -p "$tags"
 sed -e 's/localparam int unsigned NumSlots = 8;/localparam int unsigned NumSlots = 2;/' \
