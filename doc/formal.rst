@@ -374,6 +374,15 @@ dropped at the buffer read, a few cycles before its trailer leaves: the track wa
 recorded with it, the side was needed, its decision does not mark it missing, and a good neighbour event with
 the event's tag has arrived on it.
 
+To show that the tasks can fail, faults were planted in copies of the RTL in design-time runs, which no target
+repeats. ``tx`` failed ``a_tx_beat`` and ``a_tx_cap`` at step 5 when the send condition allowed a third track
+per side. ``order`` failed ``a_trailer_count`` at step 9 when unsent tracks of a held event were dropped at the
+read. ``data`` failed ``a_out_data`` at step 6 when every word left with bank 0. ``removal`` failed
+``a_read_removed`` at step 15 when a bad neighbour event with the right tag made its side ready. ``progress``
+failed at step 22 when each deadline was 12 cycles late, and passed when it was 4 cycles late, because under
+the quiet configuration the bound keeps the allowances for loading, comparison and decisions that such a run
+does not use.
+
 The tasks show that the cases are reached. The cover task reaches a marker with the cap of two tracks at
 step 5 and a trailer with a missing side at step 10, and the reachability task, on the ready configuration
 and the real match, drops a removed track at the buffer read at step 16.
