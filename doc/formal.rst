@@ -9,9 +9,9 @@ unit from free inputs under assumptions that follow the interface contract. A bo
 input sequence up to its stated depth, and a proof covers every state that the harness can reach, however
 long the run.
 
-Every property is written twice in the checker module. The proof uses a single clocked expression per
-property, which is the form the Yosys front end accepts, and simulation uses the same condition as concurrent
-SVA with an implication and a message. The checker binds itself to the unit, so listing
+Every egress and ingress property is written twice in its checker module. The proof uses a single clocked
+expression per property, which is the form the Yosys front end accepts, and simulation uses the same condition
+as concurrent SVA with an implication and a message. The checker binds itself to the unit, so listing
 ``formal/egress/otf_egress_props.sv``, ``formal/egress/otf_egress_order.sv`` or
 ``formal/ingress/otf_ingress_props.sv`` in a testbench file list runs the properties in that testbench. The
 egress unit testbench passes with both of its checkers bound, and the ingress unit testbench with its own.
@@ -332,7 +332,9 @@ Properties
 
 The properties are in ``otf_sideband_props``, which binds itself to ``otf_sideband`` outside the proof, so
 listing ``formal/sideband/otf_sideband_props.sv`` in a testbench file list runs them there. Each property is
-written once, as a clocked expression with a message, which both Yosys and Verilator accept. The checker
+written once, as a clocked expression with a message, which both Yosys and Verilator accept. In a
+design-time run, which no target repeats, the top-level cases ``smoke`` and ``random_bp`` passed with the
+checker bound, with both sides disabled as in every top case, so only the pass-through checks were exercised. The checker
 numbers events at the input and at the output by their trailers, and keeps for each event in flight the
 candidate ids taken, left and sent and the side of each. It also keeps, for each receive link and tag,
 whether a good neighbour event has arrived: a marker written to the FIFO whose count equals the track beats
@@ -404,7 +406,7 @@ that run and have been run only on their own.
 
    ``ingress``, "A full ``make formal`` with ``FORMAL_JOBS=3`` at a load average of 20 to 26: 1,914 s (32 minutes), CPU times adding up to 2,265 s, longest task 396 s (``small_order``)"
    ``kfsched``, "The eight kfsched tasks on the present harness, run one at a time with ``scripts/formal.sh`` and ``FORMAL_JOBS=1`` at a load average of about 20, with CPU times close to the wall-clock times: 1,045 s for the eight, CPU times adding up to 1,034 s, longest task 264 s (``one_entry``)"
-   ``sideband``, "The seven sideband tasks alone, run two at a time with ``scripts/formal.sh`` and ``FORMAL_JOBS=2`` at a load average of about 5, with CPU times equal to the wall-clock times. The longest task is ``removal`` (227 s)"
+   ``sideband``, "The seven sideband tasks alone, named on the command line of ``scripts/formal.sh`` with ``FORMAL_JOBS=2`` at a load average of about 5: 260 s for the seven, longest task 207 s (``removal``)"
    ``egress``, "The eleven egress tasks alone, as two runs of ``scripts/formal.sh`` side by side with ``FORMAL_JOBS=1`` each, at a load average of about 25: 1,488 s for the eight bounded tasks and 586 s for the three order proofs"
 
 .. csv-table:: Tasks of ``make formal``
@@ -436,12 +438,12 @@ that run and have been run only on their own.
    ``kfsched`` cover, "filtered track, entry reuse, refit decision and restart, track taken after the whole hold-off", PASS, "cover, reached by step 26, 117 s (117 s)"
    ``kfsched`` own, "ownership and decision properties with the lane invariants, two entries per lane, output held off", PASS, "prove, k = 3, 9 s (9 s)"
    ``sideband`` tx, "``a_tx_beat`` to ``a_tx_disabled``", PASS, "bmc, 30 steps, 20 s (20 s)"
-   ``sideband`` order, "``a_out_due``, ``a_out_taken``, ``a_out_order``, ``a_trailer_count``, ``a_capacity``, ``a_hold_free``, match results free", PASS, "bmc, 14 steps, 59 s (59 s)"
-   ``sideband`` data, "``a_out_data``, ``a_out_trailer``, match results free", PASS, "bmc, 14 steps, 67 s (67 s)"
-   ``sideband`` removal, "``a_removed_sent``, ``a_removed_ready``, ``a_ready_good``, ``a_missing_needed``, ``a_read_removed``, ready configuration, match results free", PASS, "bmc, 17 steps, 227 s (227 s)"
-   ``sideband`` progress, "``a_progress``, quiet configuration", PASS, "bmc, 32 steps, 85 s (85 s)"
+   ``sideband`` order, "``a_out_due``, ``a_out_taken``, ``a_out_order``, ``a_trailer_count``, ``a_capacity``, ``a_hold_free``, match results free", PASS, "bmc, 14 steps, 52 s (51 s)"
+   ``sideband`` data, "``a_out_data``, ``a_out_trailer``, match results free", PASS, "bmc, 14 steps, 56 s (56 s)"
+   ``sideband`` removal, "``a_removed_sent``, ``a_removed_ready``, ``a_ready_good``, ``a_missing_needed``, ``a_read_removed``, ready configuration, match results free", PASS, "bmc, 17 steps, 207 s (205 s)"
+   ``sideband`` progress, "``a_progress``, quiet configuration", PASS, "bmc, 32 steps, 95 s (95 s)"
    ``sideband`` cover, "marker at the cap, missing side", PASS, "cover, reached by step 10, 8 s (7 s)"
-   ``sideband`` reach, "reachability, removed track at the buffer read, ready configuration", PASS, "bmc, trace at step 16, 14 s (14 s)"
+   ``sideband`` reach, "reachability, removed track at the buffer read, ready configuration", PASS, "bmc, trace at step 16, 16 s (14 s)"
 
 Known failures and limits
 -------------------------

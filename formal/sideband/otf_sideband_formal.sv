@@ -33,6 +33,8 @@ module otf_sideband_formal
 
   localparam int unsigned TrackW = $clog2(CAND_LIMIT + 1);
   localparam int unsigned TrackedCands = 2 ** $clog2(CAND_LIMIT);
+  localparam int unsigned Ring = 8;
+  localparam int unsigned RingW = $clog2(Ring);
 
   otf_cfg_if cfg_if ();
   otf_word_if in_if ();
@@ -110,7 +112,7 @@ module otf_sideband_formal
   );
 
   otf_sideband_props #(
-      .RING         (8),
+      .RING         (Ring),
       .TRACKED_CANDS(TrackedCands)
   ) u_props (
       .clk          (clk),
@@ -226,7 +228,6 @@ module otf_sideband_formal
 
   // Removals where the buffer is read, a few cycles before the trailer leaves
   // Number the events read from the buffer as the properties number them at the input.
-  localparam int unsigned RingW = $clog2(8);
   localparam int unsigned CandW = $clog2(TrackedCands);
 
   track_word_t read_track;
