@@ -406,7 +406,7 @@ that run and have been run only on their own.
 
    ``ingress``, "A full ``make formal`` with ``FORMAL_JOBS=3`` at a load average of 20 to 26: 1,914 s (32 minutes), CPU times adding up to 2,265 s, longest task 396 s (``small_order``)"
    ``kfsched``, "The eight kfsched tasks on the present harness, run one at a time with ``scripts/formal.sh`` and ``FORMAL_JOBS=1`` at a load average of about 20, with CPU times close to the wall-clock times: 1,045 s for the eight, CPU times adding up to 1,034 s, longest task 264 s (``one_entry``)"
-   ``sideband``, "The seven sideband tasks alone, named on the command line of ``scripts/formal.sh`` with ``FORMAL_JOBS=2`` at a load average of about 5: 260 s for the seven, longest task 207 s (``removal``)"
+   ``sideband``, "The seven sideband tasks alone, named on the command line of ``scripts/formal.sh`` with ``FORMAL_JOBS=2`` at a load average of 5 to 7: 260 s for the seven, longest task 207 s (``removal``)"
    ``egress``, "The eleven egress tasks alone, as two runs of ``scripts/formal.sh`` side by side with ``FORMAL_JOBS=1`` each, at a load average of about 25: 1,488 s for the eight bounded tasks and 586 s for the three order proofs"
 
 .. csv-table:: Tasks of ``make formal``
