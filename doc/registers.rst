@@ -103,7 +103,7 @@ value loaded into both banks at power-on.
      - RO
      - 0x4F544612
      - Block identifier. Bits 31:8 hold 0x4F5446 ("OTF" in ASCII), bits 7:4 the major and bits 3:0 the minor
-       version of the release (1.1)
+       version of the release (1.2)
    * - 0x004
      - CTRL.ENABLE
      - 0
@@ -435,6 +435,9 @@ covariance invariants for every value that its registers accept.
    * - PV_MIN_SUM, PV_WEIGHT[m]
      - Whole field
      -
+   * - SB_TIMEOUT
+     - 1 to 4,095
+     - A write of 0 is stored as 1
 
 The layer radii of the default geometry lie between 250 and 1,080 mm, and the phi variance of a given r-phi
 resolution is smallest at the largest radius, so the lower end of HIT_VAR_RPHI holds for every layer. The

@@ -1134,12 +1134,29 @@ def test_pvfind():
     check(regs.shadow_value(regs.PV_MIN_SUM, 0xFFFFF) == 0xFFF and regs.shadow_value(regs.PV_MIN_SUM, 0) == 0
           and regs.shadow_value(regs.PV_WEIGHT_BASE + 12, 0xFFFFFFFF) == 0xFFFFFFFF,
           "PV_MIN_SUM and PV_WEIGHT take their whole fields")
-    check(regs.ID_VALUE == 0x4F544611 and regs.COUNTERS["VERTICES"] == 0x1B0, "ID of release 1.1 and VERTICES")
+    check(regs.COUNTERS["VERTICES"] == 0x1B0, "VERTICES counter address")
+
+
+def test_registers():
+    section("registers")
+    check(regs.ID_VALUE == 0x4F544612, "ID of release 1.2")
+    stored = [regs.shadow_value(regs.SB_TIMEOUT, v) for v in (0, 1, 0x100, 0xFFF, 0x1000, 0x1001, 0xFFFFFFFF)]
+    check(stored == [1, 1, 0x100, 0xFFF, 1, 1, 0xFFF], "SB_TIMEOUT stores a 0 as 1 within its 12-bit field")
+    check([regs.shadow_value(a, 0xFFFFFFFF) for a in (regs.SB_CTRL, regs.SB_TOL_QOPT, regs.SB_TOL_PHI0,
+                                                      regs.SB_TOL_COT, regs.SB_TOL_Z0)]
+          == [0x3, 0xFFFF, 0x3FFFF, 0x3FFF, 0x3FFF], "SB_CTRL and the tolerances take their whole fields")
+    bank = regs.Bank()
+    check((bank.sb_enable, bank.sb_timeout, bank.sb_tol_qopt, bank.sb_tol_phi0, bank.sb_tol_cot, bank.sb_tol_z0)
+          == (0, 0x100, 0x200, 0x100, 0x40, 0x40), "reset bank holds the sideband reset values")
+    bank = regs.Bank({regs.SB_CTRL: regs.SB_CTRL_LO_EN | regs.SB_CTRL_HI_EN, regs.SB_TIMEOUT: 7})
+    check((bank.sb_enable, bank.sb_timeout) == (3, 7), "a bank takes the sideband shadows")
+    counters = [regs.COUNTERS[n] for n in ("SB_REMOVED", "SB_MISSING", "SB_RX_BAD", "SB_RX_LOST")]
+    check(counters == [0x1B4, 0x1B8, 0x1BC, 0x1C0], "sideband counter addresses")
 
 
 def main():
     tests = [test_formats, test_geom, test_hough, test_kfupd, test_kfsched, test_backend, test_pvfind,
-             test_ingress, test_chain, test_edits, test_vectors, test_vertex_mode,
+             test_registers, test_ingress, test_chain, test_edits, test_vectors, test_vertex_mode,
              test_scenarios]
     for test in tests:
         try:

@@ -48,6 +48,7 @@ module otf_cfg_bank (
   logic [HitVarW-1:0] hit_var_z_merged;
   logic [PvShiftW-1:0] pv_bin_shift_merged;
   logic [PvWindowW-1:0] pv_window_merged;
+  logic [SbTimeoutW-1:0] sb_timeout_merged;
   logic [1:0] sel_weight;
 
   assign sel_layer = sel_index[6:4];
@@ -62,6 +63,7 @@ module otf_cfg_bank (
   assign hit_var_z_merged = HitVarW'(merge_bytes(32'(shadow_q.hit_var_z[sel_index]), wdata, wstrb));
   assign pv_bin_shift_merged = PvShiftW'(merge_bytes(32'(shadow_q.pv_bin_shift), wdata, wstrb));
   assign pv_window_merged = PvWindowW'(merge_bytes(32'(shadow_q.pv_window), wdata, wstrb));
+  assign sb_timeout_merged = SbTimeoutW'(merge_bytes(32'(shadow_q.sb_timeout), wdata, wstrb));
 
   // Shadow write, with the ranged registers clamped to their accepted ranges
   always_ff @(posedge clk) begin
@@ -122,6 +124,19 @@ module otf_cfg_bank (
         shadow_q.pv_weight[sel_weight*4+:4] <= merge_bytes(
             shadow_q.pv_weight[sel_weight*4+:4], wdata, wstrb
         );
+        ShSbCtrl:
+        shadow_q.sb_enable <= SbSides'(merge_bytes(32'(shadow_q.sb_enable), wdata, wstrb));
+        ShSbTimeout:
+        shadow_q.sb_timeout <= SbTimeoutW'(clamp_range(
+            16'(sb_timeout_merged), 16'(SbTimeoutMin), 16'(SbTimeoutMax)
+        ));
+        ShSbTolQopt:
+        shadow_q.sb_tol_qopt <= SbQoptW'(merge_bytes(32'(shadow_q.sb_tol_qopt), wdata, wstrb));
+        ShSbTolPhi0:
+        shadow_q.sb_tol_phi0 <= SbPhiW'(merge_bytes(32'(shadow_q.sb_tol_phi0), wdata, wstrb));
+        ShSbTolCot:
+        shadow_q.sb_tol_cot <= SbCotW'(merge_bytes(32'(shadow_q.sb_tol_cot), wdata, wstrb));
+        ShSbTolZ0: shadow_q.sb_tol_z0 <= SbZW'(merge_bytes(32'(shadow_q.sb_tol_z0), wdata, wstrb));
         default: ;
       endcase
     end
@@ -151,6 +166,12 @@ module otf_cfg_bank (
       ShPvWindow: read_value = 32'(shadow_q.pv_window);
       ShPvMinSum: read_value = 32'(shadow_q.pv_min_sum);
       ShPvWeight: read_value = shadow_q.pv_weight[sel_weight*4+:4];
+      ShSbCtrl: read_value = 32'(shadow_q.sb_enable);
+      ShSbTimeout: read_value = 32'(shadow_q.sb_timeout);
+      ShSbTolQopt: read_value = 32'(shadow_q.sb_tol_qopt);
+      ShSbTolPhi0: read_value = 32'(shadow_q.sb_tol_phi0);
+      ShSbTolCot: read_value = 32'(shadow_q.sb_tol_cot);
+      ShSbTolZ0: read_value = 32'(shadow_q.sb_tol_z0);
       default: read_value = '0;
     endcase
   end

@@ -54,6 +54,7 @@ module otf_cfg_checks (
     end
     ok &= (values.pv_bin_shift <= otf_cfg_pkg::PvBinShiftMax);
     ok &= (values.pv_window >= otf_cfg_pkg::PvWindowMin);
+    ok &= (values.sb_timeout >= otf_cfg_pkg::SbTimeoutMin);
     return ok;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

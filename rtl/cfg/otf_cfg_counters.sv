@@ -29,7 +29,7 @@ module otf_cfg_counters (
     end
   end
 
-  // Count links that pulse together
+  // Count the links or sides that pulse together
   function automatic logic [IncW-1:0] popcount(input logic [NumLinks-1:0] bits);
     logic [IncW-1:0] sum;
     sum = '0;
@@ -57,6 +57,10 @@ module otf_cfg_counters (
     increment[CntVertices] = IncW'(stat_q.event_vertex);
     increment[CntBadHit] = popcount(stat_q.bad_hit);
     increment[CntStaleMarker] = popcount(stat_q.stale_marker);
+    increment[CntSbRemoved] = IncW'(stat_q.sb_removed);
+    increment[CntSbMissing] = popcount(NumLinks'(stat_q.sb_missing));
+    increment[CntSbRxBad] = popcount(NumLinks'(stat_q.sb_rx_bad));
+    increment[CntSbRxLost] = popcount(NumLinks'(stat_q.sb_rx_lost));
     for (int i = 0; i < NumLinks; i++) begin
       increment[CntLinkFull+i]  = IncW'(stat_q.link_full[i]);
       increment[CntBadMarker+i] = IncW'(stat_q.bad_marker[i]);

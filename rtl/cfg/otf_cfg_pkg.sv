@@ -40,16 +40,22 @@ package otf_cfg_pkg;
     ShPvBinShift,
     ShPvWindow,
     ShPvMinSum,
-    ShPvWeight
+    ShPvWeight,
+    ShSbCtrl,
+    ShSbTimeout,
+    ShSbTolQopt,
+    ShSbTolPhi0,
+    ShSbTolCot,
+    ShSbTolZ0
   } shadow_e;
 
   localparam int unsigned RegIndexW = 7;
   localparam int unsigned PvWeightWords = PvBuckets * PvWeightW / 32;
   localparam int unsigned NumEventCounters = 16;
-  localparam int unsigned NumCounters = NumEventCounters + 2 * NumLinks + 1;
+  localparam int unsigned NumCounters = NumEventCounters + 2 * NumLinks + 5;
   localparam int unsigned CounterW = 32;
   localparam int unsigned CounterIdW = $clog2(NumCounters);
-  localparam logic [31:0] IdValue = 32'h4F544611;
+  localparam logic [31:0] IdValue = 32'h4F544612;
 
   // Counter order, event counters first
   typedef enum int unsigned {
@@ -71,7 +77,11 @@ package otf_cfg_pkg;
     CntRefitRejected,
     CntLinkFull,
     CntBadMarker = CntLinkFull + NumLinks,
-    CntVertices = CntBadMarker + NumLinks
+    CntVertices = CntBadMarker + NumLinks,
+    CntSbRemoved,
+    CntSbMissing,
+    CntSbRxBad,
+    CntSbRxLost
   } counter_e;
 
   typedef struct packed {
@@ -99,9 +109,9 @@ package otf_cfg_pkg;
     end else if (word >= 12'h060 && word < 12'h060 + 12'(NumLinks)) begin
       dec.kind  = AddrCounter;
       dec.index = RegIndexW'(word - 12'h060 + 12'(CntBadMarker));
-    end else if (word == 12'h06C) begin
+    end else if (word >= 12'h06C && word <= 12'h070) begin
       dec.kind  = AddrCounter;
-      dec.index = RegIndexW'(CntVertices);
+      dec.index = RegIndexW'(word - 12'h06C + 12'(CntVertices));
     end else if (word >= 12'h080 && word <= 12'h08B) begin
       dec.kind   = AddrShadow;
       dec.shadow = shadow_e'(word - 12'h080);
@@ -124,6 +134,9 @@ package otf_cfg_pkg;
       dec.kind   = AddrShadow;
       dec.shadow = ShPvWeight;
       dec.index  = RegIndexW'(word - 12'h0AC);
+    end else if (word >= 12'h0B0 && word <= 12'h0B5) begin
+      dec.kind   = AddrShadow;
+      dec.shadow = shadow_e'(word - 12'h0B0 + 12'(ShSbCtrl));
     end else if (word >= 12'h0C0 && word < 12'h0C0 + 12'(GeomBlocks)) begin
       dec.kind  = AddrBlockLayer;
       dec.index = RegIndexW'(word - 12'h0C0);
@@ -163,6 +176,8 @@ package otf_cfg_pkg;
   localparam logic [PvShiftW-1:0] PvBinShiftMax = PvShiftW'(PvShiftMax);
   localparam logic [PvWindowW-1:0] PvWindowMin = PvWindowW'(1);
   localparam logic [PvWindowW-1:0] PvWindowMax = '1;
+  localparam logic [SbTimeoutW-1:0] SbTimeoutMin = SbTimeoutW'(1);
+  localparam logic [SbTimeoutW-1:0] SbTimeoutMax = '1;
 
   // Limit a written value to its accepted range
   function automatic logic [15:0] clamp_range(input logic [15:0] value, input logic [15:0] low,
@@ -279,6 +294,12 @@ package otf_cfg_pkg;
     bank.pv_window = PvWindowW'(3);
     bank.pv_min_sum = PvSumW'(12'h020);
     for (int m = 0; m < PvWeightWords; m++) bank.pv_weight[m*4+:4] = PvWeightDefault[m];
+    bank.sb_enable   = '0;
+    bank.sb_timeout  = SbTimeoutW'(12'h100);
+    bank.sb_tol_qopt = SbQoptW'(16'h0200);
+    bank.sb_tol_phi0 = SbPhiW'(18'h00100);
+    bank.sb_tol_cot  = SbCotW'(14'h0040);
+    bank.sb_tol_z0   = SbZW'(14'h0040);
     return bank;
   endfunction
 

@@ -3,7 +3,7 @@
 from . import formats as fmt
 from . import kfupd
 
-ID_VALUE = 0x4F544611
+ID_VALUE = 0x4F544612
 
 ID = 0x000
 CTRL = 0x004
@@ -31,7 +31,8 @@ COUNTERS = {
     "TAG_MISMATCH": 0x118, "TAG_JUMP": 0x11C, "BIN_FULL": 0x120,
     "CAND_CAP": 0x124, "TRAILER_LOST": 0x128, "SAT_TRACKS": 0x12C,
     "BAD_HIT": 0x130, "STALE_MARKER": 0x134, "REFITS": 0x138, "REFIT_REJECTED": 0x13C,
-    "VERTICES": 0x1B0,
+    "VERTICES": 0x1B0, "SB_REMOVED": 0x1B4, "SB_MISSING": 0x1B8, "SB_RX_BAD": 0x1BC,
+    "SB_RX_LOST": 0x1C0,
 }
 LINK_FULL_BASE = 0x140
 BAD_MARKER_BASE = 0x180
@@ -55,6 +56,12 @@ PV_BIN_SHIFT = 0x2A0
 PV_WINDOW = 0x2A4
 PV_MIN_SUM = 0x2A8
 PV_WEIGHT_BASE = 0x2B0
+SB_CTRL = 0x2C0
+SB_TIMEOUT = 0x2C4
+SB_TOL_QOPT = 0x2C8
+SB_TOL_PHI0 = 0x2CC
+SB_TOL_COT = 0x2D0
+SB_TOL_Z0 = 0x2D4
 BLOCK_LAYER_BASE = 0x300
 GEO_ADDR = 0x380
 GEO_DATA_BASE = 0x384
@@ -64,6 +71,9 @@ MS_Z_BASE = 0x600
 
 GEO_CMD_WRITE = 1
 GEO_CMD_READ = 2
+
+SB_CTRL_LO_EN = 1 << 0
+SB_CTRL_HI_EN = 1 << 1
 
 # Shadow registers: address -> (bank field, width, reset value)
 SHADOWS = {
@@ -82,6 +92,12 @@ SHADOWS = {
     PV_BIN_SHIFT: ("pv_bin_shift", 4, 6),
     PV_WINDOW: ("pv_window", 3, 3),
     PV_MIN_SUM: ("pv_min_sum", 12, 0x020),
+    SB_CTRL: ("sb_enable", 2, 0),
+    SB_TIMEOUT: ("sb_timeout", 12, 0x100),
+    SB_TOL_QOPT: ("sb_tol_qopt", 16, 0x0200),
+    SB_TOL_PHI0: ("sb_tol_phi0", 18, 0x00100),
+    SB_TOL_COT: ("sb_tol_cot", 14, 0x0040),
+    SB_TOL_Z0: ("sb_tol_z0", 14, 0x0040),
 }
 
 SEED_COV_DEFAULT = 1 << 24
@@ -122,7 +138,7 @@ for _l in range(fmt.NUM_LAYERS):
 
 
 # Accepted ranges of the clamped shadows: address -> (lowest, highest)
-ACCEPTED = {REF_RADIUS: (8000, 34560), PV_BIN_SHIFT: (0, 8), PV_WINDOW: (1, 7)}
+ACCEPTED = {REF_RADIUS: (8000, 34560), PV_BIN_SHIFT: (0, 8), PV_WINDOW: (1, 7), SB_TIMEOUT: (1, 0xFFF)}
 for _l in range(fmt.NUM_LAYERS):
     ACCEPTED[HIT_VAR_RPHI_BASE + 4 * _l] = (5, 0xFFFF)
     ACCEPTED[HIT_VAR_Z_BASE + 4 * _l] = (1, 0xFFFF)
