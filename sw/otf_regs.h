@@ -5,7 +5,7 @@
 
 #include <stdint.h>
 
-#define OTF_ID_VALUE 0x4F544611u
+#define OTF_ID_VALUE 0x4F544612u
 #define OTF_ID_MAJOR(id) (((id) >> 4) & 0xFu)
 #define OTF_ID_MINOR(id) ((id) & 0xFu)
 
@@ -54,6 +54,10 @@
 #define OTF_LINK_FULL(i) (0x140u + 4u * (uint32_t)(i))
 #define OTF_BAD_MARKER(i) (0x180u + 4u * (uint32_t)(i))
 #define OTF_VERTICES 0x1B0u
+#define OTF_SB_REMOVED 0x1B4u
+#define OTF_SB_MISSING 0x1B8u
+#define OTF_SB_RX_BAD 0x1BCu
+#define OTF_SB_RX_LOST 0x1C0u
 #define OTF_NUM_LINKS 12u
 
 /* Shadow registers, copied into the inactive bank by COMMIT */
@@ -76,6 +80,12 @@
 #define OTF_PV_WINDOW 0x2A4u
 #define OTF_PV_MIN_SUM 0x2A8u
 #define OTF_PV_WEIGHT(m) (0x2B0u + 4u * (uint32_t)(m))
+#define OTF_SB_CTRL 0x2C0u
+#define OTF_SB_TIMEOUT 0x2C4u
+#define OTF_SB_TOL_QOPT 0x2C8u
+#define OTF_SB_TOL_PHI0 0x2CCu
+#define OTF_SB_TOL_COT 0x2D0u
+#define OTF_SB_TOL_Z0 0x2D4u
 #define OTF_MS_RPHI(l, b) (0x400u + 4u * (16u * (uint32_t)(l) + (uint32_t)(b)))
 #define OTF_MS_Z(l, b) (0x600u + 4u * (16u * (uint32_t)(l) + (uint32_t)(b)))
 
@@ -96,6 +106,16 @@
 #define OTF_PV_BIN_SHIFT_MASK 0xFu
 #define OTF_PV_WINDOW_MASK 0x7u
 #define OTF_PV_MIN_SUM_MASK 0xFFFu
+#define OTF_SB_CTRL_MASK 0x3u
+#define OTF_SB_TIMEOUT_MASK 0xFFFu
+#define OTF_SB_TOL_QOPT_MASK 0xFFFFu
+#define OTF_SB_TOL_PHI0_MASK 0x3FFFFu
+#define OTF_SB_TOL_COT_MASK 0x3FFFu
+#define OTF_SB_TOL_Z0_MASK 0x3FFFu
+
+/* SB_CTRL sides, bit 0 the lower and bit 1 the upper neighbour */
+#define OTF_SB_CTRL_LO_EN (1u << 0)
+#define OTF_SB_CTRL_HI_EN (1u << 1)
 
 /* PV_WEIGHT[m] holds the weight of |q/pT| bucket 4m + j in byte j */
 #define OTF_PV_WEIGHT_REG(k) ((uint32_t)(k) / 4u)
@@ -123,6 +143,12 @@
 #define OTF_PV_WEIGHT1_RESET 0x1114171Cu
 #define OTF_PV_WEIGHT2_RESET 0x0B0C0D0Fu
 #define OTF_PV_WEIGHT3_RESET 0x0809090Au
+#define OTF_SB_CTRL_RESET 0u
+#define OTF_SB_TIMEOUT_RESET 0x100u
+#define OTF_SB_TOL_QOPT_RESET 0x0200u
+#define OTF_SB_TOL_PHI0_RESET 0x00100u
+#define OTF_SB_TOL_COT_RESET 0x0040u
+#define OTF_SB_TOL_Z0_RESET 0x0040u
 
 /* Accepted ranges, a write outside is clamped to the nearest end */
 #define OTF_REF_RADIUS_MIN 8000u
@@ -135,6 +161,8 @@
 #define OTF_PV_BIN_SHIFT_MAX 8u
 #define OTF_PV_WINDOW_MIN 1u
 #define OTF_PV_WINDOW_MAX 7u
+#define OTF_SB_TIMEOUT_MIN 1u
+#define OTF_SB_TIMEOUT_MAX 4095u
 
 /* Geometry table, written only while disabled and idle */
 #define OTF_BLOCK_LAYER(k) (0x300u + 4u * (uint32_t)(k))
@@ -153,5 +181,6 @@
 #define OTF_GEO_BLOCKS 16u
 #define OTF_PV_BUCKETS 16u
 #define OTF_PV_WEIGHT_REGS 4u
+#define OTF_SB_SIDES 2u
 
 #endif
