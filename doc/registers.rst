@@ -437,7 +437,7 @@ covariance invariants for every value that its registers accept.
      - Whole field
      -
    * - SB_TIMEOUT
-     - 1 to 4,095
+     - 1 to 255
      - A write of 0 is stored as 1
 
 The layer radii of the default geometry lie between 250 and 1,080 mm, and the phi variance of a given r-phi

@@ -107,7 +107,7 @@
 #define OTF_PV_WINDOW_MASK 0x7u
 #define OTF_PV_MIN_SUM_MASK 0xFFFu
 #define OTF_SB_CTRL_MASK 0x3u
-#define OTF_SB_TIMEOUT_MASK 0xFFFu
+#define OTF_SB_TIMEOUT_MASK 0xFFu
 #define OTF_SB_TOL_QOPT_MASK 0xFFFFu
 #define OTF_SB_TOL_PHI0_MASK 0x3FFFFu
 #define OTF_SB_TOL_COT_MASK 0x3FFFu
@@ -144,7 +144,7 @@
 #define OTF_PV_WEIGHT2_RESET 0x0B0C0D0Fu
 #define OTF_PV_WEIGHT3_RESET 0x0809090Au
 #define OTF_SB_CTRL_RESET 0u
-#define OTF_SB_TIMEOUT_RESET 0x100u
+#define OTF_SB_TIMEOUT_RESET 0x80u
 #define OTF_SB_TOL_QOPT_RESET 0x0200u
 #define OTF_SB_TOL_PHI0_RESET 0x00100u
 #define OTF_SB_TOL_COT_RESET 0x0040u
@@ -162,7 +162,7 @@
 #define OTF_PV_WINDOW_MIN 1u
 #define OTF_PV_WINDOW_MAX 7u
 #define OTF_SB_TIMEOUT_MIN 1u
-#define OTF_SB_TIMEOUT_MAX 4095u
+#define OTF_SB_TIMEOUT_MAX 255u
 
 /* Geometry table, written only while disabled and idle */
 #define OTF_BLOCK_LAYER(k) (0x300u + 4u * (uint32_t)(k))

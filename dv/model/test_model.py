@@ -1140,14 +1140,14 @@ def test_pvfind():
 def test_registers():
     section("registers")
     check(regs.ID_VALUE == 0x4F544612, "ID of release 1.2")
-    stored = [regs.shadow_value(regs.SB_TIMEOUT, v) for v in (0, 1, 0x100, 0xFFF, 0x1000, 0x1001, 0xFFFFFFFF)]
-    check(stored == [1, 1, 0x100, 0xFFF, 1, 1, 0xFFF], "SB_TIMEOUT stores a 0 as 1 within its 12-bit field")
+    stored = [regs.shadow_value(regs.SB_TIMEOUT, v) for v in (0, 1, 0x80, 0xFF, 0x100, 0x101, 0xFFFFFFFF)]
+    check(stored == [1, 1, 0x80, 0xFF, 1, 1, 0xFF], "SB_TIMEOUT stores a 0 as 1 within its 8-bit field")
     check([regs.shadow_value(a, 0xFFFFFFFF) for a in (regs.SB_CTRL, regs.SB_TOL_QOPT, regs.SB_TOL_PHI0,
                                                       regs.SB_TOL_COT, regs.SB_TOL_Z0)]
           == [0x3, 0xFFFF, 0x3FFFF, 0x3FFF, 0x3FFF], "SB_CTRL and the tolerances take their whole fields")
     bank = regs.Bank()
     check((bank.sb_enable, bank.sb_timeout, bank.sb_tol_qopt, bank.sb_tol_phi0, bank.sb_tol_cot, bank.sb_tol_z0)
-          == (0, 0x100, 0x200, 0x100, 0x40, 0x40), "reset bank holds the sideband reset values")
+          == (0, 0x80, 0x200, 0x100, 0x40, 0x40), "reset bank holds the sideband reset values")
     bank = regs.Bank({regs.SB_CTRL: regs.SB_CTRL_LO_EN | regs.SB_CTRL_HI_EN, regs.SB_TIMEOUT: 7})
     check((bank.sb_enable, bank.sb_timeout) == (3, 7), "a bank takes the sideband shadows")
     counters = [regs.COUNTERS[n] for n in ("SB_REMOVED", "SB_MISSING", "SB_RX_BAD", "SB_RX_LOST")]

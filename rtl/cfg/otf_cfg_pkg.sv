@@ -295,7 +295,7 @@ package otf_cfg_pkg;
     bank.pv_min_sum = PvSumW'(12'h020);
     for (int m = 0; m < PvWeightWords; m++) bank.pv_weight[m*4+:4] = PvWeightDefault[m];
     bank.sb_enable   = '0;
-    bank.sb_timeout  = SbTimeoutW'(12'h100);
+    bank.sb_timeout  = SbTimeoutW'(8'h80);
     bank.sb_tol_qopt = SbQoptW'(16'h0200);
     bank.sb_tol_phi0 = SbPhiW'(18'h00100);
     bank.sb_tol_cot  = SbCotW'(14'h0040);

@@ -93,7 +93,7 @@ SHADOWS = {
     PV_WINDOW: ("pv_window", 3, 3),
     PV_MIN_SUM: ("pv_min_sum", 12, 0x020),
     SB_CTRL: ("sb_enable", 2, 0),
-    SB_TIMEOUT: ("sb_timeout", 12, 0x100),
+    SB_TIMEOUT: ("sb_timeout", 8, 0x80),
     SB_TOL_QOPT: ("sb_tol_qopt", 16, 0x0200),
     SB_TOL_PHI0: ("sb_tol_phi0", 18, 0x00100),
     SB_TOL_COT: ("sb_tol_cot", 14, 0x0040),
@@ -138,7 +138,7 @@ for _l in range(fmt.NUM_LAYERS):
 
 
 # Accepted ranges of the clamped shadows: address -> (lowest, highest)
-ACCEPTED = {REF_RADIUS: (8000, 34560), PV_BIN_SHIFT: (0, 8), PV_WINDOW: (1, 7), SB_TIMEOUT: (1, 0xFFF)}
+ACCEPTED = {REF_RADIUS: (8000, 34560), PV_BIN_SHIFT: (0, 8), PV_WINDOW: (1, 7), SB_TIMEOUT: (1, 0xFF)}
 for _l in range(fmt.NUM_LAYERS):
     ACCEPTED[HIT_VAR_RPHI_BASE + 4 * _l] = (5, 0xFFFF)
     ACCEPTED[HIT_VAR_Z_BASE + 4 * _l] = (1, 0xFFFF)
