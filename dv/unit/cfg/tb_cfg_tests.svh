@@ -8,6 +8,10 @@ localparam logic [15:0] AddrEventsIn = 16'h0100;
 localparam logic [15:0] AddrRefits = 16'h0138;
 localparam logic [15:0] AddrRefitRejected = 16'h013C;
 localparam logic [15:0] AddrVertices = 16'h01B0;
+localparam logic [15:0] AddrSbRemoved = 16'h01B4;
+localparam logic [15:0] AddrSbMissing = 16'h01B8;
+localparam logic [15:0] AddrSbRxBad = 16'h01BC;
+localparam logic [15:0] AddrSbRxLost = 16'h01C0;
 localparam logic [15:0] AddrCounterEnd = 16'h01C4;
 localparam logic [15:0] AddrRefRadius = 16'h020C;
 localparam logic [15:0] AddrQoptCut = 16'h0228;
@@ -18,6 +22,12 @@ localparam logic [15:0] AddrPvBinShift = 16'h02A0;
 localparam logic [15:0] AddrPvWindow = 16'h02A4;
 localparam logic [15:0] AddrPvMinSum = 16'h02A8;
 localparam logic [15:0] AddrPvWeight0 = 16'h02B0;
+localparam logic [15:0] AddrSbCtrl = 16'h02C0;
+localparam logic [15:0] AddrSbTimeout = 16'h02C4;
+localparam logic [15:0] AddrSbTolQopt = 16'h02C8;
+localparam logic [15:0] AddrSbTolPhi0 = 16'h02CC;
+localparam logic [15:0] AddrSbTolCot = 16'h02D0;
+localparam logic [15:0] AddrSbTolZ0 = 16'h02D4;
 localparam logic [15:0] AddrBlockLayer = 16'h0300;
 localparam logic [15:0] AddrGeoAddr = 16'h0380;
 localparam logic [15:0] AddrGeoData = 16'h0384;
@@ -159,3 +169,4 @@ endtask
 
 `include "tb_cfg_vertex.svh"
 `include "tb_cfg_tests2.svh"
+`include "tb_cfg_sideband.svh"

@@ -199,11 +199,15 @@ task automatic check_presetn_alone();
     stat_t s = '0;
     s.refit = 1'b1;
     s.refit_reject = 1'b1;
+    s.sb_removed = 1'b1;
+    s.sb_rx_lost = 2'b11;
     pulse_stat(s);
   end
   repeat (2) @(posedge clk);
   check_reg(AddrRefits, 32'h1, 32'hFFFF_FFFF);
   check_reg(AddrRefitRejected, 32'h1, 32'hFFFF_FFFF);
+  check_reg(AddrSbRemoved, 32'h1, 32'hFFFF_FFFF);
+  check_reg(AddrSbRxLost, 32'h2, 32'hFFFF_FFFF);
   pulse_resets(1'b1, 1'b0, 3);
 
   // First access in the first cycle after the reset ends
@@ -407,6 +411,7 @@ initial begin
 
   check_reset_values("power-on");
   check_pv_power_on("power-on");
+  check_sb_power_on("power-on");
   check_address_space();
   check_access_types();
   check_strobes();
@@ -419,12 +424,17 @@ initial begin
   check_pv_ranges();
   check_pv_banks();
   check_two_endings();
+  check_sb_strobes();
+  check_sb_timeout_clamp();
+  check_sb_banks();
+  check_sb_counters();
 
   // Power-on again restores banks and BLOCK_LAYER
   pulse_resets(1'b1, 1'b1, 4);
   while (!apb_rst_done) @(posedge clk);
   check_reset_values("power-on again");
   check_pv_power_on("power-on again");
+  check_sb_power_on("power-on again");
   if (cfg_if.active_bank !== 1'b0 || cfg_if.bank[0] !== cfg_if.bank[1]) fail("banks not restored");
   if (cfg_if.bank[0].qopt_cut !== 16'(reset_value(AddrQoptCut))) fail("bank not at its reset value");
 
