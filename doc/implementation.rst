@@ -67,7 +67,7 @@ Flow settings
    Floorplan and routing, Set per unit (see Layout settings)
 
 The flow fails when an inferred memory above 4096 bits is left to flops. The two configuration banks of
-``otf_cfg`` are read whole every cycle, so they must be flops, and the flow sees them as one 2 x 3565 array.
+``otf_cfg`` are read whole every cycle, so they must be flops, and the flow sees them as one 2 x 3784 array.
 The limit is raised for that unit and for the whole block, and also for ``otf_select``, whose retirement FIFO
 stays in flops (Worst paths), and for ``otf_pvfind``, whose reciprocal table of 256 entries of 17 bits is
 mapped to logic.
@@ -434,7 +434,7 @@ utilization counts the macros but not their halos. The Hough array has 102 macro
 The ports of each unit are placed on the side of the die that faces their neighbour, in the order of the data
 path: upstream ports on the left, downstream ports on the right, the bins of the Hough array on the top of the
 scan, and the configuration, status and reset ports on the bottom. Ports that are not named stay free.
-``otf_cfg`` drives both configuration banks as ports, about 7,600 pins, more than one layer per side can hold
+``otf_cfg`` drives both configuration banks as ports, about 8,100 pins, more than one layer per side can hold
 at its size (the pin placer found 6,588 slots on M4 and M5 around the 160 um die of ``otf_egress``), so its
 pins use two layers in each direction and only its APB ports are fixed. ``syn/pins.tcl`` fails when a unit
 file names a port that the unit does not have.

@@ -563,7 +563,9 @@ Unit testbenches
      - Every register's reset value and access type, byte strobes, PSLVERR cases, COMMIT with events in
        flight, table writes while enabled, first access after each reset. Every register of the accepted
        ranges is written below, at and above both ends of its range and read back, byte writes are clamped
-       after the merge, and a commit copies the clamped values into the bank
+       after the merge, and a commit copies the clamped values into the bank. The sideband shadows take every
+       byte strobe pattern and two commits copy them into each bank in turn. The sideband counters are pulsed
+       with one side and with both sides in a cycle, which must count 2, and saturate
 
 Checkers
 --------

@@ -57,8 +57,9 @@ The specification is `doc/interface.rst`, which includes the unit sections, and 
 ## Builds
 
 Release 1.1 ships the four combinations of FIT_D0 (five-parameter fit) and HIT_DROP_REFIT (refit stage).
-It is release 1.0, which has every feature of the requirements, with the primary-vertex finder added. The ID
-register reads 0x4F544611, whose low byte is the version. The vertex finder is present in every build.
+It is release 1.0, which has every feature of the requirements, with the primary-vertex finder added. Release
+1.2 adds the registers and counters of sideband duplicate removal, and its ID register reads 0x4F544612, whose
+low byte is the version. The vertex finder is present in every build.
 
 | FIT_D0 | HIT_DROP_REFIT | Build | Checked by |
 |---|---|---|---|
