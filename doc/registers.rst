@@ -479,7 +479,7 @@ Counters
 
 Every counter is 32 bits, read-only, and saturates at 0xFFFFFFFF. The counters are cleared by ``presetn``
 and by CTRL.CLEAR_COUNTERS, not by ``rst_n``. An increment in the cycle of a clear is lost. A counter fed by
-a per-link pulse vector advances by the number of links that pulse in one cycle.
+a per-link or per-side pulse vector advances by the number of links or sides that pulse in one cycle.
 
 .. list-table::
    :header-rows: 1
