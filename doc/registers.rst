@@ -103,7 +103,7 @@ value loaded into both banks at power-on.
      - RO
      - 0x4F544612
      - Block identifier. Bits 31:8 hold 0x4F5446 ("OTF" in ASCII), bits 7:4 the major and bits 3:0 the minor
-       version of the release (1.1)
+       version of the release (1.2)
    * - 0x004
      - CTRL.ENABLE
      - 0
@@ -436,6 +436,9 @@ covariance invariants for every value that its registers accept.
    * - PV_MIN_SUM, PV_WEIGHT[m]
      - Whole field
      -
+   * - SB_TIMEOUT
+     - 1 to 255
+     - A write of 0 is stored as 1
 
 The layer radii of the default geometry lie between 250 and 1,080 mm, and the phi variance of a given r-phi
 resolution is smallest at the largest radius, so the lower end of HIT_VAR_RPHI holds for every layer. The
@@ -476,7 +479,7 @@ Counters
 
 Every counter is 32 bits, read-only, and saturates at 0xFFFFFFFF. The counters are cleared by ``presetn``
 and by CTRL.CLEAR_COUNTERS, not by ``rst_n``. An increment in the cycle of a clear is lost. A counter fed by
-a per-link pulse vector advances by the number of links that pulse in one cycle.
+a per-link or per-side pulse vector advances by the number of links or sides that pulse in one cycle.
 
 .. list-table::
    :header-rows: 1
