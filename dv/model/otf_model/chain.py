@@ -11,6 +11,7 @@ from . import refit as refit_unit
 from . import regs
 from . import scan
 from . import select as select_unit
+from . import sideband as sideband_unit
 from .formats import Flag
 
 
@@ -46,6 +47,7 @@ class Chain:
 
     # Resets
     def power_on(self):
+        self.sideband = sideband_unit.Sideband()
         self.shadows = regs.default_shadows()
         self.banks = [regs.Bank(), regs.Bank()]
         self.active = 0
@@ -70,9 +72,11 @@ class Chain:
         self.refit_rejected = 0
         self.trailer_lost = 0
         self.vertices = 0
+        self.sideband.clear_counters()
 
     def reset_datapath(self):
         self.ingress = ingress_unit.Ingress(self.counters)
+        self.sideband.reset_datapath()
         self.leftover = 0
 
     def reset_apb(self):
@@ -126,7 +130,7 @@ class Chain:
 
     def counter_values(self):
         c = self.counters
-        return {
+        values = {
             "EVENTS_IN": c.events_in,
             "EVENTS_OUT": self.events_out,
             "EVENTS_DROPPED": self.events_dropped,
@@ -145,6 +149,9 @@ class Chain:
             "STALE_MARKER": c.stale_marker,
             "VERTICES": self.vertices,
         }
+        if "SB_REMOVED" in regs.COUNTERS:
+            values.update(self.sideband.counter_values())
+        return values
 
     def link_counter_values(self):
         out = {}
@@ -186,7 +193,7 @@ class Chain:
         if drop:
             # spec: the start record of a dropped event already carries BIN_FULL
             result.dropped = True
-            self.egress.dropped(record, flags, lost)
+            self.egress.dropped(record, flags, lost, sideband_unit.bank_settings(bank))
         else:
             candidates, capped = scan.sweep(array, bank.majority, record.bank, 0, positions)
             if capped:
@@ -210,7 +217,8 @@ class Chain:
                 retirements.append(retirement)
                 if self.keep_results:
                     result.tracks.append(track)
-            self.egress.sent(record, flags, len(candidates), retirements, pvfind.bank_settings(bank))
+            self.egress.sent(record, flags, len(candidates), retirements, pvfind.bank_settings(bank),
+                             sideband_unit.bank_settings(bank))
             if refit_unit.event_counts is not None:
                 refit_unit.event_counts.append((record.tag, result.refits, result.refit_fails))
             result.candidates = candidates
@@ -234,14 +242,15 @@ class Chain:
             refit_unit.journal.append(decision)
         return refitted, decision
 
-    def run_events(self, streams, dropped=(), actions=None, late=None, lost=(), discards=None):
+    def run_events(self, streams, dropped=(), actions=None, late=None, lost=(), discards=None, windows=None):
         """Feed link beat streams; return the expected output words of the complete events.
 
         dropped holds the numbers of the events that find no event slot, actions maps an event
         number to register writes made before it opens, and late maps an event number to the mask
         of links that miss its marker timeout. lost holds the dropped events whose trailer finds
         the drop record queue full. discards maps a link to the positions in its stream of the beats
-        that a full FIFO drops.
+        that a full FIFO drops. windows maps an event number to the sideband Window of its cycles.
+        Neighbour beats are given to self.sideband beforehand.
         """
         self.egress = egress_unit.Egress()
         self.ingress.push(streams, discards)
@@ -259,13 +268,14 @@ class Chain:
                 break
             if record.late_links:
                 self.late_links = record.late_links
+            record.number = number
             self.process(record, drop=number in dropped or number in lost,
                          lost=number in lost)
             number += 1
         enabled = self.banks[self.active].link_enable if self.enabled else 0
         self.leftover = sum(len(self.ingress.fifo[link]) for link in range(fmt.NUM_LINKS)
                             if enabled >> link & 1)
-        words = self.egress.words()
+        words = self.egress.words(self.sideband, windows)
         self.events_out += self.egress.events_out
         self.events_dropped += self.egress.events_dropped
         self.trailer_lost += self.egress.trailer_lost

@@ -54,6 +54,8 @@ class Flag:
     BAD_HIT = 11
     TRAILER_LOST = 12
     NO_VERTEX = 13
+    SB_LO_MISSING = 14
+    SB_HI_MISSING = 15
 
 
 def mask(width):
@@ -140,7 +142,7 @@ TRACK_WORD = Packed("track_word_t", [
 TRAILER_WORD = Packed("trailer_word_t", [
     ("is_trailer", 1), ("tag", 8), ("track_count", 8), ("cand_count", 8),
     ("hit_count", 12), ("bank", 1), ("flags", 16), ("late_links", 12),
-    ("vtx_z0", 16, True), ("vtx_sum", 12), ("vtx_tracks", 8), ("rsvd", 26)])
+    ("vtx_z0", 16, True), ("vtx_sum", 12), ("vtx_tracks", 8), ("sb_removed", 8), ("rsvd", 18)])
 
 
 def hit_beat(module_id, u, v, bend):

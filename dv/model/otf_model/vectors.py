@@ -5,6 +5,7 @@ import random
 
 from . import formats as fmt
 from . import regs
+from . import sideband as sb
 from .chain import Chain
 
 RESET_CYCLES = 16
@@ -14,6 +15,7 @@ DRAIN_CYCLES = 2400
 DRAIN_PER_WORD = 2
 END_MARGIN = 4000
 LATE_MARGIN = 150
+SIDEBAND_DRAIN = 400
 
 
 class Timing:
@@ -39,12 +41,27 @@ class Config:
         self.disable_first = disable_first
 
 
+class Neighbours:
+    """Beats that the neighbour chips send on the sideband receive links during a run of events.
+
+    groups[side] is a list of beat groups in the order sent, each a dict with number (the event after whose
+    last link beat the group is placed), beats as (tlast, tdata) or (tlast, tdata, lost), and optionally delay
+    (fixed cycles after that beat) or late (sent once the event's timeout has surely expired). Other groups
+    start a delay drawn from delays[side] with seed. lost marks a beat that finds the receive FIFO full.
+    """
+
+    def __init__(self, groups, delays=((20, 60), (20, 60)), seed=1):
+        self.groups = [list(groups[side]) for side in sb.SIDES]
+        self.delays = [tuple(delay) for delay in delays]
+        self.seed = seed
+
+
 class Events:
     """A run of events on the links, with output stalls during it."""
 
     def __init__(self, events, timing=None, stalls=None, backpressure=None,
                  dropped=None, drain=True, mid_writes=None, late=None, lost=None, primer=None,
-                 discards=None):
+                 discards=None, neighbours=None):
         self.events = list(events)
         self.timing = timing or Timing()
         self.stalls = list(stalls or [])
@@ -57,6 +74,7 @@ class Events:
         self.primer = dict(primer or {})
         # Event number to link to beat positions in that event, -1 for the marker
         self.discards = dict(discards or {})
+        self.neighbours = neighbours
 
 
 class Reset:
@@ -122,6 +140,10 @@ class _Writer:
         self.apb_cycle = 0
         self.apb_busy = 0
         self.link_free = [0] * fmt.NUM_LINKS
+        self.sb_rx = []
+        self.sb_tx = [[], []]
+        self.sb_free = [0, 0]
+        self.event_last = []
         self.need_primer = True
         self.primed = [[] for _ in range(fmt.NUM_LINKS)]
         self.written_shadows = set()
@@ -307,6 +329,8 @@ class _Writer:
         timing = phase.timing
         rng = random.Random(timing.seed)
         events = phase.events
+        self.event_last = []
+        self.phase_base = self.cycle
         if not events:
             return self.cycle
         streams = [[] for _ in range(fmt.NUM_LINKS)]
@@ -318,6 +342,7 @@ class _Writer:
         base = self.cycle
         last = base
         for number, event in enumerate(events):
+            event_last = base
             if number in phase.mid_writes:
                 self.apb_at(base + number * timing.period)
                 for addr, data in phase.mid_writes[number].items():
@@ -343,7 +368,9 @@ class _Writer:
                     self.links.append((cycle, link, tlast, tdata))
                     self.link_free[link] = cycle + 1 + timing.gap
                     last = max(last, cycle)
+                    event_last = max(event_last, cycle)
                     cycle = self.link_free[link]
+            self.event_last.append(event_last)
         for start, length in phase.stalls:
             self.ctrl.append("{} READY 0".format(base + start))
             self.ctrl.append("{} READY 1".format(base + start + length))
@@ -352,8 +379,46 @@ class _Writer:
             self.ctrl.append("{} BP {}".format(base, phase.backpressure))
         return last
 
+    def windows(self, phase):
+        """Sideband cycles of each event, with the trailers held back until the end of any stall over them."""
+        stall_end = max([self.phase_base + start + length for start, length in phase.stalls], default=0)
+        out = {}
+        for number, last in enumerate(self.event_last):
+            out[number] = sb.Window(last, max(last, stall_end) + sb.TRAILER_BOUND)
+        return out
+
+    def neighbour_beats(self, phase):
+        """Place the neighbours' beats after the events' last link beats and give them to the model."""
+        neighbours = phase.neighbours
+        if neighbours is None:
+            return
+        rng = random.Random(neighbours.seed)
+        timeout = sb.bank_settings(self.model.banks[self.model.active]).timeout
+        for side in sb.SIDES:
+            placed = []
+            low, high = neighbours.delays[side]
+            for group in neighbours.groups[side]:
+                anchor = self.event_last[group["number"]]
+                if group.get("late"):
+                    start = anchor + sb.TRAILER_BOUND + timeout + sb.RX_MARGIN
+                elif "delay" in group:
+                    start = anchor + group["delay"]
+                else:
+                    start = anchor + rng.randint(low, high)
+                cycle = max(self.sb_free[side], start)
+                for beat in group["beats"]:
+                    lost = beat[2] if len(beat) > 2 else False
+                    placed.append((cycle, beat[0], beat[1], lost))
+                    self.sb_rx.append((cycle, side, beat[0], beat[1]))
+                    cycle += 1
+                self.sb_free[side] = cycle
+            self.model.sideband.receive(side, placed)
+
     def events(self, phase):
         last = self.beats(phase)
+        windows = self.windows(phase)
+        self.neighbour_beats(phase)
+        self.model.sideband.waited = False
         streams = self.primed
         discards = {}
         for number, event in enumerate(phase.events):
@@ -363,7 +428,10 @@ class _Writer:
                     discards.setdefault(link, set()).add(len(streams[link]) + position % len(beats))
                 streams[link].extend(beats)
         words = self.model.run_events(streams, dropped=phase.dropped, actions=phase.mid_writes,
-                                      late=phase.late, lost=phase.lost, discards=discards)
+                                      late=phase.late, lost=phase.lost, discards=discards, windows=windows)
+        sent = self.model.sideband.take_tx()
+        for side in sb.SIDES:
+            self.sb_tx[side].extend(sent[side])
         if self.model.leftover:
             # Beats left on the links would open an event that only a timeout can close
             raise ValueError("{}: {} beats remain on the links after the run".format(
@@ -375,6 +443,9 @@ class _Writer:
             self.cycle += DRAIN_CYCLES + DRAIN_PER_WORD * len(words)
             if phase.backpressure:
                 self.cycle += DRAIN_PER_WORD * len(words) * 4
+            # Let the events that wait for a sideband timeout leave
+            if self.model.sideband.waited:
+                self.cycle = max(self.cycle, self.model.sideband.latest + SIDEBAND_DRAIN)
         if phase.backpressure:
             self.ctrl.append("{} BP 0".format(self.cycle))
         self.apb_cycle = max(self.apb_cycle, self.cycle)
@@ -394,8 +465,11 @@ class _Writer:
             self.read(regs.BLOCK_LAYER_BASE + 4 * block, layer)
         self.error_accesses()
         self.read(regs.ID, regs.ID_VALUE)
+        uncertain = set(self.model.uncertain)
+        if self.model.sideband.unreleased_bad():
+            uncertain.add("SB_RX_BAD")
         for name, value in self.model.counter_values().items():
-            self.read(regs.COUNTERS[name], value, 0 if name in self.model.uncertain else 0xFFFFFFFF)
+            self.read(regs.COUNTERS[name], value, 0 if name in uncertain else 0xFFFFFFFF)
         for addr, value in sorted(self.model.link_counter_values().items()):
             self.read(addr, value)
 
@@ -437,7 +511,12 @@ class _Writer:
 
 
 def write_case(scenario, folder):
-    """Write links.vec, apb.vec, ctrl.vec and expect.vec; return the expected words."""
+    """Write links.vec, apb.vec, ctrl.vec, expect.vec, sb_rx.vec and sb_tx.vec; return the expected words."""
+    return write_case_files(scenario, folder).expect
+
+
+def write_case_files(scenario, folder):
+    """Write the vector files of a case and return the writer, which holds what the model made."""
     os.makedirs(folder, exist_ok=True)
     writer = _Writer(scenario)
     writer.run()
@@ -468,7 +547,19 @@ def write_case(scenario, folder):
                 out.write("M {} {}\n".format(_hex(item[1], 32), _hex(item[2], 32)))
             else:
                 out.write("{} {}\n".format(item[0], _hex(item[1], 32)))
-    return writer.expect
+
+    rx = sorted(writer.sb_rx, key=lambda item: (item[0], item[1]))
+    with open(os.path.join(folder, "sb_rx.vec"), "w") as out:
+        out.write("# {} cycle side tlast tdata\n".format(scenario.name))
+        for cycle, side, tlast, tdata in rx:
+            out.write("{} {} {} {}\n".format(cycle, side, tlast, _hex(tdata, 16)))
+
+    with open(os.path.join(folder, "sb_tx.vec"), "w") as out:
+        out.write("# {} side tlast tdata, in order per side\n".format(scenario.name))
+        for side in sb.SIDES:
+            for tlast, tdata in writer.sb_tx[side]:
+                out.write("{} {} {}\n".format(side, tlast, _hex(tdata, 16)))
+    return writer
 
 
 # Link stream edits for error cases

@@ -1,0 +1,316 @@
+# Sideband duplicate removal
+
+from . import formats as fmt
+from . import regs
+from .formats import Flag
+
+LOWER = 0
+UPPER = 1
+SIDES = (LOWER, UPPER)
+CAP = 32
+RX_DEPTH = 128
+BUF_DEPTH = 256
+SECTOR_PHI0 = 45752
+
+TRACK_BEAT = fmt.Packed("sb_track_t", [
+    ("rsvd", 2), ("z0", 14, True), ("cot_theta", 14, True), ("phi0", 18, True), ("qopt", 16, True)])
+MARKER_BEAT = fmt.Packed("sb_marker_t", [("rsvd", 47), ("dropped", 1), ("count", 8), ("tag", 8)])
+
+MISSING_FLAGS = (Flag.SB_LO_MISSING, Flag.SB_HI_MISSING)
+FLAGS_LSB = fmt.TRAILER_WORD.by_name["flags"][2]
+
+# Timing rules of a case, in cycles from the cycle in which a beat or an event's last link beat is driven
+# RX_MARGIN covers the input registers and the load of a neighbour event behind a full receive FIFO.
+# TRAILER_BOUND bounds the entry of an event's trailer into the event buffer after its last link beat, above the
+# 1,440-cycle latency limit, for an event that is not held back behind an undecided one.
+RX_MARGIN = 160
+TRAILER_BOUND = 2000
+
+# Settings of a bank when the register map has no sideband registers
+RESET_SETTINGS = {"enable": 0, "timeout": 0x100, "qopt": 0x200, "phi0": 0x100, "cot": 0x40, "z0": 0x40}
+
+
+class Settings:
+    __slots__ = ("enable", "timeout", "qopt", "phi0", "cot", "z0")
+
+    def __init__(self, enable=0, timeout=0x100, qopt=0x200, phi0=0x100, cot=0x40, z0=0x40):
+        self.enable = enable
+        self.timeout = timeout
+        self.qopt = qopt
+        self.phi0 = phi0
+        self.cot = cot
+        self.z0 = z0
+
+    def enabled(self, side):
+        return bool(self.enable >> side & 1)
+
+
+def bank_settings(bank):
+    """Sideband settings of a configuration bank."""
+    if not hasattr(regs, "SB_CTRL"):
+        return Settings(**RESET_SETTINGS)
+    values = bank.values
+    return Settings(enable=values[regs.SB_CTRL] & 3, timeout=values[regs.SB_TIMEOUT],
+                    qopt=values[regs.SB_TOL_QOPT], phi0=values[regs.SB_TOL_PHI0],
+                    cot=values[regs.SB_TOL_COT], z0=values[regs.SB_TOL_Z0])
+
+
+def tag_difference(neighbour, own):
+    """(m - t) mod 256 as a signed value from -128 to 127."""
+    return fmt.to_signed((neighbour - own) & fmt.TAG_MASK, 8)
+
+
+def track_beat(word):
+    """Sideband beat of a track word: z0 and cot_theta lose their two low bits."""
+    track = fmt.TRACK_WORD.unpack(word)
+    return TRACK_BEAT.pack(z0=track["z0"] >> 2, cot_theta=track["cot_theta"] >> 2, phi0=track["phi0"],
+                           qopt=track["qopt"])
+
+
+def marker_beat(tag, count, dropped=0):
+    return MARKER_BEAT.pack(dropped=dropped, count=count, tag=tag)
+
+
+def beat_fields(tdata):
+    return TRACK_BEAT.unpack(tdata)
+
+
+def with_field(trailer, name, value):
+    return (trailer & ~fmt.TRAILER_WORD.field_mask(name)) | fmt.TRAILER_WORD.pack(**{name: value})
+
+
+def side_of(phi0):
+    return LOWER if phi0 < 0 else UPPER
+
+
+def matches(own, other, side, settings):
+    """Compare two beat field sets under the tolerances; the neighbour's phi0 is moved into the own frame."""
+    shift = -SECTOR_PHI0 if side == LOWER else SECTOR_PHI0
+    return (abs(own["qopt"] - other["qopt"]) <= settings.qopt
+            and abs(own["phi0"] - other["phi0"] + shift) <= settings.phi0
+            and abs(own["cot_theta"] - other["cot_theta"]) <= settings.cot
+            and abs(own["z0"] - other["z0"]) <= settings.z0)
+
+
+def neighbour_owns(own, other, side):
+    """The pair belongs to the neighbour: the lower sector takes a phi0 sum of zero or less."""
+    total = own["phi0"] + other["phi0"]
+    return total <= 0 if side == LOWER else total > 0
+
+
+class RxEvent:
+    """One neighbour event as the hold register keeps it."""
+
+    __slots__ = ("tag", "dropped", "bad", "tracks", "cycle", "reasons")
+
+    def __init__(self, tag, dropped, bad, tracks, cycle, reasons):
+        self.tag = tag
+        self.dropped = dropped
+        self.bad = bad
+        self.tracks = tracks
+        self.cycle = cycle
+        self.reasons = reasons
+
+
+class Window:
+    """Cycles of an own event: its last link beat, and the latest entry of its trailer into the buffer."""
+
+    __slots__ = ("last_beat", "entry_bound")
+
+    def __init__(self, last_beat, entry_bound=None):
+        self.last_beat = last_beat
+        self.entry_bound = last_beat + TRAILER_BOUND if entry_bound is None else entry_bound
+
+
+class Decision:
+    """What the unit decided for one own event, kept for tests and case reports."""
+
+    __slots__ = ("tag", "sent", "needed", "missing", "removed", "reasons")
+
+    def __init__(self, tag):
+        self.tag = tag
+        self.sent = [0, 0]
+        self.needed = [False, False]
+        self.missing = [False, False]
+        self.removed = []
+        self.reasons = [None, None]
+
+
+class Sideband:
+    """Sending, receiving and the decision of otf_sideband, event by event in output order.
+
+    Neighbour beats are given with the cycle in which they are driven and a flag for the beats that a full
+    FIFO loses, both from the case writer. Own events may come with a Window; without one, every neighbour
+    event received is taken as held in time.
+    """
+
+    def __init__(self):
+        self.clear_counters()
+        self.reset_datapath()
+        self.decisions = []
+        self.tx = [[], []]
+
+    def clear_counters(self):
+        self.removed = 0
+        self.missing = 0
+        self.rx_bad = 0
+        self.rx_lost = 0
+
+    def reset_datapath(self):
+        self.pending = [[], []]
+        self.partial = [self._empty_partial() for _ in SIDES]
+        self.latest = 0
+        self.last_decided = None
+        self.waited = False
+
+    @staticmethod
+    def _empty_partial():
+        return {"tracks": [], "beats": 0, "lost": False}
+
+    def counter_values(self):
+        return {"SB_REMOVED": self.removed, "SB_MISSING": self.missing, "SB_RX_BAD": self.rx_bad,
+                "SB_RX_LOST": self.rx_lost}
+
+    # Receiving
+    def receive(self, side, beats):
+        """Take neighbour beats of one side in arrival order, each (cycle, tlast, tdata, lost)."""
+        for cycle, tlast, tdata, lost in beats:
+            partial = self.partial[side]
+            if lost:
+                self.rx_lost += 1
+                partial["lost"] = True
+                continue
+            if not tlast:
+                partial["beats"] += 1
+                if len(partial["tracks"]) < CAP:
+                    partial["tracks"].append(beat_fields(tdata))
+                continue
+            marker = MARKER_BEAT.unpack(tdata)
+            reasons = []
+            if partial["beats"] > CAP:
+                reasons.append("more than {} tracks".format(CAP))
+            if marker["count"] != min(partial["beats"], CAP):
+                reasons.append("count {} for {} tracks".format(marker["count"], partial["beats"]))
+            if partial["lost"]:
+                reasons.append("lost beat")
+            self.pending[side].append(RxEvent(marker["tag"], marker["dropped"], bool(reasons),
+                                              partial["tracks"], cycle, reasons))
+            self.partial[side] = self._empty_partial()
+
+    def _release(self, side, tag, before):
+        """Release the held events of tag or older that surely arrived before the cycle given."""
+        queue = self.pending[side]
+        while queue:
+            event = queue[0]
+            if tag_difference(event.tag, tag) > 0:
+                break
+            if before is not None and event.cycle is not None and event.cycle + RX_MARGIN > before:
+                break
+            queue.pop(0)
+            if event.bad:
+                self.rx_bad += 1
+
+    def _held(self, side, tag, window, settings):
+        """The side's state for an own event that needs it: the held event, or None and why it is missing."""
+        for event in self.pending[side]:
+            difference = tag_difference(event.tag, tag)
+            if difference < 0:
+                continue
+            if difference > 0:
+                return None, "newer tag {}".format(event.tag)
+            if window is not None and event.cycle is not None:
+                if event.cycle + RX_MARGIN > window.last_beat + 1 + settings.timeout:
+                    if event.cycle < self.latest:
+                        raise ValueError("the marker of tag {} at cycle {} may or may not beat the timeout, "
+                                         "which expires between {} and {}".format(
+                                             tag, event.cycle, window.last_beat + 1 + settings.timeout,
+                                             self.latest))
+                    return None, "timeout"
+            if event.bad:
+                return None, "bad: " + ", ".join(event.reasons)
+            return event, None
+        return None, "timeout"
+
+    # Sending and decision
+    def event(self, tracks, trailer, settings, window=None):
+        """Kept track words, the changed trailer and the beats sent for one own event."""
+        header = fmt.TRAILER_WORD.unpack(trailer)
+        tag = header["tag"]
+        dropped = header["flags"] >> Flag.DROPPED & 1
+        decision = Decision(tag)
+        sent = [[], []]
+        for index, word in enumerate(tracks):
+            track = fmt.TRACK_WORD.unpack(word)
+            if not track["flag_overlap"]:
+                continue
+            side = side_of(track["phi0"])
+            if not settings.enabled(side) or len(sent[side]) >= CAP:
+                continue
+            beat = track_beat(word)
+            sent[side].append((index, beat_fields(beat)))
+            self.tx[side].append((0, beat))
+        for side in SIDES:
+            if settings.enabled(side):
+                self.tx[side].append((1, marker_beat(tag, len(sent[side]), dropped)))
+            decision.sent[side] = len(sent[side])
+
+        # Wait for the needed sides
+        needed = [bool(sent[side]) for side in SIDES]
+        decision.needed = needed
+        if window is not None:
+            self.latest = max(self.latest, window.entry_bound)
+            if any(needed):
+                self.latest += settings.timeout
+                self.waited = True
+        held = [None, None]
+        for side in SIDES:
+            if needed[side]:
+                held[side], decision.reasons[side] = self._held(side, tag, window, settings)
+                decision.missing[side] = held[side] is None
+
+        # Remove the own tracks that a neighbour's track owns
+        removed = set()
+        for side in SIDES:
+            if held[side] is None:
+                continue
+            for index, own in sent[side]:
+                if any(matches(own, other, side, settings) and neighbour_owns(own, other, side)
+                       for other in held[side].tracks):
+                    removed.add(index)
+        decision.removed = sorted(removed)
+
+        before = None if window is None else window.last_beat + 1
+        for side in SIDES:
+            self._release(side, tag, before)
+        self.last_decided = tag
+
+        self.removed += len(removed)
+        self.missing += sum(decision.missing)
+        self.decisions.append(decision)
+        kept = [word for index, word in enumerate(tracks) if index not in removed]
+        word = trailer
+        if removed:
+            word = with_field(word, "track_count", header["track_count"] - len(removed))
+            word = with_field(word, "sb_removed", len(removed))
+        for side in SIDES:
+            if decision.missing[side]:
+                word |= 1 << (FLAGS_LSB + MISSING_FLAGS[side])
+        return kept, word
+
+    def unreleased_bad(self):
+        """Bad events left held at the end that the last decision may have released, for a counter mask."""
+        if self.last_decided is None:
+            return False
+        for side in SIDES:
+            for event in self.pending[side]:
+                if tag_difference(event.tag, self.last_decided) > 0:
+                    break
+                if event.bad and (event.cycle is None or event.cycle < self.latest):
+                    return True
+        return False
+
+    def take_tx(self):
+        """Beats sent since the last call, per side."""
+        out = self.tx
+        self.tx = [[], []]
+        return out
