@@ -83,9 +83,17 @@ def side_of(phi0):
     return LOWER if phi0 < 0 else UPPER
 
 
+def frame_shift(side):
+    """SectorPhi0 term of dp, which moves the neighbour's phi0 into the own frame."""
+    return SECTOR_PHI0 if side == LOWER else -SECTOR_PHI0
+
+
 def matches(own, other, side, settings):
-    """Compare two beat field sets under the tolerances; the neighbour's phi0 is moved into the own frame."""
-    shift = -SECTOR_PHI0 if side == LOWER else SECTOR_PHI0
+    """Compare two beat field sets under the tolerances."""
+    # Take the neighbour's phi0 into the own frame. The lower neighbour's centre lies SectorPhi0 below the own
+    # one, so its phi0 of a track is larger by SectorPhi0 and dp adds SectorPhi0 back. The opposite sign would
+    # pair tracks two sectors apart and never the two copies of one track.
+    shift = frame_shift(side)
     return (abs(own["qopt"] - other["qopt"]) <= settings.qopt
             and abs(own["phi0"] - other["phi0"] + shift) <= settings.phi0
             and abs(own["cot_theta"] - other["cot_theta"]) <= settings.cot
@@ -149,6 +157,7 @@ class Sideband:
         self.reset_datapath()
         self.decisions = []
         self.tx = [[], []]
+        self.received = []
 
     def clear_counters(self):
         self.removed = 0
@@ -193,8 +202,9 @@ class Sideband:
                 reasons.append("count {} for {} tracks".format(marker["count"], partial["beats"]))
             if partial["lost"]:
                 reasons.append("lost beat")
-            self.pending[side].append(RxEvent(marker["tag"], marker["dropped"], bool(reasons),
-                                              partial["tracks"], cycle, reasons))
+            event = RxEvent(marker["tag"], marker["dropped"], bool(reasons), partial["tracks"], cycle, reasons)
+            self.pending[side].append(event)
+            self.received.append((side, event))
             self.partial[side] = self._empty_partial()
 
     def _release(self, side, tag, before):

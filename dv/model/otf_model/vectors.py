@@ -141,8 +141,11 @@ class _Writer:
         self.apb_busy = 0
         self.link_free = [0] * fmt.NUM_LINKS
         self.sb_rx = []
+        self.sb_rx_lost = []
         self.sb_tx = [[], []]
         self.sb_free = [0, 0]
+        self.sb_tx_runs = []
+        self.sb_windows = []
         self.event_last = []
         self.need_primer = True
         self.primed = [[] for _ in range(fmt.NUM_LINKS)]
@@ -410,6 +413,7 @@ class _Writer:
                     lost = beat[2] if len(beat) > 2 else False
                     placed.append((cycle, beat[0], beat[1], lost))
                     self.sb_rx.append((cycle, side, beat[0], beat[1]))
+                    self.sb_rx_lost.append(lost)
                     cycle += 1
                 self.sb_free[side] = cycle
             self.model.sideband.receive(side, placed)
@@ -430,6 +434,8 @@ class _Writer:
         words = self.model.run_events(streams, dropped=phase.dropped, actions=phase.mid_writes,
                                       late=phase.late, lost=phase.lost, discards=discards, windows=windows)
         sent = self.model.sideband.take_tx()
+        self.sb_tx_runs.append(sent)
+        self.sb_windows.append(windows)
         for side in sb.SIDES:
             self.sb_tx[side].extend(sent[side])
         if self.model.leftover:
