@@ -25,6 +25,9 @@ NUM_NOISE = 120
 HARD_SCATTER = (10, 2.0, 100.0, 2)
 PILEUP = (3, 1.0, 100.0, 3)
 NUM_PILEUP = 30
+
+# Three-sector mode: the part of each neighbour sector next to the edge that also gets tracks
+EDGE_DEG = 6.0
 NUM_LINKS = 12
 NUM_LAYERS = 6
 MAX_HITS = 2048
@@ -422,12 +425,12 @@ def make_track(track_id, qopt, phi0, cot_theta, z0, d0=0.0, forced=False):
                  cot_theta, z0, d0, phi_at_radius(qopt, phi0, REF_RADIUS), forced)
 
 
-def _random_tracks(rng, sector_phi, count, first_id, pt_min=PT_MIN, pt_max=PT_MAX):
+def _random_tracks(rng, sector_phi, count, first_id, pt_min=PT_MIN, pt_max=PT_MAX, half_width=0.5 * SECTOR_WIDTH):
     inv_pt = rng.uniform(1.0 / pt_max, 1.0 / pt_min, count)
     charge = rng.choice((-1, 1), count)
     eta = rng.uniform(-ETA_MAX, ETA_MAX, count)
     z0 = rng.normal(0.0, Z0_SIGMA, count)
-    phi0 = sector_phi + rng.uniform(-0.5 * SECTOR_WIDTH, 0.5 * SECTOR_WIDTH, count)
+    phi0 = sector_phi + rng.uniform(-half_width, half_width, count)
     tracks = []
     for k in range(count):
         tracks.append(make_track(first_id + k, charge[k] * inv_pt[k], phi0[k],
@@ -520,12 +523,65 @@ DEFAULTS = dict(
     tags=None,
     vertices=False,
     n_pileup=NUM_PILEUP,
+    neighbours=None,
+    edge_deg=EDGE_DEG,
 )
+
+
+def neighbour_geometry(seed, geometry, side):
+    """The chip of the sector below (side 0) or above (side 1): the same module layout turned by 20 degrees."""
+    blocks_per_layer = tuple(geometry.blk_layer.count(layer) for layer in range(NUM_LAYERS))
+    turn = -SECTOR_WIDTH if side == 0 else SECTOR_WIDTH
+    return build_geometry(seed, wrap(geometry.sector_phi + turn), blocks_per_layer)
+
+
+def _chip_event(geometry, rng, tag, tracks, opts):
+    """Hits and link beats of one chip for tracks drawn over three sectors, with the chip's own noise."""
+    hits = []
+    for track in tracks:
+        hits += propagate(geometry, track, rng, smear=opts["smear"], scatter=opts["scatter"])
+    hits += _noise_hits(geometry, rng, opts["noise"])
+    for order, hit in enumerate(hits):
+        hit.order = order
+    per_link = _assign_links(hits, rng, opts["shuffle_links"])
+    links = []
+    for items in per_link:
+        beats = [(0, hit_beat(h.module_id, h.u_code, h.v_code, h.bend)) for h in items]
+        beats.append((1, marker_beat(tag)))
+        links.append(beats)
+    ordered = [h for items in per_link for h in items]
+    return Event(tag & 0xFF, links, tracks, ordered, opts)
+
+
+def _three_sector_event(geometry, rng, tag, opts):
+    """Tracks over the own sector and the edges of both neighbours, hits for all three chips.
+
+    The random tracks keep the density of n_tracks per sector. The event is the own chip's, and its
+    neighbours attribute holds the lower and the upper chip's events of the same tracks.
+    """
+    tracks = []
+    for spec in opts["forced"]:
+        spec = dict(spec)
+        if "pt" in spec:
+            spec["qopt"] = spec.pop("charge", 1) / spec.pop("pt")
+        if "eta" in spec:
+            spec["cot_theta"] = math.sinh(spec.pop("eta"))
+        tracks.append(make_track(len(tracks), spec["qopt"], spec["phi0"], spec.get("cot_theta", 0.0),
+                                 spec.get("z0", 0.0), spec.get("d0", 0.0), True))
+    half_width = 0.5 * SECTOR_WIDTH + math.radians(opts["edge_deg"])
+    count = int(round(opts["n_tracks"] * half_width / (0.5 * SECTOR_WIDTH)))
+    tracks += _random_tracks(rng, geometry.sector_phi, count, len(tracks), opts["pt_min"], opts["pt_max"],
+                             half_width)
+    event = _chip_event(geometry, rng, tag, tracks, opts)
+    event.neighbours = [_chip_event(chip, rng, tag, tracks, opts) for chip in opts["neighbours"]]
+    return event
 
 
 def generate_event(geometry, rng, tag, **options):
     opts = dict(DEFAULTS)
     opts.update(options)
+    if opts["neighbours"] is not None and not opts["empty"]:
+        return _three_sector_event(geometry, rng, tag, opts)
     tracks = []
     hits = []
     hard_scatter_z = None
