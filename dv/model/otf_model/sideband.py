@@ -10,7 +10,9 @@ SIDES = (LOWER, UPPER)
 CAP = 32
 RX_DEPTH = 128
 BUF_DEPTH = 256
-SECTOR_PHI0 = 45752
+EVENTS = 4
+NEWER_MAX = 64
+SECTOR_PHI0 = 45753
 
 TRACK_BEAT = fmt.Packed("sb_track_t", [
     ("rsvd", 2), ("z0", 14, True), ("cot_theta", 14, True), ("phi0", 18, True), ("qopt", 16, True)])
@@ -20,11 +22,13 @@ MISSING_FLAGS = (Flag.SB_LO_MISSING, Flag.SB_HI_MISSING)
 FLAGS_LSB = fmt.TRAILER_WORD.by_name["flags"][2]
 
 # Timing rules of a case, in cycles from the cycle in which a beat or an event's last link beat is driven
-# RX_MARGIN covers the input registers and the load of a neighbour event behind a full receive FIFO.
-# TRAILER_BOUND bounds the entry of an event's trailer into the event buffer after its last link beat, above the
-# 1,440-cycle latency limit, for an event that is not held back behind an undecided one.
-RX_MARGIN = 160
+# A neighbour marker is in time when it reaches the pins within SB_TIMEOUT of the own marker, which leaves after
+# the event's last link beat, so RX_MARGIN covers only the input registers. TRAILER_BOUND bounds the taking of
+# an event's trailer after its last link beat, above the 1,440-cycle latency limit, and DECIDE_MARGIN the load
+# of a waiting neighbour event and the comparison after the deadline.
+RX_MARGIN = 4
 TRAILER_BOUND = 2000
+DECIDE_MARGIN = 2 * CAP + 16
 
 # Settings of a bank when the register map has no sideband registers
 RESET_SETTINGS = {"enable": 0, "timeout": 0x100, "qopt": 0x200, "phi0": 0x100, "cot": 0x40, "z0": 0x40}
@@ -58,6 +62,14 @@ def bank_settings(bank):
 def tag_difference(neighbour, own):
     """(m - t) mod 256 as a signed value from -128 to 127."""
     return fmt.to_signed((neighbour - own) & fmt.TAG_MASK, 8)
+
+
+def tag_age(neighbour, own):
+    """0 for the same event, 1 for a newer one, -1 for an older or stale one more than 64 tags ahead."""
+    difference = tag_difference(neighbour, own)
+    if difference == 0:
+        return 0
+    return 1 if 1 <= difference <= NEWER_MAX else -1
 
 
 def track_beat(word):
@@ -98,6 +110,17 @@ def matches(own, other, side, settings):
             and abs(own["phi0"] - other["phi0"] + shift) <= settings.phi0
             and abs(own["cot_theta"] - other["cot_theta"]) <= settings.cot
             and abs(own["z0"] - other["z0"]) <= settings.z0)
+
+
+def one_to_one(sent, held, side, settings):
+    """Pairs (index, own, other) of an own track and a held track that match each other and nothing else."""
+    partners = [[k for k, other in enumerate(held) if matches(own, other, side, settings)] for _, own in sent]
+    counts = [0] * len(held)
+    for found in partners:
+        for k in found:
+            counts[k] += 1
+    return [(index, own, held[found[0]]) for (index, own), found in zip(sent, partners)
+            if len(found) == 1 and counts[found[0]] == 1]
 
 
 def neighbour_owns(own, other, side):
@@ -212,7 +235,7 @@ class Sideband:
         queue = self.pending[side]
         while queue:
             event = queue[0]
-            if tag_difference(event.tag, tag) > 0:
+            if tag_age(event.tag, tag) > 0:
                 break
             if before is not None and event.cycle is not None and event.cycle + RX_MARGIN > before:
                 break
@@ -223,16 +246,16 @@ class Sideband:
     def _held(self, side, tag, window, settings):
         """The side's state for an own event that needs it: the held event, or None and why it is missing."""
         for event in self.pending[side]:
-            difference = tag_difference(event.tag, tag)
-            if difference < 0:
+            age = tag_age(event.tag, tag)
+            if age < 0:
                 continue
-            if difference > 0:
+            if age > 0:
                 return None, "newer tag {}".format(event.tag)
             if window is not None and event.cycle is not None:
                 if event.cycle + RX_MARGIN > window.last_beat + 1 + settings.timeout:
                     if event.cycle < self.latest:
-                        raise ValueError("the marker of tag {} at cycle {} may or may not beat the timeout, "
-                                         "which expires between {} and {}".format(
+                        raise ValueError("the marker of tag {} at cycle {} may or may not be taken before the "
+                                         "decision, which falls between {} and {}".format(
                                              tag, event.cycle, window.last_beat + 1 + settings.timeout,
                                              self.latest))
                     return None, "timeout"
@@ -270,7 +293,7 @@ class Sideband:
         if window is not None:
             self.latest = max(self.latest, window.entry_bound)
             if any(needed):
-                self.latest += settings.timeout
+                self.latest += 1 + settings.timeout + DECIDE_MARGIN
                 self.waited = True
         held = [None, None]
         for side in SIDES:
@@ -278,14 +301,13 @@ class Sideband:
                 held[side], decision.reasons[side] = self._held(side, tag, window, settings)
                 decision.missing[side] = held[side] is None
 
-        # Remove the own tracks that a neighbour's track owns
+        # Remove the own track of each one-to-one pair that belongs to the neighbour
         removed = set()
         for side in SIDES:
             if held[side] is None:
                 continue
-            for index, own in sent[side]:
-                if any(matches(own, other, side, settings) and neighbour_owns(own, other, side)
-                       for other in held[side].tracks):
+            for index, own, other in one_to_one(sent[side], held[side].tracks, side, settings):
+                if neighbour_owns(own, other, side):
                     removed.add(index)
         decision.removed = sorted(removed)
 
@@ -313,7 +335,7 @@ class Sideband:
             return False
         for side in SIDES:
             for event in self.pending[side]:
-                if tag_difference(event.tag, self.last_decided) > 0:
+                if tag_age(event.tag, self.last_decided) > 0:
                     break
                 if event.bad and (event.cycle is None or event.cycle < self.latest):
                     return True

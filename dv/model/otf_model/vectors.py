@@ -403,7 +403,7 @@ class _Writer:
             for group in neighbours.groups[side]:
                 anchor = self.event_last[group["number"]]
                 if group.get("late"):
-                    start = anchor + sb.TRAILER_BOUND + timeout + sb.RX_MARGIN
+                    start = anchor + sb.TRAILER_BOUND + 1 + timeout + sb.DECIDE_MARGIN + LATE_MARGIN
                 elif "delay" in group:
                     start = anchor + group["delay"]
                 else:
