@@ -4,6 +4,7 @@
 import json
 import math
 import os
+import random
 import sys
 
 import numpy as np
@@ -17,6 +18,7 @@ from otf_model import formats as fmt  # noqa: E402
 from otf_model import pvfind  # noqa: E402
 from otf_model import refit  # noqa: E402
 from otf_model import regs  # noqa: E402
+from otf_model import sideband as sb  # noqa: E402
 from otf_model import vectors as vec  # noqa: E402
 
 CASE_DIR = os.path.join(HERE, "..", "tests", "cases")
@@ -114,8 +116,10 @@ def resolve_forced(geometry, spec):
     return spec
 
 
-def make_events(geometry, phase, seed, first_tag):
+def make_events(geometry, phase, seed, first_tag, neighbours=None):
     options = dict(phase.get("options", {}))
+    if neighbours is not None:
+        options["neighbours"] = neighbours
     if "forced" in options:
         options["forced"] = [resolve_forced(geometry, f) for f in options["forced"]]
     per_event = {}
@@ -195,6 +199,10 @@ def used_modules(all_events):
 def build_scenario(name, case):
     geometry = make_geometry(case)
     seed = case["seed"]
+    neighbours = None
+    if case.get("sideband", {}).get("neighbours") == "generator":
+        neighbours = tuple(gen.neighbour_geometry(case.get("geometry_seed", seed), geometry, side)
+                           for side in sb.SIDES)
     registers = {regs.SECTOR_PHI: geometry.sector_phi_code}
     registers.update(register_writes(case.get("registers")))
 
@@ -206,7 +214,7 @@ def build_scenario(name, case):
         kind = phase["kind"]
         phase_seed = seed * 1000 + number
         if kind == "events":
-            events = make_events(geometry, phase, phase_seed, tag)
+            events = make_events(geometry, phase, phase_seed, tag, neighbours)
             events = offset_hits(name, geometry, events, phase)
             events = edit_beats(name, events, phase)
             phase["made_tags"] = [event.tag for event in events]
@@ -264,7 +272,444 @@ def build_scenario(name, case):
             if item.get("data") == "module":
                 item["data"] = modules[item.pop("module")]
     scenario = vec.Scenario(name, geometry, {}, phases, seed=seed)
+    scenario.neighbour_geometry = neighbours
     return scenario, injected
+
+
+# Sideband
+
+# Track beat of a crafted neighbour track that matches no own track, because no kept q/pT reaches it
+FAR_QOPT = 0x7000
+
+
+def facing_ctrl(value, side):
+    """SB_CTRL of the neighbour on own side: its side that faces the own chip follows the own enable."""
+    facing = value >> side & 1
+    return facing << 1 if side == sb.LOWER else facing
+
+
+def neighbour_writes(writes, side, sector_phi_code, ctrl=None):
+    out = dict(writes)
+    if regs.SECTOR_PHI in out:
+        out[regs.SECTOR_PHI] = sector_phi_code
+    if regs.SB_CTRL in out:
+        out[regs.SB_CTRL] = facing_ctrl(out[regs.SB_CTRL], side) if ctrl is None else ctrl
+    return out
+
+
+def neighbour_event(event, side):
+    if hasattr(event, "neighbours"):
+        return event.neighbours[side]
+    links = [[(1, gen.marker_beat(event.tag))] for _ in range(gen.NUM_LINKS)]
+    return gen.Event(event.tag, links, [], [], {})
+
+
+def neighbour_scenario(scenario, side, ctrl=None):
+    """The neighbour chip's run of the same events, without the own chip's stalls, resets and accesses.
+
+    The neighbour's SB_CTRL enables its side that faces the own chip as the own chip enables its side, unless
+    ctrl gives its value.
+    """
+    chip = scenario.neighbour_geometry[side]
+    code = chip.sector_phi_code
+    phases = []
+    used = set()
+    for phase in scenario.phases:
+        if isinstance(phase, vec.Config):
+            phases.append(vec.Config(writes=neighbour_writes(phase.writes, side, code, ctrl), commit=phase.commit,
+                                     enable=phase.enable, geometry=phase.geometry,
+                                     disable_first=phase.disable_first))
+        elif isinstance(phase, vec.Events):
+            events = [neighbour_event(event, side) for event in phase.events]
+            used |= used_modules(events)
+            mid_writes = {number: neighbour_writes(writes, side, code, ctrl)
+                          for number, writes in phase.mid_writes.items()}
+            phases.append(vec.Events(events, timing=phase.timing, drain=phase.drain, mid_writes=mid_writes))
+    geometry = gen.Geometry(chip.sector_phi, code, chip.modules, chip.blk_layer,
+                            {mid: entry for mid, entry in chip.table.items() if mid in used}, chip.grid)
+    return vec.Scenario("{}_{}".format(scenario.name, ("lower", "upper")[side]), geometry, {}, phases,
+                        seed=scenario.seed, reads=False)
+
+
+def split_groups(beats):
+    """One group per event on a sideband link, each ending with its marker."""
+    groups = []
+    current = []
+    for tlast, tdata in beats:
+        current.append((tlast, tdata))
+        if tlast:
+            groups.append({"tag": tdata & 0xFF, "beats": current})
+            current = []
+    return groups
+
+
+def own_sent(scenario):
+    """Beat fields of the tracks the own chip sends, by phase, side and tag, from a run without neighbours.
+
+    Also the overlap tracks of each side that the cap of 32 keeps from being sent, by side and tag.
+    """
+    writer = vec._Writer(scenario)
+    writer.run()
+    out = []
+    for sent in writer.sb_tx_runs:
+        out.append([{group["tag"]: [sb.beat_fields(tdata) for tlast, tdata in group["beats"] if not tlast]
+                     for group in split_groups(sent[side])} for side in sb.SIDES])
+    unsent = [{}, {}]
+    tracks = []
+    for item in writer.expect:
+        if item[0] == "K":
+            tracks.append(fmt.TRACK_WORD.unpack(item[1]))
+        elif item[0] in ("T", "M"):
+            tag = fmt.TRAILER_WORD.get(item[1], "tag")
+            for side in sb.SIDES:
+                words = [sb.track_beat(fmt.TRACK_WORD.pack(**t)) for t in tracks
+                         if t["flag_overlap"] and sb.side_of(t["phi0"]) == side]
+                unsent[side][tag] = [sb.beat_fields(beat) for beat in words[sb.CAP:]]
+            tracks = []
+    return out, unsent
+
+
+def crafted_track(number):
+    return sb.TRACK_BEAT.pack(qopt=FAR_QOPT, phi0=64 * number, cot_theta=0, z0=0)
+
+
+def set_marker(group, count=None, dropped=None):
+    tlast, tdata = group["beats"][-1]
+    marker = sb.MARKER_BEAT.unpack(tdata)
+    count = marker["count"] if count is None else count
+    dropped = marker["dropped"] if dropped is None else dropped
+    group["beats"][-1] = (1, sb.marker_beat(marker["tag"], count & 0xFF, dropped))
+
+
+def probe_offset(value, tolerance):
+    """An offset such as "tol", "-tol", "tol+1", "-tol-1" or a number, in LSB of the beat field."""
+    if isinstance(value, int):
+        return value
+    sign = -1 if value.startswith("-") else 1
+    extra = 1 if value.endswith("+1") or value.endswith("-1") else 0
+    return sign * (tolerance + extra)
+
+
+BEAT_WIDTHS = {"qopt": 16, "phi0": 18, "cot_theta": 14, "z0": 14}
+PROBE_FIELDS = {"qopt": "qopt", "phi0": "phi0", "cot": "cot_theta", "z0": "z0"}
+
+
+def probe_tracks(own, probe, side, settings):
+    """The neighbour tracks of a probe around an own track, or None where the probe cannot be made.
+
+    A probe gives offsets of the own beat fields from the neighbour's, such as {"qopt": "tol+1"}, or the owner
+    sum with "sum", and "twin" adds a second neighbour track that also matches, one LSB of that field away.
+    """
+    tolerance = {"qopt": settings.qopt, "phi0": settings.phi0, "cot": settings.cot, "z0": settings.z0}
+    other = {}
+    for name, field in PROBE_FIELDS.items():
+        offset = probe_offset(probe.get(name, 0), tolerance[name])
+        if field == "phi0":
+            other[field] = own[field] + sb.frame_shift(side) - offset
+        else:
+            other[field] = own[field] - offset
+    if "sum" in probe:
+        other["phi0"] = probe["sum"] - own["phi0"]
+        if not sb.matches(own, other, side, settings):
+            return None
+    elif not sb.neighbour_owns(own, other, side):
+        # Place a tolerance probe only where the pair belongs to the neighbour, so the tolerance alone decides
+        return None
+    tracks = [other]
+    if "twin" in probe:
+        field = PROBE_FIELDS[probe["twin"]]
+        twin = dict(other)
+        twin[field] += 1 if own[field] - other[field] > 0 else -1
+        tracks.append(twin)
+    for track in tracks:
+        for field, width in BEAT_WIDTHS.items():
+            if fmt.to_signed(track[field], width) != track[field]:
+                return None
+    return tracks
+
+
+def removed_by(sent, held, side, settings):
+    return {index for index, own, other in sb.one_to_one(list(enumerate(sent)), held, side, settings)
+            if sb.neighbour_owns(own, other, side)}
+
+
+def place_probes(spec, runs, sent, settings):
+    """Add the probes of one side to the neighbour groups, each around the next own track that can take it.
+
+    A probe is placed only where its tracks leave the outcome of every other own track of the event as it was.
+    """
+    side = spec["side"]
+    slots = []
+    for phase, groups in enumerate(runs):
+        for group in groups[side]:
+            own_tracks = sent[phase][side].get(group["tag"], [])
+            for index in range(len(own_tracks)):
+                slots.append((group, own_tracks, index))
+    position = 0
+    for probe in spec["probes"]:
+        while position < len(slots):
+            group, own_tracks, index = slots[position]
+            position += 1
+            tracks = probe_tracks(own_tracks[index], probe, side, settings)
+            if tracks is None:
+                continue
+            held = [sb.beat_fields(tdata) for tlast, tdata in group["beats"] if not tlast]
+            before = removed_by(own_tracks, held, side, settings)
+            after = removed_by(own_tracks, held + tracks, side, settings)
+            if before - {index} != after - {index} or index in before:
+                continue
+            beats = [(0, sb.TRACK_BEAT.pack(**track)) for track in tracks]
+            group["beats"][-1:-1] = beats
+            set_marker(group, count=len(group["beats"]) - 1)
+            print("make_case: side {} tag {} probe {} {} the own track".format(
+                side, group["tag"], probe, "removes" if index in after else "keeps"))
+            break
+        else:
+            raise SystemExit("make_case: no own track on side {} can take probe {}".format(side, probe))
+
+
+def echo_tracks(spec, runs, sent, unsent, seed):
+    """Give the neighbour a copy of a share of the own tracks of a side, in its frame and moved by a jitter.
+
+    The copies stand for the neighbour's fit of the same tracks, which the generator's events seldom give, because
+    each chip keeps only tracks whose fitted phiT lies in its own sector. With unsent, the overlap tracks beyond
+    the cap of 32 get copies too, which must not remove them.
+    """
+    rng = random.Random(seed)
+    side = spec["side"]
+    jitter = {PROBE_FIELDS[name]: value for name, value in spec.get("jitter", {}).items()}
+    for phase, groups in enumerate(runs):
+        for group in groups[side]:
+            own_tracks = list(sent[phase][side].get(group["tag"], []))
+            if spec.get("unsent"):
+                own_tracks = unsent[side].get(group["tag"], []) + own_tracks
+            for own in own_tracks:
+                if rng.random() >= spec.get("share", 1.0) or len(group["beats"]) > sb.CAP:
+                    continue
+                other = {field: own[field] - rng.randint(-jitter.get(field, 0), jitter.get(field, 0))
+                         for field in BEAT_WIDTHS}
+                other["phi0"] += sb.frame_shift(side)
+                if any(fmt.to_signed(other[field], width) != other[field] for field, width in BEAT_WIDTHS.items()):
+                    continue
+                group["beats"].insert(len(group["beats"]) - 1, (0, sb.TRACK_BEAT.pack(**other)))
+                set_marker(group, count=len(group["beats"]) - 1)
+
+
+def find_group(runs, tag, side):
+    for groups in runs:
+        for group in groups[side]:
+            if group["tag"] == tag & 0xFF and not group.get("flood"):
+                return groups[side], group
+    raise SystemExit("make_case: no neighbour event of tag {} on side {}".format(tag, side))
+
+
+def flood_group(edit, number):
+    """A crafted event of the held tag, then whole crafted events until the receive FIFO overflows."""
+    beats = [(1, sb.marker_beat(edit["hold"], 0))]
+    flood = []
+    for tag in edit["tags"]:
+        flood += [(0, crafted_track(k)) for k in range(edit["tracks"])]
+        flood.append((1, sb.marker_beat(tag, edit["tracks"])))
+    # The FIFO is empty and the hold keeps the first event, so the beats after the first SbRxDepth are lost
+    beats += [(tlast, tdata, k >= sb.RX_DEPTH) for k, (tlast, tdata) in enumerate(flood)]
+    return {"tag": edit["hold"], "beats": beats, "number": number, "delay": edit.get("delay", 20), "flood": True}
+
+
+def apply_sideband_edit(edit, runs, numbers):
+    kind = edit["kind"]
+    side = edit["side"]
+    if kind == "flood":
+        groups, group = find_group(runs, edit["after"], side)
+        groups.insert(groups.index(group), flood_group(edit, group["number"]))
+        return
+    groups, group = find_group(runs, edit["tag"], side)
+    if kind == "count":
+        marker = sb.MARKER_BEAT.unpack(group["beats"][-1][1])
+        set_marker(group, count=marker["count"] + edit["offset"])
+    elif kind == "extra_tracks":
+        have = len(group["beats"]) - 1
+        group["beats"][-1:-1] = [(0, crafted_track(k)) for k in range(have, edit["tracks"])]
+        set_marker(group, count=edit.get("count", edit["tracks"]))
+    elif kind == "rsvd":
+        group["beats"] = [(tlast, tdata | ((0x7FFFFFFFFFFF << 17) if tlast else (3 << 62)))
+                          for tlast, tdata in group["beats"]]
+    elif kind == "dropped_marker":
+        group["beats"] = [(1, sb.marker_beat(group["tag"], 0, 1))]
+    else:
+        raise SystemExit("make_case: unknown sideband edit {}".format(kind))
+
+
+def sideband_delays(spec):
+    delay = spec.get("delay", [20, 60])
+    if isinstance(delay[0], list):
+        return delay
+    return [delay, delay]
+
+
+def add_neighbours(name, case, scenario):
+    """Give every events phase the beats of the neighbour chips, made as the case's sideband field says.
+
+    The enables and tolerances are ordinary register writes (SB_CTRL, SB_TIMEOUT, SB_TOL_*). The sideband field
+    holds:
+
+    neighbours: "generator" draws every event over three sectors and runs each neighbour chip's model on its
+        hits, with the own registers, its own SECTOR_PHI and its facing side enabled as the own side is
+        (neighbour_ctrl gives its SB_CTRL instead). "crafted" sends an empty event (a marker of count 0) on both
+        sides for every own event, and "none" sends nothing.
+    delay: [lo, hi], or one pair per side, the cycles from an event's last link beat to the first beat of the
+        neighbour's event, drawn per event. Every marker must then reach the pins within SB_TIMEOUT of the own
+        marker, which the model checks against the event's last link beat.
+    withhold: [tag, side] pairs whose neighbour event is not sent at all, so the side sees the next tag.
+    late: [tag, side] pairs sent once the event's decision has surely passed. Later events of that side queue
+        behind it, so a late event is the last of its phase.
+    edits: changes made in order after the neighbour events are known:
+        echo (side, share, jitter per field in beat LSB, unsent): a copy of a share of the own tracks that the
+            own chip sends on the side, in the neighbour's frame, moved by a uniform jitter, and with unsent also
+            of the overlap tracks beyond the cap;
+        probes (side, probes): crafted neighbour tracks around own tracks, each probe given as offsets of the
+            fields ("tol", "-tol", "tol+1", "-tol-1" or a number), an owner sum ("sum") or a second matching
+            track ("twin": field), placed only where the pair belongs to the neighbour or as the sum says;
+        count (tag, side, offset): the marker's count moved by offset;
+        extra_tracks (tag, side, tracks, count): crafted tracks added up to that number, and the marker's count;
+        rsvd (tag, side): every reserved bit of the event's beats set;
+        dropped_marker (tag, side): the event replaced by a marker with dropped set and count 0;
+        flood (after, side, hold, tags, tracks, delay): after the last link beat of tag after, an empty event of
+            tag hold, which no decision releases during the flood, then whole crafted events of the listed tags
+            with the given tracks each. The beats after the first 128 find the FIFO full and are lost.
+
+    sideband_require and sideband_exact give the fewest and the exact counts of what the model decided (as
+    make_case prints them), and sideband_buffer the drop check of an output stall (check_buffer_fill).
+    """
+    spec = case.get("sideband")
+    if not spec:
+        return
+    phases = [phase for phase in scenario.phases if isinstance(phase, vec.Events)]
+    kind = spec.get("neighbours", "crafted")
+    runs = [[[], []] for _ in phases]
+    if kind == "generator":
+        for side in sb.SIDES:
+            writer = vec._Writer(neighbour_scenario(scenario, side, spec.get("neighbour_ctrl")))
+            writer.run()
+            facing = sb.UPPER if side == sb.LOWER else sb.LOWER
+            for number, sent in enumerate(writer.sb_tx_runs):
+                runs[number][side] = split_groups(sent[facing])
+            print("make_case: {} neighbour beats from the {} chip".format(
+                sum(len(group["beats"]) for run in runs for group in run[side]), ("lower", "upper")[side]))
+    elif kind == "crafted":
+        for number, phase in enumerate(phases):
+            for side in sb.SIDES:
+                runs[number][side] = [{"tag": event.tag, "beats": [(1, sb.marker_beat(event.tag, 0))]}
+                                      for event in phase.events]
+    elif kind != "none":
+        raise SystemExit("make_case: unknown sideband neighbours {}".format(kind))
+
+    # Anchor each group on the own event of its tag
+    numbers = []
+    for number, phase in enumerate(phases):
+        by_tag = {event.tag: k for k, event in enumerate(phase.events)}
+        numbers.append(by_tag)
+        for side in sb.SIDES:
+            for group in runs[number][side]:
+                if group["tag"] not in by_tag:
+                    raise SystemExit("make_case: the neighbour sends tag {}, which the phase does not have".format(
+                        group["tag"]))
+                group["number"] = by_tag[group["tag"]]
+
+    # Add the tracks made around the own tracks, which a run without neighbours gives
+    if any(edit["kind"] in ("probes", "echo") for edit in spec.get("edits", [])):
+        sent, unsent = own_sent(scenario)
+        settings = sb.bank_settings(regs.Bank(scenario.phases[0].writes))
+        for number, edit in enumerate(spec["edits"]):
+            if edit["kind"] == "probes":
+                place_probes(edit, runs, sent, settings)
+            elif edit["kind"] == "echo":
+                echo_tracks(edit, runs, sent, unsent, case["seed"] * 10 + number)
+    for edit in spec.get("edits", []):
+        if edit["kind"] not in ("probes", "echo"):
+            apply_sideband_edit(edit, runs, numbers)
+    for tag, side in spec.get("late", []):
+        find_group(runs, tag, side)[1]["late"] = True
+    for tag, side in spec.get("withhold", []):
+        groups, group = find_group(runs, tag, side)
+        groups.remove(group)
+
+    delays = sideband_delays(spec)
+    for number, phase in enumerate(phases):
+        phase.neighbours = vec.Neighbours(runs[number], delays, seed=case["seed"] * 100 + number)
+
+
+# Words that egress can hold in its output FIFO and register, and the vertex finder's intake while stalled
+EGRESS_PIPELINE = 5
+VERTEX_INTAKE = 6
+
+
+def check_buffer_fill(name, unit, rule):
+    """Check that an output stall from tag first on drops exactly the events the case lists.
+
+    The sideband buffer holds the first four events (SbEvents) whole. The fifth's tracks then either all fit
+    into the buffer, so its trailer waits in egress's output pipeline and frees its slot, or leave too many
+    words in egress for that. Which one holds decides whether eight or nine events keep a slot.
+    """
+    first = rule["first"]
+    words = {d.tag: d.words for d in unit.decisions}
+    held = sum(words[first + k] for k in range(sb.EVENTS))
+    fifth = words[first + sb.EVENTS]
+    room = sb.BUF_DEPTH - held
+    print("make_case: stall from tag {}: words {}, room {} for the fifth event".format(
+        first, [words[first + k] for k in range(sb.EVENTS + 2)], room))
+    if words[first] < 2 * VERTEX_INTAKE or room < 8:
+        raise SystemExit("make_case: {} does not hold its first four events in the sideband buffer".format(name))
+    if fifth - 1 <= room - 8:
+        if words[first + sb.EVENTS + 1] < 2 * EGRESS_PIPELINE:
+            raise SystemExit("make_case: {} tag {} is too short to keep its slot".format(name, first + 5))
+        slotted = sb.EVENTS + 1 + fmt.NUM_SLOTS
+    elif fifth >= room + VERTEX_INTAKE + EGRESS_PIPELINE + 8:
+        slotted = sb.EVENTS + fmt.NUM_SLOTS
+    else:
+        raise SystemExit("make_case: {} tag {} of {} words may or may not fit the room of {} words".format(
+            name, first + sb.EVENTS, fifth, room))
+    if rule["dropped"][0] != first + slotted:
+        raise SystemExit("make_case: {} drops from tag {}, the case from {}".format(
+            name, first + slotted, rule["dropped"][0]))
+
+
+def report_sideband(name, case, writer):
+    """Print what the model decided on the sideband, and fail a case that lacks the situations it needs."""
+    unit = writer.model.sideband
+    seen = {
+        "removed": sum(len(d.removed) for d in unit.decisions),
+        "missing": sum(sum(d.missing) for d in unit.decisions),
+        "missing_lo": sum(d.missing[sb.LOWER] for d in unit.decisions),
+        "missing_hi": sum(d.missing[sb.UPPER] for d in unit.decisions),
+        "sent": sum(sum(d.sent) for d in unit.decisions),
+        "capped": sum(1 for d in unit.decisions for side in sb.SIDES if d.over_cap[side]),
+        "over_cap": sum(sum(d.over_cap) for d in unit.decisions),
+        "bad": sum(1 for _, event in unit.received if event.bad),
+        "lost": sum(1 for line in writer.sb_rx_lost if line),
+        "dropped_markers": sum(1 for side in sb.SIDES for tlast, tdata in writer.sb_tx[side]
+                               if tlast and tdata >> 16 & 1),
+        "received": len(unit.received),
+        "tx_lo": len(writer.sb_tx[sb.LOWER]),
+        "tx_hi": len(writer.sb_tx[sb.UPPER]),
+        "rx_lo": sum(1 for item in writer.sb_rx if item[1] == sb.LOWER),
+        "rx_hi": sum(1 for item in writer.sb_rx if item[1] == sb.UPPER),
+    }
+    print("make_case: sideband {}".format(", ".join("{} {}".format(k, v) for k, v in seen.items())))
+    for decision in unit.decisions:
+        if any(decision.missing):
+            print("make_case: tag {} missing {}".format(decision.tag, [r for r, m in zip(
+                decision.reasons, decision.missing) if m]))
+    for side, event in unit.received:
+        if event.bad:
+            print("make_case: side {} neighbour tag {} bad: {}".format(side, event.tag, ", ".join(event.reasons)))
+    for rule in case.get("sideband_buffer", []):
+        check_buffer_fill(name, unit, rule)
+    for key, least in case.get("sideband_require", {}).items():
+        if seen[key] < least:
+            raise SystemExit("make_case: {} has {} {}, the case needs at least {}".format(name, seen[key], key, least))
+    for key, value in case.get("sideband_exact", {}).items():
+        if seen[key] != value:
+            raise SystemExit("make_case: {} has {} {}, the case needs exactly {}".format(name, seen[key], key, value))
 
 
 # Register sweeps
@@ -563,6 +1008,9 @@ TRAILER_FIELDS = {
     "vtx_z0": 0xFFFF << 46,
     "vtx_sum": 0xFFF << 34,
     "vtx_tracks": 0xFF << 26,
+    "sb_removed": 0xFF << 18,
+    "flag_sb_lo_missing": 1 << 88,
+    "flag_sb_hi_missing": 1 << 89,
 }
 
 
@@ -837,12 +1285,12 @@ def write_case_and_hits(scenario, folder):
 
     chain.Chain.process = process_and_note
     try:
-        expected = vec.write_case(scenario, folder)
+        writer = vec.write_case_files(scenario, folder)
     finally:
         chain.Chain.process = process
     with open(os.path.join(folder, "hits.json"), "w") as handle:
         json.dump({"events": events}, handle)
-    return expected
+    return writer
 
 
 def write_truth(folder, geometry, events):
@@ -1261,9 +1709,13 @@ def main():
     events = [e for p in scenario.phases if isinstance(p, vec.Events) for e in p.events]
     print("make_case: {} events, {} hits, {} table entries".format(
         len(events), sum(len(e.hits) for e in events), len(scenario.geometry.table)))
+    add_neighbours(name, case, scenario)
     refit.journal = []
     refit.event_counts = []
-    expected = write_case_and_hits(scenario, folder)
+    writer = write_case_and_hits(scenario, folder)
+    expected = writer.expect
+    if "sideband" in case:
+        report_sideband(name, case, writer)
     apply_tweaks(folder, case, injected)
     insert_cut_tracks(folder, scenario, injected)
     read_back(folder, case)

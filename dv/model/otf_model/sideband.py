@@ -30,14 +30,10 @@ RX_MARGIN = 4
 TRAILER_BOUND = 2000
 DECIDE_MARGIN = 2 * CAP + 16
 
-# Settings of a bank when the register map has no sideband registers
-RESET_SETTINGS = {"enable": 0, "timeout": 0x100, "qopt": 0x200, "phi0": 0x100, "cot": 0x40, "z0": 0x40}
-
-
 class Settings:
     __slots__ = ("enable", "timeout", "qopt", "phi0", "cot", "z0")
 
-    def __init__(self, enable=0, timeout=0x100, qopt=0x200, phi0=0x100, cot=0x40, z0=0x40):
+    def __init__(self, enable=0, timeout=0x80, qopt=0x200, phi0=0x100, cot=0x40, z0=0x40):
         self.enable = enable
         self.timeout = timeout
         self.qopt = qopt
@@ -51,8 +47,6 @@ class Settings:
 
 def bank_settings(bank):
     """Sideband settings of a configuration bank."""
-    if not hasattr(regs, "SB_CTRL"):
-        return Settings(**RESET_SETTINGS)
     values = bank.values
     return Settings(enable=values[regs.SB_CTRL] & 3, timeout=values[regs.SB_TIMEOUT],
                     qopt=values[regs.SB_TOL_QOPT], phi0=values[regs.SB_TOL_PHI0],
@@ -156,11 +150,13 @@ class Window:
 class Decision:
     """What the unit decided for one own event, kept for tests and case reports."""
 
-    __slots__ = ("tag", "sent", "needed", "missing", "removed", "reasons")
+    __slots__ = ("tag", "words", "sent", "over_cap", "needed", "missing", "removed", "reasons")
 
-    def __init__(self, tag):
+    def __init__(self, tag, words):
         self.tag = tag
+        self.words = words
         self.sent = [0, 0]
+        self.over_cap = [0, 0]
         self.needed = [False, False]
         self.missing = [False, False]
         self.removed = []
@@ -222,7 +218,7 @@ class Sideband:
             if partial["beats"] > CAP:
                 reasons.append("more than {} tracks".format(CAP))
             if marker["count"] != min(partial["beats"], CAP):
-                reasons.append("count {} for {} tracks".format(marker["count"], partial["beats"]))
+                reasons.append("count {} for {} tracks loaded".format(marker["count"], min(partial["beats"], CAP)))
             if partial["lost"]:
                 reasons.append("lost beat")
             event = RxEvent(marker["tag"], marker["dropped"], bool(reasons), partial["tracks"], cycle, reasons)
@@ -270,14 +266,17 @@ class Sideband:
         header = fmt.TRAILER_WORD.unpack(trailer)
         tag = header["tag"]
         dropped = header["flags"] >> Flag.DROPPED & 1
-        decision = Decision(tag)
+        decision = Decision(tag, len(tracks) + 1)
         sent = [[], []]
         for index, word in enumerate(tracks):
             track = fmt.TRACK_WORD.unpack(word)
             if not track["flag_overlap"]:
                 continue
             side = side_of(track["phi0"])
-            if not settings.enabled(side) or len(sent[side]) >= CAP:
+            if not settings.enabled(side):
+                continue
+            if len(sent[side]) >= CAP:
+                decision.over_cap[side] += 1
                 continue
             beat = track_beat(word)
             sent[side].append((index, beat_fields(beat)))
