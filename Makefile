@@ -40,10 +40,10 @@ COMPILE_UNIT = $(MAKE) -s --no-print-directory $(COMPILE_JOBS) $(UNIT_OPT_FLAGS)
 
 UNITS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: help lint elab test build-top unit-tests top-tests mutants mutants-draw score score-vertex random model formal coverage synth synth-top pnr pnr-report
+.PHONY: help lint elab test build-top unit-tests top-tests mutants mutants-draw score score-vertex random model sb-study formal coverage synth synth-top pnr pnr-report
 
 help:
-	@echo "targets: lint elab test unit-tests top-tests mutants mutants-draw score score-vertex random model formal coverage synth synth-top pnr unit-<name>"
+	@echo "targets: lint elab test unit-tests top-tests mutants mutants-draw score score-vertex random model sb-study formal coverage synth synth-top pnr unit-<name>"
 	@echo "units: $(UNITS)"
 
 # Verilator -Wall and slang on every shipped build
@@ -153,6 +153,10 @@ random:
 
 model:
 	$(PYTHON) dv/model/test_model.py
+
+# Beat-field differences of the two chips' copies of a track on 200 three-sector events, and the tolerances
+sb-study:
+	$(PYTHON) dv/model/sb_study.py --events 200
 
 # Line, branch and cover-point coverage of the RTL over make test
 coverage:

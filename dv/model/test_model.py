@@ -16,7 +16,7 @@ sys.path.insert(0, HERE)
 import otf_gen as gen  # noqa: E402
 import score_vertex  # noqa: E402
 from otf_model import chain, egress, formats as fmt, geom, hough, ingress  # noqa: E402
-from otf_model import kfsched, kfupd, pvfind, regs, scan, select, vectors  # noqa: E402
+from otf_model import kfsched, kfupd, pvfind, regs, scan, select, sideband, vectors  # noqa: E402
 from otf_model.formats import Flag  # noqa: E402
 
 FAILURES = []
@@ -1154,10 +1154,331 @@ def test_registers():
     check(counters == [0x1B4, 0x1B8, 0x1BC, 0x1C0], "sideband counter addresses")
 
 
+# Sideband duplicate removal
+
+SB_ALL = sideband.Settings(enable=3)
+
+
+def sb_track(phi0, qopt=0x0400, cot=0x0100, z0=0x0200, overlap=1, cand=0):
+    return fmt.TRACK_WORD.pack(cand=cand, flag_overlap=overlap, phi0=phi0, qopt=qopt, cot_theta=cot, z0=z0)
+
+
+def sb_trailer(tag, count, dropped=0):
+    return egress.trailer(tag, count, count, 100, 0, (1 << Flag.DROPPED) if dropped else 0, 0)
+
+
+def sb_copy(word, side, dq=0, dp=0, dc=0, dz=0):
+    """Beat of the neighbour's copy of an own track, with the given differences own minus neighbour."""
+    own = sideband.beat_fields(sideband.track_beat(word))
+    return sideband.TRACK_BEAT.pack(qopt=own["qopt"] - dq, phi0=own["phi0"] + sideband.frame_shift(side) - dp,
+                                    cot_theta=own["cot_theta"] - dc, z0=own["z0"] - dz)
+
+
+def sb_event(tag, beats, count=None, cycle=0, dropped=0):
+    """Neighbour beats of one event: tracks then the marker, as (cycle, tlast, tdata, lost)."""
+    out = [(cycle + k, 0, beat, False) for k, beat in enumerate(beats)]
+    count = len(beats) if count is None else count
+    out.append((cycle + len(beats), 1, sideband.marker_beat(tag, count & 0xFF, dropped), False))
+    return out
+
+
+def sb_run(tracks, tag, rx=(), settings=SB_ALL, unit=None, window=None):
+    unit = unit or sideband.Sideband()
+    for side, beats in rx:
+        unit.receive(side, beats)
+    kept, word = unit.event(tracks, sb_trailer(tag, len(tracks)), settings, window)
+    return unit, kept, fmt.TRAILER_WORD.unpack(word)
+
+
+def test_sideband():
+    section("sideband")
+    lower, upper = sideband.LOWER, sideband.UPPER
+    edge = sideband.SECTOR_PHI0 // 2
+
+    # Check the beat formats and the reduction of an own track
+    word = sb_track(-1234, qopt=-77, cot=-5, z0=-9)
+    fields = sideband.beat_fields(sideband.track_beat(word))
+    check(fields == {"rsvd": 0, "z0": -3, "cot_theta": -2, "phi0": -1234, "qopt": -77},
+          "track beat keeps qopt and phi0 and takes bits 15:2 of cot_theta and z0")
+    marker = sideband.MARKER_BEAT.unpack(sideband.marker_beat(0xAB, 32, 1))
+    check((marker["tag"], marker["count"], marker["dropped"]) == (0xAB, 32, 1), "marker beat fields")
+    check(sideband.SECTOR_PHI0 == round(2 ** 17 * 2 * math.pi / 18), "SectorPhi0 is 45,753")
+
+    # Check which tracks are sent and the markers
+    words_in = [sb_track(-10, cand=0), sb_track(0, cand=1), sb_track(5, overlap=0, cand=2), sb_track(-1, cand=3)]
+    unit, kept, _ = sb_run(words_in, 7)
+    sent = unit.take_tx()
+    check([tlast for tlast, _ in sent[lower]] == [0, 0, 1] and [tlast for tlast, _ in sent[upper]] == [0, 1],
+          "overlap tracks go down for negative phi0 and up for zero or positive phi0, markers last")
+    check(sideband.MARKER_BEAT.unpack(sent[lower][-1][1])["count"] == 2
+          and sideband.MARKER_BEAT.unpack(sent[upper][-1][1])["tag"] == 7, "marker carries the count and the tag")
+    unit, _, _ = sb_run(words_in, 7, settings=sideband.Settings(enable=2))
+    sent = unit.take_tx()
+    check(sent[lower] == [] and len(sent[upper]) == 2, "a disabled side sends nothing, not even a marker")
+    many = [sb_track(-100 - k, cand=k) for k in range(40)]
+    unit, _, trailer = sb_run(many, 3)
+    sent = unit.take_tx()
+    check(len(sent[lower]) == 33 and sideband.MARKER_BEAT.unpack(sent[lower][-1][1])["count"] == 32
+          and unit.decisions[-1].over_cap == [8, 0], "32 tracks of an event are sent per side, the rest are not")
+    unit = sideband.Sideband()
+    unit.event([], sb_trailer(9, 0, dropped=1), SB_ALL)
+    sent = unit.take_tx()
+    check(all(sideband.MARKER_BEAT.unpack(beats[0][1]) == {"rsvd": 0, "dropped": 1, "count": 0, "tag": 9}
+              for beats in sent), "a dropped trailer sends a marker with dropped set and count 0 on both sides")
+
+    # Check a match and the owner rule on both sides
+    own_low = sb_track(-edge + 200, cand=0)
+    own_high = sb_track(edge + 200, cand=1)
+    rx = [(lower, sb_event(5, [sb_copy(own_low, lower, dp=100)])),
+          (upper, sb_event(5, [sb_copy(own_high, upper, dp=-100)]))]
+    unit, kept, trailer = sb_run([own_low, own_high], 5, rx)
+    check(kept == [own_low] and trailer["sb_removed"] == 1 and trailer["track_count"] == 1,
+          "the upper pair's sum is above zero and the upper neighbour owns it, the lower pair stays")
+    check(unit.counter_values()["SB_REMOVED"] == 1, "SB_REMOVED counts the removed track")
+
+    # Check each tolerance at its edge and one LSB beyond, and the owner sum at 0 and 1
+    tol = SB_ALL
+    deep = sb_track(-edge - 400)
+    for name, limit in (("dq", tol.qopt), ("dp", tol.phi0), ("dc", tol.cot), ("dz", tol.z0)):
+        for offset, removed in ((limit, True), (-limit, True), (limit + 1, False), (-limit - 1, False)):
+            copy = sb_copy(deep, lower, **{name: offset})
+            _, kept, _ = sb_run([deep], 1, [(lower, sb_event(1, [copy]))])
+            outcome = "removes" if removed else "keeps"
+            check((kept == []) == removed, "lower side {} = {} {}".format(name, offset, outcome))
+    own = sideband.beat_fields(sideband.track_beat(sb_track(edge + 3)))
+    for total, removed in ((0, False), (1, True), (-1, False)):
+        copy = sideband.TRACK_BEAT.pack(qopt=own["qopt"], phi0=total - own["phi0"], cot_theta=own["cot_theta"],
+                                        z0=own["z0"])
+        _, kept, _ = sb_run([sb_track(edge + 3)], 1, [(upper, sb_event(1, [copy]))])
+        check((kept == []) == removed, "upper side owner sum {} {}".format(total, "removes" if removed else "keeps"))
+    own = sideband.beat_fields(sideband.track_beat(sb_track(-edge - 3)))
+    for total, removed in ((0, True), (-1, True), (1, False)):
+        copy = sideband.TRACK_BEAT.pack(qopt=own["qopt"], phi0=total - own["phi0"], cot_theta=own["cot_theta"],
+                                        z0=own["z0"])
+        _, kept, _ = sb_run([sb_track(-edge - 3)], 1, [(lower, sb_event(1, [copy]))])
+        check((kept == []) == removed, "lower side owner sum {} {}".format(total, "removes" if removed else "keeps"))
+
+    # Check that only one-to-one pairs are resolved
+    twins = [sb_copy(deep, lower, dq=1), sb_copy(deep, lower, dq=-1)]
+    _, kept, _ = sb_run([deep], 1, [(lower, sb_event(1, twins))])
+    check(kept == [deep], "an own track that matches two held tracks is kept")
+    second = sb_track(-edge - 401, cand=1)
+    _, kept, _ = sb_run([deep, second], 1, [(lower, sb_event(1, [sb_copy(deep, lower)]))])
+    check(kept == [deep, second], "a held track that matches two own tracks removes neither")
+
+    # Check the tag rules: older released, same ready, newer and stale
+    copy = sb_copy(deep, lower)
+    unit, kept, trailer = sb_run([deep], 10, [(lower, sb_event(8, [copy]) + sb_event(9, []) + sb_event(10, [copy]))])
+    check(kept == [] and unit.pending[lower] == [], "older events are released until the same tag is held")
+    unit, kept, trailer = sb_run([deep], 10, [(lower, sb_event(11, [copy]))])
+    check(kept == [deep] and trailer["flags"] == 1 << Flag.SB_LO_MISSING and len(unit.pending[lower]) == 1,
+          "a newer held event makes the side missing and stays held")
+    unit, kept, trailer = sb_run([deep], 10, [(lower, sb_event(75, [copy]) + sb_event(10, [copy]))])
+    check(kept == [] and not trailer["flags"], "a tag 65 ahead is stale and released like an older one")
+    unit, kept, trailer = sb_run([deep], 10, [(lower, sb_event(74, [copy]))])
+    check(kept == [deep] and trailer["flags"] == 1 << Flag.SB_LO_MISSING, "a tag 64 ahead is newer")
+    unit, kept, trailer = sb_run([deep], 255, [(lower, sb_event(0, [copy]) + sb_event(255, [copy]))])
+    check(kept == [deep] and trailer["flags"] == 1 << Flag.SB_LO_MISSING, "tags compare across the wrap")
+    unit, kept, trailer = sb_run([deep, sb_track(edge)], 4)
+    check(kept == [deep, sb_track(edge)] and trailer["flags"] == (1 << Flag.SB_LO_MISSING) | (1 << Flag.SB_HI_MISSING)
+          and unit.counter_values()["SB_MISSING"] == 2, "no neighbour event times out both needed sides")
+    unit, kept, trailer = sb_run([deep], 4, [(upper, sb_event(4, [sb_copy(deep, upper)]))])
+    check(kept == [deep] and trailer["flags"] == 1 << Flag.SB_LO_MISSING and unit.pending[upper] == [],
+          "a side that is not needed is released after the decision and never missing")
+
+    # Check the bad events, counted once when released
+    for label, beats in (("count one high", sb_event(6, [copy], count=2)),
+                         ("more than 32 tracks", sb_event(6, [copy] * 33, count=33)),
+                         ("lost beat", [(0, 0, copy, True)] + sb_event(6, [copy], cycle=1))):
+        unit, kept, trailer = sb_run([deep], 6, [(lower, beats)])
+        check(kept == [deep] and trailer["flags"] == 1 << Flag.SB_LO_MISSING
+              and unit.counter_values()["SB_RX_BAD"] == 1, "a bad event of the same tag ({}) is missing".format(label))
+    check(unit.counter_values()["SB_RX_LOST"] == 1, "SB_RX_LOST counts the lost beat")
+    lost_marker = sb_event(5, [copy])[:1] + [(1, 1, sideband.marker_beat(5, 1), True)] + sb_event(6, [copy], cycle=2)
+    unit, kept, _ = sb_run([deep], 6, [(lower, lost_marker)])
+    check(kept == [deep] and unit.received[0][1].bad and unit.received[0][1].tag == 6,
+          "a lost marker merges two events into one bad event")
+    rsvd = [(0, 0, copy | (3 << 62), False), (1, 1, sideband.marker_beat(6, 1) | (0x7FFF << 48), False)]
+    _, kept, _ = sb_run([deep], 6, [(lower, rsvd)])
+    check(kept == [], "reserved bits set are ignored")
+    unit, kept, trailer = sb_run([deep], 6, [(lower, sb_event(6, [], dropped=1))])
+    check(kept == [deep] and not trailer["flags"], "a dropped neighbour event makes the side ready with no tracks")
+
+    # Check the timing rule of a marker against the own event's cycles
+    window = sideband.Window(1000)
+    timeout = SB_ALL.timeout
+    unit, kept, _ = sb_run([deep], 2, [(lower, sb_event(2, [copy], cycle=1000 + timeout - 4 - 1))], window=window)
+    check(kept == [], "a marker before the earliest deadline is in time")
+    unit, kept, trailer = sb_run([deep], 2, [(lower, sb_event(2, [copy], cycle=1000 + 2500))], window=window)
+    check(kept == [deep] and trailer["flags"] == 1 << Flag.SB_LO_MISSING,
+          "a marker after the latest decision times out")
+    try:
+        sb_run([deep], 2, [(lower, sb_event(2, [copy], cycle=1000 + 600))], window=window)
+        check(False, "a marker between the deadlines is refused")
+    except ValueError:
+        check(True, "a marker between the deadlines is refused")
+
+    # Check egress with the unit: the vertex finder sees only the kept tracks
+    removed_word = sb_track(edge + 300, z0=640, cand=0)
+    kept_word = sb_track(0, z0=640, overlap=0, cand=1)
+    unit = sideband.Sideband()
+    unit.receive(upper, sb_event(12, [sb_copy(removed_word, upper)]))
+    out = egress.Egress()
+    record = ingress.EventRecord()
+    record.tag = 12
+    out.sent(record, 0, 2, [select.Retirement(0, 0, 1, removed_word, 0), select.Retirement(0, 1, 1, kept_word, 0)],
+             None, SB_ALL)
+    items = out.words(unit)
+    trailer = trailers(items)[0]
+    check([item[0] for item in items] == ["K", "T"] and items[0][1] == kept_word
+          and (trailer["track_count"], trailer["sb_removed"]) == (1, 1),
+          "a removed track leaves the words, and the trailer counts one track less and one removed")
+    check(trailer["vtx_tracks"] == 1 and trailer["vtx_sum"] == 16, "the vertex finder sees only the kept track")
+    unit = sideband.Sideband()
+    unit.receive(upper, sb_event(12, [sb_copy(removed_word, upper)]))
+    out = egress.Egress()
+    out.sent(record, 0, 2, [select.Retirement(0, 0, 1, removed_word, 0), select.Retirement(0, 1, 1, kept_word, 0)])
+    items = out.words(unit)
+    check([item[0] for item in items] == ["K", "K", "T"] and trailers(items)[0]["vtx_tracks"] == 2
+          and unit.take_tx() == [[], []], "with both sides disabled every word passes and nothing is sent")
+
+
+def sb_chip_tracks(geometry, events):
+    """Accepted track words per event of one chip, with the sideband disabled."""
+    streams = streams_of([event.links for event in events], events[0].tag)
+    words = chain.run(geometry.table, geometry.blk_layer, {regs.SECTOR_PHI: geometry.sector_phi_code}, streams)[0]
+    out, current = [], []
+    for item in words:
+        if item[0] == "K":
+            current.append(item[1])
+        elif item[0] in ("T", "M"):
+            out.append(current)
+            current = []
+    return out
+
+
+def sb_pair_run(words, labels, rx_events, timed_out=()):
+    """Decide one chip's events with the other's beats; return the kept labels per event."""
+    unit = sideband.Sideband()
+    out = []
+    for number, (tracks_in, names) in enumerate(zip(words, labels)):
+        side = rx_events[number][0]
+        if number not in timed_out:
+            unit.receive(side, rx_events[number][1])
+        kept, _ = unit.event(tracks_in, sb_trailer(number, len(tracks_in)), SB_ALL)
+        out.append([names[tracks_in.index(word)] for word in kept])
+    return out
+
+
+def test_sideband_pair():
+    section("sideband, two chips")
+    rng = random.Random(3)
+    lower_chip = gen.build_geometry(12)
+    upper_chip = gen.neighbour_geometry(12, lower_chip, sideband.UPPER)
+    events = gen.generate_events(lower_chip, 4, 12, n_tracks=60, noise=20,
+                                 neighbours=(gen.neighbour_geometry(12, lower_chip, sideband.LOWER), upper_chip))
+    words_a = sb_chip_tracks(lower_chip, events)
+    words_b = sb_chip_tracks(upper_chip, [event.neighbours[sideband.UPPER] for event in events])
+
+    # Give each chip copies of some of the other's overlap tracks, as a fit of the same track would be
+    labels_a = [[("a", n, k) for k in range(len(w))] for n, w in enumerate(words_a)]
+    labels_b = [[("b", n, k) for k in range(len(w))] for n, w in enumerate(words_b)]
+    shift = sideband.frame_shift(sideband.UPPER)
+    originals = ([list(zip(w, l)) for w, l in zip(words_a, labels_a)],
+                 [list(zip(w, l)) for w, l in zip(words_b, labels_b)])
+    for number in range(len(events)):
+        for source, target, target_labels, move in ((originals[0], words_b, labels_b, shift),
+                                                    (originals[1], words_a, labels_a, -shift)):
+            for word, label in source[number]:
+                track = fmt.TRACK_WORD.unpack(word)
+                facing = sideband.UPPER if move < 0 else sideband.LOWER
+                if not track["flag_overlap"] or sideband.side_of(track["phi0"]) != facing or rng.random() < 0.3:
+                    continue
+                copy = dict(track, phi0=track["phi0"] + move + rng.randint(-60, 60),
+                            qopt=track["qopt"] + rng.randint(-100, 100), z0=track["z0"] + rng.randint(-40, 40))
+                target[number].append(fmt.TRACK_WORD.pack(**copy))
+                target_labels[number].append(label)
+
+    # Each chip's beats to the other come from a run of its own
+    def sent(words, side):
+        unit = sideband.Sideband()
+        beats = []
+        for number, tracks_in in enumerate(words):
+            unit.event(tracks_in, sb_trailer(number, len(tracks_in)), SB_ALL)
+            beats.append([(k, tlast, tdata, False) for k, (tlast, tdata) in enumerate(unit.take_tx()[side])])
+        return beats
+
+    to_b = sent(words_a, sideband.UPPER)
+    to_a = sent(words_b, sideband.LOWER)
+    for timed_out in ((), (1, 3)):
+        kept_a = sb_pair_run(words_a, labels_a, [(sideband.UPPER, beats) for beats in to_a], timed_out)
+        kept_b = sb_pair_run(words_b, labels_b, [(sideband.LOWER, beats) for beats in to_b])
+        lost = pairs = one_kept = 0
+        for number in range(len(events)):
+            names = set(labels_a[number]) | set(labels_b[number])
+            kept = set(kept_a[number]) | set(kept_b[number])
+            lost += len(names - kept)
+            # Find the one-to-one pairs between the tracks each chip sends to the other
+            sent_a = [(label, sideband.beat_fields(sideband.track_beat(word)))
+                      for word, label in zip(words_a[number], labels_a[number])
+                      if fmt.TRACK_WORD.get(word, "flag_overlap") and fmt.TRACK_WORD.get(word, "phi0") >= 0][:32]
+            sent_b = [(label, sideband.beat_fields(sideband.track_beat(word)))
+                      for word, label in zip(words_b[number], labels_b[number])
+                      if fmt.TRACK_WORD.get(word, "flag_overlap") and fmt.TRACK_WORD.get(word, "phi0") < 0][:32]
+            held = [fields for _, fields in sent_b]
+            for index, _, other in sideband.one_to_one([(k, f) for k, (_, f) in enumerate(sent_a)], held,
+                                                       sideband.UPPER, SB_ALL):
+                first = sent_a[index][0]
+                second = sent_b[held.index(other)][0]
+                pairs += 1
+                one_kept += (first in kept_a[number]) + (second in kept_b[number]) == 1
+        what = "with events 1 and 3 timed out in the lower chip" if timed_out else "with both chips deciding"
+        check(lost == 0, "no track is lost by both chips {}".format(what))
+        removed = sum(len(labels_a[n]) - len(kept_a[n]) + len(labels_b[n]) - len(kept_b[n]) for n in range(len(events)))
+        if not timed_out:
+            check(pairs >= 10 and one_kept == pairs and removed == pairs,
+                  "{} of {} one-to-one pairs keep exactly one, {} tracks removed".format(one_kept, pairs, removed))
+        else:
+            check(removed < pairs, "timed-out events remove less, {} tracks removed".format(removed))
+
+
+def test_three_sector():
+    section("generator three-sector mode")
+    geometry = gen.build_geometry(9)
+    chips = [gen.neighbour_geometry(9, geometry, side) for side in sideband.SIDES]
+    same = all(sorted(chip.modules) == sorted(geometry.modules) and chip.blk_layer == geometry.blk_layer
+               for chip in chips)
+    check(same, "the neighbour chips have the same module ids and block owners")
+    turned = True
+    for chip, turn in zip(chips, (-20.0, 20.0)):
+        for mid, module in geometry.modules.items():
+            other = chip.modules[mid]
+            turned &= (other.layer, other.index_phi, other.index_z, other.radius, other.z) == (
+                module.layer, module.index_phi, module.index_z, module.radius, module.z)
+            turned &= abs(math.degrees(gen.wrap(other.phi - module.phi)) - turn) < 1e-9
+    check(turned, "each neighbour module is the own module turned by 20 degrees, so only SECTOR_PHI and the "
+          "table's positions differ")
+    check([chip.sector_phi_code for chip in chips] == [gen.binary_angle(geometry.sector_phi - gen.SECTOR_WIDTH),
+                                                      gen.binary_angle(geometry.sector_phi + gen.SECTOR_WIDTH)],
+          "SECTOR_PHI of the neighbours is 20 degrees below and above")
+    events = gen.generate_events(geometry, 2, 9, n_tracks=40, noise=10, neighbours=chips)
+    event = events[0]
+    check(len(event.tracks) == 64 and all(e.tracks is event.tracks for e in event.neighbours),
+          "tracks keep the density of the sector over its edges and are shared by the three chips")
+    phis = [math.degrees(gen.wrap(t.phi0 - geometry.sector_phi)) for t in event.tracks]
+    check(min(phis) < -10 and max(phis) > 10 and all(abs(p) <= 10 + gen.EDGE_DEG for p in phis),
+          "tracks are drawn over both neighbours' edges")
+    upper_hits = {h.track_id for h in event.neighbours[sideband.UPPER].hits if h.track_id >= 0}
+    own_hits = {h.track_id for h in event.hits if h.track_id >= 0}
+    check(bool(upper_hits & own_hits) and upper_hits != own_hits, "chips share the tracks near their common edge")
+    default = gen.generate_events(geometry, 1, 9, n_tracks=40, noise=10)[0]
+    check(len(default.tracks) == 40 and not hasattr(default, "neighbours"), "the default mode is unchanged")
+
+
 def main():
     tests = [test_formats, test_geom, test_hough, test_kfupd, test_kfsched, test_backend, test_pvfind,
              test_registers, test_ingress, test_chain, test_edits, test_vectors, test_vertex_mode,
-             test_scenarios]
+             test_scenarios, test_three_sector, test_sideband, test_sideband_pair]
     for test in tests:
         try:
             test()
