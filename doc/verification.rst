@@ -32,6 +32,57 @@ the Icarus testbenches of ``dv/gate`` do not use them. ``SIM_ARGS`` adds plusarg
 run, as in ``make unit-geom SIM_ARGS=+verilator+error+limit+100`` or ``SIM_ARGS=+verilator+error+limit+100
 bash scripts/run_tests.sh case smoke`` (after ``make build-top``).
 
+Sideband model
+--------------
+
+The model of otf_sideband (``dv/model/otf_model/sideband.py``) sits in the chain between egress and the vertex
+finder, so the vertex finder's histogram is filled from the kept tracks only. It sends, receives and decides
+event by event in output order, without a clock. With both sides disabled every word passes unchanged, and the
+expected output of the existing cases did not change when the model was added (``expect.vec`` of 20 cases,
+``smoke`` to ``tag_wrap``, regenerated and compared with the files made before).
+
+Every case also writes two sideband vector files beside ``links.vec``. ``sb_rx.vec`` holds one line per
+neighbour beat, ``cycle side tlast tdata``, where the cycle counts like ``links.vec`` and side 0 is the lower
+neighbour. ``sb_tx.vec`` holds the beats that the block must send, ``side tlast tdata``, in order for each side.
+Both files are written for every case, and a case without sideband traffic has only the header line, so its
+testbench run also checks that nothing is sent.
+
+Whether a neighbour's marker is in time depends on cycles that the model does not have. The case writer gives
+it the cycle of every neighbour beat and of each event's last link beat, and the model applies these rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Marker of the same tag driven at cycle A
+     - Outcome in the model
+   * - A + 4 <= L + 1 + SB_TIMEOUT, with L the cycle of the event's last link beat
+     - In time, because the own marker leaves after L
+   * - A at or after the latest possible decision, L + 2,000 + 1 + SB_TIMEOUT + 80, later when an earlier
+       event waited for its neighbours or an output stall held the event
+     - Late, the side is missing
+   * - Between the two
+     - ``make_case.py`` stops, so every case is a function of its contents
+
+The model loses a beat to a full receive FIFO only where the case names it (a flood, below). The cycles of a
+late event come after its decision, so the beats of later events on that side queue behind it and a case
+makes a late event the last of its phase.
+
+A case that has a ``sideband`` field gets its neighbour beats from ``make_case.py``. With ``"neighbours":
+"generator"`` the events are drawn over the own sector and the outer 6 degrees of both neighbours (the
+generator's three-sector mode), and each neighbour chip's model runs on its own hits with its own SECTOR_PHI,
+the module layout turned by 20 degrees. The beats of each neighbour event start a seeded delay after the own
+event's last link beat. The fields of ``sideband`` and the crafted edits (echo copies of own tracks, tolerance
+probes, wrong counts, more than 32 tracks, reserved bits, dropped markers and a FIFO flood) are described in
+``add_neighbours`` of ``make_case.py``. ``sideband_require`` and ``sideband_exact`` stop ``make_case.py`` when
+the model no longer removes, misses or rejects what the case is built for, and ``make_case.py`` prints those
+counts for every sideband case.
+
+Generator events give the two chips few copies of one track, because each chip keeps only tracks whose fitted
+phiT lies in its own Hough rows. ``make sb-study`` found 3 copies kept by both chips among 664 overlap tracks
+sent in 200 three-sector events. The sideband cases therefore add copies of own tracks to the neighbours'
+streams (``echo``), moved by a jitter of the size that the study measured.
+
 Top-level cases
 ---------------
 

@@ -79,6 +79,7 @@ register reads 0x4F544611, whose low byte is the version. The vertex finder is p
 | `make formal` | SymbiYosys proofs and bounded runs at reduced sizes |
 | `make random`, `make score` | 200 generator events with backpressure, and 2,000 events scored against the targets |
 | `make score-vertex` | 2,000 vertex-mode generator events scored against the vertex finder's targets |
+| `make sb-study` | The differences between the two chips' copies of a track on 200 three-sector generator events, and what the sideband tolerances remove |
 | `make unit-NAME` | One unit testbench |
 | `make synth`, `make synth-top` | Unit synthesis with slow-corner timing on ASAP7, and synthesis of the whole block (needs `FLOW_HOME`) |
 | `make pnr`, `make pnr-report` | Unit layouts with the sign-off checks, and the table of the layouts already run |
@@ -217,6 +218,10 @@ layout settings. Only otf_ingress has been laid out with them, and otf_egress ha
 - Egress holds its start handshake low for a cycle or more after each dropped event, to keep one drop report at
   a time. No event is delayed, because the scan's next start comes after a 64-row sweep.
 - REF_RADIUS is clamped to the span of the default layers (250 to 1,080 mm), which limits other geometries.
+- Generator events seldom give two neighbouring chips a copy of the same track, because each chip keeps only
+  tracks whose fitted phiT lies in its own Hough rows (3 copies among 664 sent overlap tracks in `make sb-study`).
+  The sideband cases add copies made from the own tracks to the neighbours' beats, so the removal of real
+  duplicates is checked only on those copies (`doc/verification.rst`, Sideband model).
 - Taking V as V1 alone in the worker changes 21 and 170 results of `unit-kfupd` but no accuracy figure, so only
   the model comparison covers that term. The first row of the refit queue review corrects a document and has no
   fix-undone check (`doc/design_review.rst`).
