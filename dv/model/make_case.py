@@ -515,7 +515,7 @@ def flood_group(edit, number):
     return {"tag": edit["hold"], "beats": beats, "number": number, "delay": edit.get("delay", 20), "flood": True}
 
 
-def apply_sideband_edit(edit, runs, numbers):
+def apply_sideband_edit(edit, runs):
     kind = edit["kind"]
     side = edit["side"]
     if kind == "flood":
@@ -604,10 +604,8 @@ def add_neighbours(name, case, scenario):
         raise SystemExit("make_case: unknown sideband neighbours {}".format(kind))
 
     # Anchor each group on the own event of its tag
-    numbers = []
     for number, phase in enumerate(phases):
         by_tag = {event.tag: k for k, event in enumerate(phase.events)}
-        numbers.append(by_tag)
         for side in sb.SIDES:
             for group in runs[number][side]:
                 if group["tag"] not in by_tag:
@@ -626,7 +624,7 @@ def add_neighbours(name, case, scenario):
                 echo_tracks(edit, runs, sent, unsent, case["seed"] * 10 + number)
     for edit in spec.get("edits", []):
         if edit["kind"] not in ("probes", "echo"):
-            apply_sideband_edit(edit, runs, numbers)
+            apply_sideband_edit(edit, runs)
     for tag, side in spec.get("late", []):
         find_group(runs, tag, side)[1]["late"] = True
     for tag, side in spec.get("withhold", []):

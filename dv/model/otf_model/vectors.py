@@ -516,6 +516,18 @@ class _Writer:
         return end
 
 
+def check_rx_resets(name, rx, ctrl):
+    """Refuse neighbour beats while rst_n holds the receive side idle, which the model would count as taken."""
+    lows = sorted(int(line.split()[0]) for line in ctrl if line.split()[1:] == ["RST_N", "0"])
+    highs = sorted(int(line.split()[0]) for line in ctrl if line.split()[1:] == ["RST_N", "1"])
+    for low, high in zip(lows, highs):
+        # A release at cycle X is first sampled at edge X + 1, and the first beat is taken at X + 4
+        inside = [cycle for cycle, _, _, _ in rx if low <= cycle < high + 4]
+        if inside:
+            raise ValueError("{}: neighbour beat at cycle {} during the rst_n from {} to {}".format(
+                name, inside[0], low, high))
+
+
 def write_case(scenario, folder):
     """Write links.vec, apb.vec, ctrl.vec, expect.vec, sb_rx.vec and sb_tx.vec; return the expected words."""
     return write_case_files(scenario, folder).expect
@@ -555,6 +567,7 @@ def write_case_files(scenario, folder):
                 out.write("{} {}\n".format(item[0], _hex(item[1], 32)))
 
     rx = sorted(writer.sb_rx, key=lambda item: (item[0], item[1]))
+    check_rx_resets(scenario.name, rx, writer.ctrl)
     with open(os.path.join(folder, "sb_rx.vec"), "w") as out:
         out.write("# {} cycle side tlast tdata\n".format(scenario.name))
         for cycle, side, tlast, tdata in rx:
