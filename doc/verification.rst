@@ -64,9 +64,12 @@ it the cycle of every neighbour beat and of each event's last link beat, and the
    * - Between the two
      - ``make_case.py`` stops, so every case is a function of its contents
 
-The model loses a beat to a full receive FIFO only where the case names it (a flood, below). The cycles of a
-late event come after its decision, so the beats of later events on that side queue behind it and a case
-makes a late event the last of its phase.
+The model loses a beat to a full receive FIFO only where the case names it (a flood, below). Elsewhere it counts
+each beat from its arrival until the latest decision that releases its event, and ``make_case.py`` stops when
+that count can exceed 128. A neighbour event that arrives after the last decision of a phase stays in the FIFO
+until the next phase, so a case that floods a FIFO withholds the event before the flood. The cycles of a late
+event come after its decision, so the beats of later events on that side queue behind it and a case makes a
+late event the last of its phase.
 
 A case that has a ``sideband`` field gets its neighbour beats from ``make_case.py``. With ``"neighbours":
 "generator"`` the events are drawn over the own sector and the outer 6 degrees of both neighbours (the

@@ -126,15 +126,17 @@ def neighbour_owns(own, other, side):
 class RxEvent:
     """One neighbour event as the hold register keeps it."""
 
-    __slots__ = ("tag", "dropped", "bad", "tracks", "cycle", "reasons")
+    __slots__ = ("tag", "dropped", "bad", "tracks", "cycle", "reasons", "beat_cycles", "released_by")
 
-    def __init__(self, tag, dropped, bad, tracks, cycle, reasons):
+    def __init__(self, tag, dropped, bad, tracks, cycle, reasons, beat_cycles=()):
         self.tag = tag
         self.dropped = dropped
         self.bad = bad
         self.tracks = tracks
         self.cycle = cycle
         self.reasons = reasons
+        self.beat_cycles = list(beat_cycles)
+        self.released_by = None
 
 
 class Window:
@@ -193,7 +195,7 @@ class Sideband:
 
     @staticmethod
     def _empty_partial():
-        return {"tracks": [], "beats": 0, "lost": False}
+        return {"tracks": [], "beats": 0, "lost": False, "cycles": []}
 
     def counter_values(self):
         return {"SB_REMOVED": self.removed, "SB_MISSING": self.missing, "SB_RX_BAD": self.rx_bad,
@@ -208,6 +210,7 @@ class Sideband:
                 self.rx_lost += 1
                 partial["lost"] = True
                 continue
+            partial["cycles"].append(cycle)
             if not tlast:
                 partial["beats"] += 1
                 if len(partial["tracks"]) < CAP:
@@ -221,7 +224,8 @@ class Sideband:
                 reasons.append("count {} for {} tracks loaded".format(marker["count"], min(partial["beats"], CAP)))
             if partial["lost"]:
                 reasons.append("lost beat")
-            event = RxEvent(marker["tag"], marker["dropped"], bool(reasons), partial["tracks"], cycle, reasons)
+            event = RxEvent(marker["tag"], marker["dropped"], bool(reasons), partial["tracks"], cycle, reasons,
+                            partial["cycles"])
             self.pending[side].append(event)
             self.received.append((side, event))
             self.partial[side] = self._empty_partial()
@@ -236,6 +240,7 @@ class Sideband:
             if before is not None and event.cycle is not None and event.cycle + RX_MARGIN > before:
                 break
             queue.pop(0)
+            event.released_by = self.latest
             if event.bad:
                 self.rx_bad += 1
 
@@ -339,6 +344,33 @@ class Sideband:
                 if event.bad and (event.cycle is None or event.cycle < self.latest):
                     return True
         return False
+
+    def fifo_overflow(self):
+        """First (side, cycle) at which a receive FIFO may hold more than 128 beats, or None.
+
+        A beat counts from its arrival until the latest decision that releases its event, less the event that
+        the hold register may have taken, so the bound is safe only for a case run with cycles.
+        """
+        for side in SIDES:
+            events = [event for event_side, event in self.received if event_side == side]
+            waiting = list(self.partial[side]["cycles"])
+            for event in events:
+                for cycle in event.beat_cycles:
+                    until = event.released_by
+                    inside = 0
+                    held = 0
+                    for other in events:
+                        if other.released_by is not None and other.released_by <= cycle:
+                            continue
+                        arrived = sum(1 for c in other.beat_cycles if c <= cycle)
+                        if arrived == len(other.beat_cycles) and not held:
+                            held = arrived
+                        inside += arrived
+                    inside += sum(1 for c in waiting if c <= cycle)
+                    if until is None or until > cycle:
+                        if inside - min(held, CAP + 1) > RX_DEPTH:
+                            return side, cycle
+        return None
 
     def take_tx(self):
         """Beats sent since the last call, per side."""

@@ -568,6 +568,10 @@ def write_case_files(scenario, folder):
 
     rx = sorted(writer.sb_rx, key=lambda item: (item[0], item[1]))
     check_rx_resets(scenario.name, rx, writer.ctrl)
+    overflow = writer.model.sideband.fifo_overflow()
+    if overflow is not None:
+        raise ValueError("{}: the receive FIFO of side {} may overflow at cycle {}, where the case names no loss".format(
+            scenario.name, *overflow))
     with open(os.path.join(folder, "sb_rx.vec"), "w") as out:
         out.write("# {} cycle side tlast tdata\n".format(scenario.name))
         for cycle, side, tlast, tdata in rx:
