@@ -38,8 +38,9 @@ Sideband model
 The model of otf_sideband (``dv/model/otf_model/sideband.py``) sits in the chain between egress and the vertex
 finder, so the vertex finder's histogram is filled from the kept tracks only. It sends, receives and decides
 event by event in output order, without a clock. With both sides disabled every word passes unchanged, and the
-expected output of the existing cases did not change when the model was added (``expect.vec`` of 20 cases,
-``smoke`` to ``tag_wrap``, regenerated and compared with the files made before).
+expected output of the existing cases did not change when the model was added (``expect.vec`` of every case but
+``score`` and ``score_vertex`` and of the seven model scenarios, 61 in all, regenerated and compared with the
+files made before).
 
 Every case also writes two sideband vector files beside ``links.vec``. ``sb_rx.vec`` holds one line per
 neighbour beat, ``cycle side tlast tdata``, where the cycle counts like ``links.vec`` and side 0 is the lower

@@ -30,6 +30,7 @@ RX_MARGIN = 4
 TRAILER_BOUND = 2000
 DECIDE_MARGIN = 2 * CAP + 16
 
+
 class Settings:
     __slots__ = ("enable", "timeout", "qopt", "phi0", "cot", "z0")
 
