@@ -452,7 +452,8 @@ Every run was made on a shared machine, so the times are wall-clock times under 
    ``otf_ingress``, Unit constraints and settings, "Routed with 0 DRC violations and setup met, FAIL on hold at WC and BC (third run)"
    ``otf_egress``, Earlier shared set-up, Stopped in the first detailed-routing pass (third run). Placed on the unit settings since
    ``otf_hitstore``, Earlier shared set-up, Stopped after the first detailed-routing pass (second run)
-   "``otf_select``, ``otf_cfg``, ``otf_scan``, ``otf_hough``", Unit constraints and settings, "Not started, because only one layout at a time fits the 24 GB machine beside other work"
+   ``otf_select``, Unit constraints and settings, "Stopped in the first detailed-routing pass at 20.4 GB, over the 20 GB that a run may take (first run)"
+   "``otf_cfg``, ``otf_scan``, ``otf_hough``", Unit constraints and settings, "Not started, because only one layout at a time fits the 24 GB machine beside other work"
    "``otf_geom``, ``otf_kfsched``, ``otf_kfupd``, ``otf_refit``, ``otf_pvfind``", None, "Not in ``make pnr``, because a layout of more than about 150,000 cells does not finish within ``PNR_TIMEOUT``"
 
 The earlier shared set-up is one constraint file with 625 ps on every port and a clock latency of 400 ps,
@@ -494,6 +495,30 @@ WC setup slack. Routing those changes again incrementally did not work here: the
 The second run (05ee2f7) had routed with 0 violations and failed hold only at BC, on its outputs, under a
 constraint file that held them against the WC insertion at both corners. That file has since been replaced
 by the present one, whose port hold checks ignore the clock latency (see Hold at the ports).
+
+otf_select
+~~~~~~~~~~
+
+The first run used the unit's constraint file and settings with ``NUM_CORES=4`` (``scripts/syn.sh pnr
+otf_select``). Every step before detailed routing finished in 21 minutes. The router's first pass grew to
+20.4 GB by its own count (21.2 GB resident) at 50 % of the design, with 1,736 violations, and the run was
+stopped there, because a layout must stay under 20 GB on this machine.
+
+.. csv-table:: ``otf_select``, first run (``make pnr``)
+   :header: "Item", "Result"
+   :widths: 45, 55
+
+   Instances after placement, "68,739, 13,765 um2"
+   Core area, "33,848 um2, effective utilization 0.301"
+   Clock tree synthesis, "No setup violation, 307 hold endpoints repaired with 2,632 buffers"
+   Design area after the repair, "10,729 um2, 32 %"
+   Global routing, "396,224 um of wire, 565,094 vias"
+   Detailed routing, "First pass at 50 % after 20 minutes with 1,736 violations, 8.9 GB at 5 minutes, 15.8 GB at 9, 19.0 GB at 17 and 20.4 GB at 20"
+   Result, "Stopped, not routed"
+
+The router's memory grows with the routed area rather than with the cell count here, since the unit has no
+macro and a third of the ingress unit's cells per square micron. A second run should give the router fewer
+threads (``NUM_CORES=2``) or a smaller core at a higher ``CORE_UTILIZATION``, and watch the first pass.
 
 otf_egress
 ~~~~~~~~~~
@@ -561,11 +586,10 @@ Open items
 
    ``otf_ingress`` fails hold, "Hold repair that holds on extracted wires: a hold margin for the repair before routing of about the 135 ps by which the estimate exceeded the extraction on the macro nets (with a buffer limit above the flow's 20 %), or a repair after routing whose changes the router takes incrementally (-77.5 ps at WC, -121.1 ps at BC)"
    "``otf_egress``, ``otf_hitstore`` not routed", "A layout on the unit constraints and settings, which have not been routed on these units. The router needs about 17 GB and several hours, alone on the machine"
-   "``otf_select``, ``otf_cfg``, ``otf_scan``, ``otf_hough`` not laid out", "A first layout of each, one at a time"
+   ``otf_select`` not routed, "A second run whose router stays under 20 GB, with fewer router threads or a smaller core"
+   "``otf_cfg``, ``otf_scan``, ``otf_hough`` not laid out", "A first layout of each, one at a time"
    "``otf_geom``, ``otf_kfsched``, ``otf_kfupd``, ``otf_refit``, ``otf_pvfind`` not laid out", A larger machine or a longer ``PNR_TIMEOUT``
    Port hold assumption, "A top-level clock tree that keeps neighbouring registers within each unit's insertion spread at both corners, checked once such a tree exists"
-   Worker margin of 12 to 44 ps before wires, The subtraction after ``hit_q`` registered or mapped to a faster adder before layout
-   Refit stage margin of 25 ps before wires, "Timing with wires, which no layout of the unit gives yet"
    Refit stage's 150 ps share of ``track_in_ready``, A figure measured on the synthesized count compares
    Whole block without a synthesis result, "A run of ``make synth-top`` with the parallel mapping of Hierarchical units, and ``-noshare`` in its second coarse pass"
    Gate-level top test on ASAP7 cells, The flow's synthesis of the reduced build (``syn/gate_top.mk``) with the machine's memory to itself
