@@ -141,7 +141,7 @@ given in `doc/verification.rst` and `doc/implementation.rst`.
 Layout runs unit by unit, with the Hough array and the scan at 8 columns, because several units alone exceed
 40,000 cells. `make pnr` lays out otf_select, otf_cfg, otf_egress, otf_hitstore, otf_ingress, otf_scan and
 otf_hough and prints one row per unit from its sign-off report. Every unit has its own constraint file and
-layout settings. Only otf_ingress has been laid out with them, and otf_egress has been placed with them.
+layout settings. Only otf_ingress has been routed with them, otf_select has reached detailed routing with them, and otf_egress has been placed with them.
 
 | Unit | Cells | Layout |
 |---|---|---|
