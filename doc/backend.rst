@@ -184,10 +184,70 @@ t + 2. The held word is loaded under the same condition, but only when the FIFO 
 every word written before it. It is loaded once, and ``held_valid`` is ignored until ``held_leaves``. The
 source must therefore lower ``held_valid`` in the cycle after ``held_leaves``, or the word is loaded again.
 
-The bound checker ``otf_out_fifo_checks`` asserts that no word is written into a full FIFO unless the head
-leaves in the same cycle, and that ``held_valid`` is low in the cycle after ``held_leaves``. Each assertion
-was seen to fail on a copy with a fault planted for it: ``room`` compared with ``<=`` in ``unit-egress``, and
-the vertex finder's ``held_valid`` held one cycle too long in ``unit-pvfind``.
+The bound checker ``otf_out_fifo_checks`` asserts that ``held_valid`` is low in the cycle after
+``held_leaves``, and the pointer checker (FIFO pointers, below) that no word is written into a full FIFO
+unless the head leaves in the same cycle. Each assertion was seen to fail on a copy with a fault planted for
+it: ``room`` compared with ``<=`` in ``unit-egress``, and the vertex finder's ``held_valid`` held one cycle too
+long in ``unit-pvfind``.
+
+FIFO pointers
+~~~~~~~~~~~~~
+
+The output FIFO, the retirement FIFO of select and the event queue of egress keep their pointers and count in
+one module, otf_fifo_ptr. Each unit keeps its own storage and its own read side: select and the queue offer
+the entry at ``rd_ptr`` directly, and the output FIFO loads it into its output register. The pointers wrap at
+DEPTH, which need not be a power of two.
+
+.. list-table:: otf_fifo_ptr, parameter DEPTH (4)
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Port
+     - Direction
+     - Use
+   * - ``clk``, ``rst_n``
+     - input
+     - Clock and synchronous active-low reset of the pointers and the count
+   * - ``push``
+     - input
+     - An entry is written at ``wr_ptr``
+   * - ``pop``
+     - input
+     - The entry at ``rd_ptr`` is removed
+   * - ``wr_ptr``, ``rd_ptr``
+     - output
+     - Next entry to be written, and the oldest entry
+   * - ``count``
+     - output
+     - Entries held, 0 to DEPTH
+   * - ``empty``
+     - output
+     - ``count`` is zero
+
+.. list-table:: Users of otf_fifo_ptr
+   :header-rows: 1
+   :widths: 25 10 30 35
+
+   * - FIFO
+     - DEPTH
+     - ``push``
+     - ``pop``
+   * - Output FIFO
+     - 4
+     - ``in_valid``
+     - The output register is loaded from the FIFO
+   * - Retirement FIFO of select
+     - 32
+     - A retirement leaves the cut stage
+     - ``ret.valid`` and ``ret.ready``
+   * - Event queue of egress
+     - 17
+     - A slot event or a new drop record
+     - The last word of the head entry is issued
+
+The bound checker ``otf_fifo_ptr_checks`` asserts that a push into a full FIFO comes only with a pop in the
+same cycle, that no pop comes from an empty FIFO, and that ``wr_ptr`` equals ``rd_ptr`` plus ``count``
+modulo DEPTH. Select's own checker is stricter and allows no push into its full FIFO at all.
 
 Trailer of a sent event
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -50,15 +50,15 @@ prove_group: smtbmc bitwuzla
 [script]
 full: read_slang -DSYNTHESIS -DFORMAL --top otf_egress_formal \
 full:   otf_pkg.sv otf_slot_if.sv otf_retire_if.sv otf_word_if.sv otf_ram_1r1w_abstract.sv \
-full:   otf_egress_queue.sv otf_egress_emit.sv otf_out_fifo.sv otf_egress.sv \
+full:   otf_fifo_ptr.sv otf_egress_queue.sv otf_egress_emit.sv otf_out_fifo.sv otf_egress.sv \
 full:   otf_egress_props.sv otf_egress_order.sv otf_egress_formal.sv
 small: read_slang -DSYNTHESIS -DFORMAL --top otf_egress_formal -G NUM_SLOTS=2 \
 small:   otf_pkg_slots2.sv otf_slot_if.sv otf_retire_if.sv otf_word_if.sv otf_ram_1r1w_abstract.sv \
-small:   otf_egress_queue.sv otf_egress_emit.sv otf_out_fifo.sv otf_egress.sv \
+small:   otf_fifo_ptr.sv otf_egress_queue.sv otf_egress_emit.sv otf_out_fifo.sv otf_egress.sv \
 small:   otf_egress_props.sv otf_egress_order.sv otf_egress_formal.sv
 tag4: read_slang -DSYNTHESIS -DFORMAL --top otf_egress_formal -G NUM_SLOTS=2 \
 tag4:   otf_pkg_tag4.sv otf_slot_if.sv otf_retire_if.sv otf_word_if.sv otf_ram_1r1w_abstract.sv \
-tag4:   otf_egress_queue.sv otf_egress_emit.sv otf_out_fifo.sv otf_egress.sv \
+tag4:   otf_fifo_ptr.sv otf_egress_queue.sv otf_egress_emit.sv otf_out_fifo.sv otf_egress.sv \
 tag4:   otf_egress_props.sv otf_egress_order.sv otf_egress_formal.sv
 prep -top otf_egress_formal
 ~reach_group: chformal -assert -remove otf_egress_formal/*a_reach_*
@@ -86,6 +86,7 @@ tag4: otf_pkg_tag4.sv ../../build/formal/tag4/otf_pkg.sv
 ../../rtl/common/otf_retire_if.sv
 ../../rtl/common/otf_word_if.sv
 otf_ram_1r1w_abstract.sv
+../../rtl/common/otf_fifo_ptr.sv
 ../../rtl/egress/otf_egress_queue.sv
 ../../rtl/egress/otf_egress_emit.sv
 ../../rtl/common/otf_out_fifo.sv

@@ -218,15 +218,15 @@ module otf_egress_formal
     records_ok   = 1'b1;
     for (int unsigned k = 0; k < QueueDepth; k++) begin
       int unsigned p;
-      p = int'(u_dut.u_queue.rd_ptr_q) + k;
+      p = int'(u_dut.u_queue.rd_ptr) + k;
       if (p >= QueueDepth) p = p - QueueDepth;
       queue_ptr[k] = QueuePtrW'(p);
     end
     for (int unsigned p = 0; p < QueueDepth; p++) begin
       logic [QueuePtrW:0] rank;
-      rank = (QueuePtrW + 1)'(p + QueueDepth) - (QueuePtrW + 1)'(u_dut.u_queue.rd_ptr_q);
+      rank = (QueuePtrW + 1)'(p + QueueDepth) - (QueuePtrW + 1)'(u_dut.u_queue.rd_ptr);
       if (rank >= (QueuePtrW + 1)'(QueueDepth)) rank = rank - (QueuePtrW + 1)'(QueueDepth);
-      if (rank < u_dut.u_queue.count_q) begin
+      if (rank < u_dut.u_queue.count) begin
         if (u_dut.u_queue.entry_q[p].is_drop) begin
           drop_entries = drop_entries + 1'b1;
         end else begin
@@ -249,7 +249,7 @@ module otf_egress_formal
   logic [QueueDepth-1:0][CountW-1:0] seq_entry_q;
   logic [CountW-1:0] seq_head;
 
-  assign seq_head = seq_entry_q[u_dut.u_queue.rd_ptr_q]
+  assign seq_head = seq_entry_q[u_dut.u_queue.rd_ptr]
       + ((emit_state == 3'd5) ? CountW'(u_dut.u_emit.index_q) : CountW'(0));
 
   always_ff @(posedge clk) begin
@@ -263,10 +263,10 @@ module otf_egress_formal
   end
 
   always_ff @(posedge clk) begin
-    if (u_dut.u_queue.push) seq_entry_q[u_dut.u_queue.wr_ptr_q] <= seq_next_q;
+    if (u_dut.u_queue.push) seq_entry_q[u_dut.u_queue.wr_ptr] <= seq_next_q;
     if (u_dut.u_emit.issue_track || u_dut.u_emit.issue_trailer) seq_issue_q <= seq_head;
-    if (u_dut.issue_q) seq_fifo_q[u_dut.u_out.wr_ptr_q] <= seq_issue_q;
-    if (u_dut.u_out.load) seq_reg_q <= seq_fifo_q[u_dut.u_out.rd_ptr_q];
+    if (u_dut.issue_q) seq_fifo_q[u_dut.u_out.wr_ptr] <= seq_issue_q;
+    if (u_dut.u_out.load) seq_reg_q <= seq_fifo_q[u_dut.u_out.rd_ptr];
   end
 
   // Places by rank, and the length of each queue entry, its trailers not yet issued and their first tag
@@ -285,18 +285,18 @@ module otf_egress_formal
   always_comb begin
     for (int unsigned j = 0; j < OutDepth; j++) begin
       logic [1:0] rank;
-      rank = 2'(j) - u_dut.u_out.rd_ptr_q;
-      fifo_live[j] = (3'(rank) < u_dut.u_out.count_q);
+      rank = 2'(j) - u_dut.u_out.rd_ptr;
+      fifo_live[j] = (3'(rank) < u_dut.u_out.count);
       fifo_first[j] = (rank == '0);
-      fifo_last[j] = (3'(rank) + 3'd1 == u_dut.u_out.count_q);
+      fifo_last[j] = (3'(rank) + 3'd1 == u_dut.u_out.count);
     end
     for (int unsigned p = 0; p < QueueDepth; p++) begin
       logic [QueuePtrW:0] rank;
-      rank = (QueuePtrW + 1)'(p + QueueDepth) - (QueuePtrW + 1)'(u_dut.u_queue.rd_ptr_q);
+      rank = (QueuePtrW + 1)'(p + QueueDepth) - (QueuePtrW + 1)'(u_dut.u_queue.rd_ptr);
       if (rank >= (QueuePtrW + 1)'(QueueDepth)) rank = rank - (QueuePtrW + 1)'(QueueDepth);
-      entry_live[p] = (rank < u_dut.u_queue.count_q);
+      entry_live[p] = (rank < u_dut.u_queue.count);
       entry_first[p] = (rank == '0);
-      entry_last[p] = (rank + 1'b1 == u_dut.u_queue.count_q);
+      entry_last[p] = (rank + 1'b1 == u_dut.u_queue.count);
       entry_len[p] = u_dut.u_queue.entry_q[p].is_drop ? CountW'(u_dut.u_queue.entry_q[p].last_index) + 1'b1
           : CountW'(1);
       entry_left[p] = entry_len[p];
@@ -434,10 +434,10 @@ module otf_egress_formal
       || (u_order.newest_q && u_dut.drop_pending_q && u_dut.drop_lost_q))));
 
   // Queue pointers, counts and records
-  assign queue_ok = (u_dut.u_queue.count_q <= (QueuePtrW + 1)'(QueueDepth))
-      && (u_dut.u_queue.rd_ptr_q < QueuePtrW'(QueueDepth)) && (u_dut.u_queue.wr_ptr_q < QueuePtrW'(QueueDepth))
-      && ((u_dut.u_queue.count_q == (QueuePtrW + 1)'(QueueDepth)) ? (u_dut.u_queue.wr_ptr_q == u_dut.u_queue.rd_ptr_q)
-          : (u_dut.u_queue.wr_ptr_q == queue_ptr[u_dut.u_queue.count_q]))
+  assign queue_ok = (u_dut.u_queue.count <= (QueuePtrW + 1)'(QueueDepth))
+      && (u_dut.u_queue.rd_ptr < QueuePtrW'(QueueDepth)) && (u_dut.u_queue.wr_ptr < QueuePtrW'(QueueDepth))
+      && ((u_dut.u_queue.count == (QueuePtrW + 1)'(QueueDepth)) ? (u_dut.u_queue.wr_ptr == u_dut.u_queue.rd_ptr)
+          : (u_dut.u_queue.wr_ptr == queue_ptr[u_dut.u_queue.count]))
       && (drop_entries == (QueuePtrW + 1)'(u_dut.u_queue.drop_count_q))
       && (u_dut.u_queue.drop_count_q <= NUM_SLOTS + 1);
 
@@ -466,8 +466,8 @@ module otf_egress_formal
   end
 
   a_lemma_tail :
-  assert property (@(posedge clk) !rst_n || !u_dut.u_queue.tail_open_q || (u_dut.u_queue.count_q == '0)
-      || ((tail_ptr == queue_ptr[u_dut.u_queue.count_q - 1'b1]) && tail_is_drop && (tail_last_index != '1)
+  assert property (@(posedge clk) !rst_n || !u_dut.u_queue.tail_open_q || (u_dut.u_queue.count == '0)
+      || ((tail_ptr == queue_ptr[u_dut.u_queue.count - 1'b1]) && tail_is_drop && (tail_last_index != '1)
           && (u_dut.u_queue.tail_next_tag_q == tail_tag + tail_last_index + 1'b1)
           && (u_dut.u_queue.tail_bank_q == tail_bank)));
 
@@ -479,7 +479,7 @@ module otf_egress_formal
   logic [TagW-1:0] head_last_index;
 
   always_comb begin
-    head_ptr = u_dut.u_queue.rd_ptr_q;
+    head_ptr = u_dut.u_queue.rd_ptr;
     head_is_drop = u_dut.u_queue.entry_q[head_ptr].is_drop;
     head_slot = u_dut.u_queue.entry_q[head_ptr].slot;
     head_tag = u_dut.u_queue.entry_q[head_ptr].tag;
@@ -488,7 +488,7 @@ module otf_egress_formal
 
   a_lemma_emit :
   assert property (@(posedge clk) !rst_n || (emit_state <= 3'd5) && ((emit_state == 3'd0)
-      || ((u_dut.u_queue.count_q != '0) && (u_dut.u_emit.is_drop_q == head_is_drop)
+      || ((u_dut.u_queue.count != '0) && (u_dut.u_emit.is_drop_q == head_is_drop)
           && (u_dut.u_emit.slot_q == head_slot) && (u_dut.u_emit.tag_q == head_tag)
           && (u_dut.u_emit.last_index_q == head_last_index))));
 
@@ -500,8 +500,8 @@ module otf_egress_formal
 
   // Output FIFO and issue stage
   a_lemma_out :
-  assert property (@(posedge clk) !rst_n || ((4'(u_dut.u_out.count_q) + 4'(u_dut.issue_q) <= 4'(OutDepth))
-      && (u_dut.u_out.wr_ptr_q == 2'(u_dut.u_out.rd_ptr_q + u_dut.u_out.count_q))
+  assert property (@(posedge clk) !rst_n || ((4'(u_dut.u_out.count) + 4'(u_dut.issue_q) <= 4'(OutDepth))
+      && (u_dut.u_out.wr_ptr == 2'(u_dut.u_out.rd_ptr + u_dut.u_out.count))
       && (!(u_dut.issue_q && u_dut.issue_trailer_q) || u_dut.u_emit.trailer_q[OutW-1])));
 
   // Track words never look like trailers: only accepted candidates below CAND_LIMIT are read, and their stored

@@ -19,4 +19,5 @@ rtl/common/otf_ram_sp.sv
 rtl/common/otf_rst_tree.sv
 rtl/common/otf_delay.sv
 rtl/common/otf_hold.sv
+rtl/common/otf_fifo_ptr.sv
 rtl/common/otf_out_fifo.sv

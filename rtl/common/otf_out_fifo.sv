@@ -26,9 +26,10 @@ module otf_out_fifo #(
 
   logic [OutW-1:0] fifo_q[DEPTH];
   logic [DEPTH-1:0] side_q;
-  logic [PtrW-1:0] rd_ptr_q;
-  logic [PtrW-1:0] wr_ptr_q;
-  logic [CountW-1:0] count_q;
+  logic [PtrW-1:0] rd_ptr;
+  logic [PtrW-1:0] wr_ptr;
+  logic [CountW-1:0] count;
+  logic fifo_empty;
   logic out_free;
   logic load;
   logic load_held;
@@ -36,31 +37,32 @@ module otf_out_fifo #(
 
   // Credit for one more word, counting the word written in this cycle
   // The word leaving in this cycle is not counted, so out_ready stays off the path to the writer.
-  assign room = (count_q + CountW'(in_valid)) < CountW'(DEPTH);
+  assign room = (count + CountW'(in_valid)) < CountW'(DEPTH);
 
   // Refill the output register whenever it is free or being taken
   // The held word loads only behind every FIFO word, and once until it has left.
   assign out_free = !out_valid || out_ready;
-  assign load = (count_q != '0) && out_free;
-  assign load_held = held_valid && !held_out_q && (count_q == '0) && out_free;
+  assign load = !fifo_empty && out_free;
+  assign load_held = held_valid && !held_out_q && fifo_empty && out_free;
   assign held_leaves = held_out_q && out_valid && out_ready;
+
+  otf_fifo_ptr #(
+      .DEPTH(DEPTH)
+  ) u_ptr (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .push  (in_valid),
+      .pop   (load),
+      .wr_ptr(wr_ptr),
+      .rd_ptr(rd_ptr),
+      .count (count),
+      .empty (fifo_empty)
+  );
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      fifo_q[wr_ptr_q] <= in_word;
-      side_q[wr_ptr_q] <= in_side;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rd_ptr_q <= '0;
-      wr_ptr_q <= '0;
-      count_q  <= '0;
-    end else begin
-      if (in_valid) wr_ptr_q <= wr_ptr_q + 1'b1;
-      if (load) rd_ptr_q <= rd_ptr_q + 1'b1;
-      count_q <= count_q + CountW'(in_valid) - CountW'(load);
+      fifo_q[wr_ptr] <= in_word;
+      side_q[wr_ptr] <= in_side;
     end
   end
 
@@ -79,14 +81,14 @@ module otf_out_fifo #(
 
   always_ff @(posedge clk) begin
     if (load) begin
-      out_word <= fifo_q[rd_ptr_q];
-      out_side <= side_q[rd_ptr_q];
+      out_word <= fifo_q[rd_ptr];
+      out_side <= side_q[rd_ptr];
     end else if (load_held) begin
       out_word <= held_word;
       out_side <= held_side;
     end
   end
 
-  assign empty = (count_q == '0) && !out_valid;
+  assign empty = fifo_empty && !out_valid;
 
 endmodule

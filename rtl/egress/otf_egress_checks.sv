@@ -149,7 +149,7 @@ bind otf_egress otf_egress_checks #(
     .bitmap_q     (bitmap_q),
     .pop_slot     (pop_slot),
     .cur_slot     (cur_slot),
-    .queue_count  (u_queue.count_q),
+    .queue_count  (u_queue.count),
     .slot_complete(slot_complete),
     .issue_q      (issue_q),
     .can_issue    (can_issue)

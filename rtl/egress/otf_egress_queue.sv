@@ -47,10 +47,10 @@ module otf_egress_queue #(
   } entry_t;
 
   entry_t entry_q[Depth];
-  logic [PtrW-1:0] rd_ptr_q;
-  logic [PtrW-1:0] wr_ptr_q;
+  logic [PtrW-1:0] rd_ptr;
+  logic [PtrW-1:0] wr_ptr;
   logic [PtrW-1:0] tail_ptr_q;
-  logic [CountW-1:0] count_q;
+  logic [CountW-1:0] count;
   logic [DropCountW-1:0] drop_count_q;
 
   logic tail_open_q;
@@ -61,30 +61,25 @@ module otf_egress_queue #(
   logic push;
   logic pop_drop;
 
-  // Advance a pointer around the ring
-  function automatic logic [PtrW-1:0] next_ptr(input logic [PtrW-1:0] ptr);
-    return (ptr == PtrW'(Depth - 1)) ? '0 : ptr + 1'b1;
-  endfunction
-
   // Extend the tail record or start a new one
   // An event is dropped only while every slot event is queued, so the tail record is never the head.
-  assign extend = push_drop && (count_q != '0) && tail_open_q &&
+  assign extend = push_drop && !empty && tail_open_q &&
       (push_tag == tail_next_tag_q) && (push_bank == tail_bank_q);
   assign new_record = push_drop && !extend && (drop_count_q != DropCountW'(NUM_DROP_RECORDS));
   assign push_lost = push_drop && !extend && !new_record;
   assign push = push_slot || new_record;
-  assign pop_drop = pop && entry_q[rd_ptr_q].is_drop;
+  assign pop_drop = pop && entry_q[rd_ptr].is_drop;
 
   // Store entries
   always_ff @(posedge clk) begin
     if (push) begin
-      entry_q[wr_ptr_q].is_drop <= push_drop;
-      entry_q[wr_ptr_q].slot <= push_slot_id;
-      entry_q[wr_ptr_q].tag <= push_tag;
-      entry_q[wr_ptr_q].last_index <= '0;
-      entry_q[wr_ptr_q].bank <= push_bank;
-      entry_q[wr_ptr_q].flags <= push_flags;
-      entry_q[wr_ptr_q].late_links <= push_late_links;
+      entry_q[wr_ptr].is_drop <= push_drop;
+      entry_q[wr_ptr].slot <= push_slot_id;
+      entry_q[wr_ptr].tag <= push_tag;
+      entry_q[wr_ptr].last_index <= '0;
+      entry_q[wr_ptr].bank <= push_bank;
+      entry_q[wr_ptr].flags <= push_flags;
+      entry_q[wr_ptr].late_links <= push_late_links;
     end
     if (extend) begin
       entry_q[tail_ptr_q].last_index <= entry_q[tail_ptr_q].last_index + 1'b1;
@@ -107,7 +102,7 @@ module otf_egress_queue #(
 
   always_ff @(posedge clk) begin
     if (push) begin
-      tail_ptr_q <= wr_ptr_q;
+      tail_ptr_q <= wr_ptr;
       tail_next_tag_q <= push_tag + 1'b1;
       tail_bank_q <= push_bank;
     end else if (extend) begin
@@ -116,29 +111,35 @@ module otf_egress_queue #(
   end
 
   // Pointers and counts
+  otf_fifo_ptr #(
+      .DEPTH(Depth)
+  ) u_ptr (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .push  (push),
+      .pop   (pop),
+      .wr_ptr(wr_ptr),
+      .rd_ptr(rd_ptr),
+      .count (count),
+      .empty (empty)
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rd_ptr_q <= '0;
-      wr_ptr_q <= '0;
-      count_q <= '0;
       drop_count_q <= '0;
     end else begin
-      if (push) wr_ptr_q <= next_ptr(wr_ptr_q);
-      if (pop) rd_ptr_q <= next_ptr(rd_ptr_q);
-      count_q <= count_q + CountW'(push) - CountW'(pop);
       drop_count_q <= drop_count_q + DropCountW'(new_record) - DropCountW'(pop_drop);
     end
   end
 
   // Head of the queue
-  assign head_valid = (count_q != '0);
-  assign head_is_drop = entry_q[rd_ptr_q].is_drop;
-  assign head_slot = entry_q[rd_ptr_q].slot;
-  assign head_tag = entry_q[rd_ptr_q].tag;
-  assign head_last_index = entry_q[rd_ptr_q].last_index;
-  assign head_bank = entry_q[rd_ptr_q].bank;
-  assign head_flags = entry_q[rd_ptr_q].flags;
-  assign head_late_links = entry_q[rd_ptr_q].late_links;
-  assign empty = (count_q == '0);
+  assign head_valid = !empty;
+  assign head_is_drop = entry_q[rd_ptr].is_drop;
+  assign head_slot = entry_q[rd_ptr].slot;
+  assign head_tag = entry_q[rd_ptr].tag;
+  assign head_last_index = entry_q[rd_ptr].last_index;
+  assign head_bank = entry_q[rd_ptr].bank;
+  assign head_flags = entry_q[rd_ptr].flags;
+  assign head_late_links = entry_q[rd_ptr].late_links;
 
 endmodule

@@ -41,7 +41,7 @@ module otf_select #(
   logic ready_q;
   logic accept;
   logic [CountW-1:0] in_flight_q;
-  logic [CountW-1:0] count_q;
+  logic [CountW-1:0] count;
 
   meta_t meta_in;
   meta_t meta_q[Latency];
@@ -91,8 +91,9 @@ module otf_select #(
 
   // FIFO toward egress
   retire_t fifo_q[FifoDepth];
-  logic [PtrW-1:0] rd_ptr_q;
-  logic [PtrW-1:0] wr_ptr_q;
+  logic [PtrW-1:0] rd_ptr;
+  logic [PtrW-1:0] wr_ptr;
+  logic fifo_empty;
   logic pop;
 
   // Accept while every track in flight has a FIFO entry
@@ -104,7 +105,7 @@ module otf_select #(
     end
   end
 
-  assign track.ready = ready_q && ((in_flight_q + count_q) < CountW'(FifoDepth));
+  assign track.ready = ready_q && ((in_flight_q + count) < CountW'(FifoDepth));
   assign accept = track.valid && track.ready;
 
   // Fitted state to track word fields
@@ -224,26 +225,33 @@ module otf_select #(
   // Retirement FIFO
   assign pop = ret.valid && ret.ready;
 
+  otf_fifo_ptr #(
+      .DEPTH(FifoDepth)
+  ) u_ptr (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .push  (valid_b_q),
+      .pop   (pop),
+      .wr_ptr(wr_ptr),
+      .rd_ptr(rd_ptr),
+      .count (count),
+      .empty (fifo_empty)
+  );
+
   always_ff @(posedge clk) begin
-    if (valid_b_q) fifo_q[wr_ptr_q] <= ret_b_q;
+    if (valid_b_q) fifo_q[wr_ptr] <= ret_b_q;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rd_ptr_q <= '0;
-      wr_ptr_q <= '0;
-      count_q <= '0;
       in_flight_q <= '0;
     end else begin
-      if (valid_b_q) wr_ptr_q <= wr_ptr_q + 1'b1;
-      if (pop) rd_ptr_q <= rd_ptr_q + 1'b1;
-      count_q <= count_q + CountW'(valid_b_q) - CountW'(pop);
       in_flight_q <= in_flight_q + CountW'(accept) - CountW'(valid_b_q);
     end
   end
 
-  assign ret.valid = (count_q != '0);
-  assign ret.ret   = fifo_q[rd_ptr_q];
+  assign ret.valid = !fifo_empty;
+  assign ret.ret   = fifo_q[rd_ptr];
 
   // Count saturated fits and rejected refits
   always_comb begin

@@ -80,5 +80,5 @@ bind otf_select otf_select_checks #(
     .export_valid(export_valid),
     .valid_b_q   (valid_b_q),
     .in_flight_q (in_flight_q),
-    .count_q     (count_q)
+    .count_q     (count)
 );
