@@ -46,30 +46,91 @@ ARITHMETIC = re.compile(r"[\w)\]]\s*(\+|-|\*|>>>|<<<|>>|<<|\^)\s*[\w(]")
 CONTROL_WORDS = re.compile(
     r"\b(if|case|valid|ready|state|busy|full|empty|done|count|ptr|pending|grant|free|idle|hold|last)\w*"
 )
+MODULE = re.compile(r"^\s*(?:module|interface|package)\s+(\w+)", re.MULTILINE)
+# The shared folder has no tests of its own, and the top is only wiring
+SHARED = "common"
+DEFAULT_TOP_TEST = "top-smoke"
 
 
 def units():
-    """Unit folders under rtl/ whose lines can be drawn."""
-    skip = {"common", "top"}
-    return sorted(p.name for p in (ROOT / "rtl").iterdir() if p.is_dir() and p.name not in skip)
+    """Folders under rtl/ whose lines can be drawn, the shared folder included."""
+    return sorted(p.name for p in (ROOT / "rtl").iterdir() if p.is_dir() and p.name != "top")
+
+
+def design_files(folder):
+    return [p for p in sorted((ROOT / "rtl" / folder).glob("*.sv")) if not p.name.endswith("_checks.sv")]
+
+
+def simulated(text):
+    """Flag each line that the simulation compiles.
+
+    The testbenches define no macro, so the first branch of an `ifdef and the second of an `ifndef are left out.
+    """
+    flags = []
+    stack = []
+    for line in text:
+        word = line.strip().split(maxsplit=1)[0] if line.strip() else ""
+        if word in ("`ifdef", "`ifndef"):
+            stack.append(word == "`ifndef")
+            flags.append(False)
+            continue
+        if word == "`else" and stack:
+            stack[-1] = not stack[-1]
+            flags.append(False)
+            continue
+        if word == "`endif" and stack:
+            stack.pop()
+            flags.append(False)
+            continue
+        flags.append(all(stack))
+    return flags
+
+
+def shared_tests(path):
+    """Tests of a shared file: the unit testbench of every unit that uses it, or a top-level case.
+
+    A unit uses the file when one of its design files names a module, interface or package of the file, or of
+    a shared file that uses it. When no such unit has a testbench of its own, the row runs DEFAULT_TOP_TEST.
+    """
+    defined = {shared: set(MODULE.findall(shared.read_text())) for shared in design_files(SHARED)}
+    names = set(defined[path])
+    found = True
+    while found:
+        found = False
+        for other, modules in defined.items():
+            if modules <= names:
+                continue
+            if any(re.search(rf"\b{name}\b", other.read_text()) for name in names):
+                names |= modules
+                found = True
+    users = []
+    for unit in units():
+        if unit == SHARED:
+            continue
+        text = "\n".join(p.read_text() for p in design_files(unit))
+        if any(re.search(rf"\b{name}\b", text) for name in names):
+            users.append(unit)
+    tests = [f"unit-{unit}" for unit in users if (ROOT / "dv" / "unit" / unit).is_dir()]
+    return tests or [DEFAULT_TOP_TEST]
 
 
 def candidate_lines():
     """Every mutable RTL line, classed as control or data."""
     lines = []
     for unit in units():
-        for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
-            if path.name.endswith("_checks.sv"):
-                continue
+        for path in design_files(unit):
             text = path.read_text().splitlines()
             if text and "generated" in text[0].lower():
                 continue
+            compiled = simulated(text)
             in_logic = False
             for number, line in enumerate(text, start=1):
                 stripped = line.strip()
                 if stripped.startswith(("always", "assign")):
                     in_logic = True
-                if not in_logic or stripped.startswith("//") or "assert" in stripped or "$" in stripped:
+                if not in_logic or not compiled[number - 1]:
+                    continue
+                if stripped.startswith("//") or "assert" in stripped or "$" in stripped:
                     continue
                 if not any(re.search(pattern, line) for pattern, _ in OPERATORS):
                     continue
@@ -173,9 +234,10 @@ def draw(args):
             applicable = [(p, r) for p, r in OPERATORS if re.search(p, line)]
             pattern, replacement = applicable[0]
             new = re.sub(pattern, replacement, line, count=1)
+            tests = shared_tests(ROOT / path) if unit == SHARED else [f"unit-{unit}"]
             rows.append({
                 "id": f"M{next_id:02d}", "unit": unit, "kind": kind_, "file": path, "line": number,
-                "old": line.strip(), "new": new.strip(), "test": f"unit-{unit}", "waiver": "",
+                "old": line.strip(), "new": new.strip(), "test": ",".join(tests), "waiver": "",
             })
             next_id += 1
             print(f"draw: {rows[-1]['id']} {path}:{number} {kind_}")
@@ -215,18 +277,26 @@ def build_base(unit):
     return unit, proc.returncode == 0
 
 
-def base_of(row):
-    """Testbench that a row's test builds: a unit name, "top" for a top-level case, or none."""
-    test = row["test"]
-    if test.startswith("unit-") and (ROOT / "dv" / "unit" / test[5:]).is_dir():
-        return test[5:]
-    if test.startswith("top-"):
-        return "top"
-    return ""
+def tests_of(row):
+    """Tests of a row, in order. A row of a shared file names one test per unit that uses it."""
+    return [test for test in row["test"].split(",") if test]
+
+
+def bases_of(row):
+    """Testbenches that a row's tests build: unit names, "top" for a top-level case, or none."""
+    bases = []
+    for test in tests_of(row):
+        if test.startswith("unit-") and (ROOT / "dv" / "unit" / test[5:]).is_dir():
+            bases.append(test[5:])
+        elif test.startswith("top-"):
+            bases.append("top")
+        else:
+            return []
+    return sorted(set(bases))
 
 
 def run_one(row):
-    """Apply one fault to a copy of the tree and run its test there."""
+    """Apply one fault to a copy of the tree and run its tests there until one fails."""
     work = WORK / row["id"]
     copy_tree(work)
     path = work / row["file"]
@@ -237,7 +307,25 @@ def run_one(row):
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
-    test = row["test"]
+    tests = tests_of(row)
+    if not tests:
+        return row, "notest", "no test named"
+    log = ""
+    for test in tests:
+        if len(tests) > 1:
+            print(f"mutants: {row['id']} running {test}")
+        status, note, output = run_test(work, test)
+        log += output
+        (work / "result.log").write_text(log)
+        if status == "killed" and len(tests) > 1:
+            return row, status, f"by {test}"
+        if status != "passed":
+            return row, status, note
+    return prove(row, work)
+
+
+def run_test(work, test):
+    """Run one test in a faulty copy: passed, killed, or why it could not decide."""
     env = build_env()
     try:
         if test.startswith("unit-"):
@@ -247,14 +335,13 @@ def run_one(row):
         elif test.startswith("top-"):
             case = test[4:]
             if not (work / "dv" / "tests" / "cases" / f"{case}.json").exists():
-                return row, "nocase", f"no top-level case {case}"
+                return "nocase", f"no top-level case {case}", ""
 
             # Write the case from the model first, so that only the simulation can kill the fault
             prepare = subprocess.run(["bash", "scripts/run_tests.sh", "prepare1", case], cwd=work, env=env,
                                      capture_output=True, text=True, timeout=1800)
             if prepare.returncode != 0:
-                (work / "result.log").write_text(prepare.stdout + prepare.stderr)
-                return row, "nocase", f"the model does not write case {case}"
+                return "nocase", f"the model does not write case {case}", prepare.stdout + prepare.stderr
             proc = subprocess.run(["make", "--no-print-directory", "build-top"], cwd=work, env=env,
                                   capture_output=True, text=True, timeout=3600)
             built = proc.returncode == 0 and (work / "build" / "top" / "obj" / "Vtb_top").exists()
@@ -263,16 +350,16 @@ def run_one(row):
                                       capture_output=True, text=True, timeout=1800)
                 proc.stdout += (work / "build" / "logs" / f"top-{case}.log").read_text()
         else:
-            return row, "notest", f"no test named {test}"
+            return "notest", f"no test named {test}", ""
     except subprocess.TimeoutExpired:
         # A wall-clock time-out is not a kill: only the testbench's cycle watchdog is
-        return row, "timeout", "the test ran out of wall-clock time"
-    (work / "result.log").write_text(proc.stdout + proc.stderr)
+        return "timeout", f"{test} ran out of wall-clock time", ""
+    output = proc.stdout + proc.stderr
     if not built:
-        return row, "nobuild", "the mutated copy does not build"
+        return "nobuild", f"the mutated copy does not build for {test}", output
     if proc.returncode != 0:
-        return row, "killed", ""
-    return prove(row, work)
+        return "killed", "", output
+    return "passed", "", output
 
 
 def prove(row, work):
@@ -341,16 +428,19 @@ def run(args):
     # Build each unchanged unit testbench ahead of its rows
     # A fault touches the objects of one module, and the others then come from the cache instead of being
     # compiled again by every row. The test step shares the cache, so whichever builds a unit first serves the
-    # other.
+    # other. A row of a shared file waits for the testbenches of all its tests.
     waiting = {}
     for row in chosen:
-        waiting.setdefault(base_of(row), []).append(row)
-    units = sorted(u for u in waiting if u)
+        for unit in bases_of(row):
+            waiting.setdefault(unit, []).append(row)
+    units = sorted(waiting)
     print(f"mutants: building and running {len(units)} testbenches unchanged before their rows")
     results = []
     futures = []
+    ready = set()
+    failed = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures.extend(pool.submit(run_one, row) for row in waiting.get("", []))
+        futures.extend(pool.submit(run_one, row) for row in chosen if not bases_of(row))
         bases = [pool.submit(build_base, unit) for unit in units]
         for base in concurrent.futures.as_completed(bases):
             unit, built = base.result()
@@ -359,14 +449,23 @@ def run(args):
                 print(f"mutants: {name} {'built' if built else 'does not build unchanged'}")
             else:
                 print(f"mutants: {name} {'passes unchanged' if built else 'fails unchanged'}")
+            if built:
+                ready.add(unit)
+            else:
+                failed[unit] = name
 
             # Leave the rows of a testbench that fails unchanged unrun, because its failure would kill them all
-            if not built:
-                for row in waiting[unit]:
-                    results.append((row, "nobase", f"{name} fails on the unchanged tree"))
-                    print(f"mutants: {row['id']} {row['file']}:{row['line']} nobase {name} fails on the unchanged tree")
-                continue
-            futures.extend(pool.submit(run_one, row) for row in waiting[unit])
+            for row in waiting[unit]:
+                bases_row = bases_of(row)
+                if not set(bases_row) <= ready | set(failed):
+                    continue
+                broken = [failed[u] for u in bases_row if u in failed]
+                if broken:
+                    note = f"{' and '.join(broken)} fails on the unchanged tree"
+                    results.append((row, "nobase", note))
+                    print(f"mutants: {row['id']} {row['file']}:{row['line']} nobase {note}")
+                    continue
+                futures.append(pool.submit(run_one, row))
         for future in concurrent.futures.as_completed(futures):
             row, status, note = future.result()
             results.append((row, status, note))
