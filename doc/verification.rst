@@ -625,12 +625,13 @@ The shared modules of ``rtl/common/`` are drawn as the unit ``common``. A shared
 own, so its row is given the tests of the units that use it. A unit uses a shared file when one of its design
 files names a module, interface or package defined there, or in a shared file that uses it. The vertex finder,
 for example, uses ``otf_fifo_ptr`` through ``otf_out_fifo``. The row names the unit testbench of every such
-unit, joined by commas (``unit-egress,unit-pvfind``), or ``top-smoke`` when none of them has one, as for
-``otf_rst_tree``, which only ``otf_top`` uses. ``make mutants`` runs the tests of a row in order in the same
-faulty copy. The fault is killed by the first test that fails and survives only when every test passes.
-Lines that the simulation does not compile, in the first branch of an ``ifdef`` directive or the second of
-an ``ifndef``, are never drawn, because no testbench defines a macro. The table has no rows of ``common`` yet,
-and ``common`` is listed in ``dv/mutants/enabled.txt``, so rows drawn for it will run in CI.
+unit, joined by commas (``unit-egress,unit-pvfind``). A user without a unit testbench, such as select, adds
+no test, and the row names ``top-smoke`` when no user has one, as for ``otf_rst_tree``, which only ``otf_top``
+uses. ``make mutants`` runs the tests of a row in order in the same faulty copy. The fault is killed by the
+first test that fails and survives only when every test passes. Lines that the simulation does not compile,
+in the first branch of an ``ifdef`` directive or the second of an ``ifndef``, are never drawn, because no
+testbench defines a macro. The table has no rows of ``common`` yet, and ``common`` is listed in
+``dv/mutants/enabled.txt``, so rows drawn for it will run in CI.
 
 A unit's share is its part of the thirty rows in proportion to its candidate lines, which can be too few to
 test it. When the share is below four rows, you add rows of one kind with ``draw --unit NAME --count N --kind
