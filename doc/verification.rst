@@ -697,6 +697,14 @@ minute with ``sat``, so they lengthen the mutation step in CI.
 M47 and M48 survived an earlier run of the table. M47 is killed by ``overlap_band_ends`` and M48 by the hit
 store's write check, and the full run below confirms both.
 
+The full run below predates ``otf_fifo_ptr``. When the pointers of select and the egress queue moved into it,
+``scripts/mutants.py update`` followed the lines of M27 and M42 to M47, the rows of the changed files, and
+``scripts/mutants.py run`` ran those seven again, one at a time. M46 was again proved equivalent, with
+``otf_fifo_ptr.sv`` added to its eqy configuration, which still fails on a copy with a non-equivalent edit of
+the line, and the other six were killed. M42 now inverts the reset
+of select's in-flight count alone, because the reset of the pointers and the count moved with them, and
+``otf_select_checks`` catches it in ``smoke``. The other rows were not run again on this RTL.
+
 .. list-table:: Mutation results
    :header-rows: 1
 
