@@ -678,6 +678,18 @@ CI once its own tests pass, as listed in ``dv/mutants/enabled.txt``. Every unit 
 the whole table, and the run ends with one line that counts the rows killed, proved equivalent, waived,
 listed as known and unlisted.
 
+The shared modules of ``rtl/common/`` are drawn as the unit ``common``. A shared file has no testbench of its
+own, so its row is given the tests of the units that use it. A unit uses a shared file when one of its design
+files names a module, interface or package defined there, or in a shared file that uses it. The vertex finder,
+for example, uses ``otf_fifo_ptr`` through ``otf_out_fifo``. The row names the unit testbench of every such
+unit, joined by commas (``unit-egress,unit-pvfind``). A user without a unit testbench, such as select, adds
+no test, and the row names ``top-smoke`` when no user has one, as for ``otf_rst_tree``, which only ``otf_top``
+uses. ``make mutants`` runs the tests of a row in order in the same faulty copy. The fault is killed by the
+first test that fails and survives only when every test passes. Lines that the simulation does not compile,
+in the first branch of an ``ifdef`` directive or the second of an ``ifndef``, are never drawn, because no
+testbench defines a macro. The table has no rows of ``common`` yet, and ``common`` is listed in
+``dv/mutants/enabled.txt``, so rows drawn for it will run in CI.
+
 A unit's share is its part of the thirty rows in proportion to its candidate lines, which can be too few to
 test it. When the share is below four rows, you add rows of one kind with ``draw --unit NAME --count N --kind
 control`` or ``--kind data`` until the unit has about six, half of them in control logic. The rows are
@@ -741,6 +753,14 @@ minute with ``sat``, so they lengthen the mutation step in CI.
 
 M47 and M48 survived an earlier run of the table. M47 is killed by ``overlap_band_ends`` and M48 by the hit
 store's write check, and the full run below confirms both.
+
+The full run below predates ``otf_fifo_ptr``. When the pointers of select and the egress queue moved into it,
+``scripts/mutants.py update`` followed the lines of M27 and M42 to M47, the rows of the changed files, and
+``scripts/mutants.py run`` ran those seven again, one at a time. M46 was again proved equivalent, with
+``otf_fifo_ptr.sv`` added to its eqy configuration, which still fails on a copy with a non-equivalent edit of
+the line, and the other six were killed. M42 now inverts the reset
+of select's in-flight count alone, because the reset of the pointers and the count moved with them, and
+``otf_select_checks`` catches it in ``smoke``. The other rows were not run again on this RTL.
 
 .. list-table:: Mutation results
    :header-rows: 1
