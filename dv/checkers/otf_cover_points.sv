@@ -3,12 +3,15 @@
 module otf_cover_points
   import otf_pkg::*;
 (
-    input logic         clk,
-    input logic         rst_n,
-    input stat_t        stat,
-    input logic         out_valid,
-    input logic         out_ready,
-    input logic [127:0] out_data
+    input logic                         clk,
+    input logic                         rst_n,
+    input stat_t                        stat,
+    input logic                         out_valid,
+    input logic                         out_ready,
+    input logic [127:0]                 out_data,
+    input logic [SbSides-1:0][SbW-1:0]  sb_tx_data,
+    input logic [SbSides-1:0]           sb_tx_valid,
+    input logic [SbSides-1:0]           sb_tx_last
 );
 
   track_word_t   word;
@@ -20,6 +23,14 @@ module otf_cover_points
   assign trailer     = trailer_word_t'(out_data);
   assign track_out   = out_valid && out_ready && !word.is_trailer;
   assign trailer_out = out_valid && out_ready && trailer.is_trailer;
+
+  sb_marker_t [SbSides-1:0] sb_marker;
+  logic       [SbSides-1:0] sb_marker_out;
+
+  for (genvar s = 0; s < SbSides; s++) begin : g_sb_side
+    assign sb_marker[s]     = sb_marker_t'(sb_tx_data[s]);
+    assign sb_marker_out[s] = sb_tx_valid[s] && sb_tx_last[s];
+  end
 
   // Error cases of the event
   c_link_full: cover property (@(posedge clk) disable iff (!rst_n) |stat.link_full);
@@ -60,4 +71,18 @@ module otf_cover_points
   c_pv_dropped: cover property (@(posedge clk) disable iff (!rst_n) trailer_out && trailer.flags[FlagDropped]);
   c_pv_trailer_held: cover property (@(posedge clk) disable iff (!rst_n)
       out_valid && !out_ready && trailer.is_trailer && !trailer.flags[FlagDropped]);
+
+  // Sideband outcomes, the first four as the testbench finds them at the ports
+  c_sb_removed_lo: cover property (@(posedge clk) disable iff (!rst_n) tb_top_pkg::sb_removed_on_side[SbSideLo]);
+  c_sb_removed_hi: cover property (@(posedge clk) disable iff (!rst_n) tb_top_pkg::sb_removed_on_side[SbSideHi]);
+  c_sb_missing_timeout: cover property (@(posedge clk) disable iff (!rst_n) |tb_top_pkg::sb_missing_by_timeout);
+  c_sb_missing_newer: cover property (@(posedge clk) disable iff (!rst_n) |tb_top_pkg::sb_missing_by_newer);
+  c_sb_rx_bad: cover property (@(posedge clk) disable iff (!rst_n) |stat.sb_rx_bad);
+  c_sb_rx_lost: cover property (@(posedge clk) disable iff (!rst_n) |stat.sb_rx_lost);
+  c_sb_cap: cover property (@(posedge clk) disable iff (!rst_n)
+      (sb_marker_out[SbSideLo] && sb_marker[SbSideLo].count == SbCountW'(SbCap)) ||
+      (sb_marker_out[SbSideHi] && sb_marker[SbSideHi].count == SbCountW'(SbCap)));
+  c_sb_dropped_marker: cover property (@(posedge clk) disable iff (!rst_n)
+      (sb_marker_out[SbSideLo] && sb_marker[SbSideLo].dropped) ||
+      (sb_marker_out[SbSideHi] && sb_marker[SbSideHi].dropped));
 endmodule

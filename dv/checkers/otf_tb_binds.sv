@@ -21,12 +21,15 @@ bind otf_kfupd otf_kf_cov_checker #(
 );
 
 bind otf_top otf_cover_points u_cover_points (
-    .clk      (clk),
-    .rst_n    (dp_rst_done),
-    .stat     (cfg_if.stat),
-    .out_valid(trk_tvalid),
-    .out_ready(trk_tready),
-    .out_data (trk_tdata)
+    .clk        (clk),
+    .rst_n      (dp_rst_done),
+    .stat       (cfg_if.stat),
+    .out_valid  (trk_tvalid),
+    .out_ready  (trk_tready),
+    .out_data   (trk_tdata),
+    .sb_tx_data (sb_tx_tdata),
+    .sb_tx_valid(sb_tx_tvalid),
+    .sb_tx_last (sb_tx_tlast)
 );
 
 // The gate-level build has no stat bus, so the testbench reads the pulses through this tap

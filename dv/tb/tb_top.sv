@@ -13,7 +13,7 @@ module tb_top
 );
 
   localparam int unsigned Links = 12;
-  localparam logic [31:0] IdValue = 32'h4F54_4611;
+  localparam logic [31:0] IdValue = 32'h4F54_4612;
   localparam logic [15:0] IdAddr = 16'h0000;
   localparam logic [15:0] GeoCmdAddr = 16'h0394;
   localparam logic [7:0] GeoCmdRead = 8'h02;
@@ -73,32 +73,44 @@ module tb_top
   logic pready;
   logic [31:0] prdata;
   logic pslverr;
+  logic [SbSides-1:0][SbW-1:0] sb_tx_tdata;
+  logic [SbSides-1:0] sb_tx_tvalid;
+  logic [SbSides-1:0] sb_tx_tlast;
+  logic [SbSides-1:0][SbW-1:0] sb_rx_tdata;
+  logic [SbSides-1:0] sb_rx_tvalid;
+  logic [SbSides-1:0] sb_rx_tlast;
 
   otf_top #(
       .FIT_D0        (FIT_D0),
       .HIT_DROP_REFIT(HIT_DROP_REFIT)
   ) u_dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .presetn    (presetn),
-      .link_tdata (link_tdata),
-      .link_tvalid(link_tvalid),
-      .link_tlast (link_tlast),
-      .link_tready(link_tready),
-      .trk_tdata  (trk_tdata),
-      .trk_tvalid (trk_tvalid),
-      .trk_tlast  (trk_tlast),
-      .trk_tready (trk_tready),
-      .psel       (psel),
-      .penable    (penable),
-      .pwrite     (pwrite),
-      .paddr      (paddr),
-      .pwdata     (pwdata),
-      .pstrb      (pstrb),
-      .pprot      (pprot),
-      .pready     (pready),
-      .prdata     (prdata),
-      .pslverr    (pslverr)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .presetn     (presetn),
+      .link_tdata  (link_tdata),
+      .link_tvalid (link_tvalid),
+      .link_tlast  (link_tlast),
+      .link_tready (link_tready),
+      .trk_tdata   (trk_tdata),
+      .trk_tvalid  (trk_tvalid),
+      .trk_tlast   (trk_tlast),
+      .trk_tready  (trk_tready),
+      .psel        (psel),
+      .penable     (penable),
+      .pwrite      (pwrite),
+      .paddr       (paddr),
+      .pwdata      (pwdata),
+      .pstrb       (pstrb),
+      .pprot       (pprot),
+      .pready      (pready),
+      .prdata      (prdata),
+      .pslverr     (pslverr),
+      .sb_tx_tdata (sb_tx_tdata),
+      .sb_tx_tvalid(sb_tx_tvalid),
+      .sb_tx_tlast (sb_tx_tlast),
+      .sb_rx_tdata (sb_rx_tdata),
+      .sb_rx_tvalid(sb_rx_tvalid),
+      .sb_rx_tlast (sb_rx_tlast)
   );
 
   // Clock
@@ -188,6 +200,15 @@ module tb_top
 
   // Beats lost by full link FIFOs
   LinkLossCheck loss_check;
+
+  // Sideband beats to drive and to expect, and the track words of the event at the output
+  SidebandCheck sideband;
+  sb_beat_t sb_rx_q[SbSides][$];
+  longint sb_rx_total;
+  logic [127:0] event_tracks[$];
+  bit sb_first_beat_required;
+  longint sb_first_beat_resets;
+  longint sb_first_beat_edge;
 
   // Link handshake while out of reset
   longint tready_low;
@@ -326,6 +347,7 @@ module tb_top
       else if (tok[1] == "LATENCY_LIMIT") op.kind = CtrlLatencyLimit;
       else if (tok[1] == "FIRST_BEAT") op.kind = CtrlFirstBeat;
       else if (tok[1] == "MIN_DROPPED") op.kind = CtrlMinDropped;
+      else if (tok[1] == "SB_FIRST_BEAT") op.kind = CtrlSbFirstBeat;
       else if (tok[1] == "RESET_IN_SEARCH") op.kind = CtrlResetInSearch;
       else if (tok[1] == "TRAILER_HELD") op.kind = CtrlTrailerHeld;
       else if (tok[1] == "TRIGGER") begin
@@ -363,8 +385,90 @@ module tb_top
     end
     words_total = longint'(expect_q.size());
 
+    load_sideband();
+
     // Keep control operations in cycle order
     ctrl_q.sort() with (item.cycle);
+  endtask
+
+  // Load the neighbour beats to drive and the beats the block must send
+  task automatic load_sideband();
+    VecFile vf;
+    string tok[$];
+    longint last_cycle[SbSides];
+    int line;
+
+    foreach (last_cycle[s]) last_cycle[s] = -1;
+    vf   = new();
+    line = 0;
+    if (!vf.open({case_dir, "/sb_rx.vec"})) status.error("cannot open sb_rx.vec");
+    while (vf.next(
+        tok
+    )) begin
+      sb_beat_t b;
+      logic [127:0] value;
+      int side;
+      line++;
+      if (tok.size() != 4 || !decimal_field(
+              tok[0]
+          ) || !decimal_field(
+              tok[1]
+          ) || !decimal_field(
+              tok[2]
+          ) || !hex_field(
+              tok[3], SbW / 4, value
+          )) begin
+        status.error($sformatf("sb_rx.vec: beat %0d is not 'cycle side tlast tdata'", line));
+        continue;
+      end
+      b.cycle = longint'(tok[0].atoi());
+      side = tok[1].atoi();
+      b.last = tok[2].atoi() != 0;
+      b.data = SbW'(value);
+      if (side >= SbSides || tok[2].atoi() > 1) begin
+        status.error($sformatf("sb_rx.vec: beat %0d has side %s and tlast %s", line, tok[1], tok[2]
+                     ));
+        continue;
+      end
+      if (b.cycle <= last_cycle[side])
+        status.error($sformatf(
+                     "sb_rx.vec: beat %0d at cycle %0d does not follow side %0d's beat at %0d",
+                     line,
+                     b.cycle,
+                     side,
+                     last_cycle[side]
+                     ));
+      last_cycle[side] = b.cycle;
+      sb_rx_q[side].push_back(b);
+      sb_rx_total++;
+    end
+
+    vf   = new();
+    line = 0;
+    if (!vf.open({case_dir, "/sb_tx.vec"})) status.error("cannot open sb_tx.vec");
+    while (vf.next(
+        tok
+    )) begin
+      sb_beat_t b;
+      logic [127:0] value;
+      int side;
+      line++;
+      if (tok.size() != 3 || !decimal_field(
+              tok[0]
+          ) || !decimal_field(
+              tok[1]
+          ) || !hex_field(
+              tok[2], SbW / 4, value
+          ) || tok[0].atoi() >= SbSides || tok[1].atoi() > 1) begin
+        status.error($sformatf("sb_tx.vec: beat %0d is not 'side tlast tdata'", line));
+        continue;
+      end
+      side = tok[0].atoi();
+      b.cycle = -1;
+      b.last = tok[1].atoi() != 0;
+      b.data = SbW'(value);
+      sideband.expect_beat(side, b);
+    end
   endtask
 
   // Take the trigger of a TRIGGER line: anchor cycle, tag and delay after the trailer's transfer
@@ -413,6 +517,12 @@ module tb_top
     end
     foreach (ctrl_q[k]) begin
       if (ctrl_q[k].cycle > cycle && ctrl_q[k].cycle < trigger_anchor) count++;
+    end
+    foreach (sb_rx_q[s]) begin
+      foreach (sb_rx_q[s][k]) begin
+        if (sb_rx_q[s][k].cycle >= trigger_anchor) break;
+        if (sb_rx_q[s][k].cycle > cycle) count++;
+      end
     end
     return count;
   endfunction
@@ -493,14 +603,18 @@ module tb_top
           first_beat_required = op.value != 0;
           $display("[%0d] link beats required in the first cycle after each rst_n", cycle);
         end
+        CtrlSbFirstBeat: begin
+          sb_first_beat_required = op.value != 0;
+          $display("[%0d] sideband beats required in the first cycle after each rst_n", cycle);
+        end
         CtrlMinDropped: begin
           min_dropped = longint'(op.value);
           $display("[%0d] at least %0d load events must be dropped", cycle, op.value);
         end
         CtrlTrailerHeld: begin
           held_cycles_required = longint'(op.value);
-          $display("[%0d] a trailer must be held in the vertex finder for at least %0d cycles", cycle,
-                   op.value);
+          $display("[%0d] a trailer must be held in the vertex finder for at least %0d cycles",
+                   cycle, op.value);
         end
         CtrlResetInSearch: begin
           resets_in_search_required = longint'(op.value);
@@ -516,8 +630,11 @@ module tb_top
   task automatic check_word(logic [127:0] data, logic last);
     $fdisplay(out_fd, "%0d %s %032h", cycle, last ? "T" : "K", data);
     words_seen++;
+    if (!last) event_tracks.push_back(data);
     if (last) begin
       trailers_seen++;
+      sideband.trailer(cycle, data, event_tracks, status);
+      event_tracks.delete();
       note_trailer(data, load_open || (expect_q.size() > 0 && expect_q[0].kind == ExpLoad));
     end
 
@@ -586,10 +703,12 @@ module tb_top
   task automatic check_vertex_fields(logic [127:0] data);
     string what;
     what = $sformatf("[%0d] trailer %s", cycle, describe_word(data));
-    if (data[25:0] != '0) status.error({what, ": reserved trailer bits set"});
+    if (data[17:0] != '0) status.error({what, ": reserved trailer bits set"});
     if (data[33:26] > data[118:111])
       status.error({what, ": more tracks in the vertex window than in the event"});
-    if ((has_flag(data, BitDropped) || data[45:34] == '0) && (data[61:26] != '0 || !has_flag(
+    if ((has_flag(
+            data, BitDropped
+        ) || data[45:34] == '0) && (data[61:26] != '0 || !has_flag(
             data, BitNoVertex
         )))
       status.error({what, ": vertex fields without a window weight, or NO_VERTEX clear"});
@@ -600,14 +719,17 @@ module tb_top
     bit dropped;
     bit follows;
     dropped = last && has_flag(data, BitDropped);
-    follows = dropped && drop_previous && trailer_tag(data) == drop_tag + 8'd1 && data[90] == drop_bank;
+    follows = dropped && drop_previous && trailer_tag(data) == drop_tag + 8'd1 &&
+        data[90] == drop_bank;
     if (follows && drop_run % longint'(DropRecordEvents) != 0) begin
       drop_checked++;
       if (drop_ready_edges != 1)
         status.error($sformatf(
                      "[%0d] dropped trailer of tag %02h left %0d ready cycles after the one before it",
                      cycle,
-                     trailer_tag(data),
+                     trailer_tag(
+                         data
+                     ),
                      drop_ready_edges
                      ));
     end
@@ -864,7 +986,9 @@ module tb_top
             status.error($sformatf(
                          "[%0d] APB %s %04h completed after %0d wait states, expected one",
                          cycle,
-                         op_name(apb_cur.kind),
+                         op_name(
+                             apb_cur.kind
+                         ),
                          apb_cur.addr,
                          cycle - apb_start - 1
                          ));
@@ -954,6 +1078,8 @@ module tb_top
 
     if (!rst_n) begin
       loss_check.reset();
+      sideband.reset();
+      event_tracks.delete();
       drop_previous = 1'b0;
       if (dp_low_edge != cycle - 1 || cycle == 1) dp_resets++;
       dp_low_edge = cycle;
@@ -1010,6 +1136,70 @@ module tb_top
     end
   endtask
 
+  // Check the beats sent on the sideband links, before this edge's reset is noted
+  task automatic step_sideband_out();
+    longint since_dp;
+    since_dp = cycle - dp_low_edge;
+    sb_removed_on_side = '0;
+    sb_missing_by_timeout = '0;
+    sb_missing_by_newer = '0;
+
+    // Skip the outputs of the edges before the first reset is sampled
+    if (dp_low_edge == 0) return;
+    if ($isunknown(sb_tx_tvalid)) begin
+      status.error($sformatf("[%0d] sb_tx_tvalid is %b", cycle, sb_tx_tvalid));
+      return;
+    end
+    for (int s = 0; s < SbSides; s++) begin
+      if (!sb_tx_tvalid[s]) continue;
+      if (since_dp >= 1 && since_dp <= 3) begin
+        status.error($sformatf("[%0d] sb_tx_tvalid[%0d] while the data path is in reset", cycle, s
+                     ));
+        continue;
+      end
+      if ($isunknown(sb_tx_tlast[s]) || $isunknown(sb_tx_tdata[s])) begin
+        status.error($sformatf(
+                     "[%0d] sb_tx side %0d beat with tlast %b, tdata %016h",
+                     cycle,
+                     s,
+                     sb_tx_tlast[s],
+                     sb_tx_tdata[s]
+                     ));
+        continue;
+      end
+      sideband.tx_beat(s, cycle, sb_tx_tlast[s], sb_tx_tdata[s], status);
+    end
+  endtask
+
+  // Drive the neighbour beats due at this cycle, one per side
+  task automatic step_sideband_in();
+    if (dp_resets > 1 && cycle - dp_low_edge == 4 && sb_rx_tvalid != '0 && sb_first_beat_edge != cycle)
+    begin
+      sb_first_beat_edge = cycle;
+      sb_first_beat_resets++;
+      $display("[%0d] sideband beat sampled in the first cycle after rst_n, sides %b", cycle,
+               sb_rx_tvalid);
+    end
+    for (int s = 0; s < SbSides; s++) begin
+      if (sb_rx_q[s].size() > 0 && due(sb_rx_q[s][0].cycle)) begin
+        sb_beat_t b;
+        b = sb_rx_q[s].pop_front();
+        if (scheduled(b.cycle) != cycle)
+          status.error(
+              $sformatf(
+              "[%0d] sb_rx side %0d beat planned for cycle %0d driven late", cycle, s, b.cycle));
+        sideband.rx_beat(s, cycle, b.last, b.data);
+        sb_rx_tvalid[s] <= 1'b1;
+        sb_rx_tlast[s]  <= b.last;
+        sb_rx_tdata[s]  <= b.data;
+      end else begin
+        sb_rx_tvalid[s] <= 1'b0;
+        sb_rx_tlast[s]  <= 1'b0;
+        sb_rx_tdata[s]  <= '0;
+      end
+    end
+  endtask
+
   // Note the discards that the link FIFOs report
   task automatic step_losses();
     if (!rst_n) return;
@@ -1052,12 +1242,15 @@ module tb_top
   task automatic step_finish();
     bit inputs_done;
     if (cycle % ProgressEvery == 0) begin
-      $display("[%0d] beats %0d/%0d, APB %0d/%0d, words %0d/%0d, trailers %0d", cycle, beats_sent,
-               beats_total, apb_done, apb_total, words_seen, words_total, trailers_seen);
+      $display(
+          "[%0d] beats %0d/%0d, APB %0d/%0d, words %0d/%0d, trailers %0d, sideband beats %0d to send, %0d to see",
+          cycle, beats_sent, beats_total, apb_done, apb_total, words_seen, words_total,
+          trailers_seen, sb_rx_q[0].size() + sb_rx_q[1].size(), sideband.pending());
     end
 
     inputs_done = (beats_sent == beats_total) && (apb_q.size() == 0) && (apb_state == ApbIdle) &&
-        (ctrl_q.size() == 0) && (expect_q.size() == 0);
+        (ctrl_q.size() == 0) && (expect_q.size() == 0) && (sb_rx_q[0].size() == 0) &&
+        (sb_rx_q[1].size() == 0) && (sideband.pending() == 0);
     if (!inputs_done) done_since = -1;
     else if (done_since < 0) done_since = cycle;
 
@@ -1074,14 +1267,16 @@ module tb_top
     if (due(end_cycle)) begin
       if (!inputs_done)
         status.error($sformatf(
-                     "watchdog at cycle %0d: beats %0d/%0d, APB %0d/%0d, words %0d/%0d",
+                     "watchdog at cycle %0d: beats %0d/%0d, APB %0d/%0d, words %0d/%0d, sideband beats %0d not driven, %0d not seen",
                      cycle,
                      beats_sent,
                      beats_total,
                      apb_done,
                      apb_total,
                      words_seen,
-                     words_total
+                     words_total,
+                     sb_rx_q[0].size() + sb_rx_q[1].size(),
+                     sideband.pending()
                      ));
       finish_run();
     end
@@ -1093,6 +1288,7 @@ module tb_top
     longint held_met;
     $fclose(out_fd);
     loss_check.finish(status);
+    sideband.finish(cycle, status);
     if (trailers_seen > 1) begin
       $display("[%0d] %0d trailers, %0.1f cycles per event from the first trailer to the last",
                cycle, trailers_seen,
@@ -1115,8 +1311,11 @@ module tb_top
                load_lost);
     end
     if (drop_checked > 0)
-      $display("[%0d] %0d dropped trailers checked to follow the one before them on the next ready cycle",
-               cycle, drop_checked);
+      $display(
+          "[%0d] %0d dropped trailers checked to follow the one before them on the next ready cycle",
+          cycle,
+          drop_checked
+      );
     // Count for the trigger's trailer alone when the case has a trigger
     if (trigger_state != TriggerNone) begin
       which = $sformatf("the trailer of tag %02h", trigger_tag);
@@ -1130,7 +1329,8 @@ module tb_top
     if (trigger_state != TriggerNone && trigger_state != TriggerFired)
       status.error($sformatf("the trigger on the search of tag %02h never fired", trigger_tag));
     if (resets_in_search_required > 0) begin
-      if (!pv_search_tapped) status.error("no vertex search tap, the reset-in-search check cannot run");
+      if (!pv_search_tapped)
+        status.error("no vertex search tap, the reset-in-search check cannot run");
       else if (resets_met < resets_in_search_required)
         status.error($sformatf(
                      "%0d rst_n fell with %s in the vertex search, at least %0d expected",
@@ -1141,7 +1341,8 @@ module tb_top
       else $display("[%0d] %0d rst_n fell with %s in the vertex search", cycle, resets_met, which);
     end
     if (held_cycles_required > 0) begin
-      if (!pv_search_tapped) status.error("no vertex search tap, the held-trailer check cannot run");
+      if (!pv_search_tapped)
+        status.error("no vertex search tap, the held-trailer check cannot run");
       else if (held_met < held_cycles_required)
         status.error($sformatf(
                      "%s was held in the vertex finder for %0d cycles, at least %0d expected",
@@ -1149,11 +1350,18 @@ module tb_top
                      held_met,
                      held_cycles_required
                      ));
-      else $display("[%0d] %s was held in the vertex finder for %0d cycles", cycle, which, held_met);
+      else
+        $display("[%0d] %s was held in the vertex finder for %0d cycles", cycle, which, held_met);
     end
     if (load_dropped < min_dropped)
       status.error($sformatf(
                    "%0d load events dropped, at least %0d expected", load_dropped, min_dropped));
+    if (sb_first_beat_required && sb_first_beat_resets < dp_resets - 1)
+      status.error($sformatf(
+                   "%0d of %0d resets had no sideband beat in the first cycle after rst_n",
+                   dp_resets - 1 - sb_first_beat_resets,
+                   dp_resets - 1
+                   ));
     if (first_beat_required && first_beat_resets < dp_resets - 1)
       status.error($sformatf(
                    "%0d of %0d resets had no link beat in the first cycle after rst_n",
@@ -1171,6 +1379,11 @@ module tb_top
     int seed;
     status = new();
     loss_check = new(StaleCycles);
+    sideband = new(StaleCycles);
+    sb_rx_total = 0;
+    sb_first_beat_required = 1'b0;
+    sb_first_beat_resets = 0;
+    sb_first_beat_edge = -1;
     cycle = 0;
     beats_total = 0;
     beats_sent = 0;
@@ -1245,6 +1458,9 @@ module tb_top
     link_tvalid = '0;
     link_tdata = '0;
     link_tlast = '0;
+    sb_rx_tvalid = '0;
+    sb_rx_tdata = '0;
+    sb_rx_tlast = '0;
     trk_tready = 1'b1;
     psel = 1'b0;
     penable = 1'b0;
@@ -1267,6 +1483,9 @@ module tb_top
     $display(
         "[0] %0d beats, %0d APB accesses, %0d control operations, %0d expected words, end at %0d",
         beats_total, apb_total, ctrl_q.size(), words_total, end_cycle);
+    $display(
+        "[0] sideband: %0d beats to drive, %0d and %0d beats expected on the lower and upper side",
+        sb_rx_total, sideband.expected_total[SbSideLo], sideband.expected_total[SbSideHi]);
 
     // Operations of cycle 0 hold before the first edge
     apply_ctrl();
@@ -1276,10 +1495,12 @@ module tb_top
   // verilator lint_off BLKSEQ
   always @(posedge clk) begin
     cycle = cycle + 1;
+    step_sideband_out();
     check_resets();
     step_trigger();
     step_losses();
     step_links();
+    step_sideband_in();
     step_output();
     apb_step();
     apply_ctrl();

@@ -47,6 +47,7 @@ package tb_top_pkg;
     CtrlLatencyLimit,
     CtrlFirstBeat,
     CtrlMinDropped,
+    CtrlSbFirstBeat,
     CtrlResetInSearch,
     CtrlTrailerHeld,
     CtrlEnd
@@ -343,8 +344,8 @@ package tb_top_pkg;
 
     // Mark the events of every gap under one lag, as the events from the first lost beat's to the
     // first marker written after the gap
-    function void windows(int unsigned lag, bit show, otf_tb_verdict_pkg::ErrorLog status, ref bit need[$],
-                          ref bit allow[$]);
+    function void windows(int unsigned lag, bit show, otf_tb_verdict_pkg::ErrorLog status,
+                          ref bit need[$], ref bit allow[$]);
       foreach (need[k]) need[k] = 1'b0;
       foreach (allow[k]) allow[k] = 1'b0;
       for (int link = 0; link < Links; link++) begin
@@ -523,6 +524,369 @@ package tb_top_pkg;
                        trailers[k].tag
                        ));
       end
+    endfunction
+  endclass
+  // verilator lint_on UNUSEDSIGNAL
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Sideband beat of sb_rx.vec or sb_tx.vec, with its cycle where the file gives one
+  typedef struct packed {
+    longint cycle;
+    logic last;
+    logic [otf_pkg::SbW-1:0] data;
+  } sb_beat_t;
+
+  // Hex field of exactly the given number of digits
+  function automatic bit hex_field(string text, int unsigned digits, output logic [127:0] value);
+    value = '0;
+    if (text.len() != int'(digits)) return 1'b0;
+    for (int i = 0; i < text.len(); i++) begin
+      int c;
+      c = int'(text[i]);
+      if (c >= 48 && c <= 57) value = (value << 4) | 128'(c - 48);
+      else if (c >= 97 && c <= 102) value = (value << 4) | 128'(c - 87);
+      else if (c >= 65 && c <= 70) value = (value << 4) | 128'(c - 55);
+      else return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Decimal field of digits alone
+  function automatic bit decimal_field(string text);
+    if (text.len() == 0) return 1'b0;
+    for (int i = 0; i < text.len(); i++) begin
+      if (text[i] < "0" || text[i] > "9") return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Sideband beat of a track word, as the sender reduces it
+  function automatic logic [otf_pkg::SbW-1:0] sb_track_beat(logic [127:0] word);
+    otf_pkg::track_word_t track;
+    otf_pkg::sb_track_t   beat;
+    track = otf_pkg::track_word_t'(word);
+    beat.rsvd = '0;
+    beat.z0 = track.z0[15:2];
+    beat.cot_theta = track.cot_theta[15:2];
+    beat.phi0 = track.phi0;
+    beat.qopt = track.qopt;
+    return beat;
+  endfunction
+
+  // Name of a sideband beat for messages
+  function automatic string sb_kind(logic last);
+    if (last) return "marker";
+    return "track";
+  endfunction
+
+  // Sideband outcomes that the testbench finds at the ports, one pulse per trailer, for the cover points
+  bit [otf_pkg::SbSides-1:0] sb_removed_on_side;
+  bit [otf_pkg::SbSides-1:0] sb_missing_by_timeout;
+  bit [otf_pkg::SbSides-1:0] sb_missing_by_newer;
+
+  // Own event on one side, as its marker closed it
+  class SbSentEvent;
+    longint cycle;
+    logic dropped;
+    logic [otf_pkg::SbW-1:0] beats[$];
+  endclass
+
+  // Neighbour marker driven on one side
+  typedef struct {
+    longint cycle;
+    logic [7:0] tag;
+    bit good;
+  } sb_rx_marker_t;
+
+  // Sideband beats against sb_tx.vec, and the trailer fields against the beats
+  class SidebandCheck;
+    localparam int unsigned Sides = otf_pkg::SbSides;
+    localparam int unsigned Cap = otf_pkg::SbCap;
+    localparam int unsigned FlagLoMissing = 14;
+    localparam int unsigned FlagDropped = 10;
+
+    sb_beat_t expected[Sides][$];
+    longint expected_total[Sides];
+    longint seen[Sides];
+    longint tracks_seen[Sides];
+    longint markers_seen[Sides];
+    longint differ[Sides];
+    longint extra[Sides];
+    longint driven[Sides];
+    longint removed_total[Sides];
+    longint missing_total[Sides];
+    longint trailers_checked;
+    longint stale_cycles;
+
+    // Own track beats since each side's last marker, and the closed events by tag
+    logic [otf_pkg::SbW-1:0] open_beats[Sides][$];
+    SbSentEvent sent[Sides][bit [7:0]];
+
+    // Neighbour events being driven, and the markers driven so far
+    int unsigned rx_tracks[Sides];
+    bit rx_cut[Sides];
+    sb_rx_marker_t rx_markers[Sides][$];
+
+    function new(longint stale);
+      stale_cycles = stale;
+      trailers_checked = 0;
+      for (int s = 0; s < Sides; s++) begin
+        expected_total[s] = 0;
+        seen[s] = 0;
+        tracks_seen[s] = 0;
+        markers_seen[s] = 0;
+        differ[s] = 0;
+        extra[s] = 0;
+        driven[s] = 0;
+        removed_total[s] = 0;
+        missing_total[s] = 0;
+        rx_tracks[s] = 0;
+        rx_cut[s] = 1'b0;
+      end
+    endfunction
+
+    function void expect_beat(int side, sb_beat_t beat);
+      expected[side].push_back(beat);
+      expected_total[side]++;
+    endfunction
+
+    function longint pending();
+      longint count;
+      count = 0;
+      for (int s = 0; s < Sides; s++) count += longint'(expected[s].size());
+      return count;
+    endfunction
+
+    // A data path reset ends the open events of both directions
+    function void reset();
+      for (int s = 0; s < Sides; s++) begin
+        open_beats[s].delete();
+        rx_cut[s] = 1'b1;
+      end
+    endfunction
+
+    // Note a neighbour beat as the testbench drives it
+    function void rx_beat(int side, longint cycle, logic last, logic [otf_pkg::SbW-1:0] data);
+      otf_pkg::sb_marker_t marker;
+      sb_rx_marker_t note;
+      driven[side]++;
+      if (!last) begin
+        rx_tracks[side]++;
+        return;
+      end
+      marker = otf_pkg::sb_marker_t'(data);
+      note.cycle = cycle;
+      note.tag = marker.tag;
+      note.good = !rx_cut[side] && rx_tracks[side] <= Cap && int'(marker.count) == rx_tracks[side];
+      rx_markers[side].push_back(note);
+      rx_tracks[side] = 0;
+      rx_cut[side] = 1'b0;
+      while (rx_markers[side].size() > 0 && rx_markers[side][0].cycle < cycle - stale_cycles)
+      void'(rx_markers[side].pop_front());
+    endfunction
+
+    // Check one sent beat against sb_tx.vec and against the beat formats
+    function void tx_beat(int side, longint cycle, logic last, logic [otf_pkg::SbW-1:0] data,
+                          otf_tb_verdict_pkg::ErrorLog status);
+      sb_beat_t want;
+      string what;
+      what = $sformatf("[%0d] sb_tx side %0d beat %0d", cycle, side, seen[side]);
+      seen[side]++;
+
+      // Compare in order with the expected beats of the side
+      if (expected[side].size() == 0) begin
+        extra[side]++;
+        if (extra[side] == 1)
+          status.error($sformatf(
+                       "%s: %s %016h beyond the %0d expected beats",
+                       what,
+                       sb_kind(
+                           last
+                       ),
+                       data,
+                       expected_total[side]
+                       ));
+      end else begin
+        want = expected[side].pop_front();
+        if (want.last != last || want.data != data) begin
+          differ[side]++;
+          if (differ[side] == 1)
+            status.error($sformatf(
+                         "%s: expected %s %016h, seen %s %016h",
+                         what,
+                         sb_kind(
+                             want.last
+                         ),
+                         want.data,
+                         sb_kind(
+                             last
+                         ),
+                         data
+                         ));
+        end
+      end
+
+      // Check the formats, and keep the track beats until their marker
+      if (!last) begin
+        tracks_seen[side]++;
+        if (data[63:62] != '0) status.error({what, ": reserved bits 63:62 of a track beat set"});
+        open_beats[side].push_back(data);
+      end else begin
+        otf_pkg::sb_marker_t marker;
+        SbSentEvent event_sent;
+        marker = otf_pkg::sb_marker_t'(data);
+        markers_seen[side]++;
+        if (marker.rsvd != '0) status.error({what, ": reserved bits 63:17 of a marker set"});
+        if (int'(marker.count) != open_beats[side].size())
+          status.error($sformatf(
+                       "%s: marker of tag %02h counts %0d tracks, %0d were sent",
+                       what,
+                       marker.tag,
+                       marker.count,
+                       open_beats[side].size()
+                       ));
+        if (open_beats[side].size() > Cap)
+          status.error($sformatf(
+                       "%s: %0d tracks sent for tag %02h, more than %0d",
+                       what,
+                       open_beats[side].size(),
+                       marker.tag,
+                       Cap
+                       ));
+        if (marker.dropped && open_beats[side].size() != 0)
+          status.error($sformatf(
+                       "%s: tracks sent for the dropped event of tag %02h", what, marker.tag));
+        event_sent = new();
+        event_sent.cycle = cycle;
+        event_sent.dropped = marker.dropped;
+        event_sent.beats = open_beats[side];
+        sent[side][marker.tag] = event_sent;
+        open_beats[side].delete();
+      end
+    endfunction
+
+    // Missing because of a newer tag, a timeout, or neither for sure
+    function void classify_missing(int side, logic [7:0] tag, longint marked, longint cycle);
+      bit same;
+      bit newer;
+      bit newer_early;
+      same = 1'b0;
+      newer = 1'b0;
+      newer_early = 1'b0;
+      foreach (rx_markers[side][k]) begin
+        sb_rx_marker_t note;
+        note = rx_markers[side][k];
+        if (note.cycle > cycle || note.cycle < marked - stale_cycles) continue;
+        if (note.tag == tag) same = 1'b1;
+        if (tag_newer(note.tag, tag)) begin
+          newer = 1'b1;
+          if (note.cycle <= marked) newer_early = 1'b1;
+        end
+      end
+      if (!same && !newer) sb_missing_by_timeout[side] = 1'b1;
+      if (!same && newer_early) sb_missing_by_newer[side] = 1'b1;
+    endfunction
+
+    // Check sb_removed and the missing flags of a trailer against the beats sent for its event
+    function void trailer(longint cycle, logic [127:0] word, logic [127:0] tracks[$],
+                          otf_tb_verdict_pkg::ErrorLog status);
+      otf_pkg::trailer_word_t t;
+      bit used[$];
+      int removed;
+      string what;
+      t = otf_pkg::trailer_word_t'(word);
+      what = $sformatf("[%0d] trailer of tag %02h", cycle, t.tag);
+      foreach (tracks[k]) used.push_back(1'b0);
+      removed = 0;
+      trailers_checked++;
+
+      for (int s = 0; s < Sides; s++) begin
+        SbSentEvent event_sent;
+        int sent_count;
+        int side_removed;
+        bit missing;
+        missing = t.flags[FlagLoMissing+s];
+        event_sent = null;
+        if (sent[s].exists(t.tag)) begin
+          if (sent[s][t.tag].cycle >= cycle - stale_cycles) event_sent = sent[s][t.tag];
+          sent[s].delete(t.tag);
+        end
+        sent_count   = (event_sent == null) ? 0 : event_sent.beats.size();
+
+        // A sent beat that no output track of the event reduces to was removed
+        side_removed = 0;
+        for (int b = 0; b < sent_count; b++) begin
+          bit found;
+          found = 1'b0;
+          foreach (tracks[k]) begin
+            if (!used[k] && sb_track_beat(tracks[k]) == event_sent.beats[b]) begin
+              used[k] = 1'b1;
+              found   = 1'b1;
+              break;
+            end
+          end
+          if (!found) side_removed++;
+        end
+        removed += side_removed;
+        removed_total[s] += longint'(side_removed);
+
+        if (event_sent != null && event_sent.dropped != t.flags[FlagDropped])
+          status.error($sformatf(
+                       "%s: DROPPED %0d, side %0d marker dropped %0d",
+                       what,
+                       t.flags[FlagDropped],
+                       s,
+                       event_sent.dropped
+                       ));
+        if (missing && sent_count == 0)
+          status.error($sformatf(
+                       "%s: missing flag of side %0d set with no track sent on it", what, s));
+        if (missing && side_removed > 0)
+          status.error($sformatf(
+                       "%s: %0d tracks removed on side %0d, which is missing", what, side_removed, s
+                       ));
+        if (side_removed > 0) sb_removed_on_side[s] = 1'b1;
+        if (missing) begin
+          missing_total[s]++;
+          classify_missing(s, t.tag, event_sent == null ? cycle : event_sent.cycle, cycle);
+        end
+      end
+
+      if (int'(t.sb_removed) != removed)
+        status.error($sformatf(
+                     "%s: sb_removed %0d, %0d sent tracks absent from the output",
+                     what,
+                     t.sb_removed,
+                     removed
+                     ));
+    endfunction
+
+    // Expected beats never sent, and the totals
+    function void finish(longint cycle, otf_tb_verdict_pkg::ErrorLog status);
+      for (int s = 0; s < Sides; s++) begin
+        if (expected[s].size() > 0)
+          status.error($sformatf(
+                       "sb_tx side %0d: %0d of %0d expected beats not sent, the first %s %016h",
+                       s,
+                       expected[s].size(),
+                       expected_total[s],
+                       sb_kind(
+                           expected[s][0].last
+                       ),
+                       expected[s][0].data
+                       ));
+        if (differ[s] > 1)
+          status.error($sformatf("sb_tx side %0d: %0d beats differ from sb_tx.vec", s, differ[s]));
+        if (extra[s] > 1)
+          status.error($sformatf("sb_tx side %0d: %0d beats beyond sb_tx.vec", s, extra[s]));
+        $display(
+            "[%0d] sideband side %0d: %0d of %0d expected beats sent (%0d tracks, %0d markers), %0d differ, %0d beats driven in",
+            cycle, s, seen[s], expected_total[s], tracks_seen[s], markers_seen[s], differ[s],
+            driven[s]);
+        $display("[%0d] sideband side %0d: %0d tracks removed, missing in %0d trailers", cycle, s,
+                 removed_total[s], missing_total[s]);
+      end
+      $display("[%0d] sideband fields checked in %0d trailers", cycle, trailers_checked);
     endfunction
   endclass
   // verilator lint_on UNUSEDSIGNAL
