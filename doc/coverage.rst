@@ -33,6 +33,39 @@ Verilator gives no expression, toggle or state-machine coverage here, so the fig
 block and each arm was entered. Note that Verilator 5.052 never counts a branch of a function that ends in
 ``return``, although the branch is taken.
 
+Sideband cover points
+---------------------
+
+The cover points of the sideband unit in ``dv/checkers/otf_cover_points.sv`` watch the top-level ports and
+the stat bus. Four of them need more than one cycle of the ports, so the top-level testbench finds those
+outcomes at each output trailer and passes a pulse through ``tb_top_pkg``, which the cover point samples.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Cover point
+     - Hit when
+   * - ``c_sb_removed_lo``, ``c_sb_removed_hi``
+     - A trailer leaves whose event sent a track on that side that is absent from the event's output
+   * - ``c_sb_missing_timeout``
+     - A trailer leaves with a missing flag, and no neighbour marker of its tag or of a newer tag was
+       driven on that side before it left, so only the timeout can have ended the wait
+   * - ``c_sb_missing_newer``
+     - A trailer leaves with a missing flag, no neighbour marker of its tag was driven on that side, and a
+       marker of a newer tag was driven there no later than the event's own marker on that side
+   * - ``c_sb_rx_bad``
+     - ``stat.sb_rx_bad`` pulses on either side
+   * - ``c_sb_rx_lost``
+     - ``stat.sb_rx_lost`` pulses on either side
+   * - ``c_sb_cap``
+     - A marker with a count of 32 is sent on either side
+   * - ``c_sb_dropped_marker``
+     - A marker with the dropped bit set is sent on either side
+
+A missing side that fits neither rule, such as a marker of the same tag that arrives late or one whose event
+is bad, hits neither missing point.
+
 Exclusions
 ----------
 
@@ -62,7 +95,8 @@ Results
    Branches, 98.7 %, 90 %
    Cover points, 50 of 50, every one
 
-That run had the two known failures of ``make test`` (``unit-kfsched-refitload`` and
+That run was made before the sideband unit and its eight cover points, and ``make coverage`` has not
+been run with them. That run had the two known failures of ``make test`` (``unit-kfsched-refitload`` and
 ``unit-kfsched-refitqueue``) and one failure of ``pv_reset_search``, whose reset had moved out of the
 vertex search with the 46-stage worker and which was placed again afterwards. Seven waivers excluded nine
 points. The top row counts the few points of ``otf_top`` itself. Excluded points are left out of both

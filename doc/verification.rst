@@ -395,6 +395,43 @@ neither an ENABLE rise nor a change of LINK_ENABLE. These do not occur in any ca
 The gate-level netlist has no stat bus, so in ``make gate-top`` the check only requires LINK_FULL to be clear
 in every trailer.
 
+Sideband links
+~~~~~~~~~~~~~~
+
+Every case folder holds two sideband vector files beside ``links.vec``, and a case fails when either is
+missing or has a line that does not parse. ``sb_rx.vec`` lists the neighbours' beats as ``cycle side tlast
+tdata``. The testbench drives each beat on ``sb_rx_*`` of its side in the cycle given, counted like the
+cycles of ``links.vec``, and holds ``sb_rx_tvalid`` low with zero data in every other cycle. ``sb_tx.vec``
+lists the beats that the block must send, as ``side tlast tdata`` in order for each side. A file with its
+header line alone is an empty list, which is what a case with both sides disabled has.
+
+Every edge at which ``sb_tx_tvalid[s]`` is sampled high is a beat of side *s*. The testbench checks that:
+
+* the beats of each side equal those of ``sb_tx.vec``, in order. The first difference on a side is reported
+  with its cycle, side, expected and seen beat, and the number of further differences at the end. A beat
+  beyond the list, or a listed beat not sent by the end of the case, fails it;
+* no beat is sampled at the three edges after an edge that samples ``rst_n`` low, and ``sb_tx_tvalid`` is
+  never unknown from the first reset on;
+* the reserved bits of both beat formats are zero, a marker counts exactly the track beats sent on its side
+  since the previous marker of that side, at most 32, and the marker of a dropped event follows no track;
+* at every output trailer, ``sb_removed`` equals the number of track beats sent for the event that no output
+  track of the event reduces to, a missing flag is set only on a side on which the event sent a track, no
+  track is removed on a missing side, and the dropped bit of the event's markers equals its DROPPED flag.
+
+The testbench reduces a track word to its beat as the sender does, so the trailer checks use only the
+block's own words and beats. They hold for every trailer, also under a mask and in a load event, where the
+trailer is not compared with the model. A case can require a neighbour beat sampled in the first cycle after
+each reset (``SB_FIRST_BEAT 1`` in ``ctrl.vec``), as ``FIRST_BEAT`` does for the hit links. The run ends
+with one line per side that gives the beats sent and expected, the tracks and markers among them, the
+differences and the beats driven in, and one that gives the tracks removed and the trailers with that side
+missing.
+
+Whether a marker arrives before the timeout is the fifth timing-dependent outcome. A sideband case drives
+every marker that it needs well within the timeout and withholds the others, so every word is compared,
+``sb_removed`` and flags 14 and 15 included. The masks of the other four outcomes (``mask_events`` in
+``make_case.py``) keep only the tag and the fields that a case names, so they hide ``sb_removed`` and the
+missing flags as well. Only the checks above see those fields in a masked trailer.
+
 Full load
 ~~~~~~~~~
 
