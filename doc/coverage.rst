@@ -50,10 +50,11 @@ outcomes at each output trailer and passes a pulse through ``tb_top_pkg``, which
      - A trailer leaves whose event sent a track on that side that is absent from the event's output
    * - ``c_sb_missing_timeout``
      - A trailer leaves with a missing flag, and no neighbour marker of its tag or of a newer tag was
-       driven on that side before it left, so only the timeout can have ended the wait
+       driven on that side before it left, so only the deadline can have ended the wait
    * - ``c_sb_missing_newer``
      - A trailer leaves with a missing flag, no neighbour marker of its tag was driven on that side, and a
-       marker of a newer tag was driven there no later than the event's own marker on that side
+       marker of a newer tag (1 to 64 tags ahead) was driven there no later than the event's own marker on
+       that side
    * - ``c_sb_rx_bad``
      - ``stat.sb_rx_bad`` pulses on either side
    * - ``c_sb_rx_lost``

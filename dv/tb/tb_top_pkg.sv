@@ -573,6 +573,13 @@ package tb_top_pkg;
     return beat;
   endfunction
 
+  // A neighbour tag is newer than the own tag when it is 1 to 64 tags ahead
+  function automatic bit sb_tag_newer(logic [7:0] tag, logic [7:0] reference);
+    logic [7:0] distance;
+    distance = tag - reference;
+    return distance >= 8'd1 && distance <= 8'd64;
+  endfunction
+
   // Name of a sideband beat for messages
   function automatic string sb_kind(logic last);
     if (last) return "marker";
@@ -778,7 +785,7 @@ package tb_top_pkg;
         note = rx_markers[side][k];
         if (note.cycle > cycle || note.cycle < marked - stale_cycles) continue;
         if (note.tag == tag) same = 1'b1;
-        if (tag_newer(note.tag, tag)) begin
+        if (sb_tag_newer(note.tag, tag)) begin
           newer = 1'b1;
           if (note.cycle <= marked) newer_early = 1'b1;
         end
