@@ -426,9 +426,11 @@ with one line per side that gives the beats sent and expected, the tracks and ma
 differences and the beats driven in, and one that gives the tracks removed and the trailers with that side
 missing.
 
-Whether a marker arrives before the timeout is the fifth timing-dependent outcome. A sideband case drives
-every marker that it needs well within the timeout and withholds the others, so every word is compared,
-``sb_removed`` and flags 14 and 15 included. The masks of the other four outcomes (``mask_events`` in
+Whether a marker arrives before the deadline is the fifth timing-dependent outcome. A sideband case drives
+every marker that it needs before the block sends its own marker of the same tag and withholds the others, so
+every word is compared, ``sb_removed`` and flags 14 and 15 included. The run reports for each side how many
+needed markers were driven, the least number of cycles by which one led the block's own marker, and how many
+came after it. The masks of the other four outcomes (``mask_events`` in
 ``make_case.py``) keep only the tag and the fields that a case names, so they hide ``sb_removed`` and the
 missing flags as well. Only the checks above see those fields in a masked trailer.
 

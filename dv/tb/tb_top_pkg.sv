@@ -622,6 +622,9 @@ package tb_top_pkg;
     longint driven[Sides];
     longint removed_total[Sides];
     longint missing_total[Sides];
+    longint lead_least[Sides];
+    longint lead_count[Sides];
+    longint lead_late[Sides];
     longint trailers_checked;
     longint stale_cycles;
 
@@ -647,6 +650,9 @@ package tb_top_pkg;
         driven[s] = 0;
         removed_total[s] = 0;
         missing_total[s] = 0;
+        lead_least[s] = -1;
+        lead_count[s] = 0;
+        lead_late[s] = 0;
         rx_tracks[s] = 0;
         rx_cut[s] = 1'b0;
       end
@@ -794,6 +800,21 @@ package tb_top_pkg;
       if (!same && newer_early) sb_missing_by_newer[side] = 1'b1;
     endfunction
 
+    // Note how far ahead of the own marker the neighbour's marker of the same tag was driven
+    function void note_lead(int side, logic [7:0] tag, longint marked, longint cycle);
+      for (int k = rx_markers[side].size() - 1; k >= 0; k--) begin
+        sb_rx_marker_t note;
+        longint lead;
+        note = rx_markers[side][k];
+        if (note.cycle > cycle || note.cycle < marked - stale_cycles || note.tag != tag) continue;
+        lead = marked - note.cycle;
+        lead_count[side]++;
+        if (lead < 0) lead_late[side]++;
+        if (lead_least[side] < 0 || lead < lead_least[side]) lead_least[side] = lead;
+        return;
+      end
+    endfunction
+
     // Check sb_removed and the missing flags of a trailer against the beats sent for its event
     function void trailer(longint cycle, logic [127:0] word, logic [127:0] tracks[$],
                           otf_tb_verdict_pkg::ErrorLog status);
@@ -853,6 +874,7 @@ package tb_top_pkg;
                        "%s: %0d tracks removed on side %0d, which is missing", what, side_removed, s
                        ));
         if (side_removed > 0) sb_removed_on_side[s] = 1'b1;
+        if (sent_count > 0) note_lead(s, t.tag, event_sent.cycle, cycle);
         if (missing) begin
           missing_total[s]++;
           classify_missing(s, t.tag, event_sent == null ? cycle : event_sent.cycle, cycle);
@@ -892,6 +914,15 @@ package tb_top_pkg;
             driven[s]);
         $display("[%0d] sideband side %0d: %0d tracks removed, missing in %0d trailers", cycle, s,
                  removed_total[s], missing_total[s]);
+        if (lead_count[s] > 0)
+          $display(
+              "[%0d] sideband side %0d: %0d needed markers driven in, the least %0d cycles ahead of the own marker, %0d after it",
+              cycle,
+              s,
+              lead_count[s],
+              lead_least[s],
+              lead_late[s]
+          );
       end
       $display("[%0d] sideband fields checked in %0d trailers", cycle, trailers_checked);
     endfunction
