@@ -281,10 +281,13 @@ starts from the trailer leaving egress, which is at most 1,141 cycles after the 
      - SB_TIMEOUT, 128 by default
    * - Loading of a marker in the FIFO at the deadline, one beat per cycle
      - 33
-   * - Comparison of 32 sent tracks
-     - 32 plus the pipeline
+   * - Comparison of 32 sent tracks, from the cycle in which the last needed side is ready to the first read
+       of the event
+     - 39, 32 reads and 7 pipeline stages (counted from the RTL, not measured)
    * - Read-out of the event, one word per cycle
      - the event's words, 129 at most
+   * - Read of the last word to its offer to the vertex finder
+     - 3
 
 A neighbour that is silent on a needed side costs each event the full SB_TIMEOUT, and an event whose
 words do not all leave before 1,440 cycles then breaks the target. This is why SB_TIMEOUT accepts only 1 to
