@@ -339,6 +339,49 @@ unevenly over the layers (one to five blocks each, every block owned).
        hold. They must take bank 0, because the copy into bank 1 waits until that trailer has left the
        output port, and tag 5 must take bank 1 with the new settings and NO_VERTEX. The case fails unless
        the trailer of tag 2 was held for at least 300 cycles
+   * - ``sb_pair``
+     - Six three-sector generator events with both sides enabled and SB_TIMEOUT at 255. Each neighbour chip's
+       model sends its own overlap tracks, with copies of 70 % of the own tracks moved by a jitter, so tracks
+       are removed on both sides. Every sent and received beat and every word is compared
+   * - ``sb_tolerance_edges``
+     - Ten events whose neighbours send empty events with crafted tracks placed around own tracks on both
+       sides: each field at plus and minus its tolerance (removed) and one LSB beyond it (kept), the owner
+       sums 0, 1 and -1, and a second matching track, which leaves the pair not one to one. Exactly 7 tracks
+       are removed and no side is missing
+   * - ``sb_missing``
+     - Ten generator events with copies of 80 % of the own tracks. Neighbour events withheld (tag 1 lower,
+       tag 2 upper, tag 6 on both sides) make the side see a newer tag, and events sent after the decision
+       (tags 4 and 9 on both sides) let the deadline pass. Those trailers carry SB_LO_MISSING or SB_HI_MISSING
+       and remove nothing on the missing side, while the other events remove their copies
+   * - ``sb_bad_events``
+     - Sixteen generator events in three runs with copies of every own track, and bad neighbour events: a
+       marker count one high (tag 1 lower) and one low (tag 1 upper), 33 tracks (tag 2 upper), 34 tracks
+       with a count of 32 (tag 2 lower), every reserved bit set (tag 3 upper, which must not change the
+       outcome), and on the lower side a lone marker of tag 10 held while five events of 31 tracks follow,
+       so that the receive FIFO loses 32 beats and the next event with a lost beat is bad. SB_RX_BAD and
+       SB_RX_LOST are read at the end
+   * - ``sb_cap``
+     - Three events with OVERLAP_BAND at 20,480 and forced tracks, so that more than 32 overlap tracks fall
+       on the lower side. 32 are sent and marked, the rest are kept, and the neighbour's copies of the tracks
+       beyond the cap must not remove them
+   * - ``sb_dropped``
+     - Sixteen events behind an output stall of 5,340 cycles, so that the sideband buffer holds four events,
+       egress fills its slots and tags 13 to 15 are dropped. Their markers carry the dropped bit and no track.
+       The neighbours send dropped markers for tag 17 (lower) and tag 18 (upper), and four clean events follow
+   * - ``sb_disabled_rx``
+     - LO_EN alone while both neighbours send, then SB_CTRL at 0 for five more events. The upper side sends
+       nothing and its receive FIFO drains, the lower side removes its copies, and with both sides disabled
+       nothing is sent and every word passes unchanged
+   * - ``sb_bank_switch``
+     - Three committed banks: both sides with the reset tolerances, LO_EN alone with tolerances of 16, 8, 2
+       and 2 LSB, and HI_EN alone with SB_TIMEOUT at 60 and tolerances of 4,000, 3,000, 400 and 400 LSB. The
+       case checks the bank of the events at each change and that the narrow bank removes nothing
+   * - ``sb_reset``
+     - ``rst_n`` alone with both sides enabled, after three events that removed tracks on both sides and
+       while two more events are on the links, which the reset cuts. The source goes on at tag 64 with a link
+       beat in the first cycle after the reset, and both neighbours resume with the events after it. No
+       sideband beat is driven while the data path is in reset or in the first cycle after it (see Sideband
+       links)
    * - ``random_long``
      - 200 generator events with 10 % backpressure (``make random``)
    * - ``score``
@@ -453,12 +496,9 @@ in every trailer.
 Sideband links
 ~~~~~~~~~~~~~~
 
-Every case folder holds two sideband vector files beside ``links.vec``, and a case fails when either is
-missing or has a line that does not parse. ``sb_rx.vec`` lists the neighbours' beats as ``cycle side tlast
-tdata``. The testbench drives each beat on ``sb_rx_*`` of its side in the cycle given, counted like the
-cycles of ``links.vec``, and holds ``sb_rx_tvalid`` low with zero data in every other cycle. ``sb_tx.vec``
-lists the beats that the block must send, as ``side tlast tdata`` in order for each side. A file with its
-header line alone is an empty list, which is what a case with both sides disabled has.
+The testbench reads ``sb_rx.vec`` and ``sb_tx.vec`` of every case (Sideband model, above), and a case fails
+when either is missing or has a line that does not parse. It drives each neighbour beat on ``sb_rx_*`` of its
+side in the cycle given and holds ``sb_rx_tvalid`` low with zero data in every other cycle.
 
 Every edge at which ``sb_tx_tvalid[s]`` is sampled high is a beat of side *s*. The testbench checks that:
 
@@ -485,9 +525,14 @@ Whether a marker arrives before the deadline is the fifth timing-dependent outco
 every marker that it needs before the block sends its own marker of the same tag and withholds the others, so
 every word is compared, ``sb_removed`` and flags 14 and 15 included. The run reports for each side how many
 needed markers were driven, the least number of cycles by which one led the block's own marker, and how many
-came after it. The masks of the other four outcomes (``mask_events`` in
-``make_case.py``) keep only the tag and the fields that a case names, so they hide ``sb_removed`` and the
-missing flags as well. Only the checks above see those fields in a masked trailer.
+came after it.
+
+The masks of the other four outcomes (``mask_events`` in ``make_case.py``) keep only the tag and the fields
+that a case names, so they hide ``sb_removed`` and the missing flags unless the case names them too
+(``sb_removed``, ``flag_sb_lo_missing``, ``flag_sb_hi_missing``). No case with a sideband side enabled uses
+such a mask, and in a masked trailer only the checks above see those fields. The flags by which a load event
+may leave the expected output do not include flags 14 and 15, so a load event that differs only there is
+still compared word for word.
 
 Full load
 ~~~~~~~~~
