@@ -506,7 +506,8 @@ Every edge at which ``sb_tx_tvalid[s]`` is sampled high is a beat of side *s*. T
   with its cycle, side, expected and seen beat, and the number of further differences at the end. A beat
   beyond the list, or a listed beat not sent by the end of the case, fails it;
 * no beat is sampled at the three edges after an edge that samples ``rst_n`` low, and ``sb_tx_tvalid`` is
-  never unknown from the first reset on;
+  never unknown from the first reset on. Verilator simulates two states, so the second check cannot fire in
+  the present flows;
 * the reserved bits of both beat formats are zero, a marker counts exactly the track beats sent on its side
   since the previous marker of that side, at most 32, and the marker of a dropped event follows no track;
 * at every output trailer, ``sb_removed`` equals the number of track beats sent for the event that no output

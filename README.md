@@ -160,9 +160,17 @@ layout settings. Only otf_ingress has been laid out with them, and otf_egress ha
 
 ## Known issues
 
-- otf_cfg does not yet hold the SB_* registers and counters of `doc/registers.rst`, so both sideband sides stay
-  disabled and otf_sideband passes every word unchanged and sends nothing. No committed test drives the
-  sideband links or checks a removal. The top cases run with both sides disabled.
+- `top-sb_bad_events` fails. Behind a held neighbour event, a flood of 160 beats on the lower sideband link
+  loses 31 beats where the model expects 32 (SB_RX_LOST), so the receive path stores 129 beats where the
+  specification's receive FIFO holds 128. Every output word and every sent beat of the case match the model.
+- No top case drives a sideband beat in the first cycle after a reset, or resets the data path while sideband
+  beats are in flight, because the case writer places neighbour events only after the own events' link beats,
+  refuses neighbour beats up to the cycle that is sampled in the first cycle after a reset, and does not predict
+  the beats of events cut by a reset. `sb_reset` resets the block with both sides enabled between runs of
+  sideband traffic (`doc/verification.rst`, Top-level cases).
+- The sideband cases and `smoke`, `random_bp` and `reset_dp` were run one at a time on the testbench with the
+  sideband links. `make test`, `make coverage`, `make mutants` and `make gate-top` have not been run since the
+  sideband unit was added, so the rows of Measured results for those targets describe the release before it.
 - `unit-kfsched-refitload` fails. With one in sixteen six-layer tracks refitted, about twice the generator's
   rate, the four-event limit holds off the scan for 118 cycles (`doc/kfsched.rst`). The 46-stage worker raised
   this from 19 cycles, because a lane of 43 entries no longer keeps its worker busy at that latency.
