@@ -378,10 +378,12 @@ unevenly over the layers (one to five blocks each, every block owned).
        case checks the bank of the events at each change and that the narrow bank removes nothing
    * - ``sb_reset``
      - ``rst_n`` alone with both sides enabled, after three events that removed tracks on both sides and
-       while two more events are on the links, which the reset cuts. The source goes on at tag 64 with a link
-       beat in the first cycle after the reset, and both neighbours resume with the events after it. No
-       sideband beat is driven while the data path is in reset or in the first cycle after it (see Sideband
-       links)
+       while two more events are on the links, which the reset cuts. The neighbours' events of tag 2 arrive
+       after its deadline, 250 cycles before the reset, and wait in the hold registers. The source goes on at
+       tag 250 with a link beat in the first cycle after the reset, so the held tag 2 would count as 8 tags
+       newer. Tag 250 must find both sides ready and remove its copies, which holds only if the reset emptied
+       the hold registers. No sideband beat is driven while the data path is in reset or in the first cycle
+       after it (see the README's known issues)
    * - ``random_long``
      - 200 generator events with 10 % backpressure (``make random``)
    * - ``score``

@@ -166,8 +166,8 @@ layout settings. Only otf_ingress has been laid out with them, and otf_egress ha
 - No top case drives a sideband beat in the first cycle after a reset, or resets the data path while sideband
   beats are in flight, because the case writer places neighbour events only after the own events' link beats,
   refuses neighbour beats up to the cycle that is sampled in the first cycle after a reset, and does not predict
-  the beats of events cut by a reset. `sb_reset` resets the block with both sides enabled between runs of
-  sideband traffic (`doc/verification.rst`, Top-level cases).
+  the beats of events cut by a reset. `sb_reset` resets the block with both sides enabled and late neighbour
+  events held, between runs of sideband traffic (`doc/verification.rst`, Top-level cases).
 - The sideband cases and `smoke`, `random_bp` and `reset_dp` were run one at a time on the testbench with the
   sideband links. `make test`, `make coverage`, `make mutants` and `make gate-top` have not been run since the
   sideband unit was added, so the rows of Measured results for those targets describe the release before it.
