@@ -262,13 +262,13 @@ unevenly over the layers (one to five blocks each, every block owned).
        backpressure, where in at least one cycle a sent trailer must be held in the vertex finder with the
        output held off
    * - ``pv_drop_run``
-     - The output held for 4,860 cycles from the first of 14 events, so that events 8 to 13 are dropped and
+     - The output held for 5,820 cycles from the first of 18 events, so that events 13 to 17 are dropped and
        their trailers must leave the vertex finder with NO_VERTEX set, each on the ready cycle after the one
        before it, ahead of three clean events
    * - ``pv_long_stall``
-     - An output stall over 108 events that ends 600 cycles after the last of them starts, so that events 8
+     - An output stall over 108 events that ends 600 cycles after the last of them starts, so that events 14
        to 107 are dropped, and 16 events sent from 200 cycles after the release, which must all leave
-       undropped behind the 100 dropped trailers (design review, Primary-vertex finder, row 11)
+       undropped behind the 94 dropped trailers (design review, Primary-vertex finder, row 11)
    * - ``pv_reset_search``
      - ``rst_n`` during a vertex search. Three events pass, and two more are cut by the reset. The output is
        held 8 cycles after the trailer of tag 3 is taken into the vertex search, and ``rst_n`` falls 4 cycles

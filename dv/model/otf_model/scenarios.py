@@ -59,16 +59,17 @@ def bank_changes(gen, seed=31):
 def trailer_loss(gen, seed=41):
     """Output held off while dropped events jump tags, so the drop record queue overflows."""
     geometry = gen.build_geometry(seed)
-    tags = list(range(8)) + [9 + 2 * k for k in range(14)]
-    # The first event has enough tracks to fill the output pipeline, so no slot frees up
+    tags = list(range(8)) + [9 + 2 * k for k in range(15)]
+    # The first event fills the vertex finder, the sideband unit takes it and the next three events whole,
+    # and egress's output FIFO takes the fifth, so only their five slots free up
     held = gen.generate_events(geometry, len(tags), seed, n_tracks=10, noise=10, tags=tags,
                                per_event={0: {"n_tracks": 60}})
     after = gen.generate_events(geometry, 3, seed + 1, n_tracks=20, noise=20, tags=[40, 41, 42])
     _keep_used(geometry, held + after)
     stall = len(tags) * 240 + 1500
-    # Eight events take the slots, nine single-event records fill the queue, the rest are lost
-    dropped = range(8, 17)
-    lost = range(17, len(tags))
+    # Thirteen events take the slots, nine single-event records fill the queue, the rest are lost
+    dropped = range(13, 22)
+    lost = range(22, len(tags))
     return vec.Scenario("trailer_loss", geometry, {regs.SECTOR_PHI: geometry.sector_phi_code}, [
         vec.Events(held, stalls=[(0, stall)], dropped=dropped, lost=lost),
         vec.Events(after),
@@ -122,12 +123,13 @@ def enable_changes(gen, seed=61):
 def pv_drop_run(gen, seed=82):
     """A run of dropped events between sent ones, each dropped trailer through the vertex finder."""
     geometry = gen.build_geometry(seed)
-    # The first event has enough tracks to fill the output pipeline, so no slot frees up
-    held = gen.generate_events(geometry, 14, seed, n_tracks=20, noise=20, per_event={0: {"n_tracks": 60}})
-    after = gen.generate_events(geometry, 3, seed + 1, n_tracks=20, noise=20, tags=[14, 15, 16])
+    # The first event fills the vertex finder, the sideband unit takes it and the next three events whole,
+    # and egress's output FIFO takes the fifth, so thirteen events take the slots
+    held = gen.generate_events(geometry, 18, seed, n_tracks=20, noise=20, per_event={0: {"n_tracks": 60}})
+    after = gen.generate_events(geometry, 3, seed + 1, n_tracks=20, noise=20, tags=[18, 19, 20])
     _keep_used(geometry, held + after)
     return vec.Scenario("pv_drop_run", geometry, {regs.SECTOR_PHI: geometry.sector_phi_code}, [
-        vec.Events(held, stalls=[(0, len(held) * 240 + 1500)], dropped=range(8, len(held))),
+        vec.Events(held, stalls=[(0, len(held) * 240 + 1500)], dropped=range(13, len(held))),
         vec.Events(after),
     ])
 
@@ -142,12 +144,14 @@ def pv_long_stall(gen, seed=83):
     _keep_used(geometry, held + after)
 
     # Release the output 600 cycles after the last held event starts and send the next events from 200
-    # cycles after the release. The record of 100 dropped trailers then leaves in about 100 cycles behind
-    # the eight held events, so no later event waits long enough for the eight slots to fill.
+    # cycles after the release. The sideband unit holds four events whole and egress's output FIFO the
+    # next two, which are small in this seed, so fourteen events take the slots. The record of 94 dropped
+    # trailers then leaves in about 100 cycles behind the fourteen held events, so no later event waits
+    # long enough for the eight slots to fill.
     stall = count * 240 + 360
     skew = vec.Timing(skew=[200] * 12)
     return vec.Scenario("pv_long_stall", geometry, {regs.SECTOR_PHI: geometry.sector_phi_code}, [
-        vec.Events(held, stalls=[(0, stall)], dropped=range(8, count), drain=False),
+        vec.Events(held, stalls=[(0, stall)], dropped=range(14, count), drain=False),
         vec.Events(after, timing=skew),
     ])
 
