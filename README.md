@@ -29,6 +29,10 @@ found on a z0 histogram of its tracks. The block is configured over APB4.
                                           otf_egress
                                           reorder, trailers, drop records
                                                |
+                                          otf_sideband <----> 2 sideband links
+                                          duplicates shared   to the neighbouring
+                                          with the neighbours sector chips
+                                               |
                                           otf_pvfind
                                           z0 histogram, vertex search,
                                           vertex fields in the trailer
@@ -50,6 +54,9 @@ The specification is `doc/interface.rst`, which includes the unit sections, and 
 - A refit stage that refits a failing six-layer track once without its hit of largest normalised residual.
 - Select with the chi-square and pT cuts, duplicate removal and the overlap flag.
 - Egress with eight event slots, in-order output, trailers and whole-event drops with run-length records.
+- Duplicate removal with the two neighbouring sector chips over 64-bit sideband links, which sends the overlap
+  tracks, waits for the neighbours' markers up to a deadline, and removes the own track of every one-to-one
+  match that belongs to the neighbour (`doc/sideband.rst`). Both sides are disabled after reset.
 - A primary-vertex finder that fills a 256-bin z0 histogram with pT-dependent track weights and writes the
   weighted mean z0 of the heaviest window, its weight and its track count into the trailer (`doc/pvfind.rst`).
 - APB4 registers with shadows, two banks switched at event boundaries, range clamps and counters.
@@ -154,6 +161,17 @@ layout settings. Only otf_ingress has been routed with them, otf_select has reac
 
 ## Known issues
 
+- `top-sb_bad_events` fails. Behind a held neighbour event, a flood of 160 beats on the lower sideband link
+  loses 31 beats where the model expects 32 (SB_RX_LOST), so the receive path stores 129 beats where the
+  specification's receive FIFO holds 128. Every output word and every sent beat of the case match the model.
+- No top case drives a sideband beat in the first cycle after a reset, or resets the data path while sideband
+  beats are in flight, because the case writer places neighbour events only after the own events' link beats,
+  refuses neighbour beats up to the cycle that is sampled in the first cycle after a reset, and does not predict
+  the beats of events cut by a reset. `sb_reset` resets the block with both sides enabled and late neighbour
+  events held, between runs of sideband traffic (`doc/verification.rst`, Top-level cases).
+- The sideband cases and `smoke`, `random_bp` and `reset_dp` were run one at a time on the testbench with the
+  sideband links. `make test`, `make coverage`, `make mutants` and `make gate-top` have not been run since the
+  sideband unit was added, so the rows of Measured results for those targets describe the release before it.
 - `unit-kfsched-refitload` fails. With one in sixteen six-layer tracks refitted, about twice the generator's
   rate, the four-event limit holds off the scan for 118 cycles (`doc/kfsched.rst`). The 46-stage worker raised
   this from 19 cycles, because a lane of 43 entries no longer keeps its worker busy at that latency.
