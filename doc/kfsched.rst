@@ -171,10 +171,18 @@ Issue
 ~~~~~
 
 Each lane issues one burst at a time, one request per cycle on its worker, and a new burst can follow in the
-next cycle. Waiting bursts are served in admission order, which is oldest event first and then lowest
-candidate id, with refits ahead of all others. An entry that starts a refit is placed in the age order behind
-the entries already refitting and ahead of every other entry, so refit bursts are served among themselves in
-the order of their decisions.
+next cycle. Refit bursts are served ahead of all others. An entry that starts a refit is placed in the age
+order behind the entries already refitting and ahead of every other entry, so refit bursts are served among
+themselves in the order of their decisions.
+
+The other waiting bursts are compared in pairs. Two candidates of one event, or of events whose slots are one
+apart (modulo 8), are served by the layer steps they have left, most first. Every other pair, and two
+candidates with as many steps left, are served in admission order, which is oldest event first and then
+lowest candidate id. The last candidates of an event have the longest chains ahead of them, and in admission
+order they would wait at every layer step behind the earlier candidates of their event and the tail of the
+previous event. That wait held events in the scheduler past the arrival of later events (Results). When three
+or more events share a lane, the pairwise orders can form a cycle, so that no waiting burst is ahead of all
+the others. The lane then serves the oldest waiting burst.
 
 Each result returns with the tag of its request (lane-local entry and child number), and the children
 overwrite the candidate's records in place. This is safe because the worker latency exceeds the longest
@@ -211,16 +219,22 @@ Without the refit, a candidate's entry is freed within *B* cycles of its commit.
 released within *B*\ :sub:`R` cycles of its commit, a refit included, and reaches the effect of its first
 decision within *B*\ :sub:`D` cycles:
 
-   *B* = (*E* - 1)(6 x 16 + 1) + 6(2 x 16 + *E* + *L* + 8) + 8
+   *B* = (*E* - 1)(6 x 16 + 1) + 6(2 x 16 + *E* + *L* + 8) + 8 + *P*
 
-   *B*\ :sub:`R` = 122(*E* - 1) + 23 *L* + 2 *R* + 714
+   *B*\ :sub:`R` = 122(*E* - 1) + 23 *L* + 2 *R* + 714 + *P*
 
-   *B*\ :sub:`D` = 112(*E* - 1) + 18 *L* + *R* + 567
+   *B*\ :sub:`D` = 112(*E* - 1) + 18 *L* + *R* + 567 + *P*
 
-*B* covers the bursts of every candidate admitted earlier, which are served first, and six layer steps of the
-candidate itself, each waiting for one burst in progress and one track read per held entry. *B*\ :sub:`R` also
-counts the refits of other candidates, which go first, the candidate's own refit of five layer steps, and its
-two decisions, each of *R* + 8 cycles from the lane's output to the entry.
+   *P* = (2 x 128 - 1)(5 x 16 + 1) = 20,655
+
+*B* covers the bursts of every candidate admitted earlier, and six layer steps of the candidate itself, each
+waiting for one burst in progress and one track read per held entry. *P* covers the later candidates that
+pass it by their layer steps left. Only candidates of its own event and of the event in the next slot can
+pass it, at most 2 x 128 - 1 of them, and each passes with at most five layer steps of up to 16 updates and
+adds its track read. This holds because the scan sends events in slot order with at most 128 candidates each
+and does not reuse the slot of an event that the scheduler still holds. *B*\ :sub:`R` also counts the refits
+of other candidates, which go first, the candidate's own refit of five layer steps, and its two decisions,
+each of *R* + 8 cycles from the lane's output to the entry. Refit bursts are never passed by layer steps.
 
 *R* is made of three parts of the refit stage's timing (Refit stage, Failing tracks):
 
@@ -235,7 +249,7 @@ held off itself at most once, which gives the term 2 *H*. Waits in a lane are no
    :header: "*E*", "*L*", "*R*", "*B*", "*B*\ :sub:`R`", "*B*\ :sub:`D`"
    :widths: 16, 16, 16, 16, 18, 18
 
-   43, 46, 143, "4,856", "7,182", "6,242"
+   43, 46, 143, "25,511", "27,837", "26,897"
 
 The lane checker asserts these bounds for every entry in simulation. The formal harness checks the same
 assertions at reduced size, with the tighter bound of its own candidates (see Formal proofs).
@@ -354,28 +368,35 @@ Results
    :widths: 32, 17, 17, 17, 17
 
    Candidates refitted, 0, "65 of 1,200", "209 of 1,200", "312 of 600"
-   Cycles held off at ``cand``, 0, 118, 486, "1,075"
-   Updates per cycle over six workers, 4.27, 4.03, 4.08, 4.81
-   "Candidate latency to its last track, mean and maximum (cycles)", "405, 512", "426, 778", "476, 893", "1,283, 1,904"
-   "Last candidate of an event to its last track, maximum (cycles)", 496, 762, 872, "1,867"
+   Cycles held off at ``cand``, 0, 0, 148, "1,137"
+   Updates per cycle over six workers, 4.40, 4.19, 4.33, 5.01
+   "Candidate latency to its last track, mean and maximum (cycles)", "346, 418", "364, 736", "420, 788", "1,379, 2,342"
+   "Last candidate of an event to its last track, maximum (cycles)", 380, 687, 769, "1,924"
 
 ``make unit-kfsched`` passes, with all 2,479 tracks and 732 refitted tracks equal to the model. In the stress
-phase the table is full for 1,072 of the 1,075 cycles held off, and the workers are busy 96% of the cycles in
-which fewer than 16 entries are free.
+phase the table is full in all of the 1,137 cycles held off, and the workers are busy 96% of the cycles in
+which fewer than 16 entries are free. Serving first fits by their layer steps left raised the longest stress
+latency from 1,904 to 2,342 cycles, because the early candidates of an event are passed by later ones while
+the table is full.
 
-``make unit-kfsched-refitload`` refits about twice the share of the generator's events at the default cuts. All
-its tracks match the model, and the last track of a load event leaves 612 to 762 cycles after the event's last
-candidate, within the filter share. The test fails because the scan is held off for 118 cycles at load, all of
-them on the limit of four events and none on a full table. While events arrive, each worker has 199 updates to
-issue in every 240 cycles (83%), so an entry that becomes ready finds its worker busy most of the time.
+``make unit-kfsched-refitload`` refits about twice the share of the generator's events at the default cuts. It
+passes, with all its tracks equal to the model. The scan is never held off, and the last track of a load event
+leaves 578 to 687 cycles after the event's last candidate. In admission order the same test held off the scan
+for 118 cycles on the limit of four events. A trace of the entry states in that run, which no target repeats,
+showed the last refitted candidate of an event waiting 100 to 165 cycles for its worker during the six layer
+steps of its first fit. While events arrive, each worker has 199 updates to issue in every 240 cycles (83%), and
+the last candidates came after every earlier candidate of their event and of the previous event.
 
-``make unit-kfsched-refitqueue`` fails, although all its tracks match the model. The last track of a load
-event leaves 691 to 872 cycles after the event's last candidate, over the 800-cycle share in five of the
-twelve events, and the scan is held off for 486 cycles, again all on the limit of four events. The refit queue
-held at most 4 failing tracks and never filled, so no track was held off at ``track``, and the longest refit
-decision took 54 cycles. The next section bounds a full refit queue. Refitting every six-layer load track
-(``make unit-kfsched BUILD=build/refitqueue VEXTRA=-GREFIT_LATENCY=143 UNIT_ARGS="+load_refit_per64=64
-+refit_queue"``) fills the queue, and has not been run with the 46-cycle worker.
+``make unit-kfsched-refitqueue`` fails, although all its tracks match the model. The last track of a load event
+leaves 656 to 769 cycles after the event's last candidate, within the 800-cycle share, but the scan is held off
+for 148 cycles, all on the limit of four events. In a traced run of the same test, the last refitted track of
+the slowest events spends 312 to 327 cycles in the layer steps of its first fit, 22 to 85 cycles waiting for its
+worker, 51 to 68 cycles from its track read to the effect of its decision and 260 or 312 cycles in its refit, so
+its event is held for up to 944 cycles after its first candidate, close to the 960 cycles in which four more
+events arrive. The refit queue held at most 5 failing tracks and never filled, so no track was held off at
+``track``, and the longest refit decision took 61 cycles. The next section bounds a full refit queue. Refitting
+every six-layer load track (``make unit-kfsched BUILD=build/refitqueue VEXTRA=-GREFIT_LATENCY=143
+UNIT_ARGS="+load_refit_per64=64 +refit_queue"``) fills the queue, and has not been run with the 46-cycle worker.
 
 ``refit_burst_stall`` and ``full_load`` pass in ``make test`` with the 46-cycle worker.
 
@@ -427,8 +448,8 @@ event sent in two beats (*c* = 3) with two hits on every layer (bursts of 2, 4, 
 cycles. The 800-cycle share is the target and is not met in this case. The 1,440-cycle limit is checked at
 the top level (Verification plan, Results).
 
-Candidates are not reordered within an event by the layer steps they have left, because that lets later
-candidates of an event pass an earlier one, which the retirement bound does not allow for.
+The issue order by layer steps left (Issue) shortens the lane queueing of the last candidates of an event,
+which the terms above leave out. It does not shorten *T*, which already assumes no lane queueing.
 
 Formal proofs
 ~~~~~~~~~~~~~
@@ -462,15 +483,17 @@ candidates, where *n* is the longest burst:
 
    *B*\ :sub:`F` = 2(*L* + *n* + *R* + 17) + 12(*E* - 1)
 
-It follows the derivation of *B*\ :sub:`R` for candidates with one layer step. Each of the two fits takes a
-layer step of at most *L* + *n* + 7 cycles, a track read, a decision of *R* + 9 cycles and one cycle at the
-output arbiter, and a second entry in the lane adds its own burst, track read and refit burst ahead of each.
-The part up to the effect of the first decision is bound at *L* + *n* + *R* + 17 + 12(*E* - 1). At the
-harness's sizes *B*\ :sub:`F` lies far below *B*\ :sub:`R` (70 against 790 cycles with one entry, *L* = 2
-and *R* = 15), so a proof of *B*\ :sub:`F` also proves *B*\ :sub:`R` for these candidates. The harness adds
-two invariants of admission: the free-entry counter of each lane plus a commit on its way to that lane equals
-the number of its free entries, and the entries not yet promised plus the candidates not yet given a lane
-equal the free entries.
+It follows the derivation of *B*\ :sub:`R` for candidates with one layer step. Because every candidate of the
+harness has at most one layer step, two waiting first fits always have as many steps left, and the issue order
+by steps left never differs from admission order there. The proofs therefore do not cover that order, and *P*
+only widens *B*\ :sub:`R` at the harness's sizes. Each of the two fits takes a layer step of at most *L* + *n* +
+7 cycles, a track read, a decision of *R* + 9 cycles and one cycle at the output arbiter, and a second entry in
+the lane adds its own burst, track read and refit burst ahead of each. The part up to the effect of the first
+decision is bound at *L* + *n* + *R* + 17 + 12(*E* - 1). At the harness's sizes *B*\ :sub:`F` lies far below
+*B*\ :sub:`R` (70 against 21,445 cycles with one entry, *L* = 2 and *R* = 15), so a proof of *B*\ :sub:`F` also
+proves *B*\ :sub:`R` for these candidates. The harness adds two invariants of admission: the free-entry counter
+of each lane plus a commit on its way to that lane equals the number of its free entries, and the entries not
+yet promised plus the candidates not yet given a lane equal the free entries.
 
 .. list-table::
    :header-rows: 1

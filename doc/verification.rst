@@ -857,8 +857,9 @@ RTL of this release. The targets of the requirements and the score figures are l
    * - Tests
      - 13 unit runs (the ten unit testbenches, the refit stage's four-parameter run and the scheduler's
        refit-load and refit-queue runs) and 60 top-level cases on the default build, with 5 cases on the other
-       three builds, 82 results with the four builds. The failures are the listed ``unit-kfsched-refitload``
-       and ``unit-kfsched-refitqueue``. Every output word is compared except where the interface
+       three builds, 82 results with the four builds. The failures were the listed ``unit-kfsched-refitload``
+       and ``unit-kfsched-refitqueue``. ``unit-kfsched-refitload`` has passed since the scheduler's issue
+       order changed, in a run of its own. Every output word is compared except where the interface
        specification marks an outcome as timing-dependent
      - ``make test``
    * - Score, beyond the targets
@@ -877,7 +878,7 @@ RTL of this release. The targets of the requirements and the score figures are l
      - 175 to 177 cycles for 100 candidates and 212 for 128, from one buffer release to the next
      - ``make unit-scan``
    * - Scheduler at one 100-candidate event every 240 cycles
-     - 11.7 updates per candidate, 71.1 % of the six workers busy, last track at most 496 cycles after the
+     - 11.7 updates per candidate, 73.4 % of the six workers busy, last track at most 380 cycles after the
        event's last candidate
      - ``make unit-kfsched``
    * - Worker

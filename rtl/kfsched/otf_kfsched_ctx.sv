@@ -80,8 +80,12 @@ module otf_kfsched_ctx
   logic [ENTRIES-1:0][ENTRIES-1:0] older_q;
   logic [ENTRIES-1:0][ENTRIES-1:0] older;
 
+  // Issue order: ahead[j][i] is set when entry j issues before entry i
+  logic [ENTRIES-1:0][ENTRIES-1:0] ahead;
+
   logic [ENTRIES-1:0] ready_mask;
   logic [ENTRIES-1:0] done_mask;
+  logic [ENTRIES-1:0] ready_first;
   logic [ENTRIES-1:0] ready_oldest;
   logic [ENTRIES-1:0] done_oldest;
   logic [ENTRIES-1:0] grant;
@@ -103,7 +107,26 @@ module otf_kfsched_ctx
     end
   end
 
-  // Oldest waiting entry of each kind
+  // Order two first fits of one event, or of neighbouring events, by the layer steps they have left, most
+  // first, and every other pair by age. The last candidates of an event have the longest chains, and in age
+  // order they wait at every step behind the earlier candidates and the tail of the previous event, which
+  // holds the event in the scheduler past the arrival of the next events.
+  always_comb begin
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      for (int unsigned j = 0; j < ENTRIES; j++) begin
+        logic [SlotW-1:0] apart;
+        apart = entry_q[i].slot - entry_q[j].slot;
+        if ((i != j) && !refit_q[i] && !refit_q[j] && ((apart == '0) || (apart == SlotW'(1)) || (apart == '1))
+            && (entry_q[i].steps != entry_q[j].steps)) begin
+          ahead[j][i] = (entry_q[j].steps > entry_q[i].steps);
+        end else begin
+          ahead[j][i] = older[j][i];
+        end
+      end
+    end
+  end
+
+  // First waiting entry of each kind
   always_comb begin
     for (int unsigned i = 0; i < ENTRIES; i++) begin
       ready_mask[i] = (status_q[i] == EntryReady);
@@ -111,14 +134,18 @@ module otf_kfsched_ctx
     end
     for (int unsigned i = 0; i < ENTRIES; i++) begin
       logic ready_ahead;
+      logic ready_older;
       logic done_ahead;
       ready_ahead = 1'b0;
+      ready_older = 1'b0;
       done_ahead  = 1'b0;
       for (int unsigned j = 0; j < ENTRIES; j++) begin
-        ready_ahead = ready_ahead || (ready_mask[j] && older[j][i]);
+        ready_ahead = ready_ahead || (ready_mask[j] && ahead[j][i]);
+        ready_older = ready_older || (ready_mask[j] && older[j][i]);
         done_ahead  = done_ahead || (done_mask[j] && older[j][i]);
       end
-      ready_oldest[i] = ready_mask[i] && !ready_ahead;
+      ready_first[i]  = ready_mask[i] && !ready_ahead;
+      ready_oldest[i] = ready_mask[i] && !ready_older;
       done_oldest[i]  = done_mask[i] && !done_ahead;
     end
   end
@@ -134,8 +161,9 @@ module otf_kfsched_ctx
         grant_retire = 1'b1;
         grant = done_oldest;
       end else if (|ready_mask) begin
+        // Fall back to age order when three or more events are held and their orders form a cycle
         grant_valid = 1'b1;
-        grant = ready_oldest;
+        grant = (|ready_first) ? ready_first : ready_oldest;
       end
     end
   end

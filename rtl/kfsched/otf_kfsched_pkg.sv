@@ -70,9 +70,16 @@ package otf_kfsched_pkg;
     EntryWait   = 3'd5
   } kfs_status_e;
 
+  // Cycles of the later first fits that can pass an entry, from its own event and the next one. Each passes
+  // with at most five layer steps and adds its track read.
+  function automatic int unsigned pass_bound();
+    return (2 * MaxCands - 1) * ((NumLayers - 1) * MaxBurst + 1);
+  endfunction
+
   // Cycles from a commit to the track leaving the lane, without the refit
   function automatic int unsigned fit_bound(int unsigned entries, int unsigned latency);
-    return (entries - 1) * (NumLayers * MaxBurst + 1) + NumLayers * (2 * MaxBurst + entries + latency + 8) + 8;
+    return (entries - 1) * (NumLayers * MaxBurst + 1) + NumLayers * (2 * MaxBurst + entries + latency + 8) + 8
+        + pass_bound();
   endfunction
 
   // Cycles from a commit to the effect of the first refit decision
@@ -83,7 +90,7 @@ package otf_kfsched_pkg;
     step  = latency + MaxBurst + 7;
     later = NumLayers * step + NumLayers + 8;
     return NumLayers * step + 2 * later + (entries - 1) * (NumLayers * MaxBurst + 3 * NumLayers - 2)
-        + NumLayers * MaxBurst + 2 * NumLayers + 9 + refit_latency + 8;
+        + NumLayers * MaxBurst + 2 * NumLayers + 9 + refit_latency + 8 + pass_bound();
   endfunction
 
   // Cycles from a commit to the release of the entry, with a refit
