@@ -82,6 +82,8 @@ module otf_kfsched_ctx
 
   // Issue order: ahead[j][i] is set when entry j issues before entry i
   logic [ENTRIES-1:0][ENTRIES-1:0] ahead;
+  logic [ENTRIES-1:0][PassW-1:0] passes_q;
+  logic [ENTRIES-1:0] passed;
 
   logic [ENTRIES-1:0] ready_mask;
   logic [ENTRIES-1:0] done_mask;
@@ -107,18 +109,21 @@ module otf_kfsched_ctx
     end
   end
 
-  // Order two first fits of one event, or of neighbouring events, by the layer steps they have left, most
-  // first, and every other pair by age. The last candidates of an event have the longest chains, and in age
-  // order they wait at every step behind the earlier candidates and the tail of the previous event, which
-  // holds the event in the scheduler past the arrival of the next events.
+  // Let a first fit pass an older one of the same or a neighbouring event when it has more layer steps left, and
+  // order every other pair by age. The last candidates of an event have the longest chains, and in age order
+  // they wait at every step behind the earlier candidates and the tail of the previous event. An entry can be
+  // passed PassMax times, because passing without a limit delays the release of entries under overload.
   always_comb begin
     for (int unsigned i = 0; i < ENTRIES; i++) begin
       for (int unsigned j = 0; j < ENTRIES; j++) begin
         logic [SlotW-1:0] apart;
+        logic near;
         apart = entry_q[i].slot - entry_q[j].slot;
-        if ((i != j) && !refit_q[i] && !refit_q[j] && ((apart == '0) || (apart == SlotW'(1)) || (apart == '1))
-            && (entry_q[i].steps != entry_q[j].steps)) begin
-          ahead[j][i] = (entry_q[j].steps > entry_q[i].steps);
+        near  = (i != j) && !refit_q[i] && !refit_q[j] && ((apart == '0) || (apart == SlotW'(1)) || (apart == '1));
+        if (near && older[i][j]) begin
+          ahead[j][i] = (entry_q[j].steps > entry_q[i].steps) && (passes_q[i] != PassW'(PassMax));
+        end else if (near) begin
+          ahead[j][i] = !((entry_q[i].steps > entry_q[j].steps) && (passes_q[j] != PassW'(PassMax)));
         end else begin
           ahead[j][i] = older[j][i];
         end
@@ -164,6 +169,29 @@ module otf_kfsched_ctx
         // Fall back to age order when three or more events are held and their orders form a cycle
         grant_valid = 1'b1;
         grant = (|ready_first) ? ready_first : ready_oldest;
+      end
+    end
+  end
+
+  // Count the bursts of younger entries granted while an entry waits
+  always_comb begin
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      logic younger;
+      younger = 1'b0;
+      for (int unsigned j = 0; j < ENTRIES; j++) begin
+        younger = younger || (grant[j] && older[i][j]);
+      end
+      passed[i] = ready_mask[i] && !grant_retire && younger;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      passes_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < ENTRIES; i++) begin
+        if (commit_sel_q[i]) passes_q[i] <= '0;
+        else if (passed[i] && (passes_q[i] != PassW'(PassMax))) passes_q[i] <= passes_q[i] + PassW'(1);
       end
     end
   end

@@ -13,6 +13,10 @@ package otf_kfsched_pkg;
   localparam int unsigned StepW = 3;
   localparam int unsigned Chi2TotalW = Chi2W + 1;
 
+  // Bursts by which younger first fits can pass an entry
+  localparam int unsigned PassMax = 31;
+  localparam int unsigned PassW = 5;
+
   // Stored hit of a candidate
   typedef struct packed {
     logic [HitIdxW-1:0] idx;
@@ -70,10 +74,9 @@ package otf_kfsched_pkg;
     EntryWait   = 3'd5
   } kfs_status_e;
 
-  // Cycles of the later first fits that can pass an entry, from its own event and the next one. Each passes
-  // with at most five layer steps and adds its track read.
+  // Cycles of the younger first fits that pass an entry, each with one burst and the track read it can bring
   function automatic int unsigned pass_bound();
-    return (2 * MaxCands - 1) * ((NumLayers - 1) * MaxBurst + 1);
+    return PassMax * (MaxBurst + 1);
   endfunction
 
   // Cycles from a commit to the track leaving the lane, without the refit
