@@ -239,7 +239,9 @@ worst of all paths, of the paths that start at an input, of the paths that end a
 between registers. A positive input or output side means that the unit fits its share of every connection on
 that side. Every unit must keep at least 10% of the period (208 ps) between registers.
 
-Every row was measured on the RTL of this release, each unit against its own constraint file.
+Every row was measured on the RTL of this release, each unit against its own constraint file, except the row
+of ``otf_kfsched``. It predates the issue order by layer steps left, which adds a comparison of slots, steps
+and pass counts to the pick of every lane, and that change has not been synthesized.
 
 .. csv-table:: Synthesis and slow-corner timing at 480 MHz against the unit budgets (``make synth``)
    :header: "Unit", "Cells", "RAM macros", "Area (um2)", "Worst slack (ps)", "Input side (ps)", "Output side (ps)", "Between registers (ps)", "Worst path"

@@ -175,14 +175,17 @@ next cycle. Refit bursts are served ahead of all others. An entry that starts a 
 order behind the entries already refitting and ahead of every other entry, so refit bursts are served among
 themselves in the order of their decisions.
 
-The other waiting bursts are compared in pairs. Two candidates of one event, or of events whose slots are one
-apart (modulo 8), are served by the layer steps they have left, most first. Every other pair, and two
-candidates with as many steps left, are served in admission order, which is oldest event first and then
-lowest candidate id. The last candidates of an event have the longest chains ahead of them, and in admission
-order they would wait at every layer step behind the earlier candidates of their event and the tail of the
-previous event. That wait held events in the scheduler past the arrival of later events (Results). When three
-or more events share a lane, the pairwise orders can form a cycle, so that no waiting burst is ahead of all
-the others. The lane then serves the oldest waiting burst.
+The other waiting bursts are compared in pairs and served in admission order, which is oldest event first and
+then lowest candidate id, with one exception. A younger candidate goes ahead of an older one of the same
+event, or of an event whose slot is one apart (modulo 8), when it has more layer steps left and the older
+entry has been passed fewer than 31 times. Each entry counts the bursts of younger candidates granted while it
+waits, from zero at its commit. The last candidates of an event have the longest chains ahead of them, and in
+admission order they would wait at every layer step behind the earlier candidates of their event and the tail
+of the previous event. That wait held events in the scheduler past the arrival of later events (Results).
+Without the limit of 31, older entries were held for longer while the table was full, and the top-level case
+``full_load`` failed. The pairwise orders of three or more waiting entries can form a cycle, for example when
+an entry that can no longer be passed lies between two others, so that no waiting burst is ahead of all the
+others. The lane then serves the oldest waiting burst.
 
 Each result returns with the tag of its request (lane-local entry and child number), and the children
 overwrite the candidate's records in place. This is safe because the worker latency exceeds the longest
@@ -225,16 +228,13 @@ decision within *B*\ :sub:`D` cycles:
 
    *B*\ :sub:`D` = 112(*E* - 1) + 18 *L* + *R* + 567 + *P*
 
-   *P* = (2 x 128 - 1)(5 x 16 + 1) = 20,655
+   *P* = 31(16 + 1) = 527
 
 *B* covers the bursts of every candidate admitted earlier, and six layer steps of the candidate itself, each
-waiting for one burst in progress and one track read per held entry. *P* covers the later candidates that
-pass it by their layer steps left. Only candidates of its own event and of the event in the next slot can
-pass it, at most 2 x 128 - 1 of them, and each passes with at most five layer steps of up to 16 updates and
-adds its track read. This holds because the scan sends events in slot order with at most 128 candidates each
-and does not reuse the slot of an event that the scheduler still holds. *B*\ :sub:`R` also counts the refits
-of other candidates, which go first, the candidate's own refit of five layer steps, and its two decisions,
-each of *R* + 8 cycles from the lane's output to the entry. Refit bursts are never passed by layer steps.
+waiting for one burst in progress and one track read per held entry. *P* covers the younger candidates that
+pass it, at most 31 bursts of up to 16 updates, each of which can bring one more track read. *B*\ :sub:`R`
+also counts the refits of other candidates, which go first, the candidate's own refit of five layer steps, and
+its two decisions, each of *R* + 8 cycles from the lane's output to the entry. Refit bursts are never passed.
 
 *R* is made of three parts of the refit stage's timing (Refit stage, Failing tracks):
 
@@ -249,7 +249,7 @@ held off itself at most once, which gives the term 2 *H*. Waits in a lane are no
    :header: "*E*", "*L*", "*R*", "*B*", "*B*\ :sub:`R`", "*B*\ :sub:`D`"
    :widths: 16, 16, 16, 16, 18, 18
 
-   43, 46, 143, "25,511", "27,837", "26,897"
+   43, 46, 143, "5,383", "7,709", "6,769"
 
 The lane checker asserts these bounds for every entry in simulation. The formal harness checks the same
 assertions at reduced size, with the tighter bound of its own candidates (see Formal proofs).
@@ -264,7 +264,7 @@ the previous one ends, so bursts follow each other without a gap.
    :header: "Stage", "Work"
    :widths: 15, 85
 
-   Pick, "The oldest entry waiting for its next burst or its track read, from an age matrix in which refitting entries are the oldest"
+   Pick, "The first entry waiting for its next burst in the issue order above, or the oldest waiting for its track read, from an age matrix in which refitting entries are the oldest"
    Operation, "Steps through the (kept record, hit) pairs, one per cycle, and starts the seed, which takes two cycles"
    Fetch, "Reads the state memory at the record and the hit memory of the layer (all six for a track read)"
    Data, "Takes the parent from the state memory or the seed, registers the request and writes the parent's layer choices to the flight memory. A refit burst takes the hit of the parent's hit number on the layer, and the first one the seed with the hit numbers of the first fit's best record"
@@ -285,8 +285,8 @@ cycles, 328 at the worker latency of 46.
    Flight, 64 x 120, "Per request in flight, the parent's layer choices, the layer, the hit number and a last-child flag"
    Order, *E* x 24, "Per entry, the slot, the number of layers and the layer order, read by a refit decision (refit only)"
 
-The entry table (status, header fields, remaining layers, kept list, refit flag), the age matrix and the
-two-track holding FIFO are held in flops. Every refit child carries the hit numbers forward, so the refit needs
+The entry table (status, header fields, remaining layers, kept list, refit flag, pass count), the age matrix
+and the two-track holding FIFO are held in flops. Every refit child carries the hit numbers forward, so the refit needs
 no storage beyond the order memory.
 
 Checks
@@ -368,37 +368,40 @@ Results
    :widths: 32, 17, 17, 17, 17
 
    Candidates refitted, 0, "65 of 1,200", "209 of 1,200", "312 of 600"
-   Cycles held off at ``cand``, 0, 0, 148, "1,137"
-   Updates per cycle over six workers, 4.40, 4.19, 4.33, 5.01
-   "Candidate latency to its last track, mean and maximum (cycles)", "346, 418", "364, 736", "420, 788", "1,379, 2,342"
-   "Last candidate of an event to its last track, maximum (cycles)", 380, 687, 769, "1,924"
+   Cycles held off at ``cand``, 0, 0, 94, "1,110"
+   Updates per cycle over six workers, 4.40, 4.21, 4.33, 4.94
+   "Candidate latency to its last track, mean and maximum (cycles)", "346, 418", "364, 723", "419, 785", "1,308, 1,947"
+   "Last candidate of an event to its last track, maximum (cycles)", 383, 682, 736, "1,945"
 
 ``make unit-kfsched`` passes, with all 2,479 tracks and 732 refitted tracks equal to the model. In the stress
-phase the table is full in all of the 1,137 cycles held off, and the workers are busy 96% of the cycles in
-which fewer than 16 entries are free. Serving first fits by their layer steps left raised the longest stress
-latency from 1,904 to 2,342 cycles, because the early candidates of an event are passed by later ones while
-the table is full.
+phase the table is full for 1,078 of the 1,110 cycles held off, and the workers are busy 96% of the cycles in
+which fewer than 16 entries are free.
 
 ``make unit-kfsched-refitload`` refits about twice the share of the generator's events at the default cuts. It
 passes, with all its tracks equal to the model. The scan is never held off, and the last track of a load event
-leaves 578 to 687 cycles after the event's last candidate. In admission order the same test held off the scan
+leaves 581 to 682 cycles after the event's last candidate. In admission order the same test held off the scan
 for 118 cycles on the limit of four events. A trace of the entry states in that run, which no target repeats,
 showed the last refitted candidate of an event waiting 100 to 165 cycles for its worker during the six layer
-steps of its first fit. While events arrive, each worker has 199 updates to issue in every 240 cycles (83%), and
-the last candidates came after every earlier candidate of their event and of the previous event.
+steps of its first fit. While events arrive, each worker has 199 updates to issue in every 240 cycles (83%),
+and the last candidates came after every earlier candidate of their event and of the previous event. In
+design-time runs with a limit of 3 or 15 passes instead of 31, which no target repeats, the test held off the
+scan for 147 and 3 cycles.
 
 ``make unit-kfsched-refitqueue`` fails, although all its tracks match the model. The last track of a load event
-leaves 656 to 769 cycles after the event's last candidate, within the 800-cycle share, but the scan is held off
-for 148 cycles, all on the limit of four events. In a traced run of the same test, the last refitted track of
-the slowest events spends 312 to 327 cycles in the layer steps of its first fit, 22 to 85 cycles waiting for its
-worker, 51 to 68 cycles from its track read to the effect of its decision and 260 or 312 cycles in its refit, so
-its event is held for up to 944 cycles after its first candidate, close to the 960 cycles in which four more
-events arrive. The refit queue held at most 5 failing tracks and never filled, so no track was held off at
-``track``, and the longest refit decision took 61 cycles. The next section bounds a full refit queue. Refitting
-every six-layer load track (``make unit-kfsched BUILD=build/refitqueue VEXTRA=-GREFIT_LATENCY=143
-UNIT_ARGS="+load_refit_per64=64 +refit_queue"``) fills the queue, and has not been run with the 46-cycle worker.
+leaves 657 to 736 cycles after the event's last candidate, within the 800-cycle share, but the scan is held off
+for 94 cycles, all on the limit of four events. A refitted last candidate needs at least 639 cycles at the
+refit stage's timing (next section), so an event whose candidates arrive over about 180 cycles is held for
+about 820 cycles or more of the 960 cycles in which four more events arrive, and lane queueing takes the rest. In
+a traced run of the unlimited order, the last refitted track of the slowest events spent 22 to 85 cycles
+waiting for its worker in the first fit and 51 to 68 cycles from its track read to the effect of its
+decision. The refit queue held at most 6 failing tracks and never filled, so no track was held off at
+``track``, and the longest refit decision took 67 cycles. The next section bounds a full refit queue.
+Refitting every six-layer load track (``make unit-kfsched BUILD=build/refitqueue VEXTRA=-GREFIT_LATENCY=143
+UNIT_ARGS="+load_refit_per64=64 +refit_queue"``) fills the queue, and has not been run with the 46-cycle
+worker.
 
-``refit_burst_stall`` and ``full_load`` pass in ``make test`` with the 46-cycle worker.
+``full_load``, ``refit_burst``, ``refit_burst_stall``, ``random_bp`` and ``smoke`` pass with this issue
+order, run one at a time on the top-level testbench.
 
 Latency of a refitted track
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -490,7 +493,7 @@ only widens *B*\ :sub:`R` at the harness's sizes. Each of the two fits takes a l
 7 cycles, a track read, a decision of *R* + 9 cycles and one cycle at the output arbiter, and a second entry in
 the lane adds its own burst, track read and refit burst ahead of each. The part up to the effect of the first
 decision is bound at *L* + *n* + *R* + 17 + 12(*E* - 1). At the harness's sizes *B*\ :sub:`F` lies far below
-*B*\ :sub:`R` (70 against 21,445 cycles with one entry, *L* = 2 and *R* = 15), so a proof of *B*\ :sub:`F` also
+*B*\ :sub:`R` (70 against 1,317 cycles with one entry, *L* = 2 and *R* = 15), so a proof of *B*\ :sub:`F` also
 proves *B*\ :sub:`R` for these candidates. The harness adds two invariants of admission: the free-entry counter
 of each lane plus a commit on its way to that lane equals the number of its free entries, and the entries not
 yet promised plus the candidates not yet given a lane equal the free entries.

@@ -869,16 +869,16 @@ RTL of this release. The targets of the requirements and the score figures are l
        0.86 to 0.89 in r-z over the four \|eta\| bins up to 1, in the RTL and the float fit alike
      - ``make score``
    * - Refit under load
-     - About 32 refits per event at one event every 240 cycles: worst latency 1,204 cycles (mean 1,125), the
-       last track at most 819 cycles after its event's last candidate (mean 754, two of eight events over
-       800) with the refit queue full, and 1,991 cycles with 40 % output backpressure and a 1,500-cycle
-       output stall, which has no limit
+     - About 32 refits per event at one event every 240 cycles: worst latency 1,182 cycles (mean 1,113), the
+       last track at most 799 cycles after its event's last candidate (mean 742, no event over 800) with the
+       refit queue full, and 1,991 cycles with 40 % output backpressure and a 1,500-cycle output stall, which
+       has no limit. Both cases were run alone on the present scheduler
      - ``make test`` (``refit_burst``, ``refit_burst_stall``)
    * - Scan time of an event
      - 175 to 177 cycles for 100 candidates and 212 for 128, from one buffer release to the next
      - ``make unit-scan``
    * - Scheduler at one 100-candidate event every 240 cycles
-     - 11.7 updates per candidate, 73.4 % of the six workers busy, last track at most 380 cycles after the
+     - 11.7 updates per candidate, 73.4 % of the six workers busy, last track at most 383 cycles after the
        event's last candidate
      - ``make unit-kfsched``
    * - Worker

@@ -166,7 +166,7 @@ module otf_kfsched_ctx
         grant_retire = 1'b1;
         grant = done_oldest;
       end else if (|ready_mask) begin
-        // Fall back to age order when three or more events are held and their orders form a cycle
+        // Fall back to age order when the pairwise orders of the waiting entries form a cycle
         grant_valid = 1'b1;
         grant = (|ready_first) ? ready_first : ready_oldest;
       end

@@ -121,9 +121,9 @@ given in `doc/verification.rst` and `doc/implementation.rst`.
 | Code coverage | 90% of lines and of branches, every cover point | 99.6%, 98.7%, 50 of 50 | `make coverage` |
 | Mutation table | every row killed or proved, at most two waived | 56 rows: 49 killed, 6 proved equivalent, 1 waived, no survivors | `make mutants` |
 | Formal | four properties proved unbounded | 24 of 24 tasks pass, three properties proved unbounded | `make formal` |
-| Latency with about 32 refits per event | 1,440 cycles | worst 1,204, mean 1,125 | `make test` (`refit_burst`) |
+| Latency with about 32 refits per event | 1,440 cycles | worst 1,182, mean 1,113 | `make test` (`refit_burst`), run alone |
 | Scan period | 240 cycles | 175 to 177 at 100 candidates, 212 at 128 | `make unit-scan` |
-| Scheduler, 100 candidates per 240 cycles | 800-cycle filter share | last track at most 380 cycles after the last candidate | `make unit-kfsched` |
+| Scheduler, 100 candidates per 240 cycles | 800-cycle filter share | last track at most 383 cycles after the last candidate | `make unit-kfsched` |
 | Worker against the model and float fit | bit-exact, within 0.1 sigma and 5% | 10,483 updates per fit bit-exact, every compared candidate within | `make unit-kfupd` |
 | Refit ranking names the displaced hit | none | 129 of 142 tracks, 139 of 146 at FIT_D0 = 0 | `make unit-refit`, `make unit-refit-d0off` |
 | Refit decision latency | 129 cycles | 40 with the queue empty, at most 128 full | `make unit-refit` |
@@ -152,17 +152,21 @@ layout settings. Only otf_ingress has been laid out with them, and otf_egress ha
 ## Known issues
 
 - `unit-kfsched-refitqueue` fails. With one in four six-layer tracks refitted at the refit stage's timing, the
-  four-event limit holds off the scan for 148 cycles, although the last track leaves at most 769 cycles after
-  its event's last candidate, within the 800-cycle filter share. An event is held for up to 944 cycles after
-  its first candidate, and four more events arrive within 960 (`doc/kfsched.rst`, Results). With the refit
-  queue full a refitted last candidate can take 859 to 906 cycles, and six one-hit layers exceed the share by
-  26 cycles. In `refit_burst` the last track of two of eight events leaves 819 cycles after the last
-  candidate, over the share, although the 1,440-cycle limit holds (worst 1,204) (`doc/kfsched.rst`, Latency
-  of a refitted track).
-- First fits of one event and of the next are served by the layer steps they have left, so an early
-  candidate can be passed by later ones. In the stress phase of `make unit-kfsched`, with the table full,
-  this raised the longest candidate latency from 1,904 to 2,342 cycles, and the retirement bound of an entry
-  grew by 20,655 cycles to allow for it (`doc/kfsched.rst`, Issue and Retirement bound).
+  four-event limit holds off the scan for 94 cycles, although the last track leaves at most 736 cycles after
+  its event's last candidate, within the 800-cycle filter share. A refitted last candidate needs at least 639
+  cycles at that timing, so an event is held for most of the 960 cycles in which four more events arrive
+  (`doc/kfsched.rst`, Results). With the refit queue full a refitted last candidate can take 859 to 906
+  cycles, and six one-hit layers exceed the share by 26 cycles. In `refit_burst`, run alone, the last track
+  of an event leaves at most 799 cycles after its last candidate and the 1,440-cycle limit holds (worst
+  1,182) (`doc/kfsched.rst`, Latency of a refitted track).
+- otf_kfsched has not been synthesized since its lanes let younger candidates pass older ones by layer steps
+  left, which adds a comparison of slots, steps and pass counts to the pick of every lane. Its synthesis row
+  comes from the earlier issue order (`doc/implementation.rst`).
+- `full_load` depends on the scheduler's issue order. With an earlier form of the order that let younger
+  candidates pass without a limit, eight load events lost their markers on every link, and the first
+  generator event after the 20,000-cycle pause arrived without its layer 2 hits and failed the comparison.
+  The cause in ingress was not investigated. With passing limited to 31 bursts per entry the case passes
+  (`doc/kfsched.rst`, Issue).
 - The cases `pv_reset_search` and `pv_commit_pending` start their stall, and the reset after it, from the
   vertex search of a named trailer, but the link beats and register writes planned ahead of the stall keep
   their cycles. If the search of tag 3 began more than about 250 cycles earlier than planned, the trigger of
