@@ -313,7 +313,7 @@ be bound by its longest task, which was not measured on free cores.
    :widths: 30, 70
 
    ``ingress``, "A full ``make formal`` with ``FORMAL_JOBS=3`` at a load average of 20 to 26: 1,914 s (32 minutes), CPU times adding up to 2,265 s, longest task 396 s (``small_order``)"
-   ``kfsched``, "The eight kfsched tasks on the present RTL and harness, run two at a time with ``scripts/formal.sh`` and ``FORMAL_JOBS=2`` at a load average of about 14: 1,045 s for the eight, CPU times adding up to 1,496 s, longest task 597 s (``two_entries``)"
+   ``kfsched``, "The eight kfsched tasks on the present RTL and harness, run two at a time with ``scripts/formal.sh`` and ``FORMAL_JOBS=2`` at a load average of about 5: 721 s for the eight, CPU times adding up to 1,313 s, longest task 315 s (``two_entries``)"
    ``egress``, "The eleven egress tasks alone, as two runs of ``scripts/formal.sh`` side by side with ``FORMAL_JOBS=1`` each, at a load average of about 25: 1,488 s for the eight bounded tasks and 586 s for the three order proofs"
 
 .. csv-table:: Tasks of ``make formal``
@@ -336,14 +336,14 @@ be bound by its longest task, which was not measured on free cores.
    ``ingress`` alloc, "``a_index``, ``a_record``, ``a_record_count``, ``a_take_count``", PASS, "bmc, 30 steps, 103 s (65 s)"
    ``ingress`` record_after, ``a_record_after``, PASS, "bmc, 10 steps, 3 s (0 s)"
    ``ingress`` unit, every ingress property but ``a_record_after``, PASS, "bmc, 14 steps, 204 s (118 s)"
-   ``kfsched`` one_entry, "every scheduler property, one entry per lane, output held off", PASS, "bmc, 30 steps, 504 s (363 s)"
-   ``kfsched`` two_entries, "every scheduler property, two entries per lane, output held off", PASS, "bmc, 24 steps, 597 s (428 s)"
-   ``kfsched`` bound, "``a_retire``, ``a_decision``, one entry per lane, one-hit candidates, output held off", PASS, "bmc, 60 steps, 292 s (217 s)"
-   ``kfsched`` bound_free, "``a_retire``, ``a_decision``, one entry per lane, one-hit candidates, output free", PASS, "bmc, 51 steps, 185 s (141 s)"
-   ``kfsched`` bound_two, "``a_decision``, two entries per lane, one-hit candidates, output held off", PASS, "bmc, 56 steps, 139 s (116 s)"
-   ``kfsched`` bound_reach, "reachability, refitted candidate released", PASS, "bmc, trace at step 35, 59 s (54 s)"
-   ``kfsched`` cover, "filtered track, entry reuse, refit decision and restart, track taken after the whole hold-off", PASS, "cover, reached by step 26, 187 s (163 s)"
-   ``kfsched`` own, "ownership and decision properties with the lane invariants, two entries per lane, output held off", PASS, "prove, k = 3, 22 s (14 s)"
+   ``kfsched`` one_entry, "every scheduler property, one entry per lane, output held off", PASS, "bmc, 30 steps, 184 s (182 s)"
+   ``kfsched`` two_entries, "every scheduler property, two entries per lane, output held off", PASS, "bmc, 24 steps, 315 s (313 s)"
+   ``kfsched`` bound, "``a_retire``, ``a_decision``, one entry per lane, one-hit candidates, output held off", PASS, "bmc, 60 steps, 236 s (240 s)"
+   ``kfsched`` bound_free, "``a_retire``, ``a_decision``, one entry per lane, one-hit candidates, output free", PASS, "bmc, 51 steps, 182 s (184 s)"
+   ``kfsched`` bound_two, "``a_decision``, two entries per lane, one-hit candidates, output held off", PASS, "bmc, 56 steps, 149 s (150 s)"
+   ``kfsched`` bound_reach, "reachability, refitted candidate released", PASS, "bmc, trace at step 35, 57 s (61 s)"
+   ``kfsched`` cover, "filtered track, entry reuse, refit decision and restart, track taken after the whole hold-off", PASS, "cover, reached by step 26, 166 s (169 s)"
+   ``kfsched`` own, "ownership and decision properties with the lane invariants, two entries per lane, output held off", PASS, "prove, k = 3, 14 s (14 s)"
 
 Known failures and limits
 -------------------------
