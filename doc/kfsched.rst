@@ -379,29 +379,28 @@ which fewer than 16 entries are free.
 
 ``make unit-kfsched-refitload`` refits about twice the share of the generator's events at the default cuts. It
 passes, with all its tracks equal to the model. The scan is never held off, and the last track of a load event
-leaves 581 to 682 cycles after the event's last candidate. In admission order the same test held off the scan
-for 118 cycles on the limit of four events. A trace of the entry states in that run, which no target repeats,
-showed the last refitted candidate of an event waiting 100 to 165 cycles for its worker during the six layer
-steps of its first fit. While events arrive, each worker has 199 updates to issue in every 240 cycles (83%),
-and the last candidates came after every earlier candidate of their event and of the previous event. In
-design-time runs with a limit of 3 or 15 passes instead of 31, which no target repeats, the test held off the
-scan for 147 and 3 cycles.
+leaves 581 to 682 cycles after the event's last candidate. With every first fit served in admission order, the
+same test held off the scan for 118 cycles on the limit of four events. A trace of the entry states in that run,
+which no target repeats, showed the last refitted candidate of an event waiting 100 to 165 cycles for its worker
+during the six layer steps of its first fit. While events arrive, each worker has 199 updates to issue in every
+240 cycles (83%), and the last candidates came after every earlier candidate of their event and of the previous
+event. In design-time runs with a limit of 3 or 15 passes instead of 31, which no target repeats, the test held
+off the scan for 147 and 3 cycles.
 
 ``make unit-kfsched-refitqueue`` fails, although all its tracks match the model. The last track of a load event
 leaves 657 to 736 cycles after the event's last candidate, within the 800-cycle share, but the scan is held off
-for 94 cycles, all on the limit of four events. A refitted last candidate needs at least 639 cycles at the
-refit stage's timing (next section), so an event whose candidates arrive over about 180 cycles is held for
-about 820 cycles or more of the 960 cycles in which four more events arrive, and lane queueing takes the rest. In
-a traced run of the unlimited order, the last refitted track of the slowest events spent 22 to 85 cycles
-waiting for its worker in the first fit and 51 to 68 cycles from its track read to the effect of its
-decision. The refit queue held at most 6 failing tracks and never filled, so no track was held off at
-``track``, and the longest refit decision took 67 cycles. The next section bounds a full refit queue.
-Refitting every six-layer load track (``make unit-kfsched BUILD=build/refitqueue VEXTRA=-GREFIT_LATENCY=143
-UNIT_ARGS="+load_refit_per64=64 +refit_queue"``) fills the queue, and has not been run with the 46-cycle
-worker.
+for 94 cycles, all on the limit of four events. A refitted last candidate needs at least 639 cycles at the refit
+stage's timing (next section), so an event whose candidates arrive over about 180 cycles is held for about 820
+cycles or more of the 960 cycles in which four more events arrive, and lane queueing takes the rest. In a traced
+run with unlimited passing, which no target repeats, the last refitted track of the slowest events spent 22 to
+85 cycles waiting for its worker in the first fit and 51 to 68 cycles from its track read to the effect of its
+decision. The refit queue held at most 6 failing tracks and never filled, so no track was held off at ``track``,
+and the longest refit decision took 67 cycles. The next section bounds a full refit queue. Refitting every
+six-layer load track (``make unit-kfsched BUILD=build/refitqueue VEXTRA=-GREFIT_LATENCY=143
+UNIT_ARGS="+load_refit_per64=64 +refit_queue"``) fills the queue, and has not been run with the 46-cycle worker.
 
 ``full_load``, ``refit_burst``, ``refit_burst_stall``, ``random_bp`` and ``smoke`` pass with this issue
-order, run one at a time on the top-level testbench.
+order, run one at a time on the top-level testbench, and so does ``smoke`` on the build without the refit.
 
 Latency of a refitted track
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
