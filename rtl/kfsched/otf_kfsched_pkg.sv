@@ -13,6 +13,10 @@ package otf_kfsched_pkg;
   localparam int unsigned StepW = 3;
   localparam int unsigned Chi2TotalW = Chi2W + 1;
 
+  // Bursts by which younger first fits can pass an entry
+  localparam int unsigned PassMax = 31;
+  localparam int unsigned PassW = 5;
+
   // Stored hit of a candidate
   typedef struct packed {
     logic [HitIdxW-1:0] idx;
@@ -70,9 +74,15 @@ package otf_kfsched_pkg;
     EntryWait   = 3'd5
   } kfs_status_e;
 
+  // Cycles of the younger first fits that pass an entry, each with one burst and the track read it can bring
+  function automatic int unsigned pass_bound();
+    return PassMax * (MaxBurst + 1);
+  endfunction
+
   // Cycles from a commit to the track leaving the lane, without the refit
   function automatic int unsigned fit_bound(int unsigned entries, int unsigned latency);
-    return (entries - 1) * (NumLayers * MaxBurst + 1) + NumLayers * (2 * MaxBurst + entries + latency + 8) + 8;
+    return (entries - 1) * (NumLayers * MaxBurst + 1) + NumLayers * (2 * MaxBurst + entries + latency + 8) + 8
+        + pass_bound();
   endfunction
 
   // Cycles from a commit to the effect of the first refit decision
@@ -83,7 +93,7 @@ package otf_kfsched_pkg;
     step  = latency + MaxBurst + 7;
     later = NumLayers * step + NumLayers + 8;
     return NumLayers * step + 2 * later + (entries - 1) * (NumLayers * MaxBurst + 3 * NumLayers - 2)
-        + NumLayers * MaxBurst + 2 * NumLayers + 9 + refit_latency + 8;
+        + NumLayers * MaxBurst + 2 * NumLayers + 9 + refit_latency + 8 + pass_bound();
   endfunction
 
   // Cycles from a commit to the release of the entry, with a refit
