@@ -120,7 +120,8 @@ Receiving
 ~~~~~~~~~
 
 Each side has a receive FIFO of 128 beats (SbRxDepth). A beat that finds the FIFO full is lost and counted in
-SB_RX_LOST, and the next beat written to the FIFO after a loss carries a lost mark. From the FIFO, the beats of
+SB_RX_LOST, and the next beat written to the FIFO after a loss carries a lost mark. A beat counts as in the FIFO
+until it is loaded into the hold register. From the FIFO, the beats of
 one neighbour event at a time are loaded into the side's hold register of 32 tracks, with the marker's tag,
 dropped flag and a bad flag. The neighbour event is bad when more than 32 track beats arrive before its
 marker, when the marker's count differs from the track beats loaded, or when one of its beats carries the lost

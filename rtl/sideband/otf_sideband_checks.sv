@@ -23,6 +23,7 @@ module otf_sideband_checks
     input logic [SbSides-1:0]              rx_write,
     input logic [SbSides-1:0]              rx_read,
     input logic [SbSides-1:0][RxUsedW-1:0] rx_used,
+    input logic [SbSides-1:0][RxUsedW-1:0] rx_waiting,
     input logic [SbSides-1:0]              hold_consume,
     input logic [SbSides-1:0]              hold_full,
     input logic                            take_held,
@@ -211,14 +212,14 @@ module otf_sideband_checks
 
   // Receive FIFOs and hold registers
   for (genvar side = 0; side < SbSides; side++) begin : g_rx
-    assert property (@(posedge clk) disable iff (!rst_n) rx_used[side] <= RxUsedW'(SbRxDepth))
+    assert property (@(posedge clk) disable iff (!rst_n) rx_waiting[side] <= RxUsedW'(SbRxDepth))
     else $error("sideband: receive FIFO %0d overflowed", side);
 
     assert property (@(posedge clk) disable iff (!rst_n) rx_read[side] |-> (rx_used[side] != '0))
     else $error("sideband: receive FIFO %0d read while empty", side);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        rx_valid[side] && (rx_used[side] != RxUsedW'(SbRxDepth)) |-> rx_write[side])
+        rx_valid[side] && (rx_waiting[side] != RxUsedW'(SbRxDepth)) |-> rx_write[side])
     else $error("sideband: beat of side %0d lost with room in its FIFO", side);
 
     assert property (@(posedge clk) disable iff (!rst_n) hold_consume[side] |-> !hold_full[side])
@@ -298,6 +299,7 @@ bind otf_sideband otf_sideband_checks u_checks (
     .rx_write    ({g_side[1].u_rx.write, g_side[0].u_rx.write}),
     .rx_read     ({g_side[1].u_rx.read, g_side[0].u_rx.read}),
     .rx_used     ({g_side[1].u_rx.used, g_side[0].u_rx.used}),
+    .rx_waiting  ({g_side[1].u_rx.waiting, g_side[0].u_rx.waiting}),
     .hold_consume({g_side[1].u_rx.consume, g_side[0].u_rx.consume}),
     .hold_full   (hold_full),
     .take_held   (take_held),

@@ -32,6 +32,7 @@ module otf_sideband_rx
   logic [AddrW:0] wr_ptr_q;
   logic [AddrW:0] rd_ptr_q;
   logic [AddrW:0] used;
+  logic [AddrW:0] waiting;
   logic fifo_full;
   logic fifo_empty;
   logic write;
@@ -58,8 +59,11 @@ module otf_sideband_rx
   sb_track_t [SbCap-1:0] tracks_q;
 
   // Write every beat that finds room
+  // A beat read ahead into the RAM output still counts until it is loaded, so that the FIFO holds
+  // exactly SbRxDepth beats while the hold register is full.
   assign used = wr_ptr_q - rd_ptr_q;
-  assign fifo_full = used == (AddrW + 1)'(SbRxDepth);
+  assign waiting = used + (AddrW + 1)'(rvalid_q);
+  assign fifo_full = waiting == (AddrW + 1)'(SbRxDepth);
   assign fifo_empty = used == '0;
   assign write = rx.valid && !fifo_full;
   assign lost = rx.valid && fifo_full;
