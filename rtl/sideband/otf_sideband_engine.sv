@@ -44,7 +44,7 @@ module otf_sideband_engine
     StCount
   } state_e;
 
-  // Own track against the held tracks: a single match, its entry, and whether the pair is the neighbour's
+  // Own track result, with its single match and the owner of that pair
   typedef struct packed {
     logic single;
     logic [SbIndexW-1:0] entry;
