@@ -196,13 +196,17 @@ module otf_sideband
       .empty    (out_empty)
   );
 
-  // Counter pulses
-  always_comb begin
-    stat = '0;
-    stat.sb_removed = removed;
-    stat.sb_missing = missing;
-    stat.sb_rx_bad = rx_bad;
-    stat.sb_rx_lost = rx_lost;
+  // Register the counter pulses, so that no neighbour beat reaches otf_cfg in its own cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stat <= '0;
+    end else begin
+      stat <= '0;
+      stat.sb_removed <= removed;
+      stat.sb_missing <= missing;
+      stat.sb_rx_bad <= rx_bad;
+      stat.sb_rx_lost <= rx_lost;
+    end
   end
 
   assign idle = (used == '0) && out_empty && engine_idle;
