@@ -257,6 +257,7 @@ Every row was measured on the RTL of this release, each unit against its own con
    ``otf_refit``, "205,968", 45, "31,764", 531, 576, 540, 531, ``u_layer.corr_pre_q`` to ``u_layer.u_m.part_d_q``
    ``otf_select``, "69,177", 0, "10,173", 362, 678, 362, 395, ``count_q`` to ``track_ready``
    ``otf_egress``, "22,168", 16, "7,358", 373, 373, 500, "1,292", ``slot_start_rec`` to ``u_queue.entry_q``
+   ``otf_sideband``, "96,426", 12, "16,608", 287, 543, 287, 975, ``wr_ptr_q`` to ``idle``
    ``otf_pvfind``, "218,260", 0, "28,075", 632, 678, 692, 632, ``u_mean.u_refine.p`` to ``u_mean.u_quotient.part_q``
    ``otf_cfg``, "66,901", 0, "9,390", 196, 196, 578, "1,205", ``cfg_dp_idle`` to ``u_bank.shadow_q``
 
@@ -271,8 +272,8 @@ The macros are 24 ``fakeregfile_128x64`` in ``otf_ingress``, 16 ``fakeram_256x12
 ``fakeram7_128x64`` in ``otf_hitstore``, 96 ``fakeregfile_64x64`` and 6 ``fakeregfile_128x64`` in
 ``otf_hough`` at 8 columns (384 and 6 at 32 columns), 198 ``fakeregfile_64x64`` and 144
 ``fakeregfile_128x64`` in ``otf_kfsched``, 16 ``fakeregfile_128x64`` in ``otf_egress``, 15
-``fakeregfile_32x46`` and 9 ``fakeregfile_64x64`` in ``otf_kfupd``, and 27 ``fakeregfile_32x46`` and 18
-``fakeregfile_64x64`` in ``otf_refit``. The 256 bins of ``otf_pvfind`` are flops (10,240 of its 20,622).
+``fakeregfile_32x46`` and 9 ``fakeregfile_64x64`` in ``otf_kfupd``, 27 ``fakeregfile_32x46`` and 18
+``fakeregfile_64x64`` in ``otf_refit``, and 12 ``fakeregfile_128x64`` in ``otf_sideband``. The 256 bins of ``otf_pvfind`` are flops (10,240 of its 20,622).
 
 Hierarchical units
 ~~~~~~~~~~~~~~~~~~
