@@ -360,14 +360,14 @@ read from ``stat.sb_rx_lost`` in the cycle of the beat.
    ``a_removed_sent``, Every removed track was sent on its side
    ``a_removed_ready``, "A side with a removed track is not marked missing, and a good neighbour event with the event's tag has arrived on it"
    ``a_ready_good``, "A needed side that is not marked missing has received a good neighbour event with the event's tag, so a bad event is never used"
-   ``a_progress``, "With ``out.ready`` high and no receive beat since reset, a trailer leaves no later than *W* + *T* + 2 ``SbCap`` + ``SbEvents`` + ``SbLatency`` + 5 cycles after it is taken (*W* + *T* + 15 at the reduced size)"
+   ``a_progress``, "With ``out.ready`` high and no receive beat since reset, a trailer leaves no later than *W* + *T* + 2 ``SbCap`` + ``SbEvents`` + 12 cycles after it is taken (*W* + *T* + 18 at the reduced size)"
    ``a_capacity``, The checker never follows more events than its ring (eight in the proof and 16 in simulation)
 
 In ``a_progress``, *W* is the number of words in the unit when the trailer is taken, its own included, and
 *T* the larger SB_TIMEOUT of the two banks, because an event is decided only after those ahead of it. The
 terms follow the Latency section of the Sideband specification: one cycle to the markers, the timeout,
-``SbCap`` + 1 for loading, ``SbCap`` for the comparison, one decision per event held, ``SbLatency`` for the
-read pipeline, one word per cycle and two cycles of slack, counted from the cycle after the take.
+``SbCap`` + 1 for loading, ``SbCap`` + 7 for the comparison, one cycle per word read, and 3 from the read of
+the last word to its offer, with one decision cycle added per event held.
 
 The harness adds two assertions over the unit's own signals, which are checked only in the proof.
 ``a_hold_free`` states that a hold register takes a beat only while it holds no event, which the unit's
@@ -397,15 +397,15 @@ s. The ``kfsched`` tasks have changed since, and ``bound_free`` was added, so th
 That run gives no times by task, so the times in the table come from earlier runs on an eight-core machine
 shared with other jobs, where each task had a fraction of a core. Each time is the task's wall-clock time,
 followed by its CPU time in parentheses. On eight free cores with the default ``FORMAL_JOBS`` a full run would
-be bound by its longest task, at about 7 minutes, which was not measured. The sideband tasks were added after
-that run and have been run only on their own.
+be bound by its longest task, which was not measured on free cores. The sideband tasks were
+added after that run and have been run only on their own.
 
 .. csv-table:: Runs behind the times
    :header: "Rows", "Run"
    :widths: 30, 70
 
    ``ingress``, "A full ``make formal`` with ``FORMAL_JOBS=3`` at a load average of 20 to 26: 1,914 s (32 minutes), CPU times adding up to 2,265 s, longest task 396 s (``small_order``)"
-   ``kfsched``, "The eight kfsched tasks on the present harness, run one at a time with ``scripts/formal.sh`` and ``FORMAL_JOBS=1`` at a load average of about 20, with CPU times close to the wall-clock times: 1,045 s for the eight, CPU times adding up to 1,034 s, longest task 264 s (``one_entry``)"
+   ``kfsched``, "The eight kfsched tasks on the present RTL and harness, run two at a time with ``scripts/formal.sh`` and ``FORMAL_JOBS=2`` at a load average of about 5: 721 s for the eight, CPU times adding up to 1,313 s, longest task 315 s (``two_entries``)"
    ``sideband``, "The seven sideband tasks alone, named on the command line of ``scripts/formal.sh`` with ``FORMAL_JOBS=2`` at a load average of 5 to 7: 260 s for the seven, longest task 207 s (``removal``)"
    ``egress``, "The eleven egress tasks alone, as two runs of ``scripts/formal.sh`` side by side with ``FORMAL_JOBS=1`` each, at a load average of about 25: 1,488 s for the eight bounded tasks and 586 s for the three order proofs"
 
@@ -429,14 +429,14 @@ that run and have been run only on their own.
    ``ingress`` alloc, "``a_index``, ``a_record``, ``a_record_count``, ``a_take_count``", PASS, "bmc, 30 steps, 103 s (65 s)"
    ``ingress`` record_after, ``a_record_after``, PASS, "bmc, 10 steps, 3 s (0 s)"
    ``ingress`` unit, every ingress property but ``a_record_after``, PASS, "bmc, 14 steps, 204 s (118 s)"
-   ``kfsched`` one_entry, "every scheduler property, one entry per lane, output held off", PASS, "bmc, 30 steps, 264 s (258 s)"
-   ``kfsched`` two_entries, "every scheduler property, two entries per lane, output held off", PASS, "bmc, 24 steps, 253 s (252 s)"
-   ``kfsched`` bound, "``a_retire``, ``a_decision``, one entry per lane, one-hit candidates, output held off", PASS, "bmc, 60 steps, 183 s (179 s)"
-   ``kfsched`` bound_free, "``a_retire``, ``a_decision``, one entry per lane, one-hit candidates, output free", PASS, "bmc, 51 steps, 96 s (97 s)"
-   ``kfsched`` bound_two, "``a_decision``, two entries per lane, one-hit candidates, output held off", PASS, "bmc, 56 steps, 90 s (87 s)"
-   ``kfsched`` bound_reach, "reachability, refitted candidate released", PASS, "bmc, trace at step 35, 33 s (35 s)"
-   ``kfsched`` cover, "filtered track, entry reuse, refit decision and restart, track taken after the whole hold-off", PASS, "cover, reached by step 26, 117 s (117 s)"
-   ``kfsched`` own, "ownership and decision properties with the lane invariants, two entries per lane, output held off", PASS, "prove, k = 3, 9 s (9 s)"
+   ``kfsched`` one_entry, "every scheduler property, one entry per lane, output held off", PASS, "bmc, 30 steps, 184 s (182 s)"
+   ``kfsched`` two_entries, "every scheduler property, two entries per lane, output held off", PASS, "bmc, 24 steps, 315 s (313 s)"
+   ``kfsched`` bound, "``a_retire``, ``a_decision``, one entry per lane, one-hit candidates, output held off", PASS, "bmc, 60 steps, 236 s (240 s)"
+   ``kfsched`` bound_free, "``a_retire``, ``a_decision``, one entry per lane, one-hit candidates, output free", PASS, "bmc, 51 steps, 182 s (184 s)"
+   ``kfsched`` bound_two, "``a_decision``, two entries per lane, one-hit candidates, output held off", PASS, "bmc, 56 steps, 149 s (150 s)"
+   ``kfsched`` bound_reach, "reachability, refitted candidate released", PASS, "bmc, trace at step 35, 57 s (61 s)"
+   ``kfsched`` cover, "filtered track, entry reuse, refit decision and restart, track taken after the whole hold-off", PASS, "cover, reached by step 26, 166 s (169 s)"
+   ``kfsched`` own, "ownership and decision properties with the lane invariants, two entries per lane, output held off", PASS, "prove, k = 3, 14 s (14 s)"
    ``sideband`` tx, "``a_tx_beat`` to ``a_tx_disabled``", PASS, "bmc, 30 steps, 20 s (20 s)"
    ``sideband`` order, "``a_out_due``, ``a_out_taken``, ``a_out_order``, ``a_trailer_count``, ``a_capacity``, ``a_hold_free``, match results free", PASS, "bmc, 14 steps, 52 s (51 s)"
    ``sideband`` data, "``a_out_data``, ``a_out_trailer``, match results free", PASS, "bmc, 14 steps, 56 s (56 s)"

@@ -120,7 +120,8 @@ Receiving
 ~~~~~~~~~
 
 Each side has a receive FIFO of 128 beats (SbRxDepth). A beat that finds the FIFO full is lost and counted in
-SB_RX_LOST, and the next beat written to the FIFO after a loss carries a lost mark. From the FIFO, the beats of
+SB_RX_LOST, and the next beat written to the FIFO after a loss carries a lost mark. A beat counts as in the FIFO
+until it is loaded into the hold register. From the FIFO, the beats of
 one neighbour event at a time are loaded into the side's hold register of 32 tracks, with the marker's tag,
 dropped flag and a bad flag. The neighbour event is bad when more than 32 track beats arrive before its
 marker, when the marker's count differs from the track beats loaded, or when one of its beats carries the lost
@@ -281,10 +282,13 @@ starts from the trailer leaving egress, which is at most 1,141 cycles after the 
      - SB_TIMEOUT, 128 by default
    * - Loading of a marker in the FIFO at the deadline, one beat per cycle
      - 33
-   * - Comparison of 32 sent tracks
-     - 32 plus the pipeline
+   * - Comparison of 32 sent tracks, from the cycle in which the last needed side is ready to the first read
+       of the event
+     - 39, 32 reads and 7 pipeline stages (counted from the RTL, not measured)
    * - Read-out of the event, one word per cycle
      - the event's words, 129 at most
+   * - Read of the last word to its offer to the vertex finder
+     - 3
 
 A neighbour that is silent on a needed side costs each event the full SB_TIMEOUT, and an event whose
 words do not all leave before 1,440 cycles then breaks the target. This is why SB_TIMEOUT accepts only 1 to

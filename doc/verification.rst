@@ -32,6 +32,61 @@ the Icarus testbenches of ``dv/gate`` do not use them. ``SIM_ARGS`` adds plusarg
 run, as in ``make unit-geom SIM_ARGS=+verilator+error+limit+100`` or ``SIM_ARGS=+verilator+error+limit+100
 bash scripts/run_tests.sh case smoke`` (after ``make build-top``).
 
+Sideband model
+--------------
+
+The model of otf_sideband (``dv/model/otf_model/sideband.py``) sits in the chain between egress and the vertex
+finder, so the vertex finder's histogram is filled from the kept tracks only. It sends, receives and decides
+event by event in output order, without a clock. With both sides disabled every word passes unchanged, and the
+expected output of the existing cases did not change when the model was added (``expect.vec`` of every case but
+``score`` and ``score_vertex`` and of the seven model scenarios, 61 in all, regenerated and compared with the
+files made before).
+
+Every case also writes two sideband vector files beside ``links.vec``. ``sb_rx.vec`` holds one line per
+neighbour beat, ``cycle side tlast tdata``, where the cycle counts like ``links.vec`` and side 0 is the lower
+neighbour. ``sb_tx.vec`` holds the beats that the block must send, ``side tlast tdata``, in order for each side.
+Both files are written for every case, and a case without sideband traffic has only the header line, so its
+testbench run also checks that nothing is sent.
+
+Whether a neighbour's marker is in time depends on cycles that the model does not have. The case writer gives
+it the cycle of every neighbour beat and of each event's last link beat, and the model applies these rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Marker of the same tag driven at cycle A
+     - Outcome in the model
+   * - A + 4 <= L + 1 + SB_TIMEOUT, with L the cycle of the event's last link beat
+     - In time, because the own marker leaves after L
+   * - A at or after the latest possible decision, L + 2,000 + 1 + SB_TIMEOUT + 80, later when an earlier
+       event waited for its neighbours or an output stall held the event
+     - Late, the side is missing
+   * - Between the two
+     - ``make_case.py`` stops, so every case is a function of its contents
+
+The model loses a beat to a full receive FIFO only where the case names it (a flood, below). Elsewhere it counts
+each beat from its arrival until the latest decision that releases its event, and ``make_case.py`` stops when
+that count can exceed 128. A neighbour event that arrives after the last decision of a phase stays in the FIFO
+until the next phase, so a case that floods a FIFO withholds the event before the flood. The cycles of a late
+event come after its decision, so the beats of later events on that side queue behind it and a case makes a
+late event the last of its phase.
+
+A case that has a ``sideband`` field gets its neighbour beats from ``make_case.py``. With ``"neighbours":
+"generator"`` the events are drawn over the own sector and the outer 6 degrees of both neighbours (the
+generator's three-sector mode), and each neighbour chip's model runs on its own hits with its own SECTOR_PHI,
+the module layout turned by 20 degrees. The beats of each neighbour event start a seeded delay after the own
+event's last link beat. The fields of ``sideband`` and the crafted edits (echo copies of own tracks, tolerance
+probes, wrong counts, more than 32 tracks, reserved bits, dropped markers and a FIFO flood) are described in
+``add_neighbours`` of ``make_case.py``. ``sideband_require`` and ``sideband_exact`` stop ``make_case.py`` when
+the model no longer removes, misses or rejects what the case is built for, and ``make_case.py`` prints those
+counts for every sideband case.
+
+Generator events give the two chips few copies of one track, because each chip keeps only tracks whose fitted
+phiT lies in its own Hough rows. ``make sb-study`` found 3 copies kept by both chips among 664 overlap tracks
+sent in 200 three-sector events. The sideband cases therefore add copies of own tracks to the neighbours'
+streams (``echo``), moved by a jitter of the size that the study measured.
+
 Top-level cases
 ---------------
 
@@ -262,13 +317,13 @@ unevenly over the layers (one to five blocks each, every block owned).
        backpressure, where in at least one cycle a sent trailer must be held in the vertex finder with the
        output held off
    * - ``pv_drop_run``
-     - The output held for 4,860 cycles from the first of 14 events, so that events 8 to 13 are dropped and
+     - The output held for 5,820 cycles from the first of 18 events, so that events 13 to 17 are dropped and
        their trailers must leave the vertex finder with NO_VERTEX set, each on the ready cycle after the one
        before it, ahead of three clean events
    * - ``pv_long_stall``
-     - An output stall over 108 events that ends 600 cycles after the last of them starts, so that events 8
+     - An output stall over 108 events that ends 600 cycles after the last of them starts, so that events 14
        to 107 are dropped, and 16 events sent from 200 cycles after the release, which must all leave
-       undropped behind the 100 dropped trailers (design review, Primary-vertex finder, row 11)
+       undropped behind the 94 dropped trailers (design review, Primary-vertex finder, row 11)
    * - ``pv_reset_search``
      - ``rst_n`` during a vertex search. Three events pass, and two more are cut by the reset. The output is
        held 8 cycles after the trailer of tag 3 is taken into the vertex search, and ``rst_n`` falls 4 cycles
@@ -284,6 +339,51 @@ unevenly over the layers (one to five blocks each, every block owned).
        hold. They must take bank 0, because the copy into bank 1 waits until that trailer has left the
        output port, and tag 5 must take bank 1 with the new settings and NO_VERTEX. The case fails unless
        the trailer of tag 2 was held for at least 300 cycles
+   * - ``sb_pair``
+     - Six three-sector generator events with both sides enabled and SB_TIMEOUT at 255. Each neighbour chip's
+       model sends its own overlap tracks, with copies of 70 % of the own tracks moved by a jitter, so tracks
+       are removed on both sides. Every sent and received beat and every word is compared
+   * - ``sb_tolerance_edges``
+     - Ten events whose neighbours send empty events with crafted tracks placed around own tracks on both
+       sides: each field at plus and minus its tolerance (removed) and one LSB beyond it (kept), the owner
+       sums 0, 1 and -1, and a second matching track, which leaves the pair not one to one. Exactly 7 tracks
+       are removed and no side is missing
+   * - ``sb_missing``
+     - Ten generator events with copies of 80 % of the own tracks. Neighbour events withheld (tag 1 lower,
+       tag 2 upper, tag 6 on both sides) make the side see a newer tag, and events sent after the decision
+       (tags 4 and 9 on both sides) let the deadline pass. Those trailers carry SB_LO_MISSING or SB_HI_MISSING
+       and remove nothing on the missing side, while the other events remove their copies
+   * - ``sb_bad_events``
+     - Sixteen generator events in three runs with copies of every own track, and bad neighbour events: a
+       marker count one high (tag 1 lower) and one low (tag 1 upper), 33 tracks (tag 2 upper), 34 tracks
+       with a count of 32 (tag 2 lower), every reserved bit set (tag 3 upper, which must not change the
+       outcome), and on the lower side a lone marker of tag 10 held while five events of 31 tracks follow,
+       so that the receive FIFO loses 32 beats and the next event with a lost beat is bad. SB_RX_BAD and
+       SB_RX_LOST are read at the end
+   * - ``sb_cap``
+     - Three events with OVERLAP_BAND at 20,480 and forced tracks, so that more than 32 overlap tracks fall
+       on the lower side. 32 are sent and marked, the rest are kept, and the neighbour's copies of the tracks
+       beyond the cap must not remove them
+   * - ``sb_dropped``
+     - Sixteen events behind an output stall of 5,340 cycles, so that the sideband buffer holds four events,
+       egress fills its slots and tags 13 to 15 are dropped. Their markers carry the dropped bit and no track.
+       The neighbours send dropped markers for tag 17 (lower) and tag 18 (upper), and four clean events follow
+   * - ``sb_disabled_rx``
+     - LO_EN alone while both neighbours send, then SB_CTRL at 0 for five more events. The upper side sends
+       nothing and its receive FIFO drains, the lower side removes its copies, and with both sides disabled
+       nothing is sent and every word passes unchanged
+   * - ``sb_bank_switch``
+     - Three committed banks: both sides with the reset tolerances, LO_EN alone with tolerances of 16, 8, 2
+       and 2 LSB, and HI_EN alone with SB_TIMEOUT at 60 and tolerances of 4,000, 3,000, 400 and 400 LSB. The
+       case checks the bank of the events at each change and that the narrow bank removes nothing
+   * - ``sb_reset``
+     - ``rst_n`` alone with both sides enabled, after three events that removed tracks on both sides and
+       while two more events are on the links, which the reset cuts. The neighbours' events of tag 2 arrive
+       after its deadline, 250 cycles before the reset, and wait in the hold registers. The source goes on at
+       tag 250 with a link beat in the first cycle after the reset, so the held tag 2 would count as 8 tags
+       newer. Tag 250 must find both sides ready and remove its copies, which holds only if the reset emptied
+       the hold registers. No sideband beat is driven while the data path is in reset or in the first cycle
+       after it (see the README's known issues)
    * - ``random_long``
      - 200 generator events with 10 % backpressure (``make random``)
    * - ``score``
@@ -394,6 +494,48 @@ the first discarded beat. Its windows assume that the link was in step before th
 neither an ENABLE rise nor a change of LINK_ENABLE. These do not occur in any case that overflows a FIFO.
 The gate-level netlist has no stat bus, so in ``make gate-top`` the check only requires LINK_FULL to be clear
 in every trailer.
+
+Sideband links
+~~~~~~~~~~~~~~
+
+The testbench reads ``sb_rx.vec`` and ``sb_tx.vec`` of every case (Sideband model, above), and a case fails
+when either is missing or has a line that does not parse. It drives each neighbour beat on ``sb_rx_*`` of its
+side in the cycle given and holds ``sb_rx_tvalid`` low with zero data in every other cycle.
+
+Every edge at which ``sb_tx_tvalid[s]`` is sampled high is a beat of side *s*. The testbench checks that:
+
+* the beats of each side equal those of ``sb_tx.vec``, in order. The first difference on a side is reported
+  with its cycle, side, expected and seen beat, and the number of further differences at the end. A beat
+  beyond the list, or a listed beat not sent by the end of the case, fails it;
+* no beat is sampled at the three edges after an edge that samples ``rst_n`` low, and ``sb_tx_tvalid`` is
+  never unknown from the first reset on. Verilator simulates two states, so the second check cannot fire in
+  the present flows;
+* the reserved bits of both beat formats are zero, a marker counts exactly the track beats sent on its side
+  since the previous marker of that side, at most 32, and the marker of a dropped event follows no track;
+* at every output trailer, ``sb_removed`` equals the number of track beats sent for the event that no output
+  track of the event reduces to, a missing flag is set only on a side on which the event sent a track, no
+  track is removed on a missing side, and the dropped bit of the event's markers equals its DROPPED flag.
+
+The testbench reduces a track word to its beat as the sender does, so the trailer checks use only the
+block's own words and beats. They hold for every trailer, also under a mask and in a load event, where the
+trailer is not compared with the model. A case can require a neighbour beat sampled in the first cycle after
+each reset (``SB_FIRST_BEAT 1`` in ``ctrl.vec``), as ``FIRST_BEAT`` does for the hit links. The run ends
+with one line per side that gives the beats sent and expected, the tracks and markers among them, the
+differences and the beats driven in, and one that gives the tracks removed and the trailers with that side
+missing.
+
+Whether a marker arrives before the deadline is the fifth timing-dependent outcome. A sideband case drives
+every marker that it needs before the block sends its own marker of the same tag and withholds the others, so
+every word is compared, ``sb_removed`` and flags 14 and 15 included. The run reports for each side how many
+needed markers were driven, the least number of cycles by which one led the block's own marker, and how many
+came after it.
+
+The masks of the other four outcomes (``mask_events`` in ``make_case.py``) keep only the tag and the fields
+that a case names, so they hide ``sb_removed`` and the missing flags unless the case names them too
+(``sb_removed``, ``flag_sb_lo_missing``, ``flag_sb_hi_missing``). No case with a sideband side enabled uses
+such a mask, and in a masked trailer only the checks above see those fields. The flags by which a load event
+may leave the expected output do not include flags 14 and 15, so a load event that differs only there is
+still compared word for word.
 
 Full load
 ~~~~~~~~~
@@ -563,7 +705,9 @@ Unit testbenches
      - Every register's reset value and access type, byte strobes, PSLVERR cases, COMMIT with events in
        flight, table writes while enabled, first access after each reset. Every register of the accepted
        ranges is written below, at and above both ends of its range and read back, byte writes are clamped
-       after the merge, and a commit copies the clamped values into the bank
+       after the merge, and a commit copies the clamped values into the bank. The sideband shadows take every
+       byte strobe pattern and two commits copy them into each bank in turn. The sideband counters are pulsed
+       with one side and with both sides in a cycle, which must count 2, and saturate
 
 Checkers
 --------
@@ -620,6 +764,18 @@ thirty, and ``draw --unit NAME`` adds the share of a unit built after the first 
 CI once its own tests pass, as listed in ``dv/mutants/enabled.txt``. Every unit with rows is listed, so CI runs
 the whole table, and the run ends with one line that counts the rows killed, proved equivalent, waived,
 listed as known and unlisted.
+
+The shared modules of ``rtl/common/`` are drawn as the unit ``common``. A shared file has no testbench of its
+own, so its row is given the tests of the units that use it. A unit uses a shared file when one of its design
+files names a module, interface or package defined there, or in a shared file that uses it. The vertex finder,
+for example, uses ``otf_fifo_ptr`` through ``otf_out_fifo``. The row names the unit testbench of every such
+unit, joined by commas (``unit-egress,unit-pvfind``). A user without a unit testbench, such as select, adds
+no test, and the row names ``top-smoke`` when no user has one, as for ``otf_rst_tree``, which only ``otf_top``
+uses. ``make mutants`` runs the tests of a row in order in the same faulty copy. The fault is killed by the
+first test that fails and survives only when every test passes. Lines that the simulation does not compile,
+in the first branch of an ``ifdef`` directive or the second of an ``ifndef``, are never drawn, because no
+testbench defines a macro. The table has no rows of ``common`` yet, and ``common`` is listed in
+``dv/mutants/enabled.txt``, so rows drawn for it will run in CI.
 
 A unit's share is its part of the thirty rows in proportion to its candidate lines, which can be too few to
 test it. When the share is below four rows, you add rows of one kind with ``draw --unit NAME --count N --kind
@@ -684,6 +840,14 @@ minute with ``sat``, so they lengthen the mutation step in CI.
 
 M47 and M48 survived an earlier run of the table. M47 is killed by ``overlap_band_ends`` and M48 by the hit
 store's write check, and the full run below confirms both.
+
+The full run below predates ``otf_fifo_ptr``. When the pointers of select and the egress queue moved into it,
+``scripts/mutants.py update`` followed the lines of M27 and M42 to M47, the rows of the changed files, and
+``scripts/mutants.py run`` ran those seven again, one at a time. M46 was again proved equivalent, with
+``otf_fifo_ptr.sv`` added to its eqy configuration, which still fails on a copy with a non-equivalent edit of
+the line, and the other six were killed. M42 now inverts the reset
+of select's in-flight count alone, because the reset of the pointers and the count moved with them, and
+``otf_select_checks`` catches it in ``smoke``. The other rows were not run again on this RTL.
 
 .. list-table:: Mutation results
    :header-rows: 1
@@ -857,8 +1021,9 @@ RTL of this release. The targets of the requirements and the score figures are l
    * - Tests
      - 13 unit runs (the ten unit testbenches, the refit stage's four-parameter run and the scheduler's
        refit-load and refit-queue runs) and 60 top-level cases on the default build, with 5 cases on the other
-       three builds, 82 results with the four builds. The failures are the listed ``unit-kfsched-refitload``
-       and ``unit-kfsched-refitqueue``. Every output word is compared except where the interface
+       three builds, 82 results with the four builds. The failures were the listed ``unit-kfsched-refitload``
+       and ``unit-kfsched-refitqueue``. ``unit-kfsched-refitload`` has passed since the scheduler's issue
+       order changed, in a run of its own. Every output word is compared except where the interface
        specification marks an outcome as timing-dependent
      - ``make test``
    * - Score, beyond the targets
@@ -868,16 +1033,16 @@ RTL of this release. The targets of the requirements and the score figures are l
        0.86 to 0.89 in r-z over the four \|eta\| bins up to 1, in the RTL and the float fit alike
      - ``make score``
    * - Refit under load
-     - About 32 refits per event at one event every 240 cycles: worst latency 1,204 cycles (mean 1,125), the
-       last track at most 819 cycles after its event's last candidate (mean 754, two of eight events over
-       800) with the refit queue full, and 1,991 cycles with 40 % output backpressure and a 1,500-cycle
-       output stall, which has no limit
+     - About 32 refits per event at one event every 240 cycles: worst latency 1,182 cycles (mean 1,113), the
+       last track at most 799 cycles after its event's last candidate (mean 742, no event over 800) with the
+       refit queue full, and 1,991 cycles with 40 % output backpressure and a 1,500-cycle output stall, which
+       has no limit. Both cases were run alone on the present scheduler
      - ``make test`` (``refit_burst``, ``refit_burst_stall``)
    * - Scan time of an event
      - 175 to 177 cycles for 100 candidates and 212 for 128, from one buffer release to the next
      - ``make unit-scan``
    * - Scheduler at one 100-candidate event every 240 cycles
-     - 11.7 updates per candidate, 71.1 % of the six workers busy, last track at most 496 cycles after the
+     - 11.7 updates per candidate, 73.4 % of the six workers busy, last track at most 383 cycles after the
        event's last candidate
      - ``make unit-kfsched``
    * - Worker

@@ -5,7 +5,6 @@ module otf_sideband_props
 #(
     parameter int unsigned RING = 16,
     parameter int unsigned TRACKED_CANDS = MaxCands,
-    parameter int unsigned PROGRESS_SLACK = 2,
     localparam int unsigned RingW = $clog2(RING),
     localparam int unsigned TrackW = $clog2(TRACKED_CANDS)
 ) (
@@ -43,10 +42,9 @@ module otf_sideband_props
   localparam int unsigned BeatsW = $clog2(SbCap + 2);
   localparam int unsigned TagCount = 2 ** TagW;
 
-  // Markers, loading, comparison, one decision per event held and the read pipeline, beside the timeout and
-  // the words ahead
-  localparam int unsigned ProgressFixed = 1 + (SbCap + 1) + SbCap + SbEvents + otf_sideband_pkg::SbLatency +
-      PROGRESS_SLACK;
+  // Loading, comparison, one decision per event held and the read of the last word, beside the timeout and the
+  // words ahead. The count starts in the cycle after the take, which is the cycle of the markers.
+  localparam int unsigned ProgressFixed = (SbCap + 1) + (SbCap + 7) + SbEvents + 3;
 
   // Bits that the unit writes into the trailer of a held event
   function automatic logic [OutW-1:0] decision_bits();

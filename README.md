@@ -64,8 +64,9 @@ The specification is `doc/interface.rst`, which includes the unit sections, and 
 ## Builds
 
 Release 1.1 ships the four combinations of FIT_D0 (five-parameter fit) and HIT_DROP_REFIT (refit stage).
-It is release 1.0, which has every feature of the requirements, with the primary-vertex finder added. The ID
-register reads 0x4F544611, whose low byte is the version. The vertex finder is present in every build.
+It is release 1.0, which has every feature of the requirements, with the primary-vertex finder added. Release
+1.2 adds the registers and counters of sideband duplicate removal, and its ID register reads 0x4F544612, whose
+low byte is the version. The vertex finder is present in every build.
 
 | FIT_D0 | HIT_DROP_REFIT | Build | Checked by |
 |---|---|---|---|
@@ -86,6 +87,7 @@ register reads 0x4F544611, whose low byte is the version. The vertex finder is p
 | `make formal` | SymbiYosys proofs and bounded runs at reduced sizes |
 | `make random`, `make score` | 200 generator events with backpressure, and 2,000 events scored against the targets |
 | `make score-vertex` | 2,000 vertex-mode generator events scored against the vertex finder's targets |
+| `make sb-study` | The differences between the two chips' copies of a track on 200 three-sector generator events, and what the sideband tolerances remove |
 | `make unit-NAME` | One unit testbench |
 | `make synth`, `make synth-top` | Unit synthesis with slow-corner timing on ASAP7, and synthesis of the whole block (needs `FLOW_HOME`) |
 | `make pnr`, `make pnr-report` | Unit layouts with the sign-off checks, and the table of the layouts already run |
@@ -124,13 +126,13 @@ given in `doc/verification.rst` and `doc/implementation.rst`.
 | Vertex trailers | bit-exact with the model | 2,000 of 2,000 equal | `make score-vertex` |
 | Vertex-mode throughput and latency | 240 cycles, no drops, 1,440 cycles | period 240, no drops, last track at most 1,012 (trailer 1,043) | `make score-vertex` |
 | Vertex finder unit | bit-exact, fixed latencies of 2 and 32 cycles | 148 sent events and 20 dropped trailers bit-exact, latencies exact | `make unit-pvfind` |
-| Tests | all pass | 82 runs (13 unit runs, 60 top cases, 5 cases on the other builds, 4 builds), 2 listed failures | `make test` |
+| Tests | all pass | 82 runs (13 unit runs, 60 top cases, 5 cases on the other builds, 4 builds), 2 listed failures. `unit-kfsched-refitload`, one of them, passes since the issue order changed | `make test`, `make unit-kfsched-refitload` |
 | Code coverage | 90% of lines and of branches, every cover point | 99.6%, 98.7%, 50 of 50 | `make coverage` |
 | Mutation table | every row killed or proved, at most two waived | 56 rows: 49 killed, 6 proved equivalent, 1 waived, no survivors | `make mutants` |
 | Formal | four properties proved unbounded | 24 of 24 tasks pass, three properties proved unbounded. The 7 sideband tasks, added since, pass when run on their own | `make formal` |
-| Latency with about 32 refits per event | 1,440 cycles | worst 1,204, mean 1,125 | `make test` (`refit_burst`) |
+| Latency with about 32 refits per event | 1,440 cycles | worst 1,182, mean 1,113 | `make test` (`refit_burst`), run alone |
 | Scan period | 240 cycles | 175 to 177 at 100 candidates, 212 at 128 | `make unit-scan` |
-| Scheduler, 100 candidates per 240 cycles | 800-cycle filter share | last track at most 496 cycles after the last candidate | `make unit-kfsched` |
+| Scheduler, 100 candidates per 240 cycles | 800-cycle filter share | last track at most 383 cycles after the last candidate | `make unit-kfsched` |
 | Worker against the model and float fit | bit-exact, within 0.1 sigma and 5% | 10,483 updates per fit bit-exact, every compared candidate within | `make unit-kfupd` |
 | Refit ranking names the displaced hit | none | 129 of 142 tracks, 139 of 146 at FIT_D0 = 0 | `make unit-refit`, `make unit-refit-d0off` |
 | Refit decision latency | 129 cycles | 40 with the queue empty, at most 128 full | `make unit-refit` |
@@ -146,33 +148,49 @@ given in `doc/verification.rst` and `doc/implementation.rst`.
 Layout runs unit by unit, with the Hough array and the scan at 8 columns, because several units alone exceed
 40,000 cells. `make pnr` lays out otf_select, otf_cfg, otf_egress, otf_hitstore, otf_ingress, otf_scan and
 otf_hough and prints one row per unit from its sign-off report. Every unit has its own constraint file and
-layout settings. Only otf_ingress has been laid out with them, and otf_egress has been placed with them.
+layout settings. Only otf_ingress has been routed with them, otf_select has reached detailed routing with them, and otf_egress has been placed with them.
 
 | Unit | Cells | Layout |
 |---|---|---|
 | otf_ingress | 26,993 | Routed with 0 DRC violations and setup met, fails hold at both corners on the inputs to its FIFO macros (miss after three runs) |
 | otf_egress | 22,168 | Stopped in detailed routing on the earlier shared set-up (miss after three runs) |
 | otf_hitstore | 13,881 | Stopped in detailed routing on the earlier shared set-up (miss after two runs) |
-| otf_select, otf_cfg, otf_scan, otf_hough | 69,177, 66,901, 88,725, 94,851 | Not started, because only one layout at a time fits the 24 GB machine, and a run of these sizes needs the whole machine for more than two hours |
+| otf_select | 69,177 | Placed, clock tree and global routing in 21 minutes, stopped in the first detailed-routing pass when the router passed the 20 GB limit (first run) |
+| otf_cfg, otf_scan, otf_hough | 66,901, 88,725, 94,851 | Not started, because only one layout at a time fits the 24 GB machine, and a run of these sizes needs the whole machine for more than two hours |
 | otf_geom, otf_kfsched, otf_kfupd, otf_refit, otf_pvfind | 166,586, 385,016, 837,104, 205,968, 218,260 | Not laid out, because a layout above about 150,000 cells does not finish within the four-hour `PNR_TIMEOUT` |
 
 ## Known issues
 
-- otf_cfg does not yet hold the SB_* registers and counters of `doc/registers.rst`, so both sideband sides stay
-  disabled and otf_sideband passes every word unchanged and sends nothing. No committed test drives the
-  sideband links or checks a removal. The top cases run with both sides disabled.
+- `top-sb_bad_events` fails. Behind a held neighbour event, a flood of 160 beats on the lower sideband link
+  loses 31 beats where the model expects 32 (SB_RX_LOST), so the receive path stores 129 beats where the
+  specification's receive FIFO holds 128. Every output word and every sent beat of the case match the model.
+- No top case drives a sideband beat in the first cycle after a reset, or resets the data path while sideband
+  beats are in flight, because the case writer places neighbour events only after the own events' link beats,
+  refuses neighbour beats up to the cycle that is sampled in the first cycle after a reset, and does not predict
+  the beats of events cut by a reset. `sb_reset` resets the block with both sides enabled and late neighbour
+  events held, between runs of sideband traffic (`doc/verification.rst`, Top-level cases).
+- The sideband cases and `smoke`, `random_bp` and `reset_dp` were run one at a time on the testbench with the
+  sideband links. `make test`, `make coverage`, `make mutants` and `make gate-top` have not been run since the
+  sideband unit was added, so the rows of Measured results for those targets describe the release before it.
 - The sideband proofs are bounded runs at a reduced size (two tracks per side, an eight-word buffer), 14 to 32
   steps deep. Removals are reached only at the buffer read, on a run with the output always ready, and the
   progress bound only with the output ready and the receive links silent (`doc/formal.rst`).
-- `unit-kfsched-refitload` fails. With one in sixteen six-layer tracks refitted, about twice the generator's
-  rate, the four-event limit holds off the scan for 118 cycles (`doc/kfsched.rst`). The 46-stage worker raised
-  this from 19 cycles, because a lane of 43 entries no longer keeps its worker busy at that latency.
 - `unit-kfsched-refitqueue` fails. With one in four six-layer tracks refitted at the refit stage's timing, the
-  last track leaves up to 872 cycles after its event's last candidate, over the 800-cycle filter share in five
-  of twelve events, and the scan is held off for 486 cycles. With the refit queue full a refitted last
-  candidate can take 859 to 906 cycles, and six one-hit layers exceed the share by 26 cycles. In `refit_burst`
-  the last track of two of eight events leaves 819 cycles after the last candidate, over the share, although
-  the 1,440-cycle limit holds (worst 1,204) (`doc/kfsched.rst`, Latency of a refitted track).
+  four-event limit holds off the scan for 94 cycles, although the last track leaves at most 736 cycles after
+  its event's last candidate, within the 800-cycle filter share. A refitted last candidate needs at least 639
+  cycles at that timing, so an event is held for most of the 960 cycles in which four more events arrive
+  (`doc/kfsched.rst`, Results). With the refit queue full a refitted last candidate can take 859 to 906
+  cycles, and six one-hit layers exceed the share by 26 cycles. In `refit_burst`, run alone, the last track
+  of an event leaves at most 799 cycles after its last candidate and the 1,440-cycle limit holds (worst
+  1,182) (`doc/kfsched.rst`, Latency of a refitted track).
+- otf_kfsched has not been synthesized since its lanes let younger candidates pass older ones by layer steps
+  left, which adds a comparison of slots, steps and pass counts to the pick of every lane. Its synthesis row
+  comes from the earlier issue order (`doc/implementation.rst`).
+- `full_load` depends on the scheduler's issue order. With an earlier form of the order that let younger
+  candidates pass without a limit, eight load events lost their markers on every link, and the first
+  generator event after the 20,000-cycle pause arrived without its layer 2 hits and failed the comparison.
+  The cause in ingress was not investigated. With passing limited to 31 bursts per entry the case passes
+  (`doc/kfsched.rst`, Issue).
 - The cases `pv_reset_search` and `pv_commit_pending` start their stall, and the reset after it, from the
   vertex search of a named trailer, but the link beats and register writes planned ahead of the stall keep
   their cycles. If the search of tag 3 began more than about 250 cycles earlier than planned, the trigger of
@@ -230,6 +248,10 @@ layout settings. Only otf_ingress has been laid out with them, and otf_egress ha
 - Egress holds its start handshake low for a cycle or more after each dropped event, to keep one drop report at
   a time. No event is delayed, because the scan's next start comes after a 64-row sweep.
 - REF_RADIUS is clamped to the span of the default layers (250 to 1,080 mm), which limits other geometries.
+- Generator events seldom give two neighbouring chips a copy of the same track, because each chip keeps only
+  tracks whose fitted phiT lies in its own Hough rows (3 copies among 664 sent overlap tracks in `make sb-study`).
+  The sideband cases add copies made from the own tracks to the neighbours' beats, so the removal of real
+  duplicates is checked only on those copies (`doc/verification.rst`, Sideband model).
 - Taking V as V1 alone in the worker changes 21 and 170 results of `unit-kfupd` but no accuracy figure, so only
   the model comparison covers that term. The first row of the refit queue review corrects a document and has no
   fix-undone check (`doc/design_review.rst`).
@@ -241,7 +263,7 @@ otf_ingress, whole-block synthesis to a result, and a top-level test on a full-s
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | One folder per unit with its `.f` file list and the `_checks.f` list of its bound checkers, `rtl/common/` for the shared package, interfaces, RAMs, delay lines, reset tree and output FIFO, `rtl/top/` for `otf_top`, `rtl/otf.f` for the whole design, `rtl/checks.f` for every checker list |
+| `rtl/` | One folder per unit with its `.f` file list and the `_checks.f` list of its bound checkers, `rtl/common/` for the shared package, interfaces, RAMs, delay lines, reset tree, FIFO pointers and output FIFO, `rtl/top/` for `otf_top`, `rtl/otf.f` for the whole design, `rtl/checks.f` for every checker list |
 | `dv/` | Top-level testbench, checkers and cover points, unit and gate-level testbenches, the shared testbench package in `dv/common/`, the Python model and generator, cases in `dv/tests/cases/`, the test list `dv/tests/ci.txt` and the known failures, the mutation table with its eqy proofs in `dv/mutants/`, coverage exclusions |
 | `doc/` | Specification, design review, verification plan, coverage, formal, gate-level and implementation notes |
 | `formal/` | SymbiYosys harnesses, property checkers and task files |
