@@ -381,9 +381,8 @@ repeats. ``tx`` failed ``a_tx_beat`` and ``a_tx_cap`` at step 5 when the send co
 per side. ``order`` failed ``a_trailer_count`` at step 9 when unsent tracks of a held event were dropped at the
 read. ``data`` failed ``a_out_data`` at step 6 when every word left with bank 0. ``removal`` failed
 ``a_read_removed`` at step 15 when a bad neighbour event with the right tag made its side ready. ``progress``
-failed at step 22 when each deadline was 12 cycles late, and passed when it was 4 cycles late, because under
-the quiet configuration the bound keeps the allowances for loading, comparison and decisions that such a run
-does not use.
+failed at step 25 when each deadline was 16 cycles late, and passed when it was 12 cycles late, because the
+bound keeps the allowances for loading and comparison, which a run with silent receive links does not use.
 
 The tasks show that the cases are reached. The cover task reaches a marker with the cap of two tracks at
 step 5 and a trailer with a missing side at step 10, and the reachability task, on the ready configuration
@@ -406,7 +405,7 @@ added after that run and have been run only on their own.
 
    ``ingress``, "A full ``make formal`` with ``FORMAL_JOBS=3`` at a load average of 20 to 26: 1,914 s (32 minutes), CPU times adding up to 2,265 s, longest task 396 s (``small_order``)"
    ``kfsched``, "The eight kfsched tasks on the present RTL and harness, run two at a time with ``scripts/formal.sh`` and ``FORMAL_JOBS=2`` at a load average of about 5: 721 s for the eight, CPU times adding up to 1,313 s, longest task 315 s (``two_entries``)"
-   ``sideband``, "The seven sideband tasks alone, named on the command line of ``scripts/formal.sh`` with ``FORMAL_JOBS=2`` at a load average of 5 to 7: 260 s for the seven, longest task 207 s (``removal``)"
+   ``sideband``, "The seven sideband tasks alone, named on the command line of ``scripts/formal.sh`` with ``FORMAL_JOBS=2`` at a load average of 5 to 7: 225 s for the seven, longest task 172 s (``removal``)"
    ``egress``, "The eleven egress tasks alone, as two runs of ``scripts/formal.sh`` side by side with ``FORMAL_JOBS=1`` each, at a load average of about 25: 1,488 s for the eight bounded tasks and 586 s for the three order proofs"
 
 .. csv-table:: Tasks of ``make formal``
@@ -437,13 +436,13 @@ added after that run and have been run only on their own.
    ``kfsched`` bound_reach, "reachability, refitted candidate released", PASS, "bmc, trace at step 35, 57 s (61 s)"
    ``kfsched`` cover, "filtered track, entry reuse, refit decision and restart, track taken after the whole hold-off", PASS, "cover, reached by step 26, 166 s (169 s)"
    ``kfsched`` own, "ownership and decision properties with the lane invariants, two entries per lane, output held off", PASS, "prove, k = 3, 14 s (14 s)"
-   ``sideband`` tx, "``a_tx_beat`` to ``a_tx_disabled``", PASS, "bmc, 30 steps, 20 s (20 s)"
-   ``sideband`` order, "``a_out_due``, ``a_out_taken``, ``a_out_order``, ``a_trailer_count``, ``a_capacity``, ``a_hold_free``, match results free", PASS, "bmc, 14 steps, 52 s (51 s)"
-   ``sideband`` data, "``a_out_data``, ``a_out_trailer``, match results free", PASS, "bmc, 14 steps, 56 s (56 s)"
-   ``sideband`` removal, "``a_removed_sent``, ``a_removed_ready``, ``a_ready_good``, ``a_missing_needed``, ``a_read_removed``, ready configuration, match results free", PASS, "bmc, 17 steps, 207 s (205 s)"
-   ``sideband`` progress, "``a_progress``, quiet configuration", PASS, "bmc, 32 steps, 95 s (95 s)"
-   ``sideband`` cover, "marker at the cap, missing side", PASS, "cover, reached by step 10, 8 s (7 s)"
-   ``sideband`` reach, "reachability, removed track at the buffer read, ready configuration", PASS, "bmc, trace at step 16, 16 s (14 s)"
+   ``sideband`` tx, "``a_tx_beat`` to ``a_tx_disabled``", PASS, "bmc, 30 steps, 19 s (18 s)"
+   ``sideband`` order, "``a_out_due``, ``a_out_taken``, ``a_out_order``, ``a_trailer_count``, ``a_capacity``, ``a_hold_free``, match results free", PASS, "bmc, 14 steps, 53 s (51 s)"
+   ``sideband`` data, "``a_out_data``, ``a_out_trailer``, match results free", PASS, "bmc, 14 steps, 44 s (43 s)"
+   ``sideband`` removal, "``a_removed_sent``, ``a_removed_ready``, ``a_ready_good``, ``a_missing_needed``, ``a_read_removed``, ready configuration, match results free", PASS, "bmc, 17 steps, 172 s (167 s)"
+   ``sideband`` progress, "``a_progress``, quiet configuration", PASS, "bmc, 32 steps, 19 s (17 s)"
+   ``sideband`` cover, "marker at the cap, missing side", PASS, "cover, reached by step 10, 7 s (6 s)"
+   ``sideband`` reach, "reachability, removed track at the buffer read, ready configuration", PASS, "bmc, trace at step 16, 17 s (15 s)"
 
 Known failures and limits
 -------------------------
