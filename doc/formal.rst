@@ -405,7 +405,7 @@ added after that run and have been run only on their own.
 
    ``ingress``, "A full ``make formal`` with ``FORMAL_JOBS=3`` at a load average of 20 to 26: 1,914 s (32 minutes), CPU times adding up to 2,265 s, longest task 396 s (``small_order``)"
    ``kfsched``, "The eight kfsched tasks on the present RTL and harness, run two at a time with ``scripts/formal.sh`` and ``FORMAL_JOBS=2`` at a load average of about 5: 721 s for the eight, CPU times adding up to 1,313 s, longest task 315 s (``two_entries``)"
-   ``sideband``, "The seven sideband tasks alone, named on the command line of ``scripts/formal.sh`` with ``FORMAL_JOBS=2`` at a load average of 5 to 7: 225 s for the seven, longest task 172 s (``removal``)"
+   ``sideband``, "The seven sideband tasks alone, named on the command line of ``scripts/formal.sh`` with ``FORMAL_JOBS=2`` at a load average of 7 to 10: 225 s for the seven, longest task 172 s (``removal``)"
    ``egress``, "The eleven egress tasks alone, as two runs of ``scripts/formal.sh`` side by side with ``FORMAL_JOBS=1`` each, at a load average of about 25: 1,488 s for the eight bounded tasks and 586 s for the three order proofs"
 
 .. csv-table:: Tasks of ``make formal``
