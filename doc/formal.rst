@@ -332,9 +332,9 @@ Properties
 
 The properties are in ``otf_sideband_props``, which binds itself to ``otf_sideband`` outside the proof, so
 listing ``formal/sideband/otf_sideband_props.sv`` in a testbench file list runs them there. Each property is
-written once, as a clocked expression with a message, which both Yosys and Verilator accept. In a
-design-time run, which no target repeats, the top-level cases ``smoke`` and ``random_bp`` passed with the
-checker bound, with both sides disabled as in every top case, so only the pass-through checks were exercised. The checker
+written once, as a clocked expression with a message, which both Yosys and Verilator accept. In
+design-time runs, which no target repeats, the top-level cases ``sb_pair``, ``sb_missing``, ``sb_cap``,
+``sb_tolerance_edges`` and ``sb_bad_events`` passed with the checker bound and raised none of its messages. The checker
 numbers events at the input and at the output by their trailers, and keeps for each event in flight the
 candidate ids taken, left and sent and the side of each. It also keeps, for each receive link and tag,
 whether a good neighbour event has arrived: a marker written to the FIFO whose count equals the track beats
