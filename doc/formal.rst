@@ -334,8 +334,8 @@ The properties are in ``otf_sideband_props``, which binds itself to ``otf_sideba
 listing ``formal/sideband/otf_sideband_props.sv`` in a testbench file list runs them there. Each property is
 written once, as a clocked expression with a message, which both Yosys and Verilator accept. In
 design-time runs, which no target repeats, the top-level cases ``sb_pair``, ``sb_missing``, ``sb_cap``,
-``sb_tolerance_edges`` and ``sb_bad_events`` passed with the checker bound and raised none of its messages. The checker
-numbers events at the input and at the output by their trailers, and keeps for each event in flight the
+``sb_tolerance_edges`` and ``sb_bad_events`` passed with the checker bound and raised none of its messages.
+The checker numbers events at the input and at the output by their trailers, and keeps for each event in flight the
 candidate ids taken, left and sent and the side of each. It also keeps, for each receive link and tag,
 whether a good neighbour event has arrived: a marker written to the FIFO whose count equals the track beats
 written since the previous written marker, at most ``SbCap`` of them, with no beat lost in between. A loss is
