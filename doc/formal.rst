@@ -3,9 +3,9 @@ Formal verification
 
 The ordering and accounting rules that simulation misses most easily are checked with SymbiYosys. Each
 unit with such rules has a folder under ``formal/`` holding a harness and a ``.sby`` file with one task per
-group of properties. The egress, ingress and sideband folders also hold checker modules with the properties, and the
-scheduler's harness reads the scheduler's own bound checkers from ``rtl/kfsched/``. The harness drives the
-unit from free inputs under assumptions that follow the interface contract. A bounded run checks every legal
+group of properties. The egress, ingress and sideband folders also hold checker modules with the properties,
+and the scheduler's harness reads the scheduler's own bound checkers from ``rtl/kfsched/``. The harness drives
+the unit from free inputs under assumptions that follow the interface contract. A bounded run checks every legal
 input sequence up to its stated depth, and a proof covers every state that the harness can reach, however
 long the run.
 
