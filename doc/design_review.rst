@@ -2,9 +2,10 @@ Design review
 =============
 
 The architecture was reviewed twice before design work, from the requirements and the architecture
-description alone, by working concrete cases through it. Two later changes were reviewed the same way: the
-r-z minor carried in the Kalman state, before its RTL was written, and the queue in front of the refit
-ranking with the loss state of the ingress links, from their specification text.
+description alone, by working concrete cases through it. Three later changes were reviewed the same way: the
+r-z minor carried in the Kalman state, before its RTL was written, the queue in front of the refit ranking
+with the loss state of the ingress links, from their specification text, and the sideband duplicate removal,
+from its specification text before its RTL was written.
 
 Each row gives the failing case that the review showed, its severity, the fix, the test or run that covers it
 and its status. A test named here runs under ``make test`` unless the row says otherwise (``make score`` and
@@ -580,10 +581,9 @@ and counters of the interface, and the latency that the present block measured.
      - high
      - Move the lower neighbour's phi0 down and the upper neighbour's up: dp = o.phi0 - n.phi0 + SectorPhi0
        on the lower side and o.phi0 - n.phi0 - SectorPhi0 on the upper side.
-     - ``unit-sideband`` with two instances whose facing links are crossed, fed from the model with the
-       streams of two neighbouring sectors. A track found by both must leave exactly once, and the pair of
-       this row must give dp = 1 in A and -1 in B.
-     - proposed
+     - Top cases ``sb_pair`` and ``sb_tolerance_edges``, whose removals need the corrected shift. The pair of
+       two crossed instances was not built.
+     - plan and RTL fixed, both cases pass
    * - 2
      - A matched pair can lose both copies, against the plan's claim that exactly one is kept. With the sign
        of row 1 corrected, A sends a1 (phi0 22,876) and B sends b1 (-22,880) and b2 (-22,870), two different
@@ -595,9 +595,9 @@ and counters of the interface, and the latency that the present block measured.
        chips, and the pair belongs to the neighbour. Both chips see the same sent tracks, so they find the
        same one-to-one pairs. A track in a larger group is kept, which can let a duplicate through but never
        loses a track.
-     - ``unit-sideband``, crossed instances with the three tracks of this row, where a1 or b1 must leave.
-       A random case on the model checks that every larger group leaves whole.
-     - proposed
+     - Top case ``sb_tolerance_edges``, whose twin match keeps both own tracks, and the two-chip property
+       check of ``make model``.
+     - plan and RTL fixed, both pass
    * - 3
      - The plan has no latency budget, and its default timeout uses more than the requirement leaves. In the
        score's worst event the last track leaves 1,142 cycles after the last hit, so egress hands over the
@@ -611,9 +611,9 @@ and counters of the interface, and the latency that the present block measured.
        earlier of SB_TIMEOUT and a deadline of 1,440 cycles after the event closed at ingress less the
        read-out of its words, SbLatency and the vertex finder's 2 cycles, and narrow the accepted range of
        SB_TIMEOUT to what the budget leaves.
-     - Top case ``sb_silent_neighbour``: 200 generator events with HI_EN set and no marker from the upper
-       neighbour, every last track within 1,440 cycles. The same with the load of ``refit_burst``.
-     - proposed
+     - The plan's Latency section gives the budget, and SB_TIMEOUT accepts 1 to 255 with a reset value of 128
+       (``unit-cfg``). The 200-event run with a silent neighbour was not made.
+     - plan fixed, run not made
    * - 4
      - The plan gives one timeout counter, started when the trailer is written, but the buffer can hold many
        waiting events. With the upper neighbour silent and every event sending it a track, a counter that
@@ -625,9 +625,9 @@ and counters of the interface, and the latency that the present block measured.
      - Keep a deadline for every buffered event that needs a side, for example stored with its trailer.
        Bound SB_TIMEOUT so that the words arriving during one wait fit the buffer at the specification's
        load, together with the bound of row 3.
-     - ``sb_silent_neighbour`` of row 3 with no event dropped, and ``unit-sideband`` with SB_TIMEOUT at the
-       top of its accepted range and both neighbours silent.
-     - proposed
+     - Top case ``sb_missing``, with timeouts of events held behind each other. Each of the four events held
+       gets its own deadline.
+     - plan and RTL fixed, passes
    * - 5
      - Only the head event is decided, and the plan does not say whether a held event of the same tag or
        the expired timeout wins when both hold, as in a cycle in which a marker is loaded as the timeout
@@ -641,10 +641,9 @@ and counters of the interface, and the latency that the present block measured.
        apart from the read-out, and keep a removal bit per buffered track. A side whose same-tag event is
        held in the cycle its timeout expires is ready. Give the testbench's rule for a marker in time as a
        pin cycle, counting the beats ahead of it in the receive FIFO.
-     - Top case ``sb_output_hold``: the output held off for 400 cycles across two events whose markers
-       arrive in time, compared word for word. A ``unit-sideband`` case loads a marker in the cycle of the
-       expiry.
-     - proposed
+     - Top case ``sb_dropped``, whose 5,340-cycle output stall holds events whose markers came in time,
+       compared word for word.
+     - plan and RTL fixed, passes
    * - 6
      - A neighbour that falls 128 or more events behind is read as ahead and blocks its side. B's output is
        held off for 33,600 cycles (140 events) from event n, so its egress drops events. B's sideband unit
@@ -658,9 +657,8 @@ and counters of the interface, and the latency that the present block measured.
      - Treat a held event that is newer than the head event by more than a bound, such as 64 events, as
        stale. Release it at once and count it in SB_RX_BAD. A larger lead arises only while the own output
        is held off, and the own events of that time are dropped and need no side.
-     - ``unit-sideband``, a neighbour stream 140 events behind followed by the current stream. The side
-       must be ready again within three events, and no stale event may be compared.
-     - proposed
+     - No case sends a neighbour stream more than 64 tags behind.
+     - plan and RTL fixed, not tested
    * - 7
      - The vertex finder's trailer table still gives bits 25:0 as reserved zero, so a finder built to it
        clears ``sb_removed``, which the sideband unit writes into bits 25:18 ahead of it. A removal then
@@ -668,9 +666,8 @@ and counters of the interface, and the latency that the present block measured.
      - medium
      - The vertex finder passes bits 25:18 through, and its table gives 17:0 as reserved. Its checker
        names 25:18 among the fields that leave unchanged.
-     - ``unit-pvfind`` with nonzero bits 25:18 in its input trailers, and a top case ``sb_remove`` in which
-       the testbench plays both neighbours from the model and checks ``sb_removed`` at the port.
-     - proposed
+     - Top cases ``sb_pair`` and ``sb_cap``, whose trailers carry ``sb_removed`` to the port.
+     - plan fixed, passes
    * - 8
      - The plan says neither how many pairs are compared per cycle nor when the comparisons end against the
        release of the held event. An event that sends 32 tracks on each side, against 32 held tracks on
@@ -681,9 +678,8 @@ and counters of the interface, and the latency that the present block measured.
      - Compare one own sent track with all 32 held tracks of its side per cycle, both sides at once, so an
        event takes at most 32 cycles plus the pipeline. Finish the comparisons before the held events are
        released, and give the decision latency in the budget of row 3.
-     - ``unit-sideband``, 32 sent and 32 held tracks on both sides in every event at one event every 240
-       cycles, with the decision latency checked against its bound and no stall towards egress.
-     - proposed
+     - Top case ``sb_cap``, 32 sent tracks against held tracks on one side.
+     - plan and RTL fixed, passes
    * - 9
      - The 256-word buffer is said to hold two events of the largest size, but an event of 128 tracks and
        its trailer has 129 words, so two need 258. With two such events in a row and the first waiting, the
@@ -691,9 +687,9 @@ and counters of the interface, and the latency that the present block measured.
        can time out there.
      - low
      - Size the buffer from the waits of rows 3 and 4, at least 258 words, and give the figure it must hold.
-     - ``unit-sideband``, two 128-track events back to back with the first waiting for its marker. The
-       second event's markers must leave in the cycle after egress offers its trailer.
-     - proposed
+     - The plan gives the buffer as just under two events of the largest size. No case sends two 128-track
+       events.
+     - text fixed, not tested
    * - 10
      - The overlap flag comes from phiT, but the side from the sign of phi0, and the two differ by up to
        asin(k rT q/pT). At REF_RADIUS = 1,000 mm, which the register accepts, a track with \|q/pT\| =
@@ -705,9 +701,9 @@ and counters of the interface, and the latency that the present block measured.
      - low
      - Select records the edge whose band set the overlap flag in the track word (bit 119 is free), and the
        unit chooses the side from it.
-     - Top case ``sb_wide_radius`` at REF_RADIUS = 1,000 mm, with 3 GeV tracks of both charges at phiT of
-       plus and minus 9.9 degrees, each sent on the side of its band.
-     - proposed
+     - None. A track sent to the wrong neighbour is kept by both chips, so no track is lost. Listed in the
+       README's known issues.
+     - not fixed
    * - 11
      - The tolerances and enables are banked, and which event first uses a committed bank depends on timing
        in each chip, so two chips cannot be made to switch at the same event. With SB_TOL_PHI0 raised from
@@ -717,9 +713,9 @@ and counters of the interface, and the latency that the present block measured.
      - low
      - List the sideband settings across a commit as a timing-dependent outcome, and tell the user to change
        them with the facing sides disabled in both chips.
-     - Top case in which the testbench plays the neighbour on the old tolerance for two events after the
-       switch, checked under the mask of that outcome.
-     - proposed
+     - The plan's Decision section states the limit and tells the user to change the settings with the facing
+       sides disabled. Top case ``sb_bank_switch`` changes them in one chip.
+     - documented
    * - 12
      - The claim that at least one track of every set is kept in every case fails across a reset. A's event 7
        has a1 and B's has b1 with a sum of -4, so the pair belongs to A. Both markers arrive in time, and B
@@ -729,9 +725,8 @@ and counters of the interface, and the latency that the present block measured.
      - None in the logic, because the neighbour's removal cannot be undone. The Decision and Resets sections
        state that a reset also loses the neighbours' copies of the own tracks in the unit, and the claim is
        limited to events that leave.
-     - The crossed-instance case of row 1 asserts ``rst_n`` on one instance while a decided event waits and
-       checks the stated loss.
-     - proposed
+     - The plan's Decision section states the loss across a reset.
+     - documented
    * - 13
      - The rule for a beat "lost since the previous marker" can be read at the FIFO output, where the loss
        is not. The
@@ -741,8 +736,8 @@ and counters of the interface, and the latency that the present block measured.
      - low
      - Mark the next beat written after a loss, as the ingress links do, and make bad the event whose beats
        carry the mark.
-     - ``unit-sideband`` with that FIFO content, where only event 9 is bad and SB_RX_BAD advances by one.
-     - proposed
+     - Top case ``sb_bad_events``, with one event marked bad by a lost beat.
+     - plan and RTL fixed, see the README for the case
    * - 14
      - ``sb_missing``, ``sb_rx_bad`` and ``sb_rx_lost`` count once per side but are named as single status
        bits. An event that sent tracks to both neighbours while both are in reset is decided with both sides
@@ -751,14 +746,13 @@ and counters of the interface, and the latency that the present block measured.
      - low
      - Make the three per-side signals two-bit vectors, and let each counter advance by the number of bits
        set, as the per-link counters do.
-     - ``unit-sideband`` and the top case of row 3 with both neighbours silent, SB_MISSING advancing by two
-       per event.
-     - proposed
+     - ``unit-cfg``, both sides pulsing in one cycle count two.
+     - fixed, passes
    * - 15
      - SectorPhi0 is given as 45,752 = round(2^17 2 pi / 18), but 2^17 2 pi / 18 = 45,752.76, which rounds
        to 45,753. The two neighbouring values of SECTOR_PHI for a 20-degree sector differ by 58,254 or
        58,255 BA, 45,752.6 or 45,753.4 LSB of phi0. The bias of one LSB is symmetric between the chips.
      - low
      - Use 45,753, so the constant and its formula agree.
-     - ``unit-sideband``, the model computes the shift from the formula.
-     - proposed
+     - Top case ``sb_tolerance_edges``, whose phi0 edges are placed with 45,753.
+     - plan and RTL fixed, passes
