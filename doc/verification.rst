@@ -138,7 +138,7 @@ unevenly over the layers (one to five blocks each, every block owned).
        hits of types 1, 2 and 3 (one on every link in the same cycle), and hit beats whose reserved bits are
        set, which must give the same words as clean beats
    * - ``tag_wrap``
-     - Tags from 244 across the wrap to 0 while the output is held off, so that one drop record runs from tag
+     - Tags from 239 across the wrap to 0 while the output is held off, so that one drop record runs from tag
        252 to tag 1, and a marker of tag 254 where tag 4 is expected, which is older and flushed
    * - ``cand_cap``
      - An event with exactly 128 candidates, one with more (CAND_CAP set, the rest dropped), and two clean
