@@ -161,9 +161,6 @@ layout settings. Only otf_ingress has been routed with them, otf_select has reac
 
 ## Known issues
 
-- `top-sb_bad_events` fails. Behind a held neighbour event, a flood of 160 beats on the lower sideband link
-  loses 31 beats where the model expects 32 (SB_RX_LOST), so the receive path stores 129 beats where the
-  specification's receive FIFO holds 128. Every output word and every sent beat of the case match the model.
 - No top case drives a sideband beat in the first cycle after a reset, or resets the data path while sideband
   beats are in flight, because the case writer places neighbour events only after the own events' link beats,
   refuses neighbour beats up to the cycle that is sampled in the first cycle after a reset, and does not predict
@@ -245,6 +242,13 @@ layout settings. Only otf_ingress has been routed with them, otf_select has reac
 - Egress holds its start handshake low for a cycle or more after each dropped event, to keep one drop report at
   a time. No event is delayed, because the scan's next start comes after a 64-row sweep.
 - REF_RADIUS is clamped to the span of the default layers (250 to 1,080 mm), which limits other geometries.
+- The sideband unit chooses the side of an overlap track from the sign of its phi0, while select flags it from
+  phiT. At REF_RADIUS above the default, a low-pT track near one edge can have phi0 of the other sign and is
+  sent to the wrong neighbour, so both chips keep their copies. No track is lost (`doc/design_review.rst`,
+  sideband review, row 10).
+- No case sends a neighbour stream more than 64 tags behind, two 128-track events back to back, or 200 events
+  with a silent neighbour, so the stale-tag rule, the full buffer and the latency budget with a silent
+  neighbour are not tested (`doc/design_review.rst`, sideband review, rows 3, 6 and 9).
 - Generator events seldom give two neighbouring chips a copy of the same track, because each chip keeps only
   tracks whose fitted phiT lies in its own Hough rows (3 copies among 664 sent overlap tracks in `make sb-study`).
   The sideband cases add copies made from the own tracks to the neighbours' beats, so the removal of real
