@@ -266,9 +266,12 @@ that it wants missing, makes the output a function of the contents.
 Latency
 ~~~~~~~
 
-The latency target of 1,440 cycles from an event's last hit to its last track holds with both sides enabled
-when the neighbours' markers are in time and SB_TIMEOUT is at most its reset value of 128. The budget below
-starts from the trailer leaving egress, which is at most 1,141 cycles after the last hit in ``make score``.
+The budget below starts from the trailer leaving egress. In ``make score`` (both sides disabled) the trailer
+reaches the port at most 1,148 cycles after the event's last hit, so it leaves egress at most 1,142 cycles
+after it, less the unit's 4 cycles and the vertex finder's 2. With the steps below and a wait that runs to the
+reset deadline of 128 cycles, an event of up to 92 words still leaves within the 1,440-cycle target. A larger
+event that waits the full deadline in the worst event of the score can miss the target, so the target with a
+side enabled depends on the neighbours' markers arriving before the deadline.
 
 .. list-table::
    :header-rows: 1

@@ -118,7 +118,7 @@ given in `doc/verification.rst` and `doc/implementation.rst`.
 | Finding efficiency | 97% at pT >= 3 GeV, 5 or more layers | 98.48% (52,700 of 53,511) | `make score` |
 | Fakes | at most 5% of output tracks | 0.00% (0 of 53,117) | `make score` |
 | Throughput | one event every 240 cycles, no drops | period 240, no event dropped, lost or cut | `make score` |
-| Latency | 1,440 cycles after the event's last hit | last track at most 1,142, trailer at most 1,173, mean 984 | `make score` |
+| Latency | 1,440 cycles after the event's last hit | last track at most 1,117, trailer at most 1,148, mean 979 | `make score` |
 | Bit-exact agreement | every output word | 55,117 words of 2,000 events, all equal | `make score` |
 | Vertex events | a vertex in the same events as the float version | 1,992 of 2,000 in both, none differs | `make score-vertex` |
 | Vertex accuracy | 99% within 10% of the float version's core resolution | 99.30% (core resolution 0.277 mm) | `make score-vertex` |
