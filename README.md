@@ -251,7 +251,9 @@ layout settings. Only otf_ingress has been routed with them, otf_select has reac
   sideband review, row 10).
 - No case sends a neighbour stream more than 64 tags behind, two 128-track events back to back, or 200 events
   with a silent neighbour, so the stale-tag rule, the full buffer and the latency budget with a silent
-  neighbour are not tested (`doc/design_review.rst`, sideband review, rows 3, 6 and 9).
+  neighbour are not tested (`doc/design_review.rst`, sideband review, rows 3, 6 and 9). By the budget of
+  `doc/sideband.rst` (Latency), an event of more than 92 words that waits the full 128-cycle deadline in the
+  score's worst event would leave after 1,440 cycles.
 - Generator events seldom give two neighbouring chips a copy of the same track, because each chip keeps only
   tracks whose fitted phiT lies in its own Hough rows (3 copies among 664 sent overlap tracks in `make sb-study`).
   The sideband cases add copies made from the own tracks to the neighbours' beats, so the removal of real
