@@ -239,9 +239,10 @@ worst of all paths, of the paths that start at an input, of the paths that end a
 between registers. A positive input or output side means that the unit fits its share of every connection on
 that side. Every unit must keep at least 10% of the period (208 ps) between registers.
 
-Every row was measured on the RTL of this release, each unit against its own constraint file, except the row
-of ``otf_kfsched``. It predates the issue order by layer steps left, which adds a comparison of slots, steps
-and pass counts to the pick of every lane, and that change has not been synthesized.
+Every row was measured on the RTL of this release, each unit against its own constraint file. The issue order
+of ``otf_kfsched`` by layer steps left, with a pass count per entry and the comparison of slots, steps and
+pass counts in the pick of every lane, raised the unit from 385,016 to 586,480 cells. Its worst path between
+registers is now in admission (597 ps), and its input side keeps 101 ps of the ``cand_beat`` budget.
 
 .. csv-table:: Synthesis and slow-corner timing at 480 MHz against the unit budgets (``make synth``)
    :header: "Unit", "Cells", "RAM macros", "Area (um2)", "Worst slack (ps)", "Input side (ps)", "Output side (ps)", "Between registers (ps)", "Worst path"
@@ -254,7 +255,7 @@ and pass counts to the pick of every lane, and that change has not been synthesi
    ``otf_hough`` (32 columns), "362,540", 390, "143,722", 437, 566, 437, "1,310", ``u_cell.rd_hbuf_q`` to ``bin_rd_data``
    ``otf_scan`` (8 columns), "88,725", 0, "11,196", 146, 146, 146, "1,181", ``slot_start_ready`` to ``ev_ready`` (combinational)
    ``otf_scan`` (32 columns), "128,603", 0, "16,511", 100, 100, 100, "1,160", ``slot_start_ready`` to ``ev_ready`` (combinational)
-   ``otf_kfsched``, "385,016", 342, "139,365", 176, 176, 176, 712, ``cand_beat`` to ``cand_ready`` (combinational)
+   ``otf_kfsched``, "586,480", 342, "161,417", 101, 101, 180, 597, ``cand_beat`` to ``u_admit.counts_q``
    ``otf_kfupd``, "837,104", 24, "108,660", 90, 183, 90, 417, ``u_minor.u_regime_d`` to ``kf_res``
    ``otf_refit``, "205,968", 45, "31,764", 531, 576, 540, 531, ``u_layer.corr_pre_q`` to ``u_layer.u_m.part_d_q``
    ``otf_select``, "69,177", 0, "10,173", 362, 678, 362, 395, ``count_q`` to ``track_ready``

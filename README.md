@@ -157,7 +157,7 @@ layout settings. Only otf_ingress has been routed with them, otf_select has reac
 | otf_hitstore | 13,881 | Stopped in detailed routing on the earlier shared set-up (miss after two runs) |
 | otf_select | 69,177 | Placed, clock tree and global routing in 21 minutes, stopped in the first detailed-routing pass when the router passed the 20 GB limit (first run) |
 | otf_cfg, otf_scan, otf_hough | 66,901, 88,725, 94,851 | Not started, because only one layout at a time fits the 24 GB machine, and a run of these sizes needs the whole machine for more than two hours |
-| otf_geom, otf_kfsched, otf_kfupd, otf_refit, otf_pvfind | 166,586, 385,016, 837,104, 205,968, 218,260 | Not laid out, because a layout above about 150,000 cells does not finish within the four-hour `PNR_TIMEOUT` |
+| otf_geom, otf_kfsched, otf_kfupd, otf_refit, otf_pvfind | 166,586, 586,480, 837,104, 205,968, 218,260 | Not laid out, because a layout above about 150,000 cells does not finish within the four-hour `PNR_TIMEOUT` |
 
 ## Known issues
 
@@ -180,9 +180,9 @@ layout settings. Only otf_ingress has been routed with them, otf_select has reac
   cycles, and six one-hit layers exceed the share by 26 cycles. In `refit_burst`, run alone, the last track
   of an event leaves at most 799 cycles after its last candidate and the 1,440-cycle limit holds (worst
   1,182) (`doc/kfsched.rst`, Latency of a refitted track).
-- otf_kfsched has not been synthesized since its lanes let younger candidates pass older ones by layer steps
-  left, which adds a comparison of slots, steps and pass counts to the pick of every lane. Its synthesis row
-  comes from the earlier issue order (`doc/implementation.rst`).
+- The scheduler's issue order by layer steps left raised otf_kfsched from 385,016 to 586,480 cells in `make
+  synth`, mostly in the pass counts and pick comparisons of its lanes, which makes its layout further out of
+  reach.
 - `full_load` depends on the scheduler's issue order. With an earlier form of the order that let younger
   candidates pass without a limit, eight load events lost their markers on every link, and the first
   generator event after the 20,000-cycle pause arrived without its layer 2 hits and failed the comparison.
