@@ -120,7 +120,8 @@ Receiving
 ~~~~~~~~~
 
 Each side has a receive FIFO of 128 beats (SbRxDepth). A beat that finds the FIFO full is lost and counted in
-SB_RX_LOST, and the next beat written to the FIFO after a loss carries a lost mark. From the FIFO, the beats of
+SB_RX_LOST, and the next beat written to the FIFO after a loss carries a lost mark. A beat counts as in the FIFO
+until it is loaded into the hold register. From the FIFO, the beats of
 one neighbour event at a time are loaded into the side's hold register of 32 tracks, with the marker's tag,
 dropped flag and a bad flag. The neighbour event is bad when more than 32 track beats arrive before its
 marker, when the marker's count differs from the track beats loaded, or when one of its beats carries the lost
@@ -139,7 +140,10 @@ Waiting and timeout
 
 Events are decided one at a time in the order in which their trailers were taken, apart from their read-out,
 so a held-off output does not delay a decision. The buffer holds at most four events whose trailers have been
-taken and which have not left it (SbEvents), and a trailer is taken only while fewer than four are held.
+taken and which have not left it (SbEvents), and a trailer is taken only while fewer than four are held. While
+four are held, a track word is taken no sooner than the cycle after egress first offers it, because the
+unit's ready does not depend on the offered word. An event has left the buffer when its trailer has been
+read from it.
 
 Each event gets a deadline when its trailer is taken: the cycle in which its markers leave on ``tx``, plus
 SB_TIMEOUT of the event's bank. Side *s* is needed when at least one of the event's tracks was sent on it. When
@@ -220,8 +224,8 @@ vertex finder with its bank. The trailer is changed as follows and keeps every o
 The event buffer holds 256 words (SbBufDepth), just under two events of the largest size (129 words each). A word is taken only while the
 buffer has a free entry. An event whose bank has both sides disabled is not held: each of its words can be read
 from the buffer as soon as it has been written, once the events ahead of it have left. Every word takes the
-same path through the buffer, so a word of such an event reaches the vertex finder SbLatency cycles after it
-is taken when nothing is ahead of it and the vertex finder is ready. An event with a side enabled is read no
+same path through the buffer, so a word of such an event is offered to the vertex finder SbLatency (4) cycles
+after it is transferred on ``in`` when nothing is ahead of it and the vertex finder is ready. An event with a side enabled is read no
 sooner than its decision.
 
 Counters
@@ -278,10 +282,13 @@ starts from the trailer leaving egress, which is at most 1,141 cycles after the 
      - SB_TIMEOUT, 128 by default
    * - Loading of a marker in the FIFO at the deadline, one beat per cycle
      - 33
-   * - Comparison of 32 sent tracks
-     - 32 plus the pipeline
+   * - Comparison of 32 sent tracks, from the cycle in which the last needed side is ready to the first read
+       of the event
+     - 39, 32 reads and 7 pipeline stages (counted from the RTL, not measured)
    * - Read-out of the event, one word per cycle
      - the event's words, 129 at most
+   * - Read of the last word to its offer to the vertex finder
+     - 3
 
 A neighbour that is silent on a needed side costs each event the full SB_TIMEOUT, and an event whose
 words do not all leave before 1,440 cycles then breaks the target. This is why SB_TIMEOUT accepts only 1 to
