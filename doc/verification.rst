@@ -339,6 +339,51 @@ unevenly over the layers (one to five blocks each, every block owned).
        hold. They must take bank 0, because the copy into bank 1 waits until that trailer has left the
        output port, and tag 5 must take bank 1 with the new settings and NO_VERTEX. The case fails unless
        the trailer of tag 2 was held for at least 300 cycles
+   * - ``sb_pair``
+     - Six three-sector generator events with both sides enabled and SB_TIMEOUT at 255. Each neighbour chip's
+       model sends its own overlap tracks, with copies of 70 % of the own tracks moved by a jitter, so tracks
+       are removed on both sides. Every sent and received beat and every word is compared
+   * - ``sb_tolerance_edges``
+     - Ten events whose neighbours send empty events with crafted tracks placed around own tracks on both
+       sides: each field at plus and minus its tolerance (removed) and one LSB beyond it (kept), the owner
+       sums 0, 1 and -1, and a second matching track, which leaves the pair not one to one. Exactly 7 tracks
+       are removed and no side is missing
+   * - ``sb_missing``
+     - Ten generator events with copies of 80 % of the own tracks. Neighbour events withheld (tag 1 lower,
+       tag 2 upper, tag 6 on both sides) make the side see a newer tag, and events sent after the decision
+       (tags 4 and 9 on both sides) let the deadline pass. Those trailers carry SB_LO_MISSING or SB_HI_MISSING
+       and remove nothing on the missing side, while the other events remove their copies
+   * - ``sb_bad_events``
+     - Sixteen generator events in three runs with copies of every own track, and bad neighbour events: a
+       marker count one high (tag 1 lower) and one low (tag 1 upper), 33 tracks (tag 2 upper), 34 tracks
+       with a count of 32 (tag 2 lower), every reserved bit set (tag 3 upper, which must not change the
+       outcome), and on the lower side a lone marker of tag 10 held while five events of 31 tracks follow,
+       so that the receive FIFO loses 32 beats and the next event with a lost beat is bad. SB_RX_BAD and
+       SB_RX_LOST are read at the end
+   * - ``sb_cap``
+     - Three events with OVERLAP_BAND at 20,480 and forced tracks, so that more than 32 overlap tracks fall
+       on the lower side. 32 are sent and marked, the rest are kept, and the neighbour's copies of the tracks
+       beyond the cap must not remove them
+   * - ``sb_dropped``
+     - Sixteen events behind an output stall of 5,340 cycles, so that the sideband buffer holds four events,
+       egress fills its slots and tags 13 to 15 are dropped. Their markers carry the dropped bit and no track.
+       The neighbours send dropped markers for tag 17 (lower) and tag 18 (upper), and four clean events follow
+   * - ``sb_disabled_rx``
+     - LO_EN alone while both neighbours send, then SB_CTRL at 0 for five more events. The upper side sends
+       nothing and its receive FIFO drains, the lower side removes its copies, and with both sides disabled
+       nothing is sent and every word passes unchanged
+   * - ``sb_bank_switch``
+     - Three committed banks: both sides with the reset tolerances, LO_EN alone with tolerances of 16, 8, 2
+       and 2 LSB, and HI_EN alone with SB_TIMEOUT at 60 and tolerances of 4,000, 3,000, 400 and 400 LSB. The
+       case checks the bank of the events at each change and that the narrow bank removes nothing
+   * - ``sb_reset``
+     - ``rst_n`` alone with both sides enabled, after three events that removed tracks on both sides and
+       while two more events are on the links, which the reset cuts. The neighbours' events of tag 2 arrive
+       after its deadline, 250 cycles before the reset, and wait in the hold registers. The source goes on at
+       tag 250 with a link beat in the first cycle after the reset, so the held tag 2 would count as 8 tags
+       newer. Tag 250 must find both sides ready and remove its copies, which holds only if the reset emptied
+       the hold registers. No sideband beat is driven while the data path is in reset or in the first cycle
+       after it (see the README's known issues)
    * - ``random_long``
      - 200 generator events with 10 % backpressure (``make random``)
    * - ``score``
@@ -449,6 +494,48 @@ the first discarded beat. Its windows assume that the link was in step before th
 neither an ENABLE rise nor a change of LINK_ENABLE. These do not occur in any case that overflows a FIFO.
 The gate-level netlist has no stat bus, so in ``make gate-top`` the check only requires LINK_FULL to be clear
 in every trailer.
+
+Sideband links
+~~~~~~~~~~~~~~
+
+The testbench reads ``sb_rx.vec`` and ``sb_tx.vec`` of every case (Sideband model, above), and a case fails
+when either is missing or has a line that does not parse. It drives each neighbour beat on ``sb_rx_*`` of its
+side in the cycle given and holds ``sb_rx_tvalid`` low with zero data in every other cycle.
+
+Every edge at which ``sb_tx_tvalid[s]`` is sampled high is a beat of side *s*. The testbench checks that:
+
+* the beats of each side equal those of ``sb_tx.vec``, in order. The first difference on a side is reported
+  with its cycle, side, expected and seen beat, and the number of further differences at the end. A beat
+  beyond the list, or a listed beat not sent by the end of the case, fails it;
+* no beat is sampled at the three edges after an edge that samples ``rst_n`` low, and ``sb_tx_tvalid`` is
+  never unknown from the first reset on. Verilator simulates two states, so the second check cannot fire in
+  the present flows;
+* the reserved bits of both beat formats are zero, a marker counts exactly the track beats sent on its side
+  since the previous marker of that side, at most 32, and the marker of a dropped event follows no track;
+* at every output trailer, ``sb_removed`` equals the number of track beats sent for the event that no output
+  track of the event reduces to, a missing flag is set only on a side on which the event sent a track, no
+  track is removed on a missing side, and the dropped bit of the event's markers equals its DROPPED flag.
+
+The testbench reduces a track word to its beat as the sender does, so the trailer checks use only the
+block's own words and beats. They hold for every trailer, also under a mask and in a load event, where the
+trailer is not compared with the model. A case can require a neighbour beat sampled in the first cycle after
+each reset (``SB_FIRST_BEAT 1`` in ``ctrl.vec``), as ``FIRST_BEAT`` does for the hit links. The run ends
+with one line per side that gives the beats sent and expected, the tracks and markers among them, the
+differences and the beats driven in, and one that gives the tracks removed and the trailers with that side
+missing.
+
+Whether a marker arrives before the deadline is the fifth timing-dependent outcome. A sideband case drives
+every marker that it needs before the block sends its own marker of the same tag and withholds the others, so
+every word is compared, ``sb_removed`` and flags 14 and 15 included. The run reports for each side how many
+needed markers were driven, the least number of cycles by which one led the block's own marker, and how many
+came after it.
+
+The masks of the other four outcomes (``mask_events`` in ``make_case.py``) keep only the tag and the fields
+that a case names, so they hide ``sb_removed`` and the missing flags unless the case names them too
+(``sb_removed``, ``flag_sb_lo_missing``, ``flag_sb_hi_missing``). No case with a sideband side enabled uses
+such a mask, and in a masked trailer only the checks above see those fields. The flags by which a load event
+may leave the expected output do not include flags 14 and 15, so a load event that differs only there is
+still compared word for word.
 
 Full load
 ~~~~~~~~~
