@@ -114,6 +114,13 @@ def shared_tests(path):
     return tests or [DEFAULT_TOP_TEST]
 
 
+def unit_tests(unit):
+    """Tests of a unit's row: its own testbench, or DEFAULT_TOP_TEST until a top-level case is chosen by hand."""
+    if (ROOT / "dv" / "unit" / unit).is_dir():
+        return [f"unit-{unit}"]
+    return [DEFAULT_TOP_TEST]
+
+
 def candidate_lines():
     """Every mutable RTL line, classed as control or data."""
     lines = []
@@ -234,7 +241,7 @@ def draw(args):
             applicable = [(p, r) for p, r in OPERATORS if re.search(p, line)]
             pattern, replacement = applicable[0]
             new = re.sub(pattern, replacement, line, count=1)
-            tests = shared_tests(ROOT / path) if unit == SHARED else [f"unit-{unit}"]
+            tests = shared_tests(ROOT / path) if unit == SHARED else unit_tests(unit)
             rows.append({
                 "id": f"M{next_id:02d}", "unit": unit, "kind": kind_, "file": path, "line": number,
                 "old": line.strip(), "new": new.strip(), "test": ",".join(tests), "waiver": "",
