@@ -749,7 +749,7 @@ waiting. ``make coverage`` fails when any cover point is not hit.
 Mutation runs
 -------------
 
-``dv/mutants/mutants.tsv`` holds fifty-six deliberate test bugs: one-line faults in the RTL, each with its old
+``dv/mutants/mutants.tsv`` holds sixty-two deliberate test bugs: one-line faults in the RTL, each with its old
 text, its new text and the test that must catch it. ``scripts/mutants.py draw`` drew the lines once with
 ``shuf`` on a fixed random source, half of them in control logic, and took each fault from a fixed list of
 operators. ``make mutants`` applies every fault to a copy of the tree under ``build/mutants/`` and runs its
@@ -816,12 +816,61 @@ were added to it, all of them killed by ``unit-pvfind``.
      - ``dirty_q`` is set by every taken word and by every input word that is not a trailer, valid or not
      - The testbench's check that the unit is idle 5,000 cycles after the last word
 
+The sideband unit's share was three rows (M58 to M60), and one control row and two data rows were added to
+it (M61 to M63). The unit has no unit testbench, so each row names the sideband case that drives its logic.
+The six rows were run one at a time with ``scripts/mutants.py run`` after every sideband case except
+``sb_bad_events``, a listed failure that no row uses, had passed on the unchanged tree. Every row was killed.
+
+.. list-table:: Sideband rows
+   :header-rows: 1
+   :widths: 8 10 14 40 28
+
+   * - Row
+     - Kind
+     - Test
+     - Fault
+     - Caught by
+   * - M58
+     - Control
+     - ``sb_pair``
+     - A held neighbour event is bad when its marker count equals the beats received, so a good event
+       removes nothing
+     - Comparison of the output words with the model, which removes the copies that the fault keeps
+   * - M59
+     - Control
+     - ``sb_pair``
+     - The hold register takes the receive RAM's output whenever it is empty, with or without a beat read
+       ahead
+     - The checker's assertion that a hold register is not loaded while it holds an event
+   * - M60
+     - Data
+     - ``sb_pair``
+     - Every word taken from egress sends a marker, on a disabled side as well
+     - Comparison of the sent beats with ``sb_tx.vec`` (a marker where a track beat is expected)
+   * - M61
+     - Control
+     - ``sb_missing``
+     - The tag, dropped and bad bits of the hold register reload whenever a marker stands at the RAM output,
+       also while an older event is held
+     - SB_RX_BAD reads 1 where the model expects 0
+   * - M62
+     - Data
+     - ``sb_tolerance_edges``
+     - The cot(theta) difference of a pair becomes a sum, so pairs within the tolerance no longer match
+     - Comparison of the output words with the model
+   * - M63
+     - Data
+     - ``sb_dropped``
+     - A trailer is taken with four events already held, where at most four may be
+     - The checker's assertion that no more than four events are held
+
 The test of a row is a unit testbench, named by its make target (``unit-pvfind``), or a top-level case of
 the default build, named ``top-CASE`` after its file in ``dv/tests/cases/`` (``top-smoke``). Use the unit
 testbench where there is one, because it builds and runs in seconds. For a ``top-CASE`` row the model writes
 the case's expected words first, so that only the simulation can kill the fault, and the top-level testbench
-is then built in the faulty copy and runs that case. The select stage and the hit store have no unit
-testbench, so their rows use top-level cases.
+is then built in the faulty copy and runs that case. The select stage, the hit store and the sideband unit
+have no unit testbench, so their rows use top-level cases. For a unit without a testbench ``draw`` names
+``top-smoke``, and you replace it with the case most likely to catch the fault before the rows are committed.
 
 A fault that survives its test can be shown equivalent to the design. When ``dv/mutants/eqy/<id>.eqy``
 exists, ``make mutants`` runs that eqy configuration on the surviving copy against the original tree, and
@@ -849,6 +898,9 @@ the line, and the other six were killed. M42 now inverts the reset
 of select's in-flight count alone, because the reset of the pointers and the count moved with them, and
 ``otf_select_checks`` catches it in ``smoke``. The other rows were not run again on this RTL.
 
+The counts below add the six sideband rows, run alone as described above, to the earlier run of the other
+fifty-six rows, which were not run again on the RTL with the sideband unit.
+
 .. list-table:: Mutation results
    :header-rows: 1
 
@@ -858,8 +910,8 @@ of select's in-flight count alone, because the reset of the pointers and the cou
      - Waived
      - Known survivors
      - Unlisted
-   * - 56
-     - 49
+   * - 62
+     - 55
      - 6
      - 1
      - 0

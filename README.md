@@ -128,7 +128,7 @@ given in `doc/verification.rst` and `doc/implementation.rst`.
 | Vertex finder unit | bit-exact, fixed latencies of 2 and 32 cycles | 148 sent events and 20 dropped trailers bit-exact, latencies exact | `make unit-pvfind` |
 | Tests | all pass | 82 runs (13 unit runs, 60 top cases, 5 cases on the other builds, 4 builds), 2 listed failures | `make test` |
 | Code coverage | 90% of lines and of branches, every cover point | 99.6%, 98.7%, 50 of 50 | `make coverage` |
-| Mutation table | every row killed or proved, at most two waived | 56 rows: 49 killed, 6 proved equivalent, 1 waived, no survivors | `make mutants` |
+| Mutation table | every row killed or proved, at most two waived | 62 rows: 55 killed, 6 proved equivalent, 1 waived, no survivors (the six sideband rows run alone) | `make mutants` |
 | Formal | four properties proved unbounded | 24 of 24 tasks pass, three properties proved unbounded | `make formal` |
 | Latency with about 32 refits per event | 1,440 cycles | worst 1,204, mean 1,125 | `make test` (`refit_burst`) |
 | Scan period | 240 cycles | 175 to 177 at 100 candidates, 212 at 128 | `make unit-scan` |
@@ -172,6 +172,7 @@ layout settings. Only otf_ingress has been routed with them, otf_select has reac
 - The sideband cases and `smoke`, `random_bp` and `reset_dp` were run one at a time on the testbench with the
   sideband links. `make test`, `make coverage`, `make mutants` and `make gate-top` have not been run since the
   sideband unit was added, so the rows of Measured results for those targets describe the release before it.
+  Only the sideband unit's six mutation rows were run on it, one at a time with `scripts/mutants.py run`.
 - `unit-kfsched-refitload` fails. With one in sixteen six-layer tracks refitted, about twice the generator's
   rate, the four-event limit holds off the scan for 118 cycles (`doc/kfsched.rst`). The 46-stage worker raised
   this from 19 cycles, because a lane of 43 entries no longer keeps its worker busy at that latency.
