@@ -820,7 +820,7 @@ The sideband unit's share was three rows (M58 to M60), and one control row and t
 it (M61 to M63). The unit has no unit testbench, so each row names the sideband case that drives its logic.
 The six rows were run one at a time with ``scripts/mutants.py run`` after every sideband case except
 ``sb_bad_events``, a listed failure that no row uses, had passed on the unchanged tree. Every row was killed. After the unit's counter pulses were registered,
-M58 to M61 were run again on that RTL and killed again, and M62 and M63 were not run again.
+the six rows were run again on that RTL and were all killed again.
 
 .. list-table:: Sideband rows
    :header-rows: 1
