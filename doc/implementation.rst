@@ -346,7 +346,7 @@ Place and route
 ---------------
 
 You start a unit layout with ``scripts/syn.sh pnr <unit>``, and ``make pnr`` runs ``otf_select``, ``otf_cfg``,
-``otf_egress``, ``otf_hitstore``, ``otf_ingress``, ``otf_scan`` and ``otf_hough`` in turn. After
+``otf_egress``, ``otf_hitstore``, ``otf_ingress``, ``otf_sideband``, ``otf_scan`` and ``otf_hough`` in turn. After
 the flow's ``finish`` step, ``syn/signoff.tcl`` loads the final database, extracts parasitics with the
 platform's RCX rules and writes ``signoff.rpt``. The run passes only when that report ends with
 ``signoff: PASS``.
@@ -394,7 +394,7 @@ settings shared by every unit are defaults in ``syn/config.mk``.
    :header: "Unit", "``CORE_UTILIZATION``", "``MACRO_PLACE_HALO``", "M2 and M3 layer adjustment", "Pin layers"
    :widths: 28, 16, 16, 20, 20
 
-   "``otf_ingress``, ``otf_egress``", 30, 5 5, "0.5, 0.35", "M4, M5"
+   "``otf_ingress``, ``otf_egress``, ``otf_sideband``", 30, 5 5, "0.5, 0.35", "M4, M5"
    ``otf_hitstore``, 30, 5 5, "0.6, 0.35", "M4, M5"
    ``otf_hough`` (8 columns), 25, 5 5, "0.5, 0.35", "M4, M5"
    "``otf_scan`` (8 columns), ``otf_select``", 30, (no macros), "0.5, 0.35", "M4, M5"
@@ -457,7 +457,7 @@ Every run was made on a shared machine, so the times are wall-clock times under 
    ``otf_egress``, Earlier shared set-up, Stopped in the first detailed-routing pass (third run). Placed on the unit settings since
    ``otf_hitstore``, Earlier shared set-up, Stopped after the first detailed-routing pass (second run)
    ``otf_select``, Unit constraints and settings, "Stopped in the first detailed-routing pass at 20.4 GB, over the 20 GB that a run may take (first run)"
-   "``otf_cfg``, ``otf_scan``, ``otf_hough``", Unit constraints and settings, "Not started, because only one layout at a time fits the 24 GB machine beside other work"
+   "``otf_cfg``, ``otf_sideband``, ``otf_scan``, ``otf_hough``", Unit constraints and settings, "Not started, because only one layout at a time fits the 24 GB machine beside other work"
    "``otf_geom``, ``otf_kfsched``, ``otf_kfupd``, ``otf_refit``, ``otf_pvfind``", None, "Not in ``make pnr``, because a layout of more than about 150,000 cells does not finish within ``PNR_TIMEOUT``"
 
 The earlier shared set-up is one constraint file with 625 ps on every port and a clock latency of 400 ps,
@@ -591,7 +591,7 @@ Open items
    ``otf_ingress`` fails hold, "Hold repair that holds on extracted wires: a hold margin for the repair before routing of about the 135 ps by which the estimate exceeded the extraction on the macro nets (with a buffer limit above the flow's 20 %), or a repair after routing whose changes the router takes incrementally (-77.5 ps at WC, -121.1 ps at BC)"
    "``otf_egress``, ``otf_hitstore`` not routed", "A layout on the unit constraints and settings, which have not been routed on these units. The router needs about 17 GB and several hours, alone on the machine"
    ``otf_select`` not routed, "A second run whose router stays under 20 GB, with fewer router threads or a smaller core"
-   "``otf_cfg``, ``otf_scan``, ``otf_hough`` not laid out", "A first layout of each, one at a time"
+   "``otf_cfg``, ``otf_sideband``, ``otf_scan``, ``otf_hough`` not laid out", "A first layout of each, one at a time"
    "``otf_geom``, ``otf_kfsched``, ``otf_kfupd``, ``otf_refit``, ``otf_pvfind`` not laid out", A larger machine or a longer ``PNR_TIMEOUT``
    Port hold assumption, "A top-level clock tree that keeps neighbouring registers within each unit's insertion spread at both corners, checked once such a tree exists"
    Refit stage's 150 ps share of ``track_in_ready``, A figure measured on the synthesized count compares

@@ -146,8 +146,8 @@ given in `doc/verification.rst` and `doc/implementation.rst`.
 ## Layout
 
 Layout runs unit by unit, with the Hough array and the scan at 8 columns, because several units alone exceed
-40,000 cells. `make pnr` lays out otf_select, otf_cfg, otf_egress, otf_hitstore, otf_ingress, otf_scan and
-otf_hough and prints one row per unit from its sign-off report. Every unit has its own constraint file and
+40,000 cells. `make pnr` lays out otf_select, otf_cfg, otf_egress, otf_hitstore, otf_ingress, otf_sideband,
+otf_scan and otf_hough and prints one row per unit from its sign-off report. Every unit has its own constraint file and
 layout settings. Only otf_ingress has been routed with them, otf_select has reached detailed routing with them, and otf_egress has been placed with them.
 
 | Unit | Cells | Layout |
@@ -156,7 +156,7 @@ layout settings. Only otf_ingress has been routed with them, otf_select has reac
 | otf_egress | 22,168 | Stopped in detailed routing on the earlier shared set-up (miss after three runs) |
 | otf_hitstore | 13,881 | Stopped in detailed routing on the earlier shared set-up (miss after two runs) |
 | otf_select | 69,177 | Placed, clock tree and global routing in 21 minutes, stopped in the first detailed-routing pass when the router passed the 20 GB limit (first run) |
-| otf_cfg, otf_scan, otf_hough | 66,901, 88,725, 94,851 | Not started, because only one layout at a time fits the 24 GB machine, and a run of these sizes needs the whole machine for more than two hours |
+| otf_cfg, otf_sideband, otf_scan, otf_hough | 66,901, 96,426, 88,725, 94,851 | Not started, because only one layout at a time fits the 24 GB machine, and a run of these sizes needs the whole machine for more than two hours |
 | otf_geom, otf_kfsched, otf_kfupd, otf_refit, otf_pvfind | 166,586, 586,480, 837,104, 205,968, 218,260 | Not laid out, because a layout above about 150,000 cells does not finish within the four-hour `PNR_TIMEOUT` |
 
 ## Known issues
