@@ -124,7 +124,7 @@ given in `doc/verification.rst` and `doc/implementation.rst`.
 | Vertex accuracy | 99% within 10% of the float version's core resolution | 99.30% (core resolution 0.277 mm) | `make score-vertex` |
 | Vertex against the hard scatter | within 1 mm in 95% of events | 96.60% (1,932 of 2,000) | `make score-vertex` |
 | Vertex trailers | bit-exact with the model | 2,000 of 2,000 equal | `make score-vertex` |
-| Vertex-mode throughput and latency | 240 cycles, no drops, 1,440 cycles | period 240, no drops, last track at most 1,012 (trailer 1,043) | `make score-vertex` |
+| Vertex-mode throughput and latency | 240 cycles, no drops, 1,440 cycles | period 240, no drops, last track at most 1,016 (trailer 1,047) | `make score-vertex` |
 | Vertex finder unit | bit-exact, fixed latencies of 2 and 32 cycles | 148 sent events and 20 dropped trailers bit-exact, latencies exact | `make unit-pvfind` |
 | Tests | all pass | 82 runs (13 unit runs, 60 top cases, 5 cases on the other builds, 4 builds), 2 listed failures. `unit-kfsched-refitload`, one of them, passes since the issue order changed | `make test`, `make unit-kfsched-refitload` |
 | Code coverage | 90% of lines and of branches, every cover point | 99.6%, 98.7%, 50 of 50 | `make coverage` |
