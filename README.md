@@ -246,6 +246,7 @@ layout settings. Only otf_ingress has been routed with them, otf_select has reac
 - Egress holds its start handshake low for a cycle or more after each dropped event, to keep one drop report at
   a time. No event is delayed, because the scan's next start comes after a 64-row sweep.
 - REF_RADIUS is clamped to the span of the default layers (250 to 1,080 mm), which limits other geometries.
+- otf_sideband has a synthesis result but no gate testbench, so `make gate` does not start its netlist from X.
 - The sideband unit chooses the side of an overlap track from the sign of its phi0, while select flags it from
   phiT. At REF_RADIUS above the default, a low-pT track near one edge can have phi0 of the other sign and is
   sent to the wrong neighbour, so both chips keep their copies. No track is lost (`doc/design_review.rst`,
