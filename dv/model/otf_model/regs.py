@@ -189,3 +189,42 @@ class Bank:
     def copy(self):
         return Bank(self.values)
 
+
+# Fields of bank_cfg_t, most significant first, for testbenches that load a whole bank
+BANK_FIELDS = (
+    ("link_enable", 12, None), ("marker_timeout", 16, None), ("sector_phi", 20, None),
+    ("ref_radius", 16, None), ("phi_row_scale", 16, None), ("col_step_scale", 16, None),
+    ("bend_tol", 3, None), ("majority", 3, None), ("chi2_cut_rphi", 14, None),
+    ("chi2_cut_rz", 14, None), ("qopt_cut", 16, None), ("overlap_band", 20, None),
+    ("seed_cov", 27, (5,)), ("hit_var_rphi", 16, (6,)), ("hit_var_z", 16, (6,)),
+    ("ms_rphi", 16, (6, 16)), ("ms_z", 16, (6, 16)), ("pv_bin_shift", 4, None), ("pv_window", 3, None),
+    ("pv_min_sum", 12, None), ("pv_weight", 32, (4,)), ("sb_enable", 2, None), ("sb_timeout", 8, None),
+    ("sb_tol_qopt", 16, None), ("sb_tol_phi0", 18, None), ("sb_tol_cot", 14, None), ("sb_tol_z0", 14, None),
+)
+
+
+def bank_width():
+    """Bits of bank_cfg_t."""
+    total = 0
+    for _, width, dims in BANK_FIELDS:
+        count = 1
+        for dim in dims or ():
+            count *= dim
+        total += width * count
+    return total
+
+
+def pack_bank(bank):
+    """A bank as one bank_cfg_t word."""
+    word = 0
+    for name, width, dims in BANK_FIELDS:
+        value = getattr(bank, name)
+        if dims is None:
+            items = [value]
+        elif len(dims) == 1:
+            items = list(reversed(value))
+        else:
+            items = [v for row in reversed(value) for v in reversed(row)]
+        for item in items:
+            word = (word << width) | (item & fmt.mask(width))
+    return word

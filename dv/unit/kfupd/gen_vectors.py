@@ -50,37 +50,6 @@ RANGE_TRACKS = 8
 Z0_RMS = 0.564
 STEEP_Z0_LIMIT = 0.1
 
-# Fields of bank_cfg_t, most significant first
-BANK_FIELDS = (
-    ("link_enable", 12, None), ("marker_timeout", 16, None), ("sector_phi", 20, None),
-    ("ref_radius", 16, None), ("phi_row_scale", 16, None), ("col_step_scale", 16, None),
-    ("bend_tol", 3, None), ("majority", 3, None), ("chi2_cut_rphi", 14, None),
-    ("chi2_cut_rz", 14, None), ("qopt_cut", 16, None), ("overlap_band", 20, None),
-    ("seed_cov", 27, (5,)), ("hit_var_rphi", 16, (6,)), ("hit_var_z", 16, (6,)),
-    ("ms_rphi", 16, (6, 16)), ("ms_z", 16, (6, 16)), ("pv_bin_shift", 4, None), ("pv_window", 3, None),
-    ("pv_min_sum", 12, None), ("pv_weight", 32, (4,)),
-)
-
-
-def pack_bank(bank):
-    word = 0
-    for name, width, dims in BANK_FIELDS:
-        value = getattr(bank, name)
-        if dims is None:
-            items = [value]
-        elif len(dims) == 1:
-            items = list(reversed(value))
-        else:
-            items = [v for row in reversed(value) for v in reversed(row)]
-        for item in items:
-            word = (word << width) | (item & fmt.mask(width))
-    return word
-
-
-def bank_width():
-    return sum(width * (1 if dims is None else int(np.prod(dims))) for _, width, dims in BANK_FIELDS)
-
-
 def hexw(value, width):
     return format(value & fmt.mask(width), "0{}x".format((width + 3) // 4))
 
@@ -701,7 +670,7 @@ def write_build(out_dir, suffix, vec, rng):
             handle.write(hexw(result.pack(), kf.RES.width) + "\n")
     with open(out_dir / "phase{}.vec".format(suffix), "w", encoding="ascii") as handle:
         for at, bank in vec.phases:
-            handle.write("{} {}\n".format(at, hexw(pack_bank(bank), bank_width())))
+            handle.write("{} {}\n".format(at, hexw(regs.pack_bank(bank), regs.bank_width())))
     with open(out_dir / "seed{}.vec".format(suffix), "w", encoding="ascii") as handle:
         for _ in range(NUM_SEEDS):
             col, row, bank = int(rng.integers(0, 32)), int(rng.integers(0, 64)), int(rng.integers(0, 2))
@@ -734,7 +703,7 @@ def main():
     banks = make_banks(rng)
     with open(out_dir / "banks.vec", "w", encoding="ascii") as handle:
         for bank in banks:
-            handle.write(hexw(pack_bank(bank), bank_width()) + "\n")
+            handle.write(hexw(regs.pack_bank(bank), regs.bank_width()) + "\n")
 
     failures = []
     rz_minor_failures = []

@@ -32,32 +32,7 @@ LANES = 6
 ENTRIES = 43
 ALL_LAYERS = (1 << fmt.NUM_LAYERS) - 1
 
-# Fields of bank_cfg_t, most significant first
-BANK_FIELDS = (
-    ("link_enable", 12, None), ("marker_timeout", 16, None), ("sector_phi", 20, None),
-    ("ref_radius", 16, None), ("phi_row_scale", 16, None), ("col_step_scale", 16, None),
-    ("bend_tol", 3, None), ("majority", 3, None), ("chi2_cut_rphi", 14, None),
-    ("chi2_cut_rz", 14, None), ("qopt_cut", 16, None), ("overlap_band", 20, None),
-    ("seed_cov", 27, (5,)), ("hit_var_rphi", 16, (6,)), ("hit_var_z", 16, (6,)),
-    ("ms_rphi", 16, (6, 16)), ("ms_z", 16, (6, 16)), ("pv_bin_shift", 4, None), ("pv_window", 3, None),
-    ("pv_min_sum", 12, None), ("pv_weight", 32, (4,)),
-)
-BANK_W = 3712
-
-
-def pack_bank(bank):
-    word = 0
-    for name, width, dims in BANK_FIELDS:
-        value = getattr(bank, name)
-        if dims is None:
-            items = [value]
-        elif len(dims) == 1:
-            items = list(reversed(value))
-        else:
-            items = [v for row in reversed(value) for v in reversed(row)]
-        for item in items:
-            word = (word << width) | (item & fmt.mask(width))
-    return word
+BANK_W = regs.bank_width()
 
 
 def hexw(value, width):
@@ -392,7 +367,7 @@ def main():
         handle.write("{}\n".format(int(kf.FIT_D0)))
     with open(out_dir / "banks.vec", "w", encoding="ascii") as handle:
         for bank in banks:
-            handle.write(hexw(pack_bank(bank), BANK_W) + "\n")
+            handle.write(hexw(regs.pack_bank(bank), BANK_W) + "\n")
     with open(out_dir / "tracks.vec", "w", encoding="ascii") as handle:
         for track in tracks:
             handle.write(hexw(track.pack(), TRACK_W) + "\n")
