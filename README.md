@@ -141,7 +141,7 @@ given in `doc/verification.rst` and `doc/implementation.rst`.
 | Unit layout | sign-off passes | no unit passes (see Layout) | `make pnr` |
 | Start from X | every control output known | passes on the synthesized netlists of 11 units and the routed otf_ingress | `make gate` |
 | Gate-level top case | bit-exact | `smoke` passes on a generic reduced netlist | `make gate-top` |
-| CI time | 30-minute aim | 1,561 s on eight cores, all six steps passed | `.ci/run` |
+| CI time | 30-minute aim | missed: on cfe59d6 lint, formal (1,407 s), elab, test (2,253 s) and coverage passed, and mutants had 57 of 62 rows done (none survived but the waived M35) after 47 minutes | `.ci/run` |
 
 ## Layout
 
@@ -166,6 +166,8 @@ layout settings. Only otf_ingress has been routed with them, otf_select has reac
   refuses neighbour beats up to the cycle that is sampled in the first cycle after a reset, and does not predict
   the beats of events cut by a reset. `sb_reset` resets the block with both sides enabled and late neighbour
   events held, between runs of sideband traffic (`doc/verification.rst`, Top-level cases).
+- `.ci/run` takes longer than its 30-minute aim. The sideband cases and tasks raised the test step to 2,253 s
+  and the formal step to 1,407 s on eight cores, and `make mutants` had not finished after 47 minutes.
 - `make gate-top` has not been run since the sideband unit was added, so its row describes the release before
   it.
 - The sideband proofs are bounded runs at a reduced size (two tracks per side, an eight-word buffer), 14 to 32
