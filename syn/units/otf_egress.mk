@@ -17,5 +17,5 @@ export MACRO_PLACE_HALO = 5 5
 export OTF_PINS_LEFT = slot_start_valid slot_start_ready slot_start_rec slot_start_drop slot_start_slot \
   slot_done_valid slot_done_ready slot_done_slot slot_done_count slot_done_flags ret_valid ret_ready \
   ret_ret
-export OTF_PINS_RIGHT = out_tdata out_tvalid out_tlast out_tready
+export OTF_PINS_RIGHT = out_valid out_word out_bank out_ready
 export OTF_PINS_BOTTOM = rst_n stat idle
