@@ -390,7 +390,7 @@ unevenly over the layers (one to five blocks each, every block owned).
      - 2,000 generator events scored against the requirements' targets (``make score``). Each output track
        is compared with a float64 Kalman fit of exactly the hits the model chose for it (``hits.json`` of the
        case, without the dropped layer after a refit), and these are the RTL's hits too because every output
-       word must equal the model's
+       word must equal the model's. A missed target fails the run, as in ``score_vertex``
    * - ``score_vertex``
      - 2,000 events of the generator's vertex mode scored against the vertex finder's targets (``make
        score-vertex``). The float vertex is the search of the vertex finder with exact sums over the float64

@@ -196,20 +196,18 @@ for variant in "${builds[@]}"; do
   fi
 done
 
-# Score the generator events against the targets
-if [ "$mode" = score ] && [ "$(cat "$logs/top-build.status" 2> /dev/null)" = 0 ]; then
-  for name in $(entries score); do
-    $python dv/model/score.py "$build/top/$name"
-  done
-fi
-
-# Score the vertex finder on the vertex-mode events, where a failed target fails the run
-if [ "$mode" = score-vertex ] && [ "$(cat "$logs/top-build.status" 2> /dev/null)" = 0 ]; then
-  for name in $(entries score-vertex); do
-    echo "score-vertex $name: scoring"
-    $python dv/model/score_vertex.py "$build/top/$name" 2>&1 | tee "$logs/score-vertex-$name.log"
-    echo "${PIPESTATUS[0]}" > "$logs/score-vertex-$name.status"
-    names+=("score-vertex-$name")
+# Score the generator events against the targets, where a missed target fails the run
+scorer=
+case $mode in
+  score) scorer=dv/model/score.py ;;
+  score-vertex) scorer=dv/model/score_vertex.py ;;
+esac
+if [ -n "$scorer" ] && [ "$(cat "$logs/top-build.status" 2> /dev/null)" = 0 ]; then
+  for name in $(entries "$mode"); do
+    echo "$mode $name: scoring"
+    $python "$scorer" "$build/top/$name" 2>&1 | tee "$logs/$mode-$name.log"
+    echo "${PIPESTATUS[0]}" > "$logs/$mode-$name.status"
+    names+=("$mode-$name")
   done
 fi
 
