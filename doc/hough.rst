@@ -175,9 +175,10 @@ Event slot
 The scan presents ``slot.start_valid`` with ``start_rec`` equal to the event
 record, with FlagBinFull added when the fill reported a full bin. The event
 record is popped in the handshake cycle. If egress answers ``start_drop``, the
-event is swept and cleared like any other but no candidate is sent and no
-``done`` is given, because the event holds no slot. Otherwise the slot number
-from ``start_slot`` is placed in every candidate header.
+event is swept and cleared like any other but no candidate is picked or sent,
+so FlagCandCap is not raised. No ``done`` is given, because the event holds no
+slot. Otherwise the slot number from ``start_slot`` is placed in every
+candidate header.
 
 After the last beat of the event has been accepted, the scan presents
 ``done_valid`` with the slot, the number of candidates sent (0 to 128) and the

@@ -402,7 +402,7 @@ Configuration
 The set of enabled links is LINK_ENABLE of the active bank. It follows that register while no event is open
 and holds while an event is open. A link that leaves the set is disabled at once. A link that joins the set
 catches up with the current *X*, and during start-up it starts its own start-up flush. An empty set behaves
-like ``cfg.enable`` = 0.
+like ``cfg.enable`` = 0, so start-up begins when the set becomes non-empty again.
 
 ``cfg.enable`` is looked at only while no event is open. When it is low, no event opens, start-up stops, and
 every link behaves as disabled. When it rises, start-up begins. An open event always runs to its close.
@@ -458,7 +458,8 @@ Counters
      - Once per opened event, with its bank
 
 Bad hits and markers discarded by a disabled link, during a catch-up or in start-up, other than the first
-marker, are not counted.
+marker, are not counted. Hits and bad hits discarded by a resynchronisation are not counted and set neither
+``FlagBadHit`` nor ``FlagWrongLayer``.
 
 Timing-dependent outcomes
 -------------------------

@@ -333,7 +333,7 @@ set. Events leave in the order in which they arrived, which is tag order.
      - A malformed marker ended the event on its link
    * - 5
      - TAG_MISMATCH
-     - The markers of the enabled links did not all carry the event's tag
+     - A well-formed marker at the close carried a tag other than the event's
    * - 6
      - TAG_JUMP
      - The event's tag is not the previous event's tag plus one

@@ -188,7 +188,8 @@ value loaded into both banks at power-on.
      - 31:0
      - RO
      - 0
-     - Event and error counters, listed below
+     - Event and error counters, listed below. Addresses of this range that the counter table does not
+       list are not mapped.
    * - 0x200
      - LINK_ENABLE
      - 11:0
@@ -499,7 +500,7 @@ a per-link or per-side pulse vector advances by the number of links or sides tha
      - Events dropped whole for lack of an event slot, including those whose trailer was lost
    * - 0x10C
      - WRONG_LAYER
-     - Hits discarded because their module is in a block of another layer
+     - Hits removed from an event because their module is in a block of another layer
    * - 0x110
      - HIT_CAP
      - Events that reached the 2,048-hit cap
@@ -508,16 +509,16 @@ a per-link or per-side pulse vector advances by the number of links or sides tha
      - Events closed by the marker timeout
    * - 0x118
      - TAG_MISMATCH
-     - Events whose markers did not all carry the event's tag
+     - Events in which a well-formed marker at the close carried a tag other than the event's
    * - 0x11C
      - TAG_JUMP
      - Events whose tag is not the previous tag plus one
    * - 0x120
      - BIN_FULL
-     - Hits not stored because their bin layer already held four
+     - Events in which a hit was not stored because its bin layer already held four
    * - 0x124
      - CAND_CAP
-     - Events that had more than 128 candidates
+     - Events not dropped at the scan's start that had more than 128 candidates
    * - 0x128
      - TRAILER_LOST
      - Dropped events whose trailer was lost because the drop record queue was full
@@ -526,10 +527,11 @@ a per-link or per-side pulse vector advances by the number of links or sides tha
      - Fitted tracks whose final state reaches select with its saturation flag set, kept or not
    * - 0x130
      - BAD_HIT
-     - Bad hit beats, summed over the links
+     - Bad hits removed from an event, summed over the links
    * - 0x134
      - STALE_MARKER
-     - Markers with an older tag discarded during resynchronisation, summed over the links
+     - Well-formed markers with an older tag removed at a close or discarded by a resynchronisation, summed
+       over the links
    * - 0x138
      - REFITS
      - Tracks that the refit stage sends back to be fitted again, one per command with ``refit`` = 1
