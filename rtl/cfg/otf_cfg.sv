@@ -66,6 +66,7 @@ module otf_cfg #(
   logic clear;
   logic commit_pending;
   logic active_bank;
+  logic dp_idle;
   logic [31:0] status;
   logic [31:0] build;
   logic [NumLinks-1:0] late_links_q;
@@ -90,12 +91,17 @@ module otf_cfg #(
     endcase
   end
 
+  // Qualify idle with reset-done
+  // The leaves reset the units two edges after the pin is sampled low, so until then their idle flags still
+  // show the state from before the reset.
+  assign dp_idle = cfg.dp_idle && dp_rst_done;
+
   assign status = {
     4'b0,
     late_links_q,
     11'b0,
     !dp_rst_done,
-    cfg.dp_idle,
+    dp_idle,
     active_bank,
     commit_pending,
     enable_q && dp_rst_done
@@ -127,7 +133,7 @@ module otf_cfg #(
 
   // Table writes need a disabled, idle data path out of reset
   assign busy_err = write_q && ((dec_q.kind == AddrGeoCmd) || (dec_q.kind == AddrBlockLayer)) &&
-      (enable_q || !cfg.dp_idle || !dp_rst_done);
+      (enable_q || !dp_idle);
   assign access_err = decode_err_q || busy_err;
   assign access_write = (state_q == ApbAccess) && write_q && !access_err;
   assign geo_read = access_write && (dec_q.kind == AddrGeoCmd) && pstrb[0] && (pwdata[7:0] == CmdRead);

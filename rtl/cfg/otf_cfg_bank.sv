@@ -193,7 +193,10 @@ module otf_cfg_bank (
   end
 
   // Decide the copy once the inactive bank has drained
-  assign drained = presetn && pending_q && !copy && (in_flight_q[!active_q] == '0) && (guard_q == '0);
+  // An edge with rst_n low clears the counts and the guard, so it can decide the copy as well. A one-cycle
+  // reset would otherwise leave the commit pending after the data path is out of reset.
+  assign drained = presetn && pending_q && !copy &&
+      (!rst_n || ((in_flight_q[!active_q] == '0) && (guard_q == '0)));
 
   // Each bank loads from a flop of its own, because the load fans out to every bit of the bank.
   always_ff @(posedge clk) begin

@@ -168,5 +168,6 @@ task automatic check_geometry();
 endtask
 
 `include "tb_cfg_vertex.svh"
+`include "tb_cfg_short_resets.svh"
 `include "tb_cfg_tests2.svh"
 `include "tb_cfg_sideband.svh"

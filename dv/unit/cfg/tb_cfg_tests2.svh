@@ -246,7 +246,7 @@ task automatic check_rst_n_alone();
   check_reg(AddrStatus, 32'h2, 32'h7);
   #1 rst_n_pin = 1'b0;
   repeat (6) @(posedge clk);
-  check_reg(AddrStatus, 32'h1C, 32'h1F);
+  check_reg(AddrStatus, 32'h14, 32'h1F);
   write_reg(AddrGeoCmd, 32'h1, 1'b1);
   write_reg(AddrBlockLayer, 32'h1, 1'b1);
   check_reg(AddrQoptCut, 32'h4444, 32'hFFFF_FFFF);
@@ -428,6 +428,8 @@ initial begin
   check_sb_timeout_clamp();
   check_sb_banks();
   check_sb_counters();
+  check_short_dp_idle();
+  check_short_dp_commit();
 
   // Power-on again restores banks and BLOCK_LAYER
   pulse_resets(1'b1, 1'b1, 4);
