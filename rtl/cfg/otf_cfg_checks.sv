@@ -68,7 +68,9 @@ module otf_cfg_checks (
   end
 
   // Master side of the protocol
-  assert property (@(posedge clk) disable iff (!apb_armed || !presetn)
+  // A master can abandon its transfer from the edge that samples presetn low, which clears apb_rst_done an
+  // edge before the leaf falls.
+  assert property (@(posedge clk) disable iff (!apb_armed || !presetn || !apb_rst_done)
       psel && penable && !pready |=> psel && penable && $stable(
       paddr
   ) && $stable(
@@ -126,11 +128,10 @@ module otf_cfg_checks (
   end
 
   // A switch makes the copied shadows active
-  assert property (@(posedge clk) disable iff (!apb_armed || !dp_armed || !presetn || !rst_n) (active_q != $past(
-      active_q
-  )) |-> (bank_q[active_q] == $past(
-      shadow_q
-  )))
+  // The edge after a power-on reset is left out, because a one-cycle reset returns the pointer to bank 0 at
+  // the one edge that the disable covers.
+  assert property (@(posedge clk) disable iff (!apb_armed || !dp_armed || !presetn || !rst_n)
+      $past(presetn || rst_n) && (active_q != $past(active_q)) |-> (bank_q[active_q] == $past(shadow_q)))
   else $error("cfg: active bank switched without the shadow copy");
 
 endmodule

@@ -74,3 +74,41 @@ task automatic check_short_dp_commit();
   $display("short rst_n: a held commit is done in every read that shows the data path out of reset (%0d reads)",
            seen);
 endtask
+
+// A master drops its transfer at the edge that samples a one-cycle presetn low
+task automatic check_short_presetn_abandon();
+  logic [31:0] data;
+  #1;
+  psel = 1'b1;
+  penable = 1'b0;
+  pwrite = 1'b0;
+  paddr = AddrId;
+  @(posedge clk);
+  #1;
+  penable = 1'b1;
+  presetn_pin = 1'b0;
+  @(posedge clk);
+  #1;
+  psel = 1'b0;
+  penable = 1'b0;
+  presetn_pin = 1'b1;
+  while (!apb_rst_done) @(posedge clk);
+  read_reg(AddrId, data, 1'b0);
+  if (data !== reset_value(AddrId)) fail("ID read after an abandoned transfer is wrong");
+  $display("short presetn: a transfer abandoned at the reset edge leaves the port working");
+endtask
+
+// One-cycle power-on reset with bank 1 active
+task automatic check_short_power_on();
+  if (cfg_if.active_bank !== 1'b1) commit_and_wait();
+  write_reg(AddrQoptCut, 32'h1234, 1'b0);
+  pulse_resets(1'b1, 1'b1, 1);
+  while (!apb_rst_done || !dp_rst_done) @(posedge clk);
+  repeat (4) @(posedge clk);
+  if (cfg_if.active_bank !== 1'b0 || cfg_if.bank[0] !== cfg_if.bank[1]) fail("one-cycle power-on left the banks apart");
+  if (cfg_if.bank[0].qopt_cut !== 16'(reset_value(AddrQoptCut))) fail("one-cycle power-on left a bank changed");
+  check_reset_values("one-cycle power-on");
+  commit_and_wait();
+  if (cfg_if.bank[1] !== cfg_if.bank[0]) fail("commit after a one-cycle power-on copied other values");
+  $display("short power-on: bank 0 active with reset values, no check fired");
+endtask

@@ -430,6 +430,8 @@ initial begin
   check_sb_counters();
   check_short_dp_idle();
   check_short_dp_commit();
+  check_short_presetn_abandon();
+  check_short_power_on();
 
   // Power-on again restores banks and BLOCK_LAYER
   pulse_resets(1'b1, 1'b1, 4);
