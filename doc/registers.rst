@@ -68,10 +68,12 @@ when the reset ends, it is taken as a new transfer and completes with its usual 
        which takes effect at the next event boundary.
    * - ``rst_n`` alone
      - No register, shadow, counter, bank or table changes. The APB port keeps working. A pending commit
-       completes during the reset because no event is in flight. GEO_CMD and BLOCK_LAYER writes end with
+       completes during the reset because no event is in flight, and no access that reads
+       STATUS.DP_IN_RESET = 0 after the reset shows it pending. GEO_CMD and BLOCK_LAYER writes end with
        PSLVERR until the data path is out of reset and has cleared the Hough bin memories. If ``rst_n`` is
-       first sampled high at edge *k*, STATUS.DP_IDLE reads 0 in an access that completes at edge *k* + 69
-       or earlier and 1 from edge *k* + 70 if no event has been opened since.
+       first sampled high at edge *k*, STATUS.DP_IDLE reads 0 from the first access that reads
+       STATUS.DP_IN_RESET = 1 up to an access that completes at edge *k* + 69, and 1 from edge *k* + 70 if
+       no event has been opened since.
    * - Both together
      - Power-on reset. Both banks and BLOCK_LAYER are loaded with their reset values and bank 0 becomes
        active. The geometry table contents are undefined until you load them.
