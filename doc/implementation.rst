@@ -262,7 +262,7 @@ registers is now in admission (597 ps), and its input side keeps 101 ps of the `
    ``otf_egress``, "22,168", 16, "7,358", 373, 373, 500, "1,292", ``slot_start_rec`` to ``u_queue.entry_q``
    ``otf_sideband``, "96,426", 12, "16,608", 287, 543, 287, 975, ``wr_ptr_q`` to ``idle``
    ``otf_pvfind``, "218,260", 0, "28,075", 632, 678, 692, 632, ``u_mean.u_refine.p`` to ``u_mean.u_quotient.part_q``
-   ``otf_cfg``, "66,901", 0, "9,390", 196, 196, 578, "1,205", ``cfg_dp_idle`` to ``u_bank.shadow_q``
+   ``otf_cfg``, "67,761", 0, "9,576", 246, 246, 578, "1,218", ``cfg_dp_idle`` to ``u_bank.shadow_q``
 
 Every unit meets 480 MHz at the slow corner before placement with the port budgets of its constraint file,
 so with the budgets of Paths between units every path between two units meets the clock as well. Every
