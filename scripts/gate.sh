@@ -73,7 +73,7 @@ check_unit() {
   mkdir -p "$work"
   echo "gate: compiling $unit from ${netlist##*/}"
   iverilog -g2012 -I "$ROOT/dv/gate" -s "otf_gate_${name}_tb" -o "$work/sim.vvp" \
-    "$tb" "$netlist" "${models[@]}" > "$work/compile.log" 2>&1 \
+    "$ROOT/rtl/common/otf_pkg.sv" "$tb" "$netlist" "${models[@]}" > "$work/compile.log" 2>&1 \
     || { grep -v "sorry: ifnone" "$work/compile.log" | head -20; fail "$unit does not compile"; }
 
   echo "gate: simulating $unit"

@@ -6,9 +6,7 @@ module otf_gate_egress_tb;
 
   `include "otf_gate_harness.svh"
 
-  // Skip the bank bits of the status vector (event_in_bank, event_out_bank, event_drop_bank).
-  // They qualify a pulse and come from data registers that are not reset.
-  localparam logic [65:0] StatQualifiers = 66'h2a0;
+  initial expect_bits("stat", $bits(u_dut.stat), $bits(otf_pkg::stat_t));
 
   // Keep every upstream handshake idle
   otf_syn_egress u_dut (
@@ -41,7 +39,7 @@ module otf_gate_egress_tb;
     check_known("slot_done_ready", u_dut.slot_done_ready);
     check_known("ret_ready", u_dut.ret_ready);
     check_known("out_valid", u_dut.out_valid);
-    check_known("stat", u_dut.stat & ~StatQualifiers);
+    check_known("stat", u_dut.stat & ~stat_qualifiers());
     check_known("idle", u_dut.idle);
   endtask
 

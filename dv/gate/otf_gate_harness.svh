@@ -34,6 +34,17 @@ task automatic check_known(input string name, input logic [MaxBits-1:0] value);
   unknown_count++;
 endtask
 
+// Bank bits of the status vector
+// They select the bank of a pulse and come from data registers that are not reset, so they are left out.
+function automatic otf_pkg::stat_t stat_qualifiers();
+  otf_pkg::stat_t bits;
+  bits = '0;
+  bits.event_in_bank = 1'b1;
+  bits.event_out_bank = 1'b1;
+  bits.event_drop_bank = 1'b1;
+  return bits;
+endfunction
+
 // Stop on a netlist built at another size
 task automatic expect_bits(input string name, input int bits, input int expected);
   if (bits != expected) begin

@@ -6,9 +6,7 @@ module otf_gate_ingress_tb;
 
   `include "otf_gate_harness.svh"
 
-  // Skip the bank bits of the status vector (event_in_bank, event_out_bank, event_drop_bank).
-  // They qualify a pulse and come from data registers that are not reset.
-  localparam logic [65:0] StatQualifiers = 66'h2a0;
+  initial expect_bits("stat", $bits(u_dut.stat), $bits(otf_pkg::stat_t));
 
   // Keep the links quiet and the data path disabled, as after power-on
   otf_syn_ingress u_dut (
@@ -43,7 +41,7 @@ module otf_gate_ingress_tb;
     check_known("lane_valid", u_dut.lane_valid);
     check_known("lane_eoe", u_dut.lane_eoe);
     check_known("ev_valid", u_dut.ev_valid);
-    check_known("stat", u_dut.stat & ~StatQualifiers);
+    check_known("stat", u_dut.stat & ~stat_qualifiers());
     check_known("idle", u_dut.idle);
   endtask
 
