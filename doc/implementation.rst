@@ -259,7 +259,7 @@ registers is now in admission (597 ps), and its input side keeps 101 ps of the `
    ``otf_kfupd``, "837,104", 24, "108,660", 90, 183, 90, 417, ``u_minor.u_regime_d`` to ``kf_res``
    ``otf_refit``, "205,968", 45, "31,764", 531, 576, 540, 531, ``u_layer.corr_pre_q`` to ``u_layer.u_m.part_d_q``
    ``otf_select``, "69,177", 0, "10,173", 362, 678, 362, 395, ``count_q`` to ``track_ready``
-   ``otf_egress``, "22,168", 16, "7,358", 373, 373, 500, "1,292", ``slot_start_rec`` to ``u_queue.entry_q``
+   ``otf_egress``, "22,083", 16, "7,366", 399, 399, 472, "1,291", ``slot_start_rec`` to ``u_queue.entry_q``
    ``otf_sideband``, "96,426", 12, "16,608", 287, 543, 287, 975, ``wr_ptr_q`` to ``idle``
    ``otf_pvfind``, "218,260", 0, "28,075", 632, 678, 692, 632, ``u_mean.u_refine.p`` to ``u_mean.u_quotient.part_q``
    ``otf_cfg``, "67,761", 0, "9,576", 246, 246, 578, "1,218", ``cfg_dp_idle`` to ``u_bank.shadow_q``
@@ -454,7 +454,7 @@ Every run was made on a shared machine, so the times are wall-clock times under 
    :widths: 18, 28, 54
 
    ``otf_ingress``, Unit constraints and settings, "Routed with 0 DRC violations and setup met, FAIL on hold at WC and BC (third run)"
-   ``otf_egress``, Earlier shared set-up, Stopped in the first detailed-routing pass (third run). Placed on the unit settings since
+   ``otf_egress``, Unit constraints and settings, "Routed with 0 DRC violations and setup met, FAIL on hold at BC (fourth run)"
    ``otf_hitstore``, Earlier shared set-up, Stopped after the first detailed-routing pass (second run)
    ``otf_select``, Unit constraints and settings, "Stopped in the first detailed-routing pass at 20.4 GB, over the 20 GB that a run may take (first run)"
    "``otf_cfg``, ``otf_sideband``, ``otf_scan``, ``otf_hough``", Unit constraints and settings, "Not started, because only one layout at a time fits the 24 GB machine beside other work"
@@ -527,32 +527,33 @@ threads (``NUM_CORES=2``) or a smaller core at a higher ``CORE_UTILIZATION``, an
 otf_egress
 ~~~~~~~~~~
 
-The third run, on the shared set-up with ``NUM_CORES=6``, reached detailed routing 75 minutes after it
-started, with no setup violation and 250 hold buffers inserted after global routing. Its router was ended by
-the kernel for lack of memory at 40 % of the first pass (9.6 GB) while other builds shared the machine.
-Resumed from global routing, the first pass reached 80 % with 3,533 violations in 39 minutes at 10.7 GB, and
-the run was stopped to free the machine. No pass finished, so the run left no report with locations.
+The fourth run used the present constraint file and unit settings with ``NUM_CORES=4``, with unit builds and
+simulations beside it (``scripts/syn.sh pnr otf_egress``, 3,206 s from synthesis to the final report). It was
+routed to the end with no router violation and meets setup at both corners and hold at WC, but fails hold at
+BC on extracted parasitics.
 
-``otf_egress`` was then taken through the flow's ``place`` target with its unit constraints and settings
-(``NUM_CORES=2``). The run had a minimum output delay of 0 ps, so the hold figures were taken again on
-``3_place.odb`` with the final constraint file (-25 ps), on which placement does not depend.
-
-.. csv-table:: Floorplan and placement of ``otf_egress`` on the unit settings
+.. csv-table:: ``otf_egress``, fourth run (``make pnr``)
    :header: "Item", "Result"
-   :widths: 35, 65
+   :widths: 45, 55
 
-   Core area, "24,803 um2, effective utilization 0.301"
-   Pins, "226 on the left, 131 on the right and 66 on the bottom, as named in the unit file, of 6,588 slots on M4 and M5"
-   Layer adjustment stored for global routing, "M2 0.5, M3 0.35, M4 to M7 0.25, signals on M2 to M7, clock on M4 to M7"
-   Placement density, "Lower bound 0.40 with the padding, target 0.53, raised to 0.55 by the timing-driven placement"
-   Detailed placement, "0 padding violations, cell area 7690 um2 (31 %)"
-   "Worst setup slack, WC", "137 ps (``slot_start_rec`` to ``u_egress.u_queue.entry_q``), no violation"
-   Hold before clock tree synthesis (ideal clocks), "1066 endpoints at BC and 584 at WC, every one on a path from an input, worst -85 ps at BC (``ret_ret`` to ``ret_q``). The outputs meet hold with 31 ps at BC"
-   Time and memory, "About 25 minutes, 13 of them in macro placement under a load average of about 22, peak 0.85 GB"
-   Power grid, 88 ``PDN-0110`` warnings (no via between M4 and M5 at a macro edge)
+   Cells after synthesis, "22,083 and 16 macros"
+   Hold buffers, "1,596 in clock tree synthesis and 1 after global routing"
+   Router violations after each pass, "4,878, 312, 102, then 0"
+   Detailed routing, "39 minutes, peak 12.7 GB"
+   "Routed nets, router DRC violations", "26,123 and 0"
+   WC setup and hold on extracted parasitics, 119.5 ps and 26.6 ps
+   BC setup and hold on extracted parasitics, 355.1 ps and -43.3 ps
+   Hold endpoints failing on extracted parasitics (``scripts/syn.sh ports otf_egress``), "None at WC, 1,136 at BC, every one on a path from an input to a flop"
+   Outputs and paths between registers at BC, "Hold met, 33.5 ps and 6.7 ps"
+   Design area and utilization, "7,972 um2, 32.1 %"
+   Start from X (``scripts/gate.sh otf_egress final``), PASS
+   Result, "FAIL on hold at BC"
 
-After clock tree synthesis the inputs keep the 135 ps spread as skew at both corners (see Hold at the ports),
-so they will need hold buffers at WC and BC.
+The worst path runs from ``slot_start_rec[25]`` through two hold buffers and the input buffer to
+``rec_q[0][25]`` and arrives 43 ps before the 135 ps insertion spread plus the flop's hold time. As on
+``otf_ingress``, the hold repair before routing left one endpoint failing on estimated wires, so the routed
+wires are faster than the estimates on these input nets. The estimates of individual nets were not compared
+on this run.
 
 otf_hitstore
 ~~~~~~~~~~~~
@@ -589,7 +590,8 @@ Open items
    :widths: 28, 72
 
    ``otf_ingress`` fails hold, "Hold repair that holds on extracted wires: a hold margin for the repair before routing of about the 135 ps by which the estimate exceeded the extraction on the macro nets (with a buffer limit above the flow's 20 %), or a repair after routing whose changes the router takes incrementally (-77.5 ps at WC, -121.1 ps at BC)"
-   "``otf_egress``, ``otf_hitstore`` not routed", "A layout on the unit constraints and settings, which have not been routed on these units. The router needs about 17 GB and several hours, alone on the machine"
+   ``otf_egress`` fails hold, "The same hold repair as ``otf_ingress`` needs, for -43.3 ps at BC on 1,136 input endpoints"
+   ``otf_hitstore`` not routed, "A layout on the unit constraints and settings, which have not been routed on this unit. The router needs about 17 GB and an hour or more"
    ``otf_select`` not routed, "A second run whose router stays under 20 GB, with fewer router threads or a smaller core"
    "``otf_cfg``, ``otf_sideband``, ``otf_scan``, ``otf_hough`` not laid out", "A first layout of each, one at a time"
    "``otf_geom``, ``otf_kfsched``, ``otf_kfupd``, ``otf_refit``, ``otf_pvfind`` not laid out", A larger machine or a longer ``PNR_TIMEOUT``
@@ -603,7 +605,7 @@ Not run
 
 * Synthesis of the whole block to a result.
 * A layout that passes ``signoff.rpt``.
-* Sign-off timing on extracted parasitics of any unit other than ``otf_ingress``.
-* The start from X on a netlist after layout of any unit other than ``otf_ingress``.
+* Sign-off timing on extracted parasitics of any unit other than ``otf_ingress`` and ``otf_egress``.
+* The start from X on a netlist after layout of any unit other than ``otf_ingress`` and ``otf_egress``.
 * A top-level test on a netlist of the whole block at full size, because no such netlist exists, or on ASAP7
   cells. Only ``smoke`` was run on the generic netlist of the reduced build.
