@@ -1062,13 +1062,16 @@ def shift_apb(folder, addresses, cycles):
     write_lines(path, header + [" ".join(item) for item in items])
 
 
-def count_injected(folder, events):
-    """Events cut by a reset were opened before it, so EVENTS_IN counts them."""
+def count_injected(folder, events, reset_number):
+    """Events cut by a reset were opened before it, so EVENTS_IN counts them until a presetn clears it."""
+    reset_cycle = ctrl_cycles(folder, "RST_N", 0)[reset_number]
+    clear = min([c for c in ctrl_cycles(folder, "PRESETN", 0) if c > reset_cycle], default=math.inf)
     path = os.path.join(folder, "apb.vec")
     out = []
     for line in read_lines(path):
         parts = line.split()
-        if len(parts) >= 5 and parts[1] == "R" and int(parts[2], 16) == regs.COUNTERS["EVENTS_IN"]:
+        if len(parts) >= 5 and parts[1] == "R" and int(parts[2], 16) == regs.COUNTERS["EVENTS_IN"] \
+                and int(parts[0]) < clear:
             parts[3] = format(int(parts[3], 16) + events, "08x")
             line = " ".join(parts)
         out.append(line)
@@ -1120,7 +1123,7 @@ def apply_tweaks(folder, case, injected):
     for number, spec, events in injected:
         inject_events(folder, number, spec, events)
         if spec.get("counted", True):
-            count_injected(folder, len(events))
+            count_injected(folder, len(events), number)
     for tweak in case.get("tweaks", []):
         kind = tweak["kind"]
         if kind in LOAD_TWEAKS:

@@ -839,6 +839,46 @@ def test_vectors():
     check(len(expected) == len(lines["expect"]), "expected words returned")
 
 
+def test_status_reads():
+    section("STATUS after resets")
+    geometry, registers, event = single_track_setup()
+    geometry.table = {hit.module_id: geometry.table[hit.module_id] for hit in event.hits}
+    status = {"op": "R", "addr": regs.STATUS}
+    scenario = vectors.Scenario("status", geometry, {}, [
+        vectors.Config(writes=registers, geometry=True),
+        vectors.Events([event]),
+        vectors.Reset(datapath=True, length=1, after_start=0,
+                      after=[dict(status), {"op": "wait", "cycles": 63}, dict(status), dict(status)]),
+        vectors.Reset(datapath=False, apb=True, length=1, after_start=6, after=[dict(status)]),
+    ])
+    with tempfile.TemporaryDirectory() as folder:
+        vectors.write_case(scenario, folder)
+        lines = {}
+        for name in ("apb", "ctrl"):
+            with open(os.path.join(folder, name + ".vec")) as handle:
+                lines[name] = [line.split() for line in handle if not line.startswith("#")]
+
+    # Read each STATUS line as its completion edge, value and mask
+    releases = [int(item[0]) for item in lines["ctrl"] if item[1] == "RST_N" and item[2] == "1"]
+    first_high = releases[-1] + 1
+    reads = [(int(item[0]) + vectors.APB_DONE, int(item[3], 16), int(item[4], 16))
+             for item in lines["apb"] if item[1] == "R" and int(item[2], 16) == regs.STATUS]
+    after = [read for read in reads if read[0] > first_high]
+    idle = regs.STATUS_DP_IDLE
+    bank = 1 << regs.STATUS_ACTIVE_BANK_BIT
+    check(len(after) == 5, "four STATUS reads after the rst_n pulse, one of them at the end")
+    check(after[0][0] == first_high + 2, "first read's setup cycle ends at the first edge with rst_n high")
+    check(after[0][2] & idle and not after[0][1] & idle, "DP_IDLE compared as 0 right after the pulse")
+    check(not after[0][2] & (regs.STATUS_ENABLED | regs.STATUS_DP_IN_RESET),
+          "ENABLED and DP_IN_RESET left out right after the pulse")
+    check(after[1][0] == first_high + regs.DP_CLEAR_READ_LAST and after[1][2] & idle and not after[1][1] & idle,
+          "DP_IDLE compared as 0 in the read that completes 69 edges after the release")
+    check(after[2][2] & idle and after[2][1] & idle, "DP_IDLE compared as 1 once the clear is over")
+    check(all(read[2] & bank and read[1] & bank for read in after), "bank 1 active in every read")
+    check(after[3][2] & regs.STATUS_ENABLED and not after[3][1] & regs.STATUS_ENABLED,
+          "ENABLED compared as 0 after presetn")
+
+
 def test_edits():
     section("link edits")
     geometry = gen.build_geometry(8)
@@ -1477,8 +1517,8 @@ def test_three_sector():
 
 def main():
     tests = [test_formats, test_geom, test_hough, test_kfupd, test_kfsched, test_backend, test_pvfind,
-             test_registers, test_ingress, test_chain, test_edits, test_vectors, test_vertex_mode,
-             test_scenarios, test_three_sector, test_sideband, test_sideband_pair]
+             test_registers, test_ingress, test_chain, test_edits, test_vectors, test_status_reads,
+             test_vertex_mode, test_scenarios, test_three_sector, test_sideband, test_sideband_pair]
     for test in tests:
         try:
             test()

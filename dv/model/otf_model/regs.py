@@ -21,6 +21,9 @@ STATUS_LATE_LINKS_LSB = 16
 STATUS_CHECK_MASK = 0x0FFF001F
 STATUS_LATE_LINKS_BIT = 16
 
+# Last completion edge of a read that shows DP_IDLE at 0, counted from the first edge that samples rst_n high
+DP_CLEAR_READ_LAST = 69
+
 CTRL_ENABLE = 1 << 0
 CTRL_COMMIT = 1 << 1
 CTRL_CLEAR_COUNTERS = 1 << 2

@@ -11,6 +11,10 @@ from .chain import Chain
 RESET_CYCLES = 16
 RESET_SETTLE = 96
 APB_CYCLES = 4
+APB_DONE = 3
+# The specification gives no edge at which ENABLED, DP_IN_RESET and COMMIT_PENDING settle after rst_n, so a
+# STATUS read from the model compares them only from this many edges after the release
+STATUS_SETTLE = 8
 DRAIN_CYCLES = 2400
 DRAIN_PER_WORD = 2
 END_MARGIN = 4000
@@ -151,6 +155,8 @@ class _Writer:
         self.primed = [[] for _ in range(fmt.NUM_LINKS)]
         self.written_shadows = set()
         self.drained = True
+        self.moved_back = False
+        self.dp_release = RESET_CYCLES + 1
         self.rng = random.Random(scenario.seed)
         self.model = Chain(scenario.geometry.table, scenario.geometry.blk_layer)
 
@@ -202,6 +208,31 @@ class _Writer:
             return model.geo_data[(addr - regs.GEO_DATA_BASE) // 4]
         raise ValueError("the model holds no read value for {:04x}".format(addr))
 
+    def status_read(self, done):
+        """Value and check mask of a STATUS read that completes at edge done."""
+        since = done - self.dp_release
+        if since < 0:
+            raise ValueError("{}: the model gives no STATUS while rst_n is low".format(self.scenario.name))
+        idle = self.drained and not self.moved_back
+        value = self.model.active << regs.STATUS_ACTIVE_BANK_BIT
+        mask = 1 << regs.STATUS_ACTIVE_BANK_BIT
+
+        # spec: DP_IDLE stays 0 through the Hough clear, and is 1 after it with nothing opened since
+        if since <= regs.DP_CLEAR_READ_LAST:
+            mask |= regs.STATUS_DP_IDLE
+        elif idle:
+            value |= regs.STATUS_DP_IDLE
+            mask |= regs.STATUS_DP_IDLE
+
+        # Compare the other fields once they have settled
+        if since >= STATUS_SETTLE:
+            if self.model.enabled:
+                value |= regs.STATUS_ENABLED
+            mask |= regs.STATUS_ENABLED | regs.STATUS_DP_IN_RESET
+            if idle:
+                mask |= regs.STATUS_COMMIT_PENDING
+        return value, mask
+
     def merge(self, addr, data, strobe):
         """Value of a write after its byte strobes, from the bytes the register keeps."""
         if strobe == 0xF:
@@ -225,6 +256,10 @@ class _Writer:
             addr = item["addr"]
             strobe = item.get("strobe", 0xF)
             prot = item.get("prot", 0)
+            if op == "R" and addr == regs.STATUS and item.get("data", "model") == "model":
+                value, mask = self.status_read(self.apb_cycle + APB_DONE)
+                self.read(addr, value, mask & item.get("mask", 0xFFFFFFFF), prot=prot)
+                continue
             if item.get("data") == "model":
                 item = dict(item, data=self.model_read(addr))
             if op == "W":
@@ -245,7 +280,9 @@ class _Writer:
             raise ValueError("{}: accesses at {} overlap the access that ends at {}".format(
                 self.scenario.name, start, self.apb_busy))
         self.apb_cycle = start
+        self.moved_back = phase.at < 0
         self.accesses(phase.accesses)
+        self.moved_back = False
         # Accesses moved back let the next phase start behind them, inside the stalls of the phase before
         if phase.at:
             self.cycle = self.apb_cycle + 32
@@ -278,6 +315,7 @@ class _Writer:
             self.ctrl.append("{} RST_N 0".format(start))
             self.ctrl.append("{} RST_N 1".format(start + phase.length))
             self.need_primer = True
+            self.dp_release = start + phase.length + 1
         if phase.apb:
             self.ctrl.append("{} PRESETN 0".format(start))
             self.ctrl.append("{} PRESETN 1".format(start + phase.length))
@@ -288,6 +326,8 @@ class _Writer:
             self.model.reset_datapath()
         elif phase.apb:
             self.model.reset_apb()
+        if phase.datapath:
+            self.drained = True
         if phase.during:
             if phase.apb:
                 raise ValueError("{}: no access is taken while presetn is low".format(self.scenario.name))
@@ -300,8 +340,6 @@ class _Writer:
             self.apb_cycle = start + phase.length + phase.after_start
             self.accesses(phase.after)
         self.cycle = max(start + phase.length + RESET_SETTLE, self.apb_cycle)
-        if phase.datapath:
-            self.drained = True
         self.apb_cycle = self.cycle
         self.link_free = [max(t, self.cycle) for t in self.link_free]
 
