@@ -181,6 +181,21 @@ unevenly over the layers (one to five blocks each, every block owned).
    * - ``reset_both``
      - Both resets together with two events in flight. From 100 cycles after them STATUS, the shadows and
        BLOCK_LAYER must read their power-on values, and after the table is loaded again the events must use the reset values of bank 0
+   * - ``reset_dp_pulse``
+     - ``rst_n`` low for one cycle on an idle block. STATUS is read in the access whose setup cycle ends at the
+       first edge that samples ``rst_n`` high and in the access that completes 69 edges after that edge, and
+       DP_IDLE must read 0 in both and 1 in the read after them. A BLOCK_LAYER write and a table read command
+       in between must end with PSLVERR
+   * - ``reset_both_pulse``
+     - Both resets low together for one cycle on an idle block with bank 1 active after three commits. No
+       assertion may fire, STATUS must show bank 0, and the shadows, BLOCK_LAYER and the events after the
+       table is loaded again must have their power-on values
+   * - ``reset_pulses``
+     - One-cycle resets in mid-traffic: ``rst_n`` alone and ``presetn`` alone, first with bank 1 and then with
+       bank 0 active, and both together, first with bank 0 and then with bank 1 active. Each ``rst_n`` cuts
+       the events on the links, and each ``presetn`` alone comes while events are in the back end. An access
+       starts in the first cycle after each reset, a STATUS read after ``rst_n`` alone and an ID read
+       presented as ``presetn`` rises, and DP_IDLE must read 0 up to 69 edges after each ``rst_n``
    * - ``apb_strobes``
      - Unmapped, unaligned and read-only addresses, GEO_CMD values other than 1 and 2, byte strobes on
        shadows, GEO_CMD and CTRL, a clamp after the strobe merge and a nonzero ``pprot`` on every access. The
@@ -629,10 +644,14 @@ A case file can set these fields beside its phases and tweaks.
        ``addr``, ``data`` and optionally ``strobe``, ``prot``, ``mask`` and ``cycles``. A read without
        ``data``, or with ``"model"``, expects the model's value, ``"module"`` with ``module`` names a loaded
        module by its place, and ``"model": false`` keeps a write from the model. ``at`` moves the accesses
-       back into the phase before, and the next phase then starts behind them
+       back into the phase before, and the next phase then starts behind them. For a STATUS read the model
+       gives the fields that the specification fixes at its completion edge: the active bank, DP_IDLE at 0
+       up to 69 edges after the first edge that samples ``rst_n`` high and at 1 later while nothing is in
+       flight, and ENABLED, DP_IN_RESET and COMMIT_PENDING from 8 edges after that edge
    * - ``length``, ``at``, ``during``, ``after`` of a reset phase
      - The reset's length in cycles, a start moved back into the beats of the phase before, accesses made
-       while ``rst_n`` alone is low, and accesses from ``after_start`` cycles after the release (2 by default)
+       while ``rst_n`` alone is low, and accesses from ``after_start`` cycles after the release (2 by default).
+       With ``after_start`` at 0 the setup cycle of the first access is the first cycle with ``rst_n`` high
    * - ``geometry`` of a config phase
      - Loads BLOCK_LAYER and the table again, as after a reset of both domains
    * - ``edits`` of an events phase

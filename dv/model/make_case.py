@@ -1063,7 +1063,7 @@ def shift_apb(folder, addresses, cycles):
 
 
 def count_injected(folder, events, reset_number):
-    """Events cut by a reset were opened before it, so EVENTS_IN counts them until a presetn clears it."""
+    """Events cut by a reset were opened before it, so EVENTS_IN counts them after it until a presetn clears it."""
     reset_cycle = ctrl_cycles(folder, "RST_N", 0)[reset_number]
     clear = min([c for c in ctrl_cycles(folder, "PRESETN", 0) if c > reset_cycle], default=math.inf)
     path = os.path.join(folder, "apb.vec")
@@ -1071,7 +1071,7 @@ def count_injected(folder, events, reset_number):
     for line in read_lines(path):
         parts = line.split()
         if len(parts) >= 5 and parts[1] == "R" and int(parts[2], 16) == regs.COUNTERS["EVENTS_IN"] \
-                and int(parts[0]) < clear:
+                and reset_cycle < int(parts[0]) < clear:
             parts[3] = format(int(parts[3], 16) + events, "08x")
             line = " ".join(parts)
         out.append(line)
