@@ -646,8 +646,9 @@ A case file can set these fields beside its phases and tweaks.
        module by its place, and ``"model": false`` keeps a write from the model. ``at`` moves the accesses
        back into the phase before, and the next phase then starts behind them. For a STATUS read the model
        gives the fields that the specification fixes at its completion edge: the active bank, DP_IDLE at 0
-       up to 69 edges after the first edge that samples ``rst_n`` high and at 1 later while nothing is in
-       flight, and ENABLED, DP_IN_RESET and COMMIT_PENDING from 8 edges after that edge
+       from 2 to 69 edges after the first edge that samples ``rst_n`` high and at 1 later while nothing is
+       in flight, and ENABLED, DP_IN_RESET and COMMIT_PENDING from 8 edges after that edge. A read that
+       completes earlier after a release is refused
    * - ``length``, ``at``, ``during``, ``after`` of a reset phase
      - The reset's length in cycles, a start moved back into the beats of the phase before, accesses made
        while ``rst_n`` alone is low, and accesses from ``after_start`` cycles after the release (2 by default).

@@ -21,7 +21,9 @@ STATUS_LATE_LINKS_LSB = 16
 STATUS_CHECK_MASK = 0x0FFF001F
 STATUS_LATE_LINKS_BIT = 16
 
-# Last completion edge of a read that shows DP_IDLE at 0, counted from the first edge that samples rst_n high
+# Completion edges of the reads that show DP_IDLE at 0, counted from the first edge that samples rst_n high.
+# The first samples STATUS at the edge before the data path leaves reset, so it sees the reset in effect.
+DP_CLEAR_READ_FIRST = 2
 DP_CLEAR_READ_LAST = 69
 
 CTRL_ENABLE = 1 << 0

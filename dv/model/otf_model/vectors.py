@@ -211,8 +211,9 @@ class _Writer:
     def status_read(self, done):
         """Value and check mask of a STATUS read that completes at edge done."""
         since = done - self.dp_release
-        if since < 0:
-            raise ValueError("{}: the model gives no STATUS while rst_n is low".format(self.scenario.name))
+        if since < regs.DP_CLEAR_READ_FIRST:
+            raise ValueError("{}: the model gives no STATUS of a read that completes at {}, before the data path "
+                             "leaves reset".format(self.scenario.name, done))
         idle = self.drained and not self.moved_back
         value = self.model.active << regs.STATUS_ACTIVE_BANK_BIT
         mask = 1 << regs.STATUS_ACTIVE_BANK_BIT
