@@ -866,7 +866,7 @@ def test_status_reads():
     after = [read for read in reads if read[0] > first_high]
     idle = regs.STATUS_DP_IDLE
     bank = 1 << regs.STATUS_ACTIVE_BANK_BIT
-    check(len(after) == 5, "four STATUS reads after the rst_n pulse, one of them at the end")
+    check(len(after) == 5, "three STATUS reads after the rst_n pulse, one after presetn and the closing read")
     check(after[0][0] == first_high + 2, "first read's setup cycle ends at the first edge with rst_n high")
     check(after[0][2] & idle and not after[0][1] & idle, "DP_IDLE compared as 0 right after the pulse")
     check(not after[0][2] & (regs.STATUS_ENABLED | regs.STATUS_DP_IN_RESET),
