@@ -39,9 +39,11 @@ handshake idle, releases the resets and samples the control outputs at every fal
    ``otf_pvfind``, "``in_ready``, ``out_tvalid``, ``stat``, ``idle``"
 
 An output that is read only together with its own valid or enable, and comes from a register or RAM without
-reset, is left out. The ``event_in_bank`` and ``event_out_bank`` bits of ``stat`` are left out in every unit,
-because they select the bank of a pulse and are read only with it (``otf_egress`` drives ``event_out_bank``
-from a data register without reset, which the first run found at X). ``otf_hitstore`` has no control output
+reset, is left out. The bank bits of ``stat`` (``event_in_bank``, ``event_out_bank`` and ``event_drop_bank``)
+are left out in ``otf_egress`` and ``otf_ingress``, because they select the bank of a pulse and are read only
+with it (``otf_egress`` drives ``event_drop_bank`` from a data register without reset). The harness builds
+that mask from the fields of ``stat_t`` in the package, which ``scripts/gate.sh`` compiles with every
+testbench, and both testbenches stop on a status vector of another width. ``otf_hitstore`` has no control output
 and no testbench. The probes in the last column are single runs that no make target repeats.
 
 .. csv-table:: Outputs left out and the drive of each testbench
@@ -66,10 +68,11 @@ Icarus reads the hierarchical netlists as the flow writes them: 96 modules of ``
    :header: "Unit", "Netlist", "Result"
    :widths: 18, 52, 30
 
-   ``otf_egress``, ``1_2_yosys.v`` of the unit synthesis, "PASS (22,168 cells)"
+   ``otf_egress``, ``1_2_yosys.v`` of the synthesis of its fourth layout, "PASS (22,083 cells)"
+   ``otf_egress``, "``6_final.v`` of its fourth layout, with 1,597 hold buffers (``scripts/gate.sh otf_egress final``)", PASS
    ``otf_ingress``, ``1_2_yosys.v`` of the unit synthesis, "PASS (26,993 cells)"
    ``otf_ingress``, "``6_final.v`` of its third layout, with 5,014 hold buffers (``scripts/gate.sh otf_ingress final``)", PASS
-   ``otf_cfg``, ``1_2_yosys.v`` of the unit synthesis, "PASS (66,901 cells)"
+   ``otf_cfg``, ``1_2_yosys.v`` of the unit synthesis, "PASS (67,761 cells)"
    ``otf_select``, ``1_2_yosys.v`` of the unit synthesis, "PASS (69,177 cells)"
    ``otf_scan``, ``1_2_yosys.v`` of the unit synthesis at 8 columns, "PASS (88,725 cells)"
    ``otf_hough``, ``1_2_yosys.v`` of the unit synthesis at 8 columns, "PASS (94,851 cells)"
