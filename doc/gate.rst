@@ -73,11 +73,11 @@ Icarus reads the hierarchical netlists as the flow writes them: 96 modules of ``
    ``otf_ingress``, ``1_2_yosys.v`` of the unit synthesis, "PASS (26,993 cells)"
    ``otf_ingress``, "``6_final.v`` of its third layout, with 5,014 hold buffers (``scripts/gate.sh otf_ingress final``)", PASS
    ``otf_cfg``, ``1_2_yosys.v`` of the unit synthesis, "PASS (67,761 cells)"
-   ``otf_select``, ``1_2_yosys.v`` of the unit synthesis, "PASS (69,177 cells)"
+   ``otf_select``, ``1_2_yosys.v`` of the unit synthesis, "PASS (69,198 cells)"
    ``otf_scan``, ``1_2_yosys.v`` of the unit synthesis at 8 columns, "PASS (88,725 cells)"
    ``otf_hough``, ``1_2_yosys.v`` of the unit synthesis at 8 columns, "PASS (94,851 cells)"
    ``otf_geom``, ``1_2_yosys.v`` of the unit synthesis, "PASS (166,586 cells)"
-   ``otf_pvfind``, ``1_2_yosys.v`` of the unit synthesis, "PASS (218,260 cells)"
+   ``otf_pvfind``, ``1_2_yosys.v`` of the unit synthesis, "PASS (218,792 cells)"
    ``otf_kfsched``, ``1_2_yosys.v`` of the unit synthesis, "PASS (586,480 cells)"
    ``otf_refit``, "``1_2_yosys.v`` of the unit synthesis, every module kept", "PASS (205,968 cells)"
    ``otf_kfupd``, "``1_2_yosys.v`` of the unit synthesis, every module kept", "PASS (837,104 cells)"

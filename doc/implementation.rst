@@ -258,10 +258,10 @@ registers is now in admission (597 ps), and its input side keeps 101 ps of the `
    ``otf_kfsched``, "586,480", 342, "161,417", 101, 101, 180, 597, ``cand_beat`` to ``u_admit.counts_q``
    ``otf_kfupd``, "837,104", 24, "108,660", 90, 183, 90, 417, ``u_minor.u_regime_d`` to ``kf_res``
    ``otf_refit``, "205,968", 45, "31,764", 531, 576, 540, 531, ``u_layer.corr_pre_q`` to ``u_layer.u_m.part_d_q``
-   ``otf_select``, "69,177", 0, "10,173", 362, 678, 362, 395, ``count_q`` to ``track_ready``
+   ``otf_select``, "69,198", 0, "10,171", 288, 716, 349, 288, ``u_predict.len_q`` to ``u_predict.u_zc.part_q``
    ``otf_egress``, "22,083", 16, "7,366", 399, 399, 472, "1,291", ``slot_start_rec`` to ``u_queue.entry_q``
    ``otf_sideband``, "96,426", 12, "16,608", 287, 543, 287, 975, ``wr_ptr_q`` to ``idle``
-   ``otf_pvfind``, "218,260", 0, "28,075", 632, 678, 692, 632, ``u_mean.u_refine.p`` to ``u_mean.u_quotient.part_q``
+   ``otf_pvfind``, "218,792", 0, "28,116", 678, 678, 692, 767, ``in_word`` to ``u_out.fifo_q``
    ``otf_cfg``, "67,761", 0, "9,576", 246, 246, 578, "1,218", ``cfg_dp_idle`` to ``u_bank.shadow_q``
 
 Every unit meets 480 MHz at the slow corner before placement with the port budgets of its constraint file,
