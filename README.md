@@ -139,7 +139,7 @@ given in `doc/verification.rst` and `doc/implementation.rst`.
 | Unit synthesis, slow corner | 480 MHz, 208 ps between registers | every unit met at its ports, every measured path between registers 417 ps (otf_kfupd) or more | `make synth` |
 | Whole-block synthesis | 480 MHz | no result, the run was stopped before mapping | `make synth-top` |
 | Unit layout | sign-off passes | no unit passes (see Layout) | `make pnr` |
-| Start from X | every control output known | passes on the synthesized netlists of 11 units and the routed otf_ingress | `make gate` |
+| Start from X | every control output known | passes on the synthesized netlists of 11 units and the routed otf_ingress and otf_egress | `make gate` |
 | Gate-level top case | bit-exact | `smoke` passes on a generic reduced netlist | `make gate-top` |
 | CI time | 30-minute aim | missed: on cfe59d6 lint, formal (1,407 s), elab, test (2,253 s) and coverage passed, and mutants had 57 of 62 rows done (none survived but the waived M35) after 47 minutes | `.ci/run` |
 
@@ -148,16 +148,17 @@ given in `doc/verification.rst` and `doc/implementation.rst`.
 Layout runs unit by unit, with the Hough array and the scan at 8 columns, because several units alone exceed
 40,000 cells. `make pnr` lays out otf_select, otf_cfg, otf_egress, otf_hitstore, otf_ingress, otf_sideband,
 otf_scan and otf_hough and prints one row per unit from its sign-off report. Every unit has its own constraint file and
-layout settings. Only otf_ingress has been routed with them, otf_select has reached detailed routing with them, and otf_egress has been placed with them.
+layout settings. otf_ingress and otf_egress have been routed with them, and otf_select has reached detailed
+routing with them.
 
 | Unit | Cells | Layout |
 |---|---|---|
 | otf_ingress | 26,993 | Routed with 0 DRC violations and setup met, fails hold at both corners on the inputs to its FIFO macros (miss after three runs) |
-| otf_egress | 22,168 | Stopped in detailed routing on the earlier shared set-up (miss after three runs) |
+| otf_egress | 22,083 | Routed with 0 DRC violations, setup met at both corners and hold at WC, fails hold at BC by up to 43 ps on 1,136 input endpoints (miss after four runs) |
 | otf_hitstore | 13,881 | Stopped in detailed routing on the earlier shared set-up (miss after two runs) |
 | otf_select | 69,177 | Placed, clock tree and global routing in 21 minutes, stopped in the first detailed-routing pass when the router passed the 20 GB limit (first run) |
 | otf_cfg, otf_sideband, otf_scan, otf_hough | 66,901, 96,426, 88,725, 94,851 | Not started, because only one layout at a time fits the 24 GB machine, and a run of these sizes needs the whole machine for more than two hours |
-| otf_geom, otf_kfsched, otf_kfupd, otf_refit, otf_pvfind | 166,586, 586,480, 837,104, 205,968, 218,260 | Not laid out, because a layout above about 150,000 cells does not finish within the four-hour `PNR_TIMEOUT` |
+| otf_geom, otf_kfsched, otf_kfupd, otf_refit, otf_pvfind | 166,586, 586,480, 837,104, 205,968, 218,792 | Not laid out, because a layout above about 150,000 cells does not finish within the four-hour `PNR_TIMEOUT` |
 
 ## Known issues
 
@@ -210,13 +211,14 @@ layout settings. Only otf_ingress has been routed with them, otf_select has reac
   so a flagged track is not checked to be positive semidefinite (`doc/kalman.rst`, Checks).
 - Several port paths keep less than 208 ps within their budgets, the least being the worker's result (90 ps).
   The whole block has no synthesis result, because its last run was stopped.
-- otf_pvfind (218,260 cells) is not laid out. It is above the size at which a unit layout finishes within
+- otf_pvfind (218,792 cells) is not laid out. It is above the size at which a unit layout finishes within
   `PNR_TIMEOUT`, mostly because of its 20,622 flops and the shifter that selects the chosen window.
 - `make pnr` does not pass. otf_ingress, routed with 0 violations on the present constraint file, fails hold
   by up to 121 ps at BC on the paths from its link inputs to the FIFO macros, because the hold repair before
-  routing sees these nets through wire estimates far larger than the extracted wires. otf_egress and
-  otf_hitstore stopped in routing on the earlier set-up, and four units were not started
-  (`doc/implementation.rst`, Layout results).
+  routing sees these nets through wire estimates far larger than the extracted wires. otf_egress, routed with
+  0 violations on its unit set-up, fails hold at BC by up to 43 ps on 1,136 paths from its inputs to flops,
+  where the repair before routing left one endpoint failing on estimated wires. otf_hitstore stopped in
+  routing on the earlier set-up, and four units were not started (`doc/implementation.rst`, Layout results).
 - The port hold checks assume that the top-level clock tree keeps neighbouring registers within each unit's
   insertion spread. No top-level tree exists to check it.
 - The port budgets come from synthesis runs with 625 ps on every port, except between the scan, the scheduler
@@ -265,7 +267,7 @@ layout settings. Only otf_ingress has been routed with them, otf_select has reac
   fix-undone check (`doc/design_review.rst`).
 
 Not run: a layout that passes sign-off, sign-off timing or a start from X after layout of any unit but
-otf_ingress, whole-block synthesis to a result, and a top-level test on a full-size or ASAP7 netlist.
+otf_ingress and otf_egress, whole-block synthesis to a result, and a top-level test on a full-size or ASAP7 netlist.
 
 ## Folders
 
