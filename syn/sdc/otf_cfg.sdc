@@ -20,3 +20,5 @@ input_budget 1235 {cfg_dp_idle cfg_stat cfg_late_valid cfg_late_links}
 # Geometry table of otf_geom
 output_budget 1180 {geotab_req geotab_we geotab_addr geotab_wdata}
 input_budget 959 {geotab_rvalid geotab_rdata}
+
+check_budgets

@@ -32,14 +32,20 @@ set output_hold_skew 0
 set input_delay_min 25
 set output_delay_min [expr {-$input_delay_min}]
 
-# Find every bit of the named ports. A misspelt port is an error, because
-# get_ports only warns and the port would be left without a budget.
+# Find every bit of the named ports and note it as budgeted. A misspelt port
+# is an error, because get_ports only warns and the port would be left without
+# a budget.
+set ::budgeted_ports [dict create]
+
 proc budget_ports { names } {
   set ports {}
   foreach name $names {
     set bits [get_ports -quiet $name]
     if { [llength $bits] == 0 } {
       error "no port $name in [current_design]"
+    }
+    foreach bit $bits {
+      dict set ::budgeted_ports [get_full_name $bit] 1
     }
     lappend ports {*}$bits
   }
@@ -64,4 +70,24 @@ proc output_budget { delay names } {
   set_output_delay -max $delay -clock clk_io $ports
   set_output_delay -min $::output_delay_min -clock clk_io $ports
   set_min_delay -ignore_clock_latency -to $ports $::output_hold_skew
+}
+
+# Check that every port but the clock has a budget
+#
+# Every unit file ends with this. A port that no budget names would otherwise
+# be left untimed without a warning.
+proc check_budgets {} {
+  set missing {}
+  foreach port [get_ports *] {
+    set name [get_full_name $port]
+    if { $name ne "clk" && ![dict exists $::budgeted_ports $name] } {
+      regsub {(\[[0-9]+\])+$} $name {} name
+      if { $name ni $missing } {
+        lappend missing $name
+      }
+    }
+  }
+  if { [llength $missing] > 0 } {
+    error "ports of [current_design] without a budget: [join $missing { }]"
+  }
 }

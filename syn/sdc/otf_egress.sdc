@@ -22,3 +22,5 @@ output_budget 1049 {out_valid out_word out_bank}
 input_budget 876 out_ready
 
 output_budget 948 {stat idle}
+
+check_budgets

@@ -19,3 +19,5 @@ input_budget 856 {lane_valid lane_hit lane_hbuf lane_bank lane_eoe}
 output_budget 1077 {geo_valid geo_idx geo_pos geo_ht geo_hbuf geo_eoe}
 
 output_budget 948 idle
+
+check_budgets

@@ -14,3 +14,5 @@ input_budget 1056 {geo_valid geo_idx geo_pos geo_hbuf}
 # Reads by otf_scan
 input_budget 1229 {hs_en hs_hbuf hs_addr}
 output_budget 1250 hs_data
+
+check_budgets

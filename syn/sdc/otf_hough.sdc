@@ -17,3 +17,5 @@ output_budget 1251 {bin_fill_done bin_fill_buf bin_fill_bin_full bin_rd_data}
 input_budget 1195 {bin_rd_en bin_rd_buf bin_rd_row bin_clr_en bin_clr_buf bin_clr_row}
 
 output_budget 948 {stat idle}
+
+check_budgets

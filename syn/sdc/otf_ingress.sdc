@@ -23,3 +23,5 @@ input_budget 940 {fill_hold fill_ready}
 
 # Status to otf_cfg
 output_budget 948 {stat idle}
+
+check_budgets

@@ -8,7 +8,7 @@ input_budget 448 rst_n
 input_budget 734 cfg_seed_cov
 
 # Candidates from otf_scan
-input_budget 603 {cand_valid cand_beat}
+input_budget 628 {cand_valid cand_beat}
 output_budget 955 cand_ready
 
 # Workers
@@ -23,3 +23,5 @@ input_budget 1067 track_ready
 input_budget 736 {refit_valid refit_cmd}
 
 output_budget 948 idle
+
+check_budgets

@@ -16,3 +16,5 @@ output_budget 675 {out_tdata out_tvalid out_tlast}
 input_budget 675 out_tready
 
 output_budget 948 {stat idle}
+
+check_budgets

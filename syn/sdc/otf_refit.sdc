@@ -20,3 +20,5 @@ input_budget 784 track_out_ready
 output_budget 1397 {refit_valid refit_cmd}
 
 output_budget 948 {stat idle}
+
+check_budgets

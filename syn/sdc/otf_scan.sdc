@@ -25,7 +25,9 @@ output_budget 966 {slot_start_valid slot_start_rec slot_done_valid slot_done_slo
 input_budget 882 {slot_start_ready slot_start_drop slot_start_slot slot_done_ready}
 
 # Candidates to otf_kfsched
-output_budget 1480 {cand_valid cand_beat}
+output_budget 1505 {cand_valid cand_beat}
 input_budget 1178 cand_ready
 
 output_budget 948 {stat idle}
+
+check_budgets

@@ -16,3 +16,5 @@ output_budget 1064 {ret_valid ret_ret}
 input_budget 941 ret_ready
 
 output_budget 948 stat
+
+check_budgets

@@ -20,3 +20,5 @@ input_budget 806 {rx_data rx_valid rx_last}
 output_budget 675 {tx_data tx_valid tx_last}
 
 output_budget 948 {stat idle}
+
+check_budgets
