@@ -61,10 +61,11 @@ lint:
 	if [ $$status != 0 ]; then grep -h -v "^- V" $(BUILD)/lint/lint-*.log | head -40; exit 1; fi
 	@echo "lint: clean"
 
-# Yosys reads the whole design and checks its structure
-# Each run peaks at about 5 GB, so ELAB_JOBS can hold fewer of them at once.
+# Port budgets of the unit constraint files, then Yosys reads the whole design and checks its structure
+# Each Yosys run peaks at about 5 GB, so ELAB_JOBS can hold fewer of them at once.
 ELAB_JOBS ?= 4
 elab:
+	@$(PYTHON) scripts/check_budgets.py
 	@mkdir -p $(BUILD)/elab
 	@pids=""; status=0; for b in $(BUILDS); do \
 		d0=$${b%/*}; rf=$${b#*/}; \

@@ -32,6 +32,7 @@ folder. Every run writes to ``build/syn/<unit>``.
    ``scripts/syn.sh pnr <unit>`` (``make pnr`` for every laid-out unit), "The whole flow to a routed and finished block, then the checks in ``signoff.rpt``"
    ``make pnr-report``, One row per unit from the ``signoff.rpt`` files already written
    ``scripts/syn.sh ports <unit>``, Setup and hold of the routed block at WC and BC against the current unit file (``ports.rpt``)
+   ``scripts/check_budgets.py`` (first step of ``make elab``), "Port budgets of every constraint file against the wrapper, the layout settings and the path budget table, without the flow (see Budget check)"
    ``scripts/gate.sh <unit>`` (``make gate``), "Start from X of a unit netlist in Icarus (Gate-level checks, Start from X)"
    ``scripts/gate_top.sh`` (``make gate-top``), "Top case ``smoke`` on a gate netlist of a reduced build (Gate-level checks, Top-level test on a netlist)"
 
@@ -81,7 +82,10 @@ Constraints
 Every unit has its own constraint file, ``syn/sdc/<unit>.sdc``, and the whole block has
 ``syn/sdc/otf_top.sdc``. Each file sets the clock insertion of its unit, sources the shared clock file
 ``syn/sdc/otf_clock.sdc`` and gives every port a maximum delay from the budget of its connection (see Paths
-between units).
+between units). The budget procedures of the clock file (``input_budget`` and ``output_budget``) take port
+names and fail on a name that the unit does not have. Every file ends with ``check_budgets``, which fails when
+a port other than ``clk`` has been left without a budget, so the flow stops at the first step that reads the
+file.
 
 .. csv-table:: Shared constraints (``syn/sdc/otf_clock.sdc``)
    :header: "Item", "Value"
@@ -162,22 +166,44 @@ and a port with several receivers takes the most demanding one. The worst path o
 port of that side, except between the scan, the scheduler and the refit stage, which take the needs of their
 own ports.
 
+The sideband unit has no run with 625 ps on every port. It sits between egress and the vertex finder and takes
+the budgets of that connection on both of its sides, and those of the link registers for its receive links.
+
+Budget check
+~~~~~~~~~~~~
+
+``scripts/check_budgets.py`` checks the constraint files without the flow, and ``make elab`` runs it first. It
+lists the ports of every wrapper and of ``otf_top`` with slang, and runs each constraint file in tclsh with
+stand-ins for the SDC commands, which record the delays that the budget procedures set. The check fails when
+any of the following holds:
+
+* A port other than ``clk`` has no budget, or an input has an output budget or the reverse.
+* A unit file names a port in ``OTF_PINS_LEFT``, ``OTF_PINS_RIGHT``, ``OTF_PINS_TOP`` or ``OTF_PINS_BOTTOM``
+  that its wrapper does not have.
+* A row of the path budget table (see Paths between units) does not add up, or its output or input delay
+  differs from that of a port it names in the constraint file of either end.
+* A file, a port list or a table row cannot be read, or slang or tclsh is missing.
+
+It prints a line per unit and per fault, and ends with ``budgets: clean`` or ``budgets: FAIL``.
+
 Paths between units
 -------------------
 
 The table gives the budget of every connection of ``otf_top``. The scan enters with its 32-column run, the
 size of ``otf_top``, and the Hough array with its 8-column run. In every row the driver's share, the wire and
-the receiver's share add up to 2083 ps. The budgets are those of the default build, in which the scheduler's
+the receiver's share add up to 2083 ps, so the output delay at the driver and the input delay at the receiver
+add up to 2133 ps, or 2183 ps with the 100 ps wire of the status flags. Where the two ends name a port
+differently, the Ports column gives the driver's name and then, after "to", the receiver's. The budgets are those of the default build, in which the scheduler's
 tracks pass through ``otf_refit`` on their way to ``otf_select``.
 
 .. csv-table:: Path budgets between units (ps)
    :header: "From", "To", "Ports", "Needs (driver, receiver)", "Shares (driver, receiver)", "Output delay at driver", "Input delay at receiver"
    :widths: 13, 13, 26, 14, 12, 11, 11
 
-   ``otf_cfg``, Every unit that reads the banks, "``cfg_enable``, ``cfg_active_bank``, bank fields, ``cfg_blk_layer``", "652, 1316 (``otf_kfsched``)", "684, 1349", 1399, 734
+   ``otf_cfg``, Every unit that reads the banks, "``cfg_enable``, ``cfg_active_bank``, ``cfg_bank``, ``cfg_blk_layer`` to ``cfg_*``", "652, 1316 (``otf_kfsched``)", "684, 1349", 1399, 734
    ``otf_cfg``, ``otf_geom``, "``geotab_req``, ``geotab_we``, ``geotab_addr``, ``geotab_wdata``", "652, 879", "903, 1130", 1180, 953
    ``otf_geom``, ``otf_cfg``, "``geotab_rvalid``, ``geotab_rdata``", "438, 652", "909, 1124", 1174, 959
-   Every unit with status, ``otf_cfg``, "``stat``, ``idle`` (100 ps wire)", "940 (``otf_kfsched``), 652", "1135, 848", 948, 1235
+   Every unit with status, ``otf_cfg``, "``stat``, ``idle`` to ``cfg_stat``, ``cfg_dp_idle`` (100 ps wire)", "940 (``otf_kfsched``), 652", "1135, 848", 948, 1235
    ``otf_ingress``, ``otf_geom``, ``lane_*``, "459, 879", "806, 1227", 1277, 856
    ``otf_ingress``, ``otf_scan``, "``ev_valid``, ``ev_rec``", "459, 717", "887, 1146", 1196, 937
    ``otf_scan``, ``otf_ingress``, "``ev_ready``, ``fill_release_*``", "717, 601", "1074, 959", 1009, 1124
@@ -189,31 +215,42 @@ tracks pass through ``otf_refit`` on their way to ``otf_select``.
    ``otf_hitstore``, ``otf_scan``, ``hs_data``, "350, 717", "833, 1200", 1250, 883
    ``otf_scan``, ``otf_egress``, "``slot_start_valid``, ``slot_start_rec``, ``slot_done_valid``, ``slot_done_slot``, ``slot_done_count``, ``slot_done_flags``", "717, 516", "1117, 916", 966, 1167
    ``otf_egress``, ``otf_scan``, "``slot_start_ready``, ``slot_start_drop``, ``slot_start_slot``, ``slot_done_ready``", "348, 717", "832, 1201", 1251, 882
-   ``otf_scan``, ``otf_kfsched``, "``cand_valid``, ``cand_beat``", "440, 1316", "553, 1430", 1480, 603
+   ``otf_scan``, ``otf_kfsched``, "``cand_valid``, ``cand_beat``", "440, 1316", "578, 1455", 1505, 628
    ``otf_kfsched``, ``otf_scan``, ``cand_ready``, "940, 717", "1128, 905", 955, 1178
    ``otf_kfsched``, ``otf_kfupd``, "``kf_req_valid``, ``kf_req``", "940, 629", "1172, 861", 911, 1222
    ``otf_kfupd``, ``otf_kfsched``, "``kf_res_valid``, ``kf_res``", "154, 1316", "435, 1598", 1648, 485
-   ``otf_kfsched``, ``otf_refit``, "``track_valid``, ``track_trk``", "289, 1383", "469, 1564", 1614, 519
-   ``otf_refit``, ``otf_kfsched``, ``track_in_ready``, "150 (estimate), 148", "1017, 1016", 1066, 1067
+   ``otf_kfsched``, ``otf_refit``, "``track_valid``, ``track_trk`` to ``track_in_valid``, ``track_in_trk``", "289, 1383", "469, 1564", 1614, 519
+   ``otf_refit``, ``otf_kfsched``, ``track_in_ready`` to ``track_ready``, "150 (estimate), 148", "1017, 1016", 1066, 1067
    ``otf_refit``, ``otf_kfsched``, "``refit_valid``, ``refit_cmd``", "655, 1316", "686, 1347", 1397, 736
-   ``otf_refit``, ``otf_select``, "``track_out_valid``, ``track_out_trk``", "655, 598", "1045, 988", 1038, 1095
-   ``otf_select``, ``otf_refit``, ``track_ready``, "521, 1086", "734, 1299", 1349, 784
+   ``otf_refit``, ``otf_select``, "``track_out_valid``, ``track_out_trk`` to ``track_valid``, ``track_trk``", "655, 598", "1045, 988", 1038, 1095
+   ``otf_select``, ``otf_refit``, ``track_ready`` to ``track_out_ready``, "521, 1086", "734, 1299", 1349, 784
    ``otf_select``, ``otf_egress``, "``ret_valid``, ``ret_ret``", "521, 516", "1019, 1014", 1064, 1069
    ``otf_egress``, ``otf_select``, ``ret_ready``, "348, 598", "891, 1142", 1192, 941
-   ``otf_egress``, ``otf_pvfind``, "``out_valid``, ``out_word``, ``out_bank``", "348, 314", "1034, 999", 1049, 1084
-   ``otf_pvfind``, ``otf_egress``, ``in_ready``, "134, 516", "826, 1207", 1257, 876
+   ``otf_egress``, ``otf_sideband``, "``out_valid``, ``out_word``, ``out_bank`` to ``in_valid``, ``in_word``, ``in_bank``", "348, not measured", "1034, 999", 1049, 1084
+   ``otf_sideband``, ``otf_egress``, ``in_ready`` to ``out_ready``, "not measured, 516", "826, 1207", 1257, 876
+   ``otf_sideband``, ``otf_pvfind``, "``out_valid``, ``out_word``, ``out_bank`` to ``in_valid``, ``in_word``, ``in_bank``", "not measured, 314", "1034, 999", 1049, 1084
+   ``otf_pvfind``, ``otf_sideband``, ``in_ready`` to ``out_ready``, "134, not measured", "826, 1207", 1257, 876
    Link registers of ``otf_top``, ``otf_ingress``, "``link_tdata``, ``link_valid``, ``link_tlast``", "80, 601", "756, 1277", (register), 806
+   Sideband registers of ``otf_top``, ``otf_sideband``, "``rx_data``, ``rx_valid``, ``rx_last``", "80, not measured", "756, 1277", (register), 806
    Reset trees of ``otf_top``, Every unit, "``rst_n``, ``presetn``, ``apb_rst_done``, ``dp_rst_done``", "80, 1316 (``otf_kfsched``)", "398, 1635", (register), 448
 
 A register of ``otf_top`` needs 80 ps, the clock-to-output of an ASAP7 flop and its output inverter at WC.
 The scan to scheduler connection is the tightest. The scheduler's worst input path (``cand_beat`` to
 ``u_admit.counts_q``) needs 1316 ps of the 2033 ps left after the wire, and the 32-column scan drives
-``cand_beat`` from its registers in 440 ps, so the connection keeps 277 ps of margin.
+``cand_beat`` from its registers in 440 ps, so the connection keeps 277 ps of margin, 138 ps for the scan and
+139 ps for the scheduler.
 
-The ports of the block keep 625 ps outside it. The APB ports of ``otf_cfg`` and the track stream of
-``otf_pvfind`` (``out_tdata``, ``out_tvalid``, ``out_tlast`` and ``out_tready``) add the 50 ps wire inside
-the block, so their delay at the unit is 675 ps. These ports are not registered at the top, and the link
-inputs are. ``syn/sdc/otf_top.sdc`` gives 625 ps to each port of the whole block.
+The late-link flags reach ``cfg_late_valid`` and ``cfg_late_links`` of ``otf_cfg`` through the same top-level
+gates as the status flags and have the same input delay (1235 ps). Their drivers (``ev_valid``, ``ev_rec`` and
+``ev_ready``) are budgeted for the ingress unit or the scan, whose shares of 887 and 1074 ps lie within the
+1135 ps that this input delay allows.
+
+The ports of the block keep 625 ps outside it. The APB ports of ``otf_cfg``, the track stream of
+``otf_pvfind`` (``out_tdata``, ``out_tvalid``, ``out_tlast`` and ``out_tready``) and the sideband transmit
+links of ``otf_sideband`` (``tx_data``, ``tx_valid`` and ``tx_last``) add the 50 ps wire inside the block, so
+their delay at the unit is 675 ps. These ports are not registered at the top (``sb_tx_tvalid`` passes a gate
+with the reset-done flag), while the link inputs and the sideband receive links are. ``syn/sdc/otf_top.sdc``
+gives 625 ps to every port of the whole block but ``clk``, the sideband ports included.
 
 A path that runs through a unit without a register gets what the two port delays of that unit leave of the
 period. The ready path from egress through the scan to ingress has 882 ps at ``slot_start_ready`` and
