@@ -193,8 +193,9 @@ The table gives the budget of every connection of ``otf_top``. The scan enters w
 size of ``otf_top``, and the Hough array with its 8-column run. In every row the driver's share, the wire and
 the receiver's share add up to 2083 ps, so the output delay at the driver and the input delay at the receiver
 add up to 2133 ps, or 2183 ps with the 100 ps wire of the status flags. Where the two ends name a port
-differently, the Ports column gives the driver's name and then, after "to", the receiver's. The budgets are those of the default build, in which the scheduler's
-tracks pass through ``otf_refit`` on their way to ``otf_select``.
+differently, the Ports column gives the driver's name and then, after "to", the receiver's. The budgets are
+those of the default build, in which the scheduler's tracks pass through ``otf_refit`` on their way to
+``otf_select``.
 
 .. csv-table:: Path budgets between units (ps)
    :header: "From", "To", "Ports", "Needs (driver, receiver)", "Shares (driver, receiver)", "Output delay at driver", "Input delay at receiver"
