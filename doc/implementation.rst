@@ -291,8 +291,8 @@ registers is now in admission (597 ps), and its input side keeps 101 ps of the `
    ``otf_hitstore``, "13,881", 32, "12,743", 483, 634, 483, "1,670", ``rd_buf_qq`` to ``hs_data``
    ``otf_hough`` (8 columns), "94,851", 102, "37,763", 484, 568, 484, "1,351", ``u_cell.rd_hbuf_q`` to ``bin_rd_data``
    ``otf_hough`` (32 columns), "362,540", 390, "143,722", 437, 566, 437, "1,310", ``u_cell.rd_hbuf_q`` to ``bin_rd_data``
-   ``otf_scan`` (8 columns), "88,725", 0, "11,196", 146, 146, 146, "1,181", ``slot_start_ready`` to ``ev_ready`` (combinational)
-   ``otf_scan`` (32 columns), "128,603", 0, "16,511", 100, 100, 100, "1,160", ``slot_start_ready`` to ``ev_ready`` (combinational)
+   ``otf_scan`` (8 columns), "88,732", 0, "11,197", 146, 146, 146, "1,181", ``slot_start_ready`` to ``ev_ready`` (combinational)
+   ``otf_scan`` (32 columns), "128,612", 0, "16,512", 100, 100, 100, "1,160", ``slot_start_ready`` to ``ev_ready`` (combinational)
    ``otf_kfsched``, "586,480", 342, "161,417", 101, 101, 180, 597, ``cand_beat`` to ``u_admit.counts_q``
    ``otf_kfupd``, "837,104", 24, "108,660", 90, 183, 90, 417, ``u_minor.u_regime_d`` to ``kf_res``
    ``otf_refit``, "205,968", 45, "31,764", 531, 576, 540, 531, ``u_layer.corr_pre_q`` to ``u_layer.u_m.part_d_q``
@@ -359,7 +359,8 @@ brings out as the inputs ``refit_valid`` and ``refit_cmd``.
 
 In ``otf_scan`` the worst path runs straight from ``slot_start_ready`` to ``ev_ready`` and carries both port
 budgets, and its worst path between registers (1,160 ps at 32 columns) runs from ``u_build.cur_remain_q`` to
-the hit store address. In ``otf_cfg`` the idle flag takes about 650 ps of logic through the shadow bank's write
+the hit store address. ``cand_beat`` leaves its registers with 138 ps of its 578 ps share to spare at 32
+columns and 155 ps at 8 columns. In ``otf_cfg`` the idle flag takes about 650 ps of logic through the shadow bank's write
 enables. In ``otf_select`` the worst path ends at ``track_ready``, from the track count (``count_q``), and its
 retirement FIFO (32 entries of 137 bits in the five-parameter build) stays in flops, because it is read in the
 cycle its pointer points at the entry. In geom the worst path runs from ``cfg_ref_radius`` into the radius
