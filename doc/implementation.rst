@@ -280,7 +280,7 @@ that side. Every unit must keep at least 10% of the period (208 ps) between regi
 Every row was measured on the RTL of this release, each unit against its own constraint file. The issue order
 of ``otf_kfsched`` by layer steps left, with a pass count per entry and the comparison of slots, steps and
 pass counts in the pick of every lane, raised the unit from 385,016 to 586,480 cells. Its worst path between
-registers is now in admission (597 ps), and its input side keeps 101 ps of the ``cand_beat`` budget.
+registers is now in admission (597 ps), and its input side keeps 76 ps of the ``cand_beat`` budget.
 
 .. csv-table:: Synthesis and slow-corner timing at 480 MHz against the unit budgets (``make synth``)
    :header: "Unit", "Cells", "RAM macros", "Area (um2)", "Worst slack (ps)", "Input side (ps)", "Output side (ps)", "Between registers (ps)", "Worst path"
@@ -293,7 +293,7 @@ registers is now in admission (597 ps), and its input side keeps 101 ps of the `
    ``otf_hough`` (32 columns), "362,540", 390, "143,722", 437, 566, 437, "1,310", ``u_cell.rd_hbuf_q`` to ``bin_rd_data``
    ``otf_scan`` (8 columns), "88,732", 0, "11,197", 146, 146, 146, "1,181", ``slot_start_ready`` to ``ev_ready`` (combinational)
    ``otf_scan`` (32 columns), "128,612", 0, "16,512", 100, 100, 100, "1,160", ``slot_start_ready`` to ``ev_ready`` (combinational)
-   ``otf_kfsched``, "586,480", 342, "161,417", 101, 101, 180, 597, ``cand_beat`` to ``u_admit.counts_q``
+   ``otf_kfsched``, "586,480", 342, "161,417", 76, 76, 180, 597, ``cand_beat`` to ``u_admit.counts_q``
    ``otf_kfupd``, "837,104", 24, "108,660", 90, 183, 90, 417, ``u_minor.u_regime_d`` to ``kf_res``
    ``otf_refit``, "205,968", 45, "31,764", 531, 576, 540, 531, ``u_layer.corr_pre_q`` to ``u_layer.u_m.part_d_q``
    ``otf_select``, "69,177", 0, "10,173", 362, 678, 362, 395, ``count_q`` to ``track_ready``
@@ -305,9 +305,9 @@ registers is now in admission (597 ps), and its input side keeps 101 ps of the `
 Every unit meets 480 MHz at the slow corner before placement with the port budgets of its constraint file,
 so with the budgets of Paths between units every path between two units meets the clock as well. Every
 measured path between registers keeps more than 208 ps. The paths below 208 ps in the table are port paths
-within their budgets: the combinational ready of the scan and of the scheduler, the worker's result, whose
-last stage has no slack left for the select of the prior regime's r-z block, and the idle flag of
-``otf_cfg``, which arrives through the top-level gates.
+within their budgets: the combinational ready of the scan, the scheduler's candidate input into its
+admission counts, the worker's result, whose last stage has no slack left for the select of the prior
+regime's r-z block, and the idle flag of ``otf_cfg``, which arrives through the top-level gates.
 
 The macros are 24 ``fakeregfile_128x64`` in ``otf_ingress``, 16 ``fakeram_256x128`` in ``otf_geom``, 32
 ``fakeram7_128x64`` in ``otf_hitstore``, 96 ``fakeregfile_64x64`` and 6 ``fakeregfile_128x64`` in
@@ -352,9 +352,8 @@ bank's chi-square cuts no longer reach the queue write. Its worst path (531 ps) 
 datapath. At 205,968 cells it is 23% of the 914,320 cells of a stage with six ranking layers.
 
 The scheduler counts a candidate's updates from the number of layers with each hit count, so the lane counts
-no longer wait for the layer order (712 ps between registers). Its worst path is the combinational
-``cand_beat`` to ``cand_ready`` port path (176 ps), and the path from ``cand_beat`` into ``u_admit.counts_q``
-needs 1316 ps of its share. The scheduler is synthesized with its refit path, whose decision port the wrapper
+no longer wait for the layer order. Its worst path runs from ``cand_beat`` into ``u_admit.counts_q`` and needs
+1379 ps of its 1455 ps share, and the combinational ``cand_beat`` to ``cand_ready`` port path keeps 192 ps. The scheduler is synthesized with its refit path, whose decision port the wrapper
 brings out as the inputs ``refit_valid`` and ``refit_cmd``.
 
 In ``otf_scan`` the worst path runs straight from ``slot_start_ready`` to ``ev_ready`` and carries both port
