@@ -332,7 +332,7 @@ module boundary, but logic is not optimized across them.
    :widths: 16, 24, 16, 16, 28
 
    ``otf_kfupd``, 28 min, 4, not recorded, not recorded
-   ``otf_kfsched``, about 35 min, 3, below 3 GB, 10 to 25
+   ``otf_kfsched``, 46 min, 4, 3.5 GB, not recorded
    ``otf_refit``, about 35 min, 3, below 3 GB, 10 to 25
 
 The worker's mapping time is set by its largest module, the state and covariance update (``u_apply``).
