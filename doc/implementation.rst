@@ -32,6 +32,7 @@ folder. Every run writes to ``build/syn/<unit>``.
    ``scripts/syn.sh pnr <unit>`` (``make pnr`` for every laid-out unit), "The whole flow to a routed and finished block, then the checks in ``signoff.rpt``"
    ``make pnr-report``, One row per unit from the ``signoff.rpt`` files already written
    ``scripts/syn.sh ports <unit>``, Setup and hold of the routed block at WC and BC against the current unit file (``ports.rpt``)
+   ``scripts/check_budgets.py`` (first step of ``make elab``), "Port budgets of every constraint file against the wrapper, the layout settings and the path budget table, without the flow (see Budget check)"
    ``scripts/gate.sh <unit>`` (``make gate``), "Start from X of a unit netlist in Icarus (Gate-level checks, Start from X)"
    ``scripts/gate_top.sh`` (``make gate-top``), "Top case ``smoke`` on a gate netlist of a reduced build (Gate-level checks, Top-level test on a netlist)"
 
@@ -81,7 +82,10 @@ Constraints
 Every unit has its own constraint file, ``syn/sdc/<unit>.sdc``, and the whole block has
 ``syn/sdc/otf_top.sdc``. Each file sets the clock insertion of its unit, sources the shared clock file
 ``syn/sdc/otf_clock.sdc`` and gives every port a maximum delay from the budget of its connection (see Paths
-between units).
+between units). The budget procedures of the clock file (``input_budget`` and ``output_budget``) take port
+names and fail on a name that the unit does not have. Every file ends with ``check_budgets``, which fails when
+a port other than ``clk`` has been left without a budget, so the flow stops at the first step that reads the
+file.
 
 .. csv-table:: Shared constraints (``syn/sdc/otf_clock.sdc``)
    :header: "Item", "Value"
@@ -162,22 +166,45 @@ and a port with several receivers takes the most demanding one. The worst path o
 port of that side, except between the scan, the scheduler and the refit stage, which take the needs of their
 own ports.
 
+The sideband unit has no run with 625 ps on every port. It sits between egress and the vertex finder and takes
+the budgets of that connection on both of its sides, and those of the link registers for its receive links.
+
+Budget check
+~~~~~~~~~~~~
+
+``scripts/check_budgets.py`` checks the constraint files without the flow, and ``make elab`` runs it first. It
+lists the ports of every wrapper and of ``otf_top`` with slang, and runs each constraint file in tclsh with
+stand-ins for the SDC commands, which record the delays that the budget procedures set. The check fails when
+any of the following holds:
+
+* A port other than ``clk`` has no budget, or an input has an output budget or the reverse.
+* A unit file names a port in ``OTF_PINS_LEFT``, ``OTF_PINS_RIGHT``, ``OTF_PINS_TOP`` or ``OTF_PINS_BOTTOM``
+  that its wrapper does not have.
+* A row of the path budget table (see Paths between units) does not add up, or its output or input delay
+  differs from that of a port it names in the constraint file of either end.
+* A file, a port list or a table row cannot be read, or slang or tclsh is missing.
+
+It prints a line per unit and per fault, and ends with ``budgets: clean`` or ``budgets: FAIL``.
+
 Paths between units
 -------------------
 
 The table gives the budget of every connection of ``otf_top``. The scan enters with its 32-column run, the
 size of ``otf_top``, and the Hough array with its 8-column run. In every row the driver's share, the wire and
-the receiver's share add up to 2083 ps. The budgets are those of the default build, in which the scheduler's
-tracks pass through ``otf_refit`` on their way to ``otf_select``.
+the receiver's share add up to 2083 ps, so the output delay at the driver and the input delay at the receiver
+add up to 2133 ps, or 2183 ps with the 100 ps wire of the status flags. Where the two ends name a port
+differently, the Ports column gives the driver's name and then, after "to", the receiver's. The budgets are
+those of the default build, in which the scheduler's tracks pass through ``otf_refit`` on their way to
+``otf_select``.
 
 .. csv-table:: Path budgets between units (ps)
    :header: "From", "To", "Ports", "Needs (driver, receiver)", "Shares (driver, receiver)", "Output delay at driver", "Input delay at receiver"
    :widths: 13, 13, 26, 14, 12, 11, 11
 
-   ``otf_cfg``, Every unit that reads the banks, "``cfg_enable``, ``cfg_active_bank``, bank fields, ``cfg_blk_layer``", "652, 1316 (``otf_kfsched``)", "684, 1349", 1399, 734
+   ``otf_cfg``, Every unit that reads the banks, "``cfg_enable``, ``cfg_active_bank``, ``cfg_bank``, ``cfg_blk_layer`` to ``cfg_*``", "652, 1316 (``otf_kfsched``)", "684, 1349", 1399, 734
    ``otf_cfg``, ``otf_geom``, "``geotab_req``, ``geotab_we``, ``geotab_addr``, ``geotab_wdata``", "652, 879", "903, 1130", 1180, 953
    ``otf_geom``, ``otf_cfg``, "``geotab_rvalid``, ``geotab_rdata``", "438, 652", "909, 1124", 1174, 959
-   Every unit with status, ``otf_cfg``, "``stat``, ``idle`` (100 ps wire)", "940 (``otf_kfsched``), 652", "1135, 848", 948, 1235
+   Every unit with status, ``otf_cfg``, "``stat``, ``idle`` to ``cfg_stat``, ``cfg_dp_idle`` (100 ps wire)", "940 (``otf_kfsched``), 652", "1135, 848", 948, 1235
    ``otf_ingress``, ``otf_geom``, ``lane_*``, "459, 879", "806, 1227", 1277, 856
    ``otf_ingress``, ``otf_scan``, "``ev_valid``, ``ev_rec``", "459, 717", "887, 1146", 1196, 937
    ``otf_scan``, ``otf_ingress``, "``ev_ready``, ``fill_release_*``", "717, 601", "1074, 959", 1009, 1124
@@ -189,31 +216,42 @@ tracks pass through ``otf_refit`` on their way to ``otf_select``.
    ``otf_hitstore``, ``otf_scan``, ``hs_data``, "350, 717", "833, 1200", 1250, 883
    ``otf_scan``, ``otf_egress``, "``slot_start_valid``, ``slot_start_rec``, ``slot_done_valid``, ``slot_done_slot``, ``slot_done_count``, ``slot_done_flags``", "717, 516", "1117, 916", 966, 1167
    ``otf_egress``, ``otf_scan``, "``slot_start_ready``, ``slot_start_drop``, ``slot_start_slot``, ``slot_done_ready``", "348, 717", "832, 1201", 1251, 882
-   ``otf_scan``, ``otf_kfsched``, "``cand_valid``, ``cand_beat``", "440, 1316", "553, 1430", 1480, 603
+   ``otf_scan``, ``otf_kfsched``, "``cand_valid``, ``cand_beat``", "440, 1316", "578, 1455", 1505, 628
    ``otf_kfsched``, ``otf_scan``, ``cand_ready``, "940, 717", "1128, 905", 955, 1178
    ``otf_kfsched``, ``otf_kfupd``, "``kf_req_valid``, ``kf_req``", "940, 629", "1172, 861", 911, 1222
    ``otf_kfupd``, ``otf_kfsched``, "``kf_res_valid``, ``kf_res``", "154, 1316", "435, 1598", 1648, 485
-   ``otf_kfsched``, ``otf_refit``, "``track_valid``, ``track_trk``", "289, 1383", "469, 1564", 1614, 519
-   ``otf_refit``, ``otf_kfsched``, ``track_in_ready``, "150 (estimate), 148", "1017, 1016", 1066, 1067
+   ``otf_kfsched``, ``otf_refit``, "``track_valid``, ``track_trk`` to ``track_in_valid``, ``track_in_trk``", "289, 1383", "469, 1564", 1614, 519
+   ``otf_refit``, ``otf_kfsched``, ``track_in_ready`` to ``track_ready``, "150 (estimate), 148", "1017, 1016", 1066, 1067
    ``otf_refit``, ``otf_kfsched``, "``refit_valid``, ``refit_cmd``", "655, 1316", "686, 1347", 1397, 736
-   ``otf_refit``, ``otf_select``, "``track_out_valid``, ``track_out_trk``", "655, 598", "1045, 988", 1038, 1095
-   ``otf_select``, ``otf_refit``, ``track_ready``, "521, 1086", "734, 1299", 1349, 784
+   ``otf_refit``, ``otf_select``, "``track_out_valid``, ``track_out_trk`` to ``track_valid``, ``track_trk``", "655, 598", "1045, 988", 1038, 1095
+   ``otf_select``, ``otf_refit``, ``track_ready`` to ``track_out_ready``, "521, 1086", "734, 1299", 1349, 784
    ``otf_select``, ``otf_egress``, "``ret_valid``, ``ret_ret``", "521, 516", "1019, 1014", 1064, 1069
    ``otf_egress``, ``otf_select``, ``ret_ready``, "348, 598", "891, 1142", 1192, 941
-   ``otf_egress``, ``otf_pvfind``, "``out_valid``, ``out_word``, ``out_bank``", "348, 314", "1034, 999", 1049, 1084
-   ``otf_pvfind``, ``otf_egress``, ``in_ready``, "134, 516", "826, 1207", 1257, 876
+   ``otf_egress``, ``otf_sideband``, "``out_valid``, ``out_word``, ``out_bank`` to ``in_valid``, ``in_word``, ``in_bank``", "348, not measured", "1034, 999", 1049, 1084
+   ``otf_sideband``, ``otf_egress``, ``in_ready`` to ``out_ready``, "not measured, 516", "826, 1207", 1257, 876
+   ``otf_sideband``, ``otf_pvfind``, "``out_valid``, ``out_word``, ``out_bank`` to ``in_valid``, ``in_word``, ``in_bank``", "not measured, 314", "1034, 999", 1049, 1084
+   ``otf_pvfind``, ``otf_sideband``, ``in_ready`` to ``out_ready``, "134, not measured", "826, 1207", 1257, 876
    Link registers of ``otf_top``, ``otf_ingress``, "``link_tdata``, ``link_valid``, ``link_tlast``", "80, 601", "756, 1277", (register), 806
+   Sideband registers of ``otf_top``, ``otf_sideband``, "``rx_data``, ``rx_valid``, ``rx_last``", "80, not measured", "756, 1277", (register), 806
    Reset trees of ``otf_top``, Every unit, "``rst_n``, ``presetn``, ``apb_rst_done``, ``dp_rst_done``", "80, 1316 (``otf_kfsched``)", "398, 1635", (register), 448
 
 A register of ``otf_top`` needs 80 ps, the clock-to-output of an ASAP7 flop and its output inverter at WC.
 The scan to scheduler connection is the tightest. The scheduler's worst input path (``cand_beat`` to
 ``u_admit.counts_q``) needs 1316 ps of the 2033 ps left after the wire, and the 32-column scan drives
-``cand_beat`` from its registers in 440 ps, so the connection keeps 277 ps of margin.
+``cand_beat`` from its registers in 440 ps, so the connection keeps 277 ps of margin, 138 ps for the scan and
+139 ps for the scheduler.
 
-The ports of the block keep 625 ps outside it. The APB ports of ``otf_cfg`` and the track stream of
-``otf_pvfind`` (``out_tdata``, ``out_tvalid``, ``out_tlast`` and ``out_tready``) add the 50 ps wire inside
-the block, so their delay at the unit is 675 ps. These ports are not registered at the top, and the link
-inputs are. ``syn/sdc/otf_top.sdc`` gives 625 ps to each port of the whole block.
+The late-link flags reach ``cfg_late_valid`` and ``cfg_late_links`` of ``otf_cfg`` through the same top-level
+gates as the status flags and have the same input delay (1235 ps). Their drivers (``ev_valid``, ``ev_rec`` and
+``ev_ready``) are budgeted for the ingress unit or the scan, whose shares of 887 and 1074 ps lie within the
+1135 ps that this input delay allows.
+
+The ports of the block keep 625 ps outside it. The APB ports of ``otf_cfg``, the track stream of
+``otf_pvfind`` (``out_tdata``, ``out_tvalid``, ``out_tlast`` and ``out_tready``) and the sideband transmit
+links of ``otf_sideband`` (``tx_data``, ``tx_valid`` and ``tx_last``) add the 50 ps wire inside the block, so
+their delay at the unit is 675 ps. These ports are not registered at the top (``sb_tx_tvalid`` passes a gate
+with the reset-done flag), while the link inputs and the sideband receive links are. ``syn/sdc/otf_top.sdc``
+gives 625 ps to every port of the whole block but ``clk``, the sideband ports included.
 
 A path that runs through a unit without a register gets what the two port delays of that unit leave of the
 period. The ready path from egress through the scan to ingress has 882 ps at ``slot_start_ready`` and
@@ -242,7 +280,7 @@ that side. Every unit must keep at least 10% of the period (208 ps) between regi
 Every row was measured on the RTL of this release, each unit against its own constraint file. The issue order
 of ``otf_kfsched`` by layer steps left, with a pass count per entry and the comparison of slots, steps and
 pass counts in the pick of every lane, raised the unit from 385,016 to 586,480 cells. Its worst path between
-registers is now in admission (597 ps), and its input side keeps 101 ps of the ``cand_beat`` budget.
+registers is now in admission (597 ps), and its input side keeps 76 ps of the ``cand_beat`` budget.
 
 .. csv-table:: Synthesis and slow-corner timing at 480 MHz against the unit budgets (``make synth``)
    :header: "Unit", "Cells", "RAM macros", "Area (um2)", "Worst slack (ps)", "Input side (ps)", "Output side (ps)", "Between registers (ps)", "Worst path"
@@ -253,9 +291,9 @@ registers is now in admission (597 ps), and its input side keeps 101 ps of the `
    ``otf_hitstore``, "13,881", 32, "12,743", 483, 634, 483, "1,670", ``rd_buf_qq`` to ``hs_data``
    ``otf_hough`` (8 columns), "94,851", 102, "37,763", 484, 568, 484, "1,351", ``u_cell.rd_hbuf_q`` to ``bin_rd_data``
    ``otf_hough`` (32 columns), "362,540", 390, "143,722", 437, 566, 437, "1,310", ``u_cell.rd_hbuf_q`` to ``bin_rd_data``
-   ``otf_scan`` (8 columns), "88,725", 0, "11,196", 146, 146, 146, "1,181", ``slot_start_ready`` to ``ev_ready`` (combinational)
-   ``otf_scan`` (32 columns), "128,603", 0, "16,511", 100, 100, 100, "1,160", ``slot_start_ready`` to ``ev_ready`` (combinational)
-   ``otf_kfsched``, "586,480", 342, "161,417", 101, 101, 180, 597, ``cand_beat`` to ``u_admit.counts_q``
+   ``otf_scan`` (8 columns), "88,732", 0, "11,197", 146, 146, 146, "1,181", ``slot_start_ready`` to ``ev_ready`` (combinational)
+   ``otf_scan`` (32 columns), "128,612", 0, "16,512", 100, 100, 100, "1,160", ``slot_start_ready`` to ``ev_ready`` (combinational)
+   ``otf_kfsched``, "586,480", 342, "161,417", 76, 76, 180, 597, ``cand_beat`` to ``u_admit.counts_q``
    ``otf_kfupd``, "837,104", 24, "108,660", 90, 183, 90, 417, ``u_minor.u_regime_d`` to ``kf_res``
    ``otf_refit``, "205,968", 45, "31,764", 531, 576, 540, 531, ``u_layer.corr_pre_q`` to ``u_layer.u_m.part_d_q``
    ``otf_select``, "69,198", 0, "10,171", 288, 716, 349, 288, ``u_predict.len_q`` to ``u_predict.u_zc.part_q``
@@ -267,9 +305,9 @@ registers is now in admission (597 ps), and its input side keeps 101 ps of the `
 Every unit meets 480 MHz at the slow corner before placement with the port budgets of its constraint file,
 so with the budgets of Paths between units every path between two units meets the clock as well. Every
 measured path between registers keeps more than 208 ps. The paths below 208 ps in the table are port paths
-within their budgets: the combinational ready of the scan and of the scheduler, the worker's result, whose
-last stage has no slack left for the select of the prior regime's r-z block, and the idle flag of
-``otf_cfg``, which arrives through the top-level gates.
+within their budgets: the combinational ready of the scan, the scheduler's candidate input into its
+admission counts, the worker's result, whose last stage has no slack left for the select of the prior
+regime's r-z block, and the idle flag of ``otf_cfg``, which arrives through the top-level gates.
 
 The macros are 24 ``fakeregfile_128x64`` in ``otf_ingress``, 16 ``fakeram_256x128`` in ``otf_geom``, 32
 ``fakeram7_128x64`` in ``otf_hitstore``, 96 ``fakeregfile_64x64`` and 6 ``fakeregfile_128x64`` in
@@ -294,7 +332,7 @@ module boundary, but logic is not optimized across them.
    :widths: 16, 24, 16, 16, 28
 
    ``otf_kfupd``, 28 min, 4, not recorded, not recorded
-   ``otf_kfsched``, about 35 min, 3, below 3 GB, 10 to 25
+   ``otf_kfsched``, 46 min, 4, 3.5 GB, not recorded
    ``otf_refit``, about 35 min, 3, below 3 GB, 10 to 25
 
 The worker's mapping time is set by its largest module, the state and covariance update (``u_apply``).
@@ -314,14 +352,14 @@ bank's chi-square cuts no longer reach the queue write. Its worst path (531 ps) 
 datapath. At 205,968 cells it is 23% of the 914,320 cells of a stage with six ranking layers.
 
 The scheduler counts a candidate's updates from the number of layers with each hit count, so the lane counts
-no longer wait for the layer order (712 ps between registers). Its worst path is the combinational
-``cand_beat`` to ``cand_ready`` port path (176 ps), and the path from ``cand_beat`` into ``u_admit.counts_q``
-needs 1316 ps of its share. The scheduler is synthesized with its refit path, whose decision port the wrapper
+no longer wait for the layer order. Its worst path runs from ``cand_beat`` into ``u_admit.counts_q`` and needs
+1379 ps of its 1455 ps share, and the combinational ``cand_beat`` to ``cand_ready`` port path keeps 192 ps. The scheduler is synthesized with its refit path, whose decision port the wrapper
 brings out as the inputs ``refit_valid`` and ``refit_cmd``.
 
 In ``otf_scan`` the worst path runs straight from ``slot_start_ready`` to ``ev_ready`` and carries both port
 budgets, and its worst path between registers (1,160 ps at 32 columns) runs from ``u_build.cur_remain_q`` to
-the hit store address. In ``otf_cfg`` the idle flag takes about 650 ps of logic through the shadow bank's write
+the hit store address. ``cand_beat`` leaves its registers with 138 ps of its 578 ps share to spare at 32
+columns and 155 ps at 8 columns. In ``otf_cfg`` the idle flag takes about 650 ps of logic through the shadow bank's write
 enables. In ``otf_select`` the worst path ends at ``track_ready``, from the track count (``count_q``), and its
 retirement FIFO (32 entries of 137 bits in the five-parameter build) stays in flops, because it is read in the
 cycle its pointer points at the entry. In geom the worst path runs from ``cfg_ref_radius`` into the radius
