@@ -1048,6 +1048,9 @@ and then ``make coverage``. The mutation chain waits until the test step has bui
 testbenches, and then runs ``make mutants`` beside the top-level cases. The third chain runs ``make lint``,
 ``make formal`` with ``NPROC`` tasks at a time, and then ``make elab`` with two Yosys runs at a time. It holds
 elab while the test step runs and less than 11 GB is available, because each Yosys run peaks at about 5 GB.
+``make elab`` first runs ``scripts/check_budgets.py``, which fails on a port without a budget, a pin setting
+that names no port and a budget table row that disagrees with the constraint files
+(``doc/implementation.rst``, Paths between units).
 
 The unit testbenches are compiled at ``-O0`` and the top-level testbench at ``-O1``. A unit test runs for
 seconds, so optimizing its model would cost more compile time than it saves in simulation.

@@ -80,7 +80,7 @@ low byte is the version. The vertex finder is present in every build.
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every build |
-| `make elab` | Yosys elaboration of every build, with checks for latches, loops and undriven or multiply driven nets |
+| `make elab` | The port budgets of every constraint file against the unit ports, pin settings and the budget table of `doc/implementation.rst`, then Yosys elaboration of every build, with checks for latches, loops and undriven or multiply driven nets |
 | `make test` | Unit testbenches and top-level cases against the bit-exact model, with coverage collected |
 | `make coverage` | Line, branch and cover-point summary of the last `make test` |
 | `make mutants` | The one-line RTL faults of `dv/mutants/mutants.tsv`, each against its test |
