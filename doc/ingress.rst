@@ -330,7 +330,10 @@ with the expected tag *X* of the open event, which is the previous event's tag p
 * a well-formed marker with tag *X* or newer ends the flush and stays at the head as the link's marker.
 
 The link therefore delivers no hits to the event during which it is flushed. A late link whose marker
-arrives before its event has closed stops at that marker and takes part in the vote. The event that follows
+arrives before its event has closed stops at that marker and takes part in the vote. From the cycle in which
+the event closes until its ``eoe``, a well-formed marker at the head of a flushing link waits there and is
+compared with the new *X* afterwards, so a late link's marker that arrives in the closing cycle is discarded as
+older than *X*. The same wait applies to catching up. The event that follows
 an event with a late link or with a marker older than its tag gets ``FlagLinkResync``. A link still being
 flushed when the following event closes by timeout is late again, so that event's successor is flagged
 again.

@@ -397,10 +397,14 @@ module otf_ingress_align
 
   assign mode = mode_q;
   assign ev_open = (state == StOpen);
-  assign expect_hold = (state == StVote) || (state == StClose);
   assign consume = closing ? consume_q : '0;
   assign close_valid = (state == StClose);
   assign close_late = late_q;
   assign idle = !((state == StOpen) || (state == StVote) || (state == StClose));
+
+  // Hold flushes at their markers from the trigger cycle on
+  // A late link that stopped at its marker in the trigger cycle would miss the vote's snapshot and keep that
+  // marker at its head past the close.
+  assign expect_hold = trigger || (state == StVote) || (state == StClose);
 
 endmodule

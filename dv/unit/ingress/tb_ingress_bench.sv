@@ -119,6 +119,8 @@ module tb_ingress_bench #(
   logic [NL-1:0] join_hint[int];
   logic [NL-1:0] leave_hint[int];
   logic [NL-1:0] drained_hint[int];
+  logic [NL-1:0] voted_hint[int];
+  bit watch_votes;
   bit check_counts;
 
   int cnt_bad_hit[NL];
@@ -370,6 +372,24 @@ module tb_ingress_bench #(
         errors.error($sformatf("event_in_bank %0d with active bank %0d", stat.event_in_bank, cfg.active_bank));
       end
     end
+  end
+
+  // Late links that reach a marker of the open event before the trigger take part in its vote
+  // Sampled at the falling edge, where the cycle's values are settled.
+  logic [NL-1:0] stop_ready_q = '0;
+
+  always @(negedge clk) begin
+    logic [NL-1:0] stop_ready;
+    for (int i = 0; i < NL; i++) begin
+      otf_ingress_pkg::marker_word_t m;
+      m = otf_ingress_pkg::marker_word_t'(dut.head[i].payload);
+      stop_ready[i] = dut.ev_open && dut.head_valid[i] && dut.head[i].last && m.ok &&
+          !otf_ingress_pkg::tag_older(m.tag, dut.expect_tag);
+    end
+    if (rst_n && watch_votes && dut.u_merge.u_align.trigger) begin
+      voted_hint[got_q.size()] = (dut.u_merge.u_align.late_acc | dut.u_merge.u_align.late_now) & stop_ready_q;
+    end
+    stop_ready_q = rst_n ? stop_ready : '0;
   end
 
   `include "tb_ingress_model.svh"

@@ -28,6 +28,8 @@ task automatic new_segment();
   join_hint.delete();
   leave_hint.delete();
   drained_hint.delete();
+  voted_hint.delete();
+  watch_votes = 0;
   check_counts = 1;
   start_mask = mask;
 endtask
@@ -561,6 +563,56 @@ task automatic case_stall_timeout();
   case_end();
 endtask
 
+// One event with every listed link's marker written at the same cycle
+task automatic send_in_step(logic [TagW-1:0] tag, longint at, logic [NL-1:0] links, int hits);
+  for (int i = 0; i < NL; i++) begin
+    if (links[i]) begin
+      send_hits(i, hits, at - longint'(hits));
+      send_marker(i, tag, at);
+    end
+  end
+endtask
+
+function automatic int count_voted(int link);
+  int n;
+  n = 0;
+  foreach (voted_hint[k]) n += int'(voted_hint[k][link]);
+  return n;
+endfunction
+
+// A late link whose marker reaches its head around the cycle of the timeout close
+// Link 6 sends no hit, so link 7 parks only after link 6 is late. The delay of link 6's marker is swept
+// across the close, and either outcome is checked: the marker votes, or it is discarded after the close.
+task automatic case_late_marker_at_close();
+  longint m0;
+  case_begin("late link marker at its head in the cycle of the timeout close", AllLinks, 48);
+  gap_pct = 0;
+  stall_pct = 0;
+  hold_pct = 0;
+  ready_pct = 100;
+  watch_votes = 1;
+  send_first(8'd29);
+  m0 = cycle + 100;
+  send_in_step(8'd30, m0, AllLinks, 3);
+  for (int d = 0; d < 16; d++) begin
+    logic [TagW-1:0] tag;
+    int hits;
+    tag = 8'(31 + 2 * d);
+    m0 += 450;
+    for (int i = 0; i < NL; i++) begin
+      if (i == 6) continue;
+      hits = (i == 7) ? 6 : $urandom_range(3, 6);
+      send_hits(i, hits, m0 - longint'(hits));
+      send_marker(i, tag, m0);
+    end
+    send_marker(6, tag, m0 + 54 + longint'(d));
+    late_hint[1+2*d] = NL'(1) << 6;
+    send_in_step(tag + 1'b1, m0 + 48 + 150, AllLinks, 2);
+  end
+  case_end();
+  $display("  link 6 voted in %0d of 16 events", count_voted(6));
+endtask
+
 // Four-link build: every recovery on a small scale
 task automatic case_small();
   case_begin("older, newer, malformed and late markers", AllLinks, 600);
@@ -814,6 +866,7 @@ initial begin
     case_startup_changes();
     case_startup_malformed();
     case_record_overlap();
+    case_late_marker_at_close();
   end else begin
     case_small();
     case_random(4);

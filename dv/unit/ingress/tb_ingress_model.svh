@@ -107,6 +107,7 @@ function automatic void ref_run(logic bank);
     logic [EvFlagW-1:0] flags;
     logic [NL-1:0] late;
     logic [NL-1:0] drained;
+    logic [NL-1:0] voted;
     logic [NL-1:0] parked;
     field_t hits[NL][$];
     int votes[NL];
@@ -182,11 +183,33 @@ function automatic void ref_run(logic bank);
 
     late = late_hint.exists(ord) ? late_hint[ord] : '0;
     drained = drained_hint.exists(ord) ? drained_hint[ord] : '0;
+    voted = voted_hint.exists(ord) ? voted_hint[ord] : '0;
 
     // Hits up to each link's marker, none from a late link unless the case drained it first
     parked = '0;
     for (int i = 0; i < NL; i++) begin
       if (!en[i]) continue;
+
+      // A late link that reaches its marker before the close flushes up to it and votes
+      if (late[i] && voted[i]) begin
+        while ((pos[i] < seg[i].size()) &&
+               !(seg[i][pos[i]].last && ref_marker_ok(seg[i][pos[i]].data) && !ref_older(ref_tag(seg[i][pos[i]].data), x))) begin
+          sbeat_t b;
+          b = seg[i][pos[i]];
+          pos[i]++;
+          if (b.loss) loss[i] = 1'b1;
+          if (b.last && !ref_marker_ok(b.data)) begin
+            exp_bad_marker[i]++;
+            flags[FlagBadMarker] = 1'b1;
+          end else if (b.last) begin
+            exp_stale[i]++;
+          end
+        end
+        if (pos[i] >= seg[i].size()) return;
+        parked[i] = 1'b1;
+        if (seg[i][pos[i]].loss) loss[i] = 1'b1;
+        continue;
+      end
       if (late[i] && !drained[i]) begin
         if ((pos[i] < seg[i].size()) ? seg[i][pos[i]].loss : lossflag[i]) loss[i] = 1'b1;
         continue;
@@ -273,7 +296,7 @@ function automatic void ref_run(logic bank);
     if (major != x) flags[FlagTagJump] = 1'b1;
     if (late != '0) begin
       flags[FlagMarkerTimeout] = 1'b1;
-      for (int i = 0; i < NL; i++) if (late[i]) m[i] = RefResync;
+      for (int i = 0; i < NL; i++) if (late[i] && !voted[i]) m[i] = RefResync;
     end
     resync_carry = (late != '0) || older_any;
     x = major + 1'b1;
