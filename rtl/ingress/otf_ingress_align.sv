@@ -382,18 +382,20 @@ module otf_ingress_align
       stat_timeout      <= 1'b0;
       stat_mismatch     <= 1'b0;
       stat_jump         <= 1'b0;
-      stat_bad_marker   <= '0;
-      stat_stale_marker <= '0;
     end else begin
       event_in          <= open_now;
       event_in_bank     <= cfg_bank;
       stat_timeout      <= closing && timed_out_q;
       stat_mismatch     <= closing && mismatch_q;
       stat_jump         <= closing && jump_q;
-      stat_bad_marker   <= closing ? malformed_q : '0;
-      stat_stale_marker <= closing ? older_q : '0;
     end
   end
+
+  // Count removed markers in the closing cycle itself
+  // Their links are parked until then and count nothing at the head, whereas from the next cycle on a
+  // resynchronised link can discard an older marker and pulse the same counter bit.
+  assign stat_bad_marker = closing ? malformed_q : '0;
+  assign stat_stale_marker = closing ? older_q : '0;
 
   assign mode = mode_q;
   assign ev_open = (state == StOpen);

@@ -613,6 +613,43 @@ task automatic case_late_marker_at_close();
   $display("  link 6 voted in %0d of 16 events", count_voted(6));
 endtask
 
+// Older markers behind a marker that the close removes as older
+// The flush of the resynchronised link meets them in the cycles after the close, when the close's own
+// count for the link is issued.
+task automatic case_stale_after_close();
+  longint m0;
+  int delays[5];
+  case_begin("older markers behind a marker removed as older at the close");
+  gap_pct = 0;
+  stall_pct = 0;
+  hold_pct = 0;
+  ready_pct = 100;
+  send_first(8'd59);
+  m0 = cycle + 100;
+  send_in_step(8'd60, m0, AllLinks, 4);
+  for (int round = 0; round < 3; round++) begin
+    logic [NL-1:0] stale_links;
+    logic [TagW-1:0] tag;
+    tag = 8'(61 + 2 * round);
+    m0 += 200;
+    stale_links = (round == 0) ? NL'(12'h155) : (round == 1) ? NL'(12'h2AA) : NL'(12'h01F);
+    delays = (round == 0) ? '{1, 3, 5, 7, 9} : (round == 1) ? '{2, 4, 6, 8, 10} : '{1, 1, 1, 1, 1};
+    send_in_step(tag, m0, ~stale_links, 4);
+    for (int i = 0, k = 0; i < NL; i++) begin
+      if (!stale_links[i]) continue;
+      send_hits(i, 4, m0 - 4);
+      send_marker(i, tag - 1'b1, m0);
+      send_marker(i, tag - 2'd3, m0 + longint'(delays[k]));
+      if (round == 2) send_marker(i, tag - 3'd4, m0);
+      k++;
+    end
+    m0 += 200;
+    send_in_step(tag + 1'b1, m0, AllLinks, 4);
+  end
+  send_in_step(8'd67, m0 + 200, AllLinks, 4);
+  case_end();
+endtask
+
 // Four-link build: every recovery on a small scale
 task automatic case_small();
   case_begin("older, newer, malformed and late markers", AllLinks, 600);
@@ -867,6 +904,7 @@ initial begin
     case_startup_malformed();
     case_record_overlap();
     case_late_marker_at_close();
+    case_stale_after_close();
   end else begin
     case_small();
     case_random(4);
