@@ -35,7 +35,12 @@ module otf_ingress_checks
     input logic                                 merge_idle,
     input logic                                 close_valid,
     input logic       [     TagW-1:0]           close_tag,
-    input logic                                 close_full
+    input logic                                 close_full,
+    input logic                                 trigger,
+    input logic       [NUM_LINKS-1:0]           head_bad_marker,
+    input logic       [NUM_LINKS-1:0]           head_stale_marker,
+    input logic       [NUM_LINKS-1:0]           close_bad_marker,
+    input logic       [NUM_LINKS-1:0]           close_stale_marker
 );
 
   // Lane cycles only when the fill allowed them
@@ -112,7 +117,7 @@ module otf_ingress_checks
     ))
     else $error("ingress: link %0d entered the loss state without a marked beat at its head", i);
 
-    assert property (@(posedge clk) disable iff (!rst_n) $fell(loss[i]) |-> $past(in_step || !counted))
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(loss[i]) |-> $past(in_step || !counted || !rst_n))
     else $error("ingress: link %0d left the loss state before its marker matched", i);
 
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -158,41 +163,67 @@ module otf_ingress_checks
   assert property (@(posedge clk) disable iff (!rst_n) (close_valid && loss_seen_q) |-> close_full)
   else $error("ingress: event closed without FlagLinkFull while a link was in the loss state");
 
+  // Links left out of the vote stay out of normal operation until the end of event
+  logic [NUM_LINKS-1:0] voted_q;
+  logic [NUM_LINKS-1:0] running;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) voted_q <= '0;
+    else if (trigger) voted_q <= parked;
+  end
+
+  for (genvar i = 0; i < NUM_LINKS; i++) begin : g_running
+    assign running[i] = (mode[i] == ModeRun);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) close_valid |-> ((running & ~voted_q) == '0))
+  else $error("ingress: link %h running at the close outside the vote", running & ~voted_q);
+
+  // Marker counts of the close and of the link heads never meet on one link
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((head_bad_marker & close_bad_marker) == '0) && ((head_stale_marker & close_stale_marker) == '0))
+  else $error("ingress: marker counts of the close and of a link head in one cycle");
+
 endmodule
 
 `ifndef SYNTHESIS
 bind otf_ingress otf_ingress_checks #(
-    .NUM_LINKS(NUM_LINKS)
+    .NUM_LINKS         (NUM_LINKS)
 ) u_checks (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .go           (u_alloc.go),
-    .busy         (u_alloc.busy),
-    .count        (u_alloc.count),
-    .lane_valid   (lane.valid),
-    .lane_hit     (lane.hit),
-    .lane_eoe     (lane.eoe),
-    .ev_valid     (ev.valid),
-    .ev_ready     (ev.ready),
-    .ev_rec       (ev.rec),
-    .release_valid(fill.release_valid),
-    .release_buf  (fill.release_buf),
-    .take         (take),
-    .consume      (consume),
-    .parked       (parked),
-    .ev_open      (ev_open),
-    .mode         (mode),
-    .head_valid   (head_valid),
-    .head_loss    (u_merge.marker_loss),
-    .fifo_empty   (fifo_empty),
-    .loss_pending (loss_pending),
-    .late         (u_merge.u_align.late_now),
-    .marker_ok    (marker_ok),
-    .marker_tag   (marker_tag),
-    .loss         (u_merge.loss_q),
-    .merge_idle   (merge_idle),
-    .close_valid  (close_valid),
-    .close_tag    (close_tag),
-    .close_full   (close_flags[otf_pkg::FlagLinkFull])
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .go                (u_alloc.go),
+    .busy              (u_alloc.busy),
+    .count             (u_alloc.count),
+    .lane_valid        (lane.valid),
+    .lane_hit          (lane.hit),
+    .lane_eoe          (lane.eoe),
+    .ev_valid          (ev.valid),
+    .ev_ready          (ev.ready),
+    .ev_rec            (ev.rec),
+    .release_valid     (fill.release_valid),
+    .release_buf       (fill.release_buf),
+    .take              (take),
+    .consume           (consume),
+    .parked            (parked),
+    .ev_open           (ev_open),
+    .mode              (mode),
+    .head_valid        (head_valid),
+    .head_loss         (u_merge.marker_loss),
+    .fifo_empty        (fifo_empty),
+    .loss_pending      (loss_pending),
+    .late              (u_merge.u_align.late_now),
+    .marker_ok         (marker_ok),
+    .marker_tag        (marker_tag),
+    .loss              (u_merge.loss_q),
+    .merge_idle        (merge_idle),
+    .close_valid       (close_valid),
+    .close_tag         (close_tag),
+    .close_full        (close_flags[otf_pkg::FlagLinkFull]),
+    .trigger           (u_merge.u_align.trigger),
+    .head_bad_marker   (bad_marker),
+    .head_stale_marker (stale_marker),
+    .close_bad_marker  (close_bad_marker),
+    .close_stale_marker(close_stale_marker)
 );
 `endif

@@ -650,6 +650,46 @@ task automatic case_stale_after_close();
   case_end();
 endtask
 
+// rst_n low for a single edge while a link is in the loss state
+task automatic case_reset_pulse();
+  longint start;
+  case_begin("one-edge rst_n pulse in the loss state", AllLinks, 0);
+  send_first(8'd69);
+  send_event(8'd70, cycle, AllLinks, 6);
+  wait_records(1);
+
+  // Overrun link 4 and let the marked beat reach its head
+  force_stall = 1;
+  send_event(8'd71, cycle, AllLinks & ~(NL'(1) << 4), 4);
+  send_hits(4, 300, cycle);
+  send_marker(4, 8'd71, cycle);
+  while (!tx_empty()) @(posedge clk);
+  force_stall = 0;
+  start = cycle;
+  while (dut.u_merge.loss_q[4] !== 1'b1) begin
+    @(posedge clk);
+    if (cycle - start > Watchdog) begin
+      errors.error($sformatf("%s: link 4 never entered the loss state", case_name));
+      break;
+    end
+  end
+
+  // Pulse the reset, then start again from clean sources
+  drive_en = 0;
+  rst_n <= 1'b0;
+  @(posedge clk);
+  rst_n <= 1'b1;
+  @(posedge clk);
+  if (dut.u_merge.loss_q != '0) errors.error($sformatf("%s: loss state kept through rst_n", case_name));
+  repeat (3) @(posedge clk);
+  new_segment();
+  epoch_events = 0;
+  drive_en = 1;
+  send_first(8'd79);
+  for (longint t = 80; t < 83; t++) send_event(8'(t), cycle + 150 * (t - 79), AllLinks, 6);
+  case_end();
+endtask
+
 // Four-link build: every recovery on a small scale
 task automatic case_small();
   case_begin("older, newer, malformed and late markers", AllLinks, 600);
@@ -905,6 +945,7 @@ initial begin
     case_record_overlap();
     case_late_marker_at_close();
     case_stale_after_close();
+    case_reset_pulse();
   end else begin
     case_small();
     case_random(4);
