@@ -331,12 +331,11 @@ with the expected tag *X* of the open event, which is the previous event's tag p
 
 The link therefore delivers no hits to the event during which it is flushed. A late link whose marker
 arrives before its event has closed stops at that marker and takes part in the vote. From the cycle in which
-the event closes until its ``eoe``, a well-formed marker at the head of a flushing link waits there and is
-compared with the new *X* afterwards, so a late link's marker that arrives in the closing cycle is discarded as
-older than *X*. The same wait applies to catching up. The event that follows
-an event with a late link or with a marker older than its tag gets ``FlagLinkResync``. A link still being
-flushed when the following event closes by timeout is late again, so that event's successor is flagged
-again.
+the event closes until its ``eoe``, a well-formed marker at the head of a flushing or catching-up link waits
+there and is compared with the new *X* afterwards. A late link's marker with the event's tag that arrives in
+the closing cycle is therefore discarded as older than the new *X*. The event that follows an event with a
+late link or with a marker older than its tag gets ``FlagLinkResync``. A link still being flushed when the
+following event closes by timeout is late again, so that event's successor is flagged again.
 
 When the late link's next marker belongs to the event after next, that marker is newer than *X*. It stops
 the flush, the link sits out the open event, and it rejoins with that marker.
