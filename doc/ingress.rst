@@ -330,10 +330,12 @@ with the expected tag *X* of the open event, which is the previous event's tag p
 * a well-formed marker with tag *X* or newer ends the flush and stays at the head as the link's marker.
 
 The link therefore delivers no hits to the event during which it is flushed. A late link whose marker
-arrives before its event has closed stops at that marker and takes part in the vote. The event that follows
-an event with a late link or with a marker older than its tag gets ``FlagLinkResync``. A link still being
-flushed when the following event closes by timeout is late again, so that event's successor is flagged
-again.
+arrives before its event has closed stops at that marker and takes part in the vote. From the cycle in which
+the event closes until its ``eoe``, a well-formed marker at the head of a flushing or catching-up link waits
+there and is compared with the new *X* afterwards. A late link's marker with the event's tag that arrives in
+the closing cycle is therefore discarded as older than the new *X*. The event that follows an event with a
+late link or with a marker older than its tag gets ``FlagLinkResync``. A link still being flushed when the
+following event closes by timeout is late again, so that event's successor is flagged again.
 
 When the late link's next marker belongs to the event after next, that marker is newer than *X*. It stops
 the flush, the link sits out the open event, and it rejoins with that marker.

@@ -28,6 +28,8 @@ task automatic new_segment();
   join_hint.delete();
   leave_hint.delete();
   drained_hint.delete();
+  voted_hint.delete();
+  watch_votes = 0;
   check_counts = 1;
   start_mask = mask;
 endtask
@@ -561,6 +563,133 @@ task automatic case_stall_timeout();
   case_end();
 endtask
 
+// One event with every listed link's marker written at the same cycle
+task automatic send_in_step(logic [TagW-1:0] tag, longint at, logic [NL-1:0] links, int hits);
+  for (int i = 0; i < NL; i++) begin
+    if (links[i]) begin
+      send_hits(i, hits, at - longint'(hits));
+      send_marker(i, tag, at);
+    end
+  end
+endtask
+
+function automatic int count_voted(int link);
+  int n;
+  n = 0;
+  foreach (voted_hint[k]) n += int'(voted_hint[k][link]);
+  return n;
+endfunction
+
+// A late link whose marker reaches its head around the cycle of the timeout close
+// Link 6 sends no hit, so link 7 parks only after link 6 is late. The delay of link 6's marker is swept
+// across the close, and either outcome is checked: the marker votes, or it is discarded after the close.
+task automatic case_late_marker_at_close();
+  longint m0;
+  case_begin("late link marker at its head in the cycle of the timeout close", AllLinks, 48);
+  gap_pct = 0;
+  stall_pct = 0;
+  hold_pct = 0;
+  ready_pct = 100;
+  watch_votes = 1;
+  send_first(8'd29);
+  m0 = cycle + 100;
+  send_in_step(8'd30, m0, AllLinks, 3);
+  for (int d = 0; d < 16; d++) begin
+    logic [TagW-1:0] tag;
+    int hits;
+    tag = 8'(31 + 2 * d);
+    m0 += 450;
+    for (int i = 0; i < NL; i++) begin
+      if (i == 6) continue;
+      hits = (i == 7) ? 6 : $urandom_range(3, 6);
+      send_hits(i, hits, m0 - longint'(hits));
+      send_marker(i, tag, m0);
+    end
+    send_marker(6, tag, m0 + 54 + longint'(d));
+    late_hint[1+2*d] = NL'(1) << 6;
+    send_in_step(tag + 1'b1, m0 + 48 + 150, AllLinks, 2);
+  end
+  case_end();
+  $display("  link 6 voted in %0d of 16 events", count_voted(6));
+endtask
+
+// Older markers behind a marker that the close removes as older
+// The flush of the resynchronised link meets them in the cycles after the close, when the close's own
+// count for the link is issued.
+task automatic case_stale_after_close();
+  longint m0;
+  int delays[5];
+  case_begin("older markers behind a marker removed as older at the close");
+  gap_pct = 0;
+  stall_pct = 0;
+  hold_pct = 0;
+  ready_pct = 100;
+  send_first(8'd59);
+  m0 = cycle + 100;
+  send_in_step(8'd60, m0, AllLinks, 4);
+  for (int round = 0; round < 3; round++) begin
+    logic [NL-1:0] stale_links;
+    logic [TagW-1:0] tag;
+    tag = 8'(61 + 2 * round);
+    m0 += 200;
+    stale_links = (round == 0) ? NL'(12'h155) : (round == 1) ? NL'(12'h2AA) : NL'(12'h01F);
+    delays = (round == 0) ? '{1, 3, 5, 7, 9} : (round == 1) ? '{2, 4, 6, 8, 10} : '{1, 1, 1, 1, 1};
+    send_in_step(tag, m0, ~stale_links, 4);
+    for (int i = 0, k = 0; i < NL; i++) begin
+      if (!stale_links[i]) continue;
+      send_hits(i, 4, m0 - 4);
+      send_marker(i, tag - 1'b1, m0);
+      send_marker(i, tag - 2'd3, m0 + longint'(delays[k]));
+      if (round == 2) send_marker(i, tag - 3'd4, m0);
+      k++;
+    end
+    m0 += 200;
+    send_in_step(tag + 1'b1, m0, AllLinks, 4);
+  end
+  send_in_step(8'd67, m0 + 200, AllLinks, 4);
+  case_end();
+endtask
+
+// rst_n low for a single edge while a link is in the loss state
+task automatic case_reset_pulse();
+  longint start;
+  case_begin("one-edge rst_n pulse in the loss state", AllLinks, 0);
+  send_first(8'd69);
+  send_event(8'd70, cycle, AllLinks, 6);
+  wait_records(1);
+
+  // Overrun link 4 and let the marked beat reach its head
+  force_stall = 1;
+  send_event(8'd71, cycle, AllLinks & ~(NL'(1) << 4), 4);
+  send_hits(4, 300, cycle);
+  send_marker(4, 8'd71, cycle);
+  while (!tx_empty()) @(posedge clk);
+  force_stall = 0;
+  start = cycle;
+  while (dut.u_merge.loss_q[4] !== 1'b1) begin
+    @(posedge clk);
+    if (cycle - start > Watchdog) begin
+      errors.error($sformatf("%s: link 4 never entered the loss state", case_name));
+      break;
+    end
+  end
+
+  // Pulse the reset, then start again from clean sources
+  drive_en = 0;
+  rst_n <= 1'b0;
+  @(posedge clk);
+  rst_n <= 1'b1;
+  @(posedge clk);
+  if (dut.u_merge.loss_q != '0) errors.error($sformatf("%s: loss state kept through rst_n", case_name));
+  repeat (3) @(posedge clk);
+  new_segment();
+  epoch_events = 0;
+  drive_en = 1;
+  send_first(8'd79);
+  for (longint t = 80; t < 83; t++) send_event(8'(t), cycle + 150 * (t - 79), AllLinks, 6);
+  case_end();
+endtask
+
 // Four-link build: every recovery on a small scale
 task automatic case_small();
   case_begin("older, newer, malformed and late markers", AllLinks, 600);
@@ -814,6 +943,9 @@ initial begin
     case_startup_changes();
     case_startup_malformed();
     case_record_overlap();
+    case_late_marker_at_close();
+    case_stale_after_close();
+    case_reset_pulse();
   end else begin
     case_small();
     case_random(4);
