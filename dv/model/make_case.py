@@ -14,6 +14,8 @@ sys.path.insert(0, HERE)
 
 import otf_gen as gen  # noqa: E402
 from otf_model import chain  # noqa: E402
+from otf_model import egress  # noqa: E402
+from otf_model import ingress  # noqa: E402
 from otf_model import formats as fmt  # noqa: E402
 from otf_model import pvfind  # noqa: E402
 from otf_model import refit  # noqa: E402
@@ -160,6 +162,14 @@ def edit_beats(name, events, phase):
             links = [[(tlast, data if tlast else data | edit["value"]) for tlast, data in beats]
                      for beats in event.links]
             event = vec.EditedEvent(event, links)
+        elif kind == "extra_markers":
+            links = [list(beats) for beats in event.links]
+            for marker in edit["markers"]:
+                word = fmt.marker_beat(event.tag + marker["tag_offset"])
+                for bit in marker.get("rsvd_bits", []):
+                    word |= 1 << bit
+                links[edit["link"]].append((1, word))
+            event = vec.EditedEvent(event, links)
         else:
             raise SystemExit("make_case: unknown beat edit {}".format(kind))
         events[number] = event
@@ -230,7 +240,9 @@ def build_scenario(name, case):
             phases.append(vec.Events(events, timing=timing, stalls=stalls,
                                      backpressure=phase.get("backpressure"),
                                      dropped=phase.get("dropped"), drain=phase.get("drain", True),
-                                     mid_writes=mid_writes, discards=discards))
+                                     mid_writes=mid_writes, discards=discards,
+                                     late={int(number): sum(1 << link for link in links)
+                                           for number, links in phase.get("late", {}).items()}))
         elif kind == "reset":
             reset = vec.Reset(datapath=phase.get("datapath", True), apb=phase.get("apb", False),
                               length=phase.get("length", vec.RESET_CYCLES), at=phase.get("at", 0),
@@ -1142,6 +1154,132 @@ def apply_tweaks(folder, case, injected):
         extend_end(folder, last + 20000)
 
 
+# Marker placement around a close
+
+
+def first_markers(per_link, tag, links):
+    """The first well-formed marker beat of tag on each of the given links that has one."""
+    out = {}
+    for link in links:
+        for beat in per_link[link]:
+            if beat[1] and ingress.marker_tag(int(beat[2], 16)) == tag & 0xFF:
+                out[link] = beat
+                break
+    return out
+
+
+def check_beat_order(per_link):
+    for link, beats in enumerate(per_link):
+        for before, after in zip(beats, beats[1:]):
+            if after[0] <= before[0]:
+                raise SystemExit("make_case: link {} has two beats at or out of order at cycle {}".format(
+                    link, after[0]))
+
+
+def mask_counter(folder, name):
+    path = os.path.join(folder, "apb.vec")
+    address = regs.COUNTERS[name]
+    out = []
+    for line in read_lines(path):
+        parts = line.split()
+        if len(parts) >= 5 and parts[1] == "R" and int(parts[2], 16) == address:
+            parts[4] = "00000000"
+            line = " ".join(parts)
+        out.append(line)
+    write_lines(path, out)
+
+
+def late_marker(folder, tweak):
+    """Write every marker of tag with the last one, and the late link's marker cycles after it.
+
+    The model takes the link as late (phase field late) and discards its marker after the close. Near the
+    timeout close the marker can as well reach its head in time to vote, so the next event's hit count and
+    tracks and STALE_MARKER are left unchecked. The late event keeps its hit count when the link sent no hit.
+    """
+    header, per_link = link_beats(folder)
+    tag = tweak["tag"] & 0xFF
+    link = tweak["link"]
+    markers = first_markers(per_link, tag, range(gen.NUM_LINKS))
+    if link not in markers or len(markers) < 2:
+        raise SystemExit("make_case: no markers of tag {} on link {} and the others".format(tag, link))
+    last = max(beat[0] for number, beat in markers.items() if number != link)
+    for number, beat in markers.items():
+        beat[0] = last + tweak["cycles"] if number == link else last
+    check_beat_order(per_link)
+    write_link_beats(folder, header, per_link)
+    beats = per_link[link]
+    position = beats.index(markers[link])
+    silent = position == 0 or beats[position - 1][1] == 1
+    print("make_case: markers of tag {} at cycle {}, link {} at cycle {}".format(tag, last, link, last + tweak["cycles"]))
+
+    # Keep the late event's fields, and mask the next event's counts and tracks
+    header, groups, rest = expect_groups(folder)
+    tags = [(int(group[-1][1], 16) >> 119) & 0xFF for group in groups]
+    if tag not in tags or tags.index(tag) + 1 >= len(groups):
+        raise SystemExit("make_case: no trailer of tag {} or after it".format(tag))
+    number = tags.index(tag)
+    late = groups[number][-1]
+    if late[0] != "M" or not trailer_field(int(late[1], 16), "late_links") >> link & 1:
+        raise SystemExit("make_case: the model does not take link {} as late in tag {}".format(link, tag))
+    if silent:
+        late[2] = format(int(late[2], 16) | TRAILER_FIELDS["hit_count"], "032x")
+    trailer = groups[number + 1][-1]
+    mask = egress.LATE_MASK & (int(trailer[2], 16) if trailer[0] == "M" else fmt.mask(128))
+    groups[number + 1] = [["S"], ["M", trailer[1], format(mask, "032x")]]
+    out = list(header)
+    for group in groups:
+        out += [" ".join(item) for item in group]
+    out += [" ".join(item) for item in rest]
+    write_lines(os.path.join(folder, "expect.vec"), out)
+    mask_counter(folder, "STALE_MARKER")
+
+
+def markers_behind(folder, tweak):
+    """Write the markers behind each listed link's marker of the event of tag with the event's last marker.
+
+    The link's own marker of the event goes cycles ahead of them, and the other links' markers of tag go with
+    them, so the markers behind are in the FIFO when the event closes.
+    """
+    header, per_link = link_beats(folder)
+    tag = tweak["tag"] & 0xFF
+    links = tweak["links"]
+    others = [link for link in range(gen.NUM_LINKS) if link not in links]
+    markers = first_markers(per_link, tag, others)
+    following = first_markers(per_link, tag + 1, others)
+    if not markers or not following:
+        raise SystemExit("make_case: no markers of tags {} and {} on the other links".format(tag, tag + 1))
+    bound = min(beat[0] for beat in following.values())
+
+    # Find the last run of markers before the next event on each link
+    runs = {}
+    for link in links:
+        beats = per_link[link]
+        start = None
+        for k in range(1, len(beats)):
+            if beats[k][0] < bound and beats[k][1] and beats[k - 1][1] and (k < 2 or not beats[k - 2][1]):
+                start = k - 1
+        if not start:
+            raise SystemExit("make_case: link {} has no marker with markers behind it in tag {}".format(link, tag))
+        end = start + 1
+        while end < len(beats) and beats[end][1]:
+            end += 1
+        runs[link] = (start, end)
+
+    cycle = max(beat[0] for beat in markers.values())
+    for link, (start, end) in runs.items():
+        cycle = max(cycle, per_link[link][start - 1][0] + 1 + tweak["cycles"])
+    for beat in markers.values():
+        beat[0] = cycle
+    for link, (start, end) in runs.items():
+        per_link[link][start][0] = cycle - tweak["cycles"]
+        for k in range(start + 1, end):
+            per_link[link][k][0] = cycle + k - start - 1
+    check_beat_order(per_link)
+    write_link_beats(folder, header, per_link)
+    print("make_case: links {} send their marker of tag {} at cycle {} and the markers behind it from {}".format(
+        links, tag, cycle - tweak["cycles"], cycle))
+
+
 # Refit cases
 
 
@@ -1685,6 +1823,9 @@ def apply_checks(name, folder, case):
         set_ctrl_option(folder, "RESET_IN_SEARCH", case["reset_in_search"])
     if "trailer_held" in case:
         set_ctrl_option(folder, "TRAILER_HELD", case["trailer_held"])
+
+
+LOAD_TWEAKS.update({"late_marker": late_marker, "markers_behind": markers_behind})
 
 
 def main():
