@@ -133,6 +133,21 @@ unevenly over the layers (one to five blocks each, every block owned).
      - A skipped tag upstream and the expected tag reloaded from the vote (first review, finding 2)
    * - ``late_link``
      - A link whose marker misses the timeout and its resynchronisation (first review, finding 4)
+   * - ``ingress_late_close``
+     - A late link that sent no hit, whose marker reaches its FIFO head in the cycle of the timeout close
+       (below), on the default build and with FIT_D0 = 0 and HIT_DROP_REFIT = 0
+   * - ``ingress_late_close_sweep``
+     - The same with the late marker written 52, 53, 55, 56 and 54 cycles after the other markers
+   * - ``ingress_stale_pair``
+     - One link closes an event with the previous tag and sends the tag three back 1 to 10 cycles later, so
+       that the flush discards it in the cycle after the close. STALE_MARKER must advance by 2 each time
+   * - ``ingress_stale_links``
+     - The same on five links at once, STALE_MARKER advancing by 10 at each close
+   * - ``ingress_stale_run``
+     - Two and three older markers behind the stale marker, on one link and on two links at once
+   * - ``ingress_stale_bad``
+     - A malformed marker behind the stale marker, before and after an older one, and alone, which must count
+       in BAD_MARKER[i] and set BAD_MARKER in the next event
    * - ``reset_dp``
      - ``rst_n`` alone in mid-traffic, with three events in flight lost to it and the output held off
        across it. The source goes on at tag 64 and later skips three tags. Every link offers a marker in the
@@ -444,6 +459,26 @@ The lines planned ahead of the stall keep their cycles. If the search began more
 earlier than planned in ``pv_reset_search``, the trigger would fire before the beats of tag 4 were sent, and
 the testbench then fails the case.
 
+Cases placed from the timeout close
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``ingress_late_close`` cases need a late link's marker to reach its FIFO head in the cycle in which the
+marker timeout closes the event. That cycle is not visible at the ports, so the cases place the marker from
+the other markers of the event, which are all written in one cycle. Link 6 sends no hit of the event and the
+timeout is 48 cycles, so the zipper holds link 7's five hits until link 6 is late, and the event closes once
+they have been issued. Written 54 cycles after the other markers, link 6's marker reaches its head in the
+close cycle of the design as it stands, and ``ingress_late_close_sweep`` covers two cycles either side.
+
+A marker that reaches its head before the close votes, and one that comes later is discarded by the flush
+and counted by STALE_MARKER, so link 6's hits of the next event are either kept or flushed. The model takes
+the second path. The cases therefore compare the late event's tag, flags, late_links and hit count, and the
+next event's tag, flags and late_links but not its hit count or tracks, and STALE_MARKER is not checked. A
+second trailer with the late event's tag fails the case however the close is timed.
+
+The ``ingress_stale`` cases need an older marker in the FIFO behind a link's stale marker when the event
+closes, so that the flush meets it in the next cycle. They write the markers behind it in the cycle of the
+event's last marker on every other link, which holds however long the close takes.
+
 Load events
 ~~~~~~~~~~~
 
@@ -639,6 +674,20 @@ A case file can set these fields beside its phases and tweaks.
      - Replace an event's marker on a link by one of another ``type``, with ``rsvd_bits`` set or with a
        ``tag_offset``, add a ``bad_hit`` of type ``btype``, or set the reserved bits of every hit beat
        (``hit_rsvd``)
+   * - ``late`` of an events phase
+     - Event numbers of the phase, each with the links that are late in it. The model takes the event as closed
+       by the timeout without them and flushes them in the next event, and the writer sends their beats of
+       the event MARKER_TIMEOUT + 150 cycles late
+   * - edit ``extra_markers``
+     - Adds markers behind the event's marker on ``link``, each with a ``tag_offset`` and optional
+       ``rsvd_bits``
+   * - tweak ``late_marker``
+     - Writes every marker of ``tag`` in the cycle of the last one, and the late ``link``'s marker ``cycles``
+       after it. The next event's hit count and tracks and STALE_MARKER are masked, and the late event's hit
+       count is kept when the link sent no hit of it
+   * - tweak ``markers_behind``
+     - For each of ``links``, writes the markers behind its marker of the event of ``tag`` in the cycle of that
+       event's last marker on the other links, and its own marker ``cycles`` earlier
    * - tweak ``pause_after``
      - Delays every link beat, register access and control step after the last marker of ``tag`` by
        ``cycles``, so that a backlog drains before the next phase
