@@ -137,7 +137,7 @@ unevenly over the layers (one to five blocks each, every block owned).
      - A late link that sent no hit, whose marker reaches its FIFO head in the cycle of the timeout close
        (below), on the default build and with FIT_D0 = 0 and HIT_DROP_REFIT = 0
    * - ``ingress_late_close_sweep``
-     - The same with the late marker written 52, 53, 55, 56 and 54 cycles after the other markers
+     - The same with the late marker written 54, 55, 57, 58 and 56 cycles after the other markers
    * - ``ingress_stale_pair``
      - One link closes an event with the previous tag and sends the tag three back 1 to 10 cycles later, so
        that the flush discards it in the cycle after the close. STALE_MARKER must advance by 2 each time
@@ -466,8 +466,10 @@ The ``ingress_late_close`` cases need a late link's marker to reach its FIFO hea
 marker timeout closes the event. That cycle is not visible at the ports, so the cases place the marker from
 the other markers of the event, which are all written in one cycle. Link 6 sends no hit of the event and the
 timeout is 48 cycles, so the zipper holds link 7's five hits until link 6 is late, and the event closes once
-they have been issued. Written 54 cycles after the other markers, link 6's marker reaches its head in the
-close cycle of the design as it stands, and ``ingress_late_close_sweep`` covers two cycles either side.
+they have been issued. Written 56 cycles after the other markers, link 6's marker reaches its head in the
+close cycle of the design as it stands, and ``ingress_late_close_sweep`` covers two cycles either side. Written
+53 to 55 cycles after them it votes, from 57 cycles on it is flushed after the close, and at 52 cycles or
+fewer link 6 is not late, which the cases would report as a missing MARKER_TIMEOUT.
 
 A marker that reaches its head before the close votes, and one that comes later is discarded by the flush
 and counted by STALE_MARKER, so link 6's hits of the next event are either kept or flushed. The model takes
