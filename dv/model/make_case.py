@@ -15,8 +15,8 @@ sys.path.insert(0, HERE)
 import otf_gen as gen  # noqa: E402
 from otf_model import chain  # noqa: E402
 from otf_model import egress  # noqa: E402
-from otf_model import ingress  # noqa: E402
 from otf_model import formats as fmt  # noqa: E402
+from otf_model import ingress  # noqa: E402
 from otf_model import pvfind  # noqa: E402
 from otf_model import refit  # noqa: E402
 from otf_model import regs  # noqa: E402
@@ -1210,7 +1210,8 @@ def late_marker(folder, tweak):
     beats = per_link[link]
     position = beats.index(markers[link])
     silent = position == 0 or beats[position - 1][1] == 1
-    print("make_case: markers of tag {} at cycle {}, link {} at cycle {}".format(tag, last, link, last + tweak["cycles"]))
+    print("make_case: markers of tag {} at cycle {}, link {} at cycle {}".format(
+        tag, last, link, last + tweak["cycles"]))
 
     # Keep the late event's fields, and mask the next event's counts and tracks
     header, groups, rest = expect_groups(folder)
