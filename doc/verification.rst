@@ -468,14 +468,14 @@ the other markers of the event, which are all written in one cycle. Link 6 sends
 timeout is 48 cycles, so the zipper holds link 7's five hits until link 6 is late, and the event closes once
 they have been issued. Written 56 cycles after the other markers, link 6's marker reaches its head in the
 close cycle of the design as it stands, and ``ingress_late_close_sweep`` covers two cycles either side. Written
-53 to 55 cycles after them it votes, from 57 cycles on it is flushed after the close, and at 52 cycles or
+53 to 55 cycles after them it votes, from 56 cycles on it is discarded after the close, and at 52 cycles or
 fewer link 6 is not late, which the cases would report as a missing MARKER_TIMEOUT.
 
-A marker that reaches its head before the close votes, and one that comes later is discarded by the flush
-and counted by STALE_MARKER, so link 6's hits of the next event are either kept or flushed. The model takes
-the second path. The cases therefore compare the late event's tag, flags, late_links and hit count, and the
-next event's tag, flags and late_links but not its hit count or tracks, and STALE_MARKER is not checked. A
-second trailer with the late event's tag fails the case however the close is timed.
+Which of the two happens depends on when the close falls. A marker that votes keeps link 6's hits of the next
+event, and a discarded one is counted by STALE_MARKER and flushes them. The model takes the second path. The
+cases therefore compare the late event's tag, flags, late_links and hit count, and the next event's tag, flags
+and late_links but not its hit count or tracks, and STALE_MARKER is not checked. A second trailer with the
+late event's tag fails the case however the close is timed.
 
 The ``ingress_stale`` cases need an older marker in the FIFO behind a link's stale marker when the event
 closes, so that the flush meets it in the next cycle. They write the markers behind it in the cycle of the
