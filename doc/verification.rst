@@ -479,7 +479,10 @@ late event's tag fails the case however the close is timed.
 
 The ``ingress_stale`` cases need an older marker in the FIFO behind a link's stale marker when the event
 closes, so that the flush meets it in the next cycle. They write the markers behind it in the cycle of the
-event's last marker on every other link, which holds however long the close takes.
+event's last marker on every other link, which holds however long the close takes. A malformed marker removed
+at a close leaves its link in step, so a close and a flush can never count BAD_MARKER[i] of one link in
+consecutive cycles. ``ingress_stale_bad`` therefore places the malformed marker behind a stale one, where the
+flush meets it in the cycle after the close's STALE_MARKER count.
 
 Load events
 ~~~~~~~~~~~
