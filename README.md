@@ -73,7 +73,7 @@ low byte is the version. The vertex finder is present in every build.
 | 1 | 1 | Default | every check below |
 | 1 | 0 | No refit stage | lint, elab, top case `smoke` |
 | 0 | 1 | Four-parameter fit, d0 field zero | lint, elab, top cases `smoke` and `random_bp` |
-| 0 | 0 | Four-parameter fit, no refit stage | lint, elab, top cases `smoke` and `random_bp` |
+| 0 | 0 | Four-parameter fit, no refit stage | lint, elab, top cases `smoke`, `random_bp` and `ingress_late_close` |
 
 ## Running it
 
