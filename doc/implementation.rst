@@ -248,7 +248,7 @@ registers is now in admission (597 ps), and its input side keeps 101 ps of the `
    :header: "Unit", "Cells", "RAM macros", "Area (um2)", "Worst slack (ps)", "Input side (ps)", "Output side (ps)", "Between registers (ps)", "Worst path"
    :widths: 14, 8, 6, 8, 7, 7, 7, 8, 35
 
-   ``otf_ingress``, "26,993", 24, "10,527", 701, 704, 701, "1,286", ``u_merge.g_lane[0].u_zipper.stage_count`` to ``idle``
+   ``otf_ingress``, "26,887", 24, "10,508", 702, 711, 702, "1,265", ``u_alloc.eoe_done`` to ``lane_eoe``
    ``otf_geom``, "166,586", 16, "45,875", 470, 470, 697, 494, ``cfg_ref_radius`` to ``g_lane[1].u_lane.radius_diff_s28``
    ``otf_hitstore``, "13,881", 32, "12,743", 483, 634, 483, "1,670", ``rd_buf_qq`` to ``hs_data``
    ``otf_hough`` (8 columns), "94,851", 102, "37,763", 484, 568, 484, "1,351", ``u_cell.rd_hbuf_q`` to ``bin_rd_data``
