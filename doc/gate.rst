@@ -70,8 +70,8 @@ Icarus reads the hierarchical netlists as the flow writes them: 96 modules of ``
 
    ``otf_egress``, ``1_2_yosys.v`` of the synthesis of its fourth layout, "PASS (22,083 cells)"
    ``otf_egress``, "``6_final.v`` of its fourth layout, with 1,597 hold buffers (``scripts/gate.sh otf_egress final``)", PASS
-   ``otf_ingress``, ``1_2_yosys.v`` of the unit synthesis, "PASS (26,993 cells)"
-   ``otf_ingress``, "``6_final.v`` of its third layout, with 5,014 hold buffers (``scripts/gate.sh otf_ingress final``)", PASS
+   ``otf_ingress``, ``1_2_yosys.v`` of the unit synthesis, "PASS (26,887 cells)"
+   ``otf_ingress``, "``6_final.v`` of its third layout, on the RTL before the present close timing, with 5,014 hold buffers (``scripts/gate.sh otf_ingress final``)", PASS
    ``otf_cfg``, ``1_2_yosys.v`` of the unit synthesis, "PASS (67,761 cells)"
    ``otf_select``, ``1_2_yosys.v`` of the unit synthesis, "PASS (69,198 cells)"
    ``otf_scan``, ``1_2_yosys.v`` of the unit synthesis at 8 columns, "PASS (88,725 cells)"

@@ -491,7 +491,7 @@ Every run was made on a shared machine, so the times are wall-clock times under 
    :header: "Unit", "Set-up", "Result"
    :widths: 18, 28, 54
 
-   ``otf_ingress``, Unit constraints and settings, "Routed with 0 DRC violations and setup met, FAIL on hold at WC and BC (third run)"
+   ``otf_ingress``, "Unit constraints and settings, RTL before the present close timing", "Routed with 0 DRC violations and setup met, FAIL on hold at WC and BC (third run)"
    ``otf_egress``, Unit constraints and settings, "Routed with 0 DRC violations and setup met, FAIL on hold at BC (fourth run)"
    ``otf_hitstore``, Earlier shared set-up, Stopped after the first detailed-routing pass (second run)
    ``otf_select``, Unit constraints and settings, "Stopped in the first detailed-routing pass at 20.4 GB, over the 20 GB that a run may take (first run)"
@@ -504,7 +504,8 @@ with ``PLACE_DENSITY`` 0.60, no cell padding, the platform's layer adjustment of
 otf_ingress
 ~~~~~~~~~~~
 
-The third run used the present constraint file and unit settings with ``NUM_CORES=4``, with other builds
+The third run used the present constraint file and unit settings on the RTL before the present close timing
+of the alignment (the trigger-cycle hold and the close's marker counts), with ``NUM_CORES=4``, with other builds
 beside it that were held while the router ran. It was routed to the end with no router violation and meets
 setup at both corners, but fails hold on extracted parasitics (``make pnr``, 3,081 s from synthesis to the
 final report).
@@ -627,7 +628,7 @@ Open items
    :header: "Miss", "What it needs next"
    :widths: 28, 72
 
-   ``otf_ingress`` fails hold, "Hold repair that holds on extracted wires: a hold margin for the repair before routing of about the 135 ps by which the estimate exceeded the extraction on the macro nets (with a buffer limit above the flow's 20 %), or a repair after routing whose changes the router takes incrementally (-77.5 ps at WC, -121.1 ps at BC)"
+   ``otf_ingress`` fails hold and has no layout of the present RTL, "A layout of the present RTL with a hold repair that holds on extracted wires: a hold margin for the repair before routing of about the 135 ps by which the estimate exceeded the extraction on the macro nets (with a buffer limit above the flow's 20 %), or a repair after routing whose changes the router takes incrementally (-77.5 ps at WC, -121.1 ps at BC)"
    ``otf_egress`` fails hold, "The same hold repair as ``otf_ingress`` needs, for -43.3 ps at BC on 1,136 input endpoints"
    ``otf_hitstore`` not routed, "A layout on the unit constraints and settings, which have not been routed on this unit. The router needs about 17 GB and an hour or more"
    ``otf_select`` not routed, "A second run whose router stays under 20 GB, with fewer router threads or a smaller core"

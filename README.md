@@ -153,7 +153,7 @@ routing with them.
 
 | Unit | Cells | Layout |
 |---|---|---|
-| otf_ingress | 26,993 | Routed with 0 DRC violations and setup met, fails hold at both corners on the inputs to its FIFO macros (miss after three runs) |
+| otf_ingress | 26,887 | Routed (26,993 cells) on the RTL before the present close timing of its alignment with 0 DRC violations and setup met, fails hold at both corners on the inputs to its FIFO macros (miss after three runs). Not laid out on the present RTL |
 | otf_egress | 22,083 | Routed with 0 DRC violations, setup met at both corners and hold at WC, fails hold at BC by up to 43 ps on 1,136 input endpoints (miss after four runs) |
 | otf_hitstore | 13,881 | Stopped in detailed routing on the earlier shared set-up (miss after two runs) |
 | otf_select | 69,177 | Placed, clock tree and global routing in 21 minutes, stopped in the first detailed-routing pass when the router passed the 20 GB limit (first run) |
