@@ -306,8 +306,8 @@ Every unit meets 480 MHz at the slow corner before placement with the port budge
 so with the budgets of Paths between units every path between two units meets the clock as well. Every
 measured path between registers keeps more than 208 ps. The paths below 208 ps in the table are port paths
 within their budgets: the combinational ready of the scan, the scheduler's candidate input into its
-admission counts, the worker's result, whose last stage has no slack left for the select of the prior
-regime's r-z block, and the idle flag of ``otf_cfg``, which arrives through the top-level gates.
+admission counts (76 ps) and the worker's result, whose last stage has no slack left for the select of the
+prior regime's r-z block.
 
 The macros are 24 ``fakeregfile_128x64`` in ``otf_ingress``, 16 ``fakeram_256x128`` in ``otf_geom``, 32
 ``fakeram7_128x64`` in ``otf_hitstore``, 96 ``fakeregfile_64x64`` and 6 ``fakeregfile_128x64`` in

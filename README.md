@@ -136,7 +136,7 @@ given in `doc/verification.rst` and `doc/implementation.rst`.
 | Worker against the model and float fit | bit-exact, within 0.1 sigma and 5% | 10,483 updates per fit bit-exact, every compared candidate within | `make unit-kfupd` |
 | Refit ranking names the displaced hit | none | 129 of 142 tracks, 139 of 146 at FIT_D0 = 0 | `make unit-refit`, `make unit-refit-d0off` |
 | Refit decision latency | 129 cycles | 40 with the queue empty, at most 128 full | `make unit-refit` |
-| Unit synthesis, slow corner | 480 MHz, 208 ps between registers | every unit met at its ports, every measured path between registers 417 ps (otf_kfupd) or more | `make synth` |
+| Unit synthesis, slow corner | 480 MHz, 208 ps between registers | every unit met at its ports, every measured path between registers 288 ps (otf_select) or more | `make synth` |
 | Whole-block synthesis | 480 MHz | no result, the run was stopped before mapping | `make synth-top` |
 | Unit layout | sign-off passes | no unit passes (see Layout) | `make pnr` |
 | Start from X | every control output known | passes on the synthesized netlists of 11 units and the routed otf_ingress and otf_egress | `make gate` |
@@ -209,20 +209,24 @@ routing with them.
   target repeats.
 - The covariance checks skip the minors of a result with the saturation flag set, as the specification allows,
   so a flagged track is not checked to be positive semidefinite (`doc/kalman.rst`, Checks).
-- Several port paths keep less than 208 ps within their budgets, the least being the worker's result (90 ps).
+- Several port paths keep less than 208 ps within their budgets, the least being the scheduler's candidate
+  input (76 ps) and the worker's result (90 ps).
   The whole block has no synthesis result, because its last run was stopped.
 - otf_pvfind (218,792 cells) is not laid out. It is above the size at which a unit layout finishes within
   `PNR_TIMEOUT`, mostly because of its 20,622 flops and the shifter that selects the chosen window.
 - `make pnr` does not pass. otf_ingress, routed with 0 violations on the present constraint file, fails hold
   by up to 121 ps at BC on the paths from its link inputs to the FIFO macros, because the hold repair before
-  routing sees these nets through wire estimates far larger than the extracted wires. otf_egress, routed with
+  routing sees these nets through wire estimates far larger than the extracted wires, and that layout is of
+  the RTL before the present close timing of the alignment. otf_egress, routed with
   0 violations on its unit set-up, fails hold at BC by up to 43 ps on 1,136 paths from its inputs to flops,
   where the repair before routing left one endpoint failing on estimated wires. otf_hitstore stopped in
   routing on the earlier set-up, and four units were not started (`doc/implementation.rst`, Layout results).
 - The port hold checks assume that the top-level clock tree keeps neighbouring registers within each unit's
   insertion spread. No top-level tree exists to check it.
 - The port budgets come from synthesis runs with 625 ps on every port, except between the scan, the scheduler
-  and the refit stage, and the refit stage's 150 ps share of its ready is an estimate.
+  and the refit stage, and the refit stage's 150 ps share of its ready is an estimate. The sideband unit's
+  shares are copied from the neighbouring connections, because it has had no run with 625 ps on its ports,
+  and the late-link inputs of otf_cfg have no row in the budget table, so `make elab` does not check them.
 - Of the four properties that must be proved, the retirement bound with a refit stays bounded, because no
   induction over an age bound closed. Tag order is proved unbounded only at two slots with 4-bit tags
   (`doc/formal.rst`).
