@@ -243,6 +243,18 @@ routing with them.
   track is lost or duplicated, and the generator events that follow keep the 1,440-cycle limit.
 - A link FIFO overflow flags every event until the link is back in step, so a second fault or a late link can
   flag events that lost nothing, and a marker lost on every link merges two events (`doc/ingress.rst`).
+- A late link's marker that reaches its FIFO head about the cycle of the timeout close may vote or be
+  discarded after the close, as the specification allows, so `ingress_late_close` and
+  `ingress_late_close_sweep` do not compare the following event's hit count and tracks or STALE_MARKER. Their
+  56-cycle placement hits the closing cycle of the present design, which the ports do not show. The
+  `unit-ingress` case of the same situation takes the close's trigger cycle from the design to choose between
+  the two outcomes.
+- The bound checkers' `|=>` and `$past` properties are disabled across a one-cycle reset as Verilator
+  evaluates `disable iff`. Under the standard's rules some of them would see the state from before the reset
+  at the reset edge. No antecedent carries its own reset term.
+- A transfer whose access completes at the edge after `presetn` is first sampled low still takes effect, and a
+  commit decided in the two edges after it completes rather than being cancelled. The specification does not
+  say from which edge `presetn` is in effect.
 - The top testbench's LINK_FULL window ends a late link's window one close early and makes none for a gap at
   the end of a stream. No top case has such beats, and `unit-ingress` covers both.
 - One ingress checker assertion (a link at a marked beat is in the loss state) is written on local nets of the
