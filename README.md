@@ -126,7 +126,7 @@ given in `doc/verification.rst` and `doc/implementation.rst`.
 | Vertex trailers | bit-exact with the model | 2,000 of 2,000 equal | `make score-vertex` |
 | Vertex-mode throughput and latency | 240 cycles, no drops, 1,440 cycles | period 240, no drops, last track at most 1,016 (trailer 1,047) | `make score-vertex` |
 | Vertex finder unit | bit-exact, fixed latencies of 2 and 32 cycles | 148 sent events and 20 dropped trailers bit-exact, latencies exact | `make unit-pvfind` |
-| Tests | all pass | 91 runs (13 unit runs, 69 top cases, 5 cases on the other builds, 4 builds), 1 listed failure | `make test` |
+| Tests | all pass | 101 runs (13 unit runs, 78 top cases, 6 cases on the other builds, 4 builds), 1 listed failure | `make test` |
 | Code coverage | 90% of lines and of branches, every cover point | 99.5%, 98.9%, 58 of 58 | `make coverage` |
 | Mutation table | every row killed or proved, at most two waived | 62 rows: 55 killed, 6 proved equivalent, 1 waived, no survivors (the six sideband rows run alone) | `make mutants` |
 | Formal | four properties proved unbounded | 31 of 31 tasks pass, three properties proved unbounded | `make formal` |
@@ -141,7 +141,7 @@ given in `doc/verification.rst` and `doc/implementation.rst`.
 | Unit layout | sign-off passes | no unit passes (see Layout) | `make pnr` |
 | Start from X | every control output known | passes on the synthesized netlists of 11 units and the routed otf_ingress and otf_egress | `make gate` |
 | Gate-level top case | bit-exact | `smoke` passes on a generic reduced netlist | `make gate-top` |
-| CI time | 30-minute aim | missed: on cfe59d6 lint, formal (1,407 s), elab, test (2,253 s) and coverage passed, and mutants had 57 of 62 rows done (none survived but the waived M35) after 47 minutes | `.ci/run` |
+| CI time | 30-minute aim | missed: 4,157 s on 1bd3765 with `make score` running beside it (lint 137 s, formal 1,553 s, elab 1,392 s, test 3,110 s, mutants 3,035 s) | `.ci/run` |
 
 ## Layout
 
@@ -167,8 +167,10 @@ routing with them.
   refuses neighbour beats up to the cycle that is sampled in the first cycle after a reset, and does not predict
   the beats of events cut by a reset. `sb_reset` resets the block with both sides enabled and late neighbour
   events held, between runs of sideband traffic (`doc/verification.rst`, Top-level cases).
-- `.ci/run` takes longer than its 30-minute aim. The sideband cases and tasks raised the test step to 2,253 s
-  and the formal step to 1,407 s on eight cores, and `make mutants` had not finished after 47 minutes.
+- `.ci/run` takes longer than its 30-minute aim. Its last run, on eight cores with `make score` beside it,
+  took 4,157 s, the test step 3,110 s and `make mutants` 3,035 s. In that run the equivalence proof of M37 ran
+  out of its 1,800 s limit, and `make coverage` failed on a waiver that the cfg RTL had moved off its line
+  (mended since, after which coverage passes on the same test results).
 - `make gate-top` has not been run since the sideband unit was added, so its row describes the release before
   it.
 - The sideband proofs are bounded runs at a reduced size (two tracks per side, an eight-word buffer), 14 to 32
