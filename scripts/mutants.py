@@ -379,9 +379,11 @@ def prove(row, work):
 
     # Fill in the design tree as {gold} and the mutated copy as {gate}
     config.write_text(template.read_text().replace("{gold}", str(ROOT)).replace("{gate}", str(work.resolve())))
+    # Allow an hour, because in CI the proofs share the cores with the test step, and M37 once needed more
+    # than 30 minutes there although it takes under 10 alone
     try:
         proc = subprocess.run(["eqy", "-f", str(config), "-j", "1", "-d", str(work / "eqy" / "run")],
-                              capture_output=True, text=True, timeout=1800)
+                              capture_output=True, text=True, timeout=3600)
     except FileNotFoundError:
         return row, "survived", "eqy is not on PATH"
     except subprocess.TimeoutExpired:

@@ -169,7 +169,7 @@ routing with them.
   events held, between runs of sideband traffic (`doc/verification.rst`, Top-level cases).
 - `.ci/run` takes longer than its 30-minute aim. Its last run, on eight cores with `make score` beside it,
   took 4,157 s, the test step 3,110 s and `make mutants` 3,035 s. In that run the equivalence proof of M37 ran
-  out of its 1,800 s limit under the load (`scripts/mutants.py run M37` alone proves it in 10 minutes), and `make coverage` failed on a waiver that the cfg RTL had moved off its line
+  out of its 1,800 s limit under the load (`scripts/mutants.py run M37` alone proves it in 10 minutes, and the limit is now an hour), and `make coverage` failed on a waiver that the cfg RTL had moved off its line
   (mended since, after which coverage passes on the same test results).
 - `make gate-top` has not been run since the sideband unit was added, so its row describes the release before
   it.
