@@ -1043,13 +1043,17 @@ def mask_events(folder, tags, keep=()):
     write_lines(os.path.join(folder, "expect.vec"), out)
 
 
-def mask_counters(folder):
-    """Leave counter values unchecked where they depend on timing."""
+def mask_counters(folder, names=None):
+    """Leave counter values unchecked where they depend on timing, every counter or the named ones."""
     path = os.path.join(folder, "apb.vec")
+    if names is None:
+        addresses = range(COUNTER_LOW, COUNTER_HIGH)
+    else:
+        addresses = {regs.COUNTERS[name] for name in names}
     out = []
     for line in read_lines(path):
         parts = line.split()
-        if len(parts) >= 5 and parts[1] == "R" and COUNTER_LOW <= int(parts[2], 16) < COUNTER_HIGH:
+        if len(parts) >= 5 and parts[1] == "R" and int(parts[2], 16) in addresses:
             parts[4] = "00000000"
             line = " ".join(parts)
         out.append(line)
@@ -1179,19 +1183,6 @@ def check_beat_order(per_link):
                     link, after[0]))
 
 
-def mask_counter(folder, name):
-    path = os.path.join(folder, "apb.vec")
-    address = regs.COUNTERS[name]
-    out = []
-    for line in read_lines(path):
-        parts = line.split()
-        if len(parts) >= 5 and parts[1] == "R" and int(parts[2], 16) == address:
-            parts[4] = "00000000"
-            line = " ".join(parts)
-        out.append(line)
-    write_lines(path, out)
-
-
 def late_marker(folder, tweak):
     """Write every marker of tag with the last one, and the late link's marker cycles after it.
 
@@ -1235,7 +1226,7 @@ def late_marker(folder, tweak):
         out += [" ".join(item) for item in group]
     out += [" ".join(item) for item in rest]
     write_lines(os.path.join(folder, "expect.vec"), out)
-    mask_counter(folder, "STALE_MARKER")
+    mask_counters(folder, ["STALE_MARKER"])
 
 
 def markers_behind(folder, tweak):
