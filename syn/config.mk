@@ -52,6 +52,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # The platform adder cells are slower than the Kogge-Stone map at this clock
 export ADDER_MAP_FILE :=
 
+# Repair hold and setup past 0 ps before routing. The repairs after clock tree
+# synthesis and global routing time wires from their estimates, and the routed
+# and extracted wires of the earlier layouts took up to 33 ps of hold at BC
+# from the inputs.
+export HOLD_SLACK_MARGIN ?= 50
+export SETUP_SLACK_MARGIN ?= 20
+
 # Layout defaults, with the floorplan of each unit in its unit file
 export CORE_UTILIZATION ?= 30
 export MACRO_PLACE_HALO ?= 5 5

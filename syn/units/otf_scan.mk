@@ -17,3 +17,8 @@ export OTF_PINS_RIGHT = slot_start_valid slot_start_ready slot_start_rec slot_st
   slot_done_valid slot_done_ready slot_done_slot slot_done_count slot_done_flags cand_valid cand_ready \
   cand_beat
 export OTF_PINS_BOTTOM = rst_n cfg_majority stat idle
+
+# The bin ports alone take more slots than one pin layer gives on the top side
+# of this die, so pins go on two layers each way, as in otf_cfg
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
