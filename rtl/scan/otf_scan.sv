@@ -41,6 +41,8 @@ module otf_scan
   logic [SlotW-1:0] slot_q;
   logic [2:0] majority_q;
   logic [2:0] majority_cfg;
+  event_rec_t rec_q;
+  logic ev_ready_q;
   logic take;
   logic start_fire;
   logic [FinishCountW-1:0] finish_count;
@@ -57,7 +59,11 @@ module otf_scan
   assign take = (front_q == FrontIdle) && ev.valid && filled_q[ev.rec.hbuf] &&
       (finish_count < FinishCountW'(FinishFifoDepth));
   assign start_fire = (front_q == FrontStart) && slot.start_ready;
-  assign ev.ready = start_fire;
+
+  // Release the event one cycle after its slot start, from a register, so that no
+  // path runs from the slot ports to the event ports. The record is held in rec_q
+  // from the take, and no event is taken again before the sweep ends.
+  assign ev.ready = ev_ready_q;
 
   // A majority of zero would make empty bins candidates
   assign majority_cfg = (cfg.bank[ev.rec.bank].majority == '0) ? 3'd1 : cfg.bank[ev.rec.bank].majority;
@@ -67,7 +73,9 @@ module otf_scan
       filled_q <= '0;
       fill_full_q <= '0;
       front_q <= FrontIdle;
+      ev_ready_q <= 1'b0;
     end else begin
+      ev_ready_q <= start_fire;
       if (bin.fill_done) begin
         filled_q[bin.fill_buf] <= 1'b1;
         fill_full_q[bin.fill_buf] <= bin.fill_bin_full;
@@ -92,6 +100,7 @@ module otf_scan
 
   always_ff @(posedge clk) begin
     if (take) begin
+      rec_q <= ev.rec;
       hbuf_q <= ev.rec.hbuf;
       bank_q <= ev.rec.bank;
       bin_full_q <= fill_full_q[ev.rec.hbuf];
@@ -105,8 +114,8 @@ module otf_scan
 
   always_comb begin
     slot.start_valid = (front_q == FrontStart);
-    slot.start_rec = ev.rec;
-    slot.start_rec.flags[FlagBinFull] = ev.rec.flags[FlagBinFull] | bin_full_q;
+    slot.start_rec = rec_q;
+    slot.start_rec.flags[FlagBinFull] = rec_q.flags[FlagBinFull] | bin_full_q;
   end
 
   // Sweep and pick
