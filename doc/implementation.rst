@@ -411,8 +411,6 @@ The extraction (``syn/extract.tcl``) writes its result to a SPEF file beside the
 and reads it back, as the flow's final report does, because ``extract_parasitics`` keeps its result in the
 database and the timer goes on without it. It fails when a driver with loads is left without parasitics.
 Drivers without loads, such as an unused half-adder output or a dummy clock load, are counted and skipped.
-The sign-off and port figures of the layouts below were measured before this read-back existed, so they
-were timed with no wire parasitics at all (see Layout results).
 
 .. csv-table:: Lines of ``signoff.rpt``
    :header: "Line", "Passes when"
@@ -545,6 +543,8 @@ settings shared by every unit are defaults in ``syn/config.mk``.
    :widths: 40, 60
 
    ``PLACE_DENSITY_LB_ADDON``, 0.20
+   ``HOLD_SLACK_MARGIN``, "50 ps (35 ps on ``otf_ingress``)"
+   ``SETUP_SLACK_MARGIN``, 20 ps
    ``CELL_PAD_IN_SITES_GLOBAL_PLACEMENT``, 2
    ``CELL_PAD_IN_SITES_DETAIL_PLACEMENT``, 1
    ``FASTROUTE_TCL``, ``syn/fastroute.tcl``
@@ -586,28 +586,32 @@ file names a port that the unit does not have.
 Layout results
 --------------
 
-Every run was made on a shared machine, so the times are wall-clock times under load. ``otf_egress`` passes
-its sign-off and port checks after the hold ECO, and no other unit passes yet.
+The repairs after clock tree synthesis and global routing keep hold and setup margins, because the routed
+and extracted wires of a unit take some of both. With none, the units that were routed missed BC hold by 14
+to 33 ps. With 50 ps of hold margin every routed unit meets hold, and ``otf_ingress`` then loses WC setup on
+link inputs whose hold buffers stand before and after their logic, so it keeps 35 ps.
 
-The ``otf_ingress`` slacks and the earlier ``otf_egress`` slacks below were measured by scripts that ran
-``extract_parasitics`` without reading its result into the timer. They are timed without wire parasitics on
-any net, and the rows call them that. The fifth ``otf_egress`` run and its hold ECO were timed with the
-extraction read back, as the sign-off now does, and the flow's own final report of that layout gives the
-same WC setup and BC hold slacks (7.88 ps and -11.78 ps).
+The rows below come from ``scripts/syn.sh pnr <unit>`` on the present settings, with placement and the clock
+tree on 2 threads and the detailed router on 8 threads, one router at a time. The router's memory grows
+through its first pass with the size of the unit: 13.9 GB on ``otf_egress``, 19.0 GB on ``otf_ingress`` and
+20.2 GB on ``otf_hitstore``. On ``otf_select``, ``otf_cfg`` and ``otf_sideband`` it was stopped by the
+machine's 24 GB within its first 20 % (19.0, 19.1 and 20.4 GB).
 
 .. csv-table:: Last layout of each unit
-   :header: "Unit", "Set-up", "Result"
-   :widths: 18, 28, 54
+   :header: "Unit", "Result"
+   :widths: 18, 82
 
-   ``otf_ingress``, "Unit constraints and settings, present RTL, then the hold ECO", "Routed with 0 DRC violations and setup met, FAIL on hold at WC and BC (fifth run). The hold ECO rerouted its changes with 0 violations and still fails hold at both corners"
-   ``otf_egress``, "Unit constraints and settings, present RTL, then the hold ECO", "Routed with 0 DRC violations and setup met, FAIL on hold at BC by 11.8 ps (fifth run). PASS after one round of the hold ECO"
-   ``otf_hitstore``, Earlier shared set-up, Stopped after the first detailed-routing pass (second run)
-   ``otf_select``, Unit constraints and settings, "Stopped in the first detailed-routing pass at 20.4 GB, over the 20 GB that a run may take (first run)"
-   "``otf_cfg``, ``otf_sideband``, ``otf_scan``, ``otf_hough``", Unit constraints and settings, "Not started, because only one layout at a time fits the 24 GB machine beside other work"
-   "``otf_geom``, ``otf_kfsched``, ``otf_kfupd``, ``otf_refit``, ``otf_pvfind``", None, "Not in ``make pnr``, because a layout of more than about 150,000 cells does not finish within ``PNR_TIMEOUT``"
+   ``otf_egress``, "PASS: 27,659 nets, 0 DRC violations, WC setup 6.3 ps and hold 99.9 ps, BC setup 310.3 ps and hold 37.5 ps, 8,086 um2 at 32.6 %"
+   ``otf_hitstore``, "FAIL on WC setup by 51.3 ps, 0 DRC violations, hold 105.1 ps (WC) and 32.7 ps (BC). The worst path runs from ``geo_idx`` to ``wr_data_q`` through 11 hold buffers, and the register's clock arrives 324 ps after the port at WC, where ``otf_hitstore.sdc`` assumes 550 ps"
+   ``otf_ingress``, "With 50 ps of hold margin: FAIL on WC setup by 13.1 ps, 0 DRC violations, BC hold 22.0 ps. The worst path runs from ``link_tlast`` through 23 hold buffers and its logic to the write data of a link FIFO macro. The run with 35 ps of margin had not finished its checks when this table was written"
+   ``otf_select``, "Global routing met WC setup (68.2 ps). The detailed router was stopped by memory"
+   ``otf_cfg``, "Global routing missed WC setup by 21.0 ps. The detailed router was stopped by memory"
+   ``otf_sideband``, "Global routing missed WC setup by 53.2 ps. The path from ``rst_n`` to ``in_ready`` passes through the unit and must take 115 ps at BC within 250 ps at WC. The detailed router was stopped by memory"
+   ``otf_scan``, "The hold repair after clock tree synthesis stopped at its buffer limit (18,463 buffers) with -46.8 ps on ``slot_start_rec``, then driven from ``ev_rec`` through the unit. The event record now comes from a register and the event is released from one, and the unit has not been laid out since"
+   ``otf_hough``, "WC setup -535 ps after clock tree synthesis, on paths from the cells to their bin macros over long wires, with 930 ps of clock insertion where ``otf_hough.sdc`` assumes 400 ps. Not routed"
+   "``otf_geom``, ``otf_kfsched``, ``otf_kfupd``, ``otf_refit``, ``otf_pvfind``", "Not in ``make pnr``. They need a reduced size or a layout part by part"
 
-The earlier shared set-up is one constraint file with 625 ps on every port and a clock latency of 400 ps,
-with ``PLACE_DENSITY`` 0.60, no cell padding, the platform's layer adjustment of 0.25 and free pins.
+The sections below record the earlier runs of the units.
 
 otf_ingress
 ~~~~~~~~~~~
@@ -847,11 +851,10 @@ Open items
    :header: "Miss", "What it needs next"
    :widths: 28, 72
 
-   ``otf_ingress`` fails hold, "A sign-off with the extraction read back, which has not run on its layout, and then ``scripts/syn.sh eco otf_ingress`` in its present form if hold still fails"
-   ``otf_hitstore`` not routed, "A layout on the unit constraints and settings, which have not been routed on this unit. The router needs about 17 GB and an hour or more"
-   ``otf_select`` not routed, "A second run whose router stays under 20 GB, with fewer router threads or a smaller core"
-   "``otf_cfg``, ``otf_sideband``, ``otf_scan``, ``otf_hough`` not laid out", "A first layout of each, one at a time"
-   "``otf_geom``, ``otf_kfsched``, ``otf_kfupd``, ``otf_refit``, ``otf_pvfind`` not laid out", A larger machine or a longer ``PNR_TIMEOUT``
+   Router memory, "``otf_select``, ``otf_cfg``, ``otf_sideband``, the scan and the Hough array need more than 24 GB in the detailed router, or a smaller router footprint"
+   Clock insertion, "The insertion assumed in ``otf_hitstore.sdc`` and ``otf_hough.sdc`` differs from the trees built now by 226 ps and 530 ps. The top-level tree plan must set it"
+   Port-to-port paths, "``rst_n`` to ``in_ready`` of ``otf_sideband`` and the APB inputs to ``pready`` and ``pslverr`` of ``otf_cfg`` (933 ps of WC slack in synthesis) still pass through their units"
+   "``otf_geom``, ``otf_kfsched``, ``otf_kfupd``, ``otf_refit``, ``otf_pvfind`` not laid out", A reduced size or a part-by-part layout of each
    Port hold assumption, "A top-level clock tree that keeps neighbouring registers within each unit's insertion spread at both corners, checked once such a tree exists"
    Refit stage's 150 ps share of ``track_in_ready``, A figure measured on the synthesized count compares
    Whole block without a synthesis result, "A run of ``make synth-top`` with the parallel mapping of Hierarchical units, and ``-noshare`` in its second coarse pass"
@@ -862,9 +865,12 @@ Not run
 
 * Synthesis of the whole block to a result.
 * A layout that passes ``signoff.rpt`` of any unit other than ``otf_egress``.
+* ``make pnr`` and ``make synth`` in full on the present tree, and a layout of the scan since its change.
+* The port check (``scripts/syn.sh ports``) and the start from X on the present layouts.
 * The hold repair after routing in its present form (rounds, changed nets timed on global routes) on any
   unit other than ``otf_egress``. The earlier single-pass form ran on ``otf_ingress``.
-* Sign-off or port timing with the extraction read back on any unit other than ``otf_egress``.
+* Sign-off with the extraction read back on any unit other than ``otf_egress``, ``otf_hitstore`` and
+  ``otf_ingress``.
 * The start from X on a netlist after layout of any unit other than ``otf_ingress`` and ``otf_egress``.
 * A top-level test on a netlist of the whole block at full size, because no such netlist exists, or on ASAP7
   cells. Only ``smoke`` was run on the generic netlist of the reduced build (``make gate-top``), where it passes.

@@ -20,3 +20,8 @@ export OTF_PINS_BOTTOM = rst_n cfg_enable cfg_active_bank cfg_blk_layer cfg_link
 # sign-off then did. A margin of that size before routing cost 30 % of the area
 # and more router memory than a layout may take here, so the gap is closed
 # after routing instead.
+
+# The link inputs reach the FIFO macros' write data through hold buffers at
+# both ends of their logic, and with the shared 50 ps of hold margin the
+# routed unit missed WC setup by 13 ps while keeping 22 ps of BC hold
+export HOLD_SLACK_MARGIN = 35

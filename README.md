@@ -147,7 +147,7 @@ the same figures as their earlier runs. The runs behind each row are given in `d
 | Refit decision latency | 129 cycles | 40 with the queue empty, at most 128 full | `make unit-refit` |
 | Unit synthesis, slow corner | 480 MHz, 208 ps between registers | every unit met at its ports, every measured path between registers 288 ps (otf_select) or more | `make synth` |
 | Whole-block synthesis | 480 MHz | no result, the run was stopped before mapping | `make synth-top` |
-| Unit layout | sign-off passes | otf_egress passes after the hold ECO (0 DRC, WC setup 4.7 ps, BC hold 10.0 ps, ports met), no other unit passes (see Layout) | `make pnr` |
+| Unit layout | sign-off passes | otf_egress passes without the hold ECO (0 DRC, WC setup 6.3 ps, BC hold 37.5 ps). otf_hitstore and the earlier otf_ingress layout are routed with 0 DRC and meet hold but miss WC setup, and no other unit is routed (see Layout) | `scripts/syn.sh pnr <unit>` |
 | Start from X | every control output known | passes on the synthesized netlists of 12 units, the routed otf_ingress and otf_egress and the hold ECO result of otf_egress | `make gate` |
 | Gate-level top case | bit-exact | passes, `smoke` on the generic reduced netlist (2,087,337 cells, one worker, 64 entries), at most 2,641 MB in one process under a 4.8 GB limit | `make gate-top` |
 | CI time | 30-minute aim | missed: 2,864 s on 67d7270 with nothing beside it (lint 87 s, formal 1,061 s, elab 852 s, test 2,220 s, mutants 2,353 s, coverage 5 s), 19,699 s of CPU, build folders below 2 GB per step | `.ci/run` |
@@ -158,18 +158,26 @@ Layout runs unit by unit, with the Hough array and the scan at 8 columns, becaus
 40,000 cells. `make pnr` lays out otf_select, otf_cfg, otf_egress, otf_hitstore, otf_ingress, otf_sideband,
 otf_scan and otf_hough, runs the hold ECO after routing (`scripts/syn.sh eco`) on a routed unit that fails its
 checks, and prints one row per unit from its last sign-off report. Every unit has its own constraint file and
-layout settings. otf_ingress and otf_egress have been routed with them, both also through the hold ECO, and
-otf_select has reached detailed routing with them. The sign-off and the port checks time the routed wires
-from their extraction.
+layout settings. The repairs before routing keep 50 ps of hold and 20 ps of setup beyond zero (35 ps of hold
+on otf_ingress), because the extracted wires of a routed unit take some of both. `make pnr` does not pass, and
+it does not yet cover otf_geom, otf_kfsched, otf_kfupd, otf_refit and otf_pvfind.
+
+The rows below were measured with `scripts/syn.sh pnr <unit>` on the present settings, placement and
+clock tree with 2 threads and the detailed router with 8 threads, one router at a time. The detailed router
+took 14 to 20 GB on the units below 30,000 cells and was stopped by the 24 GB machine's memory at 19 to 20 GB,
+in its first pass, on the three larger units that reached it.
 
 | Unit | Cells | Layout |
 |---|---|---|
-| otf_ingress | 26,887 | Routed with 0 DRC violations (fifth run). Timed without wire parasitics, setup met at both corners and hold failing by up to 81 ps at WC and 124 ps at BC on 1,704 endpoints, all from link inputs. The hold ECO rerouted its 1,915 buffers with 0 violations and, timed the same way, still fails by up to 57 ps at WC and 111 ps at BC on 1,165 endpoints |
-| otf_egress | 22,083 | Passes sign-off and port timing after one round of the hold ECO (160 buffers, 405 nets rerouted, 0 DRC violations): WC setup 4.7 ps and hold 94.2 ps, BC setup 317.7 ps and hold 10.0 ps. The layout before the ECO (fifth run, 2,474 s) failed hold at BC by 11.8 ps on 126 input endpoints |
-| otf_hitstore | 13,881 | Stopped in detailed routing on the earlier shared set-up (miss after two runs) |
-| otf_select | 69,177 | Placed, clock tree and global routing in 21 minutes, stopped in the first detailed-routing pass when the router passed the 20 GB limit (first run) |
-| otf_cfg, otf_sideband, otf_scan, otf_hough | 67,761, 96,715, 88,732, 94,858 | Not started, because only one layout at a time fits the 24 GB machine, and a run of these sizes needs the whole machine for more than two hours |
-| otf_geom, otf_kfsched, otf_kfupd, otf_refit, otf_pvfind | 166,586, 587,403, 837,047, 205,609, 218,792 | Not laid out, because a layout above about 150,000 cells does not finish within the four-hour `PNR_TIMEOUT` |
+| otf_egress | 22,083 | Passes sign-off: 27,659 nets with 0 DRC violations, WC setup 6.3 ps and hold 99.9 ps, BC setup 310.3 ps and hold 37.5 ps, 8,086 um2 |
+| otf_hitstore | 13,881 | Routed with 0 DRC violations, FAIL on WC setup by 51.3 ps (hold 105.1 ps WC, 32.7 ps BC) from `geo_idx` to the write data register, whose clock arrives 324 ps after the port where the constraint file assumes 550 ps |
+| otf_ingress | 26,887 | With 50 ps of hold margin: routed with 0 DRC violations, FAIL on WC setup by 13.1 ps (BC hold 22.0 ps) on a link input that passes hold buffers before and after its logic on its way to a FIFO macro. The layout with 35 ps of margin had not finished its checks when this table was written |
+| otf_select | 69,198 | Global routing with WC setup 68.2 ps. The detailed router was stopped by memory at 19.0 GB |
+| otf_cfg | 67,761 | Global routing with WC setup -21.0 ps. The detailed router was stopped by memory at 19.1 GB |
+| otf_sideband | 96,715 | Global routing with WC setup -53.2 ps. The path from `rst_n` to `in_ready` must hold 115 ps at BC within 250 ps at WC. The detailed router was stopped by memory at 20.4 GB |
+| otf_scan | 88,732 | Stopped in the hold repair after clock tree synthesis at the buffer limit, with -46.8 ps of hold on `slot_start_rec`, which was then a path from `ev_rec`. The scan now takes the record into a register and releases the event from one, and has not been laid out since |
+| otf_hough | 94,858 | After clock tree synthesis WC setup was -535 ps, on paths from the cells to their bin macros through long wires, with a clock insertion of 930 ps where 400 ps is assumed. Not routed |
+| otf_geom, otf_kfsched, otf_kfupd, otf_refit, otf_pvfind | 166,586, 587,403, 837,047, 205,609, 218,792 | Not laid out, and not in `make pnr`. They need a reduced size or a layout part by part |
 
 ## Known issues
 
@@ -260,13 +268,12 @@ from their extraction.
   The whole block has no synthesis result, because its last run was stopped.
 - otf_pvfind (218,792 cells) is not laid out. It is above the size at which a unit layout finishes within
   `PNR_TIMEOUT`, mostly because of its 20,622 flops and the shifter that selects the chosen window.
-- `make pnr` does not pass. Only otf_egress passes, after the hold ECO, with 4.7 ps of WC setup slack left on
-  its `slot_start_rec` inputs. The slacks recorded for the otf_ingress layout and its earlier hold ECO were
-  timed without wire parasitics, because the scripts of that time ran the extraction without reading it into
-  the timer. Timed that way, otf_ingress fails hold by up to 124 ps at BC on its link inputs and its hold ECO
-  result by up to 111 ps. That layout has not been timed with the extraction read back, and its routed
-  database is not kept. otf_hitstore stopped in routing on the earlier set-up, and four units were not
-  started (`doc/implementation.rst`, Layout results).
+- `make pnr` does not pass. Only otf_egress passes. otf_hitstore misses WC setup by 51.3 ps and the earlier
+  otf_ingress layout by 13.1 ps, both with hold met. otf_select, otf_cfg and otf_sideband were not routed,
+  because the detailed router needs more than the 24 GB of this machine on them, and otf_cfg (-21.0 ps) and
+  otf_sideband (-53.2 ps) already miss WC setup after global routing. otf_hough misses WC setup by 535 ps
+  after clock tree synthesis, and the scan has not been laid out since its port-to-port paths were removed.
+  The five largest units are not in `make pnr` (see Layout).
 - The hold ECO in its present form (`scripts/syn.sh eco`: rounds checked by the sign-off, changed nets timed
   on their global routes through a merged SPEF file) has run on otf_egress only, where one round passed.
   Its merge of the global-route SPEF into the extraction assumes one set of wire parasitics for every corner
@@ -338,9 +345,10 @@ from their extraction.
   fix-undone check (`doc/design_review.rst`).
 
 Not run: a layout that passes sign-off on any unit but otf_egress, sign-off timing with the extraction read
-back on any unit but otf_egress, a start from X after layout of any unit but otf_egress and otf_ingress (the
-start from X of otf_ingress on its layout before the hold ECO), the present hold ECO on any unit but
-otf_egress, whole-block synthesis to a result, and a top-level test on a full-size or ASAP7 netlist.
+back on any unit but otf_egress, otf_hitstore and otf_ingress, the port check and the start from X on the
+present layouts, the present hold ECO on any unit but otf_egress, `make pnr` and `make synth` in full on the
+present tree, a layout of the scan since its change, whole-block synthesis to a result, and a top-level test on
+a full-size or ASAP7 netlist.
 
 ## Folders
 
