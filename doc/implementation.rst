@@ -603,7 +603,7 @@ machine's 24 GB within its first 20 % (19.0, 19.1 and 20.4 GB).
 
    ``otf_egress``, "PASS: 27,659 nets, 0 DRC violations, WC setup 6.3 ps and hold 99.9 ps, BC setup 310.3 ps and hold 37.5 ps, 8,086 um2 at 32.6 %"
    ``otf_hitstore``, "FAIL on WC setup by 51.3 ps, 0 DRC violations, hold 105.1 ps (WC) and 32.7 ps (BC). The worst path runs from ``geo_idx`` to ``wr_data_q`` through 11 hold buffers, and the register's clock arrives 324 ps after the port at WC, where ``otf_hitstore.sdc`` assumes 550 ps"
-   ``otf_ingress``, "With 50 ps of hold margin: FAIL on WC setup by 13.1 ps, 0 DRC violations, BC hold 22.0 ps. The worst path runs from ``link_tlast`` through 23 hold buffers and its logic to the write data of a link FIFO macro. The run with 35 ps of margin had not finished its checks when this table was written"
+   ``otf_ingress``, "With 50 ps of hold margin: FAIL on WC setup by 13.1 ps, 0 DRC violations, BC hold 22.0 ps. The worst path runs from ``link_tlast`` through 23 hold buffers and its logic to the write data of a link FIFO macro. The run with 35 ps of margin was stopped in detailed routing, to leave the machine to the CI run"
    ``otf_select``, "Global routing met WC setup (68.2 ps). The detailed router was stopped by memory"
    ``otf_cfg``, "Global routing missed WC setup by 21.0 ps. The detailed router was stopped by memory"
    ``otf_sideband``, "Global routing missed WC setup by 53.2 ps. The path from ``rst_n`` to ``in_ready`` passes through the unit and must take 115 ps at BC within 250 ps at WC. The detailed router was stopped by memory"

@@ -171,7 +171,7 @@ in its first pass, on the three larger units that reached it.
 |---|---|---|
 | otf_egress | 22,083 | Passes sign-off: 27,659 nets with 0 DRC violations, WC setup 6.3 ps and hold 99.9 ps, BC setup 310.3 ps and hold 37.5 ps, 8,086 um2 |
 | otf_hitstore | 13,881 | Routed with 0 DRC violations, FAIL on WC setup by 51.3 ps (hold 105.1 ps WC, 32.7 ps BC) from `geo_idx` to the write data register, whose clock arrives 324 ps after the port where the constraint file assumes 550 ps |
-| otf_ingress | 26,887 | With 50 ps of hold margin: routed with 0 DRC violations, FAIL on WC setup by 13.1 ps (BC hold 22.0 ps) on a link input that passes hold buffers before and after its logic on its way to a FIFO macro. The layout with 35 ps of margin had not finished its checks when this table was written |
+| otf_ingress | 26,887 | With 50 ps of hold margin: routed with 0 DRC violations, FAIL on WC setup by 13.1 ps (BC hold 22.0 ps) on a link input that passes hold buffers before and after its logic on its way to a FIFO macro. The layout with 35 ps of margin was stopped in detailed routing, to leave the machine to the CI run |
 | otf_select | 69,198 | Global routing with WC setup 68.2 ps. The detailed router was stopped by memory at 19.0 GB |
 | otf_cfg | 67,761 | Global routing with WC setup -21.0 ps. The detailed router was stopped by memory at 19.1 GB |
 | otf_sideband | 96,715 | Global routing with WC setup -53.2 ps. The path from `rst_n` to `in_ready` must hold 115 ps at BC within 250 ps at WC. The detailed router was stopped by memory at 20.4 GB |
