@@ -34,8 +34,6 @@ module otf_scan
 
   // Front: start handshake and sweep of one event
   front_e front_q;
-  logic hbuf_q;
-  logic bank_q;
   logic drop_q;
   logic bin_full_q;
   logic [SlotW-1:0] slot_q;
@@ -86,7 +84,7 @@ module otf_scan
         end
         FrontStart: begin
           if (start_fire) begin
-            filled_q[hbuf_q] <= 1'b0;
+            filled_q[rec_q.hbuf] <= 1'b0;
             front_q <= FrontRun;
           end
         end
@@ -101,8 +99,6 @@ module otf_scan
   always_ff @(posedge clk) begin
     if (take) begin
       rec_q <= ev.rec;
-      hbuf_q <= ev.rec.hbuf;
-      bank_q <= ev.rec.bank;
       bin_full_q <= fill_full_q[ev.rec.hbuf];
       majority_q <= majority_cfg;
     end
@@ -125,9 +121,9 @@ module otf_scan
       .clk       (clk),
       .rst_n     (rst_n),
       .start     (start_fire),
-      .hbuf      (hbuf_q),
+      .hbuf      (rec_q.hbuf),
       .slot      (slot_q),
-      .bank      (bank_q),
+      .bank      (rec_q.bank),
       .majority  (majority_q),
       .drop      (drop_q),
       .rd_en     (bin.rd_en),
@@ -168,7 +164,7 @@ module otf_scan
   logic complete;
 
   always_comb begin
-    finish_push.hbuf = hbuf_q;
+    finish_push.hbuf = rec_q.hbuf;
     finish_push.drop = drop_q;
     finish_push.slot = slot_q;
     finish_push.count = cand_count;

@@ -149,7 +149,7 @@ bind otf_scan otf_scan_checks u_checks (
     .rst_n        (rst_n),
     .sweep_done   (sweep_done),
     .sweep_count  (cand_count),
-    .hbuf         (hbuf_q),
+    .hbuf         (rec_q.hbuf),
     .sweeping     (front_q == FrontRun),
     .fill_done    (bin.fill_done),
     .fill_buf     (bin.fill_buf),

@@ -13,15 +13,9 @@ export OTF_PINS_RIGHT = lane_valid lane_hit lane_hbuf lane_bank lane_eoe ev_vali
 export OTF_PINS_BOTTOM = rst_n cfg_enable cfg_active_bank cfg_blk_layer cfg_link_enable cfg_marker_timeout \
   stat idle
 
-# Hold is repaired by the flow on estimated wires before routing and again on
-# extracted wires after routing (scripts/syn.sh eco otf_ingress). On the macro
-# write-data nets of the link inputs the estimate before routing gave up to
-# 135 ps more delay than the routed layout timed without its wires, as the
-# sign-off then did. A margin of that size before routing cost 30 % of the area
-# and more router memory than a layout may take here, so the gap is closed
-# after routing instead.
-
-# The link inputs reach the FIFO macros' write data through hold buffers at
-# both ends of their logic, and with the shared 50 ps of hold margin the
-# routed unit missed WC setup by 13 ps while keeping 22 ps of BC hold
+# Keep less hold margin than the other units. The link inputs reach the FIFO
+# macros' write data through hold buffers at both ends of their logic, and with
+# the shared 50 ps the routed unit missed WC setup by 13 ps while keeping 22 ps
+# of BC hold. A hold miss left after routing goes to the hold ECO
+# (scripts/syn.sh eco otf_ingress).
 export HOLD_SLACK_MARGIN = 35
