@@ -93,7 +93,7 @@ Exclusions
 A point that no legal stimulus can reach is excluded in ``dv/coverage/waivers.txt``. Each line names the
 file, the first and last line of the excluded range (or a single line), and the reason, for example::
 
-    rtl/scan/otf_scan.sv:88 Default of the front sequence, no transition leads to the unused fourth state code
+    rtl/scan/otf_scan.sv:94 Default of the front sequence, no transition leads to the unused fourth state code
 
 Only three kinds of point are excluded:
 
