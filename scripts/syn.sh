@@ -8,6 +8,7 @@ usage() {
 usage: $0 synth <unit>|otf_top|all
        $0 time <unit>|otf_top
        $0 pnr <unit>
+       $0 grt <unit>
        $0 ports <unit> [base|eco]
        $0 eco <unit>
 Runs go to build/syn/<unit>. FLOW_HOME must point to the OpenROAD flow scripts.
@@ -46,7 +47,7 @@ fail() {
 
 # Check the command before the flow
 case "${1:-}" in
-  synth | time | pnr | ports | eco) ;;
+  synth | time | pnr | grt | ports | eco) ;;
   *) usage ;;
 esac
 [ -n "${FLOW_HOME:-}" ] || fail "FLOW_HOME is not set"
@@ -144,6 +145,20 @@ pnr_unit() {
 
   signoff_unit "$unit" signoff || fail "$unit checks (see $WORK/signoff.rpt)"
   echo "syn: PASS $unit routed with no violation"
+}
+
+# Placement, clock tree and global routing only, for the slow-corner setup
+# slack the flow estimates before the detailed router
+grt_unit() {
+  local unit=$1 slack
+  unit_dirs "$unit"
+  mkdir -p "$WORK"
+  echo "syn: placement and global routing of $RUN with ${NUM_CORES:-$(nproc)} threads"
+  flow "$unit" grt "$PNR_TIMEOUT" > "$WORK/grt.log" 2>&1 \
+    || fail "$unit global routing (see $WORK/grt.log)"
+  slack=$(awk '/^worst slack max/ {print $NF}' "$REPORTS/5_global_route.rpt")
+  [ -n "$slack" ] || fail "$RUN has no worst slack in $REPORTS/5_global_route.rpt"
+  echo "syn: $RUN after global routing, WC setup worst slack $slack ps"
 }
 
 # Sign-off checks of the routed database of a run, after unit_dirs, which
@@ -283,6 +298,10 @@ case "${1:-}" in
   pnr)
     [ -n "${2:-}" ] || fail "no unit given"
     pnr_unit "$2"
+    ;;
+  grt)
+    [ -n "${2:-}" ] || fail "no unit given"
+    grt_unit "$2"
     ;;
   ports)
     [ -n "${2:-}" ] || fail "no unit given"
