@@ -2,7 +2,10 @@
 
 module otf_pvfind
   import otf_pkg::*, otf_pvfind_pkg::*;
-(
+#(
+    // Histogram bins, fewer only in the reduced layout
+    parameter int unsigned NUM_BINS = PvBins
+) (
     input  logic                      clk,
     input  logic                      rst_n,
            otf_cfg_if.unit            cfg,
@@ -15,10 +18,14 @@ module otf_pvfind
     output logic                      idle
 );
 
-  localparam int unsigned FifoDepth = 4;
-  localparam int unsigned WaitW = $clog2(PvSearchLatency);
+  localparam int unsigned BinW = $clog2(NUM_BINS);
   localparam int unsigned SearchDepth = PvHistLatency + PvWindowLatency + PvMaxLatency + PvPickLatency +
       PvMeanLatency;
+
+  // Take 64, 128 or 256 bins, the sizes that the bin placement, the pick's shifter and the mean's low edge allow
+  if (!(NUM_BINS inside {64, 128, 256})) begin : g_bins_check
+    $error("otf_pvfind: NUM_BINS must be 64, 128 or 256");
+  end
 
   // The result is read in the cycle before the trailer is offered
   if (SearchDepth > PvSearchLatency - 1) begin : g_latency_check
@@ -27,51 +34,30 @@ module otf_pvfind
     );
   end
 
-  // Input words
-  trailer_word_t in_trailer;
-  // Only z0, q/pT and the sat flag of a track word are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  track_word_t in_track;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic in_is_trailer;
-  logic ready_q;
-  logic take;
-  logic take_held;
-  logic push;
-  logic [OutW-1:0] pass_word;
-
-  // Word stage ahead of the histogram
-  logic track_q;
-  logic signed [15:0] z0_q;
-  logic signed [15:0] qopt_q;
-  logic sat_q;
-  logic bank_q;
-
-  // Held trailer and its search settings
-  logic hold_q;
-  logic [WaitW-1:0] wait_q;
-  logic result_ready;
-  trailer_word_t trailer_q;
-  trailer_word_t trailer_out;
-  logic search_bank_q;
-  logic [PvWindowW-1:0] window_q;
-  logic [PvShiftW-1:0] shift_q;
-  logic [PvSumW-1:0] min_sum_q;
-  logic clear_q;
-  logic dirty_q;
+  // Word and trailer control
+  logic hist_clear;
+  logic hist_valid;
+  logic signed [15:0] hist_z0;
+  logic signed [15:0] hist_qopt;
+  logic hist_sat;
+  logic [PvShiftW-1:0] hist_shift;
+  logic [PvBuckets-1:0][PvWeightW-1:0] hist_weights;
+  logic [PvWindowW-1:0] search_window;
+  logic [PvShiftW-1:0] search_shift;
+  logic [PvSumW-1:0] search_min_sum;
 
   // Search
-  pv_bin_t [PvBins-1:0] histogram;
-  logic [PvBins-1:0][PvSumW-1:0] window_sums;
-  logic [PvBins-1:0][PvBinW-1:0] window_index;
-  logic [PvBins/4-1:0][PvSumW-1:0] max1_sum;
-  logic [PvBins/4-1:0][PvBinW-1:0] max1_index;
-  logic [PvBins/16-1:0][PvSumW-1:0] max2_sum;
-  logic [PvBins/16-1:0][PvBinW-1:0] max2_index;
-  logic [PvBins/64-1:0][PvSumW-1:0] max3_sum;
-  logic [PvBins/64-1:0][PvBinW-1:0] max3_index;
+  pv_bin_t [NUM_BINS-1:0] histogram;
+  logic [NUM_BINS-1:0][PvSumW-1:0] window_sums;
+  logic [NUM_BINS-1:0][BinW-1:0] window_index;
+  logic [NUM_BINS/4-1:0][PvSumW-1:0] max1_sum;
+  logic [NUM_BINS/4-1:0][BinW-1:0] max1_index;
+  logic [NUM_BINS/16-1:0][PvSumW-1:0] max2_sum;
+  logic [NUM_BINS/16-1:0][BinW-1:0] max2_index;
+  logic [NUM_BINS/64-1:0][PvSumW-1:0] max3_sum;
+  logic [NUM_BINS/64-1:0][BinW-1:0] max3_index;
   logic [0:0][PvSumW-1:0] best_sum;
-  logic [0:0][PvBinW-1:0] best_index;
+  logic [0:0][BinW-1:0] best_index;
   logic [PvWeightSumW-1:0] weight_sum;
   logic [PvMomentW-1:0] moment;
   logic [PvCountW-1:0] tracks;
@@ -81,133 +67,67 @@ module otf_pvfind
   logic [PvCountW-1:0] vtx_tracks;
   logic no_vertex;
 
-  // Output FIFO and register
-  logic out_room;
-  logic held_leaves;
-  logic out_empty;
-
-  // Counter pulses
-  // Only the vertex flag of the outgoing trailer is needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  trailer_word_t out_trailer;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic event_out_q;
-  logic event_out_bank_q;
-  logic event_vertex_q;
-
-  // Sort the words, holding a sent event's trailer for the search
-  assign in_trailer = trailer_word_t'(in.word);
-  assign in_track = track_word_t'(in.word);
-  assign in_is_trailer = in.word[OutW-1];
-  assign in.ready = rst_n && ready_q;
-  assign take = in.valid && in.ready;
-  assign take_held = take && in_is_trailer && !in_trailer.flags[FlagDropped];
-  assign push = take && !take_held;
-
-  // A dropped trailer passes with the vertex fields cleared and NO_VERTEX set
-  always_comb begin
-    trailer_word_t word;
-    word = in_trailer;
-    if (in_is_trailer) begin
-      word.vtx_z0 = '0;
-      word.vtx_sum = '0;
-      word.vtx_tracks = '0;
-      word.flags[FlagNoVertex] = 1'b1;
-    end
-    pass_word = word;
-  end
-
-  // Take words while the FIFO has room and no trailer is held
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ready_q <= 1'b1;
-    end else begin
-      ready_q <= !take_held && !(hold_q && !held_leaves) && out_room;
-    end
-  end
-
-  // Register the track fields for the histogram
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      track_q <= 1'b0;
-    end else begin
-      track_q <= take && !in_is_trailer;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    z0_q   <= in_track.z0;
-    qopt_q <= in_track.qopt;
-    sat_q  <= in_track.flag_sat;
-    bank_q <= in.bank;
-  end
-
-  otf_pvfind_hist u_hist (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (clear_q),
-      .track_valid(track_q),
-      .z0         (z0_q),
-      .qopt       (qopt_q),
-      .sat        (sat_q),
-      .shift      (cfg.bank[bank_q].pv_bin_shift),
-      .weights    (cfg.bank[bank_q].pv_weight),
-      .histogram  (histogram)
+  otf_pvfind_ctrl u_ctrl (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .in            (in),
+      .out_tdata     (out_tdata),
+      .out_tvalid    (out_tvalid),
+      .out_tlast     (out_tlast),
+      .out_tready    (out_tready),
+      .stat          (stat),
+      .idle          (idle),
+      .hist_clear    (hist_clear),
+      .hist_valid    (hist_valid),
+      .hist_z0       (hist_z0),
+      .hist_qopt     (hist_qopt),
+      .hist_sat      (hist_sat),
+      .hist_shift    (hist_shift),
+      .hist_weights  (hist_weights),
+      .search_window (search_window),
+      .search_shift  (search_shift),
+      .search_min_sum(search_min_sum),
+      .vtx_z0        (vtx_z0),
+      .vtx_sum       (vtx_sum),
+      .vtx_tracks    (vtx_tracks),
+      .no_vertex     (no_vertex)
   );
 
-  // Hold the trailer and the settings of its bank
-  always_ff @(posedge clk) begin
-    if (take_held) begin
-      trailer_q <= in_trailer;
-      search_bank_q <= in.bank;
-      window_q <= cfg.bank[in.bank].pv_window;
-      shift_q <= cfg.bank[in.bank].pv_bin_shift;
-      min_sum_q <= cfg.bank[in.bank].pv_min_sum;
-    end
-  end
-
-  // Count the cycles since the trailer was taken
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      hold_q <= 1'b0;
-      wait_q <= '0;
-    end else begin
-      if (take_held) hold_q <= 1'b1;
-      else if (held_leaves) hold_q <= 1'b0;
-      if (take_held) wait_q <= WaitW'(1);
-      else if (hold_q && (wait_q != WaitW'(PvSearchLatency - 1))) wait_q <= wait_q + 1'b1;
-    end
-  end
-
-  assign result_ready = hold_q && (wait_q == WaitW'(PvSearchLatency - 1));
-
-  // Clear the histogram in the cycle after the trailer has left
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      clear_q <= 1'b0;
-      dirty_q <= 1'b0;
-    end else begin
-      clear_q <= held_leaves;
-      dirty_q <= (take && !in_is_trailer) || (dirty_q && !clear_q);
-    end
-  end
+  otf_pvfind_hist #(
+      .NUM_BINS(NUM_BINS)
+  ) u_hist (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (hist_clear),
+      .track_valid(hist_valid),
+      .z0         (hist_z0),
+      .qopt       (hist_qopt),
+      .sat        (hist_sat),
+      .shift      (hist_shift),
+      .weights    (hist_weights),
+      .histogram  (histogram)
+  );
 
   // Search the histogram
   // The search runs every cycle on the held histogram, which is stable from the trailer's last bin update
   // until the clear, and its result is read once the fixed latency has passed.
-  otf_pvfind_window u_window (
+  otf_pvfind_window #(
+      .NUM_BINS(NUM_BINS)
+  ) u_window (
       .clk   (clk),
       .histogram  (histogram),
-      .window(window_q),
+      .window(search_window),
       .sums  (window_sums)
   );
 
-  for (genvar i = 0; i < PvBins; i++) begin : g_index
-    assign window_index[i] = PvBinW'(i);
+  for (genvar i = 0; i < NUM_BINS; i++) begin : g_index
+    assign window_index[i] = BinW'(i);
   end
 
   otf_pvfind_max #(
-      .NUM_IN(PvBins)
+      .NUM_IN (NUM_BINS),
+      .INDEX_W(BinW)
   ) u_max1 (
       .clk      (clk),
       .in_sum   (window_sums),
@@ -217,7 +137,8 @@ module otf_pvfind
   );
 
   otf_pvfind_max #(
-      .NUM_IN(PvBins / 4)
+      .NUM_IN (NUM_BINS / 4),
+      .INDEX_W(BinW)
   ) u_max2 (
       .clk      (clk),
       .in_sum   (max1_sum),
@@ -227,7 +148,8 @@ module otf_pvfind
   );
 
   otf_pvfind_max #(
-      .NUM_IN(PvBins / 16)
+      .NUM_IN (NUM_BINS / 16),
+      .INDEX_W(BinW)
   ) u_max3 (
       .clk      (clk),
       .in_sum   (max2_sum),
@@ -237,7 +159,8 @@ module otf_pvfind
   );
 
   otf_pvfind_max #(
-      .NUM_IN(PvBins / 64)
+      .NUM_IN (NUM_BINS / 64),
+      .INDEX_W(BinW)
   ) u_max4 (
       .clk      (clk),
       .in_sum   (max3_sum),
@@ -246,89 +169,36 @@ module otf_pvfind
       .out_index(best_index)
   );
 
-  otf_pvfind_pick u_pick (
+  otf_pvfind_pick #(
+      .NUM_BINS(NUM_BINS)
+  ) u_pick (
       .clk       (clk),
       .histogram (histogram),
       .index     (best_index[0]),
-      .window    (window_q),
-      .shift     (shift_q),
+      .window    (search_window),
+      .shift     (search_shift),
       .weight_sum(weight_sum),
       .moment    (moment),
       .tracks    (tracks),
       .lead      (lead)
   );
 
-  otf_pvfind_mean u_mean (
+  otf_pvfind_mean #(
+      .NUM_BINS(NUM_BINS)
+  ) u_mean (
       .clk       (clk),
       .weight_sum(weight_sum),
       .moment    (moment),
       .lead      (lead),
       .index     (best_index[0]),
-      .shift     (shift_q),
+      .shift     (search_shift),
       .window_sum(best_sum[0]),
       .tracks    (tracks),
-      .min_sum   (min_sum_q),
+      .min_sum   (search_min_sum),
       .vtx_z0    (vtx_z0),
       .vtx_sum   (vtx_sum),
       .vtx_tracks(vtx_tracks),
       .no_vertex (no_vertex)
   );
-
-  // Write the vertex into the held trailer
-  always_comb begin
-    trailer_out = trailer_q;
-    trailer_out.vtx_z0 = vtx_z0;
-    trailer_out.vtx_sum = vtx_sum;
-    trailer_out.vtx_tracks = vtx_tracks;
-    trailer_out.flags[FlagNoVertex] = no_vertex;
-  end
-
-  // Queue the passing words and offer the held trailer once the FIFO has drained
-  // The side bit of each word is its tlast.
-  otf_out_fifo #(
-      .DEPTH(FifoDepth)
-  ) u_out (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (push),
-      .in_word    (pass_word),
-      .in_side    (in_is_trailer),
-      .room       (out_room),
-      .held_valid (result_ready),
-      .held_word  (trailer_out),
-      .held_side  (1'b1),
-      .held_leaves(held_leaves),
-      .out_valid  (out_tvalid),
-      .out_word   (out_tdata),
-      .out_side   (out_tlast),
-      .out_ready  (out_tready),
-      .empty      (out_empty)
-  );
-
-  // Report each sent event when its trailer leaves
-  assign out_trailer = trailer_word_t'(out_tdata);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      event_out_q <= 1'b0;
-      event_vertex_q <= 1'b0;
-    end else begin
-      event_out_q <= held_leaves;
-      event_vertex_q <= held_leaves && !out_trailer.flags[FlagNoVertex];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    event_out_bank_q <= search_bank_q;
-  end
-
-  always_comb begin
-    stat = '0;
-    stat.event_out = event_out_q;
-    stat.event_out_bank = event_out_q && event_out_bank_q;
-    stat.event_vertex = event_vertex_q;
-  end
-
-  assign idle = out_empty && !hold_q && !dirty_q && !clear_q;
 
 endmodule

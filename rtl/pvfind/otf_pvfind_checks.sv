@@ -7,20 +7,21 @@ module otf_pvfind_checks
 #(
     parameter int unsigned LATENCY = PvSearchLatency,
     parameter int unsigned HIST_LATENCY = PvHistLatency,
-    parameter int unsigned MAX_WORDS = 6
+    parameter int unsigned MAX_WORDS = 6,
+    parameter int unsigned NUM_BINS = PvBins
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 in_valid,
-    input logic                 in_ready,
-    input logic    [  OutW-1:0] in_word,
-    input logic                 in_bank,
-    input logic    [  OutW-1:0] out_tdata,
-    input logic                 out_tvalid,
-    input logic                 out_tlast,
-    input logic                 out_tready,
-    input logic                 event_out,
-    input pv_bin_t [PvBins-1:0] histogram
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   in_valid,
+    input logic                   in_ready,
+    input logic    [    OutW-1:0] in_word,
+    input logic                   in_bank,
+    input logic    [    OutW-1:0] out_tdata,
+    input logic                   out_tvalid,
+    input logic                   out_tlast,
+    input logic                   out_tready,
+    input logic                   event_out,
+    input pv_bin_t [NUM_BINS-1:0] histogram
 );
 
   localparam int unsigned Entries = 8;
@@ -81,7 +82,7 @@ module otf_pvfind_checks
 
   always_comb begin
     histogram_empty = 1'b1;
-    for (int b = 0; b < PvBins; b++) begin
+    for (int b = 0; b < NUM_BINS; b++) begin
       if (histogram[b] != '0) histogram_empty = 1'b0;
     end
   end
@@ -200,7 +201,9 @@ module otf_pvfind_checks
 
 endmodule
 
-bind otf_pvfind otf_pvfind_checks u_checks (
+bind otf_pvfind otf_pvfind_checks #(
+    .NUM_BINS(NUM_BINS)
+) u_checks (
     .clk       (clk),
     .rst_n     (rst_n),
     .in_valid  (in.valid),

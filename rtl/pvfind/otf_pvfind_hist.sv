@@ -2,7 +2,9 @@
 
 module otf_pvfind_hist
   import otf_pkg::*, otf_pvfind_pkg::*;
-(
+#(
+    parameter int unsigned NUM_BINS = PvBins
+) (
     input  logic                                       clk,
     input  logic                                       rst_n,
     input  logic                                       clear,
@@ -12,10 +14,12 @@ module otf_pvfind_hist
     input  logic                                       sat,
     input  logic        [ PvShiftW-1:0]                shift,
     input  logic        [PvBuckets-1:0][PvWeightW-1:0] weights,
-    output pv_bin_t     [   PvBins-1:0]                histogram
+    output pv_bin_t     [ NUM_BINS-1:0]                histogram
 );
 
   localparam logic [PvSumW-1:0] WeightMax = '1;
+  localparam int unsigned BinW = $clog2(NUM_BINS);
+  localparam logic signed [15:0] HalfBins = 16'(NUM_BINS / 2);
 
   // Bin, offset and weight stage
   logic signed [15:0] zb;
@@ -26,18 +30,18 @@ module otf_pvfind_hist
   /* verilator lint_on UNUSEDSIGNAL */
   logic [$clog2(PvBuckets)-1:0] bucket;
   logic add_q;
-  logic [PvBinW-1:0] bin_q;
+  logic [BinW-1:0] bin_q;
   logic [PvOffsetW-1:0] offset_q;
   logic [PvWeightW-1:0] weight_q;
 
   // Broadcast stage
-  logic [PvBins-1:0] select_q;
+  logic [NUM_BINS-1:0] select_q;
   logic [PvSumW-1:0] add_weight_q;
   logic [PvProductW-1:0] product_q;
 
   // Place the track in its bin and take its weight
   assign zb = z0 >>> shift;
-  assign in_range = (zb >= -16'sd128) && (zb <= 16'sd127);
+  assign in_range = (zb >= -HalfBins) && (zb <= HalfBins - 16'sd1);
   assign qopt_abs = qopt[15] ? 16'(-qopt) : 16'(qopt);
   assign bucket = qopt_abs[15] ? '1 : qopt_abs[14:11];
 
@@ -50,7 +54,7 @@ module otf_pvfind_hist
   end
 
   always_ff @(posedge clk) begin
-    bin_q <= PvBinW'(zb + 16'sd128);
+    bin_q <= BinW'(zb + HalfBins);
     offset_q <= PvOffsetW'(z0 & ~(16'hFFFF << shift));
     weight_q <= weights[bucket];
   end
@@ -60,7 +64,7 @@ module otf_pvfind_hist
     if (!rst_n) begin
       select_q <= '0;
     end else begin
-      select_q <= PvBins'(add_q) << bin_q;
+      select_q <= NUM_BINS'(add_q) << bin_q;
     end
   end
 
@@ -70,7 +74,7 @@ module otf_pvfind_hist
   end
 
   // Update each bin from the broadcast, saturating the weight sum
-  for (genvar b = 0; b < PvBins; b++) begin : g_bin
+  for (genvar b = 0; b < NUM_BINS; b++) begin : g_bin
     logic [PvSumW:0] weight_sum;
 
     assign weight_sum = {1'b0, histogram[b].weight} + {1'b0, add_weight_q};

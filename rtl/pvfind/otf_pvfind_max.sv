@@ -3,32 +3,37 @@
 module otf_pvfind_max
   import otf_pkg::*;
 #(
-    parameter  int unsigned NUM_IN = 4,
-    localparam int unsigned NumOut = NUM_IN / 4
+    parameter  int unsigned NUM_IN  = 4,
+    parameter  int unsigned INDEX_W = PvBinW,
+    localparam int unsigned NumOut  = (NUM_IN + 3) / 4
 ) (
-    input  logic                          clk,
-    input  logic [NUM_IN-1:0][PvSumW-1:0] in_sum,
-    input  logic [NUM_IN-1:0][PvBinW-1:0] in_index,
-    output logic [NumOut-1:0][PvSumW-1:0] out_sum,
-    output logic [NumOut-1:0][PvBinW-1:0] out_index
+    input  logic                           clk,
+    input  logic [NUM_IN-1:0][ PvSumW-1:0] in_sum,
+    input  logic [NUM_IN-1:0][INDEX_W-1:0] in_index,
+    output logic [NumOut-1:0][ PvSumW-1:0] out_sum,
+    output logic [NumOut-1:0][INDEX_W-1:0] out_index
 );
 
-  if (NUM_IN % 4 != 0) begin : g_size_check
-    $error("otf_pvfind_max: NUM_IN must be a multiple of 4");
-  end
+  // Fill a group of fewer than four windows with empty ones at index 0, which never win
+  localparam int unsigned NumPadded = 4 * NumOut;
 
-  logic [2*NumOut-1:0][PvSumW-1:0] mid_sum;
-  logic [2*NumOut-1:0][PvBinW-1:0] mid_index;
+  logic [NumPadded-1:0][ PvSumW-1:0] sum;
+  logic [NumPadded-1:0][INDEX_W-1:0] index;
+  logic [ 2*NumOut-1:0][ PvSumW-1:0] mid_sum;
+  logic [ 2*NumOut-1:0][INDEX_W-1:0] mid_index;
+
+  assign sum   = (NumPadded * PvSumW)'(in_sum);
+  assign index = (NumPadded * INDEX_W)'(in_index);
 
   // Keep the lower window unless the upper one is strictly larger
   always_comb begin
     for (int n = 0; n < 2 * NumOut; n++) begin
-      if (in_sum[2*n+1] > in_sum[2*n]) begin
-        mid_sum[n]   = in_sum[2*n+1];
-        mid_index[n] = in_index[2*n+1];
+      if (sum[2*n+1] > sum[2*n]) begin
+        mid_sum[n]   = sum[2*n+1];
+        mid_index[n] = index[2*n+1];
       end else begin
-        mid_sum[n]   = in_sum[2*n];
-        mid_index[n] = in_index[2*n];
+        mid_sum[n]   = sum[2*n];
+        mid_index[n] = index[2*n];
       end
     end
   end

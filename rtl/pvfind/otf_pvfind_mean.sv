@@ -2,12 +2,15 @@
 
 module otf_pvfind_mean
   import otf_pkg::*, otf_pvfind_pkg::*;
-(
+#(
+    parameter  int unsigned NUM_BINS = PvBins,
+    localparam int unsigned BinW     = $clog2(NUM_BINS)
+) (
     input  logic                           clk,
     input  logic        [PvWeightSumW-1:0] weight_sum,
     input  logic        [   PvMomentW-1:0] moment,
     input  logic        [     PvLeadW-1:0] lead,
-    input  logic        [      PvBinW-1:0] index,
+    input  logic        [        BinW-1:0] index,
     input  logic        [    PvShiftW-1:0] shift,
     input  logic        [      PvSumW-1:0] window_sum,
     input  logic        [    PvCountW-1:0] tracks,
@@ -91,7 +94,7 @@ module otf_pvfind_mean
   always_ff @(posedge clk) begin
     scaled_q <= PvQuotientW'(product >> (RoundShift + 32'(lead)));
     quotient_q <= PvQuotientW'((PvQuotientW + 1)'(scaled_q) + 1'b1 >> 1);
-    low_q <= LowW'($signed({1'b0, index}) - $signed(LowW'(PvBins / 2))) <<< shift;
+    low_q <= LowW'($signed({1'b0, index}) - $signed(LowW'(NUM_BINS / 2))) <<< shift;
   end
 
   // Place the mean and saturate it, zero fields for an empty window

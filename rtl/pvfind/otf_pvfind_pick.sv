@@ -2,10 +2,13 @@
 
 module otf_pvfind_pick
   import otf_pkg::*, otf_pvfind_pkg::*;
-(
+#(
+    parameter  int unsigned NUM_BINS = PvBins,
+    localparam int unsigned BinW     = $clog2(NUM_BINS)
+) (
     input  logic                       clk,
-    input  pv_bin_t [      PvBins-1:0] histogram,
-    input  logic    [      PvBinW-1:0] index,
+    input  pv_bin_t [    NUM_BINS-1:0] histogram,
+    input  logic    [        BinW-1:0] index,
     input  logic    [   PvWindowW-1:0] window,
     input  logic    [    PvShiftW-1:0] shift,
     output logic    [PvWeightSumW-1:0] weight_sum,
@@ -15,7 +18,7 @@ module otf_pvfind_pick
 );
 
   localparam int unsigned Span = PvWindowMax - 1;
-  localparam int unsigned Padded = PvBins + Span;
+  localparam int unsigned Padded = NUM_BINS + Span;
   localparam int unsigned SplitBit = 4;
   localparam int unsigned MidW = (1 << SplitBit) + Span;
   localparam int unsigned Groups = (PvWindowMax + 1) / 2;
@@ -38,8 +41,8 @@ module otf_pvfind_pick
   // Shift the window start down by the upper index bits
   always_comb begin
     pv_bin_t [Padded-1:0] level;
-    for (int b = 0; b < Padded; b++) level[b] = (b < PvBins) ? histogram[b] : '0;
-    for (int b = PvBinW - 1; b >= SplitBit; b--) begin
+    for (int b = 0; b < Padded; b++) level[b] = (b < NUM_BINS) ? histogram[b] : '0;
+    for (int b = BinW - 1; b >= SplitBit; b--) begin
       for (int j = 0; j < (1 << b) + Span; j++) begin
         if (index[b]) level[j] = level[j+(1<<b)];
       end

@@ -2,17 +2,19 @@
 
 module otf_pvfind_window
   import otf_pkg::*, otf_pvfind_pkg::*;
-(
+#(
+    parameter int unsigned NUM_BINS = PvBins
+) (
     input  logic                                clk,
-    input  pv_bin_t [   PvBins-1:0]             histogram,
+    input  pv_bin_t [ NUM_BINS-1:0]             histogram,
     input  logic    [PvWindowW-1:0]             window,
-    output logic    [   PvBins-1:0][PvSumW-1:0] sums
+    output logic    [ NUM_BINS-1:0][PvSumW-1:0] sums
 );
 
   localparam logic [PvSumW-1:0] SumMax = '1;
   // Starts near the top read up to six histogram past the last one, which count as empty
-  localparam int unsigned Padded = PvBins + PvWindowMax - 1;
-  localparam int unsigned Pairs = PvBins + 4;
+  localparam int unsigned Padded = NUM_BINS + PvWindowMax - 1;
+  localparam int unsigned Pairs = NUM_BINS + 4;
 
   logic [Padded-1:0][PvSumW-1:0] weight;
   logic [ Pairs-1:0][PvSumW-1:0] pair_q;
@@ -22,7 +24,7 @@ module otf_pvfind_window
   endfunction
 
   always_comb begin
-    for (int b = 0; b < Padded; b++) weight[b] = (b < PvBins) ? histogram[b].weight : '0;
+    for (int b = 0; b < Padded; b++) weight[b] = (b < NUM_BINS) ? histogram[b].weight : '0;
   end
 
   // Sum each pair of neighbouring histogram
@@ -33,7 +35,7 @@ module otf_pvfind_window
   end
 
   // Combine two pairs, a pair and a single bin as the window bits ask
-  for (genvar i = 0; i < PvBins; i++) begin : g_start
+  for (genvar i = 0; i < NUM_BINS; i++) begin : g_start
     logic [PvSumW-1:0] quad_low;
     logic [PvSumW-1:0] quad_high;
     logic [PvSumW-1:0] pair;
