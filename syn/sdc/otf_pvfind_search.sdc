@@ -1,0 +1,13 @@
+# Vertex search constraints
+
+set clock_insertion 400
+set clock_insertion_spread 140
+source $::env(OTF_SDC_DIR)/otf_clock.sdc
+
+# Histogram and search settings, from registers of the control part
+input_budget 450 {histogram search_window search_shift search_min_sum}
+
+# Search result to the control part, from registers
+output_budget 1683 {vtx_z0 vtx_sum vtx_tracks no_vertex}
+
+check_budgets
