@@ -245,7 +245,8 @@ The parameter NUM_BINS of ``otf_pvfind`` sets the number of bins to 64, 128 or 2
 uses 256. The layout runs at 64 bins, with the same widths, stages and latency, and its bins then cover a
 quarter of the z0 range. A smaller histogram leaves the last levels of the maximum tree with fewer than four
 windows, and the missing windows count as empty. The word and trailer control (``otf_pvfind_ctrl``) with the
-histogram and the search are laid out as separate parts (``otf_pvfind_front`` and ``otf_pvfind_search``).
+histogram, the window sums with the maximum tree, and the chosen window with the mean are laid out as separate
+parts (``otf_pvfind_front``, ``otf_pvfind_peak`` and ``otf_pvfind_vertex``).
 
 The connection with egress is budgeted from the needs of a first run (314 ps after
 ``in_word`` and 134 ps before ``in_ready``) and egress's own (348 ps on its outputs and 516 ps on its inputs).

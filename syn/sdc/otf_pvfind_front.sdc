@@ -17,10 +17,10 @@ input_budget 675 out_tready
 
 output_budget 948 {stat idle}
 
-# Histogram and search settings to the search part, from registers
+# Histogram and search settings to the peak and vertex parts, from registers
 output_budget 1683 {histogram search_window search_shift search_min_sum}
 
-# Search result, from registers of the search part
+# Search result, from registers of the vertex part
 input_budget 450 {vtx_z0 vtx_sum vtx_tracks no_vertex}
 
 check_budgets

@@ -1,14 +1,15 @@
 # Vertex finder control and histogram
 
 # Laid out in parts of the vertex finder at 64 bins (NUM_BINS) instead of the
-# 256 of the product. The unit still has 69,744 cells at 64 bins, so the word
-# and trailer control with the histogram and the search are parts of their own.
+# 256 of the product. The unit still has 69,744 cells at 64 bins and its search
+# alone 48,660, so the control with the histogram, the window sums with the
+# maximum tree, and the chosen window with the mean are parts of their own.
 
 # No macros, so 30 % leaves the padded cells about half of the core
 export CORE_UTILIZATION = 30
 
 # Words from the sideband unit on the left, the track stream on the right, and
-# the search on top
+# the search parts on top
 export OTF_PINS_LEFT = in_valid in_ready in_word in_bank
 export OTF_PINS_RIGHT = out_tdata out_tvalid out_tlast out_tready
 export OTF_PINS_TOP = histogram search_window search_shift search_min_sum vtx_z0 vtx_sum vtx_tracks no_vertex
