@@ -13,3 +13,7 @@ export OTF_PINS_LEFT = cand_valid cand_ready cand_beat
 export OTF_PINS_RIGHT = choose_lanes commit_lanes commit commit_hits lane_issue lane_refit lane_refit_steps \
   release_valid release_lane leave_valid leave_slot
 export OTF_PINS_BOTTOM = rst_n admit_idle
+
+# Place pins one track apart instead of the placer's two, because the ports
+# between parts take more slots than a side of this die gives at two
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks

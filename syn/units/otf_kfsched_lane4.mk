@@ -20,3 +20,7 @@ export OTF_PINS_BOTTOM = rst_n cfg_seed_cov
 # More pins than one layer gives on a side of this die, as in otf_scan
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
+
+# Place pins one track apart instead of the placer's two, because the ports
+# between parts take more slots than a side of this die gives at two
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks

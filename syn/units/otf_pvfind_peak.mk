@@ -17,3 +17,7 @@ export IO_PLACER_V = M5 M7
 # window to the vertex part on the right
 export OTF_PINS_LEFT = histogram_weight search_window
 export OTF_PINS_RIGHT = best_sum best_index
+
+# Place pins one track apart instead of the placer's two, because the ports
+# between parts take more slots than a side of this die gives at two
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks

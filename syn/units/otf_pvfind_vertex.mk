@@ -21,3 +21,7 @@ export OTF_PINS_BOTTOM = best_sum best_index
 # The reciprocal table (256 entries of 17 bits) is read as a constant memory,
 # which is mapped to logic, above the flow's limit of 4096 bits
 export SYNTH_MEMORY_MAX_BITS = 8192
+
+# Place pins one track apart instead of the placer's two, because the ports
+# between parts take more slots than a side of this die gives at two
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
