@@ -2,7 +2,7 @@
 
 # Laid out in parts of the scheduler at 64 entries (NUM_ENTRIES) instead of the
 # 256 of the product. Each of the six lanes then holds 11 or 10 entries instead
-# of 43 or 42 and still has about 34,000 cells, so admission, every lane and
+# of 43 or 42 and still has up to 32,565 cells, so admission, every lane and
 # the output arbiter are parts of their own.
 # This lane has 10 entries at that size (42 in the product).
 
