@@ -252,7 +252,10 @@ Resets
 ~~~~~~
 
 ``rst_n`` empties the event buffer, the receive FIFOs and the hold registers, and holds ``tx`` and the
-receive side idle. A beat that arrives while the data path is in reset is not taken. After the reset the first
+receive side idle. A beat that arrives while the data path is in reset is not taken. The ready of ``in``
+comes from a register that the reset clears, so it is low from the second cycle of a reset through the
+first cycle after it. A word taken in the first cycle of a reset is lost at the next edge, which resets
+the unit and egress alike. After the reset the first
 beats of a side can belong to an event whose start was missed, so its marker's count does not match and the
 event is bad. A neighbour that is reset in mid-event causes the same. The neighbour of a chip in reset sees no
 marker and times out, or sees a newer tag and treats the side as missing at once.

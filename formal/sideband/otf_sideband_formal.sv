@@ -237,22 +237,23 @@ module otf_sideband_formal
   logic [CandW-1:0] read_cand;
   logic read_side;
 
-  assign read_track  = track_word_t'(u_dut.u_out.entry.word);
-  assign read_remove = u_dut.u_out.removed;
+  assign read_track  = track_word_t'(u_dut.u_core.u_out.entry.word);
+  assign read_remove = u_dut.u_core.u_out.removed;
   assign read_slot   = RingW'(read_ord_q);
   assign read_cand   = CandW'(read_track.cand);
   assign read_side   = u_props.side_q[read_slot][read_cand];
 
   always_ff @(posedge clk) begin
     if (!rst_n) read_ord_q <= '0;
-    else if (u_dut.u_out.rvalid_q && u_dut.u_out.is_trailer) read_ord_q <= read_ord_q + 1'b1;
+    else if (u_dut.u_core.u_out.rvalid_q && u_dut.u_core.u_out.is_trailer)
+      read_ord_q <= read_ord_q + 1'b1;
   end
 
   a_read_removed :
   assert property (@(posedge clk) !rst_n || !read_remove || (!read_track.is_trailer &&
       u_props.taken_q[read_slot][read_cand] && u_props.sent_q[read_slot][read_cand] &&
-      u_props.needed_q[read_slot][read_side] && (u_dut.u_out.entry.side == read_side) &&
-      !u_dut.u_out.record.missing[read_side] && u_props.rx_good_q[read_side][u_props.tag_q[read_slot]]));
+      u_props.needed_q[read_slot][read_side] && (u_dut.u_core.u_out.entry.side == read_side) &&
+      !u_dut.u_core.u_out.record.missing[read_side] && u_props.rx_good_q[read_side][u_props.tag_q[read_slot]]));
 
   // Reachability of a removal, expected to fail
   a_reach_removed :
@@ -261,7 +262,8 @@ module otf_sideband_formal
   // Hold registers are loaded only when free
   for (genvar side = 0; side < SbSides; side++) begin : g_hold
     a_hold_free :
-    assert property (@(posedge clk) !rst_n || !u_dut.g_side[side].u_rx.consume || !u_dut.g_side[side].u_rx.full_q);
+    assert property (@(posedge clk) !rst_n || !u_dut.u_core.g_side[side].u_rx.consume ||
+        !u_dut.u_core.g_side[side].u_rx.full_q);
   end
 
 endmodule

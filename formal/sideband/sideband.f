@@ -9,6 +9,7 @@ otf_sideband_tx.sv
 otf_sideband_match.sv
 otf_sideband_engine.sv
 otf_sideband_out.sv
+otf_sideband_core.sv
 otf_sideband.sv
 otf_sideband_props.sv
 otf_sideband_formal.sv

@@ -66,6 +66,7 @@ otf_pkg.sv ../../build/formal/sb_small/otf_pkg.sv
 ../../rtl/sideband/otf_sideband_match.sv
 ../../rtl/sideband/otf_sideband_engine.sv
 ../../rtl/sideband/otf_sideband_out.sv
+../../rtl/sideband/otf_sideband_core.sv
 ../../rtl/sideband/otf_sideband.sv
 otf_sideband_props.sv
 otf_sideband_formal.sv

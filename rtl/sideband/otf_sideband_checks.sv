@@ -285,7 +285,7 @@ module otf_sideband_checks
 
 endmodule
 
-bind otf_sideband otf_sideband_checks u_checks (
+bind otf_sideband_core otf_sideband_checks u_checks (
     .clk         (clk),
     .rst_n       (rst_n),
     .in_valid    (in.valid),

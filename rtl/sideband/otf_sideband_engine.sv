@@ -2,37 +2,44 @@
 
 module otf_sideband_engine
   import otf_pkg::*, otf_sideband_pkg::*;
-#(
-    localparam int unsigned HoldCountW = $clog2(SbCap + 1)
-) (
-    input  logic                                            clk,
-    input  logic                                            rst_n,
-           otf_cfg_if.unit                                  cfg,
-    input  logic                                            take,
-    input  logic                                            take_trailer,
-    input  logic                                            take_held,
-    input  logic           [      TagW-1:0]                 take_tag,
-    input  logic                                            take_bank,
-    input  logic           [SbTimeoutW-1:0]                 take_timeout,
-    input  logic           [    SbPtrW-1:0]                 wr_ptr,
-    input  logic           [   SbSides-1:0]                 send,
-    input  logic           [   SbSides-1:0][  SbCountW-1:0] sent_count,
-    input  sb_track_t                                       beat,
-    input  logic           [   SbSides-1:0]                 hold_full,
-    input  logic           [   SbSides-1:0][      TagW-1:0] hold_tag,
-    input  logic           [   SbSides-1:0]                 hold_bad,
-    input  logic           [   SbSides-1:0][HoldCountW-1:0] hold_count,
-    input  sb_track_t      [   SbSides-1:0][     SbCap-1:0] hold_tracks,
-    input  logic           [   SbSides-1:0]                 marker_pending,
-    output logic           [   SbSides-1:0]                 release_hold,
-    output logic           [   SbSides-1:0]                 release_stale,
-    output logic           [    SbSeqW-1:0]                 taken_seq,
-    output logic                                            open_held,
-    output sb_slot_t       [  SbEvents-1:0]                 slots,
-    output logic           [  SbEvents-1:0]                 decided,
-    output sb_record_t     [  SbEvents-1:0]                 records,
-    output logic           [   SbSides-1:0]                 missing,
-    output logic                                            idle
+(
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+           otf_cfg_if.unit                                cfg,
+    input  logic                                          take,
+    input  logic                                          take_trailer,
+    input  logic                                          take_held,
+    input  logic           [      TagW-1:0]               take_tag,
+    input  logic                                          take_bank,
+    input  logic           [SbTimeoutW-1:0]               take_timeout,
+    input  logic           [    SbPtrW-1:0]               wr_ptr,
+    input  logic           [   SbSides-1:0]               send,
+    input  logic           [   SbSides-1:0][SbCountW-1:0] sent_count,
+    input  sb_track_t                                     beat,
+    input  logic           [   SbSides-1:0]               hold_full,
+    input  logic           [   SbSides-1:0][    TagW-1:0] hold_tag,
+    input  logic           [   SbSides-1:0]               hold_bad,
+    input  logic           [   SbSides-1:0]               marker_pending,
+    output logic           [   SbSides-1:0]               release_hold,
+    output logic           [   SbSides-1:0]               release_stale,
+    output logic           [    SbSeqW-1:0]               taken_seq,
+    output logic                                          open_held,
+    output sb_slot_t       [  SbEvents-1:0]               slots,
+    output logic           [  SbEvents-1:0]               decided,
+    output sb_record_t     [  SbEvents-1:0]               records,
+    output logic           [   SbSides-1:0]               missing,
+    output logic                                          idle,
+    output logic           [   SbSides-1:0]               list_valid,
+    output sb_track_t      [   SbSides-1:0]               list_beat,
+    output logic           [  SbIndexW-1:0]               list_index,
+    output logic           [   SbQoptW-1:0]               tol_qopt,
+    output logic           [    SbPhiW-1:0]               tol_phi0,
+    output logic           [    SbCotW-1:0]               tol_cot,
+    output logic           [      SbZW-1:0]               tol_z0,
+    input  logic           [   SbSides-1:0]               match_valid,
+    input  logic           [   SbSides-1:0][SbIndexW-1:0] match_index,
+    input  logic           [   SbSides-1:0][   SbCap-1:0] match_hit,
+    input  logic           [   SbSides-1:0][   SbCap-1:0] match_theirs
 );
 
   localparam int unsigned ListAddrW = SbSeqW + SbIndexW;
@@ -98,10 +105,6 @@ module otf_sideband_engine
   logic [SbPhiW-1:0] tol_phi0_q;
   logic [SbCotW-1:0] tol_cot_q;
   logic [SbZW-1:0] tol_z0_q;
-  logic [SbSides-1:0] match_valid;
-  logic [SbSides-1:0][SbIndexW-1:0] match_index;
-  logic [SbSides-1:0][SbCap-1:0] match_hit;
-  logic [SbSides-1:0][SbCap-1:0] match_theirs;
   own_result_t [SbSides-1:0][SbCap-1:0] own_q;
   logic [SbSides-1:0][SbCap-1:0] seen_q;
   logic [SbSides-1:0][SbCap-1:0] multiple_q;
@@ -289,28 +292,16 @@ module otf_sideband_engine
     if (list_read != '0) issue_index_q <= issue_q[SbIndexW-1:0];
   end
 
-  for (genvar side = 0; side < SbSides; side++) begin : g_match
-    otf_sideband_match #(
-        .SIDE  (side),
-        .IndexW(SbIndexW)
-    ) u_match (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .in_valid   (list_rvalid_q[side]),
-        .in_beat    (list_rdata[side]),
-        .in_index   (issue_index_q),
-        .hold_count (hold_count[side]),
-        .hold_tracks(hold_tracks[side]),
-        .tol_qopt   (tol_qopt_q),
-        .tol_phi0   (tol_phi0_q),
-        .tol_cot    (tol_cot_q),
-        .tol_z0     (tol_z0_q),
-        .out_valid  (match_valid[side]),
-        .out_index  (match_index[side]),
-        .out_match  (match_hit[side]),
-        .out_theirs (match_theirs[side])
-    );
+  // Send each own track to the match of its side
+  assign list_valid = list_rvalid_q;
+  assign list_beat  = list_rdata;
+  assign list_index = issue_index_q;
+  assign tol_qopt   = tol_qopt_q;
+  assign tol_phi0   = tol_phi0_q;
+  assign tol_cot    = tol_cot_q;
+  assign tol_z0     = tol_z0_q;
 
+  for (genvar side = 0; side < SbSides; side++) begin : g_match
     // Record each own track's single match and count the own matches of each held track
     always_ff @(posedge clk) begin
       if (match_valid[side]) begin
