@@ -213,10 +213,14 @@ synth-top:
 	@bash scripts/syn.sh synth otf_top
 
 # Unit layout on ASAP7 with the sign-off checks, outside CI
-# The scheduler, the worker, the refit stage, geom and the vertex finder are not laid out, because their runs
-# do not finish within the flow's time limit on this machine size. Each unit is run even when an earlier one fails,
-# and a routed unit that fails its checks goes through the hold ECO.
-PNR_UNITS := otf_select otf_cfg otf_egress otf_hitstore otf_ingress otf_sideband otf_scan otf_hough
+# Units past the detailed router's memory on a 24 GB machine are laid out in parts (syn/units/otf_<unit>_<part>.mk),
+# the scheduler at 64 entries and the vertex finder at 64 bins. The worker, the refit stage and geom are not laid out
+# yet. Each unit is run even when an earlier one fails, and a routed unit that fails its checks goes through the hold
+# ECO.
+PNR_PARTS := otf_sideband_core otf_sideband_match_lo otf_sideband_match_hi \
+	otf_kfsched_admit otf_kfsched_lane0 otf_kfsched_lane1 otf_kfsched_lane2 otf_kfsched_lane3 otf_kfsched_lane4 \
+	otf_kfsched_lane5 otf_kfsched_out otf_pvfind_front otf_pvfind_peak otf_pvfind_vertex
+PNR_UNITS := otf_select otf_cfg otf_egress otf_hitstore otf_ingress otf_scan otf_hough $(PNR_PARTS)
 pnr:
 	@status=0; for unit in $(PNR_UNITS); do \
 		bash scripts/syn.sh pnr $$unit || bash scripts/syn.sh eco $$unit || status=1; done; \

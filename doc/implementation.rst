@@ -402,7 +402,8 @@ Place and route
 ---------------
 
 You start a unit layout with ``scripts/syn.sh pnr <unit>``, and ``make pnr`` runs ``otf_select``, ``otf_cfg``,
-``otf_egress``, ``otf_hitstore``, ``otf_ingress``, ``otf_sideband``, ``otf_scan`` and ``otf_hough`` in turn. After
+``otf_egress``, ``otf_hitstore``, ``otf_ingress``, ``otf_scan``, ``otf_hough`` and the layout parts (see Layout
+results) in turn. ``scripts/syn.sh grt <unit>`` stops after global routing and prints the WC setup slack. After
 the flow's ``finish`` step, ``syn/signoff.tcl`` loads the final database, extracts parasitics with the
 platform's RCX rules and writes ``signoff.rpt``. The run passes only when that report ends with
 ``signoff: PASS``.
@@ -591,25 +592,43 @@ and extracted wires of a unit take some of both. With none, the units that were 
 to 33 ps. With 50 ps of hold margin every routed unit meets hold, and ``otf_ingress`` then loses WC setup on
 link inputs whose hold buffers stand before and after their logic, so it keeps 35 ps.
 
-The rows below come from ``scripts/syn.sh pnr <unit>`` on the present settings, with placement and the clock
-tree on 2 threads and the detailed router on 8 threads, one router at a time. The router's memory grows
-through its first pass with the size of the unit: 13.9 GB on ``otf_egress``, 19.0 GB on ``otf_ingress`` and
-20.2 GB on ``otf_hitstore``. On ``otf_select``, ``otf_cfg`` and ``otf_sideband`` it was stopped by the
-machine's 24 GB within its first 20 % (19.0, 19.1 and 20.4 GB).
+The detailed router's memory grows through its first pass with the die and the nets of the unit, by about
+0.31 GB per 1,000 um2 of die and 0.22 GB per 1,000 nets: 13.9 GB on ``otf_egress``, 19.7 GB on
+``otf_ingress``, 20.2 GB on ``otf_hitstore`` and 18.7 GB on ``otf_sideband_core``. On ``otf_select``,
+``otf_cfg`` and the whole ``otf_sideband`` it was stopped by the machine's 24 GB in its first pass, and on a
+pair of Hough lanes with 34 macros (a 52,000 um2 die) at 22.9 GB. A unit of more than about 35,000 cells is
+therefore laid out in parts, each its own layout unit of whole module instances (``syn/units``,
+``syn/sdc`` and ``syn/wrappers``, named ``otf_<unit>_<part>``). A port shared with the unit keeps the unit's
+budget, and the two budgets of a connection between parts add up to at least the clock period plus the 50 ps
+wire of the unit table, which ``scripts/check_budgets.py`` checks.
+
+.. csv-table:: Layout parts
+   :header: "Unit", "Size", "Parts"
+   :widths: 18, 22, 60
+
+   ``otf_sideband``, full, "``core`` (everything but the matches, 12 macros), ``match_lo`` and ``match_hi`` (one side's match each). Every connection between them is registered at its source"
+   ``otf_kfsched``, "64 entries (256 in the product)", "``admit`` (admission and order), ``lane0`` to ``lane5`` (11, 11, 11, 11, 10 and 10 entries) and ``out`` (the output arbiter and the unit's own registers)"
+   ``otf_pvfind``, "64 bins (256 in the product)", "``front`` (control and histogram), ``peak`` (window and maximum tree) and ``vertex`` (pick and mean)"
+
+The rows below come from ``scripts/syn.sh pnr <unit>`` with 8 threads, one router at a time, or from
+``scripts/syn.sh grt <unit>`` where the unit was not routed.
 
 .. csv-table:: Last layout of each unit
    :header: "Unit", "Result"
    :widths: 18, 82
 
    ``otf_egress``, "PASS: 27,659 nets, 0 DRC violations, WC setup 6.3 ps and hold 99.9 ps, BC setup 310.3 ps and hold 37.5 ps, 8,086 um2 at 32.6 %"
+   ``otf_ingress``, "PASS with 35 ps of hold margin: 40,524 nets, 0 DRC violations, WC setup 10.8 ps and hold 68.5 ps, BC setup 441.0 ps and hold 5.9 ps, 11,933 um2 at 33.7 %. ``scripts/syn.sh ports otf_ingress`` passes. With 50 ps of margin it had missed WC setup by 13.1 ps"
    ``otf_hitstore``, "FAIL on WC setup by 51.3 ps, 0 DRC violations, hold 105.1 ps (WC) and 32.7 ps (BC). The worst path runs from ``geo_idx`` to ``wr_data_q`` through 11 hold buffers, and the register's clock arrives 324 ps after the port at WC, where ``otf_hitstore.sdc`` assumes 550 ps"
-   ``otf_ingress``, "With 50 ps of hold margin: FAIL on WC setup by 13.1 ps, 0 DRC violations, BC hold 22.0 ps. The worst path runs from ``link_tlast`` through 23 hold buffers and its logic to the write data of a link FIFO macro. The run with 35 ps of margin was stopped in detailed routing, to leave the machine to the CI run"
+   ``otf_sideband_core``, "FAIL on WC setup by 17.5 ps, 45,463 nets, 0 DRC violations, hold 97.9 ps (WC) and 24.1 ps (BC). The worst path runs from ``in_word`` to a list macro. Global routing had 16.9 ps"
+   "``otf_sideband_match_lo``, ``_hi``", "The hold repair after clock tree synthesis stopped at its buffer limit with -54.8 and -55.4 ps, on about 2,900 registers one gate behind the 2,048 held-track inputs"
+   ``otf_kfsched_out``, "The hold repair after clock tree synthesis stopped at its buffer limit (5,485 buffers), on the lane track inputs"
+   ``otf_pvfind_front``, "Global routing met WC setup (21.1 ps). Not routed"
    ``otf_select``, "Global routing met WC setup (68.2 ps). The detailed router was stopped by memory"
    ``otf_cfg``, "Global routing missed WC setup by 21.0 ps. The detailed router was stopped by memory"
-   ``otf_sideband``, "Global routing missed WC setup by 53.2 ps. The path from ``rst_n`` to ``in_ready`` passes through the unit and must take 115 ps at BC within 250 ps at WC. The detailed router was stopped by memory"
    ``otf_scan``, "The hold repair after clock tree synthesis stopped at its buffer limit (18,463 buffers) with -46.8 ps on ``slot_start_rec``, then driven from ``ev_rec`` through the unit. The event record now comes from a register and the event is released from one, and the unit has not been laid out since"
    ``otf_hough``, "WC setup -535 ps after clock tree synthesis, on paths from the cells to their bin macros over long wires, with 930 ps of clock insertion where ``otf_hough.sdc`` assumes 400 ps. Not routed"
-   "``otf_geom``, ``otf_kfsched``, ``otf_kfupd``, ``otf_refit``, ``otf_pvfind``", "Not in ``make pnr``. They need a reduced size or a layout part by part"
+   "``otf_geom``, ``otf_kfupd``, ``otf_refit``", "Not in ``make pnr``. They need a layout part by part"
 
 The sections below record the earlier runs of the units.
 
@@ -851,10 +870,11 @@ Open items
    :header: "Miss", "What it needs next"
    :widths: 28, 72
 
-   Router memory, "``otf_select``, ``otf_cfg``, ``otf_sideband``, the scan and the Hough array need more than 24 GB in the detailed router, or a smaller router footprint"
+   Router memory, "``otf_select``, ``otf_cfg``, the scan and the Hough array need more than 24 GB in the detailed router as whole units, so they need parts"
+   Hold repair at wide inputs, "The sideband match parts and ``otf_kfsched_out`` stop at the flow's buffer limit, because thousands of registers sit right behind their input ports and each input path must hold the unit's spread plus the margin at BC"
    Clock insertion, "The insertion assumed in ``otf_hitstore.sdc`` and ``otf_hough.sdc`` differs from the trees built now by 226 ps and 530 ps. The top-level tree plan must set it"
-   Port-to-port paths, "``rst_n`` to ``in_ready`` of ``otf_sideband`` and the APB inputs to ``pready`` and ``pslverr`` of ``otf_cfg`` (933 ps of WC slack in synthesis) still pass through their units"
-   "``otf_geom``, ``otf_kfsched``, ``otf_kfupd``, ``otf_refit``, ``otf_pvfind`` not laid out", A reduced size or a part-by-part layout of each
+   Port-to-port paths, "The APB inputs to ``pready`` and ``pslverr`` of ``otf_cfg`` (933 ps of WC slack in synthesis) still pass through the unit"
+   "``otf_geom``, ``otf_kfupd``, ``otf_refit`` not laid out", A part-by-part layout of each
    Port hold assumption, "A top-level clock tree that keeps neighbouring registers within each unit's insertion spread at both corners, checked once such a tree exists"
    Refit stage's 150 ps share of ``track_in_ready``, A figure measured on the synthesized count compares
    Whole block without a synthesis result, "A run of ``make synth-top`` with the parallel mapping of Hierarchical units, and ``-noshare`` in its second coarse pass"
@@ -864,13 +884,14 @@ Not run
 -------
 
 * Synthesis of the whole block to a result.
-* A layout that passes ``signoff.rpt`` of any unit other than ``otf_egress``.
+* A layout of any kfsched or pvfind part, and global routing of any but ``otf_pvfind_front``.
 * ``make pnr`` and ``make synth`` in full on the present tree, and a layout of the scan since its change.
-* The port check (``scripts/syn.sh ports``) and the start from X on the present layouts.
+* The port check (``scripts/syn.sh ports``) on any present layout but ``otf_ingress``, and the start from X on
+  the present layouts.
 * The hold repair after routing in its present form (rounds, changed nets timed on global routes) on any
   unit other than ``otf_egress``. The earlier single-pass form ran on ``otf_ingress``.
-* Sign-off with the extraction read back on any unit other than ``otf_egress``, ``otf_hitstore`` and
-  ``otf_ingress``.
+* Sign-off with the extraction read back on any unit other than ``otf_egress``, ``otf_hitstore``,
+  ``otf_ingress`` and ``otf_sideband_core``.
 * The start from X on a netlist after layout of any unit other than ``otf_ingress`` and ``otf_egress``.
 * A top-level test on a netlist of the whole block at full size, because no such netlist exists, or on ASAP7
   cells. Only ``smoke`` was run on the generic netlist of the reduced build (``make gate-top``), where it passes.

@@ -147,7 +147,7 @@ the same figures as their earlier runs. The runs behind each row are given in `d
 | Refit decision latency | 129 cycles | 40 with the queue empty, at most 128 full | `make unit-refit` |
 | Unit synthesis, slow corner | 480 MHz, 208 ps between registers | every unit met at its ports, every measured path between registers 288 ps (otf_select) or more | `make synth` |
 | Whole-block synthesis | 480 MHz | no result, the run was stopped before mapping | `make synth-top` |
-| Unit layout | sign-off passes | otf_egress passes without the hold ECO (0 DRC, WC setup 6.3 ps, BC hold 37.5 ps). otf_hitstore and the earlier otf_ingress layout are routed with 0 DRC and meet hold but miss WC setup, and no other unit is routed (see Layout) | `scripts/syn.sh pnr <unit>` |
+| Unit layout | sign-off passes | otf_egress (0 DRC, WC setup 6.3 ps, BC hold 37.5 ps) and otf_ingress (0 DRC, WC setup 10.8 ps, BC hold 5.9 ps) pass without the hold ECO. otf_hitstore and otf_sideband_core are routed with 0 DRC and meet hold but miss WC setup, and the other units are not routed (see Layout) | `scripts/syn.sh pnr <unit>` |
 | Start from X | every control output known | passes on the synthesized netlists of 12 units, the routed otf_ingress and otf_egress and the hold ECO result of otf_egress | `make gate` |
 | Gate-level top case | bit-exact | passes, `smoke` on the generic reduced netlist (2,087,337 cells, one worker, 64 entries), at most 2,641 MB in one process under a 4.8 GB limit | `make gate-top` |
 | CI time | 30-minute aim | missed: 2,864 s on 67d7270 with nothing beside it (lint 87 s, formal 1,061 s, elab 852 s, test 2,220 s, mutants 2,353 s, coverage 5 s), 19,699 s of CPU, build folders below 2 GB per step | `.ci/run` |
@@ -155,29 +155,40 @@ the same figures as their earlier runs. The runs behind each row are given in `d
 ## Layout
 
 Layout runs unit by unit, with the Hough array and the scan at 8 columns, because several units alone exceed
-40,000 cells. `make pnr` lays out otf_select, otf_cfg, otf_egress, otf_hitstore, otf_ingress, otf_sideband,
-otf_scan and otf_hough, runs the hold ECO after routing (`scripts/syn.sh eco`) on a routed unit that fails its
-checks, and prints one row per unit from its last sign-off report. Every unit has its own constraint file and
-layout settings. The repairs before routing keep 50 ps of hold and 20 ps of setup beyond zero (35 ps of hold
-on otf_ingress), because the extracted wires of a routed unit take some of both. `make pnr` does not pass, and
-it does not yet cover otf_geom, otf_kfsched, otf_kfupd, otf_refit and otf_pvfind.
+40,000 cells. The detailed router needs about 0.31 GB per 1,000 um2 of die and 0.22 GB per 1,000 nets, so on a
+24 GB machine a unit of more than about 35,000 cells is laid out in parts. A part is its own layout unit
+(`syn/units/otf_<unit>_<part>.mk`, `syn/sdc/otf_<unit>_<part>.sdc` and a wrapper in `syn/wrappers`) that holds
+whole module instances of the unit. A port that the part shares with its unit keeps the unit's budget, and the
+two sides of a connection between parts add up to more than one clock period. otf_sideband is laid out as its
+core and one part per matched side. otf_kfsched is laid out at 64 entries (256 in the product) as its admission,
+its six lanes and its output, and otf_pvfind at 64 bins (256 in the product) as its front, peak search and
+vertex. `make synth` still synthesizes every unit whole at full size.
 
-The rows below were measured with `scripts/syn.sh pnr <unit>` on the present settings, placement and
-clock tree with 2 threads and the detailed router with 8 threads, one router at a time. The detailed router
-took 14 to 20 GB on the units below 30,000 cells and was stopped by the 24 GB machine's memory at 19 to 20 GB,
-in its first pass, on the three larger units that reached it.
+`make pnr` lays out otf_select, otf_cfg, otf_egress, otf_hitstore, otf_ingress, otf_scan, otf_hough and the
+parts above, runs the hold ECO after routing (`scripts/syn.sh eco`) on a routed unit that fails its checks,
+and prints one row per unit from its last sign-off report. The repairs before routing keep 50 ps of hold and
+20 ps of setup beyond zero (35 ps of hold on otf_ingress). `scripts/syn.sh grt <unit>` runs the flow to global
+routing only. `make pnr` does not pass. It does not yet cover otf_geom, otf_kfupd and otf_refit, and
+otf_select, otf_cfg, otf_scan and otf_hough are still whole units that the router cannot hold.
+
+The rows below were measured with `scripts/syn.sh pnr <unit>` on the settings named, with 8 threads and one
+router at a time.
 
 | Unit | Cells | Layout |
 |---|---|---|
 | otf_egress | 22,083 | Passes sign-off: 27,659 nets with 0 DRC violations, WC setup 6.3 ps and hold 99.9 ps, BC setup 310.3 ps and hold 37.5 ps, 8,086 um2 |
+| otf_ingress | 26,887 | Passes sign-off with 35 ps of hold margin: 40,524 nets with 0 DRC violations, WC setup 10.8 ps and hold 68.5 ps, BC setup 441.0 ps and hold 5.9 ps, 11,933 um2. `scripts/syn.sh ports otf_ingress` passes. The router peaked at 19.7 GB |
 | otf_hitstore | 13,881 | Routed with 0 DRC violations, FAIL on WC setup by 51.3 ps (hold 105.1 ps WC, 32.7 ps BC) from `geo_idx` to the write data register, whose clock arrives 324 ps after the port where the constraint file assumes 550 ps |
-| otf_ingress | 26,887 | With 50 ps of hold margin: routed with 0 DRC violations, FAIL on WC setup by 13.1 ps (BC hold 22.0 ps) on a link input that passes hold buffers before and after its logic on its way to a FIFO macro. The layout with 35 ps of margin was stopped in detailed routing, to leave the machine to the CI run |
+| otf_sideband_core | 29,112 | Routed with 0 DRC violations (45,463 nets, 18.7 GB), FAIL on WC setup by 17.5 ps from `in_word` to a list macro (hold 97.9 ps WC, 24.1 ps BC) |
+| otf_sideband_match_lo, _hi | 34,017, 34,138 | Stopped in the hold repair after clock tree synthesis at the flow's buffer limit with -54.8 and -55.4 ps, on about 2,900 registers one gate behind the 2,048 held-track inputs (`scripts/syn.sh grt`) |
+| otf_kfsched_out | 19,116 | Stopped in the hold repair after clock tree synthesis at the buffer limit, on the 6,726 lane track inputs (`scripts/syn.sh grt`) |
+| otf_pvfind_front | 22,465 | After global routing WC setup 21.1 ps (`scripts/syn.sh grt`). Not routed |
+| other kfsched and pvfind parts | 20,680 to 32,857 | Synthesized with 99 to 302 ps of WC setup slack. Not laid out |
 | otf_select | 69,198 | Global routing with WC setup 68.2 ps. The detailed router was stopped by memory at 19.0 GB |
 | otf_cfg | 67,761 | Global routing with WC setup -21.0 ps. The detailed router was stopped by memory at 19.1 GB |
-| otf_sideband | 96,715 | Global routing with WC setup -53.2 ps. The path from `rst_n` to `in_ready` must hold 115 ps at BC within 250 ps at WC. The detailed router was stopped by memory at 20.4 GB |
-| otf_scan | 88,732 | Stopped in the hold repair after clock tree synthesis at the buffer limit, with -46.8 ps of hold on `slot_start_rec`, which was then a path from `ev_rec`. The scan now takes the record into a register and releases the event from one, and has not been laid out since |
+| otf_scan | 88,732 | Stopped in the hold repair after clock tree synthesis at the buffer limit, with -46.8 ps of hold on `slot_start_rec`, which was then a path from `ev_rec`. Not laid out since its change |
 | otf_hough | 94,858 | After clock tree synthesis WC setup was -535 ps, on paths from the cells to their bin macros through long wires, with a clock insertion of 930 ps where 400 ps is assumed. Not routed |
-| otf_geom, otf_kfsched, otf_kfupd, otf_refit, otf_pvfind | 166,586, 587,403, 837,047, 205,609, 218,792 | Not laid out, and not in `make pnr`. They need a reduced size or a layout part by part |
+| otf_geom, otf_kfupd, otf_refit | 166,586, 837,047, 205,609 | Not laid out, and not in `make pnr` |
 
 ## Known issues
 
@@ -266,14 +277,21 @@ in its first pass, on the three larger units that reached it.
 - Several port paths keep less than 208 ps within their budgets, the least being the scheduler's candidate
   input (76 ps) and the worker's result (90 ps).
   The whole block has no synthesis result, because its last run was stopped.
-- otf_pvfind (218,792 cells) is not laid out. It is above the size at which a unit layout finishes within
-  `PNR_TIMEOUT`, mostly because of its 20,622 flops and the shifter that selects the chosen window.
-- `make pnr` does not pass. Only otf_egress passes. otf_hitstore misses WC setup by 51.3 ps and the earlier
-  otf_ingress layout by 13.1 ps, both with hold met. otf_select, otf_cfg and otf_sideband were not routed,
-  because the detailed router needs more than the 24 GB of this machine on them, and otf_cfg (-21.0 ps) and
-  otf_sideband (-53.2 ps) already miss WC setup after global routing. otf_hough misses WC setup by 535 ps
-  after clock tree synthesis, and the scan has not been laid out since its port-to-port paths were removed.
-  The five largest units are not in `make pnr` (see Layout).
+- `make pnr` does not pass. otf_egress and otf_ingress pass. otf_hitstore misses WC setup by 51.3 ps and
+  otf_sideband_core by 17.5 ps, both with hold met. The sideband match parts and the scheduler's output part
+  stop in the hold repair after clock tree synthesis at the flow's buffer limit, because a few thousand
+  registers sit right behind wide input ports and each input path must hold the unit's clock spread (140 to
+  155 ps) plus the margin at BC. otf_select, otf_cfg, otf_scan and otf_hough are not routed, because the
+  detailed router needs more than the 24 GB of this machine on them as whole units, and otf_cfg (-21.0 ps) and
+  otf_hough (-535 ps, after clock tree synthesis) already miss WC setup. otf_geom, otf_kfupd and otf_refit are
+  not in `make pnr` (see Layout). The kfsched lanes hold 51 macros each, and their die of about 44,000 um2
+  is near the router's memory on this machine.
+- The units' trees were built faster than the clock insertion their constraint files assume (otf_hitstore
+  324 ps against 550 ps, otf_ingress 303 ps against 400 ps), which takes that difference from every input
+  path, and slower on otf_hough (930 ps against 400 ps). The top-level tree plan has to settle the figures.
+- Registering the hit store's inputs straight from its ports, to shorten the path that misses WC setup, made
+  the hold repair stop at the buffer limit after clock tree synthesis (5,088 buffers, -57.6 ps), so that
+  change is not in the design.
 - The hold ECO in its present form (`scripts/syn.sh eco`: rounds checked by the sign-off, changed nets timed
   on their global routes through a merged SPEF file) has run on otf_egress only, where one round passed.
   Its merge of the global-route SPEF into the extraction assumes one set of wire parasitics for every corner
@@ -344,11 +362,11 @@ in its first pass, on the three larger units that reached it.
   the model comparison covers that term. The first row of the refit queue review corrects a document and has no
   fix-undone check (`doc/design_review.rst`).
 
-Not run: a layout that passes sign-off on any unit but otf_egress, sign-off timing with the extraction read
-back on any unit but otf_egress, otf_hitstore and otf_ingress, the port check and the start from X on the
-present layouts, the present hold ECO on any unit but otf_egress, `make pnr` and `make synth` in full on the
-present tree, a layout of the scan since its change, whole-block synthesis to a result, and a top-level test on
-a full-size or ASAP7 netlist.
+Not run: sign-off timing with the extraction read back on any unit but otf_egress, otf_ingress, otf_hitstore
+and otf_sideband_core, the start from X on the present layouts, the present hold ECO on any unit but
+otf_egress, `make pnr` and `make synth` in full on the present tree, a layout of the scan since its change,
+global routing of most kfsched and pvfind parts, whole-block synthesis to a result, and a top-level test on a
+full-size or ASAP7 netlist.
 
 ## Folders
 
